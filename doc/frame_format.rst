@@ -1,0 +1,86 @@
+Frame format
+============
+
+The receiver expects the team's own multi-stream preamble, built from Golay
+complementary pairs that software loads as delay and weight vectors (see the Golay
+vector word in the internal streams note). Every chip is +1 or -1 on the real axis.
+The format follows the multi-stream layout of the first reference document (Fig. 1);
+no standard's sequence tables are used and no standard is claimed.
+
+Fields
+------
+
+Lengths are in chips. ``N_L = 2^K_L``, ``N_S = 2^K_S`` and ``N_C = 2^K_C`` come from
+configuration word FRAME0, the repetition counts from FRAME1 and ``N_B`` from FRAME2.
+
+=========  ==================================================  =======================
+field      content                                             default length
+=========  ==================================================  =======================
+L-STF      ``R_L`` copies of ``S_L``, then one ``-S_L``           33 x 64 = 2112
+STF        stream ``s`` sends ``R_S`` copies of its ``S_s``        14 x 128 = 1792
+CEF        prefix, U, V, postfix per stream (below)            10 x 128 = 1280
+CEF large  the CEF twice, second copy inverted for streams 3, 4  2560
+data       ``N_B`` blocks of GI and 448 symbols, then one GI      512 N_B + 64
+=========  ==================================================  =======================
+
+``S_L`` is Ga of the L-STF word, ``S_s`` is Ga of word S1 to S4, and the GI is Ga of
+the GI word (``N = 64``). Every stream sends the same L-STF and the same GIs.
+
+The CEF of a stream uses one pair ``(Ga, Gb)`` of length ``N_C``: streams 1 and 3 the
+CEF word, streams 2 and 4 the mate word. With ``N = N_C``:
+
+.. code-block:: text
+
+   prefix  = -Ga
+   U       = [ -Gb  -Ga  +Gb  -Ga ]
+   V       = [ -Gb  +Ga  -Gb  -Ga ]
+   postfix = -Gb
+
+The prefix equals U's last segment and the postfix equals V's first segment, and V's
+last segment equals U's last segment, so U and V are each cyclic over ``+-N_C`` lags.
+U and V form a complementary pair of length ``4 N_C``, and U, V of the mate are
+periodic zero-cross-correlation partners of U, V. In the large build the whole
+10 ``N_C`` sequence is sent twice; streams 3 and 4 send copy 2 negated.
+
+The default vector words in ``rtl/agc_cfg_defaults.vh`` satisfy all of this; the
+reference model checks them.
+
+Data symbols are Gray-mapped QPSK, 16-QAM or 64-QAM with unit average energy. For
+``m`` bits per axis the first bit of the axis is the sign (0 positive) and the rest
+select the magnitude in Gray order (16-QAM: 0 -> 1, 1 -> 3; 64-QAM: 00 -> 1,
+01 -> 3, 11 -> 5, 10 -> 7, in units of ``1/sqrt(10)`` and ``1/sqrt(42)``). A symbol's
+bits are the I bits, then the Q bits. Symbol ``k`` of block ``b`` carries bits
+``(448 b + k) 2m`` onward of the stream's bit sequence.
+
+Channel estimate
+----------------
+
+Let ``T`` be the sample index of the first CEF chip on the main path, and
+``e_j = T + N (2 + j) - 1`` the last chip of U's segment ``j``, ``f_j = T + N (6 + j) - 1``
+that of V's segment ``j``. For a correlator slot loaded with the pair of stream
+``s``, and a lag ``tau`` relative to the main tone,
+
+.. code-block:: text
+
+   C(tau) = - XB(e_0+tau) - XA(e_1+tau) + XB(e_2+tau) - XA(e_3+tau)
+            - XB(f_0+tau) + XA(f_1+tau) - XB(f_2+tau) - XA(f_3+tau)
+
+On noiseless input, ``C(tau) = 8 N_C g_s(tau)`` exactly at every lag ``tau`` that lies
+within ``N_C`` of every tap of the channel ``g``, and the same sum taken with
+the other stream's pair gives exactly zero contribution from stream ``s``. This is the
+summed pair correlation ``N delta`` (with ``N = 8 N_C``) and the zero mate cross term
+of the requirements, and it holds at precursor lags as well. The large build forms
+``C1 + C2`` for streams 1 and 2 and ``C1 - C2`` for streams 3 and 4 from the two copies,
+so ``N = 16 N_C`` there.
+
+The captured lags are ``tau = -W_P .. N_C - W_P - 1``.
+
+Timing reference
+----------------
+
+The detector's main tone ``n_m`` is the index of the L-STF correlation peak. The
+boundary index ``p_b`` is the peak of the inverted last period, which is the last
+L-STF chip on the main path. The STF starts at ``p_b + 1``, the CEF at
+``T = p_b + 1 + R_S N_S`` and the data at ``T + 10 N_C`` (``20 N_C`` in the large
+build). Block ``b``'s FFT window starts at ``T_data + 64 + 512 b + n_t``, where
+``n_t <= 0`` is the joint ISI-free timing relative to the main tone.
