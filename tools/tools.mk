@@ -1,0 +1,13 @@
+# Commands of the team's simulator, synthesis, router and equivalence tools.
+# Everything outside this folder refers to them only through these variables.
+
+SIM_VERSION_CMD   = poppy --version
+SIM_TEMPLATE      = poppy sim -f {flist} --top {top} --seed {seed} {defines} {plusargs}
+SIM_RANDOM_INIT   = --two-state=random:{seed} --two-state-module agc_top
+SIM_DEFINE        = -D {name}={value}
+
+ELAB_CMD          = gatesyn lint --top agc_top --rules chip --no-latches $(foreach p,$(PARAMS),-G $(p))
+
+SYNTH_VERSION_CMD = gatesyn --version
+PNR_VERSION_CMD   = laypnr -version
+EQ_VERSION_CMD    = eqcheck --version
