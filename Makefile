@@ -1,0 +1,48 @@
+# Aubergine-CHEST build and test entry points.
+BUILD ?= small
+SEED  ?= 1
+JOBS  ?= $(shell nproc)
+
+include tools/tools.mk
+
+ifeq ($(BUILD),small)
+  NUM_CHAINS  := 2
+  NUM_STREAMS := 2
+else ifeq ($(BUILD),large)
+  NUM_CHAINS  := 4
+  NUM_STREAMS := 4
+else
+  $(error BUILD must be small or large)
+endif
+
+RTL_LIST   := rtl/agc.f
+BUILD_DIR  := build/$(BUILD)
+PARAMS     := NUM_CHAINS=$(NUM_CHAINS) NUM_STREAMS=$(NUM_STREAMS)
+
+.PHONY: all test lint elab unit-% clean
+
+all: lint test elab
+
+# TESTS
+test:
+	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --jobs $(JOBS) \
+	  --sim-template '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
+	  --sim-define '$(SIM_DEFINE)'
+
+unit-%:
+	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --only $* \
+	  --sim-template '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
+	  --sim-define '$(SIM_DEFINE)'
+
+# LINT
+lint:
+	verilator --lint-only -Wall -Irtl -f $(RTL_LIST) --top-module agc_top \
+	  $(foreach p,$(PARAMS),-G$(p))
+	slang --quiet -Irtl -f $(RTL_LIST) --top agc_top $(foreach p,$(PARAMS),-G $(p))
+
+# ELABORATION CHECK
+elab:
+	$(ELAB_CMD) -I rtl -f $(RTL_LIST)
+
+clean:
+	rm -rf build
