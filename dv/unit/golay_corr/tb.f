@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/agc_golay_stage.v
+rtl/agc_golay_corr.v
+dv/checkers/agc_golay_corr_chk.sv
+dv/unit/golay_corr/tb_golay_corr.sv
