@@ -1,0 +1,251 @@
+// Derotator and integer beat alignment of one chain's conditioned stream.
+`include "agc_defs.vh"
+
+module agc_derot_resamp (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   s_valid,
+    input  wire [ `AGC_IDX_W-1:0] s_tag,
+    input  wire [`AGC_BEAT_W-1:0] s_data,
+    input  wire                   freq_load,
+    input  wire [           23:0] freq,
+    input  wire                   phase_clear,
+    input  wire                   align_load,
+    input  wire [            2:0] align_phase,
+    output reg                    m_valid,
+    output reg  [ `AGC_IDX_W-1:0] m_tag,
+    output reg  [`AGC_BEAT_W-1:0] m_data
+);
+
+  localparam LANES = `AGC_LANES;
+  localparam LANES_LOG2 = `AGC_LANES_LOG2;
+  localparam SW = `AGC_SW;
+  localparam SAMPLE_W = `AGC_SAMPLE_W;
+  localparam BEAT_W = `AGC_BEAT_W;
+  localparam IDX_W = `AGC_IDX_W;
+  localparam TRIG_W = 16;
+  localparam PRODUCT_W = SW + TRIG_W;
+  localparam SUM_W = PRODUCT_W + 1;
+  localparam FRAC_BITS = 15;  // cosine and sine scale 2^15
+  localparam ROUNDED_W = SUM_W - FRAC_BITS;
+  localparam OFFSET_W = LANES_LOG2 + 1;
+  localparam NCO_STAGES = 3;
+  localparam [OFFSET_W-1:0] FULL_OFFSET = LANES;
+  localparam [IDX_W-1:0] BEAT_STEP = LANES;
+  localparam signed [SW-1:0] SAMPLE_MAX = {1'b0, {(SW - 1) {1'b1}}};
+  localparam signed [SW-1:0] SAMPLE_MIN = {1'b1, {(SW - 1) {1'b0}}};
+  localparam signed [ROUNDED_W-1:0] ROUNDED_MAX = {
+    {(ROUNDED_W - SW + 1) {1'b0}}, {(SW - 1) {1'b1}}
+  };
+  localparam signed [ROUNDED_W-1:0] ROUNDED_MIN = {
+    {(ROUNDED_W - SW + 1) {1'b1}}, {(SW - 1) {1'b0}}
+  };
+
+  // ALIGNMENT SETTING
+  // A load applies to the beat presented in the same cycle, so the new phase
+  // bypasses the register.
+  reg  [LANES_LOG2-1:0] align_reg;
+  wire [LANES_LOG2-1:0] align_now = align_load ? align_phase : align_reg;
+  wire [LANES_LOG2-1:0] shift_now = align_now - s_tag[LANES_LOG2-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      align_reg <= {LANES_LOG2{1'b0}};
+    end else if (align_load) begin
+      align_reg <= align_phase;
+    end
+  end
+
+  // NCO
+  wire [LANES*TRIG_W-1:0] nco_cos;
+  wire [LANES*TRIG_W-1:0] nco_sin;
+
+  agc_nco u_nco (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (s_valid),
+      .freq_load  (freq_load),
+      .freq       (freq),
+      .phase_clear(phase_clear),
+      .m_cos      (nco_cos),
+      .m_sin      (nco_sin)
+  );
+
+  // DATA PIPELINE TO THE NCO OUTPUT
+  reg [NCO_STAGES-1:0] valid_pipe_reg;
+  reg [NCO_STAGES*IDX_W-1:0] tag_pipe_reg;
+  reg [NCO_STAGES*BEAT_W-1:0] data_pipe_reg;
+  reg [NCO_STAGES*LANES_LOG2-1:0] shift_pipe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_pipe_reg <= {NCO_STAGES{1'b0}};
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[NCO_STAGES-2:0], s_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      tag_pipe_reg[IDX_W-1:0] <= s_tag;
+      data_pipe_reg[BEAT_W-1:0] <= s_data;
+      shift_pipe_reg[LANES_LOG2-1:0] <= shift_now;
+    end
+  end
+
+  genvar slot;
+  generate
+    for (slot = 1; slot < NCO_STAGES; slot = slot + 1) begin : g_pipe
+      always @(posedge clk) begin
+        if (valid_pipe_reg[slot-1]) begin
+          tag_pipe_reg[slot*IDX_W+:IDX_W] <= tag_pipe_reg[(slot-1)*IDX_W+:IDX_W];
+          data_pipe_reg[slot*BEAT_W+:BEAT_W] <= data_pipe_reg[(slot-1)*BEAT_W+:BEAT_W];
+          shift_pipe_reg[slot*LANES_LOG2+:LANES_LOG2] <=
+              shift_pipe_reg[(slot-1)*LANES_LOG2+:LANES_LOG2];
+        end
+      end
+    end
+  endgenerate
+
+  wire                       valid_3 = valid_pipe_reg[NCO_STAGES-1];
+  wire [          IDX_W-1:0] tag_3 = tag_pipe_reg[(NCO_STAGES-1)*IDX_W+:IDX_W];
+  wire [         BEAT_W-1:0] data_3 = data_pipe_reg[(NCO_STAGES-1)*BEAT_W+:BEAT_W];
+  wire [     LANES_LOG2-1:0] shift_3 = shift_pipe_reg[(NCO_STAGES-1)*LANES_LOG2+:LANES_LOG2];
+
+  // PRODUCTS
+  reg                        valid_4_reg;
+  reg  [          IDX_W-1:0] tag_4_reg;
+  reg  [     LANES_LOG2-1:0] shift_4_reg;
+  reg  [LANES*PRODUCT_W-1:0] i_cos_reg;
+  reg  [LANES*PRODUCT_W-1:0] q_sin_reg;
+  reg  [LANES*PRODUCT_W-1:0] q_cos_reg;
+  reg  [LANES*PRODUCT_W-1:0] i_sin_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_4_reg <= 1'b0;
+    end else begin
+      valid_4_reg <= valid_3;
+    end
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_product
+      wire signed [    SW-1:0] sample_i = data_3[lane*SAMPLE_W+:SW];
+      wire signed [    SW-1:0] sample_q = data_3[lane*SAMPLE_W+SW+:SW];
+      wire signed [TRIG_W-1:0] cosine = nco_cos[lane*TRIG_W+:TRIG_W];
+      wire signed [TRIG_W-1:0] sine = nco_sin[lane*TRIG_W+:TRIG_W];
+
+      always @(posedge clk) begin
+        if (valid_3) begin
+          i_cos_reg[lane*PRODUCT_W+:PRODUCT_W] <= sample_i * cosine;
+          q_sin_reg[lane*PRODUCT_W+:PRODUCT_W] <= sample_q * sine;
+          q_cos_reg[lane*PRODUCT_W+:PRODUCT_W] <= sample_q * cosine;
+          i_sin_reg[lane*PRODUCT_W+:PRODUCT_W] <= sample_i * sine;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (valid_3) begin
+      tag_4_reg   <= tag_3;
+      shift_4_reg <= shift_3;
+    end
+  end
+
+  // ROUND AND SATURATE
+  reg                  valid_5_reg;
+  reg [     IDX_W-1:0] tag_5_reg;
+  reg [LANES_LOG2-1:0] shift_5_reg;
+  reg [    BEAT_W-1:0] rotated_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_5_reg <= 1'b0;
+    end else begin
+      valid_5_reg <= valid_4_reg;
+    end
+  end
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_round
+      wire signed [PRODUCT_W-1:0] i_cos = i_cos_reg[lane*PRODUCT_W+:PRODUCT_W];
+      wire signed [PRODUCT_W-1:0] q_sin = q_sin_reg[lane*PRODUCT_W+:PRODUCT_W];
+      wire signed [PRODUCT_W-1:0] q_cos = q_cos_reg[lane*PRODUCT_W+:PRODUCT_W];
+      wire signed [PRODUCT_W-1:0] i_sin = i_sin_reg[lane*PRODUCT_W+:PRODUCT_W];
+      wire signed [SUM_W-1:0] half = {{(SUM_W - FRAC_BITS) {1'b0}}, 1'b1, {(FRAC_BITS - 1) {1'b0}}};
+      wire signed [SUM_W-1:0] sum_i = i_cos + q_sin + half;
+      wire signed [SUM_W-1:0] sum_q = q_cos - i_sin + half;
+      // verilator lint_off UNUSEDSIGNAL
+      // The fraction bits are dropped after rounding.
+      wire signed [SUM_W-1:0] shifted_i = sum_i >>> FRAC_BITS;
+      wire signed [SUM_W-1:0] shifted_q = sum_q >>> FRAC_BITS;
+      // verilator lint_on UNUSEDSIGNAL
+      wire signed [ROUNDED_W-1:0] rounded_i = shifted_i[ROUNDED_W-1:0];
+      wire signed [ROUNDED_W-1:0] rounded_q = shifted_q[ROUNDED_W-1:0];
+      reg signed [SW-1:0] saturated_i;
+      reg signed [SW-1:0] saturated_q;
+
+      always @(*) begin
+        if (rounded_i > ROUNDED_MAX) begin
+          saturated_i = SAMPLE_MAX;
+        end else if (rounded_i < ROUNDED_MIN) begin
+          saturated_i = SAMPLE_MIN;
+        end else begin
+          saturated_i = rounded_i[SW-1:0];
+        end
+        if (rounded_q > ROUNDED_MAX) begin
+          saturated_q = SAMPLE_MAX;
+        end else if (rounded_q < ROUNDED_MIN) begin
+          saturated_q = SAMPLE_MIN;
+        end else begin
+          saturated_q = rounded_q[SW-1:0];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (valid_4_reg) begin
+          rotated_reg[lane*SAMPLE_W+:SAMPLE_W] <= {saturated_q, saturated_i};
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (valid_4_reg) begin
+      tag_5_reg   <= tag_4_reg;
+      shift_5_reg <= shift_4_reg;
+    end
+  end
+
+  // INTEGER ALIGNMENT
+  // Output beats start at offset 1 to 8 into {current, previous}, the latest
+  // aligned beat that the current input completes. Offset 8 is the current
+  // beat alone.
+  reg [BEAT_W-1:0] previous_reg;
+  wire [    OFFSET_W-1:0] offset = (shift_5_reg == {LANES_LOG2{1'b0}}) ? FULL_OFFSET :
+      {1'b0, shift_5_reg};
+  wire [2*BEAT_W-SAMPLE_W-1:0] window = {rotated_reg[BEAT_W-SAMPLE_W-1:0], previous_reg};
+  wire [BEAT_W-1:0] aligned = (shift_5_reg == {LANES_LOG2{1'b0}}) ? rotated_reg :
+      window[shift_5_reg*SAMPLE_W+:BEAT_W];
+  wire [IDX_W-1:0] tag_offset = {{(IDX_W - OFFSET_W) {1'b0}}, offset};
+
+  always @(posedge clk) begin
+    if (valid_5_reg) begin
+      previous_reg <= rotated_reg;
+      m_data       <= aligned;
+      m_tag        <= tag_5_reg - BEAT_STEP + tag_offset;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_valid <= 1'b0;
+    end else begin
+      m_valid <= valid_5_reg;
+    end
+  end
+
+endmodule
