@@ -1,0 +1,7 @@
+--timescale 1ns/1ps
++incdir+rtl
+rtl/agc_regs_axil.v
+rtl/agc_regs_status_fifo.v
+rtl/agc_regs.v
+dv/checkers/agc_regs_chk.sv
+dv/unit/regs/tb_regs.sv
