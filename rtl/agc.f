@@ -5,3 +5,12 @@ rtl/agc_fifo.v
 rtl/agc_fifo_flop.v
 rtl/agc_fifo_ram.v
 rtl/agc_top.v
+rtl/agc_input_cond.v
+rtl/agc_golay_stage.v
+rtl/agc_golay_corr.v
+rtl/agc_sincos_rom.v
+rtl/agc_nco.v
+rtl/agc_derot_resamp.v
+rtl/agc_regs_axil.v
+rtl/agc_regs_status_fifo.v
+rtl/agc_regs.v
