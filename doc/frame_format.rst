@@ -38,8 +38,9 @@ CEF word, streams 2 and 4 the mate word. With ``N = N_C``:
 
 The prefix equals U's last segment and the postfix equals V's first segment, and V's
 last segment equals U's last segment, so U and V are each cyclic over ``+-N_C`` lags.
-U and V form a complementary pair of length ``4 N_C``, and U, V of the mate are
-periodic zero-cross-correlation partners of U, V. In the large build the whole
+U and V form a periodic complementary pair of length ``4 N_C`` (their aperiodic
+sidelobes do not cancel, which the prefix and postfix make harmless), and U, V of the
+mate are periodic zero-cross-correlation partners of U, V. In the large build the whole
 10 ``N_C`` sequence is sent twice; streams 3 and 4 send copy 2 negated.
 
 The default vector words in ``rtl/agc_cfg_defaults.vh`` satisfy all of this; the

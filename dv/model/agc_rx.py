@@ -1,0 +1,516 @@
+import numpy as np
+
+import agc_channel
+import agc_golay
+import agc_tx
+from agc_config import CHIP_RATE
+
+ERR_NONE = 0
+ERR_NO_BOUNDARY = 1
+ERR_STREAM_COUNT = 2
+ERR_INPUT = 3
+ERR_TRUNCATED = 4
+ERR_NO_CEF = 5
+ERR_PREEMPTED = 6
+ERR_OVERFLOW = 7
+ERR_STOPPED = 8
+
+WARN_DELAY_SPREAD = 0
+WARN_CFO_RANGE = 1
+WARN_TRUNCATED = 2
+WARN_CHAIN_MISSING = 3
+WARN_GI_ERROR = 4
+
+SCAN_LEN = 64
+LLR_PER_BEAT = 64
+PERIOD = 64
+
+
+class FrameResult:
+    def __init__(self):
+        self.error = ERR_NONE
+        self.warnings = 0
+        self.det_mask = 0
+        self.stf_mask = 0
+        self.start = None
+        self.main_tone = None
+        self.boundary = None
+        self.cfo_coarse = 0.0                   # cycle per chip
+        self.cfo_fine = 0.0
+        self.sco = 0.0
+        self.frac_timing = None
+        self.n_t = 0
+        self.cir = None
+        self.cir_raw = None
+        self.noise_var = None
+        self.blocks = 0
+        self.missed_gi = 0
+        self.hard = None
+        self.llr = None
+        self.snr_db = None
+        self.end = None
+        self.block_last_sample = []
+        self.last_gi_missed = False
+
+    def warn(self, bit):
+        self.warnings |= 1 << bit
+
+
+# SEARCH PATH
+
+def search_metrics(samples, seq):
+    """P-NGC of eq. 5 and the raw correlation, per chain."""
+    xc = np.array([agc_golay.correlate(chain.astype(complex), seq) for chain in samples])
+    power = np.abs(samples) ** 2
+    window = np.cumsum(power, axis=1)
+    window[:, PERIOD:] = window[:, PERIOD:] - window[:, :-PERIOD]
+    mean_power = np.maximum(window / PERIOD, 1e-12)
+    xc_power = np.abs(xc) ** 2
+    pair = xc_power.copy()
+    pair[:, 1:] += xc_power[:, :-1]
+    return xc, xc_power, pair / mean_power
+
+
+class Detector:
+    """Per-chain threshold crossing, 64-point window scan, main-tone choice and
+    periodicity check (eqs. 6 to 8)."""
+
+    def __init__(self, cfg, xc_power, pngc):
+        self.cfg = cfg
+        self.xc_power = xc_power
+        self.pair_power = xc_power.copy()
+        self.pair_power[1:] += xc_power[:-1]
+        self.pngc = pngc
+        self.length = len(pngc)
+        self.false_starts = 0
+
+    def candidate(self, position):
+        above = np.nonzero(self.pngc[position:] > self.cfg.low_threshold)[0]
+        if len(above) == 0:
+            return None
+        n_c = position + int(above[0])
+        stop = min(self.length, n_c + SCAN_LEN)
+        n_f = n_c + int(np.argmax(self.pngc[n_c:stop]))
+        if n_f > 0 and self.xc_power[n_f - 1] > self.xc_power[n_f]:
+            return n_f - 1
+        return n_f
+
+    def period_ok(self, centre):
+        lo, hi = centre - 1, centre + 2
+        if hi + PERIOD // 2 > self.length or lo - PERIOD // 2 < 0:
+            return False, centre
+        peak = lo + int(np.argmax(self.xc_power[lo:hi]))
+        window = self.pair_power[centre - PERIOD // 2:centre + PERIOD // 2]
+        ratio = self.pair_power[peak] / max(np.mean(window), 1e-12)
+        return (self.pngc[peak] > self.cfg.verify_threshold and ratio > self.cfg.peak_to_mean), peak
+
+    def best_in_period(self, centre):
+        lo = max(0, centre - PERIOD // 2)
+        hi = min(self.length, centre + PERIOD // 2)
+        best = lo + int(np.argmax(self.pngc[lo:hi]))
+        return best if self.pngc[best] > self.cfg.low_threshold else None
+
+    def verify_from(self, position, periods=None):
+        """First verified main tone at or after position, and the sample at which it verified."""
+        periods = self.cfg.k_v if periods is None else periods
+        n_m = self.candidate(position)
+        while n_m is not None:
+            failed = None
+            for period in range(1, periods + 1):
+                ok, _ = self.period_ok(n_m + PERIOD * period)
+                if not ok:
+                    failed = period
+                    break
+            if failed is None:
+                return n_m, n_m + PERIOD * periods
+            self.false_starts += 1
+            centre = n_m + PERIOD * failed
+            if centre + PERIOD >= self.length:
+                return None, None
+            retry = self.best_in_period(centre)
+            if retry is not None and retry > n_m:
+                n_m = retry
+                if self.xc_power[n_m - 1] > self.xc_power[n_m]:
+                    n_m -= 1
+            else:
+                n_m = self.candidate(centre + PERIOD // 2)
+        return None, None
+
+
+# QUADRATIC REGRESSION TIMING (EQS. 9 TO 19)
+
+def regression_step(y_minus, y_zero, y_plus, w1=0.0, w2=0.0):
+    y_hat = [np.real(v * np.conj(y_zero)) for v in (y_minus, y_zero, y_plus)]
+    denominator = 2.0 * (1.0 - w2) * (y_hat[0] - 2.0 * y_hat[1] + y_hat[2])
+    if denominator == 0.0:
+        return 0.0
+    return float(np.clip(-(1.0 - w1) * (y_hat[0] - y_hat[2]) / denominator, -0.5, 0.5))
+
+
+def slip_schedule(num_input, sco):
+    """Beat-level slips of the resampler: an insertion reads seven input samples for
+    one output beat, a deletion nine."""
+    step = 8
+    drift = 0.0
+    consumed = produced = insertions = deletions = 0
+    while consumed + 9 <= num_input:
+        drift += step * sco / (1.0 + sco)
+        take = step
+        if drift >= 1.0:
+            take, drift = step - 1, drift - 1.0
+            insertions += 1
+        elif drift <= -1.0:
+            take, drift = step + 1, drift + 1.0
+            deletions += 1
+        consumed += take
+        produced += step
+    return {"consumed": consumed, "produced": produced, "insertions": insertions,
+            "deletions": deletions}
+
+
+def interpolate(samples, positions):
+    return agc_channel.sample_at(samples, positions)
+
+
+# CHANNEL ESTIMATION HELPERS
+
+def eq27_variance(powers):
+    if len(powers) == 0:
+        return 0.0
+    return np.sqrt(2.0) * float(np.median(powers)) / np.sqrt(np.log(4.0))
+
+
+def denoise(taps):
+    """Two-stage universal threshold; returns the kept taps and the second-stage
+    noise level of the taps."""
+    power = np.abs(taps) ** 2
+    count = len(taps)
+    sigma1 = eq27_variance(power)
+    lambda1 = 2.0 * np.log(count) * sigma1
+    noise = power[power <= lambda1]
+    sigma2 = eq27_variance(noise) if len(noise) else sigma1
+    lambda2 = 2.0 * np.log(max(len(noise), 2)) * sigma2
+    return np.where(power > lambda2, taps, 0.0), sigma2
+
+
+def counted_rank(indices, rank, bins=64):
+    histogram = np.bincount(np.asarray(indices, dtype=np.int64), minlength=bins)
+    cumulative = np.cumsum(histogram)
+    return int(np.searchsorted(cumulative, rank + 1))
+
+
+def power_index(power, full_scale):
+    index = np.floor(np.asarray(power) / full_scale * 64.0)
+    return np.clip(index, 0, 63).astype(np.int64)
+
+
+def maxlog_llr(values, noise_var, bits_per_axis):
+    levels, labels = agc_tx.axis_constellation(bits_per_axis)
+    distance = (values[:, None] - levels[None, :]) ** 2
+    out = np.zeros((len(values), bits_per_axis))
+    for k in range(bits_per_axis):
+        zero = labels[:, k] == 0
+        out[:, k] = (np.min(distance[:, ~zero], axis=1) - np.min(distance[:, zero], axis=1))
+    return out / np.maximum(noise_var, 1e-12)
+
+
+def symbol_llrs(symbols, noise_var, bits_per_axis):
+    llr_i = maxlog_llr(symbols.real, noise_var, bits_per_axis)
+    llr_q = maxlog_llr(symbols.imag, noise_var, bits_per_axis)
+    return np.concatenate([llr_i, llr_q], axis=1).reshape(-1)
+
+
+class Receiver:
+    def __init__(self, cfg, num_chains, num_streams, regression=False, phase_gain=None,
+                 use_fine=True, gi_threshold=0.5, schedule=None):
+        self.cfg = cfg
+        self.schedule = schedule or []
+        self.num_chains = num_chains
+        self.num_streams = num_streams
+        self.large = num_streams > 2
+        self.golay = cfg.golay_set()
+        self.regression = regression
+        self.phase_gain = phase_gain
+        self.use_fine = use_fine
+        self.gi_threshold = gi_threshold
+
+    # WHOLE STREAM
+    def run(self, samples, valid_length=None, max_frames=None):
+        samples = np.asarray(samples)
+        self.valid_length = samples.shape[1] if valid_length is None else valid_length
+        xc, xc_power, pngc = search_metrics(samples, self.golay.l_stf)
+        self.detectors = [Detector(self.cfg, xc_power[c], pngc[c]) for c in range(self.num_chains)]
+        frames = []
+        found = self.verify_all(PERIOD)
+        while found is not None and (max_frames is None or len(frames) < max_frames):
+            result = self.frame(samples, xc, found)
+            frames.append(result)
+            if result.end is None:
+                break
+            following = None
+            if result.boundary is not None:
+                # The default S1 word correlates with S_L every 64 samples, so the model
+                # looks for a preempting preamble only from the CEF on.
+                cef_start = result.boundary + 1 + self.cfg.r_s * self.cfg.n_s
+                following = self.verify_all(cef_start, self.cfg.k_p - 1)
+            if following is not None and min(t for _, t in following if t is not None) < result.end:
+                self.preempt(result, min(t for _, t in following if t is not None))
+                found = [(n_m, None if n_m is None else n_m + PERIOD * self.cfg.k_v)
+                         for n_m, _ in following]
+            else:
+                found = self.verify_all(result.end)
+        return frames
+
+    def verify_all(self, position, periods=None):
+        found = [d.verify_from(position, periods) for d in self.detectors]
+        if all(t is None for _, t in found):
+            return None
+        return found
+
+    def preempt(self, result, abort_at):
+        result.error = ERR_PREEMPTED
+        result.end = abort_at
+        complete = [b for b, last in enumerate(result.block_last_sample) if last < abort_at]
+        keep = len(complete)
+        per_block = agc_tx.DATA_LEN * 2 * self.cfg.bits_per_axis
+        result.blocks = keep
+        if result.hard is not None:
+            result.hard = result.hard[:, :keep * per_block]
+            result.llr = result.llr[:, :keep * per_block]
+        result.warnings &= ~(1 << WARN_TRUNCATED)
+
+    # ONE FRAME
+    def frame(self, samples, xc, found):
+        result = FrameResult()
+        first = int(np.argmin([t if t is not None else np.inf for _, t in found]))
+        n_m, start = found[first]
+        for begin, scheduled in self.schedule:
+            if begin <= n_m:
+                self.cfg = scheduled
+        cfg = self.cfg
+        self.golay = cfg.golay_set()
+        result.start = start
+        result.main_tone = n_m
+        length = samples.shape[1]
+
+        # L-STF PERIODS AND BOUNDARY (EQS. 20, 22)
+        main_tones = []
+        for chain in range(self.num_chains):
+            tone, when = found[chain]
+            if tone is not None and abs(tone - n_m) <= PERIOD // 2:
+                main_tones.append(tone)
+                result.det_mask |= 1 << chain
+            else:
+                main_tones.append(n_m)
+        accumulated = 0.0 + 0.0j
+        boundary = None
+        for period in range(1, cfg.r_l + cfg.r_x + 1):
+            product = 0.0 + 0.0j
+            for chain in range(self.num_chains):
+                if not result.det_mask >> chain & 1:
+                    continue
+                index = main_tones[chain] + PERIOD * period
+                if index >= length:
+                    break
+                product += np.conj(xc[chain, index - PERIOD]) * xc[chain, index]
+            if period > 1 and np.real(product * np.conj(accumulated)) < 0:
+                boundary = n_m + PERIOD * period
+                break
+            accumulated += product
+        if boundary is None:
+            result.error = ERR_NO_BOUNDARY
+            result.end = n_m + PERIOD * (cfg.r_l + cfg.r_x + 1)
+            return result
+        if result.det_mask != (1 << self.num_chains) - 1:
+            result.warn(WARN_CHAIN_MISSING)
+        result.boundary = boundary
+        coarse = np.angle(accumulated) / (2.0 * np.pi * PERIOD)
+        result.cfo_coarse = coarse
+        if abs(coarse) > cfg.cfo_limit:
+            result.warn(WARN_CFO_RANGE)
+
+        # STAGE-1 FRACTIONAL TIMING
+        frac = np.zeros(self.num_chains)
+        if self.regression:
+            for chain in range(self.num_chains):
+                estimate = 0.0
+                for period in range(1, (boundary - main_tones[chain]) // PERIOD):
+                    index = main_tones[chain] + PERIOD * period
+                    estimate += regression_step(xc[chain, index - 1], xc[chain, index],
+                                                xc[chain, index + 1]) / 4.0
+                frac[chain] = estimate
+        result.frac_timing = frac
+
+        # CORRECTED STREAM
+        layout = agc_tx.FrameLayout(cfg, self.num_streams)
+        cef_offset = layout.cef - layout.boundary
+        frame_len = layout.end - layout.boundary + agc_tx.GI_LEN
+        corrected, positions = self.correct(samples, boundary, coarse, coarse, cef_offset,
+                                            frame_len, frac)
+
+        # STF PEAKS AND FINE CFO
+        stf_product = 0.0 + 0.0j
+        stf_power = np.zeros(self.num_chains)
+        n_s = cfg.n_s
+        for chain in range(self.num_chains):
+            stream = chain
+            xs = agc_golay.correlate(corrected[chain, :cef_offset + n_s], self.golay.stf[stream].astype(float))
+            peaks = np.array([xs[n_s * p] for p in range(1, cfg.r_s + 1)])
+            segment = corrected[chain, 1:cfg.r_s * n_s + 1]
+            mean_power = max(np.mean(np.abs(segment) ** 2), 1e-12)
+            stf_power[chain] = np.mean(np.abs(peaks[3:]) ** 2)
+            metric = stf_power[chain] / (n_s * mean_power)
+            if metric > cfg.stf_peak_threshold:
+                result.stf_mask |= 1 << chain
+            for p in range(4, cfg.r_s - 3):
+                stf_product += np.conj(peaks[p - 1]) * peaks[p]
+        fine = coarse + np.angle(stf_product) / (2.0 * np.pi * n_s)
+        result.cfo_fine = fine
+        if result.stf_mask != (1 << self.num_chains) - 1:
+            result.error = ERR_STREAM_COUNT
+            result.end = boundary + cef_offset
+            return result
+        if self.use_fine:
+            corrected, positions = self.correct(samples, boundary, coarse, fine, cef_offset,
+                                                frame_len, frac)
+        result.sco = fine * CHIP_RATE / cfg.carrier_hz
+
+        # CEF CHANNEL ESTIMATE
+        n_c = cfg.n_c
+        lags = np.arange(-cfg.w_p, n_c - cfg.w_p)
+        cir = np.zeros((self.num_chains, self.num_streams, len(lags)), dtype=complex)
+        copies = 2 if self.large else 1
+        scale = 8.0 * n_c * copies
+        for chain in range(self.num_chains):
+            for pair_index in range(2):
+                ga, gb = self.golay.cef if pair_index == 0 else self.golay.mate
+                xa = agc_golay.correlate(corrected[chain], ga.astype(float))
+                xb = agc_golay.correlate(corrected[chain], gb.astype(float))
+                estimates = [agc_golay.cef_combine(xa, xb, cef_offset + copy * 10 * n_c, n_c, lags)
+                             for copy in range(copies)]
+                if self.large:
+                    cir[chain, pair_index] = (estimates[0] + estimates[1]) / scale
+                    cir[chain, pair_index + 2] = (estimates[0] - estimates[1]) / scale
+                else:
+                    cir[chain, pair_index] = estimates[0] / scale
+        result.cir_raw = cir
+        zero = cfg.w_p
+        for chain in range(self.num_chains):
+            main = abs(cir[chain, chain, zero]) ** 2
+            if main < cfg.cef_power_ratio * stf_power[chain] / n_s ** 2:
+                result.error = ERR_NO_CEF
+                result.end = boundary + cef_offset + layout.cef_len
+                return result
+
+        # PRECURSOR SEARCH AND JOINT TIMING (EQS. 24, 25)
+        n_t = 0
+        for stream in range(self.num_streams):
+            diagonal = np.abs(cir[stream, stream]) ** 2
+            main = diagonal[zero]
+            for lag in range(-cfg.w_p, 0):
+                if diagonal[zero + lag] * cfg.precursor_ratio > main:
+                    n_t = min(n_t, lag)
+                    break
+        result.n_t = n_t
+        cut = slice(zero + n_t, zero + n_t + cfg.l_cir)
+        outside = np.ones(len(lags), dtype=bool)
+        outside[cut] = False
+        for chain in range(self.num_chains):
+            main = abs(cir[chain, chain, zero]) ** 2
+            if np.any(np.abs(cir[chain][:, outside]) ** 2 > cfg.delay_spread_ratio * main):
+                result.warn(WARN_DELAY_SPREAD)
+
+        # NOISE VARIANCE OUTSIDE THE CUT, THEN DENOISING
+        noise_var = np.array([np.mean(np.abs(cir[chain][:, outside]) ** 2) * scale
+                              if np.any(outside) else 0.0 for chain in range(self.num_chains)])
+        taps = cir[:, :, cut].copy()
+        for chain in range(self.num_chains):
+            for stream in range(self.num_streams):
+                taps[chain, stream], _ = denoise(taps[chain, stream])
+        result.cir = taps
+        result.noise_var = noise_var
+
+        # DATA BLOCKS
+        self.equalize(result, corrected, layout, taps, noise_var)
+        result.end = boundary + layout.end - layout.boundary
+        return result
+
+    def correct(self, samples, boundary, coarse, fine, cef_offset, frame_len, frac):
+        """Derotated, resampled copy of the frame in transmitter chip time, index 0 at
+        the boundary chip."""
+        offsets = np.arange(frame_len + 2 * 256)
+        sco_coarse = coarse * CHIP_RATE / self.cfg.carrier_hz
+        sco_fine = fine * CHIP_RATE / self.cfg.carrier_hz
+        positions = boundary + offsets / (1.0 + sco_coarse)
+        at_cef = boundary + cef_offset / (1.0 + sco_coarse)
+        late = offsets > cef_offset
+        positions[late] = at_cef + (offsets[late] - cef_offset) / (1.0 + sco_fine)
+        phase = 2.0 * np.pi * coarse * positions
+        phase[late] = 2.0 * np.pi * (coarse * at_cef + fine * (positions[late] - at_cef))
+        out = np.zeros((self.num_chains, len(offsets)), dtype=complex)
+        for chain in range(self.num_chains):
+            out[chain] = interpolate(samples[chain].astype(complex), positions + frac[chain])
+        self.positions = positions
+        return out * np.exp(-1j * phase), positions
+
+    def equalize(self, result, corrected, layout, taps, noise_var):
+        cfg = self.cfg
+        fft_len = agc_tx.BLOCK_LEN
+        response = np.fft.fft(taps, n=fft_len, axis=2)                  # chain, stream, bin
+        h = np.transpose(response, (2, 0, 1))                           # bin, chain, stream
+        sigma2 = float(np.mean(noise_var))
+        gram = np.conj(np.transpose(h, (0, 2, 1))) @ h
+        weights = np.linalg.solve(gram + sigma2 * np.eye(self.num_streams)[None],
+                                  np.conj(np.transpose(h, (0, 2, 1))))  # bin, stream, chain
+        beta = np.real(np.mean(np.einsum("ksc,kct->kst", weights, h), axis=0)).diagonal()
+        gi = self.golay.gi.astype(float)
+        data_offset = layout.data - layout.boundary
+        theta = np.zeros(self.num_streams)
+        error_var = (1.0 - beta) / beta
+        bits_per_axis = cfg.bits_per_axis
+        hard, llrs, gi_errors = [], [], []
+        missed_run = 0
+        self.phase_shift = cfg.phase_gain if self.phase_gain is None else self.phase_gain
+        result.block_last_sample = []
+        for block in range(cfg.n_b):
+            start = data_offset + agc_tx.GI_LEN + fft_len * block + result.n_t
+            last_sample = self.positions[start + fft_len - 1]
+            if last_sample >= self.valid_length:
+                result.error = ERR_TRUNCATED
+                break
+            result.block_last_sample.append(last_sample)
+            window = corrected[:, start:start + fft_len]
+            spectrum = np.fft.fft(window, axis=1).T                     # bin, chain
+            estimate = np.einsum("ksc,kc->ks", weights, spectrum)
+            symbols = np.fft.ifft(estimate.T, axis=1) / beta[:, None]
+            symbols = symbols * np.exp(-1j * theta)[:, None]
+            data = symbols[:, :agc_tx.DATA_LEN]
+            block_llr = np.array([symbol_llrs(data[s], error_var[s], bits_per_axis)
+                                  for s in range(self.num_streams)])
+            llrs.append(block_llr)
+            hard.append((block_llr < 0).astype(np.int64))
+            result.blocks = block + 1
+
+            # GI PHASE AND NOISE
+            guard = symbols[:, agc_tx.DATA_LEN:] * np.exp(1j * theta)[:, None]
+            gain = guard @ gi / len(gi)
+            found = np.abs(gain) >= self.gi_threshold
+            result.last_gi_missed = not np.all(found)
+            if result.last_gi_missed:
+                result.missed_gi += 1
+                missed_run += 1
+            else:
+                missed_run = 0
+            step = np.angle(gain * np.exp(-1j * theta)) / 2.0 ** self.phase_shift
+            theta = theta + step
+            error_var = np.maximum(np.mean(np.abs(guard) ** 2, axis=1) - np.abs(gain) ** 2, 1e-6)
+            gi_errors.append(error_var)
+            if missed_run >= cfg.k_g > 0 and block < cfg.n_b - 1:
+                result.error = ERR_TRUNCATED
+                break
+        if result.blocks == cfg.n_b and result.last_gi_missed:
+            result.warn(WARN_TRUNCATED)
+        if gi_errors:
+            result.snr_db = -10.0 * np.log10(np.mean(gi_errors, axis=0))
+        result.hard = np.concatenate(hard, axis=1) if hard else np.zeros((self.num_streams, 0), dtype=np.int64)
+        result.llr = np.concatenate(llrs, axis=1) if llrs else np.zeros((self.num_streams, 0))

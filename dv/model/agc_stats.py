@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import agc_channel  # noqa: E402
+import agc_config  # noqa: E402
+import agc_rx  # noqa: E402
+import gen_case  # noqa: E402
+
+TARGET_BER = 1.96e-4
+
+
+def frame_ber(modulation, snr_db, seed, build="small", n_b=64, cfo_mhz=3.0):
+    case = {"name": "stats", "seed": seed, "builds": [build], "config": {"SCO_K": 0},
+            "frames": [{"modulation": modulation, "n_b": n_b, "cfo_mhz": cfo_mhz,
+                        "snr_db": snr_db, "delay": seed % 8}]}
+    stimulus = gen_case.Stimulus(case, build)
+    stimulus.build_stream()
+    records = stimulus.expect()
+    _, errors, total = stimulus.run_model(records)
+    return errors, total
+
+
+def ber_curve(modulation, snrs, frames, build):
+    curve = []
+    for snr in snrs:
+        errors = total = 0
+        for seed in range(frames):
+            e, t = frame_ber(modulation, snr, 1000 + seed, build)
+            errors += e
+            total += t
+        curve.append((snr, errors / max(total, 1), errors, total))
+        print("%s %s snr %.2f dB ber %.3e (%d of %d)" % (build, modulation, snr, errors / max(total, 1),
+                                                       errors, total), flush=True)
+    return curve
+
+
+def target_snr(curve):
+    snrs = np.array([c[0] for c in curve])
+    logs = np.log10(np.maximum([c[1] for c in curve], 1e-9))
+    order = np.argsort(logs)
+    return float(np.interp(np.log10(TARGET_BER), logs[order], snrs[order]))
+
+
+def detection_rate(snr_db, trials, build="small"):
+    num_chains, num_streams = gen_case.BUILD_SHAPE[build]
+    cfg = agc_config.Config()
+    hits = np.zeros(num_chains)
+    for trial in range(trials):
+        case = {"name": "det", "seed": 3000 + trial, "builds": [build], "config": {"SCO_K": 0},
+                "frames": [{"modulation": "qpsk", "n_b": 1, "snr_db": snr_db,
+                            "cfo_mhz": float(np.random.default_rng(trial).uniform(-9, 9))}]}
+        stimulus = gen_case.Stimulus(case, build)
+        stimulus.build_stream()
+        boundary = stimulus.planned[0]["boundary"]
+        layout = stimulus.planned[0]["layout"]
+        first = boundary - layout.boundary
+        xc, xc_power, pngc = agc_rx.search_metrics(stimulus.samples, cfg.golay_set().l_stf)
+        for chain in range(num_chains):
+            detector = agc_rx.Detector(cfg, xc_power[chain], pngc[chain])
+            n_m, _ = detector.verify_from(max(agc_rx.PERIOD, first - 512))
+            if n_m is not None and (n_m - (first + cfg.n_l - 1)) % cfg.n_l in (0, 1, cfg.n_l - 1) \
+                    and n_m < boundary:
+                hits[chain] += 1
+    return hits / trials
+
+
+def false_starts(samples_count, seed=5, build="small"):
+    num_chains, _ = gen_case.BUILD_SHAPE[build]
+    cfg = agc_config.Config()
+    rng = np.random.default_rng(seed)
+    chunk = 1 << 20
+    starts = released = 0
+    done = 0
+    while done < samples_count:
+        length = min(chunk, samples_count - done)
+        noise = agc_channel.add_noise(np.zeros((num_chains, length), dtype=complex), 1.0, rng)
+        samples = agc_channel.adc(noise, np.full(num_chains, 128.0))
+        xc, xc_power, pngc = agc_rx.search_metrics(samples, cfg.golay_set().l_stf)
+        for chain in range(num_chains):
+            detector = agc_rx.Detector(cfg, xc_power[chain], pngc[chain])
+            position = agc_rx.PERIOD
+            while True:
+                n_m, _ = detector.verify_from(position)
+                if n_m is None:
+                    break
+                starts += 1
+                position = n_m + agc_rx.PERIOD * (cfg.r_l + cfg.r_x + 2)
+            released += detector.false_starts
+        done += length
+    return starts, released
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--what", choices=["ber", "detect", "false"], default="ber")
+    parser.add_argument("--build", default="small")
+    parser.add_argument("--frames", type=int, default=4)
+    parser.add_argument("--trials", type=int, default=200)
+    parser.add_argument("--samples", type=float, default=1e7)
+    args = parser.parse_args()
+    if args.what == "ber":
+        for modulation, snrs in (("qam16", np.arange(16.0, 20.01, 0.5)),
+                                 ("qam64", np.arange(22.0, 26.51, 0.5))):
+            curve = ber_curve(modulation, snrs, args.frames, args.build)
+            snr = target_snr(curve)
+            print("%s %s: BER %.2e at %.2f dB" % (args.build, modulation, TARGET_BER, snr))
+    elif args.what == "detect":
+        rate = detection_rate(-5.0, args.trials, args.build)
+        print("%s detection at -5 dB per chain: %s" % (args.build, " ".join("%.4f" % r for r in rate)))
+    else:
+        starts, released = false_starts(int(args.samples), build=args.build)
+        print("%s false starts %d in %d noise samples per chain, %d candidates released" % (
+            args.build, starts, int(args.samples), released))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

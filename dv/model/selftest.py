@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import agc_config  # noqa: E402
+import agc_golay  # noqa: E402
+import agc_rx  # noqa: E402
+import agc_tx  # noqa: E402
+import gen_case  # noqa: E402
+
+RESULTS = []
+
+
+def check(name, passed, detail=""):
+    RESULTS.append(bool(passed))
+    if passed:
+        print("PASS %s" % name)
+    else:
+        print("FAIL %s%s" % (name, ": " + detail if detail else ""))
+
+
+# GOLAY PAIRS
+
+def default_lengths(cfg):
+    return {"GOLAY_L": cfg.n_l, "GOLAY_S1": cfg.n_s, "GOLAY_S2": cfg.n_s, "GOLAY_S3": cfg.n_s,
+            "GOLAY_S4": cfg.n_s, "GOLAY_CEF": cfg.n_c, "GOLAY_MATE": cfg.n_c, "GOLAY_GI": 64}
+
+
+def test_pairs():
+    cfg = agc_config.Config()
+    for name, length in default_lengths(cfg).items():
+        ga, gb = agc_golay.golay_pair(cfg.words[name], length)
+        check("complementary %s N=%d" % (name, length), agc_golay.is_complementary(ga, gb))
+    cef = cfg.golay_set()
+    for pair_name, pair in (("cef", cef.cef), ("mate", cef.mate)):
+        u_field, v_field = agc_golay.cef_fields(*pair)[1:3]
+        sums = [int(np.dot(u_field, np.roll(u_field, lag)) + np.dot(v_field, np.roll(v_field, lag)))
+                for lag in range(1, len(u_field))]
+        check("U and V of %s periodic complementary" % pair_name, not any(sums))
+    u_a, v_a = agc_golay.cef_fields(*cef.cef)[1:3]
+    u_b, v_b = agc_golay.cef_fields(*cef.mate)[1:3]
+    periodic = [int(np.dot(u_a, np.roll(u_b, lag)) + np.dot(v_a, np.roll(v_b, lag)))
+                for lag in range(len(u_a))]
+    check("U, V periodic zero cross-correlation with the mate", not any(periodic))
+
+
+# CEF INVARIANT ON NOISELESS INPUT
+
+def noiseless_cef(num_streams, taps):
+    cfg = agc_config.Config()
+    rng = np.random.default_rng(7)
+    chips, _, layout = agc_tx.build_frame(cfg, num_streams, rng)
+    golay = cfg.golay_set()
+    n_c = cfg.n_c
+    lags = np.arange(-n_c + 1, n_c)
+    copies = 2 if num_streams > 2 else 1
+    failures = []
+    for source in range(num_streams):
+        received = np.zeros(layout.end + 2 * n_c, dtype=complex)
+        for delay, gain in taps:
+            received[n_c + delay:n_c + delay + layout.end] += gain * chips[source]
+        start = n_c + layout.cef
+        for target in range(num_streams):
+            ga, gb = golay.cef_pair(target)
+            xa = agc_golay.correlate(received, ga.astype(float))
+            xb = agc_golay.correlate(received, gb.astype(float))
+            estimates = [agc_golay.cef_combine(xa, xb, start + copy * 10 * n_c, n_c, lags)
+                         for copy in range(copies)]
+            if copies == 2:
+                total = estimates[0] + estimates[1] if target < 2 else estimates[0] - estimates[1]
+            else:
+                total = estimates[0]
+            usable = np.array([all(abs(lag - delay) < n_c for delay, _ in taps) for lag in lags])
+            expected = np.zeros(len(lags), dtype=complex)
+            if target == source:
+                for delay, gain in taps:
+                    expected[lags == delay] += 8 * n_c * copies * gain
+            if not np.array_equal(total[usable], expected[usable]):
+                worst = np.max(np.abs(total[usable] - expected[usable]))
+                failures.append("stream %d into slot of %d, worst %g" % (source + 1, target + 1, worst))
+    return failures
+
+
+def test_cef():
+    single = [(0, 1)]
+    spread = [(-16, 2), (0, 5), (9, -3), (40, 1)]
+    for build, streams in (("small", 2), ("large", 4)):
+        for label, taps in (("single path", single), ("precursor and echoes", spread)):
+            failures = noiseless_cef(streams, taps)
+            check("CEF N delta and zero mate terms, %s build, %s" % (build, label),
+                  not failures, "; ".join(failures[:3]))
+
+
+# COUNTED RANK
+
+def test_counted_rank():
+    rng = np.random.default_rng(11)
+    mismatches = 0
+    for trial in range(200):
+        count = int(rng.integers(8, 130))
+        power = rng.exponential(1.0, count) * rng.uniform(0.1, 4.0)
+        indices = agc_rx.power_index(power, full_scale=8.0)
+        for rank in (0, count // 2, (count - 1) // 2, count - 1):
+            if agc_rx.counted_rank(indices, rank) != np.sort(indices)[rank]:
+                mismatches += 1
+    check("counted rank equals sorted rank (200 random CIRs)", mismatches == 0,
+          "%d mismatches" % mismatches)
+
+
+# RESAMPLER SLIPS
+
+def test_slips():
+    ok = True
+    for ppm in (-60.0, -17.5, 0.0, 33.0, 60.0):
+        log = agc_rx.slip_schedule(8 * (4096 * 64 + 1000), ppm * 1e-6)
+        consumed = log["consumed"]
+        produced = log["produced"]
+        if produced != consumed + log["insertions"] - log["deletions"]:
+            ok = False
+        if abs(produced - consumed * (1.0 + ppm * 1e-6)) > 8:
+            ok = False
+    check("resampler output count equals input count plus insertions minus deletions", ok)
+
+
+# CLEAN FRAMES THROUGH THE DOUBLE-PRECISION RECEIVER
+
+def test_clean(build):
+    for modulation, cfo_mhz, delay in (("qpsk", 7.1, 2), ("qam16", -8.6, 5), ("qam64", 3.3, 1)):
+        case = {"name": "selftest", "seed": 500 + delay, "builds": [build],
+                "config": {"SCO_K": 0},
+                "frames": [{"modulation": modulation, "n_b": 4, "cfo_mhz": cfo_mhz, "delay": delay}]}
+        stimulus = gen_case.Stimulus(case, build)
+        stimulus.build_stream()
+        records = stimulus.expect()
+        notes, errors, total = stimulus.run_model(records)
+        label = "%s build, %s at %.1f MHz" % (build, modulation, cfo_mhz)
+        check("clean frame decodes, %s" % label, errors == 0 and total > 0 and not notes,
+              "%d errors in %d bits %s" % (errors, total, "; ".join(notes)))
+
+
+def main():
+    test_pairs()
+    test_cef()
+    test_counted_rank()
+    test_slips()
+    test_clean("small")
+    test_clean("large")
+    passed = sum(RESULTS)
+    failed = len(RESULTS) - passed
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
