@@ -1,0 +1,241 @@
+Channel estimator
+=================
+
+The channel estimator (``agc_chan_est``) turns the slot correlations of the CEF into
+one impulse response (CIR) per chain and stream. It finds the joint ISI-free timing
+of the first reference document (eqs. 24 and 25), cuts every CIR to ``L_CIR`` taps,
+measures the noise variance per chain and flags delay spread beyond the cut. It works
+on one frame at a time. Descriptors wait in a four-entry queue, so they leave in the
+order in which they arrived.
+
+Ports
+-----
+
+=====================  =================  ================================================
+port                   width              meaning
+=====================  =================  ================================================
+``frame_cfg``          768                configuration snapshot of the current frame
+``fe_ctx_valid``       1                  descriptor pulse, pushed into the queue
+``fe_ctx``             ``AGC_CTX_W``      frame descriptor
+``fe_stf_power``       NC x 32            STF main-tone power per chain, with the descriptor
+``fe_ce_abort``        1                  the frame in capture ended, pulse
+``fe_ce_abort_code``   8                  error code of that abort
+``slot_*``             streams note       slot stream (slot A = CEF pair, slot B = mate)
+``ce_fail``            1                  CEF power check failed, pulse
+``cir_*``              streams note       CIR stream, no backpressure
+=====================  =================  ================================================
+
+The widths of the buses and the meaning of the descriptor fields are those of the
+internal streams note. ``NC`` is ``NUM_CHAINS`` and ``NS`` is ``NUM_STREAMS``.
+
+Configuration
+-------------
+
+The unit takes these fields from ``frame_cfg`` when it starts a capture and keeps them
+until the frame's last CIR beat.
+
+============  ===================  ===================================================
+symbol        field                meaning
+============  ===================  ===================================================
+``K_C``       FRAME0 [11:8]        ``N_C = 2^K_C``
+``L_CIR``     FRAME2 [22:16]       taps per CIR, 1 to 64
+``W_P``       FRAME2 [29:24]       precursor search window, 0 to 32 lags
+``r_p``       CE0 [15:0]           precursor ratio ``10^(P_t/10)``, UQ8.8
+``r_d``       CE0 [31:16]          delay-spread ratio, UQ8.8
+``r_c``       SYNC0 [31:16]        CEF power ratio, UQ8.8
+============  ===================  ===================================================
+
+The configuration must satisfy ``N_C >= 32`` and ``W_P + L_CIR <= N_C``. The first CEF
+chip ``T`` (``AGC_CTX_CEF_IDX``) must be congruent to the slot tags modulo 8, which the
+front end guarantees by putting the CEF on a beat boundary.
+
+Capture
+-------
+
+A descriptor with error code 0 starts a capture. We set ``s_0 = T + 2 N_C - 1 - W_P``.
+Lane ``j`` of a slot beat with tag ``t`` holds sample ``n = t + j``, and we write
+``p = n - s_0``. The sample belongs to copy 1 when ``0 <= p < 8 N_C``. In the large
+capture it belongs to copy 2 when ``0 <= p - 10 N_C < 8 N_C``, and we then use
+``p' = p - 10 N_C`` in place of ``p``. The segment is ``i = floor(p / N_C)`` and the lag
+is ``tau = p - i N_C - W_P``, so every segment covers ``tau = -W_P .. N_C - W_P - 1``.
+
+The large capture is used when ``NUM_STREAMS > 2`` and ``AGC_CTX_LARGE_CEF`` is set.
+Every other capture is small and takes copy 1 only.
+
+Each sample adds one signed term to one accumulator per chain, stream and lag.
+
+=======  ===========
+segment  term
+=======  ===========
+0        ``-XB(n)``
+1        ``-XA(n)``
+2        ``+XB(n)``
+3        ``-XA(n)``
+4        ``-XB(n)``
+5        ``+XA(n)``
+6        ``-XB(n)``
+7        ``-XA(n)``
+=======  ===========
+
+Stream ``s`` (counted from 0) reads slot A when ``s`` is even and slot B when it is odd.
+Copy 1 always adds. Copy 2 adds for streams 0 and 1 and subtracts for streams 2 and 3.
+The result ``A_cs(tau)`` is the sum ``C(tau)`` of the frame format note, or
+``C1 + C2`` and ``C1 - C2`` in the large capture.
+
+Taps and powers
+---------------
+
+With ``k = K_C`` for a small capture and ``k = K_C + 1`` for a large one, the I and Q
+parts of every tap are
+
+.. code-block:: text
+
+   h_cs(tau) = sat16( floor( (A_cs(tau) + 2^(k-1)) / 2^k ) )
+
+where ``sat16`` clips to -32768 .. 32767. On noiseless input a tap is exactly ``8 g``,
+where ``g`` is the channel in ADC LSB per chip. The tap power is
+``P_cs(tau) = I^2 + Q^2`` (32 bits, unsigned).
+
+Precursor search and cut
+------------------------
+
+For every stream ``s`` we search the diagonal CIR (chain ``s``, stream ``s``). We take
+``P_m(s) = P_ss(0)`` and flag a lag ``n`` in ``-W_P .. -1`` when
+
+.. code-block:: text
+
+   P_ss(n) * r_p > 256 * P_m(s)
+
+which is eq. 24 without the logarithm. ``n_r(s)`` is the smallest flagged lag, or 0 when
+no lag is flagged. The joint timing is ``n_t = min_s n_r(s)`` (eq. 25), so
+``-W_P <= n_t <= 0``. Every CIR is cut to ``L_CIR`` taps, and tap ``k`` of the cut is
+``h_cs(n_t + k)``. The cut is the lag set ``n_t .. n_t + L_CIR - 1``.
+
+Noise variance
+--------------
+
+The noise variance of chain ``c`` comes from every lag of the window that lies outside
+the cut, over all ``NS`` CIRs of the chain. With ``S_c`` the sum of ``P_cs(tau)`` over
+those lags, ``M = N_C - L_CIR`` and ``R(M) = floor(2^24 / M + 1/2)`` from a constant
+table (``rtl/agc_chan_est_recip.v``, made by ``dv/gen/chan_est_recip.py``):
+
+.. code-block:: text
+
+   g        = K_C + 3 - log2(NS)       small capture
+   g        = K_C + 4 - log2(NS)       large capture
+   nvar_c   = min( 2^24 - 1, floor( (S_c * R(M) * 2^g + 2^23) / 2^24 ) )
+
+This is ``N_C / 8`` times the mean tap power in the small capture and ``N_C / 4`` times
+it in the large one, in UQ18.6. A large-capture tap sums 16 correlations and is divided
+by ``2 N_C``, so its noise power is half that of a small-capture tap. Both give the
+per-sample noise variance of the data in ADC LSB squared.
+
+Delay spread
+------------
+
+We set the ``AGC_WARN_DELAY_SPREAD`` bit of the record when any chain ``c`` has a lag
+outside the cut, in any of its CIRs, with
+
+.. code-block:: text
+
+   256 * P_cs(tau) > r_d * P_m(c)
+
+where ``P_m(c)`` is the main-tap power of the diagonal CIR of chain ``c``. The other
+warning bits of the descriptor are kept.
+
+Output
+------
+
+A frame that passes its checks leaves as ``ceil(L_CIR / 8)`` consecutive beats, with
+all CIRs in parallel. Lane ``j`` of beat ``b`` carries cut tap ``8 b + j``, or zero when
+``8 b + j >= L_CIR``. The first beat carries ``cir_nvar`` and ``cir_ctx``, which is the
+descriptor with ``AGC_REC_NT`` set to ``n_t`` (8 bits, two's complement) and the warning
+bit above.
+
+The first CIR beat leaves 19 cycles after the slot beat that holds the last captured
+sample, with the default ``W_P = 16`` and a slot stream without bubbles. The unit test
+measured 18 to 21 cycles over its settings (``W_P`` from 8 to 32, ``N_C`` of 64 and 128),
+with and without bubbles, and it fails above 24. These figures hold while ``n_t`` is
+known before the capture ends, which is the case for ``N_C >= 64``.
+
+Errors and aborts
+-----------------
+
+A descriptor whose error code is not 0 leaves at once, as a one-beat burst with
+``cir_first`` and ``cir_last`` high, zero taps and zero noise variance. A capture ends
+early in three cases, and its descriptor then leaves in the same way with the code
+shown.
+
+===========================================================  ===========================
+case                                                         code
+===========================================================  ===========================
+``fe_ce_abort`` before the CIR read-out starts               ``fe_ce_abort_code``
+``256 * P_ss(0) < r_c * fe_stf_power[s]`` for any stream     ``NO_CEF``, ``ce_fail``
+the first beat that reaches the window has ``p > 0``         ``NO_CEF``, ``ce_fail``
+===========================================================  ===========================
+
+The last case catches a capture that started after its window had begun, for example
+behind a queued descriptor. ``ce_fail`` is a one-cycle pulse in the cycle of the
+error beat. When an abort and a failed check meet in one cycle, the abort wins. The
+read-out starts four cycles before the first CIR beat, and an abort after that point
+is ignored.
+
+The front end sends one descriptor per frame, so the queue cannot fill in operation.
+A descriptor that arrives at a full queue is lost, and an assertion flags it.
+
+Implementation
+--------------
+
+Each chain has one accumulator RAM of 32 words, each holding eight lags of all ``NS``
+accumulators (24-bit I and Q). A word is read when its slot beat arrives and written
+two cycles later. The first segment of copy 1 starts every accumulator from zero. The read address
+is ``(t - T) / 8`` modulo ``N_C / 8``, so the RAM position ``q`` of lag ``tau`` is
+``(tau - 1)`` modulo ``N_C``. Consecutive visits to one word are ``N_C / 8`` beats apart,
+which is why ``N_C`` must be at least 32.
+
+The last segment produces every final value once, in lag order. We round and square
+these values as they pass. The precursor lags and the main tap of the diagonal CIRs are
+kept in a five-beat register, which is frozen at the beat that holds lag 0. Flags and a
+priority encoder then give ``n_r``, and one cycle later ``n_t``. Lags that pass after
+``n_t`` is known are sorted into cut and noise on the fly. The lags before that point
+(about 40 with the defaults) are read back from the RAM when the capture ends. The cut
+is then read from the RAM one word a cycle and rotated to start at ``n_t``.
+
+Verification
+------------
+
+The unit test (``dv/unit/chan_est``) runs the small and the large build side by side.
+Its model builds the CEF from the default vector words, passes it through a sparse
+channel per chain and stream, correlates both slots exactly and derives every expected
+value from the rules above. On noiseless input the model checks ``C = 8 N_C g``
+(``16 N_C g`` in the large capture) at every captured lag, precursor lags included, with
+each stream sent alone, and zero from the other streams. The slot stream carries random
+bubbles, and its tags wrap through zero.
+
+==============================================  ===========================================
+frame                                           checked
+==============================================  ===========================================
+noiseless, precursor at -5                      taps, ``n_t``, zero noise, no warning
+precursor power exactly at the flag threshold   lag -3 not flagged
+precursor on the window edge (-16), late tap    ``n_t = -16``, delay-spread warning
+``W_P = 13``, ``L_CIR = 37``, noise             unaligned cut and noise average
+weak CEF                                        ``ce_fail`` and ``NO_CEF``
+abort in mid-capture                            ``PREEMPTED`` beat, next frame clean
+error descriptor queued behind a capture        order of the two bursts
+``W_P = 32``, precursor at -32, ``L_CIR = 8``   cut ending before lag 0
+``N_C = 64``                                    short window, other vector words
+error descriptor while idle, late capture       pass-through, ``NO_CEF``
+==============================================  ===========================================
+
+Both builds pass, with the latencies given above. A synthesis estimate at the slow
+corner, with the RAMs as black boxes, meets the 220 MHz clock in both builds.
+
+=======  ========  =========  ==================================================
+build    cells     registers  slack at 4545 ps and worst path
+=======  ========  =========  ==================================================
+small    102,292   15,957     70 ps, precursor scaling into the head register
+large    299,070   39,766     1 ps, slot tag to the lane control of the add stage
+=======  ========  =========  ==================================================
+
+The large build has no margin on the tag path, which assumes the slot stream arrives
+1 ns into the cycle. If layout misses it, the slot stream gets an input register.

@@ -1,0 +1,114 @@
+// Stream, queue and RAM rules of the channel estimator.
+`include "agc_defs.vh"
+
+module agc_chan_est_chk #(
+    parameter NUM_CHAINS  = 2,
+    parameter NUM_STREAMS = 2
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  fe_ctx_valid,
+    input logic                  queue_ready,
+    input logic                  fe_ce_abort,
+    input logic [`AGC_IDX_W-1:0] slot_tag,
+    input logic                  ce_fail,
+    input logic                  cir_valid,
+    input logic                  cir_first,
+    input logic                  cir_last,
+    input logic [`AGC_CTX_W-1:0] cir_ctx,
+    input logic [           2:0] state_reg,
+    input logic [`AGC_IDX_W-1:0] cef_idx_reg,
+    input logic                  rd_req,
+    input logic                  accept,
+    input logic [           9:0] cut_start,
+    input logic [           5:0] pre_lags_reg,
+    input logic                  cut_known,
+    input logic                  out_beat,
+    input logic                  noise_done
+);
+
+  localparam logic [2:0] STATE_CAPTURE = 3'd1;
+  localparam logic [2:0] STATE_OUTPUT = 3'd4;
+
+  // DESCRIPTOR QUEUE
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_ctx_valid |-> queue_ready);
+  a_abort_after_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_ctx_valid |-> !fe_ce_abort);
+
+  // CIR BURSTS
+  a_first_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cir_first |-> cir_valid);
+  a_last_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) cir_last |-> cir_valid);
+  a_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cir_valid && !cir_last) |=> (cir_valid && !cir_first));
+  a_first_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cir_valid && cir_last) |=> (!cir_valid || cir_first));
+  a_error_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cir_valid && cir_first && cir_ctx[`AGC_REC_ERROR] != `AGC_ERR_NONE) |-> cir_last);
+  a_fail_with_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ce_fail |-> (cir_valid && cir_first && cir_ctx[`AGC_REC_ERROR] == `AGC_ERR_NO_CEF));
+  a_fail_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ce_fail |=> !ce_fail);
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {cir_valid, cir_first, cir_last, ce_fail}
+  ));
+
+  // CAPTURE AND READS
+  a_tag_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> (slot_tag[2:0] == cef_idx_reg[2:0]));
+  a_read_outside_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req |-> (!accept && state_reg != STATE_CAPTURE));
+  a_cut_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_known |-> ($signed(
+      cut_start
+  ) <= 0 && $signed(
+      cut_start
+  ) >= -$signed(
+      {4'd0, pre_lags_reg}
+  )));
+  a_beats_in_output :
+  assert property (@(posedge clk) disable iff (!rst_n) out_beat |-> state_reg == STATE_OUTPUT);
+  a_cut_before_output :
+  assert property (@(posedge clk) disable iff (!rst_n) noise_done |-> cut_known);
+
+  c_fail :
+  cover property (@(posedge clk) ce_fail);
+  c_abort :
+  cover property (@(posedge clk) fe_ce_abort && state_reg == STATE_CAPTURE);
+
+endmodule
+
+bind agc_chan_est agc_chan_est_chk #(
+    .NUM_CHAINS (NUM_CHAINS),
+    .NUM_STREAMS(NUM_STREAMS)
+) u_agc_chan_est_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fe_ctx_valid(fe_ctx_valid),
+    .queue_ready (queue_ready),
+    .fe_ce_abort (fe_ce_abort),
+    .slot_tag    (slot_tag),
+    .ce_fail     (ce_fail),
+    .cir_valid   (cir_valid),
+    .cir_first   (cir_first),
+    .cir_last    (cir_last),
+    .cir_ctx     (cir_ctx),
+    .state_reg   (state_reg),
+    .cef_idx_reg (cef_idx_reg),
+    .rd_req      (rd_req),
+    .accept      (u_acc.accept),
+    .cut_start   (cut_start),
+    .pre_lags_reg(pre_lags_reg),
+    .cut_known   (u_stats.cut_known),
+    .out_beat    (out_beat),
+    .noise_done  (noise_done)
+);

@@ -1,0 +1,501 @@
+#!/usr/bin/env python3
+"""Slot-stream vectors and expected CIR bursts for the channel estimator unit test."""
+import os
+import re
+import sys
+
+import numpy as np
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+LANES = 8
+XW = 20
+XBEAT_W = 640
+CTX_W = 592
+CFG_WORDS = 24
+NVAR_W = 24
+TAG_BASE = 0xFFFFC000
+ADC_MAX = 2047
+PRE_BEATS = 8
+POST_BEATS = 8
+GAP_BEATS = 16
+
+ERR_STREAM_COUNT = 2
+ERR_INPUT = 3
+ERR_NO_CEF = 5
+ERR_PREEMPTED = 6
+
+WORD_INDEX = {
+    "FRAME0": 0, "FRAME1": 1, "FRAME2": 2, "DET0": 3, "DET1": 4, "SYNC0": 5,
+    "CFO_LIMIT": 6, "SCO_K": 7, "CE0": 8, "IN0": 9, "IN1": 10, "EQ0": 11,
+    "GOLAY_L": 16, "GOLAY_S1": 17, "GOLAY_S2": 18, "GOLAY_S3": 19, "GOLAY_S4": 20,
+    "GOLAY_CEF": 21, "GOLAY_MATE": 22, "GOLAY_GI": 23,
+}
+
+# Context fields (bit positions)
+REC_ERROR = 96
+REC_WARN = 104
+REC_NT = 120
+CTX_CEF_IDX = 480
+CTX_LARGE_CEF = 575
+
+
+def default_words():
+    words = [0] * CFG_WORDS
+    pattern = re.compile(r"`define\s+AGC_DEF_(\w+)\s+32'h([0-9A-Fa-f_]+)")
+    with open(os.path.join(ROOT, "rtl/agc_cfg_defaults.vh")) as handle:
+        for line in handle:
+            match = pattern.search(line)
+            if match and match.group(1) in WORD_INDEX:
+                words[WORD_INDEX[match.group(1)]] = int(match.group(2).replace("_", ""), 16)
+    return words
+
+
+def golay(word, log2):
+    length = 1 << log2
+    a = np.zeros(length, np.int64)
+    b = np.zeros(length, np.int64)
+    a[0] = b[0] = 1
+    delays = []
+    for stage in range(log2):
+        delay = 1 << ((word >> (3 * stage)) & 7)
+        weight = 1 - 2 * ((word >> (24 + stage)) & 1)
+        delays.append(delay)
+        shifted = np.zeros(length, np.int64)
+        shifted[delay:] = b[:length - delay]
+        a, b = weight * a + shifted, weight * a - shifted
+    assert sorted(delays) == [1 << k for k in range(log2)], "delays are not a permutation"
+    assert np.all(np.abs(a) == 1) and np.all(np.abs(b) == 1)
+    return a, b
+
+
+def cef_chips(ga, gb):
+    return np.concatenate([-ga, -gb, -ga, gb, -ga, -gb, ga, -gb, -ga, -gb])
+
+
+def correlate(samples, seq):
+    """X[o] = sum_m seq[m] samples[o - N + 1 + m], zero where the window is incomplete."""
+    length = len(seq)
+    out = np.zeros(len(samples), np.int64)
+    out[length - 1:] = np.correlate(samples, seq, mode="valid")
+    return out
+
+
+def sat16(values):
+    return np.clip(values, -32768, 32767)
+
+
+def to_bits(value, width):
+    return int(value) & ((1 << width) - 1)
+
+
+def hex_line(value, width):
+    return format(value, "0{}x".format((width + 3) // 4))
+
+
+class Build:
+    def __init__(self, name, chains, streams):
+        self.name = name
+        self.nc = chains
+        self.ns = streams
+        self.rng = np.random.default_rng(7 if chains == 2 else 11)
+        self.beats = []
+        self.ctl = []
+        self.desc_ctx = []
+        self.desc_cfg = []
+        self.desc_stf = []
+        self.exp_ctx = []
+        self.exp_nvar = []
+        self.exp_info = []
+        self.exp_taps = []
+        self.defaults = default_words()
+        self.tag = TAG_BASE
+
+    # STIMULUS
+    def junk_beat(self):
+        value = 0
+        for _ in range(self.nc * 2 * LANES * 4):
+            value = (value << XW) | to_bits(self.rng.integers(-(1 << 19), 1 << 19), XW)
+        return value
+
+    def add_beat(self, xc, ctl=0):
+        self.beats.append(xc)
+        self.ctl.append(ctl)
+        self.tag = (self.tag + LANES) & 0xFFFFFFFF
+
+    def gap(self, count=GAP_BEATS):
+        for _ in range(count):
+            self.add_beat(self.junk_beat())
+
+    def descriptor(self, cfg, stf, cef_idx, large, code=0):
+        ctx = int.from_bytes(self.rng.bytes(CTX_W // 8), "little")
+        ctx &= ~(0xFF << REC_ERROR)
+        ctx |= code << REC_ERROR
+        ctx &= ~(0xFF << REC_NT)
+        ctx &= ~(0xFFFFFFFF << CTX_CEF_IDX)
+        ctx |= (cef_idx & 0xFFFFFFFF) << CTX_CEF_IDX
+        ctx &= ~(1 << CTX_LARGE_CEF)
+        ctx |= int(large) << CTX_LARGE_CEF
+        ctx &= ~(1 << REC_WARN)
+        cfg_value = 0
+        for index, word in enumerate(cfg):
+            cfg_value |= (word & 0xFFFFFFFF) << (32 * index)
+        stf_value = 0
+        for chain, power in enumerate(stf):
+            stf_value |= (int(power) & 0xFFFFFFFF) << (32 * chain)
+        self.desc_ctx.append(ctx)
+        self.desc_cfg.append(cfg_value)
+        self.desc_stf.append(stf_value)
+        return len(self.desc_ctx) - 1, ctx
+
+    def expect(self, ctx, nvar, taps_lines, ce_fail):
+        nvar_value = 0
+        for chain, value in enumerate(nvar):
+            nvar_value |= int(value) << (NVAR_W * chain)
+        self.exp_info.append((len(taps_lines) & 0xFF) | (int(ce_fail) << 8) |
+                             (len(self.exp_taps) << 16))
+        self.exp_ctx.append(ctx)
+        self.exp_nvar.append(nvar_value)
+        self.exp_taps.extend(taps_lines)
+
+    def expect_error(self, ctx, code, ce_fail=False):
+        ctx = (ctx & ~(0xFF << REC_ERROR)) | (code << REC_ERROR)
+        self.expect(ctx, [0] * self.nc, [0], ce_fail)
+
+    # CHANNEL AND CORRELATIONS
+    def frame(self, cef_log2=7, pre_lags=16, cir_len=64, large=False, channel=None,
+              sigma=0.0, stf_scale=0.0, abort_at=None, extra_error_at=None, late=False,
+              check_invariant=False, golay_words=None):
+        nc, ns = self.nc, self.ns
+        large = large and ns > 2
+        cfg = list(self.defaults)
+        cfg[0] = (cfg[0] & ~(0x7 << 8)) | (cef_log2 << 8)
+        cfg[2] = (cfg[2] & ~((0x7F << 16) | (0x3F << 24))) | (cir_len << 16) | (pre_lags << 24)
+        if golay_words:
+            cfg[WORD_INDEX["GOLAY_CEF"]], cfg[WORD_INDEX["GOLAY_MATE"]] = golay_words
+        n = 1 << cef_log2
+        ga_a, gb_a = golay(cfg[WORD_INDEX["GOLAY_CEF"]], cef_log2)
+        ga_b, gb_b = golay(cfg[WORD_INDEX["GOLAY_MATE"]], cef_log2)
+        copies = 2 if large else 1
+        cef_len = 10 * n * copies
+
+        span_beats = PRE_BEATS
+        first_tag = self.tag
+        cef_idx = (first_tag + LANES * span_beats) & 0xFFFFFFFF
+        beats = span_beats + cef_len // LANES + POST_BEATS
+        pad = 4 * n + 64
+        total = LANES * beats + 2 * pad
+        base = LANES * span_beats + pad
+
+        # Transmitted chips, with random chips around the CEF
+        chips = []
+        for stream in range(ns):
+            ga, gb = (ga_a, gb_a) if stream % 2 == 0 else (ga_b, gb_b)
+            one = cef_chips(ga, gb)
+            cef = np.concatenate([one, -one if stream >= 2 else one]) if large else one
+            x = self.rng.choice([-1, 1], size=total).astype(np.int64)
+            x[base:base + cef_len] = cef
+            chips.append(x)
+
+        def receive(streams_on, noise):
+            rx_i = np.zeros((nc, total))
+            rx_q = np.zeros((nc, total))
+            for chain in range(nc):
+                for stream in streams_on:
+                    for lag, gain in channel[chain][stream].items():
+                        shifted = np.roll(chips[stream], lag)
+                        rx_i[chain] += gain.real * shifted
+                        rx_q[chain] += gain.imag * shifted
+            if noise > 0:
+                rx_i += self.rng.normal(0, noise, rx_i.shape)
+                rx_q += self.rng.normal(0, noise, rx_q.shape)
+            rx_i = np.clip(np.rint(rx_i), -ADC_MAX, ADC_MAX).astype(np.int64)
+            rx_q = np.clip(np.rint(rx_q), -ADC_MAX, ADC_MAX).astype(np.int64)
+            corr = {}
+            for chain in range(nc):
+                for slot, (ga, gb) in enumerate([(ga_a, gb_a), (ga_b, gb_b)]):
+                    corr[chain, slot] = (
+                        correlate(rx_i[chain], ga), correlate(rx_q[chain], ga),
+                        correlate(rx_i[chain], gb), correlate(rx_q[chain], gb))
+            return corr
+
+        def accumulate(corr):
+            """C(tau) of the frame format note, per chain and stream, as I and Q."""
+            lags = np.arange(-pre_lags, n - pre_lags)
+            result = {}
+            for chain in range(nc):
+                per_slot = []
+                for slot in range(2):
+                    xa_i, xa_q, xb_i, xb_q = corr[chain, slot]
+                    copy_sums = []
+                    for copy in range(copies):
+                        start = base + copy * 10 * n
+                        e = [start + n * (2 + k) - 1 for k in range(4)]
+                        f = [start + n * (6 + k) - 1 for k in range(4)]
+                        parts = []
+                        for xa, xb in ((xa_i, xb_i), (xa_q, xb_q)):
+                            parts.append(-xb[e[0] + lags] - xa[e[1] + lags] + xb[e[2] + lags]
+                                         - xa[e[3] + lags] - xb[f[0] + lags] + xa[f[1] + lags]
+                                         - xb[f[2] + lags] - xa[f[3] + lags])
+                        copy_sums.append(parts)
+                    per_slot.append(copy_sums)
+                for stream in range(ns):
+                    sums = per_slot[stream % 2]
+                    if large:
+                        sign = 1 if stream < 2 else -1
+                        value = [sums[0][p] + sign * sums[1][p] for p in range(2)]
+                    else:
+                        value = sums[0]
+                    result[chain, stream] = value
+            return result
+
+        gain_total = 16 * n if large else 8 * n
+        if check_invariant:
+            lags = np.arange(-pre_lags, n - pre_lags)
+            for on in range(ns):
+                acc = accumulate(receive([on], 0.0))
+                for chain in range(nc):
+                    for stream in range(ns):
+                        want_i = np.zeros(len(lags), np.int64)
+                        want_q = np.zeros(len(lags), np.int64)
+                        if stream == on:
+                            for lag, gain in channel[chain][stream].items():
+                                want_i[lag + pre_lags] = int(gain.real) * gain_total
+                                want_q[lag + pre_lags] = int(gain.imag) * gain_total
+                        got_i, got_q = acc[chain, stream]
+                        assert np.array_equal(got_i, want_i) and np.array_equal(got_q, want_q), \
+                            f"noiseless invariant fails: chain {chain} stream {stream} from {on}"
+
+        corr = receive(range(ns), sigma)
+        acc = accumulate(corr)
+
+        # Taps and powers
+        shift = cef_log2 + (1 if large else 0)
+        taps = {}
+        power = {}
+        for key, (acc_i, acc_q) in acc.items():
+            tap_i = sat16((acc_i + (1 << (shift - 1))) >> shift)
+            tap_q = sat16((acc_q + (1 << (shift - 1))) >> shift)
+            taps[key] = (tap_i, tap_q)
+            power[key] = tap_i * tap_i + tap_q * tap_q
+            if check_invariant and sigma == 0:
+                for lag, gain in channel[key[0]][key[1]].items():
+                    assert tap_i[lag + pre_lags] == 8 * int(gain.real)
+
+        def at(values, lag):
+            return int(values[lag + pre_lags])
+
+        # Precursor search and cut
+        pre_ratio = cfg[WORD_INDEX["CE0"]] & 0xFFFF
+        spread_ratio = cfg[WORD_INDEX["CE0"]] >> 16
+        cef_ratio = cfg[WORD_INDEX["SYNC0"]] >> 16
+        main = [at(power[s, s], 0) for s in range(ns)]
+        found = []
+        for s in range(ns):
+            first = 0
+            for lag in range(-pre_lags, 0):
+                if at(power[s, s], lag) * pre_ratio > 256 * main[s]:
+                    first = lag
+                    break
+            found.append(first)
+        cut = min(found)
+        outside = [lag for lag in range(-pre_lags, n - pre_lags)
+                   if not cut <= lag < cut + cir_len]
+
+        # Noise, spread and CEF check
+        count = n - cir_len
+        recip = ((1 << 25) + count) // (2 * count)
+        streams_log2 = 2 if ns > 2 else 1
+        gain_log2 = cef_log2 + 3 - streams_log2 + (1 if large else 0)
+        nvar = []
+        spread = False
+        for chain in range(nc):
+            total_power = sum(at(power[chain, s], lag) for s in range(ns) for lag in outside)
+            nvar.append(min((1 << 24) - 1, (total_power * recip * (1 << gain_log2) + (1 << 23)) >> 24))
+            for s in range(ns):
+                for lag in outside:
+                    if 256 * at(power[chain, s], lag) > spread_ratio * main[chain]:
+                        spread = True
+        stf = [int(stf_scale * main[c]) & 0xFFFFFFFF for c in range(nc)]
+        weak = any(256 * main[s] < cef_ratio * stf[s] for s in range(ns))
+
+        # Beats of the span
+        first_sample = cef_idx + 2 * n - 1 - pre_lags
+        last_sample = first_sample + (18 * n if large else 8 * n) - 1
+        desc_beat = 0 if not late else ((first_sample - first_tag) & 0xFFFFFFFF) // LANES + 2
+        last_beat = ((last_sample - first_tag) & 0xFFFFFFFF) // LANES
+        desc, ctx = self.descriptor(cfg, stf, cef_idx, large)
+        abort_code = ERR_PREEMPTED
+        error_desc = None
+        for beat in range(beats):
+            value = 0
+            for chain in reversed(range(nc)):
+                for slot in reversed(range(2)):
+                    xa_i, xa_q, xb_i, xb_q = corr[chain, slot]
+                    for lane in reversed(range(LANES)):
+                        o = base - LANES * span_beats + LANES * beat + lane
+                        for part in (xb_q, xb_i, xa_q, xa_i):
+                            value = (value << XW) | to_bits(part[o], XW)
+            ctl = 0
+            if beat == desc_beat:
+                ctl |= 1 | (desc << 8)
+            if abort_at is not None and beat == abort_at:
+                ctl |= (1 << 16) | (abort_code << 24)
+            if extra_error_at is not None and beat == extra_error_at:
+                error_desc, error_ctx = self.descriptor(cfg, stf, 0, False, ERR_STREAM_COUNT)
+                ctl |= 1 | (error_desc << 8)
+            if beat == last_beat:
+                ctl |= 1 << 17
+            self.add_beat(value, ctl)
+
+        # Expected bursts, in descriptor order
+        if abort_at is not None:
+            self.expect_error(ctx, abort_code)
+        elif late or weak:
+            self.expect_error(ctx, ERR_NO_CEF, ce_fail=True)
+        else:
+            out_ctx = ctx & ~(0xFF << REC_NT)
+            out_ctx |= (cut & 0xFF) << REC_NT
+            out_ctx |= int(spread) << REC_WARN
+            lines = []
+            for beat in range((cir_len + 7) // 8):
+                line = 0
+                for chain in range(nc):
+                    for s in range(ns):
+                        tap_i, tap_q = taps[chain, s]
+                        for lane in range(LANES):
+                            k = 8 * beat + lane
+                            if k < cir_len:
+                                word = (to_bits(at(tap_q, cut + k), 16) << 16) | to_bits(at(tap_i, cut + k), 16)
+                                line |= word << (32 * (8 * (chain * ns + s) + lane))
+                lines.append(line)
+            self.expect(out_ctx, nvar, lines, False)
+        if error_desc is not None:
+            self.expect(error_ctx, [0] * self.nc, [0], False)
+        summary = f"{self.name}: N_C {n} W_P {pre_lags} L_CIR {cir_len} n_t {cut} spread {int(spread)}"
+        summary += f" weak {int(weak)} nvar {nvar}"
+        print(summary)
+
+    def error_only(self, code):
+        cfg = list(self.defaults)
+        desc, ctx = self.descriptor(cfg, [0] * self.nc, 0, False, code)
+        self.add_beat(self.junk_beat(), 1 | (desc << 8))
+        self.expect(ctx, [0] * self.nc, [0], False)
+
+    # OUTPUT
+    def write(self, out_dir):
+        nc, ns = self.nc, self.ns
+        files = {
+            "beats": (self.beats, nc * 2 * XBEAT_W),
+            "ctl": (self.ctl, 32),
+            "desc_ctx": (self.desc_ctx, CTX_W),
+            "desc_cfg": (self.desc_cfg, 32 * CFG_WORDS),
+            "desc_stf": (self.desc_stf, 32 * nc),
+            "exp_ctx": (self.exp_ctx, CTX_W),
+            "exp_nvar": (self.exp_nvar, NVAR_W * nc),
+            "exp_info": (self.exp_info, 32),
+            "exp_taps": (self.exp_taps, nc * ns * LANES * 32),
+        }
+        for name, (rows, width) in files.items():
+            with open(os.path.join(out_dir, f"{self.name}_{name}.hex"), "w") as handle:
+                for row in rows:
+                    handle.write(hex_line(row, width) + "\n")
+        with open(os.path.join(out_dir, f"{self.name}_count.hex"), "w") as handle:
+            for value in (len(self.beats), len(self.desc_ctx), len(self.exp_ctx), len(self.exp_taps)):
+                handle.write(hex_line(value, 32) + "\n")
+
+
+def sparse_channel(rng, chains, streams, extra=None):
+    channel = []
+    for chain in range(chains):
+        row = []
+        for stream in range(streams):
+            main = 200 if chain == stream else 60
+            taps = {0: complex(main, int(rng.integers(-40, 40)))}
+            for lag in rng.choice(np.arange(1, 40), size=3, replace=False):
+                taps[int(lag)] = complex(int(rng.integers(-30, 30)), int(rng.integers(-30, 30)))
+            row.append(taps)
+        channel.append(row)
+    for (chain, stream, lag, gain) in (extra or []):
+        channel[chain][stream][lag] = gain
+    return channel
+
+
+def build(name, chains, streams, out_dir):
+    bench = Build(name, chains, streams)
+    rng = bench.rng
+    large = streams > 2
+    bench.gap()
+
+    # Noiseless, precursor inside the window and one exactly at the flag boundary
+    channel = sparse_channel(rng, chains, streams, [
+        (0, 0, -5, complex(80, 0)),
+        (1, 1, -3, complex(50, 0)),
+    ])
+    channel[1][1][0] = complex(200, 0)
+    bench.frame(channel=channel, large=large, check_invariant=True)
+    bench.gap()
+
+    # Precursor on the search window edge, and a late tap beyond the cut
+    channel = sparse_channel(rng, chains, streams, [
+        (1, 1, -16, complex(100, 40)),
+        (0, 1, 70, complex(0, 70)),
+    ])
+    bench.frame(channel=channel, large=large, check_invariant=True)
+    bench.gap()
+
+    # Unaligned window and cut, with noise
+    channel = sparse_channel(rng, chains, streams, [(0, 0, -9, complex(90, -20))])
+    bench.frame(channel=channel, large=large, pre_lags=13, cir_len=37, sigma=12.0,
+                check_invariant=True)
+    bench.gap()
+
+    # Weak CEF against the STF power
+    channel = sparse_channel(rng, chains, streams)
+    bench.frame(channel=channel, large=large, sigma=6.0, stf_scale=8.0)
+    bench.gap()
+
+    # Abort in the middle of the capture
+    channel = sparse_channel(rng, chains, streams)
+    bench.frame(channel=channel, large=large, sigma=6.0, abort_at=PRE_BEATS + 60)
+    bench.gap()
+
+    # An error descriptor queued behind a capture
+    channel = sparse_channel(rng, chains, streams)
+    bench.frame(channel=channel, large=large, sigma=20.0, extra_error_at=PRE_BEATS + 70)
+    bench.gap()
+
+    # Widest search window with a precursor on its edge and a short cut
+    channel = sparse_channel(rng, chains, streams, [(0, 0, -32, complex(120, 0))])
+    bench.frame(channel=channel, large=large, pre_lags=32, cir_len=8, check_invariant=True)
+    bench.gap()
+
+    # Shorter CEF
+    channel = sparse_channel(rng, chains, streams, [(1, 1, -2, complex(100, 0))])
+    short_delays = sum(exponent << (3 * stage) for stage, exponent in enumerate([1, 3, 0, 5, 2, 4]))
+    bench.frame(channel=channel, large=large, cef_log2=6, pre_lags=8, cir_len=24, sigma=10.0,
+                check_invariant=True, golay_words=(0x12000000 | short_delays, 0x13000000 | short_delays))
+    bench.gap()
+
+    # Error descriptor while idle, then a capture armed too late
+    bench.error_only(ERR_INPUT)
+    bench.gap(4)
+    channel = sparse_channel(rng, chains, streams)
+    bench.frame(channel=channel, large=large, sigma=6.0, late=True)
+    bench.gap()
+
+    # Clean frame after all of the above
+    channel = sparse_channel(rng, chains, streams, [(0, 0, -1, complex(150, 0))])
+    bench.frame(channel=channel, large=large, sigma=4.0)
+    bench.gap(40)
+    bench.write(out_dir)
+
+
+def main():
+    out_dir = sys.argv[1]
+    os.makedirs(out_dir, exist_ok=True)
+    build("small", 2, 2, out_dir)
+    build("large", 4, 4, out_dir)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,336 @@
+`include "agc_defs.vh"
+
+module chan_est_bench #(
+    parameter int    NUM_CHAINS  = 2,
+    parameter int    NUM_STREAMS = 2,
+    parameter string NAME        = "small"
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic done,
+    output int   errors
+);
+
+  localparam int NC = NUM_CHAINS;
+  localparam int NS = NUM_STREAMS;
+  localparam int SLOT_W = NC * 2 * `AGC_XBEAT_W;
+  localparam int TAPS_W = NC * NS * 8 * `AGC_CIR_TAP_W;
+  localparam int NVAR_W = NC * `AGC_NVAR_W;
+  localparam int MAX_BEATS = 8192;
+  localparam int MAX_DESC = 64;
+  localparam int MAX_BURSTS = 64;
+  localparam int MAX_TAP_LINES = 1024;
+  localparam int LATENCY_LIMIT = 24;
+  localparam int REPORT_LIMIT = 10;
+  localparam int DRAIN_CYCLES = 200;
+
+  // VECTORS
+  logic [          31:0] count_mem   [            4];
+  logic [    SLOT_W-1:0] beat_mem    [    MAX_BEATS];
+  logic [          31:0] ctl_mem     [    MAX_BEATS];
+  logic [`AGC_CTX_W-1:0] desc_ctx_mem[     MAX_DESC];
+  logic [`AGC_CFG_W-1:0] desc_cfg_mem[     MAX_DESC];
+  logic [     NC*32-1:0] desc_stf_mem[     MAX_DESC];
+  logic [`AGC_CTX_W-1:0] exp_ctx_mem [   MAX_BURSTS];
+  logic [    NVAR_W-1:0] exp_nvar_mem[   MAX_BURSTS];
+  logic [          31:0] exp_info_mem[   MAX_BURSTS];
+  logic [    TAPS_W-1:0] exp_taps_mem[MAX_TAP_LINES];
+  int                    beat_count;
+  int                    burst_count;
+
+  initial begin
+    string dir;
+    if (!$value$plusargs("vec_dir=%s", dir)) begin
+      dir = "build/h3/vec";
+    end
+    $readmemh({dir, "/", NAME, "_count.hex"}, count_mem);
+    $readmemh({dir, "/", NAME, "_beats.hex"}, beat_mem);
+    $readmemh({dir, "/", NAME, "_ctl.hex"}, ctl_mem);
+    $readmemh({dir, "/", NAME, "_desc_ctx.hex"}, desc_ctx_mem);
+    $readmemh({dir, "/", NAME, "_desc_cfg.hex"}, desc_cfg_mem);
+    $readmemh({dir, "/", NAME, "_desc_stf.hex"}, desc_stf_mem);
+    $readmemh({dir, "/", NAME, "_exp_ctx.hex"}, exp_ctx_mem);
+    $readmemh({dir, "/", NAME, "_exp_nvar.hex"}, exp_nvar_mem);
+    $readmemh({dir, "/", NAME, "_exp_info.hex"}, exp_info_mem);
+    $readmemh({dir, "/", NAME, "_exp_taps.hex"}, exp_taps_mem);
+    beat_count  = int'(count_mem[0]);
+    burst_count = int'(count_mem[2]);
+  end
+
+  // DUT
+  logic [`AGC_CFG_W-1:0] frame_cfg;
+  logic                  fe_ctx_valid;
+  logic [`AGC_CTX_W-1:0] fe_ctx;
+  logic [     NC*32-1:0] fe_stf_power;
+  logic                  fe_ce_abort;
+  logic [`AGC_ERR_W-1:0] fe_ce_abort_code;
+  logic                  slot_valid;
+  logic [`AGC_IDX_W-1:0] slot_tag;
+  logic [    SLOT_W-1:0] slot_xc;
+  logic                  ce_fail;
+  logic                  cir_valid;
+  logic                  cir_first;
+  logic                  cir_last;
+  logic [    TAPS_W-1:0] cir_taps;
+  logic [    NVAR_W-1:0] cir_nvar;
+  logic [`AGC_CTX_W-1:0] cir_ctx;
+
+  agc_chan_est #(
+      .NUM_CHAINS (NC),
+      .NUM_STREAMS(NS)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .frame_cfg       (frame_cfg),
+      .fe_ctx_valid    (fe_ctx_valid),
+      .fe_ctx          (fe_ctx),
+      .fe_stf_power    (fe_stf_power),
+      .fe_ce_abort     (fe_ce_abort),
+      .fe_ce_abort_code(fe_ce_abort_code),
+      .slot_valid      (slot_valid),
+      .slot_tag        (slot_tag),
+      .slot_xc         (slot_xc),
+      .ce_fail         (ce_fail),
+      .cir_valid       (cir_valid),
+      .cir_first       (cir_first),
+      .cir_last        (cir_last),
+      .cir_taps        (cir_taps),
+      .cir_nvar        (cir_nvar),
+      .cir_ctx         (cir_ctx)
+  );
+
+  task automatic report(input string text);
+    errors++;
+    if (errors <= REPORT_LIMIT) begin
+      $error("[%s] %s", NAME, text);
+    end
+  endtask
+
+  // SLOT STREAM DRIVER
+  longint        cycle;
+  int            beat;
+  longint        marker_cycle;
+  logic          marker_seen;
+  logic   [31:0] tag;
+  logic          steady;
+
+  initial steady = $test$plusargs("steady");
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      beat <= 0;
+      tag <= 32'hFFFF_C000;
+      slot_valid <= 1'b0;
+      fe_ctx_valid <= 1'b0;
+      fe_ce_abort <= 1'b0;
+      fe_ce_abort_code <= '0;
+      frame_cfg <= '0;
+      fe_ctx <= '0;
+      fe_stf_power <= '0;
+      slot_tag <= '0;
+      slot_xc <= '0;
+      marker_seen <= 1'b0;
+      marker_cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      slot_valid <= 1'b0;
+      fe_ctx_valid <= 1'b0;
+      fe_ce_abort <= 1'b0;
+      if (beat < beat_count && (steady || $urandom_range(7) != 0)) begin
+        logic [31:0] ctl;
+        ctl = ctl_mem[beat];
+        slot_valid <= 1'b1;
+        slot_tag <= tag;
+        slot_xc <= beat_mem[beat];
+        if (ctl[0]) begin
+          fe_ctx_valid <= 1'b1;
+          fe_ctx <= desc_ctx_mem[int'(ctl[15:8])];
+          fe_stf_power <= desc_stf_mem[int'(ctl[15:8])];
+          frame_cfg <= desc_cfg_mem[int'(ctl[15:8])];
+        end
+        if (ctl[16]) begin
+          fe_ce_abort <= 1'b1;
+          fe_ce_abort_code <= ctl[31:24];
+        end
+        if (ctl[17]) begin
+          marker_seen  <= 1'b1;
+          marker_cycle <= cycle + 1;
+        end
+        tag  <= tag + 32'd8;
+        beat <= beat + 1;
+      end
+    end
+  end
+
+  // CIR CHECKER
+  int bursts_seen;
+  int beat_in_burst;
+  int latency_max;
+  int latency_count;
+  int idle_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bursts_seen <= 0;
+      beat_in_burst <= 0;
+      latency_max <= 0;
+      latency_count <= 0;
+      idle_cycles <= 0;
+      done <= 1'b0;
+      errors <= 0;
+    end else begin
+      if (ce_fail && !(cir_valid && cir_first)) begin
+        report("ce_fail outside an error beat");
+      end
+      if (cir_valid) begin
+        int burst;
+        int index;
+        logic [31:0] info;
+        burst = bursts_seen;
+        index = cir_first ? 0 : beat_in_burst;
+        info  = exp_info_mem[burst];
+        if (burst >= burst_count) begin
+          report($sformatf("unexpected burst %0d", burst));
+        end else begin
+          if (cir_first != (index == 0)) begin
+            report($sformatf("burst %0d beat %0d: cir_first %0b", burst, index, cir_first));
+          end
+          if (cir_first) begin
+            if (cir_ctx !== exp_ctx_mem[burst]) begin
+              report($sformatf(
+                     "burst %0d: ctx error %0d nt %0d warn %h, expected %0d %0d %h",
+                     burst,
+                     cir_ctx[`AGC_REC_ERROR],
+                     $signed(
+                         cir_ctx[`AGC_REC_NT]
+                     ),
+                     cir_ctx[`AGC_REC_WARN],
+                     exp_ctx_mem[burst][`AGC_REC_ERROR],
+                     $signed(
+                         exp_ctx_mem[burst][`AGC_REC_NT]
+                     ),
+                     exp_ctx_mem[burst][`AGC_REC_WARN]
+                     ));
+            end
+            if (cir_nvar !== exp_nvar_mem[burst]) begin
+              report($sformatf(
+                     "burst %0d: nvar %h, expected %h", burst, cir_nvar, exp_nvar_mem[burst]));
+            end
+            if (ce_fail !== info[8]) begin
+              report($sformatf("burst %0d: ce_fail %0b, expected %0b", burst, ce_fail, info[8]));
+            end
+            if (cir_ctx[`AGC_REC_ERROR] == `AGC_ERR_NONE && marker_seen) begin
+              int latency;
+              latency = int'(cycle - marker_cycle);
+              $display("[%s] burst %0d: first CIR beat %0d cycles after the last captured sample",
+                       NAME, burst, latency);
+              latency_count <= latency_count + 1;
+              if (latency > latency_max) begin
+                latency_max <= latency;
+              end
+            end
+          end
+          if (cir_taps !== exp_taps_mem[int'(info[31:16])+index]) begin
+            report($sformatf("burst %0d beat %0d: taps differ", burst, index));
+            for (int k = 0; k < NC * NS * 8; k++) begin
+              if (cir_taps[32*k+:32] !== exp_taps_mem[int'(info[31:16])+index][32*k+:32]) begin
+                $display("  cir %0d lane %0d: got %h expected %h", k / 8, k % 8,
+                         cir_taps[32*k+:32], exp_taps_mem[int'(info[31:16])+index][32*k+:32]);
+              end
+            end
+          end
+          if (cir_last != (index == int'(info[7:0]) - 1)) begin
+            report($sformatf("burst %0d beat %0d: cir_last %0b", burst, index, cir_last));
+          end
+        end
+        if (cir_last) begin
+          bursts_seen   <= burst + 1;
+          beat_in_burst <= 0;
+        end else begin
+          beat_in_burst <= index + 1;
+        end
+      end
+      if (beat >= beat_count && bursts_seen >= burst_count) begin
+        idle_cycles <= idle_cycles + 1;
+      end
+      if (idle_cycles == DRAIN_CYCLES) begin
+        done <= 1'b1;
+        $display("[%s] %0d bursts checked, worst first-beat latency %0d cycles (limit %0d)", NAME,
+                 bursts_seen, latency_max, LATENCY_LIMIT);
+        if (latency_max > LATENCY_LIMIT) begin
+          report($sformatf("latency %0d over %0d", latency_max, LATENCY_LIMIT));
+        end
+      end
+    end
+  end
+
+endmodule
+
+module tb_chan_est;
+
+  localparam int WATCHDOG_CYCLES = 40000;
+
+  logic clk;
+  logic rst_n;
+  logic small_done;
+  logic large_done;
+  int   small_errors;
+  int   large_errors;
+  int   cycles;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  chan_est_bench #(
+      .NUM_CHAINS (2),
+      .NUM_STREAMS(2),
+      .NAME       ("small")
+  ) u_small (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (small_done),
+      .errors(small_errors)
+  );
+
+  chan_est_bench #(
+      .NUM_CHAINS (4),
+      .NUM_STREAMS(4),
+      .NAME       ("large")
+  ) u_large (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (large_done),
+      .errors(large_errors)
+  );
+
+  // WATCHDOG AND VERDICT
+  initial begin
+    cycles = 0;
+    @(posedge rst_n);
+    while (!(small_done && large_done) && cycles < WATCHDOG_CYCLES) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (cycles >= WATCHDOG_CYCLES) begin
+      $error("watchdog: no verdict after %0d cycles", WATCHDOG_CYCLES);
+      $display("tb_chan_est FAIL");
+    end else if (small_errors != 0 || large_errors != 0) begin
+      $error("%0d mismatches in the small build, %0d in the large build", small_errors,
+             large_errors);
+      $display("tb_chan_est FAIL");
+    end else begin
+      $display("tb_chan_est PASS");
+    end
+    $finish;
+  end
+
+endmodule

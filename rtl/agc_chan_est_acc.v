@@ -1,0 +1,339 @@
+// CEF capture into the accumulator RAMs, with tap rounding on the way out.
+`include "agc_defs.vh"
+
+module agc_chan_est_acc #(
+    parameter NUM_CHAINS  = 2,
+    parameter NUM_STREAMS = 2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Capture control
+    input  wire                  cap_arm,
+    input  wire                  cap_flush,
+    input  wire [`AGC_IDX_W-1:0] cef_idx,
+    input  wire [           3:0] cef_log2,
+    input  wire [           5:0] pre_lags,
+    input  wire                  large_cef,
+    output reg                   cap_late,
+    output reg                   cap_done,
+
+    // Slot stream
+    input wire                                 slot_valid,
+    input wire [               `AGC_IDX_W-1:0] slot_tag,
+    input wire [NUM_CHAINS*2*`AGC_XBEAT_W-1:0] slot_xc,
+
+    // Read requests
+    input wire       rd_req,
+    input wire [1:0] rd_kind,
+    input wire       rd_last,
+    input wire [4:0] rd_word,
+
+    // Tap stream
+    output reg                                               tap_valid,
+    output reg [                                        1:0] tap_kind,
+    output reg                                               tap_last,
+    output reg [                                        4:0] tap_word,
+    output reg [                                        9:0] tap_lag0,
+    output reg [                                        7:0] tap_final,
+    output reg [NUM_CHAINS*NUM_STREAMS*8*`AGC_CIR_TAP_W-1:0] tap_data
+);
+
+  localparam NC = NUM_CHAINS;
+  localparam NS = NUM_STREAMS;
+  localparam LANES = `AGC_LANES;
+  localparam XW = `AGC_XW;
+  localparam ACC_W = XW + 4;
+  localparam ACC_C_W = 2 * ACC_W;
+  localparam TAP_W = `AGC_CIR_W;
+  localparam WORD_W = NS * LANES * ACC_C_W;
+  localparam ADDR_W = 5;
+  localparam POS_W = 16;
+  localparam LAG_W = 10;
+  localparam POS_MAX = 16383;
+  localparam POS_MIN = -16384;
+  localparam [1:0] KIND_STREAM = 2'd0;
+
+  // Segment terms: XB on even segments, negated on all but 2 and 5
+  localparam [7:0] SEG_NEG = 8'b1101_1011;
+
+  // FRAME GEOMETRY
+  reg  [`AGC_IDX_W-1:0] start_idx_reg;
+  reg  [     POS_W-1:0] window_len_reg;
+  reg  [     POS_W-1:0] copy2_start_reg;
+  reg  [     POS_W-1:0] copy2_end_reg;
+  reg  [     POS_W-1:0] first_seg_end_reg;
+  reg  [     POS_W-1:0] final_start_reg;
+  reg  [     POS_W-1:0] capture_end_reg;
+  reg  [     POS_W-1:0] lag_base_reg;
+  reg  [    ADDR_W-1:0] word_mask_reg;
+  wire [     POS_W-1:0] cef_len = {{(POS_W - 1) {1'b0}}, 1'b1} << cef_log2;
+  wire [     POS_W-1:0] final_start = large_cef ? 16'd17 * cef_len : 16'd7 * cef_len;
+  // Only the low bits of these values are needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     POS_W-1:0] cef_words = cef_len >> 3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    start_idx_reg <= cef_idx + {15'd0, cef_len, 1'b0} - 32'd1 - {26'd0, pre_lags};
+    window_len_reg <= 16'd8 * cef_len;
+    copy2_start_reg <= 16'd10 * cef_len;
+    copy2_end_reg <= 16'd18 * cef_len;
+    first_seg_end_reg <= cef_len;
+    final_start_reg <= final_start;
+    capture_end_reg <= (large_cef ? 16'd18 * cef_len : 16'd8 * cef_len) - 16'd1;
+    lag_base_reg <= final_start + {10'd0, pre_lags};
+    word_mask_reg <= cef_words[ADDR_W-1:0] - 5'd1;
+  end
+
+  // LANE CONTROL
+  wire signed [`AGC_IDX_W-1:0] pos_wide = $signed(slot_tag - start_idx_reg);
+  wire signed [     POS_W-1:0] pos = (pos_wide > POS_MAX) ? POS_MAX[POS_W-1:0] :
+      (pos_wide < POS_MIN) ? POS_MIN[POS_W-1:0] : pos_wide[POS_W-1:0];
+  wire [ADDR_W-1:0] cap_addr = (slot_tag[ADDR_W+2:3] - cef_idx[ADDR_W+2:3]) & word_mask_reg;
+
+  reg [LANES-1:0] lane_in;
+  reg [LANES-1:0] lane_init;
+  reg [LANES-1:0] lane_final;
+  reg [LANES-1:0] lane_neg;
+  reg [LANES-1:0] lane_xb;
+  reg [LANES-1:0] lane_copy2;
+  reg signed [POS_W-1:0] lane_pos;
+  reg signed [POS_W-1:0] seg_pos;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [POS_W-1:0] seg_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [2:0] seg;
+  reg in_copy1;
+  reg in_copy2;
+  integer j;
+
+  always @* begin
+    lane_in = {LANES{1'b0}};
+    lane_init = {LANES{1'b0}};
+    lane_final = {LANES{1'b0}};
+    lane_neg = {LANES{1'b0}};
+    lane_xb = {LANES{1'b0}};
+    lane_copy2 = {LANES{1'b0}};
+    for (j = 0; j < LANES; j = j + 1) begin
+      lane_pos = pos + j[POS_W-1:0];
+      in_copy1 = (lane_pos >= 0) && (lane_pos < $signed(window_len_reg));
+      in_copy2 = large_cef && (lane_pos >= $signed(copy2_start_reg)) &&
+          (lane_pos < $signed(copy2_end_reg));
+      seg_pos = in_copy2 ? lane_pos - $signed(copy2_start_reg) : lane_pos;
+      seg_wide = seg_pos >>> cef_log2;
+      seg = seg_wide[2:0];
+      lane_in[j] = in_copy1 || in_copy2;
+      lane_init[j] = in_copy1 && (lane_pos < $signed(first_seg_end_reg));
+      lane_final[j] = (lane_pos >= $signed(final_start_reg)) &&
+          (lane_pos <= $signed(capture_end_reg)) && (in_copy1 || in_copy2);
+      lane_neg[j] = SEG_NEG[seg];
+      lane_xb[j] = ~seg[0];
+      lane_copy2[j] = in_copy2;
+    end
+  end
+
+  // CAPTURE STATE
+  reg  cap_active_reg;
+  reg  cap_started_reg;
+  wire touches = |lane_in;
+  wire accept = cap_active_reg && slot_valid && touches;
+  wire late = accept && !cap_started_reg && (pos > 0);
+  wire last_beat = accept && (pos + 16'sd7 >= $signed(capture_end_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n || cap_flush) begin
+      cap_active_reg  <= 1'b0;
+      cap_started_reg <= 1'b0;
+    end else if (cap_arm) begin
+      cap_active_reg  <= 1'b1;
+      cap_started_reg <= 1'b0;
+    end else if (accept) begin
+      cap_started_reg <= 1'b1;
+      if (last_beat || late) begin
+        cap_active_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || cap_flush) begin
+      cap_late <= 1'b0;
+    end else begin
+      cap_late <= late;
+    end
+  end
+
+  // STAGE A
+  reg                                 a_valid;
+  reg                                 a_last;
+  reg                                 a_stream;
+  reg         [           ADDR_W-1:0] a_addr;
+  reg         [            LAG_W-1:0] a_lag0;
+  reg         [            LANES-1:0] a_in;
+  reg         [            LANES-1:0] a_init;
+  reg         [            LANES-1:0] a_final;
+  reg         [            LANES-1:0] a_neg;
+  reg         [            LANES-1:0] a_xb;
+  reg         [            LANES-1:0] a_copy2;
+  reg         [NC*2*`AGC_XBEAT_W-1:0] a_xc;
+  reg                                 r_valid;
+  reg         [                  1:0] r_kind;
+  reg                                 r_last;
+  reg         [           ADDR_W-1:0] r_word;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [            POS_W-1:0] lag0_full = pos - $signed(lag_base_reg);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n || cap_flush) begin
+      a_valid <= 1'b0;
+      r_valid <= 1'b0;
+    end else begin
+      a_valid <= accept && !late;
+      r_valid <= rd_req;
+    end
+  end
+
+  always @(posedge clk) begin
+    a_last <= last_beat;
+    a_stream <= |lane_final;
+    a_addr <= cap_addr;
+    a_lag0 <= lag0_full[LAG_W-1:0];
+    a_in <= lane_in;
+    a_init <= lane_init;
+    a_final <= lane_final;
+    a_neg <= lane_neg;
+    a_xb <= lane_xb;
+    a_copy2 <= lane_copy2;
+    a_xc <= slot_xc;
+    r_kind <= rd_kind;
+    r_last <= rd_last;
+    r_word <= rd_word;
+  end
+
+  // ACCUMULATOR RAMS
+  // The read select uses the capture flag, not the lane decode, to keep the tag-to-address
+  // path short. A capture beat outside the window reads a word and leaves it unwritten.
+  wire                 ram_rd_en = (cap_active_reg && slot_valid) || rd_req;
+  wire [   ADDR_W-1:0] ram_rd_addr = cap_active_reg ? cap_addr : rd_word;
+  wire [NC*WORD_W-1:0] ram_rd_data;
+  reg                  d_valid;
+  reg                  d_last;
+  reg                  d_stream;
+  reg  [   ADDR_W-1:0] d_addr;
+  reg  [    LAG_W-1:0] d_lag0;
+  reg  [    LANES-1:0] d_final;
+  reg  [NC*WORD_W-1:0] d_acc;
+
+  genvar c;
+  generate
+    for (c = 0; c < NC; c = c + 1) begin : g_ram
+      agc_ram_1r1w #(
+          .DATA_W(WORD_W),
+          .ADDR_W(ADDR_W)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (d_valid),
+          .wr_addr(d_addr),
+          .wr_data(d_acc[c*WORD_W+:WORD_W]),
+          .rd_en  (ram_rd_en),
+          .rd_addr(ram_rd_addr),
+          .rd_data(ram_rd_data[c*WORD_W+:WORD_W])
+      );
+    end
+  endgenerate
+
+  // STAGE B: ADD
+  wire [NC*WORD_W-1:0] sum;
+  genvar st;
+  genvar ln;
+  genvar part;
+  generate
+    for (c = 0; c < NC; c = c + 1) begin : g_chain
+      for (st = 0; st < NS; st = st + 1) begin : g_stream
+        for (ln = 0; ln < LANES; ln = ln + 1) begin : g_lane
+          for (part = 0; part < 2; part = part + 1) begin : g_part
+            localparam AT = ((c * NS + st) * LANES + ln) * ACC_C_W + part * ACC_W;
+            localparam XA_AT = (2 * c + st % 2) * `AGC_XBEAT_W + ln * 2 * `AGC_XC_W + part * XW;
+            localparam XB_AT = XA_AT + `AGC_XC_W;
+            wire signed [ACC_W-1:0] base = a_init[ln] ? {ACC_W{1'b0}} : ram_rd_data[AT+:ACC_W];
+            wire signed [   XW-1:0] term = a_xb[ln] ? a_xc[XB_AT+:XW] : a_xc[XA_AT+:XW];
+            wire negate = a_neg[ln] ^ (a_copy2[ln] && (st >= 2));
+            wire signed [ACC_W-1:0] term_wide = {{(ACC_W - XW) {term[XW-1]}}, term};
+            assign sum[AT+:ACC_W] = !a_in[ln] ? base : negate ? base - term_wide : base + term_wide;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n || cap_flush) begin
+      d_valid <= 1'b0;
+    end else begin
+      d_valid <= a_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    d_last <= a_last;
+    d_stream <= a_stream;
+    d_addr <= a_addr;
+    d_lag0 <= a_lag0;
+    d_final <= a_final;
+    d_acc <= sum;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || cap_flush) begin
+      cap_done <= 1'b0;
+    end else begin
+      cap_done <= d_valid && d_last;
+    end
+  end
+
+  // STAGE E: ROUND TO TAPS
+  wire                                        from_capture = d_valid && d_stream;
+  wire       [                 NC*WORD_W-1:0] round_src = from_capture ? d_acc : ram_rd_data;
+  wire       [                           3:0] round_shift = cef_log2 + {3'd0, large_cef};
+  reg        [NC*NS*LANES*`AGC_CIR_TAP_W-1:0] taps;
+  reg signed [                       ACC_W:0] biased;
+  reg signed [                       ACC_W:0] shifted;
+  reg        [                       ACC_W:0] half;
+  integer                                     idx;
+
+  always @* begin
+    half = {{ACC_W{1'b0}}, 1'b1} << (round_shift - 4'd1);
+    taps = {NC * NS * LANES * `AGC_CIR_TAP_W{1'b0}};
+    for (idx = 0; idx < NC * NS * LANES * 2; idx = idx + 1) begin
+      biased = $signed({round_src[idx*ACC_W+ACC_W-1], round_src[idx*ACC_W+:ACC_W]}) + $signed(half);
+      shifted = biased >>> round_shift;
+      if (shifted > 32767) begin
+        taps[idx*TAP_W+:TAP_W] = 16'h7fff;
+      end else if (shifted < -32768) begin
+        taps[idx*TAP_W+:TAP_W] = 16'h8000;
+      end else begin
+        taps[idx*TAP_W+:TAP_W] = shifted[TAP_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || cap_flush) begin
+      tap_valid <= 1'b0;
+    end else begin
+      tap_valid <= from_capture || r_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    tap_kind  <= from_capture ? KIND_STREAM : r_kind;
+    tap_last  <= from_capture ? d_last : r_last;
+    tap_word  <= from_capture ? d_addr : r_word;
+    tap_lag0  <= d_lag0;
+    tap_final <= from_capture ? d_final : {LANES{1'b1}};
+    tap_data  <= taps;
+  end
+
+endmodule

@@ -1,0 +1,430 @@
+// Tap powers, precursor search, noise sums and delay-spread check of the channel estimator.
+`include "agc_defs.vh"
+
+module agc_chan_est_stats #(
+    parameter NUM_CHAINS  = 2,
+    parameter NUM_STREAMS = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire arm,
+    input wire flush,
+
+    // Frame settings
+    input wire [               3:0] cef_log2,
+    input wire [               5:0] pre_lags,
+    input wire [               6:0] cir_len,
+    input wire [              15:0] pre_ratio,
+    input wire [              15:0] spread_ratio,
+    input wire [NUM_STREAMS*48-1:0] cef_floor,
+    input wire [              24:0] recip,
+    input wire [               4:0] nvar_shift,
+    input wire                      reread_started,
+
+    // Tap stream
+    input wire                                               tap_valid,
+    input wire [                                        1:0] tap_kind,
+    input wire                                               tap_last,
+    input wire [                                        4:0] tap_word,
+    input wire [                                        9:0] tap_lag0,
+    input wire [                                        7:0] tap_final,
+    input wire [NUM_CHAINS*NUM_STREAMS*8*`AGC_CIR_TAP_W-1:0] tap_data,
+
+    // Results
+    output reg [                       9:0] cut_start,
+    output reg                              spread,
+    output reg                              early_known,
+    output reg [                       9:0] early_end,
+    output reg                              cef_fail,
+    output reg                              noise_done,
+    output reg [NUM_CHAINS*`AGC_NVAR_W-1:0] nvar
+);
+
+  localparam NC = NUM_CHAINS;
+  localparam NS = NUM_STREAMS;
+  localparam LANES = `AGC_LANES;
+  localparam TAP_W = `AGC_CIR_W;
+  localparam POW_W = 32;
+  localparam LAG_W = 10;
+  localparam CHAIN_SUM_W = POW_W + 2;
+  localparam BEAT_SUM_W = CHAIN_SUM_W + 3;
+  localparam NOISE_W = 42;
+  localparam SLICE_W = 14;
+  localparam PART_W = SLICE_W + 25;
+  localparam PRODUCT_W = NOISE_W + 25;
+  localparam NVAR_W = `AGC_NVAR_W;
+  localparam HEAD_BEATS = 5;
+  localparam HEAD_LANES = HEAD_BEATS * LANES;
+  localparam [1:0] KIND_STREAM = 2'd0;
+  localparam [1:0] KIND_REREAD = 2'd1;
+
+  reg cut_known;
+  wire [8:0] cef_len = 9'd1 << cef_log2;
+  wire [8:0] lag_mask = cef_len - 9'd1;
+  wire signed [LAG_W-1:0] first_lag = -$signed({4'd0, pre_lags});
+  wire signed [LAG_W-1:0] window_end = $signed({1'b0, cef_len}) - $signed({4'd0, pre_lags});
+  wire signed [LAG_W-1:0] early_limit = early_known ? $signed(early_end) : window_end;
+  wire signed [LAG_W-1:0] cut_end = $signed(cut_start) + $signed({3'd0, cir_len});
+
+  // STAGE F: POWERS AND LANE LAGS
+  reg [NC*NS*LANES*POW_W-1:0] power;
+  reg [LANES*LAG_W-1:0] lane_lag;
+  reg [LANES-1:0] lane_ok;
+  reg signed [TAP_W-1:0] tap_i;
+  reg signed [TAP_W-1:0] tap_q;
+  reg signed [POW_W-1:0] square_i;
+  reg signed [POW_W-1:0] square_q;
+  reg signed [LAG_W-1:0] lag_now;
+  // Ring positions are taken modulo N_C, so bit 9 is unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [9:0] ring_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer idx;
+  integer j;
+
+  always @* begin
+    for (idx = 0; idx < NC * NS * LANES; idx = idx + 1) begin
+      tap_i = tap_data[idx*2*TAP_W+:TAP_W];
+      tap_q = tap_data[idx*2*TAP_W+TAP_W+:TAP_W];
+      square_i = tap_i * tap_i;
+      square_q = tap_q * tap_q;
+      power[idx*POW_W+:POW_W] = $unsigned(square_i) + $unsigned(square_q);
+    end
+    ring_pos = 10'd0;
+    for (j = 0; j < LANES; j = j + 1) begin
+      if (tap_kind == KIND_STREAM) begin
+        lag_now = $signed(tap_lag0) + j[LAG_W-1:0];
+        lane_ok[j] = tap_final[j];
+      end else begin
+        ring_pos = {2'd0, tap_word, 3'd0} + j[9:0] + 10'd1 + {4'd0, pre_lags};
+        lag_now = $signed({1'b0, ring_pos[8:0] & lag_mask}) - $signed({4'd0, pre_lags});
+        lane_ok[j] = (lag_now < early_limit);
+      end
+      lane_lag[j*LAG_W+:LAG_W] = lag_now;
+    end
+  end
+
+  reg                          f_valid;
+  reg  [                  1:0] f_kind;
+  reg                          f_last;
+  reg  [NC*NS*LANES*POW_W-1:0] f_power;
+  reg  [      LANES*LAG_W-1:0] f_lag;
+  reg  [            LANES-1:0] f_ok;
+  wire                         f_stream = f_valid && (f_kind == KIND_STREAM);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      f_valid <= 1'b0;
+    end else begin
+      f_valid <= tap_valid && (tap_kind == KIND_STREAM || tap_kind == KIND_REREAD);
+    end
+  end
+
+  always @(posedge clk) begin
+    f_kind <= tap_kind;
+    f_last <= tap_last;
+    f_power <= power;
+    f_lag <= lane_lag;
+    f_ok <= lane_ok;
+  end
+
+  // HEAD REGISTER
+  // The five beats up to the one holding lag 0 keep the scaled precursor powers of the
+  // diagonal CIRs, because the main tap that they are compared with arrives last.
+  reg         [NS*HEAD_LANES*POW_W-1:0] head_scaled;
+  reg         [   HEAD_BEATS*LAG_W-1:0] head_lag0;
+  reg         [         HEAD_BEATS-1:0] head_ok;
+  reg                                   head_frozen;
+  reg         [           NS*POW_W-1:0] main_power;
+  reg                                   main_new;
+  reg         [     NS*LANES*POW_W-1:0] scaled;
+  reg         [                   47:0] scaled_full;
+  reg         [                   39:0] scaled_ceil;
+  wire signed [              LAG_W-1:0] f_lag0 = f_lag[LAG_W-1:0];
+  wire                                  holds_main = (f_lag0 <= 0) && (f_lag0 > -10'sd8);
+  wire        [                    2:0] main_lane = 3'd0 - f_lag0[2:0];
+  reg         [           NS*POW_W-1:0] main_pick;
+  integer                               s;
+
+  always @* begin
+    for (s = 0; s < NS; s = s + 1) begin
+      main_pick[s*POW_W+:POW_W] = f_power[((s*NS+s)*LANES+{29'd0, main_lane})*POW_W+:POW_W];
+    end
+  end
+
+  always @* begin
+    for (s = 0; s < NS; s = s + 1) begin
+      for (j = 0; j < LANES; j = j + 1) begin
+        scaled_full = f_power[((s*NS+s)*LANES+j)*POW_W+:POW_W] * pre_ratio;
+        scaled_ceil = scaled_full[47:8] + {39'd0, |scaled_full[7:0]};
+        scaled[(s*LANES+j)*POW_W+:POW_W] = (|scaled_ceil[39:32]) ? {POW_W{1'b1}} :
+            scaled_ceil[POW_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || arm) begin
+      head_ok <= {HEAD_BEATS{1'b0}};
+      head_frozen <= 1'b0;
+      main_new <= 1'b0;
+    end else begin
+      main_new <= 1'b0;
+      if (f_stream && !head_frozen) begin
+        head_ok <= {1'b1, head_ok[HEAD_BEATS-1:1]};
+        if (holds_main) begin
+          head_frozen <= 1'b1;
+          main_new <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (f_stream && !head_frozen) begin
+      head_lag0 <= {f_lag0, head_lag0[HEAD_BEATS*LAG_W-1:LAG_W]};
+      for (s = 0; s < NS; s = s + 1) begin
+        head_scaled[s*HEAD_LANES*POW_W+:HEAD_LANES*POW_W] <= {
+          scaled[s*LANES*POW_W+:LANES*POW_W],
+          head_scaled[s*HEAD_LANES*POW_W+LANES*POW_W+:(HEAD_BEATS-1)*LANES*POW_W]
+        };
+        main_power[s*POW_W+:POW_W] <= main_pick[s*POW_W+:POW_W];
+      end
+    end
+  end
+
+  // PRECURSOR FLAGS AND PRIORITY
+  reg        [NS*LAG_W-1:0] first_precursor;
+  reg signed [   LAG_W-1:0] entry_lag;
+  reg        [   POW_W-1:0] entry_power;
+  integer                   entry;
+
+  always @* begin
+    for (s = 0; s < NS; s = s + 1) begin
+      first_precursor[s*LAG_W+:LAG_W] = {LAG_W{1'b0}};
+      for (entry = HEAD_LANES - 1; entry >= 0; entry = entry - 1) begin
+        entry_lag   = $signed(head_lag0[(entry>>3)*LAG_W+:LAG_W]) + $signed({7'd0, entry[2:0]});
+        entry_power = head_scaled[(s*HEAD_LANES+entry)*POW_W+:POW_W];
+        if (head_ok[entry>>3] && entry_lag >= first_lag && entry_lag < 0 &&
+            entry_power > main_power[s*POW_W+:POW_W]) begin
+          first_precursor[s*LAG_W+:LAG_W] = entry_lag;
+        end
+      end
+    end
+  end
+
+  reg [NS*LAG_W-1:0] precursor_reg;
+  reg                precursor_new;
+  reg [   NC*40-1:0] spread_floor;
+  reg [   NC*48-1:0] spread_full;
+  reg [        47:0] main_scaled;
+  reg                below_floor;
+
+  always @* begin
+    below_floor = 1'b0;
+    for (s = 0; s < NS; s = s + 1) begin
+      main_scaled = {8'd0, main_power[s*POW_W+:POW_W], 8'd0};
+      if (main_scaled < cef_floor[s*48+:48]) begin
+        below_floor = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || arm) begin
+      precursor_new <= 1'b0;
+      cef_fail <= 1'b0;
+    end else begin
+      precursor_new <= main_new;
+      cef_fail <= main_new && below_floor;
+    end
+  end
+
+  always @* begin
+    for (s = 0; s < NC; s = s + 1) begin
+      spread_full[s*48+:48] = main_power[s*POW_W+:POW_W] * spread_ratio;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (main_new) begin
+      precursor_reg <= first_precursor;
+      for (s = 0; s < NC; s = s + 1) begin
+        spread_floor[s*40+:40] <= spread_full[s*48+8+:40];
+      end
+    end
+  end
+
+  // JOINT TIMING
+  reg signed [LAG_W-1:0] joint;
+
+  always @* begin
+    joint = {LAG_W{1'b0}};
+    for (s = 0; s < NS; s = s + 1) begin
+      if ($signed(precursor_reg[s*LAG_W+:LAG_W]) < joint) begin
+        joint = precursor_reg[s*LAG_W+:LAG_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || arm) begin
+      cut_known <= 1'b0;
+      cut_start <= {LAG_W{1'b0}};
+    end else if (precursor_new) begin
+      cut_known <= 1'b1;
+      cut_start <= joint;
+    end
+  end
+
+  // STAGE G: CUT OR NOISE
+  wire classify = f_valid && ((f_kind == KIND_REREAD) ||
+      (cut_known && (early_known || !reread_started)));
+  reg [NC*LANES*CHAIN_SUM_W-1:0] chain_sum;
+  reg [LANES-1:0] outside;
+  reg spread_hit;
+  reg signed [LAG_W-1:0] lane_lag_now;
+  reg [POW_W-1:0] lane_power;
+  integer c;
+
+  always @* begin
+    for (j = 0; j < LANES; j = j + 1) begin
+      lane_lag_now = f_lag[j*LAG_W+:LAG_W];
+      outside[j]   = f_ok[j] && !(lane_lag_now >= $signed(cut_start) && lane_lag_now < cut_end);
+    end
+    spread_hit = 1'b0;
+    chain_sum  = {NC * LANES * CHAIN_SUM_W{1'b0}};
+    for (c = 0; c < NC; c = c + 1) begin
+      for (j = 0; j < LANES; j = j + 1) begin
+        for (s = 0; s < NS; s = s + 1) begin
+          lane_power = f_power[((c*NS+s)*LANES+j)*POW_W+:POW_W];
+          if (outside[j]) begin
+            chain_sum[(c*LANES+j)*CHAIN_SUM_W+:CHAIN_SUM_W] =
+                chain_sum[(c*LANES+j)*CHAIN_SUM_W+:CHAIN_SUM_W] + {2'd0, lane_power};
+            if ({8'd0, lane_power} > spread_floor[c*40+:40]) begin
+              spread_hit = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  reg                            g_valid;
+  reg                            g_last;
+  reg [NC*LANES*CHAIN_SUM_W-1:0] g_sum;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      g_valid <= 1'b0;
+      g_last  <= 1'b0;
+    end else begin
+      g_valid <= classify;
+      g_last  <= classify && f_last && (f_kind == KIND_REREAD);
+    end
+  end
+
+  always @(posedge clk) begin
+    g_sum <= chain_sum;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || arm) begin
+      spread <= 1'b0;
+      early_known <= 1'b0;
+      early_end <= {LAG_W{1'b0}};
+    end else if (classify) begin
+      spread <= spread || spread_hit;
+      if (f_kind == KIND_STREAM && !early_known) begin
+        early_known <= 1'b1;
+        early_end   <= f_lag0;
+      end
+    end
+  end
+
+  // STAGE H: LANE SUM
+  reg [NC*BEAT_SUM_W-1:0] beat_sum;
+
+  always @* begin
+    beat_sum = {NC * BEAT_SUM_W{1'b0}};
+    for (c = 0; c < NC; c = c + 1) begin
+      for (j = 0; j < LANES; j = j + 1) begin
+        beat_sum[c*BEAT_SUM_W+:BEAT_SUM_W] = beat_sum[c*BEAT_SUM_W+:BEAT_SUM_W] +
+            {3'd0, g_sum[(c*LANES+j)*CHAIN_SUM_W+:CHAIN_SUM_W]};
+      end
+    end
+  end
+
+  reg                     h_valid;
+  reg                     h_last;
+  reg [NC*BEAT_SUM_W-1:0] h_sum;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      h_valid <= 1'b0;
+      h_last  <= 1'b0;
+    end else begin
+      h_valid <= g_valid;
+      h_last  <= g_valid && g_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    h_sum <= beat_sum;
+  end
+
+  // STAGE I: NOISE ACCUMULATORS
+  reg [NC*NOISE_W-1:0] noise;
+
+  always @(posedge clk) begin
+    if (!rst_n || arm) begin
+      noise <= {NC * NOISE_W{1'b0}};
+      noise_done <= 1'b0;
+    end else begin
+      noise_done <= h_valid && h_last;
+      if (h_valid) begin
+        for (c = 0; c < NC; c = c + 1) begin
+          noise[c*NOISE_W+:NOISE_W] <= noise[c*NOISE_W+:NOISE_W] +
+              {{(NOISE_W - BEAT_SUM_W) {1'b0}}, h_sum[c*BEAT_SUM_W+:BEAT_SUM_W]};
+        end
+      end
+    end
+  end
+
+  // NOISE VARIANCE
+  // The three stages below run every cycle. The output reads start with noise_done and
+  // take four cycles to the first beat, so nvar is settled by then.
+  reg     [ NC*3*PART_W-1:0] partial;
+  reg     [NC*PRODUCT_W-1:0] product;
+  reg     [   PRODUCT_W-1:0] rounded;
+  reg     [   PRODUCT_W-1:0] round_half;
+  integer                    k;
+
+  always @(posedge clk) begin
+    for (c = 0; c < NC; c = c + 1) begin
+      for (k = 0; k < 3; k = k + 1) begin
+        partial[(c*3+k)*PART_W+:PART_W] <= noise[c*NOISE_W+k*SLICE_W+:SLICE_W] * recip;
+      end
+      product[c*PRODUCT_W+:PRODUCT_W] <=
+          {{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*3)*PART_W+:PART_W]} +
+          ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*3+1)*PART_W+:PART_W]} << SLICE_W) +
+          ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*3+2)*PART_W+:PART_W]} << (2 * SLICE_W));
+    end
+  end
+
+  reg [NC*NVAR_W-1:0] nvar_next;
+
+  always @* begin
+    round_half = {{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (nvar_shift - 5'd1);
+    for (c = 0; c < NC; c = c + 1) begin
+      rounded = (product[c*PRODUCT_W+:PRODUCT_W] + round_half) >> nvar_shift;
+      nvar_next[c*NVAR_W+:NVAR_W] = (|rounded[PRODUCT_W-1:NVAR_W]) ? {NVAR_W{1'b1}} :
+          rounded[NVAR_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    nvar <= nvar_next;
+  end
+
+endmodule
