@@ -311,13 +311,13 @@ The field ranges are in ``spec.rst``.
 ====  ============  ============  ==========================================================
 k     name          reset         fields
 ====  ============  ============  ==========================================================
-0     FRAME0        0x00001776    [2:0] L-STF length log2, [6:4] STF length log2,
-                                  [10:8] CEF length log2, [13:12] modulation (0 QPSK,
+0     FRAME0        0x00001776    [3:0] L-STF length log2, [7:4] STF length log2,
+                                  [11:8] CEF length log2, [13:12] modulation (0 QPSK,
                                   1 16-QAM, 2 64-QAM)
 1     FRAME1        0x00040E20    [7:0] ``R_L``, [15:8] ``R_S``, [23:16] ``R_X``
 2     FRAME2        0x10400010    [12:0] ``N_B``, [22:16] ``L_CIR``, [29:24] ``W_P``
 3     DET0          0x20001000    [15:0] low threshold, [31:16] verify threshold, UQ12.4
-4     DET1          0x00800104    [3:0] ``K_V``, [9:4] ``K_P``, [31:16] peak-to-mean floor
+4     DET1          0x00400104    [3:0] ``K_V``, [9:4] ``K_P``, [31:16] peak-to-mean floor
                                   UQ12.4
 5     SYNC0         0x00400100    [15:0] STF peak threshold, [31:16] CEF power ratio UQ8.8
 6     CFO_LIMIT     0x00014F21    [23:0] CFO magnitude limit, 2^-24 cycle per chip

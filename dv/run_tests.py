@@ -88,9 +88,9 @@ def run_one(args, row):
     if status == "PASS":
         with open(log_path) as log:
             text = log.read()
-        lines = [line.strip() for line in text.splitlines()]
-        if not any(line.startswith("PASS") for line in lines) or any(
-                line.startswith("FAIL") for line in lines):
+        tokens = [line.split() for line in text.splitlines()]
+        if not any("PASS" in words for words in tokens) or any(
+                "FAIL" in words for words in tokens):
             status, reason = "FAIL", "no PASS line, or a FAIL line, in the log"
     return name, status, reason, time.time() - start, log_path
 

@@ -14,3 +14,7 @@ rtl/agc_derot_resamp.v
 rtl/agc_regs_axil.v
 rtl/agc_regs_status_fifo.v
 rtl/agc_regs.v
+rtl/agc_chan_est_recip.v
+rtl/agc_chan_est_acc.v
+rtl/agc_chan_est_stats.v
+rtl/agc_chan_est.v

@@ -6,11 +6,11 @@
 `define AGC_DEF_FRAME1     32'h0004_0E20     // R_L 32, R_S 14, R_X 4
 `define AGC_DEF_FRAME2     32'h1040_0010     // N_B 16, L_CIR 64, W_P 16
 `define AGC_DEF_DET0       32'h2000_1000     // low 256, verify 512
-`define AGC_DEF_DET1       32'h0080_0104     // K_V 4, K_P 16, peak-to-mean 8
+`define AGC_DEF_DET1       32'h0040_0104     // K_V 4, K_P 16, peak-to-mean 4
 `define AGC_DEF_SYNC0      32'h0040_0100     // STF peak 256, CEF ratio 0.25
 `define AGC_DEF_CFO_LIMIT  32'h0001_4F21     // 9 MHz at 1.76 GS/s
 `define AGC_DEF_SCO_K      32'h0003_00F5     // 150 GHz carrier
-`define AGC_DEF_CE0        32'h0010_0080     // precursor 0.5 (-3 dB), delay spread 0.0625
+`define AGC_DEF_CE0        32'h0010_1000     // precursor 16.0 (12 dB), delay spread 0.0625
 `define AGC_DEF_IN0        32'h10C8_1FFA     // DC shift 10, clip 511, 200 clips, dropout 16
 `define AGC_DEF_IN1        32'h0840_4008     // window 2^8 beats, target 1024, 64 dropout beats, hold 8
 `define AGC_DEF_EQ0        32'h0400_4410     // LLR scale 16, K_G 4, phase gain 4, GI ratio 4.0

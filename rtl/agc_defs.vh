@@ -17,6 +17,7 @@
 `define AGC_XC_W           40                // {Q, I} of one correlation
 `define AGC_XAB_W          80                // {XB, XA} per lane
 `define AGC_XBEAT_W        640               // 8 lanes of {XB, XA}
+`define AGC_CORR_LAT       9                 // correlator input to output, cycles
 
 // GOLAY VECTOR WORD: delay exponent of stage k at [3k+2:3k], weight bit of stage k at [24+k]
 `define AGC_GOLAY_W        32
@@ -116,7 +117,7 @@
 `define AGC_CFG_WORDS      24
 `define AGC_CFG_W          768
 `define AGC_CFG(bus, word, hi, lo) bus[32*(word)+(hi):32*(word)+(lo)]
-`define AGC_CW_FRAME0      0                 // [2:0] L-STF log2, [6:4] STF log2, [10:8] CEF log2, [13:12] modulation
+`define AGC_CW_FRAME0      0                 // [3:0] L-STF log2, [7:4] STF log2, [11:8] CEF log2, [13:12] modulation
 `define AGC_CW_FRAME1      1                 // [7:0] R_L, [15:8] R_S, [23:16] R_X
 `define AGC_CW_FRAME2      2                 // [12:0] N_B, [22:16] L_CIR, [29:24] W_P
 `define AGC_CW_DET0        3                 // [15:0] low threshold, [31:16] verify threshold, UQ12.4
