@@ -1,0 +1,254 @@
+Equalizer output and demapper (agc_eq_demap)
+============================================
+
+The unit takes the equalized bins of every stream, transforms each block back to the
+time domain, tracks the residual phase and the noise level on the guard intervals, and
+turns the 448 data symbols of a block into 6-bit max-log LLRs. Each stream has its own
+output FIFO and AXI4-Stream port. The unit also keeps the admission and terminator
+reservations of the output FIFOs and builds the status record of every frame.
+
+All streams run in lockstep. Every block of every stream passes the same fixed-latency
+pipeline, and nothing inside a block ever stalls, because the admission rule below
+guarantees FIFO room before a block enters the forward FFT.
+
+Ports
+-----
+
+=====================  ===========  ====  =============================================
+port                   width        dir   meaning
+=====================  ===========  ====  =============================================
+``eqb_*``              see streams  in    equalized bin stream
+``term_valid``,        1, 592       in    terminator token and its frame descriptor
+``term_ctx``
+``blk_admit``          1            in    a block was admitted into the forward FFT
+``blk_admit_beats``    6            in    LLR beats of that block (14, 28 or 42)
+``eq_room_beats``      10           out   beats that may still be admitted
+``frame_reserve``      1            in    a frame started, reserve its terminator beat
+``term_slot_free``     1            out   every FIFO can take one more terminator
+``eq_gi_abort``        1            out   pulse, ``K_G`` missed GIs in a row
+``eq_gi_abort_frame``  32           out   frame number of that frame
+``m_axis_llr_*``       per stream   out   LLR beats, TLAST, TUSER (error flag)
+``rec_valid``,         1, 448       out   status record pulse and its contents
+``rec_data``
+=====================  ===========  ====  =============================================
+
+Frames on the input
+-------------------
+
+The first ``eqb_first`` after reset or after a terminator token starts a frame, and
+that block is block 0. Its ``eqb_beta_inv`` is taken with its ``eqb_last`` and used for
+every block of the frame. The per-block fields (modulation, ``LLR_SCALE``, ``K_G``,
+``PHASE_GAIN``, GI word, GI ratio, frame number) are taken from ``eqb_ctx`` with each
+``eqb_first``. Every frame ends with exactly one terminator token, after its blocks.
+The token's descriptor is the base of the frame's record.
+
+Time domain and scaling
+-----------------------
+
+Each stream has its own inverse FFT (bit-reversed in, natural out), whose output is
+``2^10 beta_s x[n]`` as 16-bit I and Q. We multiply it by the frame's ``beta_inv``:
+
+``y[n] = sat16((y_ifft[n] * beta_inv + 2^13) >> 14)``
+
+so ``y = 2^10`` is a unit amplitude. Beats 0 to 55 of a block are its 448 data
+symbols, and beats 56 to 63 are the 64 chips of the GI that follows them (the block's
+trailing GI). Shifts of signed values are arithmetic, so ``>>`` rounds towards minus
+infinity, and ``sat16`` clamps to -32768..32767.
+
+GI tracking
+-----------
+
+The reference GI ``G[n]`` (n = 0..63, values +1 or -1) is Ga of the frame's GI word,
+built with the Golay recursion of the internal streams note, where recursion step
+``k = 1..6`` uses stage ``k - 1`` of the word. For the trailing GI of block ``b`` and
+each stream, with ``r[n] = y[448 + n]``:
+
+=============  ======================================================================
+quantity       definition
+=============  ======================================================================
+correlation    ``c = sum_n G[n] r[n]`` (complex, exact, nominally ``2^16``)
+power          ``P = sum_n |r[n]|^2`` (exact)
+missed         ``|c|^2 < 2^30``, that is the gain is below half the expected one
+error var.     ``e = clamp(floor((64 P - |c|^2) / 4096), 16, 2^24 - 1)``, unit ``2^-20``
+phase          ``phi = angle(c)``, 16 bits, ``2^16`` is one turn
+=============  ======================================================================
+
+``e`` is the residual of the least-squares fit of ``(c / 64) G[n]`` to the GI, so it
+is measured after phase and gain correction (its mean is ``63/64`` of the noise
+variance). We use the exact ``c`` in ``e`` because a truncated gain makes ``e``
+follow single-LSB changes of the samples at high SNR. A block's GI counts as missed
+when it is missed on any stream.
+
+The phase loop runs per stream on 16-bit phases that wrap. With ``theta_b`` the phase
+used for block ``b`` and ``PG`` the ``PHASE_GAIN`` field:
+
+``theta_0 = 0``, ``theta_{b+1} = theta_b + ((phi_b - theta_b) >> PG)``
+
+where the difference is taken as a signed 16-bit value before the shift. The angle
+comes from a 14-iteration CORDIC on ``c >> 6``, which is within a few LSB of the
+exact angle when the GI is found.
+
+Phase correction
+----------------
+
+Block ``b`` is rotated by ``-theta_b``. A second CORDIC gives ``C = cos(theta)`` and
+``S = sin(theta)`` scaled by ``2^14`` (within 2 LSB), and
+
+``yr_I = sat16((y_I C + y_Q S + 2^13) >> 14)``,
+``yr_Q = sat16((y_Q C - y_I S + 2^13) >> 14)``.
+
+Noise variance
+--------------
+
+The noise variance ``sigma2`` of block 0 is ``clamp((beta_inv - 2^14) * 64, 16, 2^24 - 1)``
+in the same ``2^-20`` unit, so it is ``1/beta - 1`` with no division. Block ``b > 0``
+uses ``e`` of the trailing GI of block ``b - 1``, with no smoothing.
+
+LLRs
+----
+
+The rotated symbol is normalized to the constellation grid, ``u = yr / (2^10 d)``,
+where ``d`` is ``1/sqrt(2)``, ``1/sqrt(10)`` or ``1/sqrt(42)``, so the points sit at odd
+integers. ``u`` is computed per axis as ``(yr * K + 2^14) >> 15`` with ``K`` = 11585,
+25905 or 53090, gives 8 fractional bits, and is clamped to ``+-8191/256``. For each bit
+of the Gray mapping the max-log LLR in nats is
+
+``Lambda = d^2 (min_{s in S1} (u - s)^2 - min_{s in S0} (u - s)^2) / sigma2``
+
+over the axis points ``S0`` and ``S1`` that carry 0 and 1 in that bit, with ``sigma2``
+taken as a fraction of the unit symbol energy (``sigma2 / 2^20``). The output is
+
+``L = clamp(round(Lambda * LLR_SCALE / 8), -31, 31)``
+
+so the default ``LLR_SCALE`` of 16 gives two LSB per nat. A positive ``L`` means bit 0,
+and the sign bit of ``L`` is the hard decision. We compute ``Lambda`` from the
+piecewise-linear form of the max-log expression, which is exact, and ``1/sigma2`` from
+the reciprocal unit. Against a double-precision model that starts from the same bins
+the testbench allows 2 LSB per LLR, and it compares the hard decision exactly wherever
+the model's unrounded value is at least 2.5 LSB from zero. The 2 LSB differences occur
+after a missed GI, whose phase is taken from noise.
+
+Packing and output
+------------------
+
+A beat holds 64 LLRs, slot ``i`` at bits ``[6i+5:6i]``. Slots are filled in stream bit
+order, so symbol ``k`` contributes its I bits and then its Q bits, and a symbol may
+straddle two beats. A block is 14, 28 or 42 beats for QPSK, 16-QAM and 64-QAM.
+
+Each stream has an ``agc_fifo`` of 256 beats, whose word is ``{tuser, tlast, llr[383:0]}``.
+The streams always receive the same beat structure.
+
+=============================================  =========================================
+frame outcome                                  last beat of the frame
+=============================================  =========================================
+last block delivered, its trailing GI found    last LLR beat, TLAST, TUSER 0
+last block delivered, its trailing GI missed   last LLR beat, TLAST, TUSER 1
+token with a nonzero error code                extra beat of zero LLRs, TLAST, TUSER 1
+``K_G`` missed GIs in a row                    extra beat of zero LLRs, TLAST, TUSER 1
+=============================================  =========================================
+
+A token with a nonzero code adds its terminator beat after the blocks delivered before
+it. A token that finds the frame already ended by its last block adds nothing. A token
+with code zero whose frame has not ended also adds a terminator beat, and the record
+then carries the truncation warning.
+
+Missed GIs and aborts
+---------------------
+
+We count missed GIs per frame (saturating at 255) and the missed GIs in a row. When a
+block other than the frame's last completes its ``K_G``-th missed GI in a row
+(``K_G`` = 0 disables this), its LLRs are still delivered, and then:
+
+- the terminator beat is written right after its last LLR beat,
+- ``eq_gi_abort`` pulses with the frame number,
+- every later block of the frame and its terminator token are discarded, and the
+  token's descriptor is kept only for the record, whose error code is ``TRUNCATED``.
+
+The trailing GI of the frame's last block is the final GI of the frame. A missed final
+GI never aborts. It finishes the frame with TUSER 1 and the ``TRUNCATED`` warning.
+
+Flow control and reservations
+-----------------------------
+
+For every stream we keep ``room = 256 - count - inflight - term_reserved``, where
+``count`` is the FIFO occupancy, ``inflight`` the beats admitted and not yet written
+and ``term_reserved`` the terminator beats reserved and not yet used.
+
+- ``blk_admit`` adds ``blk_admit_beats`` to ``inflight``. Every LLR beat written, or
+  discarded after an abort, takes one away.
+- ``frame_reserve`` adds one to ``term_reserved``. Writing the frame's TLAST beat, data
+  or terminator, takes it away.
+- ``eq_room_beats`` is ``max(0, min_s room_s - 1)`` and ``term_slot_free`` is
+  ``min_s room_s >= 1``. Both are registered and include every event up to the cycle
+  before. We hold one beat back from admission because an admission and a frame
+  reservation can arrive in the same cycle.
+
+The checker asserts that no FIFO ever refuses a write and that ``count`` never exceeds
+256. The FIFO sizing works out as follows at 64-QAM, which fills 42 beats per 64
+cycles:
+
+- A block is reserved from its admission until its last LLR beat is written. Our own
+  part of that is 182 cycles from its first bin to its last LLR beat, and with about
+  100 cycles of forward FFT and weight apply before it the total is about 280 cycles.
+  At 64-QAM that holds at most 184 beats reserved (42 beats per 64 cycles).
+- Up to four terminator beats are reserved (one per frame with a status slot), and one
+  beat is held back, so a steady stream with an always-ready sink needs
+  ``184 + 4 + 1 + 42 = 231`` beats of room before each admission. The 256-beat FIFO
+  meets this, so admission never starves at full rate.
+- Under a sink stall the occupancy grows by 42 beats per 64 cycles. Admission continues
+  while ``count <= 256 - 231 = 25``, so the FIFO alone absorbs a stall of 38 cycles with
+  no pause in admission. A longer stall pauses admission, the FIFO still receives every
+  reserved beat and never overflows, and the block buffer before the forward FFT holds
+  the blocks meanwhile.
+- A sink within the 12.5 % allowance drains 56 beats per 64 cycles against 42 filled,
+  so the backlog of any burst is cleared at 14 beats per 64 cycles and the occupancy
+  stays bounded.
+
+Status record
+-------------
+
+After the frame's TLAST beat is in every FIFO and its token has arrived, ``rec_valid``
+pulses once with ``rec_data``. Records leave in frame order. The record is the token's
+descriptor with these fields replaced.
+
+==================  =====================================================================
+field               value
+==================  =====================================================================
+``ERROR``           ``TRUNCATED`` if we aborted the frame, else the token's code
+``WARN``            the token's warnings, plus bit ``TRUNCATED`` for a missed final GI or
+                    an unended frame, plus bit ``GI_ERROR`` (below)
+``SNR``             per stream ``s`` at ``[320+16s+15 : 320+16s]``, signed Q8.8 dB, unused
+                    streams zero
+``BLOCKS``          blocks whose LLRs were delivered
+``MISSED_GI``       missed GIs of delivered blocks, saturating at 255
+==================  =====================================================================
+
+With ``N`` delivered blocks and ``E_s`` the sum of ``e`` over their trailing GIs on
+stream ``s``, the SNR is ``10 log10(2^20 N / E_s)`` and is zero when ``N`` is zero. We
+compute it from a 128-entry table of ``10 log10`` of the mantissa, so it is within
+0.05 dB of the formula. ``GI_ERROR`` is set when on any stream the mean error variance
+exceeds the variance predicted at block 0 times the GI ratio, exactly when
+``4 E_s > N * (beta_inv_s - 2^14) * GI_RATIO`` with ``beta_inv_s`` of block 0 and
+``GI_RATIO`` in UQ8.8.
+
+Latency
+-------
+
+The pipeline from the inverse FFT output to the FIFO write is fixed. The trailing GI of
+block ``b`` sets the phase and noise variance of block ``b + 1``, so the data beats wait
+in a 28-cycle delay line (``agc_ram_1r1w``) while the GI is measured. The first LLR beat
+of a QPSK frame is valid at the output ``L_ifft + 46`` cycles after the last ``eqb``
+beat of block 0, where ``L_ifft`` is the inverse FFT's latency (68 cycles with the
+current inverse FFT). The reciprocal unit may take at most 21 cycles, and the checker
+asserts that the phase, the noise scale and the GI result of every block are ready in
+time.
+
+Tests
+-----
+
+``dv/unit/eq_demap`` drives blocks built from known QPSK, 16-QAM and 64-QAM symbols
+with noise, a small phase drift and ``beta``, through both inverse FFTs, with random
+sink backpressure and stall bursts. It covers a token with an error code after two
+blocks, a frame with no blocks, a missed final GI, ``K_G`` missed GIs in a row with
+the discarded remainder, the ``GI_ERROR`` warning and every record field. Record SNRs
+are compared within 16 LSB (0.06 dB).

@@ -1,0 +1,211 @@
+// Handshake, ordering and timing rules of the equalizer output and demapper.
+module agc_eq_demap_chk #(
+    parameter NUM_STREAMS = 2
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       eqb_valid,
+    input logic                       eqb_first,
+    input logic                       eqb_last,
+    input logic                       term_valid,
+    input logic                       desc_push_ready,
+    input logic                       tok_push_ready,
+    input logic                       desc_valid,
+    input logic [    NUM_STREAMS-1:0] ifft_valid_all,
+    input logic [    NUM_STREAMS-1:0] ifft_first_all,
+    input logic                       d0_first,
+    input logic                       block_first_scale,
+    input logic [    NUM_STREAMS-1:0] rot_ready,
+    input logic [    NUM_STREAMS-1:0] scale_ready,
+    input logic [    NUM_STREAMS-1:0] gi_done,
+    input logic                       pk_valid,
+    input logic                       pk_last,
+    input logic                       pk_fill_empty,
+    input logic [NUM_STREAMS*384-1:0] m_axis_llr_tdata,
+    input logic [    NUM_STREAMS-1:0] m_axis_llr_tvalid,
+    input logic [    NUM_STREAMS-1:0] m_axis_llr_tready,
+    input logic [    NUM_STREAMS-1:0] m_axis_llr_tlast,
+    input logic [    NUM_STREAMS-1:0] m_axis_llr_tuser
+);
+
+  // INPUT CONTRACT
+  a_term_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(eqb_valid && term_valid));
+  a_block_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (eqb_valid && eqb_first) |=> (eqb_valid && !eqb_first && !eqb_last) [* 62] ##1 (eqb_valid && eqb_last));
+  a_desc_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (eqb_valid && eqb_last) |-> desc_push_ready);
+  a_token_room :
+  assert property (@(posedge clk) disable iff (!rst_n) term_valid |-> tok_push_ready);
+
+  // TRANSFORMS IN LOCKSTEP
+  a_ifft_lockstep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ifft_valid_all == {NUM_STREAMS{ifft_valid_all[0]}}) && (ifft_first_all == {NUM_STREAMS{ifft_first_all[0]}}));
+  a_ifft_desc :
+  assert property (@(posedge clk) disable iff (!rst_n) (ifft_valid_all[0] && ifft_first_all[0]) |-> desc_valid);
+
+  // BLOCK PARAMETERS READY BEFORE THEIR FIRST BEAT
+  logic rot_fresh;
+  logic scale_fresh;
+  logic gi_fresh;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rot_fresh   <= 1'b0;
+      scale_fresh <= 1'b0;
+      gi_fresh    <= 1'b0;
+    end else begin
+      if (rot_ready[0]) rot_fresh <= 1'b1;
+      else if (d0_first) rot_fresh <= 1'b0;
+      if (scale_ready[0]) scale_fresh <= 1'b1;
+      else if (block_first_scale) scale_fresh <= 1'b0;
+      if (gi_done[0]) gi_fresh <= 1'b1;
+      else if (pk_valid && pk_last) gi_fresh <= 1'b0;
+    end
+  end
+
+  a_rotation_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) d0_first |-> rot_fresh);
+  a_scale_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) block_first_scale |-> scale_fresh);
+  a_gi_before_end :
+  assert property (@(posedge clk) disable iff (!rst_n) (pk_valid && pk_last) |-> gi_fresh);
+  a_gi_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) gi_done[0] |-> !gi_fresh);
+  a_pack_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) (pk_valid && pk_last) |-> pk_fill_empty);
+
+  // AXI4-STREAM STABILITY
+  genvar s;
+  generate
+    for (s = 0; s < NUM_STREAMS; s++) begin : g_axis
+      a_llr_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (m_axis_llr_tvalid[s] && !m_axis_llr_tready[s]) |=> (m_axis_llr_tvalid[s]
+          && $stable(
+          m_axis_llr_tdata[384*s+:384]
+      ) && $stable(
+          m_axis_llr_tlast[s]
+      ) && $stable(
+          m_axis_llr_tuser[s]
+      )));
+    end
+  endgenerate
+
+endmodule
+
+// Reservation and FIFO rules of the output stage.
+module agc_eq_output_chk #(
+    parameter NUM_STREAMS = 2
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     fifo_write,
+    input logic [  NUM_STREAMS-1:0] fifo_ready,
+    input logic [NUM_STREAMS*9-1:0] fifo_count,
+    input logic [             10:0] inflight_reg,
+    input logic [              5:0] term_reserved_reg,
+    input logic [              9:0] eq_room_beats,
+    input logic                     term_slot_free,
+    input logic                     pk_valid,
+    input logic                     tok_take,
+    input logic                     write_data,
+    input logic                     term_write,
+    input logic                     blk_admit,
+    input logic [              5:0] blk_admit_beats
+);
+
+  localparam int DEPTH = 256;
+
+  int room_min;
+  always_comb begin
+    room_min = DEPTH;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      int room;
+      room = DEPTH - int'(fifo_count[9*s+:9]) - int'(inflight_reg) - int'(term_reserved_reg);
+      if (room < room_min) room_min = room;
+    end
+  end
+
+  // FIFOS NEVER REFUSE OR OVERFILL
+  a_no_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_write |-> (&fifo_ready));
+  genvar g;
+  generate
+    for (g = 0; g < NUM_STREAMS; g++) begin : g_count
+      a_depth :
+      assert property (@(posedge clk) disable iff (!rst_n) fifo_count[9*g+:9] <= DEPTH);
+    end
+  endgenerate
+
+  // RESERVATIONS
+  a_room_formula :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (int'(eq_room_beats) == ((room_min > 1) ? room_min - 1 : 0)) &&
+      (term_slot_free == (room_min >= 1)));
+  a_room_nonneg :
+  assert property (@(posedge clk) disable iff (!rst_n) room_min >= 0);
+  a_inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_reg <= DEPTH);
+  a_admit_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_admit |-> (blk_admit_beats <= eq_room_beats));
+
+  // ONE WRITE A CYCLE
+  a_token_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) tok_take |-> !pk_valid);
+  a_single_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_data && term_write));
+
+endmodule
+
+bind agc_eq_demap agc_eq_demap_chk #(
+    .NUM_STREAMS(NUM_STREAMS)
+) u_agc_eq_demap_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .eqb_valid        (eqb_valid),
+    .eqb_first        (eqb_first),
+    .eqb_last         (eqb_last),
+    .term_valid       (term_valid),
+    .desc_push_ready  (desc_push_ready),
+    .tok_push_ready   (tok_push_ready),
+    .desc_valid       (desc_valid),
+    .ifft_valid_all   (ifft_valid_all),
+    .ifft_first_all   (ifft_first_all),
+    .d0_first         (d0_first),
+    .block_first_scale(sb_first_reg[6]),
+    .rot_ready        (rot_ready),
+    .scale_ready      (scale_ready),
+    .gi_done          (gi_done),
+    .pk_valid         (pk_valid),
+    .pk_last          (pk_last),
+    .pk_fill_empty    (pk_fill_empty),
+    .m_axis_llr_tdata (m_axis_llr_tdata),
+    .m_axis_llr_tvalid(m_axis_llr_tvalid),
+    .m_axis_llr_tready(m_axis_llr_tready),
+    .m_axis_llr_tlast (m_axis_llr_tlast),
+    .m_axis_llr_tuser (m_axis_llr_tuser)
+);
+
+bind agc_eq_output agc_eq_output_chk #(
+    .NUM_STREAMS(NUM_STREAMS)
+) u_agc_eq_output_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fifo_write       (fifo_write),
+    .fifo_ready       (fifo_ready),
+    .fifo_count       (fifo_count),
+    .inflight_reg     (inflight_reg),
+    .term_reserved_reg(term_reserved_reg),
+    .eq_room_beats    (eq_room_beats),
+    .term_slot_free   (term_slot_free),
+    .pk_valid         (pk_valid),
+    .tok_take         (tok_take),
+    .write_data       (write_data),
+    .term_write       (term_write),
+    .blk_admit        (blk_admit),
+    .blk_admit_beats  (blk_admit_beats)
+);

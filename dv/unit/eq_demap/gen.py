@@ -1,0 +1,285 @@
+#!/usr/bin/env python3
+"""Vectors for the equalizer output and demapper unit test."""
+import os
+import sys
+
+import numpy as np
+
+NS = 2
+CTX_W = 592
+BIN_W = 18
+ERR_NONE, ERR_NO_CEF, ERR_TRUNCATED, ERR_OVERFLOW = 0, 5, 4, 7
+WARN_TRUNCATED, WARN_GI_ERROR = 2, 4
+GI_WORD = 0x0D00B154
+LLR_TOL = 2
+SNR_TOL = 16
+
+GRID = {0: 1, 1: 2, 2: 3}                      # bits per axis
+DSQ = {0: 1 / 2, 1: 1 / 10, 2: 1 / 42}
+LEVELS = {1: [((), 1)], 2: [((0,), 1), ((1,), 3)], 3: [((0, 0), 1), ((0, 1), 3), ((1, 1), 5), ((1, 0), 7)]}
+
+
+def golay_a(word, length_log2=6):
+    a = np.zeros(1 << length_log2)
+    b = np.zeros(1 << length_log2)
+    a[0] = b[0] = 1
+    for k in range(length_log2):
+        delay = 1 << ((word >> (3 * k)) & 7)
+        weight = -1 if (word >> (24 + k)) & 1 else 1
+        shifted = np.concatenate([np.zeros(delay), b[:-delay]])
+        a, b = weight * a + shifted, weight * a - shifted
+    return a
+
+
+def axis_points(m):
+    """Map of bit tuples to odd amplitudes for one axis, sign bit first."""
+    points = {}
+    for sign in (0, 1):
+        for magnitude_bits, amplitude in LEVELS[m]:
+            points[(sign,) + magnitude_bits] = (1 - 2 * sign) * amplitude
+    return points
+
+
+def modulate(bits, m):
+    points = axis_points(m)
+    scale = np.sqrt(DSQ[{1: 0, 2: 1, 3: 2}[m]])
+    groups = bits.reshape(-1, 2 * m)
+    i = np.array([points[tuple(g[:m])] for g in groups])
+    q = np.array([points[tuple(g[m:])] for g in groups])
+    return scale * (i + 1j * q)
+
+
+def maxlog(u, m):
+    """Max-log LLR per bit of one axis in grid units, brute force over the points."""
+    points = axis_points(m)
+    out = np.zeros((len(u), m))
+    for bit in range(m):
+        zero = np.array([v for k, v in points.items() if k[bit] == 0])
+        one = np.array([v for k, v in points.items() if k[bit] == 1])
+        d0 = np.min((u[:, None] - zero[None, :]) ** 2, axis=1)
+        d1 = np.min((u[:, None] - one[None, :]) ** 2, axis=1)
+        out[:, bit] = d1 - d0
+    return out
+
+
+def bitrev9(x):
+    return int(f"{x:09b}"[::-1], 2)
+
+
+BITREV = np.array([bitrev9(i) for i in range(512)])
+
+
+def field(value, lo):
+    return int(value) << lo
+
+
+def make_ctx(frame, mod, scale, kg, pg, ratio, error=0, warn=0):
+    ctx = field(frame & 0xFFFFFFFF, 0) | field(0x1234, 32) | field(error, 96) | field(warn, 104)
+    ctx |= field(0xABCD, 192) | field(7, 397)
+    ctx |= field(mod, 512) | field(16, 514) | field(scale, 527) | field(kg, 535) | field(pg, 539)
+    ctx |= field(GI_WORD, 543) | field(ratio, 576)
+    return ctx
+
+
+class Frame:
+    def __init__(self, frame, mod, blocks, snr_db, rng, scale=16, kg=4, pg=1, ratio=1024,
+                 pred_var=None, missed=(), code=None, code_after=None):
+        self.frame, self.mod, self.blocks, self.rng = frame, mod, blocks, rng
+        self.var = 10 ** (-snr_db / 10)
+        self.pred = self.var if pred_var is None else pred_var
+        self.scale, self.kg, self.pg, self.ratio = scale, kg, pg, ratio
+        self.missed = set(missed)
+        self.code = code
+        self.code_after = code_after
+
+
+def run_stream_model(frame, bins_q, beta_q, gi):
+    """Returns per block LLR values (float, before rounding) and GI results."""
+    m = GRID[frame.mod]
+    theta = 0
+    results = []
+    sigma_first = min(max((beta_q - 16384) * 64, 16), (1 << 24) - 1)
+    sigma = sigma_first
+    for b, bins in enumerate(bins_q):
+        y_ifft = np.fft.ifft(bins)
+        y_ifft = np.round(y_ifft.real) + 1j * np.round(y_ifft.imag)
+        yi = (y_ifft.real.astype(np.int64) * beta_q + 8192) >> 14
+        yq = (y_ifft.imag.astype(np.int64) * beta_q + 8192) >> 14
+        yi, yq = np.clip(yi, -32768, 32767), np.clip(yq, -32768, 32767)
+        ri, rq = yi[448:], yq[448:]
+        ci = int(np.sum(gi * ri))
+        cq = int(np.sum(gi * rq))
+        gi_, gq = ci >> 6, cq >> 6
+        csq = ci * ci + cq * cq
+        power = int(np.sum(ri * ri + rq * rq))
+        err = min(max((64 * power - csq) >> 12, 16), (1 << 24) - 1)
+        missed = csq < (1 << 30)
+        angle = int(np.round(np.angle(gi_ + 1j * gq) / (2 * np.pi) * 65536)) & 0xFFFF
+        # data of this block
+        rot = np.exp(-1j * 2 * np.pi * theta / 65536)
+        y = (yi[:448] + 1j * yq[:448]) * rot / 1024
+        u = y / np.sqrt(DSQ[frame.mod])
+        ui = np.clip(u.real, -8191 / 256, 8191 / 256)
+        uq = np.clip(u.imag, -8191 / 256, 8191 / 256)
+        lam_i = maxlog(ui, m) * DSQ[frame.mod] / (sigma / 2 ** 20)
+        lam_q = maxlog(uq, m) * DSQ[frame.mod] / (sigma / 2 ** 20)
+        llr = np.concatenate([lam_i, lam_q], axis=1).reshape(-1) * frame.scale / 8
+        results.append((llr, err, missed))
+        diff = (angle - theta) & 0xFFFF
+        if diff >= 32768:
+            diff -= 65536
+        theta = (theta + (diff >> frame.pg)) & 0xFFFF
+        sigma = err
+    return results
+
+
+def main():
+    out = sys.argv[1]
+    os.makedirs(out, exist_ok=True)
+    rng = np.random.default_rng(7)
+    gi = golay_a(GI_WORD).astype(np.int64)
+
+    frames = [
+        Frame(100, 0, 3, 8.0, rng, pg=1),
+        Frame(101, 1, 3, 18.0, rng, pg=2),
+        Frame(102, 2, 3, 25.0, rng, pg=1),
+        Frame(103, 2, 2, 40.0, rng, pg=0, scale=4),
+        Frame(104, 1, 2, 20.0, rng, code=ERR_OVERFLOW),
+        Frame(105, 0, 0, 20.0, rng, code=ERR_NO_CEF),
+        Frame(106, 0, 2, 12.0, rng, missed={1}),
+        Frame(107, 1, 5, 20.0, rng, kg=2, missed={1, 2}, code=ERR_TRUNCATED),
+        Frame(108, 0, 2, 10.0, rng, pred_var=0.01, ratio=512),
+        Frame(109, 1, 2, 20.0, rng, pg=3),
+    ]
+
+    events, bins_lines = [], []
+    llr_lines = [[] for _ in range(NS)]
+    records, aborts = [], []
+    for f in frames:
+        m = GRID[f.mod]
+        beta = 1 / (1 + f.pred)
+        beta_q = [min(int(round((1 / beta) * 16384)), 65535)] * NS
+        phase0 = rng.uniform(-0.05, 0.05, NS)
+        drift = rng.uniform(-2e-5, 2e-5, NS)
+        blocks_q = [[] for _ in range(NS)]
+        for b in range(f.blocks):
+            for s in range(NS):
+                bits = rng.integers(0, 2, 448 * 2 * m)
+                x = np.concatenate([modulate(bits, m), gi.astype(complex)])
+                if b in f.missed or (f.code_after is not None and b >= f.code_after):
+                    x[448:] = 0
+                noise = np.sqrt(f.var / 2) * (rng.standard_normal(512) + 1j * rng.standard_normal(512))
+                n = np.arange(512) + 512 * b
+                rx = (x + noise) * np.exp(1j * (phase0[s] + drift[s] * n))
+                spec = np.fft.fft(1024 * beta * rx)
+                qi = np.clip(np.round(spec.real), -(1 << 17), (1 << 17) - 1)
+                qq = np.clip(np.round(spec.imag), -(1 << 17), (1 << 17) - 1)
+                blocks_q[s].append(qi + 1j * qq)
+        # bins file, bit-reversed order
+        for b in range(f.blocks):
+            for beat in range(64):
+                word = 0
+                for s in range(NS):
+                    for j in range(8):
+                        k = BITREV[8 * beat + j]
+                        v = blocks_q[s][b][k]
+                        lane = ((int(v.imag) & 0x3FFFF) << 18) | (int(v.real) & 0x3FFFF)
+                        word |= lane << (36 * (8 * s + j))
+                bins_lines.append(word)
+        # model
+        model = [run_stream_model(f, blocks_q[s], beta_q[s], gi) for s in range(NS)]
+        # delivery and endings
+        run = 0
+        delivered = 0
+        missed_count = 0
+        err_sum = [0] * NS
+        aborted = False
+        ended = False
+        trunc = False
+        beats = [[] for _ in range(NS)]
+        for b in range(f.blocks):
+            miss = any(model[s][b][2] for s in range(NS))
+            last = b == f.blocks - 1
+            run = run + 1 if miss else 0
+            delivered += 1
+            missed_count += int(miss)
+            for s in range(NS):
+                err_sum[s] += model[s][b][1]
+                llr = model[s][b][0]
+                for beat in range(14 * m):
+                    seg = llr[64 * beat:64 * beat + 64]
+                    is_last = last and beat == 14 * m - 1
+                    beats[s].append((seg, is_last, is_last and miss))
+            if last:
+                ended = True
+                trunc = trunc or miss
+            if not last and miss and f.kg and run >= f.kg:
+                aborted = True
+                aborts.append(f.frame)
+                for s in range(NS):
+                    beats[s].append((None, True, True))
+                ended = True
+                break
+        code = f.code if f.code is not None else ERR_NONE
+        if not ended:
+            for s in range(NS):
+                beats[s].append((None, True, True))
+            if code == ERR_NONE:
+                trunc = True
+        for s in range(NS):
+            for seg, tlast, tuser in beats[s]:
+                if seg is None:
+                    exp = np.zeros(64, dtype=int)
+                    hard = (1 << 64) - 1
+                else:
+                    exp = np.clip(np.round(seg), -31, 31).astype(int)
+                    hard = sum(1 << i for i in range(64) if abs(seg[i]) >= LLR_TOL + 0.5)
+                word = 0
+                for i in range(64):
+                    word |= (int(exp[i]) & 0x3F) << (6 * i)
+                llr_lines[s].append((int(tlast) << 449) | (int(tuser) << 448) | (hard << 384) | word)
+        # record
+        snr = []
+        gi_error = False
+        for s in range(NS):
+            if delivered:
+                snr.append(int(np.round(256 * 10 * np.log10(2 ** 20 * delivered / err_sum[s]))) & 0xFFFF)
+                gi_error |= 4 * err_sum[s] > delivered * max(beta_q[s] - 16384, 0) * f.ratio
+            else:
+                snr.append(0)
+        warn = (int(trunc) << WARN_TRUNCATED) | (int(gi_error) << WARN_GI_ERROR)
+        error = ERR_TRUNCATED if aborted else code
+        rec = f.frame | (error << 32) | (warn << 40) | (delivered << 48) | (missed_count << 64)
+        for s in range(NS):
+            rec |= snr[s] << (72 + 16 * s)
+        rec |= SNR_TOL << 136
+        records.append(rec)
+        # input events
+        for b in range(f.blocks):
+            flags = 1 | (int(b == f.blocks - 1) << 1) | (int(b == 0) << 2) | (m << 4)
+            ctx = make_ctx(f.frame, f.mod, f.scale, f.kg, f.pg, f.ratio)
+            beta_word = 0
+            for s in range(NS):
+                beta_word |= beta_q[s] << (16 * s)
+            events.append((ctx << (16 * NS + 8)) | (beta_word << 8) | flags)
+        ctx = make_ctx(f.frame, f.mod, f.scale, f.kg, f.pg, f.ratio, error=code)
+        events.append((ctx << (16 * NS + 8)) | (int(f.blocks == 0) << 2))
+
+    def write(name, lines, digits):
+        with open(os.path.join(out, name), "w") as handle:
+            for line in lines:
+                handle.write(f"{line:0{digits}x}\n")
+
+    width = CTX_W + 16 * NS + 8
+    write("events.hex", events, (width + 3) // 4)
+    write("bins.hex", bins_lines, (NS * 288 + 3) // 4)
+    for s in range(NS):
+        write(f"llr_s{s}.hex", llr_lines[s], 113)
+    write("records.hex", records, 38)
+    write("aborts.hex", aborts or [0], 8)
+    write("counts.hex", [len(events), len(bins_lines) // 64, len(llr_lines[0]), len(records), len(aborts),
+                         LLR_TOL], 8)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,335 @@
+// Unit test of agc_eq_demap against vectors from gen.py.
+`include "agc_defs.vh"
+
+module tb_eq_demap;
+
+  localparam int NS = 2;
+  localparam int EVENT_W = `AGC_CTX_W + 16 * NS + 8;
+  localparam int BINS_W = NS * 288;
+  localparam int LLR_LINE_W = 450;
+  localparam int REC_LINE_W = 152;
+  localparam int MAX_EVENTS = 256;
+  localparam int MAX_BLOCKS = 256;
+  localparam int MAX_BEATS = 4096;
+  localparam int MAX_RECORDS = 64;
+  localparam int WATCHDOG = 400000;
+  localparam int READY_PCT = 75;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT
+  logic                          eqb_valid;
+  logic                          eqb_first;
+  logic                          eqb_last;
+  logic [ NS*8*`AGC_BIN_C_W-1:0] eqb_bins;
+  logic                          eqb_frame_last;
+  logic [        `AGC_CTX_W-1:0] eqb_ctx;
+  logic [    NS*`AGC_BETA_W-1:0] eqb_beta_inv;
+  logic                          term_valid;
+  logic [        `AGC_CTX_W-1:0] term_ctx;
+  logic                          blk_admit;
+  logic [                   5:0] blk_admit_beats;
+  logic [                   9:0] eq_room_beats;
+  logic                          frame_reserve;
+  logic                          term_slot_free;
+  logic                          eq_gi_abort;
+  logic [                  31:0] eq_gi_abort_frame;
+  logic [NS*`AGC_LLR_BEAT_W-1:0] m_axis_llr_tdata;
+  logic [                NS-1:0] m_axis_llr_tvalid;
+  logic [                NS-1:0] m_axis_llr_tready;
+  logic [                NS-1:0] m_axis_llr_tlast;
+  logic [                NS-1:0] m_axis_llr_tuser;
+  logic                          rec_valid;
+  logic [        `AGC_REC_W-1:0] rec_data;
+
+  agc_eq_demap #(
+      .NUM_CHAINS (NS),
+      .NUM_STREAMS(NS)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .eqb_valid        (eqb_valid),
+      .eqb_first        (eqb_first),
+      .eqb_last         (eqb_last),
+      .eqb_bins         (eqb_bins),
+      .eqb_frame_last   (eqb_frame_last),
+      .eqb_ctx          (eqb_ctx),
+      .eqb_beta_inv     (eqb_beta_inv),
+      .term_valid       (term_valid),
+      .term_ctx         (term_ctx),
+      .blk_admit        (blk_admit),
+      .blk_admit_beats  (blk_admit_beats),
+      .eq_room_beats    (eq_room_beats),
+      .frame_reserve    (frame_reserve),
+      .term_slot_free   (term_slot_free),
+      .eq_gi_abort      (eq_gi_abort),
+      .eq_gi_abort_frame(eq_gi_abort_frame),
+      .m_axis_llr_tdata (m_axis_llr_tdata),
+      .m_axis_llr_tvalid(m_axis_llr_tvalid),
+      .m_axis_llr_tready(m_axis_llr_tready),
+      .m_axis_llr_tlast (m_axis_llr_tlast),
+      .m_axis_llr_tuser (m_axis_llr_tuser),
+      .rec_valid        (rec_valid),
+      .rec_data         (rec_data)
+  );
+
+  // VECTORS
+  logic  [   EVENT_W-1:0] event_mem[   MAX_EVENTS];
+  logic  [    BINS_W-1:0] bins_mem [64*MAX_BLOCKS];
+  logic  [LLR_LINE_W-1:0] llr_mem_0[    MAX_BEATS];
+  logic  [LLR_LINE_W-1:0] llr_mem_1[    MAX_BEATS];
+  logic  [REC_LINE_W-1:0] rec_mem  [  MAX_RECORDS];
+  logic  [          31:0] abort_mem[  MAX_RECORDS];
+  logic  [          31:0] count_mem[            6];
+  string                  vec_dir;
+
+  int num_events, num_blocks, num_beats, num_records, num_aborts, llr_tol;
+  int errors, cycles;
+  int beats_seen[NS];
+  int records_seen, aborts_seen;
+  int value_checks, hard_checks, value_max_diff;
+  bit driving_done;
+  longint last_block0_cycle, first_llr_cycle;
+
+  task automatic fail(input string text);
+    errors++;
+    $error("%s", text);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("vec_dir=%s", vec_dir)) vec_dir = "build/h5/vec";
+    $readmemh({vec_dir, "/counts.hex"}, count_mem);
+    $readmemh({vec_dir, "/events.hex"}, event_mem);
+    $readmemh({vec_dir, "/bins.hex"}, bins_mem);
+    $readmemh({vec_dir, "/llr_s0.hex"}, llr_mem_0);
+    $readmemh({vec_dir, "/llr_s1.hex"}, llr_mem_1);
+    $readmemh({vec_dir, "/records.hex"}, rec_mem);
+    $readmemh({vec_dir, "/aborts.hex"}, abort_mem);
+    num_events  = count_mem[0];
+    num_blocks  = count_mem[1];
+    num_beats   = count_mem[2];
+    num_records = count_mem[3];
+    num_aborts  = count_mem[4];
+    llr_tol     = count_mem[5];
+  end
+
+  // BLOCK AND TOKEN DRIVER, ACTING AS THE FORWARD SIDE
+  initial begin
+    int block_index;
+    logic [EVENT_W-1:0] ev;
+    logic [7:0] flags;
+    int beats;
+    eqb_valid = 0;
+    eqb_first = 0;
+    eqb_last = 0;
+    eqb_bins = '0;
+    eqb_frame_last = 0;
+    eqb_ctx = '0;
+    eqb_beta_inv = '0;
+    term_valid = 0;
+    term_ctx = '0;
+    blk_admit = 0;
+    blk_admit_beats = 0;
+    frame_reserve = 0;
+    driving_done = 0;
+    last_block0_cycle = -1;
+    first_llr_cycle = -1;
+    block_index = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    for (int e = 0; e < num_events; e++) begin
+      ev = event_mem[e];
+      flags = ev[7:0];
+      if (flags[2]) begin
+        while (!term_slot_free) @(posedge clk);
+        frame_reserve <= 1'b1;
+        @(posedge clk);
+        frame_reserve <= 1'b0;
+      end
+      if (flags[0]) begin
+        beats = 14 * (flags[5:4]);
+        while (eq_room_beats < beats) @(posedge clk);
+        blk_admit <= 1'b1;
+        blk_admit_beats <= beats[5:0];
+        @(posedge clk);
+        blk_admit <= 1'b0;
+        for (int b = 0; b < 64; b++) begin
+          eqb_valid <= 1'b1;
+          eqb_first <= (b == 0);
+          eqb_last <= (b == 63);
+          eqb_bins <= bins_mem[64*block_index+b];
+          eqb_frame_last <= (b == 0) ? flags[1] : 1'bx;
+          eqb_ctx <= (b == 0) ? ev[EVENT_W-1-:`AGC_CTX_W] : 'x;
+          eqb_beta_inv <= (b == 63) ? ev[8+:16*NS] : 'x;
+          @(posedge clk);
+          if (b == 63 && e == 0) last_block0_cycle = cycles;
+        end
+        eqb_valid <= 1'b0;
+        eqb_first <= 1'b0;
+        eqb_last  <= 1'b0;
+        block_index++;
+      end else begin
+        term_valid <= 1'b1;
+        term_ctx   <= ev[EVENT_W-1-:`AGC_CTX_W];
+        @(posedge clk);
+        term_valid <= 1'b0;
+      end
+      if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 6)) @(posedge clk);
+    end
+    driving_done = 1;
+  end
+
+  // LLR SINK WITH RANDOM READY AND STALL BURSTS
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    for (int s = 0; s < NS; s++) begin
+      if (!rst_n) m_axis_llr_tready[s] <= 1'b0;
+      else if ((cycles % 1500) >= 1380) m_axis_llr_tready[s] <= 1'b0;
+      else m_axis_llr_tready[s] <= ($urandom_range(0, 99) < READY_PCT);
+    end
+  end
+
+  // LLR CHECK
+  always @(posedge clk) begin
+    if (rst_n && m_axis_llr_tvalid[0] && first_llr_cycle < 0) first_llr_cycle = cycles;
+    if (rst_n) begin
+      for (int s = 0; s < NS; s++) begin
+        if (m_axis_llr_tvalid[s] && m_axis_llr_tready[s]) begin
+          logic [LLR_LINE_W-1:0] line;
+          if (beats_seen[s] >= num_beats) begin
+            fail($sformatf("stream %0d: extra beat", s));
+          end else begin
+            line = (s == 0) ? llr_mem_0[beats_seen[s]] : llr_mem_1[beats_seen[s]];
+            if (m_axis_llr_tlast[s] !== line[449] || m_axis_llr_tuser[s] !== line[448]) begin
+              fail($sformatf(
+                   "stream %0d beat %0d: tlast %b tuser %b, expected %b %b",
+                   s,
+                   beats_seen[s],
+                   m_axis_llr_tlast[s],
+                   m_axis_llr_tuser[s],
+                   line[449],
+                   line[448]
+                   ));
+            end
+            for (int i = 0; i < 64; i++) begin
+              int got, want, diff;
+              got  = $signed(m_axis_llr_tdata[384*s+6*i+:6]);
+              want = $signed(line[6*i+:6]);
+              diff = (got > want) ? got - want : want - got;
+              value_checks++;
+              if (diff > value_max_diff) value_max_diff = diff;
+              if (diff > llr_tol) begin
+                fail($sformatf(
+                     "stream %0d beat %0d slot %0d: LLR %0d, expected %0d",
+                     s,
+                     beats_seen[s],
+                     i,
+                     got,
+                     want
+                     ));
+              end
+              if (line[384+i]) begin
+                hard_checks++;
+                if (m_axis_llr_tdata[384*s+6*i+5] !== line[6*i+5]) begin
+                  fail($sformatf(
+                       "stream %0d beat %0d slot %0d: hard decision differs", s, beats_seen[s], i));
+                end
+              end
+            end
+          end
+          beats_seen[s]++;
+        end
+      end
+    end
+  end
+
+  // RECORD AND ABORT CHECK
+  always @(posedge clk) begin
+    if (rst_n && rec_valid) begin
+      if (records_seen >= num_records) begin
+        fail("extra record");
+      end else begin
+        logic [REC_LINE_W-1:0] want;
+        int tol;
+        want = rec_mem[records_seen];
+        tol  = want[151:136];
+        if (rec_data[`AGC_REC_FRAME_NUM] !== want[31:0])
+          fail($sformatf("record %0d: frame", records_seen));
+        if (rec_data[`AGC_REC_ERROR] !== want[39:32])
+          fail($sformatf(
+               "record %0d: error %0d, expected %0d",
+               records_seen,
+               rec_data[`AGC_REC_ERROR],
+               want[39:32]
+               ));
+        if (rec_data[`AGC_REC_WARN] !== want[47:40])
+          fail(
+              $sformatf(
+              "record %0d: warn %b, expected %b", records_seen, rec_data[`AGC_REC_WARN], want[47:40]
+              ));
+        if (rec_data[`AGC_REC_BLOCKS] !== want[60:48])
+          fail($sformatf(
+               "record %0d: blocks %0d, expected %0d",
+               records_seen,
+               rec_data[`AGC_REC_BLOCKS],
+               want[60:48]
+               ));
+        if (rec_data[`AGC_REC_MISSED_GI] !== want[71:64])
+          fail($sformatf(
+               "record %0d: missed %0d, expected %0d",
+               records_seen,
+               rec_data[`AGC_REC_MISSED_GI],
+               want[71:64]
+               ));
+        if (rec_data[`AGC_REC_START_IDX] !== 32'h1234 || rec_data[`AGC_REC_MAIN_TONE] !== 64'hABCD)
+          fail($sformatf("record %0d: descriptor fields", records_seen));
+        for (int s = 0; s < NS; s++) begin
+          int got, exp_snr;
+          got = $signed(rec_data[320+16*s+:16]);
+          exp_snr = $signed(want[72+16*s+:16]);
+          if (got - exp_snr > tol || exp_snr - got > tol)
+            fail(
+                $sformatf(
+                "record %0d stream %0d: SNR %0d, expected %0d (Q8.8)", records_seen, s, got, exp_snr
+                ));
+        end
+      end
+      records_seen++;
+    end
+    if (rst_n && eq_gi_abort) begin
+      if (aborts_seen >= num_aborts || eq_gi_abort_frame !== abort_mem[aborts_seen])
+        fail($sformatf("unexpected GI abort of frame %0d", eq_gi_abort_frame));
+      aborts_seen++;
+    end
+  end
+
+  // END AND WATCHDOG
+  initial begin
+    wait (rst_n);
+    while (!(driving_done && records_seen >= num_records && beats_seen[0] >= num_beats
+             && beats_seen[NS-1] >= num_beats)) begin
+      @(posedge clk);
+      if (cycles > WATCHDOG) begin
+        $display("FAIL eq_demap: watchdog, beats %0d/%0d records %0d/%0d", beats_seen[0],
+                 num_beats, records_seen, num_records);
+        $fatal(1, "watchdog");
+      end
+    end
+    repeat (200) @(posedge clk);
+    if (aborts_seen != num_aborts)
+      fail($sformatf("GI aborts %0d, expected %0d", aborts_seen, num_aborts));
+    if (m_axis_llr_tvalid != '0) fail("beats left in the output FIFOs");
+    $display(
+        "eq_demap: %0d beats per stream, %0d records, %0d LLR values (max diff %0d), %0d hard decisions",
+        num_beats, records_seen, value_checks, value_max_diff, hard_checks);
+    $display("eq_demap: first LLR %0d cycles after the last bin of block 0",
+             first_llr_cycle - last_block0_cycle);
+    if (errors == 0) $display("PASS eq_demap");
+    else $display("FAIL eq_demap: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
