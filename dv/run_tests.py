@@ -2,6 +2,7 @@
 """Runs the test list of one build in parallel and prints one line per test."""
 import argparse
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -88,9 +89,7 @@ def run_one(args, row):
     if status == "PASS":
         with open(log_path) as log:
             text = log.read()
-        tokens = [line.split() for line in text.splitlines()]
-        if not any("PASS" in words for words in tokens) or any(
-                "FAIL" in words for words in tokens):
+        if not re.search(r"\bPASS\b", text) or re.search(r"\bFAIL\b", text):
             status, reason = "FAIL", "no PASS line, or a FAIL line, in the log"
     return name, status, reason, time.time() - start, log_path
 

@@ -1,0 +1,12 @@
++incdir+rtl
+rtl/agc_fft_twiddle_rom.v
+rtl/agc_fft_sdf.v
+rtl/agc_fft_lanes.v
+rtl/agc_fft_w8.v
+rtl/agc_fft_twiddle.v
+rtl/agc_fft_round.v
+rtl/agc_recip_seed_rom.v
+rtl/agc_recip.v
+rtl/agc_fft512.v
+rtl/agc_ifft512.v
+dv/unit/fft/tb_fft.sv
