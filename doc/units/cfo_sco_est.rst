@@ -1,0 +1,122 @@
+CFO and SCO estimator
+=====================
+
+``agc_cfo_sco_est`` is shared by all chains. During the L-STF it sums the peak
+autocorrelation of every verified chain, runs the boundary test of eq. 20 on the
+stream-combined sum and turns that sum into the coarse CFO (eq. 22 with lag 64).
+During the STF it captures slot A at each chain's STF main tone, forms the fine CFO over
+lag ``N_S`` and the STF peak powers, and checks the stream count. SCO follows from the
+CFO by eq. 23 with the register constant. One pipelined CORDIC serves both steps.
+
+The front end supports ``N_L = 64`` only (FRAME0[2:0] = 6), because the detector's
+period and the coarse lag are both 64 samples. ``R_S`` must be at least 14.
+
+L-STF peak autocorrelation
+--------------------------
+
+The sequencer gives the frame's start index ``s`` (period 0 of the reference chain),
+the reference chain and the member mask. For a report of a member chain with index
+``n`` and ``XA`` of 18-bit I and Q:
+
+.. code-block:: text
+
+   r      = (n - s + 32) mod 2^32
+   l      = r >> 6                        period number
+   off    = (r mod 64) - 32               offset from the reference, -32 .. 31
+   x      = (XA_I >> 2) + j (XA_Q >> 2)   16-bit parts, arithmetic shift
+   AC(c)  = conj(x_previous) x            exact, from the chain's second report on
+
+The chain's offset of its latest report is kept for the record and the STF. Seven
+cycles after the reference chain's report of period ``l``, the AC of every chain that
+has one for period ``l`` is summed into ``AC_l``. Chain reports are kept by period
+parity, which covers offsets of ``+-32`` samples.
+
+Boundary test
+-------------
+
+``S_l`` is the sum of ``AC_m`` over the periods before ``l`` (45-bit parts). Both
+``AC_l`` and ``S_l`` are scaled by the shift that brings ``S_l`` to 20 bits:
+
+.. code-block:: text
+
+   b   = (S_re xor sign(S_re)) or (S_im xor sign(S_im))
+   e   = h - 18 if the highest set bit h of b is 19 or more, else 0
+   Sn  = sat20(S_l >> e),   An = sat20(AC_l >> e)       (arithmetic shifts)
+   boundary at l  if  An_re Sn_re + An_im Sn_im < 0 and S_l has at least one term
+
+Coarse CFO
+----------
+
+After each period the normalized ``Sn`` of the new sum goes through the CORDIC, so the
+angle of ``S_l`` is ready when period ``l`` is tested. At the first boundary the
+estimator reports ``bnd_valid`` with ``p_b``, the reference chain's report index of that
+period, and
+
+.. code-block:: text
+
+   coarse = angle(Sn_l) >> 6        signed 24-bit, 2^-24 cycle per chip
+   coarse_range = |coarse| > CFO_LIMIT[23:0]
+
+The angle is ``atan2`` in 2^-24 cycle modulo 2^24 (a full turn). ``bnd_valid`` comes
+at most 6 cycles after the test.
+
+STF captures
+------------
+
+At ``stf_start`` the estimator sets, per chain, the STF main tones
+
+.. code-block:: text
+
+   q_k(c) = p_b + (k + 1) N_S + off(c),    k = R_S - 11 .. R_S - 4
+
+where ``off(c)`` is the chain's L-STF offset, or 0 for a chain outside the member mask.
+These are eight peaks. Periods 0 to ``R_S - 12`` let the derotator and slot A settle,
+and the last three periods before the CEF leave time to load the result. For every
+capture the estimator takes slot A's ``XA[q_k]`` (20-bit parts) and the chain's
+detector power ``W`` of the same cycle.
+
+Fine CFO
+--------
+
+.. code-block:: text
+
+   y_k   = (XA_I >> 4) + j (XA_Q >> 4)                  16-bit parts
+   F(c)  = sum over the seven pairs of  conj(y_{k-1}) y_k  >> 3   (per part, arithmetic)
+   F     = sum of F(c) over the member chains
+   residual = angle(sat20(F >> e_F)) >> K_S             (same normalization as above)
+   fine  = coarse + residual   (modulo 2^24),   fine_range = |fine| > CFO_LIMIT
+
+``fine_valid`` carries the total, the stream-count result and the powers.
+
+Stream count and STF power
+--------------------------
+
+For each chain, with ``X2 = sum of XA_I^2 + XA_Q^2`` over the eight captures and
+``W2`` the sum of the eight detector powers:
+
+.. code-block:: text
+
+   pass(c)       = (X2 << (18 - 2 K_S))  >  SYNC0[15:0] * W2
+   stf_power(c)  = min(X2 >> (2 K_S - 3), 2^32 - 1)
+
+The test is ``mean(|XA|^2) / N_S^2 > (SYNC0[15:0] / 4096) * (W / 64)``, the STF main-tone
+power against the mean input power per sample, with SYNC0[15:0] in UQ4.12. The default
+256 (1/16) passes a stream down to about -10 dB per chain and rejects an absent stream,
+whose ratio is about ``1 / N_S``. ``stf_power`` is the mean peak power in ``|8 h|^2``
+units (``|XA|^2 >> (2 K_S - 6)`` averaged). Every chain is checked, members or not.
+
+SCO
+---
+
+``sco = sat16((cfo * SCO_K[23:0]) >> 20)`` in 2^-28 sample per sample, computed from the
+coarse CFO at the boundary and again from the total at ``fine_valid``, two cycles later.
+It is recorded only.
+
+CORDIC
+------
+
+``agc_cordic`` is a vectoring CORDIC with 20 iterations, two per pipeline stage after a
+half-plane fold, and a latency of 11 cycles at one operation per cycle. Inputs are
+20-bit signed and six guard bits are carried. Its unit test
+(``dv/unit/cordic``) checks 2010 vectors, axes and the fold included, against
+``atan2`` within 16 units of 2^-24 cycle and the fixed latency.

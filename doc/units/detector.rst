@@ -1,0 +1,189 @@
+Detector
+========
+
+There is one detector per chain. It sits on the chain's search correlator, which is
+loaded with ``S_L`` (``N_L = 2^K_L`` chips) and runs in every cycle, in and out of
+frames. The detector finds L-STF candidates with the power-normalized Golay
+correlation of eqs. 5 to 8 of the first reference document, verifies that the peak
+recurs every 64 samples, and then reports the locked peak once per period to the
+sequencer and the CFO estimator. Eight samples are handled per cycle and nothing is
+divided.
+
+Detection metric
+----------------
+
+For sample ``n`` the correlator gives ``XA[n]`` (``{Q, I}``, exact) and the input
+sample ``r[n]``. The detector takes I and Q of ``XA`` saturated to 18 bits, which is
+exact for 12-bit input and ``N_L <= 64``, and forms
+
+.. code-block:: text
+
+   M[n]    = XA_I[n]^2 + XA_Q[n]^2
+   P[n]    = M[n] + M[n-1]                       (numerator of eq. 5)
+   E[b]    = sum over the 8 samples of beat b of r_I^2 + r_Q^2
+   W[b]    = E[b] + E[b-1] + ... + E[b-7]         (64-sample power)
+   S[b]    = sum of P[n] over the same 64 samples
+
+Beat ``b`` holds samples ``8b`` to ``8b+7``. All eight lanes of a beat share ``W[b]``
+and ``S[b]``, so a lane's power window is the 64 samples ending with its beat rather
+than with the sample itself. We accept the offset of up to seven samples to avoid
+eight multipliers per threshold. The thresholds are UQ12.4 register values, and each
+comparison is exact integer arithmetic:
+
+.. code-block:: text
+
+   low[n]  = P[n] * 1024 > DET0[15:0]  * W[b]     (eq. 6, low threshold)
+   ver[n]  = P[n] * 1024 > DET0[31:16] * W[b]     (verify threshold)
+   ptm[n]  = P[n] * 1024 > DET1[31:16] * S[b]     (peak-to-mean floor)
+   peak[n] = ver[n] and ptm[n]
+
+``P * 1024 > th * W`` is ``P-NGC > th / 16`` with P-NGC of eq. 5, and
+``P * 1024 > floor * S`` is ``P / mean(P) > floor / 16``. A constant tone has a
+peak-to-mean ratio near 1, so it never gives ``peak``.
+
+Recurrence counters
+-------------------
+
+A counter ``C[phi]`` (6 bits, saturating at 63) is kept for each of the 64 phases
+``phi = n mod 64``. With ``hit[n] = peak[n-1] or peak[n] or peak[n+1]``, the counter of
+``n mod 64`` is updated once per period when sample ``n`` is processed:
+
+.. code-block:: text
+
+   C[n mod 64] = hit[n] ? min(C + 1, 63) : 0
+
+``C[n mod 64]`` is then the number of consecutive periods, ending at ``n``, in which a
+peak was found within one sample of ``n``. The counters run without a break, whatever
+the detector state, so a preamble that starts while another candidate is being checked
+is counted from its first period.
+
+Single low-threshold crossings are common on noise (about one sample in ten at the
+default threshold), so a candidate that never recurred is released without a count.
+
+Candidate search
+----------------
+
+The detector has four states.
+
+=========  ================================================================
+state      behaviour
+=========  ================================================================
+SEARCH     waits for the first sample with ``low`` (``n_c``, eq. 6)
+SCAN       keeps the largest ``P`` among samples with ``low`` from the crossing
+           beat to the end of the eighth beat after it (65 to 72 samples,
+           eq. 7), giving ``n_f``
+CAND       candidate main tone ``n_m``, checked once per period
+LOCK       verified, reports the peak at ``n_m + 64 l`` every period
+=========  ================================================================
+
+At the end of the scan the main tone is ``n_m = n_f - 1`` if ``M[n_f - 1] > M[n_f]``
+and ``n_m = n_f`` otherwise (eq. 8). The candidate is held as its phase
+``n_m mod 64``.
+
+In CAND, every update of the candidate's counter is a check:
+
+- if the counter is at least ``K_V + 1`` (``K_V`` = DET1[3:0]), the candidate is
+  verified, which means the main tone and ``K_V`` recurrences, and the state is LOCK;
+- if the counter is 0, the candidate fails and the detector re-arms on the best peak of
+  the current period, which is the largest ``P`` with ``low`` in the eight beats ending
+  with the failing check's beat. ``ev_false_start`` is pulsed if the candidate had
+  recurred at least once (a check saw a counter of 2 or more). The eq. 8
+  choice is applied to it and it becomes the new candidate, whose counter already
+  holds every period it has recurred. If no sample of those eight beats had ``low``,
+  the state is SEARCH.
+
+Because the re-armed candidate lies in the eight beats ending with the check, its next
+update comes in a later beat and no check is lost.
+
+Locked state and reports
+------------------------
+
+In LOCK the detector reports the locked phase once per period, on the update of its
+counter, with ``pk_valid``, the sample index ``pk_idx``, ``pk_xc`` (``XA`` at that
+sample, 18-bit I and Q) and ``pk_hit`` (the counter is not 0). The report of the
+verifying check carries ``ver_valid`` as well, and ``pk_idx`` of that report is the
+start index of a frame started on it.
+
+While ``hold`` is high (the chain belongs to a frame that has not found its boundary)
+the detector stays in LOCK whatever the peak does. Without ``hold`` it returns to
+SEARCH on the first report with ``pk_hit`` low. ``drop`` returns it to SEARCH at
+once.
+
+Preemption candidates
+---------------------
+
+Whenever a counter is updated to a value of at least ``K_P`` (DET1[9:4], 0 turns this
+off) the detector pulses ``pre_valid``, so a recurring peak is reported once per period.
+The first such lane of the beat wins. ``pre_idx`` is the sample among
+``n - 1``, ``n`` and ``n + 1`` with the largest ``M``, and it is kept as the pending
+preemption candidate. While the detector is in LOCK with ``hold`` high, the locked
+phase and the three phases on either side are excluded, because ``P`` and ``hit``
+spread a peak over that range. ``take`` moves the detector to LOCK on the
+pending candidate, and its first report comes one period after ``pre_idx``. The
+sequencer decides whether a ``pre_valid`` preempts the frame.
+
+Flush and settling
+------------------
+
+``flush`` (after a new ``S_L`` is loaded into the search correlator) and reset clear
+the counters, the power and ``P`` windows and the state. For the next 24 input beats
+``low`` and ``peak`` are forced low, which covers the correlator refill of at most 64
+samples and the 64-sample windows. A flush during LOCK drops the lock without a report.
+
+Timing
+------
+
+Only beats with the correlator's ``m_valid`` are processed. A beat is decided when the
+following beat has reached the comparators, because ``hit`` needs ``peak[n+1]``. With
+no gaps, a report (``pk_valid``, ``ver_valid``, ``pre_valid``) comes out 10 cycles after
+the correlator presented the beat that holds its sample. ``pwr`` is ``W[b]`` of the
+newest beat.
+
+Ports
+-----
+
+=================  =====  ==================================================
+port               width  meaning
+=================  =====  ==================================================
+``cfg_low_th``     16     DET0[15:0]
+``cfg_ver_th``     16     DET0[31:16]
+``cfg_ptm_floor``  16     DET1[31:16]
+``cfg_kv``         4      DET1[3:0]
+``cfg_kp``         6      DET1[9:4]
+``flush``          1      restart after a search correlator load
+``c_*``            -      search correlator output (valid, tag, xc, data)
+``hold``           1      stay in LOCK
+``drop``           1      back to SEARCH
+``take``           1      lock on the pending preemption candidate
+``busy``           1      state is not SEARCH
+``pwr``            30     ``W[b]`` of the newest beat
+``ver_valid``      1      verification (with a report)
+``pk_valid``       1      report of the locked phase
+``pk_idx``         32     sample index of the report
+``pk_xc``          36     ``{Q, I}`` of ``XA``, 18 bits each
+``pk_hit``         1      the counter of the report is not 0
+``pre_valid``      1      a counter of at least ``K_P`` was updated
+``pre_idx``        32     preemption candidate
+``ev_false_start`` 1      a candidate that had recurred failed
+=================  =====  ==================================================
+
+Thresholds
+----------
+
+The defaults are a low threshold of 256 and a verify threshold of 512 (P-NGC), a
+peak-to-mean floor of 4 (DET1 = ``0x0040_0104``), ``K_V = 4`` and ``K_P = 16``. On
+noise only ``P`` over its mean power is about twice the correlator gain of 64, so the low threshold crosses
+often and the verify threshold rarely. A clean L-STF gives about 4096, and -5 dB about
+1000. At -5 dB the peak-to-mean ratio of a period is about 8, so a floor of 8 misses
+frames and the default is 4. The constant-tone bound is ``2 N_L`` (the Golay pair is
+flat in sum), which is below the verify threshold.
+
+Verification
+------------
+
+The unit test (``dv/unit/detector``) runs the search correlator and the detector on
+vectors from ``gen.py``. It checks that noise and a constant tone give no verification
+and no preemption report, that a candidate made by a noise spike is released and a
+preamble starting 40 samples after the spike verifies at its first peak plus
+``64 K_V``, that a one-sample step in the L-STF still verifies at the same index, and
+that an L-STF at -5 dB verifies on a recurrence of its first peak within one sample.

@@ -1,0 +1,181 @@
+Frame sequencer
+===============
+
+``agc_frame_seq`` starts frames on detector verifications, tracks the fields of a
+frame by sample index, loads the derotators and slot correlators, sends the frame
+descriptor and ends or aborts the frame. It sits in ``agc_front_end`` with the
+detectors and the CFO estimator. All field times below are sample indices on the main
+path of the reference chain, compared with stream tags by modular difference.
+
+States
+------
+
+=========  ================================================================
+state      meaning
+=========  ================================================================
+IDLE       no frame
+LSTF       frame started, boundary not found
+STF        boundary found, STF running
+CEF        descriptor sent, channel estimation field running
+DATA       data field running
+=========  ================================================================
+
+``frame_active`` is high in every state but IDLE.
+
+Frame start
+-----------
+
+A frame starts in IDLE on the cycle a detector reports ``ver_valid``, when ``run``,
+``rec_slot_free`` and ``term_slot_free`` are all high. If several chains verify in the
+same cycle, the lowest-numbered one is the reference and all of them are members. At
+the start the sequencer:
+
+- pulses ``frame_reserve``,
+- copies ``cfg_active`` into ``frame_cfg``, which holds until the next start,
+- gives the frame the next frame number (0 after reset, then counting up by one),
+- takes the reference report's ``pk_idx`` as the start index ``s``,
+- pulses ``freq_load`` with 0 and ``phase_clear`` to every derotator.
+
+A verification while ``run`` is high but a slot is missing pulses ``ev_missed_det``
+and starts nothing. With ``run`` low a verification is ignored.
+
+L-STF
+-----
+
+Chains that verify in LSTF join the member mask (det mask). Members hold their lock
+(``hold``). A reference report with ``pk_hit`` low marks the lock as lost, and one with
+``pk_hit`` high clears the mark.
+
+When the estimator reports the boundary (``bnd_valid``, index ``p_b``) the sequencer,
+in the next cycle:
+
+- pulses ``freq_load`` with the coarse CFO and ``align_load`` with
+  ``align_phase = (p_b + 1) mod 8``,
+- loads slot A of chain ``c`` with ``S_{c+1}`` (word GOLAY_S1 + c, length ``N_S``),
+- starts the STF captures,
+- fixes ``T = p_b + 1 + R_S N_S``, ``T_data = T + 10 N_C`` (``20 N_C`` when
+  ``NUM_STREAMS > 2``) and ``T_end = T_data + 512 N_B + 64``,
+- records the main tone of each member chain (its offset ``off(c)``, 0 for others),
+  CFO_RANGE from the coarse CFO and CHAIN_MISSING if a chain is not a member.
+
+These loads come at most 32 cycles after the search correlator output the beat that
+holds ``p_b``, which the front-end checker asserts.
+
+If a period test reports no boundary at period ``R_L + R_X`` or later, the frame aborts
+with NO_BOUNDARY.
+
+STF
+---
+
+When the estimator reports ``fine_valid``, a chain whose STF power check failed makes
+the frame abort with STREAM_COUNT, the pass mask going into the STF mask. Otherwise the
+total CFO is kept, CFO_RANGE is raised if it is out of range, and the total is loaded
+with ``freq_load`` in the cycle after the conditioned stream presents the beat before
+the one holding ``T``. That beat therefore runs with the new frequency, up to seven
+samples ahead of ``T``. If the estimate is late, it is loaded when it arrives and the
+checker flags it.
+
+When the estimation stream reaches the beat at ``T``, the sequencer loads slot A with
+the CEF word and slot B with the mate word (length ``N_C``), sends the descriptor
+(``fe_ctx_valid``) with error code 0 and enters CEF.
+
+CEF and data
+------------
+
+The state is DATA from the estimation beat at ``T_data``. The frame ends without a
+message when the estimation stream reaches ``T_end``, or when ``ce_fail`` arrives in CEF
+or DATA (the channel estimator reports NO_CEF itself).
+
+Descriptor
+----------
+
+=============================  ================================================
+field                          value
+=============================  ================================================
+``AGC_REC_FRAME_NUM``          frame number
+``AGC_REC_START_IDX``          start index ``s``
+``AGC_REC_BOUNDARY_IDX``       ``p_b``, 0 before the boundary
+``AGC_REC_ERROR``              0, or the abort code of a frame ending before T
+``AGC_REC_WARN``               CFO_RANGE, CHAIN_MISSING
+``AGC_REC_DET_MASK``           member chains
+``AGC_REC_STF_MASK``           chains that passed the STF check
+``AGC_REC_CFO_COARSE``         coarse CFO
+``AGC_REC_CFO_FINE``           total CFO (the coarse CFO until the fine step)
+``AGC_REC_SCO``                SCO from the latest CFO
+``AGC_REC_MAIN_TONE``          ``off(c)`` per chain in the boundary period, 16-bit
+``AGC_CTX_DATA_IDX``           ``T_data``
+``AGC_CTX_CEF_IDX``            ``T``
+``AGC_CTX_MOD``, ``NB``        FRAME0[13:12], FRAME2[12:0] of ``frame_cfg``
+``AGC_CTX_LLR_SCALE``, ``KG``  EQ0[7:0], EQ0[11:8]
+``AGC_CTX_PHASE_GAIN``         EQ0[15:12]
+``AGC_CTX_GI_WORD``            GOLAY_GI word
+``AGC_CTX_LARGE_CEF``          1 when ``NUM_STREAMS > 2``
+``AGC_CTX_GI_RATIO``           EQ0[31:16]
+=============================  ================================================
+
+Fractional timing, slips, ``n_t``, SNR, blocks and missed GIs are zero.
+``fe_stf_power`` is valid from ``fine_valid`` to the next frame's STF.
+
+Aborts
+------
+
+The causes are evaluated in every cycle of a frame:
+
+========================  ====  ================================================
+cause                     code  condition in cycle t
+========================  ====  ================================================
+NO_BOUNDARY               1     LSTF, no boundary by period ``R_L + R_X``
+STREAM_COUNT              2     STF, ``fine_valid`` with a failed chain
+INPUT                     3     ``in_abort`` from any chain
+TRUNCATED                 4     a cycle without ``all_valid``, or ``eq_gi_abort``
+                                for this frame number in DATA
+PREEMPTED                 6     accepted preemption candidate (below)
+STOPPED                   8     ``run`` low
+========================  ====  ================================================
+
+When several causes meet in one cycle the lowest code wins. ``ce_fail`` in the same
+cycle takes precedence over all of them, because the channel estimator has already
+ended the frame with NO_CEF. In cycle ``t + 1`` the frame is in IDLE,
+``frame_active`` is low, every detector is dropped and the estimator is cleared. The
+message depends on the state in cycle ``t``:
+
+- LSTF or STF: ``fe_ctx_valid`` with the descriptor and the code,
+- CEF: ``fe_ce_abort`` with ``fe_ce_abort_code``,
+- DATA: ``fe_data_abort`` with ``fe_data_abort_code``.
+
+A boundary, a field change or a normal end in the same cycle as an abort is dropped.
+
+Preemption
+----------
+
+A ``pre_valid`` from any chain is accepted in LSTF when the reference lock is lost, and
+in CEF and DATA when its index lies at least 64 samples past ``T``. The frame's own STF
+can correlate with ``S_L`` every 64 chips, so reports from it are never taken. On an
+accepted candidate the frame aborts with PREEMPTED and ``ev_preempt`` is pulsed. In the
+next cycle (``t + 1``, state IDLE) a new frame starts on that candidate if the slots
+are free and ``run`` is high: the start index is ``pre_idx``, the reporting chain is the
+reference and the only member, and it is told to ``take`` its candidate. Its first
+report follows one period after ``pre_idx``, so the new frame's L-STF continues and its
+boundary is found as usual. Without a free slot ``ev_missed_det`` is pulsed instead.
+
+Other events
+------------
+
+``ev_dropped_cycle`` is pulsed one cycle after a cycle without ``all_valid`` outside a
+frame, and ``ev_missed_det`` one cycle after a missed start.
+
+Reset
+-----
+
+Reset returns the sequencer to IDLE with frame number 0, clears every mask, flag and
+pending restart, clears the estimator and sends no message. A frame in progress is
+lost without a descriptor or record. ``s_axis_adc_tready`` is low during reset and high
+from the first cycle after it, and the search correlators are loaded with ``S_L`` in
+that cycle.
+
+Search vector reload
+--------------------
+
+The front end keeps the ``S_L`` word and length that the search correlators hold. When
+``cfg_active`` differs, the new vector is loaded in a cycle where no detector is busy
+and no chain is held, and the detectors are flushed at the same time.

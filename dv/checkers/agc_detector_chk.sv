@@ -1,0 +1,87 @@
+`include "agc_defs.vh"
+
+module agc_detector_chk (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  flush,
+    input logic                  c_valid,
+    input logic [`AGC_IDX_W-1:0] c_tag,
+    input logic                  hold,
+    input logic                  drop,
+    input logic                  take,
+    input logic                  busy,
+    input logic                  ver_valid,
+    input logic                  pk_valid,
+    input logic [`AGC_IDX_W-1:0] pk_idx,
+    input logic                  pk_hit,
+    input logic                  pre_valid,
+    input logic                  ev_false_start,
+    input logic [           1:0] state_reg,
+    input logic [           5:0] phase_reg,
+    input logic [           4:0] settle_reg
+);
+
+  localparam logic [1:0] ST_LOCK = 2'd3;
+
+  // input tags step by one beat and sit on beat boundaries
+  assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> c_tag[2:0] == 3'd0);
+
+  // a verification is always a report of a hit at the candidate phase
+  assert property (@(posedge clk) disable iff (!rst_n) ver_valid |-> pk_valid && pk_hit);
+  assert property (@(posedge clk) disable iff (!rst_n) pk_valid |-> pk_idx[5:0] == $past(
+      phase_reg
+  ));
+
+  // reports only in the locked state or at the verifying check
+  assert property (@(posedge clk) disable iff (!rst_n) pk_valid && !ver_valid |-> $past(
+      state_reg
+  ) == ST_LOCK);
+  assert property (@(posedge clk) disable iff (!rst_n) ver_valid |-> state_reg == ST_LOCK);
+
+  // nothing is reported while the correlator output settles
+  assert property (@(posedge clk) disable iff (!rst_n) settle_reg != 5'd0 |-> !ver_valid);
+
+  // a held lock is never dropped by a missing peak
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      state_reg
+  ) == ST_LOCK && $past(
+      hold
+  ) && !$past(
+      drop
+  ) && !$past(
+      flush
+  ) |-> state_reg == ST_LOCK);
+
+  // a flush or drop always leaves the state idle
+  assert property (@(posedge clk) disable iff (!rst_n) flush || drop |=> !busy);
+
+  // events are single pulses on distinct checks
+  assert property (@(posedge clk) disable iff (!rst_n) ev_false_start |-> !ver_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> state_reg == ST_LOCK || $past(
+      flush
+  ) || $past(
+      drop
+  ));
+
+endmodule
+
+bind agc_detector agc_detector_chk u_agc_detector_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (flush),
+    .c_valid       (c_valid),
+    .c_tag         (c_tag),
+    .hold          (hold),
+    .drop          (drop),
+    .take          (take),
+    .busy          (busy),
+    .ver_valid     (ver_valid),
+    .pk_valid      (pk_valid),
+    .pk_idx        (pk_idx),
+    .pk_hit        (pk_hit),
+    .pre_valid     (pre_valid),
+    .ev_false_start(ev_false_start),
+    .state_reg     (state_reg),
+    .phase_reg     (phase_reg),
+    .settle_reg    (settle_reg)
+);

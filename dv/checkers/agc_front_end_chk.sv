@@ -1,0 +1,54 @@
+`include "agc_defs.vh"
+
+module agc_front_end_chk #(
+    parameter int NUM_CHAINS = 2
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [NUM_CHAINS-1:0] tready,
+    input logic                  align_load,
+    input logic [`AGC_IDX_W-1:0] boundary_idx,
+    input logic [`AGC_IDX_W-1:0] search_tag,
+    input logic                  frame_active,
+    input logic                  all_valid,
+    input logic                  ev_dropped_cycle,
+    input logic                  search_load,
+    input logic [NUM_CHAINS-1:0] det_busy
+);
+
+  localparam int DEADLINE_CYCLES = 32;
+
+  // tready is low in reset and high from the first cycle after it
+  assert property (@(posedge clk) $past(!rst_n) |-> tready == '0);
+  assert property (@(posedge clk) $past(rst_n) && $past(rst_n, 2) |-> tready == '1);
+
+  // the boundary loads arrive within 32 cycles of the beat holding p_b leaving the
+  // search correlator; inside a frame every cycle carries a beat
+  assert property (@(posedge clk) disable iff (!rst_n)
+      align_load |-> (search_tag - {boundary_idx[`AGC_IDX_W-1:3], 3'b000}) <= 32'(8 * DEADLINE_CYCLES));
+
+  // a missing input beat outside a frame is counted
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !all_valid && !frame_active |=> ev_dropped_cycle);
+
+  // the search vector is never reloaded under a pending candidate
+  assert property (@(posedge clk) disable iff (!rst_n) search_load |-> $past(det_busy) == '0);
+
+endmodule
+
+bind agc_front_end agc_front_end_chk #(
+    .NUM_CHAINS(NUM_CHAINS)
+) u_agc_front_end_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .tready          (s_axis_adc_tready),
+    .align_load      (align_load),
+    .boundary_idx    (u_frame_seq.pb_reg),
+    .search_tag      (g_chain[0].search_tag),
+    .frame_active    (frame_active),
+    .all_valid       (all_valid),
+    .ev_dropped_cycle(ev_dropped_cycle),
+    .search_load     (search_load_reg),
+    .det_busy        (det_busy)
+);

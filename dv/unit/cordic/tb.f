@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/agc_cordic.v
+dv/unit/cordic/tb_cordic.sv

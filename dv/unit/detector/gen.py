@@ -1,0 +1,114 @@
+"""Vectors for the detector unit test (search correlator and detector).
+
+Usage: gen.py OUT_DIR [SEED]
+"""
+
+import os
+import sys
+
+import numpy as np
+
+LANES = 8
+GOLAY_L = 0x12015303
+LOG2_L = 6
+PERIOD = 64
+K_V = 4
+R_L = 32
+
+
+def golay_a(word, log2):
+    """Ga of the generator recursion of a vector word."""
+    size = 1 << log2
+    a = np.zeros(size)
+    b = np.zeros(size)
+    a[0] = b[0] = 1.0
+    for stage in range(log2):
+        delay = 1 << ((word >> (3 * stage)) & 7)
+        weight = 1 - 2 * ((word >> (24 + stage)) & 1)
+        shifted = np.roll(b, delay)
+        a, b = weight * a + shifted, weight * a - shifted
+    return a
+
+
+def lstf(extra_after=None):
+    """R_L copies of S_L, then -S_L, optionally with one chip repeated after a period."""
+    seq = golay_a(GOLAY_L, LOG2_L)
+    parts = []
+    for period in range(R_L):
+        parts.append(seq)
+        if extra_after is not None and period == extra_after:
+            parts.append(seq[-1:])
+    parts.append(-seq)
+    return np.concatenate(parts)
+
+
+def noise(rng, count, sigma):
+    return sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count)) / np.sqrt(2)
+
+
+def write_beats(path, samples):
+    q = np.clip(np.round(samples), -2048, 2047)
+    with open(path, "w") as handle:
+        for beat in range(len(q) // LANES):
+            word = 0
+            for lane in range(LANES):
+                value = q[LANES * beat + lane]
+                word |= ((int(value.imag) & 0xFFF) << 12 | (int(value.real) & 0xFFF)) << (24 * lane)
+            handle.write("%048x\n" % word)
+
+
+def main():
+    out = sys.argv[1]
+    seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
+    rng = np.random.default_rng(seed)
+    os.makedirs(out, exist_ok=True)
+    cases = []
+    beats = 1600
+    total = beats * LANES
+
+    # noise only: no verification
+    rx = noise(rng, total, 60.0)
+    cases.append(("noise", rx, 0, 0, 0))
+
+    # constant tone with a little noise: no verification
+    n = np.arange(total)
+    rx = 400.0 * np.exp(2j * np.pi * 0.0371 * n) + noise(rng, total, 4.0)
+    cases.append(("tone", rx, 0, 0, 0))
+
+    # a spike makes a candidate, and the L-STF starts 40 samples later
+    rx = noise(rng, total, 20.0)
+    spike = 2003
+    rx[spike] += 1900.0
+    start = spike + 40
+    field = 300.0 * lstf()
+    rx[start:start + len(field)] += field
+    first_peak = start + PERIOD - 1
+    cases.append(("spike then preamble", rx, 1, first_peak + K_V * PERIOD, first_peak + K_V * PERIOD))
+
+    # one chip repeated after the second period moves the peak by one sample
+    rx = noise(rng, total, 20.0)
+    start = 1501
+    field = 300.0 * lstf(extra_after=1)
+    rx[start:start + len(field)] += field
+    first_peak = start + PERIOD - 1
+    cases.append(("one-sample step", rx, 1, first_peak + K_V * PERIOD, first_peak + K_V * PERIOD))
+
+    # L-STF at -5 dB: verified on a recurrence of the first peak, within one sample
+    signal = 100.0
+    sigma = signal * np.sqrt(10 ** 0.5)
+    rx = noise(rng, total, sigma)
+    start = 2405
+    field = signal * lstf() * np.exp(2j * np.pi * (1e6 / 1.76e9) * np.arange(len(lstf())))
+    rx[start:start + len(field)] += field
+    first_peak = start + PERIOD - 1
+    cases.append(("L-STF at -5 dB", rx, 2, first_peak + K_V * PERIOD - 1, first_peak + 12 * PERIOD + 1))
+
+    with open(os.path.join(out, "cases.hex"), "w") as handle:
+        for index, (name, rx, mode, low, high) in enumerate(cases):
+            write_beats(os.path.join(out, "case%d.hex" % index), rx)
+            handle.write("%04x%02x%08x%08x\n" % (beats, mode, low, high))
+            print("case %d: %s, mode %d, %d..%d" % (index, name, mode, low, high))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/agc_golay_stage.v
+rtl/agc_golay_corr.v
+rtl/agc_detector.v
+dv/checkers/agc_detector_chk.sv
+dv/unit/detector/tb_detector.sv

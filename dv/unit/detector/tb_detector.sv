@@ -1,0 +1,192 @@
+`include "agc_defs.vh"
+`include "agc_cfg_defaults.vh"
+
+module tb_detector;
+
+  localparam int CASES = 5;
+  localparam int MAX_BEATS = 2048;
+  localparam int WATCHDOG = 20000;
+  localparam logic [31:0] DET0 = `AGC_DEF_DET0;
+  localparam logic [31:0] DET1 = `AGC_DEF_DET1;
+  localparam logic [31:0] GOLAY_L = `AGC_DEF_GOLAY_L;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // VECTORS
+  logic [            87:0] case_mem       [    CASES];
+  logic [           191:0] beat_mem       [MAX_BEATS];
+
+  // SEARCH CORRELATOR AND DETECTOR
+  logic                    load;
+  logic                    s_valid;
+  logic [  `AGC_IDX_W-1:0] s_tag;
+  logic [ `AGC_BEAT_W-1:0] s_data;
+  logic                    c_valid;
+  logic [  `AGC_IDX_W-1:0] c_tag;
+  logic [`AGC_XBEAT_W-1:0] c_xc;
+  logic [ `AGC_BEAT_W-1:0] c_data;
+  logic                    busy;
+  logic [            29:0] pwr;
+  logic                    ver_valid;
+  logic                    pk_valid;
+  logic [  `AGC_IDX_W-1:0] pk_idx;
+  logic [            35:0] pk_xc;
+  logic                    pk_hit;
+  logic                    pre_valid;
+  logic [  `AGC_IDX_W-1:0] pre_idx;
+  logic                    ev_false_start;
+
+  agc_golay_corr #(
+      .MAX_LOG2(6)
+  ) u_corr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .load     (load),
+      .load_word(GOLAY_L),
+      .load_log2(4'd6),
+      .s_valid  (s_valid),
+      .s_tag    (s_tag),
+      .s_data   (s_data),
+      .m_valid  (c_valid),
+      .m_tag    (c_tag),
+      .m_xc     (c_xc),
+      .m_data   (c_data)
+  );
+
+  agc_detector dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_low_th    (DET0[15:0]),
+      .cfg_ver_th    (DET0[31:16]),
+      .cfg_ptm_floor (DET1[31:16]),
+      .cfg_kv        (DET1[3:0]),
+      .cfg_kp        (DET1[9:4]),
+      .flush         (load),
+      .c_valid       (c_valid),
+      .c_tag         (c_tag),
+      .c_xc          (c_xc),
+      .c_data        (c_data),
+      .hold          (1'b0),
+      .drop          (1'b0),
+      .take          (1'b0),
+      .busy          (busy),
+      .pwr           (pwr),
+      .ver_valid     (ver_valid),
+      .pk_valid      (pk_valid),
+      .pk_idx        (pk_idx),
+      .pk_xc         (pk_xc),
+      .pk_hit        (pk_hit),
+      .pre_valid     (pre_valid),
+      .pre_idx       (pre_idx),
+      .ev_false_start(ev_false_start)
+  );
+
+  // MONITOR
+  int verified;
+  int first_idx;
+  int pre_count;
+  int false_starts;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ver_valid) begin
+        if (verified == 0) first_idx = int'(pk_idx);
+        verified++;
+      end
+      if (pre_valid) pre_count++;
+      if (ev_false_start) false_starts++;
+    end
+  end
+
+  // CASES
+  int errors = 0;
+
+  task automatic run_case(input int index, input string dir);
+    int beats;
+    int mode;
+    int low;
+    int high;
+    int offset;
+    string name;
+    {beats, mode, low, high} = {
+      int'(case_mem[index][87:72]),
+      int'(case_mem[index][71:64]),
+      int'(case_mem[index][63:32]),
+      int'(case_mem[index][31:0])
+    };
+    name = $sformatf("%s/case%0d.hex", dir, index);
+    $readmemh(name, beat_mem);
+    rst_n   <= 1'b0;
+    load    <= 1'b0;
+    s_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    load <= 1'b1;
+    @(posedge clk);
+    load <= 1'b0;
+    verified     = 0;
+    pre_count    = 0;
+    false_starts = 0;
+    for (int beat = 0; beat < beats; beat++) begin
+      s_valid <= 1'b1;
+      s_tag   <= 32'(8 * beat);
+      s_data  <= beat_mem[beat];
+      @(posedge clk);
+    end
+    s_valid <= 1'b0;
+    repeat (30) @(posedge clk);
+
+    case (mode)
+      0: begin
+        if (verified != 0 || pre_count != 0) begin
+          errors++;
+          $error("case %0d: %0d verifications, %0d preemption candidates, none expected", index,
+                 verified, pre_count);
+        end
+      end
+      1: begin
+        if (verified == 0 || first_idx != low) begin
+          errors++;
+          $error("case %0d: verified %0d times at %0d, expected at %0d", index, verified,
+                 first_idx, low);
+        end
+      end
+      default: begin
+        offset = (first_idx - (low + 1)) & 63;
+        if (verified == 0 || first_idx < low || first_idx > high ||
+            !(offset == 0 || offset == 1 || offset == 63)) begin
+          errors++;
+          $error("case %0d: verified %0d times at %0d, expected %0d..%0d within one sample", index,
+                 verified, first_idx, low, high);
+        end
+      end
+    endcase
+    $display("case %0d: %0d verifications (first at %0d), %0d false starts, %0d preemption reports",
+             index, verified, first_idx, false_starts, pre_count);
+  endtask
+
+  initial begin
+    string dir;
+    if (!$value$plusargs("vec_dir=%s", dir)) dir = "build/h2/unit/detector";
+    $readmemh({dir, "/cases.hex"}, case_mem);
+    load    = 1'b0;
+    s_valid = 1'b0;
+    s_tag   = '0;
+    s_data  = '0;
+    for (int index = 0; index < CASES; index++) run_case(index, dir);
+    if (errors == 0) $display("PASS detector: %0d cases", CASES);
+    else $display("FAIL detector: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(10 * WATCHDOG);
+    $error("watchdog");
+    $display("FAIL detector: watchdog");
+    $finish;
+  end
+
+endmodule

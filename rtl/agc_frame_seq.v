@@ -1,0 +1,515 @@
+// Acquisition and field sequencer: frame start, boundary, field timing and aborts.
+`include "agc_defs.vh"
+
+module agc_frame_seq #(
+    parameter NUM_CHAINS  = 2,
+    parameter NUM_STREAMS = 2
+) (
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire [           `AGC_CFG_W-1:0] cfg_active,
+    input  wire                             run,
+    output wire [           `AGC_CFG_W-1:0] frame_cfg,
+    output wire                             frame_active,
+    input  wire                             rec_slot_free,
+    input  wire                             term_slot_free,
+    output wire                             frame_reserve,
+    input  wire                             all_valid,
+    input  wire [           NUM_CHAINS-1:0] in_abort,
+    input  wire                             cond_valid,
+    input  wire [           `AGC_IDX_W-1:0] cond_tag,
+    input  wire                             est_valid,
+    input  wire [           `AGC_IDX_W-1:0] est_tag,
+    input  wire [           NUM_CHAINS-1:0] det_ver,
+    input  wire [           NUM_CHAINS-1:0] det_pk_valid,
+    input  wire [NUM_CHAINS*`AGC_IDX_W-1:0] det_pk_idx,
+    input  wire [           NUM_CHAINS-1:0] det_pk_hit,
+    input  wire [           NUM_CHAINS-1:0] det_pre,
+    input  wire [NUM_CHAINS*`AGC_IDX_W-1:0] det_pre_idx,
+    output wire [           NUM_CHAINS-1:0] det_hold,
+    output wire [           NUM_CHAINS-1:0] det_drop,
+    output wire [           NUM_CHAINS-1:0] det_take,
+    output wire                             est_clear,
+    output wire                             est_coarse_en,
+    output wire [           `AGC_IDX_W-1:0] est_start_idx,
+    output wire [                      1:0] est_ref,
+    output wire [           NUM_CHAINS-1:0] est_member,
+    output wire                             est_stf_start,
+    output wire [           `AGC_IDX_W-1:0] est_pb,
+    input  wire                             per_valid,
+    input  wire [                      9:0] per_num,
+    input  wire                             per_bnd,
+    input  wire                             bnd_valid,
+    input  wire [           `AGC_IDX_W-1:0] bnd_idx,
+    input  wire [                     23:0] coarse_cfo,
+    input  wire                             coarse_range,
+    input  wire [         NUM_CHAINS*6-1:0] chain_off,
+    input  wire                             fine_valid,
+    input  wire [                     23:0] fine_cfo,
+    input  wire                             fine_range,
+    input  wire [                     15:0] sco,
+    input  wire [           NUM_CHAINS-1:0] stf_pass,
+    output wire                             freq_load,
+    output wire [                     23:0] freq,
+    output wire                             phase_clear,
+    output wire                             align_load,
+    output wire [                      2:0] align_phase,
+    output wire                             slot_a_load,
+    output wire                             slot_a_cef,
+    output wire                             slot_b_load,
+    output wire                             fe_ctx_valid,
+    output wire [           `AGC_CTX_W-1:0] fe_ctx,
+    output wire                             fe_ce_abort,
+    output wire [           `AGC_ERR_W-1:0] fe_ce_abort_code,
+    input  wire                             ce_fail,
+    output wire                             fe_data_abort,
+    output wire [           `AGC_ERR_W-1:0] fe_data_abort_code,
+    input  wire                             eq_gi_abort,
+    input  wire [                     31:0] eq_gi_abort_frame,
+    output wire                             fine_late,
+    output wire                             ev_preempt,
+    output wire                             ev_missed_det,
+    output wire                             ev_dropped_cycle
+);
+
+  localparam NC = NUM_CHAINS;
+  localparam IDX_W = `AGC_IDX_W;
+  localparam ERR_W = `AGC_ERR_W;
+  localparam CFG_W = `AGC_CFG_W;
+  localparam CTX_W = `AGC_CTX_W;
+  localparam LARGE_CEF = (NUM_STREAMS > 2) ? 1'b1 : 1'b0;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_LSTF = 3'd1;
+  localparam [2:0] ST_STF = 3'd2;
+  localparam [2:0] ST_CEF = 3'd3;
+  localparam [2:0] ST_DATA = 3'd4;
+
+  integer             chain;
+
+  // FRAME CONFIGURATION FIELDS
+  reg     [CFG_W-1:0] cfg_reg;
+  wire    [      2:0] cfg_ks = `AGC_CFG(cfg_reg, `AGC_CW_FRAME0, 6, 4);
+  wire    [      2:0] cfg_kc = `AGC_CFG(cfg_reg, `AGC_CW_FRAME0, 10, 8);
+  wire    [      1:0] cfg_mod = `AGC_CFG(cfg_reg, `AGC_CW_FRAME0, 13, 12);
+  wire    [      7:0] cfg_rl = `AGC_CFG(cfg_reg, `AGC_CW_FRAME1, 7, 0);
+  wire    [      7:0] cfg_rs = `AGC_CFG(cfg_reg, `AGC_CW_FRAME1, 15, 8);
+  wire    [      7:0] cfg_rx = `AGC_CFG(cfg_reg, `AGC_CW_FRAME1, 23, 16);
+  wire    [     12:0] cfg_nb = `AGC_CFG(cfg_reg, `AGC_CW_FRAME2, 12, 0);
+  wire    [     31:0] cfg_eq = `AGC_CFG(cfg_reg, `AGC_CW_EQ0, 31, 0);
+  wire    [     31:0] cfg_gi = `AGC_CFG(cfg_reg, `AGC_CW_GOLAY_GI, 31, 0);
+
+  // TAG COMPARISONS
+  function reached;
+    input valid;
+    input [IDX_W-1:0] tag;
+    input [IDX_W-1:0] target;
+    reg [IDX_W-1:0] ahead;
+    begin
+      ahead   = target - tag - 32'd8;
+      reached = valid && ahead[IDX_W-1];
+    end
+  endfunction
+
+  // STATE
+  reg  [      2:0] state_reg;
+  reg  [     31:0] frame_num_reg;
+  reg  [     31:0] next_num_reg;
+  reg  [IDX_W-1:0] start_reg;
+  reg  [      1:0] ref_reg;
+  reg  [   NC-1:0] member_reg;
+  reg              lost_reg;
+  reg              bnd_seen_reg;
+  reg  [IDX_W-1:0] pb_reg;
+  reg  [IDX_W-1:0] cef_idx_reg;
+  reg  [IDX_W-1:0] data_idx_reg;
+  reg  [IDX_W-1:0] end_idx_reg;
+  reg  [     23:0] coarse_reg;
+  reg  [     23:0] fine_reg;
+  reg              fine_ready_reg;
+  reg              fine_wait_reg;
+  reg              fine_done_reg;
+  reg              fine_late_reg;
+  reg  [      7:0] warn_reg;
+  reg  [   NC-1:0] stf_mask_reg;
+  reg  [     63:0] main_tone_reg;
+  reg              restart_reg;
+  reg  [      1:0] restart_chain_reg;
+  reg  [IDX_W-1:0] restart_idx_reg;
+
+  wire             in_frame = (state_reg != ST_IDLE);
+
+  // START CANDIDATE
+  reg  [      1:0] ver_chain;
+  reg              ver_any;
+
+  always @(*) begin
+    ver_chain = 2'd0;
+    ver_any   = 1'b0;
+    for (chain = NC - 1; chain >= 0; chain = chain - 1) begin
+      if (det_ver[chain]) begin
+        ver_chain = chain[1:0];
+        ver_any   = 1'b1;
+      end
+    end
+  end
+
+  wire slots_free = run && rec_slot_free && term_slot_free;
+  wire start_normal = (state_reg == ST_IDLE) && !restart_reg && ver_any && slots_free;
+  wire start_restart = (state_reg == ST_IDLE) && restart_reg && slots_free;
+  wire start_now = start_normal || start_restart;
+  wire missed_now = (state_reg == ST_IDLE) && slots_free == 1'b0 && run && (restart_reg || ver_any);
+  wire [IDX_W-1:0] start_idx_now = start_restart ? restart_idx_reg :
+      det_pk_idx[IDX_W*ver_chain+:IDX_W];
+  wire [1:0] start_ref_now = start_restart ? restart_chain_reg : ver_chain;
+  reg [NC-1:0] restart_mask;
+
+  always @(*) begin
+    for (chain = 0; chain < NC; chain = chain + 1)
+    restart_mask[chain] = (chain[1:0] == restart_chain_reg);
+  end
+
+  wire [   NC-1:0] start_mask_now = start_restart ? restart_mask : det_ver;
+  wire [   NC-1:0] join_now = (state_reg == ST_LSTF) ? det_ver : {NC{1'b0}};
+  wire [   NC-1:0] member_now = start_now ? start_mask_now : (member_reg | join_now);
+
+  // REFERENCE REPORTS AND PREEMPTION
+  reg              ref_report;
+  reg              ref_hit;
+  reg              pre_any;
+  reg  [      1:0] pre_chain;
+  reg  [IDX_W-1:0] pre_past_stf;
+
+  always @(*) begin
+    ref_report = 1'b0;
+    ref_hit    = 1'b0;
+    pre_any    = 1'b0;
+    pre_chain  = 2'd0;
+    for (chain = NC - 1; chain >= 0; chain = chain - 1) begin
+      if (chain[1:0] == ref_reg && det_pk_valid[chain]) begin
+        ref_report = 1'b1;
+        ref_hit    = det_pk_hit[chain];
+      end
+      pre_past_stf = det_pre_idx[IDX_W*chain+:IDX_W] - cef_idx_reg - 32'd64;
+      if (det_pre[chain] && (state_reg == ST_LSTF || !pre_past_stf[IDX_W-1])) begin
+        pre_any   = 1'b1;
+        pre_chain = chain[1:0];
+      end
+    end
+  end
+
+  // The frame's own STF can correlate with S_L every 64 chips, so a candidate must have
+  // recurred at least one period past the STF.
+  wire preempt_now = pre_any && ((state_reg == ST_LSTF && lost_reg) ||
+      state_reg == ST_CEF || state_reg == ST_DATA);
+
+  // ABORT CAUSES, LOWEST CODE FIRST
+  wire no_boundary_now = (state_reg == ST_LSTF) && per_valid && !per_bnd && !bnd_seen_reg &&
+      ({1'b0, per_num} >= {3'd0, cfg_rl} + {3'd0, cfg_rx});
+  wire stream_count_now = (state_reg == ST_STF) && fine_valid && (stf_pass != {NC{1'b1}});
+  wire gi_abort_now = (state_reg == ST_DATA) && eq_gi_abort && (eq_gi_abort_frame == frame_num_reg);
+  reg [ERR_W-1:0] abort_code;
+
+  always @(*) begin
+    if (!in_frame) abort_code = `AGC_ERR_NONE;
+    else if (no_boundary_now) abort_code = `AGC_ERR_NO_BOUNDARY;
+    else if (stream_count_now) abort_code = `AGC_ERR_STREAM_COUNT;
+    else if (|in_abort) abort_code = `AGC_ERR_INPUT;
+    else if (!all_valid || gi_abort_now) abort_code = `AGC_ERR_TRUNCATED;
+    else if (preempt_now) abort_code = `AGC_ERR_PREEMPTED;
+    else if (!run) abort_code = `AGC_ERR_STOPPED;
+    else abort_code = `AGC_ERR_NONE;
+  end
+
+  wire             abort_now = (abort_code != `AGC_ERR_NONE) && !ce_fail;
+
+  // FIELD EVENTS
+  wire             fine_due = reached(cond_valid, cond_tag, cef_idx_reg - 32'd8);
+  wire             cef_now = (state_reg == ST_STF) && reached(est_valid, est_tag, cef_idx_reg);
+  wire             data_now = (state_reg == ST_CEF) && reached(est_valid, est_tag, data_idx_reg);
+  wire             end_now = (state_reg == ST_DATA) && reached(est_valid, est_tag, end_idx_reg);
+  wire             ce_end_now = (state_reg == ST_CEF || state_reg == ST_DATA) && ce_fail;
+  wire             boundary_now = (state_reg == ST_LSTF) && bnd_valid;
+
+  wire [IDX_W-1:0] cef_idx_new = bnd_idx + 32'd1 + ({24'd0, cfg_rs} << cfg_ks);
+  wire [IDX_W-1:0] cef_len = (32'd10 << cfg_kc) << LARGE_CEF;
+  wire [IDX_W-1:0] data_len = ({19'd0, cfg_nb} << 9) + 32'd64;
+  reg  [     63:0] main_tone_new;
+
+  always @(*) begin
+    main_tone_new = 64'd0;
+    for (chain = 0; chain < NC; chain = chain + 1)
+    if (member_reg[chain])
+      main_tone_new[16*chain+:16] = {{10{chain_off[6*chain+5]}}, chain_off[6*chain+:6]};
+  end
+
+  // OUTPUT REGISTERS
+  reg             frame_reserve_reg;
+  reg             ctx_valid_reg;
+  reg [CTX_W-1:0] ctx_reg;
+  reg             ce_abort_reg;
+  reg             data_abort_reg;
+  reg [ERR_W-1:0] abort_code_reg;
+  reg             freq_load_reg;
+  reg [     23:0] freq_reg;
+  reg             phase_clear_reg;
+  reg             align_load_reg;
+  reg [      2:0] align_phase_reg;
+  reg             slot_a_load_reg;
+  reg             slot_a_cef_reg;
+  reg             slot_b_load_reg;
+  reg [   NC-1:0] drop_reg;
+  reg [   NC-1:0] take_reg;
+  reg             clear_reg;
+  reg             stf_start_reg;
+  reg             preempt_reg;
+  reg             missed_reg;
+  reg             dropped_reg;
+
+  // descriptor of the running frame with a given error code
+  function [CTX_W-1:0] descriptor;
+    input [ERR_W-1:0] code;
+    input [NC-1:0] stf_mask;
+    reg [CTX_W-1:0] ctx;
+    begin
+      ctx = {CTX_W{1'b0}};
+      ctx[`AGC_REC_FRAME_NUM] = frame_num_reg;
+      ctx[`AGC_REC_START_IDX] = start_reg;
+      ctx[`AGC_REC_BOUNDARY_IDX] = pb_reg;
+      ctx[`AGC_REC_ERROR] = code;
+      ctx[`AGC_REC_WARN] = warn_reg;
+      ctx[112+:NC] = member_reg;
+      ctx[116+:NC] = stf_mask;
+      ctx[`AGC_REC_CFO_COARSE] = coarse_reg;
+      ctx[`AGC_REC_CFO_FINE] = fine_reg;
+      ctx[`AGC_REC_SCO] = sco;
+      ctx[`AGC_REC_MAIN_TONE] = main_tone_reg;
+      ctx[`AGC_CTX_DATA_IDX] = data_idx_reg;
+      ctx[`AGC_CTX_CEF_IDX] = cef_idx_reg;
+      ctx[`AGC_CTX_MOD] = cfg_mod;
+      ctx[`AGC_CTX_NB] = cfg_nb;
+      ctx[`AGC_CTX_LLR_SCALE] = cfg_eq[7:0];
+      ctx[`AGC_CTX_KG] = cfg_eq[11:8];
+      ctx[`AGC_CTX_PHASE_GAIN] = cfg_eq[15:12];
+      ctx[`AGC_CTX_GI_WORD] = cfg_gi;
+      ctx[`AGC_CTX_LARGE_CEF] = LARGE_CEF;
+      ctx[`AGC_CTX_GI_RATIO] = cfg_eq[31:16];
+      descriptor = ctx;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg         <= ST_IDLE;
+      frame_num_reg     <= 32'd0;
+      next_num_reg      <= 32'd0;
+      start_reg         <= {IDX_W{1'b0}};
+      ref_reg           <= 2'd0;
+      member_reg        <= {NC{1'b0}};
+      lost_reg          <= 1'b0;
+      bnd_seen_reg      <= 1'b0;
+      pb_reg            <= {IDX_W{1'b0}};
+      cef_idx_reg       <= {IDX_W{1'b0}};
+      data_idx_reg      <= {IDX_W{1'b0}};
+      end_idx_reg       <= {IDX_W{1'b0}};
+      coarse_reg        <= 24'd0;
+      fine_reg          <= 24'd0;
+      fine_ready_reg    <= 1'b0;
+      fine_wait_reg     <= 1'b0;
+      fine_done_reg     <= 1'b0;
+      fine_late_reg     <= 1'b0;
+      warn_reg          <= 8'd0;
+      stf_mask_reg      <= {NC{1'b0}};
+      main_tone_reg     <= 64'd0;
+      restart_reg       <= 1'b0;
+      restart_chain_reg <= 2'd0;
+      restart_idx_reg   <= {IDX_W{1'b0}};
+      cfg_reg           <= {CFG_W{1'b0}};
+      frame_reserve_reg <= 1'b0;
+      ctx_valid_reg     <= 1'b0;
+      ctx_reg           <= {CTX_W{1'b0}};
+      ce_abort_reg      <= 1'b0;
+      data_abort_reg    <= 1'b0;
+      abort_code_reg    <= {ERR_W{1'b0}};
+      freq_load_reg     <= 1'b0;
+      freq_reg          <= 24'd0;
+      phase_clear_reg   <= 1'b0;
+      align_load_reg    <= 1'b0;
+      align_phase_reg   <= 3'd0;
+      slot_a_load_reg   <= 1'b0;
+      slot_a_cef_reg    <= 1'b0;
+      slot_b_load_reg   <= 1'b0;
+      drop_reg          <= {NC{1'b0}};
+      take_reg          <= {NC{1'b0}};
+      clear_reg         <= 1'b1;
+      stf_start_reg     <= 1'b0;
+      preempt_reg       <= 1'b0;
+      missed_reg        <= 1'b0;
+      dropped_reg       <= 1'b0;
+    end else begin
+      frame_reserve_reg <= 1'b0;
+      ctx_valid_reg     <= 1'b0;
+      ce_abort_reg      <= 1'b0;
+      data_abort_reg    <= 1'b0;
+      freq_load_reg     <= 1'b0;
+      phase_clear_reg   <= 1'b0;
+      align_load_reg    <= 1'b0;
+      slot_a_load_reg   <= 1'b0;
+      slot_b_load_reg   <= 1'b0;
+      drop_reg          <= {NC{1'b0}};
+      take_reg          <= {NC{1'b0}};
+      clear_reg         <= 1'b0;
+      stf_start_reg     <= 1'b0;
+      preempt_reg       <= 1'b0;
+      missed_reg        <= missed_now;
+      dropped_reg       <= !in_frame && !all_valid;
+      fine_late_reg     <= 1'b0;
+
+      // frame start
+      if (start_now) begin
+        state_reg         <= ST_LSTF;
+        frame_reserve_reg <= 1'b1;
+        cfg_reg           <= cfg_active;
+        frame_num_reg     <= next_num_reg;
+        next_num_reg      <= next_num_reg + 1'b1;
+        start_reg         <= start_idx_now;
+        ref_reg           <= start_ref_now;
+        lost_reg          <= 1'b0;
+        bnd_seen_reg      <= 1'b0;
+        pb_reg            <= {IDX_W{1'b0}};
+        cef_idx_reg       <= {IDX_W{1'b0}};
+        data_idx_reg      <= {IDX_W{1'b0}};
+        end_idx_reg       <= {IDX_W{1'b0}};
+        coarse_reg        <= 24'd0;
+        fine_reg          <= 24'd0;
+        fine_ready_reg    <= 1'b0;
+        fine_wait_reg     <= 1'b0;
+        fine_done_reg     <= 1'b0;
+        warn_reg          <= 8'd0;
+        stf_mask_reg      <= {NC{1'b0}};
+        main_tone_reg     <= 64'd0;
+        freq_load_reg     <= 1'b1;
+        freq_reg          <= 24'd0;
+        phase_clear_reg   <= 1'b1;
+        take_reg          <= start_restart ? restart_mask : {NC{1'b0}};
+      end
+      if (state_reg == ST_IDLE) restart_reg <= 1'b0;
+      member_reg <= member_now;
+
+      // L-STF
+      if (state_reg == ST_LSTF && ref_report) lost_reg <= !ref_hit;
+      if (state_reg == ST_LSTF && per_valid && per_bnd) bnd_seen_reg <= 1'b1;
+      if (boundary_now && !abort_now) begin
+        state_reg                         <= ST_STF;
+        pb_reg                            <= bnd_idx;
+        cef_idx_reg                       <= cef_idx_new;
+        data_idx_reg                      <= cef_idx_new + cef_len;
+        end_idx_reg                       <= cef_idx_new + cef_len + data_len;
+        coarse_reg                        <= coarse_cfo;
+        fine_reg                          <= coarse_cfo;
+        freq_load_reg                     <= 1'b1;
+        freq_reg                          <= coarse_cfo;
+        align_load_reg                    <= 1'b1;
+        align_phase_reg                   <= bnd_idx[2:0] + 3'd1;
+        slot_a_load_reg                   <= 1'b1;
+        slot_a_cef_reg                    <= 1'b0;
+        stf_start_reg                     <= 1'b1;
+        main_tone_reg                     <= main_tone_new;
+        warn_reg[`AGC_WARN_CFO_RANGE]     <= coarse_range;
+        warn_reg[`AGC_WARN_CHAIN_MISSING] <= (member_reg != {NC{1'b1}});
+      end
+
+      // STF
+      if (state_reg == ST_STF && fine_valid) begin
+        stf_mask_reg   <= stf_pass;
+        fine_reg       <= fine_cfo;
+        fine_ready_reg <= 1'b1;
+        if (fine_range) warn_reg[`AGC_WARN_CFO_RANGE] <= 1'b1;
+      end
+      if (state_reg == ST_STF && fine_due && !fine_done_reg && !fine_ready_reg && !fine_valid) begin
+        fine_wait_reg <= 1'b1;
+        fine_done_reg <= 1'b1;
+      end
+      if ((state_reg == ST_STF && fine_due && !fine_done_reg && fine_ready_reg) ||
+          (fine_wait_reg && fine_valid)) begin
+        freq_load_reg <= 1'b1;
+        freq_reg      <= fine_wait_reg ? fine_cfo : fine_reg;
+        fine_wait_reg <= 1'b0;
+        fine_late_reg <= fine_wait_reg;
+        fine_done_reg <= 1'b1;
+      end
+      if (cef_now && !abort_now) begin
+        state_reg       <= ST_CEF;
+        slot_a_load_reg <= 1'b1;
+        slot_a_cef_reg  <= 1'b1;
+        slot_b_load_reg <= 1'b1;
+        ctx_valid_reg   <= 1'b1;
+        ctx_reg         <= descriptor(`AGC_ERR_NONE, stf_mask_reg);
+      end
+
+      // CEF AND DATA
+      if (data_now && !abort_now && !ce_fail) state_reg <= ST_DATA;
+      if ((end_now || ce_end_now) && !abort_now) begin
+        state_reg <= ST_IDLE;
+        drop_reg  <= {NC{1'b1}};
+        clear_reg <= 1'b1;
+      end
+
+      // aborts
+      if (abort_now) begin
+        state_reg      <= ST_IDLE;
+        drop_reg       <= {NC{1'b1}};
+        clear_reg      <= 1'b1;
+        abort_code_reg <= abort_code;
+        fine_wait_reg  <= 1'b0;
+        if (state_reg == ST_LSTF || state_reg == ST_STF) begin
+          ctx_valid_reg <= 1'b1;
+          ctx_reg       <= descriptor(abort_code, stream_count_now ? stf_pass : stf_mask_reg);
+        end else if (state_reg == ST_CEF) begin
+          ce_abort_reg <= 1'b1;
+        end else begin
+          data_abort_reg <= 1'b1;
+        end
+        if (abort_code == `AGC_ERR_PREEMPTED) begin
+          preempt_reg       <= 1'b1;
+          restart_reg       <= 1'b1;
+          restart_chain_reg <= pre_chain;
+          restart_idx_reg   <= det_pre_idx[IDX_W*pre_chain+:IDX_W];
+        end
+      end
+    end
+  end
+
+  assign frame_cfg          = cfg_reg;
+  assign frame_active       = in_frame;
+  assign frame_reserve      = frame_reserve_reg;
+  assign det_hold           = (state_reg == ST_LSTF) ? member_reg : {NC{1'b0}};
+  assign det_drop           = drop_reg;
+  assign det_take           = take_reg;
+  assign est_clear          = clear_reg;
+  assign est_coarse_en      = start_now || (state_reg == ST_LSTF);
+  assign est_start_idx      = start_now ? start_idx_now : start_reg;
+  assign est_ref            = start_now ? start_ref_now : ref_reg;
+  assign est_member         = member_now;
+  assign est_stf_start      = stf_start_reg;
+  assign est_pb             = pb_reg;
+  assign freq_load          = freq_load_reg;
+  assign freq               = freq_reg;
+  assign phase_clear        = phase_clear_reg;
+  assign align_load         = align_load_reg;
+  assign align_phase        = align_phase_reg;
+  assign slot_a_load        = slot_a_load_reg;
+  assign slot_a_cef         = slot_a_cef_reg;
+  assign slot_b_load        = slot_b_load_reg;
+  assign fe_ctx_valid       = ctx_valid_reg;
+  assign fe_ctx             = ctx_reg;
+  assign fe_ce_abort        = ce_abort_reg;
+  assign fe_ce_abort_code   = abort_code_reg;
+  assign fe_data_abort      = data_abort_reg;
+  assign fe_data_abort_code = abort_code_reg;
+  assign fine_late          = fine_late_reg;
+  assign ev_preempt         = preempt_reg;
+  assign ev_missed_det      = missed_reg;
+  assign ev_dropped_cycle   = dropped_reg;
+
+endmodule
