@@ -4,13 +4,17 @@ rtl/agc_ram_1rw.v
 rtl/agc_fifo.v
 rtl/agc_fifo_flop.v
 rtl/agc_fifo_ram.v
-rtl/agc_top.v
 rtl/agc_input_cond.v
 rtl/agc_golay_stage.v
 rtl/agc_golay_corr.v
 rtl/agc_sincos_rom.v
 rtl/agc_nco.v
 rtl/agc_derot_resamp.v
+rtl/agc_detector.v
+rtl/agc_cordic.v
+rtl/agc_cfo_sco_est.v
+rtl/agc_frame_seq.v
+rtl/agc_front_end.v
 rtl/agc_regs_axil.v
 rtl/agc_regs_status_fifo.v
 rtl/agc_regs.v
@@ -18,3 +22,24 @@ rtl/agc_chan_est_recip.v
 rtl/agc_chan_est_acc.v
 rtl/agc_chan_est_stats.v
 rtl/agc_chan_est.v
+rtl/agc_fft_round.v
+rtl/agc_fft_w8.v
+rtl/agc_fft_twiddle_rom.v
+rtl/agc_fft_twiddle.v
+rtl/agc_fft_lanes.v
+rtl/agc_fft_sdf.v
+rtl/agc_fft512.v
+rtl/agc_ifft512.v
+rtl/agc_recip_seed_rom.v
+rtl/agc_recip.v
+rtl/agc_eq_golay.v
+rtl/agc_eq_cordic.v
+rtl/agc_eq_db_table.v
+rtl/agc_eq_gi_track.v
+rtl/agc_eq_noise.v
+rtl/agc_eq_llr_lane.v
+rtl/agc_eq_packer.v
+rtl/agc_eq_output.v
+rtl/agc_eq_record.v
+rtl/agc_eq_demap.v
+rtl/agc_top.v
