@@ -42,4 +42,11 @@ rtl/agc_eq_packer.v
 rtl/agc_eq_output.v
 rtl/agc_eq_record.v
 rtl/agc_eq_demap.v
+rtl/agc_fw_apply.v
+rtl/agc_fw_buffer.v
+rtl/agc_fw_cir.v
+rtl/agc_fw_control.v
+rtl/agc_fw_weight_cell.v
+rtl/agc_fw_weights.v
+rtl/agc_fft_weights.v
 rtl/agc_top.v

@@ -1,0 +1,283 @@
+// Back end ahead of the equalizer: block buffer, transforms, MMSE weights and apply.
+`include "agc_defs.vh"
+
+module agc_fft_weights #(
+    parameter NUM_CHAINS  = 2,
+    parameter NUM_STREAMS = 2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Frame descriptor and data
+    input wire                              fe_ctx_valid,
+    input wire [            `AGC_CTX_W-1:0] fe_ctx,
+    input wire                              est_valid,
+    input wire [            `AGC_IDX_W-1:0] est_tag,
+    input wire [NUM_CHAINS*`AGC_BEAT_W-1:0] est_data,
+    input wire                              fe_data_abort,
+    input wire [            `AGC_ERR_W-1:0] fe_data_abort_code,
+
+    // CIR burst
+    input wire                                               cir_valid,
+    input wire                                               cir_first,
+    input wire                                               cir_last,
+    input wire [NUM_CHAINS*NUM_STREAMS*8*`AGC_CIR_TAP_W-1:0] cir_taps,
+    input wire [                 NUM_CHAINS*`AGC_NVAR_W-1:0] cir_nvar,
+    input wire [                             `AGC_CTX_W-1:0] cir_ctx,
+
+    // Admission
+    output wire       blk_admit,
+    output wire [5:0] blk_admit_beats,
+    input  wire [9:0] eq_room_beats,
+
+    // Equalized bins and terminators
+    output wire                                  eqb_valid,
+    output wire                                  eqb_first,
+    output wire                                  eqb_last,
+    output wire [NUM_STREAMS*8*`AGC_BIN_C_W-1:0] eqb_bins,
+    output wire                                  eqb_frame_last,
+    output wire [                `AGC_CTX_W-1:0] eqb_ctx,
+    output wire [   NUM_STREAMS*`AGC_BETA_W-1:0] eqb_beta_inv,
+    output wire                                  term_valid,
+    output wire [                `AGC_CTX_W-1:0] term_ctx
+);
+
+  localparam NC = NUM_CHAINS;
+  localparam NS = NUM_STREAMS;
+  localparam MMSE = (NC == 2) && (NS == 2);
+  localparam BUF_BLOCKS = (NC > 2) ? 8 : 4;
+  localparam PTR_W = $clog2(64 * BUF_BLOCKS) + 1;
+  localparam LANES = `AGC_LANES;
+  localparam W_LANE_W = NC * NS * `AGC_BIN_C_W + 6;
+  localparam W_W = LANES * W_LANE_W;
+  localparam BUF_LAT = 3;
+  localparam FFT_LAT = 85;
+  localparam APPLY_LAT = 5;
+  localparam TERM_LAT = BUF_LAT + FFT_LAT + APPLY_LAT;
+  localparam START_GAP = 24;
+  localparam DATA_SCALE_LOG2 = 2;
+
+  // CONTROL
+  wire                   buf_wr_en;
+  wire [      PTR_W-1:0] buf_wr_ptr;
+  wire                   blk_rd_start;
+  wire [      PTR_W-1:0] blk_rd_beat;
+  wire [            2:0] blk_rd_rot;
+  wire                   tap_wr_en;
+  wire [            3:0] tap_wr_addr;
+  wire                   feed_valid;
+  wire                   feed_first;
+  wire                   feed_rd_en;
+  wire [            3:0] feed_rd_addr;
+  wire                   frame_start;
+  wire [`AGC_NVAR_W-1:0] frame_nvar;
+  wire                   term_issue;
+  wire                   out_block0;
+
+  agc_fw_control #(
+      .NUM_CHAINS(NC),
+      .BUF_BLOCKS(BUF_BLOCKS),
+      .HAS_TAPS  (MMSE ? 1 : 0),
+      .START_GAP (START_GAP)
+  ) u_control (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fe_ctx_valid      (fe_ctx_valid),
+      .fe_ctx            (fe_ctx),
+      .est_valid         (est_valid),
+      .est_tag           (est_tag),
+      .fe_data_abort     (fe_data_abort),
+      .fe_data_abort_code(fe_data_abort_code),
+      .cir_valid         (cir_valid),
+      .cir_first         (cir_first),
+      .cir_last          (cir_last),
+      .cir_nvar          (cir_nvar),
+      .cir_ctx           (cir_ctx),
+      .eq_room_beats     (eq_room_beats),
+      .blk_admit         (blk_admit),
+      .blk_admit_beats   (blk_admit_beats),
+      .buf_wr_en         (buf_wr_en),
+      .buf_wr_ptr        (buf_wr_ptr),
+      .blk_rd_start      (blk_rd_start),
+      .blk_rd_beat       (blk_rd_beat),
+      .blk_rd_rot        (blk_rd_rot),
+      .tap_wr_en         (tap_wr_en),
+      .tap_wr_addr       (tap_wr_addr),
+      .feed_valid        (feed_valid),
+      .feed_first        (feed_first),
+      .feed_rd_en        (feed_rd_en),
+      .feed_rd_addr      (feed_rd_addr),
+      .frame_start       (frame_start),
+      .frame_nvar        (frame_nvar),
+      .term_issue        (term_issue),
+      .out_block_first   (eqb_valid && eqb_first),
+      .out_term          (term_valid),
+      .out_ctx           (eqb_ctx),
+      .out_frame_last    (eqb_frame_last),
+      .out_block0        (out_block0)
+  );
+
+  assign term_ctx = eqb_ctx;
+
+  // BLOCK BUFFER
+  wire                      win_valid;
+  wire                      win_first;
+  wire [NC*`AGC_BEAT_W-1:0] win_data;
+
+  agc_fw_buffer #(
+      .NUM_CHAINS(NC),
+      .BUF_BLOCKS(BUF_BLOCKS)
+  ) u_buffer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (buf_wr_en),
+      .wr_ptr  (buf_wr_ptr),
+      .wr_data (est_data),
+      .rd_start(blk_rd_start),
+      .rd_beat (blk_rd_beat),
+      .rd_rot  (blk_rd_rot),
+      .m_valid (win_valid),
+      .m_first (win_first),
+      .m_data  (win_data)
+  );
+
+  // FORWARD TRANSFORMS
+  wire [               NC-1:0] y_valid;
+  wire [               NC-1:0] y_first;
+  wire [NC*8*`AGC_BIN_C_W-1:0] y_data;
+
+  genvar chain;
+  generate
+    for (chain = 0; chain < NC; chain = chain + 1) begin : g_chain
+      agc_fft512 #(
+          .IN_W      (`AGC_SW),
+          .OUT_W     (`AGC_BIN_W),
+          .SCALE_LOG2(DATA_SCALE_LOG2)
+      ) u_fft (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(win_valid),
+          .s_first(win_first),
+          .s_data (win_data[chain*`AGC_BEAT_W+:`AGC_BEAT_W]),
+          .m_valid(y_valid[chain]),
+          .m_first(y_first[chain]),
+          .m_data (y_data[chain*8*`AGC_BIN_C_W+:8*`AGC_BIN_C_W])
+      );
+    end
+  endgenerate
+
+  // CIR TRANSFORMS
+  wire                            h_valid;
+  wire                            h_first;
+  wire [NC*NS*8*`AGC_BIN_C_W-1:0] h_data;
+
+  generate
+    if (MMSE) begin : g_cir
+      agc_fw_cir #(
+          .NUM_CHAINS (NC),
+          .NUM_STREAMS(NS)
+      ) u_cir (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .tap_wr_en   (tap_wr_en),
+          .tap_wr_addr (tap_wr_addr),
+          .cir_taps    (cir_taps),
+          .feed_valid  (feed_valid),
+          .feed_first  (feed_first),
+          .feed_rd_en  (feed_rd_en),
+          .feed_rd_addr(feed_rd_addr),
+          .h_valid     (h_valid),
+          .h_first     (h_first),
+          .h_data      (h_data)
+      );
+    end else begin : g_no_cir
+      assign h_valid = 1'b0;
+      assign h_first = 1'b0;
+      assign h_data  = {(NC * NS * 8 * `AGC_BIN_C_W) {1'b0}};
+
+      /* verilator lint_off UNUSEDSIGNAL */  // taps are dropped without the 4x4 engine
+      wire unused_taps = ^{tap_wr_en, tap_wr_addr, cir_taps, feed_valid, feed_first, feed_rd_en,
+                           feed_rd_addr};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  // WEIGHTS
+  wire           w_wr_en;
+  wire [    5:0] w_wr_addr;
+  wire [W_W-1:0] w_wr_data;
+  wire           w_rd_en;
+  wire [    5:0] w_rd_addr;
+  wire [W_W-1:0] w_rd_data;
+  wire           beta_ready;
+
+  agc_fw_weights #(
+      .NUM_CHAINS (NC),
+      .NUM_STREAMS(NS)
+  ) u_weights (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .frame_start(frame_start),
+      .frame_nvar (frame_nvar),
+      .h_valid    (h_valid),
+      .h_first    (h_first),
+      .h_data     (h_data),
+      .w_wr_en    (w_wr_en),
+      .w_wr_addr  (w_wr_addr),
+      .w_wr_data  (w_wr_data),
+      .beta_inv   (eqb_beta_inv),
+      .beta_ready (beta_ready)
+  );
+
+  agc_ram_1r1w #(
+      .DATA_W(W_W),
+      .ADDR_W(6)
+  ) u_w_mem (
+      .clk    (clk),
+      .wr_en  (w_wr_en),
+      .wr_addr(w_wr_addr),
+      .wr_data(w_wr_data),
+      .rd_en  (w_rd_en),
+      .rd_addr(w_rd_addr),
+      .rd_data(w_rd_data)
+  );
+
+  // APPLY
+  agc_fw_apply #(
+      .NUM_CHAINS (NC),
+      .NUM_STREAMS(NS)
+  ) u_apply (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .y_valid  (y_valid[0]),
+      .y_first  (y_first[0]),
+      .y_data   (y_data),
+      .w_rd_en  (w_rd_en),
+      .w_rd_addr(w_rd_addr),
+      .w_rd_data(w_rd_data),
+      .eqb_valid(eqb_valid),
+      .eqb_first(eqb_first),
+      .eqb_last (eqb_last),
+      .eqb_bins (eqb_bins)
+  );
+
+  // TERMINATOR DELAY
+  // A terminator takes the same path length as a block so that it leaves after the
+  // frame's last bins.
+  reg [TERM_LAT-1:0] term_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      term_line_reg <= {TERM_LAT{1'b0}};
+    end else begin
+      term_line_reg <= {term_line_reg[TERM_LAT-2:0], term_issue};
+    end
+  end
+
+  assign term_valid = term_line_reg[TERM_LAT-1];
+
+  /* verilator lint_off UNUSEDSIGNAL */  // engines run in lockstep; flags are for the checker
+  wire unused_flags = ^{y_valid, y_first, out_block0, beta_ready};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,569 @@
+// MMSE weights of one subcarrier for two chains and two streams.
+`include "agc_defs.vh"
+
+module agc_fw_weight_cell (
+    input wire clk,
+
+    input wire        [4*`AGC_BIN_C_W-1:0] h,       // chain c, stream s at 2c + s
+    input wire        [   `AGC_NVAR_W-1:0] nvar,
+    input wire signed [               6:0] k_noise,
+
+    output reg [4*`AGC_BIN_C_W-1:0] w,      // stream s, chain c at 2s + c
+    output reg [               5:0] shift,
+    output reg [              35:0] beta    // stream s at [18s +: 18], UQ2.16
+);
+
+  localparam BIN_W = `AGC_BIN_W;
+  localparam HP_W = 16;  // normalized channel
+  localparam SQ_W = 2 * HP_W;
+  localparam PAIR_W = SQ_W + 1;
+  localparam G_W = 30;  // Gram entries after dropping four bits
+  localparam G_DROP = 4;
+  localparam DET_W = 2 * G_W;
+  localparam AP_W = G_W + 1 + HP_W;  // one adjugate product
+  localparam A_W = AP_W + 2;
+  localparam QP_W = A_W + HP_W;
+  localparam Q_W = QP_W + 2;
+  localparam M_W = 16;
+  localparam P_W = A_W + M_W + 1;
+  localparam LEAD_W = 6;
+  localparam P_LEAD_W = 7;
+  localparam QT_W = 18;
+  localparam RECIP_LAT = 7;
+  localparam signed [6:0] K_TOP = 7'sd14;
+
+  integer index;
+
+  // UNPACK
+  wire signed [BIN_W-1:0] h_re[0:3];
+  wire signed [BIN_W-1:0] h_im[0:3];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < 4; entry = entry + 1) begin : g_unpack
+      assign h_re[entry] = h[entry*`AGC_BIN_C_W+:BIN_W];
+      assign h_im[entry] = h[entry*`AGC_BIN_C_W+BIN_W+:BIN_W];
+    end
+  endgenerate
+
+  // STAGE 1, MAGNITUDE MASK
+  reg [BIN_W-2:0] mask;
+  reg [BIN_W-2:0] mask1_reg;
+  reg signed [BIN_W-1:0] h1_re[0:3];
+  reg signed [BIN_W-1:0] h1_im[0:3];
+
+  always @(*) begin
+    mask = {(BIN_W - 1) {1'b0}};
+    for (index = 0; index < 4; index = index + 1) begin
+      mask = mask | (h_re[index][BIN_W-2:0] ^ {(BIN_W - 1) {h_re[index][BIN_W-1]}}) |
+          (h_im[index][BIN_W-2:0] ^ {(BIN_W - 1) {h_im[index][BIN_W-1]}});
+    end
+  end
+
+  always @(posedge clk) begin
+    mask1_reg <= mask;
+    for (index = 0; index < 4; index = index + 1) begin
+      h1_re[index] <= h_re[index];
+      h1_im[index] <= h_im[index];
+    end
+  end
+
+  // STAGE 2, CHANNEL EXPONENT
+  reg [LEAD_W-1:0] lead_h;
+  reg signed [6:0] k_next;
+  reg signed [6:0] k2_reg;
+  reg signed [BIN_W-1:0] h2_re[0:3];
+  reg signed [BIN_W-1:0] h2_im[0:3];
+
+  always @(*) begin
+    lead_h = {LEAD_W{1'b0}};
+    for (index = 0; index < BIN_W - 1; index = index + 1) begin
+      if (mask1_reg[index]) begin
+        lead_h = index[LEAD_W-1:0];
+      end
+    end
+    k_next = $signed({1'b0, lead_h}) - K_TOP;
+    if ((mask1_reg == {(BIN_W - 1) {1'b0}}) || (k_next < k_noise)) begin
+      k_next = k_noise;
+    end
+  end
+
+  always @(posedge clk) begin
+    k2_reg <= k_next;
+    for (index = 0; index < 4; index = index + 1) begin
+      h2_re[index] <= h1_re[index];
+      h2_im[index] <= h1_im[index];
+    end
+  end
+
+  // STAGE 3, NORMALIZE
+  localparam SH_W = BIN_W + 18;
+  localparam signed [SH_W-1:0] HP_MAX = (1 <<< (HP_W - 1)) - 1;
+  localparam signed [SH_W-1:0] HP_MIN = -(1 <<< (HP_W - 1));
+  localparam NV_W = `AGC_NVAR_W + 32;
+  localparam [NV_W-1:0] NV_MAX = (1 << G_W) - 1;
+
+  reg signed [HP_W-1:0] hp3_re[0:3];
+  reg signed [HP_W-1:0] hp3_im[0:3];
+  reg [G_W-1:0] sig3_reg;
+  reg signed [6:0] k3_reg;
+
+  function automatic signed [HP_W-1:0] normalize(input signed [BIN_W-1:0] value,
+                                                 input signed [6:0] k);
+    reg signed [SH_W-1:0] wide;
+    begin
+      wide = {{(SH_W - BIN_W) {value[BIN_W-1]}}, value};
+      if (k > 0) begin
+        wide = (wide + (1 <<< (k - 1))) >>> k;
+      end else begin
+        wide = wide <<< (-k);
+      end
+      if (wide > HP_MAX) normalize = HP_MAX[HP_W-1:0];
+      else if (wide < HP_MIN) normalize = HP_MIN[HP_W-1:0];
+      else normalize = wide[HP_W-1:0];
+    end
+  endfunction
+
+  reg signed [7:0] sig_shift;
+  reg [NV_W-1:0] sig_wide;
+
+  always @(*) begin
+    sig_shift = {k2_reg, 1'b0} + G_DROP[7:0];
+    sig_wide  = {{(NV_W - `AGC_NVAR_W) {1'b0}}, nvar};
+    if (sig_shift > 0) begin
+      sig_wide = (sig_wide + ({{(NV_W - 1) {1'b0}}, 1'b1} << (sig_shift - 1))) >> sig_shift;
+    end else begin
+      sig_wide = sig_wide << (-sig_shift);
+    end
+    if (sig_wide > NV_MAX) begin
+      sig_wide = NV_MAX;
+    end
+  end
+
+  always @(posedge clk) begin
+    sig3_reg <= sig_wide[G_W-1:0];
+    k3_reg   <= k2_reg;
+    for (index = 0; index < 4; index = index + 1) begin
+      hp3_re[index] <= normalize(h2_re[index], k2_reg);
+      hp3_im[index] <= normalize(h2_im[index], k2_reg);
+    end
+  end
+
+  // STAGE 4, GRAM PRODUCTS
+  // Entry 2c + s holds chain c, stream s.
+  reg signed [SQ_W-1:0] sq4[0:7];  // |h_c0|^2 parts at 0..3, |h_c1|^2 parts at 4..7
+  reg signed [SQ_W-1:0] cross4[0:7];  // conj(h_c0) h_c1, chain c at 4c
+  reg [G_W-1:0] sig4_reg;
+  reg signed [HP_W-1:0] hp4_re[0:3];
+  reg signed [HP_W-1:0] hp4_im[0:3];
+  reg signed [6:0] k4_reg;
+
+  always @(posedge clk) begin
+    sq4[0]    <= hp3_re[0] * hp3_re[0];
+    sq4[1]    <= hp3_im[0] * hp3_im[0];
+    sq4[2]    <= hp3_re[2] * hp3_re[2];
+    sq4[3]    <= hp3_im[2] * hp3_im[2];
+    sq4[4]    <= hp3_re[1] * hp3_re[1];
+    sq4[5]    <= hp3_im[1] * hp3_im[1];
+    sq4[6]    <= hp3_re[3] * hp3_re[3];
+    sq4[7]    <= hp3_im[3] * hp3_im[3];
+    cross4[0] <= hp3_re[0] * hp3_re[1];
+    cross4[1] <= hp3_im[0] * hp3_im[1];
+    cross4[2] <= hp3_re[0] * hp3_im[1];
+    cross4[3] <= hp3_im[0] * hp3_re[1];
+    cross4[4] <= hp3_re[2] * hp3_re[3];
+    cross4[5] <= hp3_im[2] * hp3_im[3];
+    cross4[6] <= hp3_re[2] * hp3_im[3];
+    cross4[7] <= hp3_im[2] * hp3_re[3];
+    sig4_reg  <= sig3_reg;
+    k4_reg    <= k3_reg;
+    for (index = 0; index < 4; index = index + 1) begin
+      hp4_re[index] <= hp3_re[index];
+      hp4_im[index] <= hp3_im[index];
+    end
+  end
+
+  // STAGE 5, PAIR SUMS
+  reg signed [PAIR_W-1:0] pair5[0:7];  // g00 a, b; g11 a, b; g01 re a, b; g01 im a, b
+  reg [G_W-1:0] sig5_reg;
+  reg signed [HP_W-1:0] hp5_re[0:3];
+  reg signed [HP_W-1:0] hp5_im[0:3];
+  reg signed [6:0] k5_reg;
+
+  always @(posedge clk) begin
+    pair5[0] <= {sq4[0][SQ_W-1], sq4[0]} + {sq4[1][SQ_W-1], sq4[1]};
+    pair5[1] <= {sq4[2][SQ_W-1], sq4[2]} + {sq4[3][SQ_W-1], sq4[3]};
+    pair5[2] <= {sq4[4][SQ_W-1], sq4[4]} + {sq4[5][SQ_W-1], sq4[5]};
+    pair5[3] <= {sq4[6][SQ_W-1], sq4[6]} + {sq4[7][SQ_W-1], sq4[7]};
+    pair5[4] <= {cross4[0][SQ_W-1], cross4[0]} + {cross4[1][SQ_W-1], cross4[1]};
+    pair5[5] <= {cross4[4][SQ_W-1], cross4[4]} + {cross4[5][SQ_W-1], cross4[5]};
+    pair5[6] <= {cross4[2][SQ_W-1], cross4[2]} - {cross4[3][SQ_W-1], cross4[3]};
+    pair5[7] <= {cross4[6][SQ_W-1], cross4[6]} - {cross4[7][SQ_W-1], cross4[7]};
+    sig5_reg <= sig4_reg;
+    k5_reg   <= k4_reg;
+    for (index = 0; index < 4; index = index + 1) begin
+      hp5_re[index] <= hp4_re[index];
+      hp5_im[index] <= hp4_im[index];
+    end
+  end
+
+  // STAGE 6, GRAM MATRIX PLUS NOISE
+  localparam GS_W = PAIR_W + 2;
+  localparam signed [GS_W-1:0] G_ROUND = 1 <<< (G_DROP - 1);
+  localparam [GS_W-1:0] G_MAX = (1 << G_W) - 1;
+
+  wire signed [GS_W-1:0] g00_sum = ({{2{pair5[0][PAIR_W-1]}}, pair5[0]} +
+      {{2{pair5[1][PAIR_W-1]}}, pair5[1]} + G_ROUND) >>> G_DROP;
+  wire signed [GS_W-1:0] g11_sum = ({{2{pair5[2][PAIR_W-1]}}, pair5[2]} +
+      {{2{pair5[3][PAIR_W-1]}}, pair5[3]} + G_ROUND) >>> G_DROP;
+  /* verilator lint_off UNUSEDSIGNAL */  // the off-diagonal sums are within G_W bits
+  wire signed [GS_W-1:0] g01r_sum = ({{2{pair5[4][PAIR_W-1]}}, pair5[4]} +
+      {{2{pair5[5][PAIR_W-1]}}, pair5[5]} + G_ROUND) >>> G_DROP;
+  wire signed [GS_W-1:0] g01i_sum = ({{2{pair5[6][PAIR_W-1]}}, pair5[6]} +
+      {{2{pair5[7][PAIR_W-1]}}, pair5[7]} + G_ROUND) >>> G_DROP;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [GS_W-1:0] g00_noisy = g00_sum + {{(GS_W - G_W) {1'b0}}, sig5_reg};
+  wire [GS_W-1:0] g11_noisy = g11_sum + {{(GS_W - G_W) {1'b0}}, sig5_reg};
+
+  reg [G_W-1:0] g00_6_reg;
+  reg [G_W-1:0] g11_6_reg;
+  reg signed [G_W-1:0] g01r_6_reg;
+  reg signed [G_W-1:0] g01i_6_reg;
+  reg signed [HP_W-1:0] hp6_re[0:3];
+  reg signed [HP_W-1:0] hp6_im[0:3];
+  reg signed [6:0] k6_reg;
+
+  always @(posedge clk) begin
+    g00_6_reg  <= (g00_noisy > G_MAX) ? G_MAX[G_W-1:0] : g00_noisy[G_W-1:0];
+    g11_6_reg  <= (g11_noisy > G_MAX) ? G_MAX[G_W-1:0] : g11_noisy[G_W-1:0];
+    g01r_6_reg <= g01r_sum[G_W-1:0];
+    g01i_6_reg <= g01i_sum[G_W-1:0];
+    k6_reg     <= k5_reg;
+    for (index = 0; index < 4; index = index + 1) begin
+      hp6_re[index] <= hp5_re[index];
+      hp6_im[index] <= hp5_im[index];
+    end
+  end
+
+  // STAGE 7, DETERMINANT AND ADJUGATE PRODUCTS
+  wire signed [G_W:0] g00_s = {1'b0, g00_6_reg};
+  wire signed [G_W:0] g11_s = {1'b0, g11_6_reg};
+  wire signed [G_W:0] g01r_s = {g01r_6_reg[G_W-1], g01r_6_reg};
+  wire signed [G_W:0] g01i_s = {g01i_6_reg[G_W-1], g01i_6_reg};
+
+  wire [DET_W-1:0] g01r_wide = {{(DET_W - G_W) {g01r_6_reg[G_W-1]}}, g01r_6_reg};
+  wire [DET_W-1:0] g01i_wide = {{(DET_W - G_W) {g01i_6_reg[G_W-1]}}, g01i_6_reg};
+  reg [DET_W-1:0] d_diag7_reg;
+  reg [DET_W-1:0] d_re7_reg;
+  reg [DET_W-1:0] d_im7_reg;
+  reg signed [AP_W-1:0] ap7[0:23];
+  reg signed [HP_W-1:0] hp7_re[0:3];
+  reg signed [HP_W-1:0] hp7_im[0:3];
+  reg signed [6:0] k7_reg;
+
+  // Products for W[s][c] = adj(G) H^H, chain c uses entries 2c (stream 0) and 2c + 1.
+  always @(posedge clk) begin
+    d_diag7_reg <= g00_6_reg * g11_6_reg;
+    d_re7_reg   <= g01r_wide * g01r_wide;
+    d_im7_reg   <= g01i_wide * g01i_wide;
+    for (index = 0; index < 2; index = index + 1) begin
+      ap7[12*index+0]  <= g11_s * hp6_re[2*index];
+      ap7[12*index+1]  <= g01r_s * hp6_re[2*index+1];
+      ap7[12*index+2]  <= g01i_s * hp6_im[2*index+1];
+      ap7[12*index+3]  <= g11_s * hp6_im[2*index];
+      ap7[12*index+4]  <= g01i_s * hp6_re[2*index+1];
+      ap7[12*index+5]  <= g01r_s * hp6_im[2*index+1];
+      ap7[12*index+6]  <= g01r_s * hp6_re[2*index];
+      ap7[12*index+7]  <= g01i_s * hp6_im[2*index];
+      ap7[12*index+8]  <= g00_s * hp6_re[2*index+1];
+      ap7[12*index+9]  <= g01r_s * hp6_im[2*index];
+      ap7[12*index+10] <= g01i_s * hp6_re[2*index];
+      ap7[12*index+11] <= g00_s * hp6_im[2*index+1];
+    end
+    k7_reg <= k6_reg;
+    for (index = 0; index < 4; index = index + 1) begin
+      hp7_re[index] <= hp6_re[index];
+      hp7_im[index] <= hp6_im[index];
+    end
+  end
+
+  // STAGE 8, DETERMINANT AND ADJUGATE SUMS
+  wire signed [DET_W+1:0] det_signed = {2'b00, d_diag7_reg} - {2'b00, d_re7_reg} -
+      {2'b00, d_im7_reg};
+
+  reg [DET_W-1:0] det8_reg;
+  reg signed [A_W-1:0] a8_re[0:3];  // stream s, chain c at 2s + c
+  reg signed [A_W-1:0] a8_im[0:3];
+  reg signed [HP_W-1:0] hp8_re[0:3];
+  reg signed [HP_W-1:0] hp8_im[0:3];
+  reg signed [6:0] k8_reg;
+
+  function automatic signed [A_W-1:0] sum3(
+      input signed [AP_W-1:0] first, input signed [AP_W-1:0] second, input signed [AP_W-1:0] third);
+    begin
+      sum3 = {{2{first[AP_W-1]}}, first} + {{2{second[AP_W-1]}}, second} +
+          {{2{third[AP_W-1]}}, third};
+    end
+  endfunction
+
+  // A zero determinant only occurs with no noise and a singular channel; one LSB keeps
+  // the reciprocal defined.
+  always @(posedge clk) begin
+    det8_reg <= (det_signed <= 0) ? {{(DET_W - 1) {1'b0}}, 1'b1} : det_signed[DET_W-1:0];
+    for (index = 0; index < 2; index = index + 1) begin
+      a8_re[index]   <= sum3(ap7[12*index+0], -ap7[12*index+1], -ap7[12*index+2]);
+      a8_im[index]   <= sum3(-ap7[12*index+3], -ap7[12*index+4], ap7[12*index+5]);
+      a8_re[2+index] <= sum3(-ap7[12*index+6], ap7[12*index+7], ap7[12*index+8]);
+      a8_im[2+index] <= sum3(ap7[12*index+9], ap7[12*index+10], -ap7[12*index+11]);
+    end
+    k8_reg <= k7_reg;
+    for (index = 0; index < 4; index = index + 1) begin
+      hp8_re[index] <= hp7_re[index];
+      hp8_im[index] <= hp7_im[index];
+    end
+  end
+
+  // RECIPROCAL OF THE DETERMINANT
+  wire [M_W-1:0] recip_mant;
+  wire [5:0] recip_exp;
+
+  /* verilator lint_off PINCONNECTEMPTY */  // the cell runs in every cycle
+  agc_recip #(
+      .IN_W (DET_W),
+      .OUT_W(M_W)
+  ) u_recip (
+      .clk    (clk),
+      .rst_n  (1'b1),
+      .s_valid(1'b1),
+      .s_data (det8_reg),
+      .m_valid(),
+      .m_mant (recip_mant),
+      .m_exp  (recip_exp)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // STAGE 9, BIAS PRODUCTS
+  // (A H)_ss = sum_c Re(A[s][c] H[c][s]), entry 2c + s of H.
+  reg signed [QP_W-1:0] qp9[0:7];
+  reg signed [A_W-1:0] a9_re[0:3];
+  reg signed [A_W-1:0] a9_im[0:3];
+  reg signed [6:0] k9_reg;
+
+  always @(posedge clk) begin
+    for (index = 0; index < 4; index = index + 1) begin
+      qp9[2*index]   <= a8_re[index] * hp8_re[2*index[0]+index[1]];
+      qp9[2*index+1] <= a8_im[index] * hp8_im[2*index[0]+index[1]];
+      a9_re[index]   <= a8_re[index];
+      a9_im[index]   <= a8_im[index];
+    end
+    k9_reg <= k8_reg;
+  end
+
+  // STAGE 10, BIAS SUMS
+  reg [Q_W-1:0] q10[0:1];
+  reg signed [Q_W-1:0] q_sum[0:1];
+
+  always @(*) begin
+    for (index = 0; index < 2; index = index + 1) begin
+      q_sum[index] = {{2{qp9[4*index][QP_W-1]}}, qp9[4*index]} -
+          {{2{qp9[4*index+1][QP_W-1]}}, qp9[4*index+1]} +
+          {{2{qp9[4*index+2][QP_W-1]}}, qp9[4*index+2]} -
+          {{2{qp9[4*index+3][QP_W-1]}}, qp9[4*index+3]};
+    end
+  end
+
+  // ALIGN WITH THE RECIPROCAL
+  localparam A_DELAY = RECIP_LAT - 1;
+  localparam Q_DELAY = RECIP_LAT - 2;
+  reg signed [A_W-1:0] a_line_re[0:A_DELAY-1][0:3];
+  reg signed [A_W-1:0] a_line_im[0:A_DELAY-1][0:3];
+  reg [Q_W-1:0] q_line[0:Q_DELAY-1][0:1];
+  reg signed [6:0] k_line[0:A_DELAY-1];
+  integer step;
+
+  always @(posedge clk) begin
+    for (index = 0; index < 2; index = index + 1) begin
+      q10[index] <= q_sum[index][Q_W-1] ? {Q_W{1'b0}} : q_sum[index];
+    end
+    for (index = 0; index < 4; index = index + 1) begin
+      a_line_re[0][index] <= a9_re[index];
+      a_line_im[0][index] <= a9_im[index];
+    end
+    k_line[0] <= k9_reg;
+    q_line[0][0] <= q10[0];
+    q_line[0][1] <= q10[1];
+    for (step = 1; step < A_DELAY; step = step + 1) begin
+      for (index = 0; index < 4; index = index + 1) begin
+        a_line_re[step][index] <= a_line_re[step-1][index];
+        a_line_im[step][index] <= a_line_im[step-1][index];
+      end
+      k_line[step] <= k_line[step-1];
+    end
+    for (step = 1; step < Q_DELAY; step = step + 1) begin
+      q_line[step][0] <= q_line[step-1][0];
+      q_line[step][1] <= q_line[step-1][1];
+    end
+  end
+
+  wire signed [A_W-1:0] a_al_re[0:3];
+  wire signed [A_W-1:0] a_al_im[0:3];
+  wire [Q_W-1:0] q_al[0:1];
+  wire signed [6:0] k_al = k_line[A_DELAY-1];
+
+  generate
+    for (entry = 0; entry < 4; entry = entry + 1) begin : g_align
+      assign a_al_re[entry] = a_line_re[A_DELAY-1][entry];
+      assign a_al_im[entry] = a_line_im[A_DELAY-1][entry];
+    end
+  endgenerate
+  assign q_al[0] = q_line[Q_DELAY-1][0];
+  assign q_al[1] = q_line[Q_DELAY-1][1];
+
+  // STAGE 16, SCALE BY 1/det
+  localparam QS_W = Q_W + 8;
+  localparam signed [6:0] Q_OFFSET = 17 - G_DROP;
+  localparam [QS_W-1:0] QT_MAX = (1 << QT_W) - 1;
+
+  reg signed [P_W-1:0] p16_re[0:3];
+  reg signed [P_W-1:0] p16_im[0:3];
+  reg [QT_W-1:0] qt16[0:1];
+  reg [M_W-1:0] m16_reg;
+  reg [5:0] e16_reg;
+  reg signed [6:0] k16_reg;
+  reg [QS_W-1:0] q_shifted[0:1];
+  reg signed [6:0] q_shift;
+
+  always @(*) begin
+    q_shift = $signed({1'b0, recip_exp}) - Q_OFFSET;
+    for (index = 0; index < 2; index = index + 1) begin
+      q_shifted[index] = {8'd0, q_al[index]};
+      if (q_shift >= 0) begin
+        q_shifted[index] = q_shifted[index] >> q_shift;
+      end else begin
+        q_shifted[index] = q_shifted[index] << (-q_shift);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (index = 0; index < 4; index = index + 1) begin
+      p16_re[index] <= a_al_re[index] * $signed({1'b0, recip_mant});
+      p16_im[index] <= a_al_im[index] * $signed({1'b0, recip_mant});
+    end
+    for (index = 0; index < 2; index = index + 1) begin
+      qt16[index] <= (q_shifted[index] > QT_MAX) ? QT_MAX[QT_W-1:0] : q_shifted[index][QT_W-1:0];
+    end
+    m16_reg <= recip_mant;
+    e16_reg <= recip_exp;
+    k16_reg <= k_al;
+  end
+
+  // STAGE 17, WEIGHT MAGNITUDE AND BIAS PRODUCT
+  reg [P_W-2:0] p_mask;
+  reg [P_W-2:0] mask17_reg;
+  reg signed [P_W-1:0] p17_re[0:3];
+  reg signed [P_W-1:0] p17_im[0:3];
+  reg [QT_W+M_W-1:0] bp17[0:1];
+  reg [5:0] e17_reg;
+  reg signed [6:0] k17_reg;
+
+  always @(*) begin
+    p_mask = {(P_W - 1) {1'b0}};
+    for (index = 0; index < 4; index = index + 1) begin
+      p_mask = p_mask | (p16_re[index][P_W-2:0] ^ {(P_W - 1) {p16_re[index][P_W-1]}}) |
+          (p16_im[index][P_W-2:0] ^ {(P_W - 1) {p16_im[index][P_W-1]}});
+    end
+  end
+
+  always @(posedge clk) begin
+    mask17_reg <= p_mask;
+    for (index = 0; index < 4; index = index + 1) begin
+      p17_re[index] <= p16_re[index];
+      p17_im[index] <= p16_im[index];
+    end
+    for (index = 0; index < 2; index = index + 1) begin
+      bp17[index] <= qt16[index] * m16_reg;
+    end
+    e17_reg <= e16_reg;
+    k17_reg <= k16_reg;
+  end
+
+  // STAGE 18, WEIGHT EXPONENT
+  reg [P_LEAD_W-1:0] lead_p;
+  reg [P_LEAD_W-1:0] lead18_reg;
+  reg zero18_reg;
+  reg signed [P_W-1:0] p18_re[0:3];
+  reg signed [P_W-1:0] p18_im[0:3];
+  reg [17:0] beta18[0:1];
+  reg [5:0] e18_reg;
+  reg signed [6:0] k18_reg;
+
+  always @(*) begin
+    lead_p = {P_LEAD_W{1'b0}};
+    for (index = 0; index < P_W - 1; index = index + 1) begin
+      if (mask17_reg[index]) begin
+        lead_p = index[P_LEAD_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    lead18_reg <= lead_p;
+    zero18_reg <= (mask17_reg == {(P_W - 1) {1'b0}});
+    for (index = 0; index < 4; index = index + 1) begin
+      p18_re[index] <= p17_re[index];
+      p18_im[index] <= p17_im[index];
+    end
+    for (index = 0; index < 2; index = index + 1) begin
+      beta18[index] <= bp17[index][M_W+:18];
+    end
+    e18_reg <= e17_reg;
+    k18_reg <= k17_reg;
+  end
+
+  // STAGE 19, WEIGHT MANTISSA AND SHIFT
+  localparam signed [8:0] SHIFT_BASE = G_DROP + 16;
+  localparam signed [P_W:0] W_MAX = (1 <<< (BIN_W - 1)) - 1;
+  localparam signed [P_W:0] W_MIN = -(1 <<< (BIN_W - 1));
+
+  function automatic [BIN_W-1:0] mantissa(input signed [P_W-1:0] value, input [P_LEAD_W-1:0] lead);
+    reg signed [P_W:0] wide;
+    begin
+      wide = {value[P_W-1], value};
+      if (lead > 7'd16) begin
+        wide = (wide + (1 <<< (lead - 7'd17))) >>> (lead - 7'd16);
+      end else begin
+        wide = wide <<< (7'd16 - lead);
+      end
+      if (wide > W_MAX) mantissa = W_MAX[BIN_W-1:0];
+      else if (wide < W_MIN) mantissa = W_MIN[BIN_W-1:0];
+      else mantissa = wide[BIN_W-1:0];
+    end
+  endfunction
+
+  wire signed [8:0] shift_full = SHIFT_BASE + $signed(
+      {3'b000, e18_reg}
+  ) + {{2{k18_reg[6]}}, k18_reg} - $signed(
+      {2'b00, lead18_reg}
+  );
+
+  always @(posedge clk) begin
+    for (index = 0; index < 4; index = index + 1) begin
+      w[index*`AGC_BIN_C_W+:BIN_W] <= zero18_reg ? {BIN_W{1'b0}} : mantissa(
+          p18_re[index], lead18_reg
+      );
+      w[index*`AGC_BIN_C_W+BIN_W+:BIN_W] <= zero18_reg ? {BIN_W{1'b0}} : mantissa(
+          p18_im[index], lead18_reg
+      );
+    end
+    if (zero18_reg || (shift_full > 9'sd63)) begin
+      shift <= 6'd63;
+    end else if (shift_full < 0) begin
+      shift <= 6'd0;
+    end else begin
+      shift <= shift_full[5:0];
+    end
+    beta <= {beta18[1], beta18[0]};
+  end
+
+endmodule

@@ -1,0 +1,269 @@
+// Weight engine: per-frame noise level, weight cells, bias and its reciprocal.
+`include "agc_defs.vh"
+
+module agc_fw_weights #(
+    parameter NUM_CHAINS  = 2,
+    parameter NUM_STREAMS = 2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire                                             frame_start,
+    input wire [                          `AGC_NVAR_W-1:0] frame_nvar,
+    input wire                                             h_valid,
+    input wire                                             h_first,
+    input wire [NUM_CHAINS*NUM_STREAMS*8*`AGC_BIN_C_W-1:0] h_data,
+
+    output reg                                                 w_wr_en,
+    output reg [                                          5:0] w_wr_addr,
+    output reg [8*(NUM_CHAINS*NUM_STREAMS*`AGC_BIN_C_W+6)-1:0] w_wr_data,
+    output reg [                  NUM_STREAMS*`AGC_BETA_W-1:0] beta_inv,
+    output reg                                                 beta_ready
+);
+
+  localparam NC = NUM_CHAINS;
+  localparam NS = NUM_STREAMS;
+  localparam LANES = `AGC_LANES;
+  localparam MATRIX_W = NC * NS * `AGC_BIN_C_W;
+  localparam LANE_W = MATRIX_W + 6;
+  localparam CELL_LAT = 19;
+  localparam BETA_W = 18;
+  localparam LANE_SUM_W = BETA_W + 3;
+  localparam ACC_W = LANE_SUM_W + 6;
+  localparam [5:0] UNIT_SHIFT = 6'd16;
+  localparam [`AGC_BIN_W-1:0] UNIT_WEIGHT = 18'd65536;
+
+  integer lane_index;
+  integer stream_index;
+
+  generate
+    if ((NC == 2) && (NS == 2)) begin : g_mmse
+
+      // FRAME NOISE EXPONENT
+      reg [`AGC_NVAR_W-1:0] nvar_reg;
+      reg signed [6:0] k_noise_reg;
+      reg [4:0] lead_n;
+
+      always @(*) begin
+        lead_n = 5'd0;
+        for (lane_index = 0; lane_index < `AGC_NVAR_W; lane_index = lane_index + 1) begin
+          if (frame_nvar[lane_index]) begin
+            lead_n = lane_index[4:0];
+          end
+        end
+      end
+
+      // The noise term of the Gram matrix stays below 2^23 for any exponent at or above
+      // -((32 - lead) / 2), so the cells never saturate it.
+      /* verilator lint_off UNUSEDSIGNAL */  // halved below
+      wire [5:0] noise_gap = 6'd32 - {1'b0, lead_n};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (frame_start) begin
+          nvar_reg    <= frame_nvar;
+          k_noise_reg <= -$signed({2'b00, noise_gap[5:1]});
+        end
+      end
+
+      // CELLS
+      wire [LANES*MATRIX_W-1:0] cell_w;
+      wire [LANES*6-1:0] cell_shift;
+      wire [LANES*2*BETA_W-1:0] cell_beta;
+
+      genvar lane;
+      genvar cir;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        wire [4*`AGC_BIN_C_W-1:0] cell_h;
+
+        for (cir = 0; cir < 4; cir = cir + 1) begin : g_cir
+          assign cell_h[cir*`AGC_BIN_C_W+:`AGC_BIN_C_W] =
+              h_data[(cir*LANES+lane)*`AGC_BIN_C_W+:`AGC_BIN_C_W];
+        end
+
+        agc_fw_weight_cell u_cell (
+            .clk    (clk),
+            .h      (cell_h),
+            .nvar   (nvar_reg),
+            .k_noise(k_noise_reg),
+            .w      (cell_w[lane*MATRIX_W+:MATRIX_W]),
+            .shift  (cell_shift[lane*6+:6]),
+            .beta   (cell_beta[lane*2*BETA_W+:2*BETA_W])
+        );
+      end
+
+      // VALID ALIGNMENT
+      reg [CELL_LAT-1:0] valid_line_reg;
+      reg [CELL_LAT-1:0] first_line_reg;
+      reg [5:0] addr_reg;
+      wire cell_valid = valid_line_reg[CELL_LAT-1];
+      wire cell_first = first_line_reg[CELL_LAT-1];
+      wire [5:0] cell_addr = cell_first ? 6'd0 : addr_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_line_reg <= {CELL_LAT{1'b0}};
+          first_line_reg <= {CELL_LAT{1'b0}};
+          addr_reg       <= 6'd0;
+          w_wr_en        <= 1'b0;
+        end else begin
+          valid_line_reg <= {valid_line_reg[CELL_LAT-2:0], h_valid};
+          first_line_reg <= {first_line_reg[CELL_LAT-2:0], h_valid && h_first};
+          if (cell_valid) begin
+            addr_reg <= cell_addr + 1'b1;
+          end
+          w_wr_en <= cell_valid;
+        end
+      end
+
+      always @(posedge clk) begin
+        w_wr_addr <= cell_addr;
+        for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+          w_wr_data[lane_index*LANE_W+:LANE_W] <= {
+            cell_shift[lane_index*6+:6], cell_w[lane_index*MATRIX_W+:MATRIX_W]
+          };
+        end
+      end
+
+      // BIAS SUM OVER THE FRAME
+      reg [LANE_SUM_W-1:0] lane_sum[0:1];
+      reg [LANE_SUM_W-1:0] lane_sum_reg[0:1];
+      reg [ACC_W-1:0] acc_reg[0:1];
+      reg sum_valid_reg;
+      reg sum_first_reg;
+      reg sum_last_reg;
+      reg acc_done_reg;
+
+      always @(*) begin
+        for (stream_index = 0; stream_index < 2; stream_index = stream_index + 1) begin
+          lane_sum[stream_index] = {LANE_SUM_W{1'b0}};
+          for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+            lane_sum[stream_index] = lane_sum[stream_index] +
+                {3'b000, cell_beta[(2*lane_index+stream_index)*BETA_W+:BETA_W]};
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        lane_sum_reg[0] <= lane_sum[0];
+        lane_sum_reg[1] <= lane_sum[1];
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          sum_valid_reg <= 1'b0;
+          sum_first_reg <= 1'b0;
+          sum_last_reg  <= 1'b0;
+          acc_done_reg  <= 1'b0;
+        end else begin
+          sum_valid_reg <= cell_valid;
+          sum_first_reg <= cell_valid && cell_first;
+          sum_last_reg  <= cell_valid && (cell_addr == 6'd63);
+          acc_done_reg  <= sum_valid_reg && sum_last_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (sum_valid_reg) begin
+          for (stream_index = 0; stream_index < 2; stream_index = stream_index + 1) begin
+            acc_reg[stream_index] <= (sum_first_reg ? {ACC_W{1'b0}} : acc_reg[stream_index]) +
+                {6'd0, lane_sum_reg[stream_index]};
+          end
+        end
+      end
+
+      // BIAS RECIPROCAL
+      wire [1:0] recip_valid;
+      wire [15:0] recip_mant[0:1];
+      wire [5:0] recip_exp[0:1];
+
+      genvar stream;
+      for (stream = 0; stream < 2; stream = stream + 1) begin : g_stream
+        wire [ACC_W-1:0] mean = acc_reg[stream] >> 9;
+        wire [17:0] mean_clamped = (mean[ACC_W-1:18] != 0) ? 18'h3FFFF :
+            (mean[17:0] == 18'd0) ? 18'd1 : mean[17:0];
+
+        agc_recip #(
+            .IN_W (18),
+            .OUT_W(16)
+        ) u_recip (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .s_valid(acc_done_reg),
+            .s_data (mean_clamped),
+            .m_valid(recip_valid[stream]),
+            .m_mant (recip_mant[stream]),
+            .m_exp  (recip_exp[stream])
+        );
+
+        // 1/beta in UQ2.14 is m 2^(15 - e), saturated where beta is below 1/4.
+        always @(posedge clk) begin
+          if (recip_valid[stream]) begin
+            if (recip_exp[stream] < 6'd15) begin
+              beta_inv[stream*`AGC_BETA_W+:`AGC_BETA_W] <= {`AGC_BETA_W{1'b1}};
+            end else begin
+              beta_inv[stream*`AGC_BETA_W+:`AGC_BETA_W] <=
+                  recip_mant[stream] >> (recip_exp[stream] - 6'd15);
+            end
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          beta_ready <= 1'b0;
+        end else if (frame_start) begin
+          beta_ready <= 1'b0;
+        end else if (recip_valid[0]) begin
+          beta_ready <= 1'b1;
+        end
+      end
+
+      /* verilator lint_off UNUSEDSIGNAL */  // lockstep with the engines, flags come from h
+      wire unused_h_data = ^h_data;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+    end else begin : g_identity
+
+      // The 4x4 engine is not built: every frame gets the identity, stream s from chain s.
+      reg [6:0] count_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          count_reg  <= 7'd0;
+          w_wr_en    <= 1'b0;
+          beta_ready <= 1'b0;
+        end else begin
+          w_wr_en <= 1'b0;
+          if (frame_start) begin
+            count_reg  <= 7'd64;
+            beta_ready <= 1'b1;
+          end else if (count_reg != 7'd0) begin
+            count_reg <= count_reg - 1'b1;
+            w_wr_en   <= 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        w_wr_addr <= 6'd0 - count_reg[5:0];
+        w_wr_data <= {(8 * LANE_W) {1'b0}};
+        for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+          w_wr_data[lane_index*LANE_W+MATRIX_W+:6] <= UNIT_SHIFT;
+          for (stream_index = 0; stream_index < NS; stream_index = stream_index + 1) begin
+            w_wr_data[lane_index*LANE_W+(stream_index*NC+stream_index)*`AGC_BIN_C_W+:`AGC_BIN_W]
+                <= UNIT_WEIGHT;
+          end
+        end
+        for (stream_index = 0; stream_index < NS; stream_index = stream_index + 1) begin
+          beta_inv[stream_index*`AGC_BETA_W+:`AGC_BETA_W] <= 16'd16384;
+        end
+      end
+
+      /* verilator lint_off UNUSEDSIGNAL */  // no channel is used without the 4x4 engine
+      wire unused_inputs = ^{frame_nvar, h_valid, h_first, h_data};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+endmodule
