@@ -1,0 +1,213 @@
+FFT and weight engine
+=====================
+
+``agc_fft_weights`` sits between the front end and the equalizer. It keeps the data
+blocks of every chain in a time-domain block buffer, transforms each frame's CIRs,
+computes one set of 2x2 MMSE weights per frame into the W memory, and feeds every
+admitted block through a forward FFT per chain and the apply array. The result is the
+equalized bin stream of the internal streams note, one 64-beat block at a time,
+followed by exactly one terminator per frame.
+
+Sub-modules:
+
+- ``agc_fw_control``: block buffer writer, frame table, descriptor and tap-slot
+  bookkeeping, frame sequencer, admission and output tokens
+- ``agc_fw_buffer``: block buffer (two banks per build) and the rotating window read
+- ``agc_fw_cir``: tap buffer and one CIR engine per chain and stream
+- ``agc_fw_weights`` with eight ``agc_fw_weight_cell``: weights, bias and ``1/beta``
+- ``agc_fw_apply``: ``X = W Y`` per subcarrier and stream
+
+Ports are those of ``u_fft_weights`` in ``agc_top``.
+
+Normal operation
+----------------
+
+Writer
+~~~~~~
+
+A descriptor on ``fe_ctx_valid`` takes the next entry of an eight-entry frame table.
+With error code 0 it arms the writer with ``T_data`` (``AGC_CTX_DATA_IDX``) and
+``N_B``. The writer starts at the first ``est`` beat whose tag is at or past
+``T_data`` (modular compare) and writes ``64 N_B + 8`` beats, which include the final
+GI. Block ``b`` counts as written once ``64 (b + 1) + 8`` beats are in, so its window
+with any ``n_t`` in ``-32 .. 0`` is complete. The writer does not stall; a beat that
+finds the buffer full ends the frame's writing (see Overflow).
+
+The block buffer holds ``64 x 4`` beats (small build) or ``64 x 8`` beats (large build)
+of all chains. Even beats sit in one ``agc_ram_1r1w`` bank and odd beats in another.
+
+CIR bursts
+~~~~~~~~~~
+
+A CIR burst is queued with its descriptor, the chain mean of ``cir_nvar`` (rounded
+down, UQ18.6) and its beat count. In the small build its taps go into one of two tap
+slots (``agc_ram_1r1w``, 16 x 1024 bits). Bursts arrive in the order of the descriptors
+on ``fe_ctx``, so the n-th burst belongs to the n-th frame table entry.
+
+Frame sequencer
+~~~~~~~~~~~~~~~
+
+Frames are served strictly in order. A frame starts when the previous frame's
+terminator has been issued and its burst is at the head of the queue. The sequencer
+then:
+
+1. feeds the tap slot to the CIR engines for 64 cycles (taps past ``L_CIR`` are zero),
+2. issues block 0 no earlier than 25 cycles after the CIR feed started, so that every
+   weight is in the W memory one cycle before block 0 reads it and ``1/beta`` is ready
+   before block 0's last beat,
+3. issues block ``b`` when it is written, no block is being read, and
+   ``eq_room_beats`` is at least the block's LLR beats (14, 28 or 42 for QPSK, 16-QAM and
+   64-QAM from ``AGC_CTX_MOD``), pulsing ``blk_admit`` with ``blk_admit_beats``,
+4. issues the terminator when ``N_B`` blocks have been issued or the frame's writing
+   has ended without more complete blocks.
+
+A block reads 64 consecutive cycles and nothing stalls inside it, so blocks leave at
+most one per 64 cycles. The next frame's CIR feed starts after the previous frame's
+terminator is issued, which is after its last block has been read. Its weight writes
+then start 107 cycles later, after the last block's weights were read (88 cycles after
+that block's issue), so one W memory serves both frames.
+
+Window read
+~~~~~~~~~~~
+
+Block ``b`` starts at sample ``T_data + 64 + 512 b + n_t`` (``n_t`` is the signed
+``AGC_REC_NT``). The reader fetches beats ``q`` and ``q + 1`` from the two banks in
+every cycle, with ``q`` the beat holding the window's first sample, and rotates them
+by ``n_t mod 8`` samples. With ``n_t mod 8 = 0`` only beat ``q`` is read.
+
+Transforms and lockstep
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Data blocks go through ``agc_fft512`` per chain (``IN_W`` 12, ``SCALE_LOG2`` 2). The CIRs
+go through ``agc_fft512`` with ``IN_W`` 16, ``SCALE_LOG2`` 0 and ``IN_SPAN_LOG2`` 6, one
+engine per chain and stream (four in the small build, one round). All engines deliver
+bit-reversed order, so the weight cells, the W memory (64 words, one per beat) and the
+apply array all work on beat ``b``, lane ``j`` = subcarrier ``bitrev9(8b + j)``
+without reordering.
+
+Units and scaling
+-----------------
+
+=============  ======================================  ==============================
+quantity       representation                          in ADC units
+=============  ======================================  ==============================
+tap            16-bit, ``8 h``                          ``h`` per unit chip
+data sample    12-bit                                   ADC LSB
+noise          UQ18.6 integer ``v``                     ``sigma^2 = v / 64`` LSB^2
+``H_q``        CIR engine output                        ``8 H``
+``Y_q``        data engine output                       ``Y / 4``
+=============  ======================================  ==============================
+
+Here ``H`` and ``Y`` are unnormalized 512-point DFTs. Because ``S = DFT(s)`` of
+unit-energy symbols has variance 512 per bin and the noise has ``512 sigma^2``, the
+MMSE weights are ``W = (H^H H + sigma^2 I)^-1 H^H`` in the units above (1/ADC LSB).
+The bins are ``X = 2^10 W Y = 2^12 W Y_q``.
+
+Note that ``(8 sigma)^2 = 64 sigma^2 = v``, so the noise term in ``H_q`` units is the
+register value itself.
+
+Weight cell
+-----------
+
+Per subcarrier the cell works on a normalized channel ``H' = H_q 2^-k``. The exponent
+``k`` puts the largest I or Q component of the four entries into ``[2^14, 2^15)``, but
+is never below ``k_N = -((32 - lead(v)) >> 1)``, which keeps the noise term below
+2^29. Then (all products exact, one rounding per line):
+
+- ``G'' = round((H'^H H') / 2^4) + round(v 2^-(2k + 4))``, 30-bit entries
+- ``det = g00 g11 - |g01|^2``, at least 1
+- ``A = adj(G'') H'^H``
+- ``1/det = m 2^-15 2^-e`` from ``agc_recip``
+- ``P = A m``, normalized to an 18-bit mantissa ``W_m`` with ``|W_m|`` max in
+  ``[2^16, 2^17)`` and a per-subcarrier shift ``s = 20 + e + k - lead(P)``, clamped to
+  ``0 .. 63`` (63 when the channel is zero)
+
+A W memory word holds, per lane, ``W_m`` (stream ``s``, chain ``c`` at entry
+``2s + c``) and ``s``. The apply array computes
+``X_s = sat18((sum_c W_m[s][c] Y_q[c] + 2^(s-1)) >> s)``.
+
+The bias uses ``(W H)_ss = (A H')_ss / (2^4 det)``, taken to UQ2.16 per subcarrier,
+summed over the 512 subcarriers and divided by 512. ``eqb_beta_inv`` is its reciprocal
+in UQ2.14 (saturated at 0xFFFF when ``beta`` is below 1/4). It is updated once per
+frame and is valid with ``eqb_last`` of the frame's block 0 (the checker asserts this).
+
+Latency
+-------
+
+====================================================  ======
+step                                                  cycles
+====================================================  ======
+block issue to window beat into the forward FFT       3
+forward FFT, first beat in to first beat out          85
+apply (W memory read, products, sums, shift)          5
+block issue to first ``eqb`` beat                     93
+CIR feed start to first H beat                        87
+weight cell and write register                        20
+CIR feed start to first W memory write                107
+====================================================  ======
+
+A terminator leaves 93 cycles after it is issued, which is at least 64 cycles after the
+frame's last block was issued, so it follows that block's last beat.
+
+Special cases
+-------------
+
+- A descriptor or CIR burst with a nonzero error code gives a terminator only, in
+  order, with that code. If the writer is on that frame, it stops at once.
+- ``fe_data_abort`` ends the writing of the frame being written. Blocks written before
+  it are still equalized, and the terminator carries the abort code. It is ignored
+  when no frame is being written. Because a block can be issued before the abort
+  arrives, ``eqb_frame_last`` marks block ``N_B - 1`` only, and a frame cut short ends
+  with its terminator.
+- A new ``fe_ctx_valid`` with code 0 while a frame is still being written ends that
+  writing with code ``PREEMPTED``.
+- Overflow: a beat that finds ``64 x 4`` (or ``64 x 8``) beats still held ends the
+  frame's writing with code ``OVERFLOW``. Beats are held from the start of the block
+  being read (at most 12 beats before its window). The frame then admits no further
+  block, so its terminator follows its last admitted block, and its remaining input is
+  dropped. A later frame that overflows while an earlier one is still being served
+  gets a terminator only.
+- A CIR burst that finds both tap slots in use gets a terminator with ``OVERFLOW``.
+- ``term_ctx`` and ``eqb_ctx`` are the frame's ``cir_ctx`` with only the error field
+  replaced in ``term_ctx``.
+
+Large build
+-----------
+
+The 4x4 weight engine is not built. With ``NUM_STREAMS = 4`` the module elaborates and
+runs the whole data path (writer, block buffer, admission, forward FFTs, apply array,
+terminators), but the CIR engines and weight cells are absent and the taps are
+dropped. Every frame loads the identity into the W memory (stream ``s`` from chain
+``s``, ``W_m = 2^16``, ``s = 16``), so ``eqb`` bins equal the chain's forward bins
+``Y_q`` and ``eqb_beta_inv`` is 1.0. Frames are therefore framed and terminated
+correctly but not equalized, and the error code stays as received. This is a known
+issue of the large build.
+
+Verification
+------------
+
+``dv/unit/weights`` drives a synthetic estimation stream (tags wrap through 2^32 in the
+first frame), three descriptors and CIR bursts made by NumPy:
+
+- frame 1: 16-QAM, ``N_B`` 3, ``n_t = -5``, admission held off for its first blocks
+- frame 2: error code 3 (terminator only)
+- frame 3: ``N_B`` 4, ``n_t = -16``, data abort (code 4) after two complete blocks
+
+NumPy computes the exact MMSE from the same taps and samples (``sigma^2`` as the
+rounded-down chain mean) and the bins ``2^10 W Y``. The tolerance per bin is
+``8 + peak / 512 + 2^12 sum_c |W[s][c]|``, where the last term is one LSB of each
+chain's forward bin carried through the weights, which dominates in faded
+subcarriers. The test also checks flags, contexts, ``eqb_frame_last``, terminator
+order and codes, admission beats and ``1/beta`` within 16 LSB.
+
+==========================  ==========================================
+result (seed 1)             value
+==========================  ==========================================
+worst bin error             293 LSB, 0.59 of its tolerance
+worst ``1/beta`` error      1 LSB
+==========================  ==========================================
+
+``dv/checkers/agc_fft_weights_chk.sv`` asserts: no bins and terminator in one cycle,
+64-beat blocks, admission only with room and at most one block per 64 cycles, no
+frame table, descriptor or token queue overflow, block buffer occupancy below its
+depth, and ``1/beta`` ready at block 0's last beat.

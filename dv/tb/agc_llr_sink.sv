@@ -1,0 +1,163 @@
+`timescale 1ns / 1ps
+`include "agc_defs.vh"
+
+module agc_llr_sink #(
+    parameter int STREAM = 0
+) (
+    input  logic                        clk,
+    input  logic                        in_reset,
+    input  logic                        enable,         // configuration loaded
+    input  logic                        compare,        // outputs from here on are expected
+    input  int                          seed,
+    input  int                          ready_pct,
+    input  int                          stall_period,
+    input  int                          stall_len,
+    input  int                          exact,
+    input  int                          expected_beats,
+
+    input  logic [`AGC_LLR_BEAT_W-1:0]  tdata,
+    input  logic                        tvalid,
+    output logic                        tready,
+    input  logic                        tlast,
+    input  logic                        tuser,
+
+    output int                          beats,          // compared beats
+    output int                          beats_ignored,  // accepted before compare
+    output int                          frames,
+    output longint                      bit_errors,
+    output longint                      bits,
+    output int                          mismatches,
+    output logic                        moved           // a beat was accepted this cycle
+);
+  import agc_tb_pkg::*;
+
+  localparam int SLOTS = `AGC_LLR_PER_BEAT;
+
+  int unsigned                  prng;
+  longint                       cycle;
+  int                           fd;
+  logic [SLOTS+1:0]             expected;
+  logic [SLOTS-1:0]             hard;
+  logic [SLOTS-1:0]             differ;
+  int                           errors_here;
+  string                        name;
+
+  logic                         held;           // valid and not ready last cycle
+  logic [`AGC_LLR_BEAT_W+1:0]   held_beat;
+
+  function automatic int draw(int low, int high);
+    prng = prng_step(prng);
+    return low + int'(prng % (high - low + 1));
+  endfunction
+
+  initial begin
+    tready        = 1'b0;
+    beats         = 0;
+    beats_ignored = 0;
+    frames        = 0;
+    bit_errors    = 0;
+    bits          = 0;
+    mismatches    = 0;
+    moved         = 1'b0;
+    cycle         = 0;
+    fd            = 0;
+    held          = 1'b0;
+    held_beat     = '0;
+    name          = $sformatf("llr_s%0d", STREAM);
+  end
+
+  // READY PATTERN
+  // tready follows ready_pct in every cycle, and is also dropped for stall_len cycles out of
+  // every stall_period, reset or not, so stalls can meet the reset edge.
+  always @(posedge clk) begin
+    if (!enable) begin
+      prng  = prng_seed(seed, 101 + STREAM);
+      cycle = 0;
+      tready <= 1'b0;
+    end else begin
+      cycle++;
+      if (stall_period > 0 && stall_len > 0 && (cycle % longint'(stall_period)) < longint'(stall_len))
+        tready <= 1'b0;
+      else
+        tready <= (draw(0, 99) < ready_pct);
+    end
+  end
+
+  function automatic int ones(logic [SLOTS-1:0] value);
+    int count = 0;
+    for (int i = 0; i < SLOTS; i++)
+      count += value[i];
+    return count;
+  endfunction
+
+  // AXI4-STREAM RULES
+  always @(posedge clk) begin
+    if (in_reset || !enable) begin
+      held <= 1'b0;
+    end else begin
+      if ($isunknown(tvalid))
+        tb_error(name, "tvalid unknown outside reset");
+      if (tvalid === 1'b1 && tuser === 1'b1 && tlast !== 1'b1)
+        tb_error(name, "tuser set on a beat without tlast");
+      if (held) begin
+        if (tvalid !== 1'b1)
+          tb_error(name, "tvalid dropped before the beat was accepted");
+        else if ({tlast, tuser, tdata} !== held_beat)
+          tb_error(name, "tdata, tlast or tuser changed while the beat waited for tready");
+      end
+      held      <= tvalid === 1'b1 && tready !== 1'b1;
+      held_beat <= {tlast, tuser, tdata};
+    end
+  end
+
+  // COMPARE
+  always @(posedge clk) begin
+    moved <= 1'b0;
+    if (!in_reset && enable && tvalid === 1'b1 && tready === 1'b1) begin
+      moved <= 1'b1;
+      if (!compare) begin
+        beats_ignored <= beats_ignored + 1;
+      end else if (beats >= expected_beats) begin
+        beats <= beats + 1;
+        tb_error(name, $sformatf("extra beat %0d (tlast %b tuser %b), %0d expected", beats, tlast, tuser,
+                                 expected_beats));
+      end else begin
+        if (fd == 0) begin
+          fd = $fopen(case_path({name, ".hex"}), "r");
+          if (fd == 0)
+            $fatal(1, "cannot open %s", case_path({name, ".hex"}));
+        end
+        expected = '0;
+        if ($fscanf(fd, "%h", expected) != 1)
+          tb_error(name, $sformatf("%s.hex ends before beat %0d", name, beats));
+
+        for (int i = 0; i < SLOTS; i++)
+          hard[i] = tdata[`AGC_LLR_W*i + `AGC_LLR_W - 1];
+        differ      = hard ^ expected[SLOTS-1:0];
+        errors_here = $isunknown(hard) ? SLOTS : ones(differ);
+        bit_errors <= bit_errors + longint'(errors_here);
+        bits       <= bits + longint'(SLOTS);
+
+        if ({tlast, tuser} !== expected[SLOTS+1:SLOTS]) begin
+          mismatches <= mismatches + 1;
+          tb_error(name, $sformatf("beat %0d tlast/tuser %b%b, expected %b%b", beats, tlast, tuser,
+                                   expected[SLOTS+1], expected[SLOTS]));
+        end else if (exact != 0 && errors_here != 0) begin
+          mismatches <= mismatches + 1;
+          tb_error(name, $sformatf("beat %0d hard bits %h, expected %h (%0d differ)", beats, hard,
+                                   expected[SLOTS-1:0], errors_here));
+        end
+
+        if (tlast === 1'b1)
+          frames <= frames + 1;
+        beats <= beats + 1;
+      end
+    end
+  end
+
+  final begin
+    if (fd != 0)
+      $fclose(fd);
+  end
+
+endmodule

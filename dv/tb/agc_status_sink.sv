@@ -1,0 +1,180 @@
+`timescale 1ns / 1ps
+`include "agc_defs.vh"
+
+module agc_status_sink #(
+    parameter int NUM_CHAINS  = 2,
+    parameter int NUM_STREAMS = 2
+) (
+    input  logic         clk,
+    input  logic         in_reset,
+    input  logic         enable,
+    input  logic         compare,
+    input  int           seed,
+    input  int           ready_pct,
+    input  int           expected_records,
+
+    input  logic [63:0]  tdata,
+    input  logic         tvalid,
+    output logic         tready,
+    input  logic         tlast,
+
+    output int           records,           // compared records
+    output int           records_ignored,   // completed before compare
+    output int           mismatches,
+    output logic         moved
+);
+  import agc_tb_pkg::*;
+
+  int unsigned                 prng;
+  int                          fd;
+  int                          beat;
+  logic [`AGC_REC_W-1:0]       record;
+  logic                        held;
+  logic [64:0]                 held_beat;
+  logic                        ready_last;
+
+  function automatic int draw(int low, int high);
+    prng = prng_step(prng);
+    return low + int'(prng % (high - low + 1));
+  endfunction
+
+  initial begin
+    tready          = 1'b0;
+    records         = 0;
+    records_ignored = 0;
+    mismatches      = 0;
+    moved           = 1'b0;
+    fd              = 0;
+    beat            = 0;
+    record          = '0;
+    held            = 1'b0;
+    held_beat       = '0;
+    ready_last      = 1'b0;
+  end
+
+  // READY PATTERN
+  always @(posedge clk) begin
+    if (!enable) begin
+      prng = prng_seed(seed, 7);
+      tready <= 1'b0;
+    end else begin
+      tready <= (draw(0, 99) < ready_pct);
+    end
+  end
+
+  // AXI4-STREAM RULES
+  // Inside a record the next beat must be valid in every cycle after one with tready high.
+  always @(posedge clk) begin
+    ready_last <= tready;
+    if (in_reset || !enable) begin
+      held <= 1'b0;
+    end else begin
+      if ($isunknown(tvalid))
+        tb_error("status", "tvalid unknown outside reset");
+      if (beat != 0 && ready_last && tvalid !== 1'b1)
+        tb_error("status", $sformatf("gap before beat %0d of record %0d", beat, records));
+      if (held) begin
+        if (tvalid !== 1'b1)
+          tb_error("status", "tvalid dropped before the beat was accepted");
+        else if ({tlast, tdata} !== held_beat)
+          tb_error("status", "tdata or tlast changed while the beat waited for tready");
+      end
+      held      <= tvalid === 1'b1 && tready !== 1'b1;
+      held_beat <= {tlast, tdata};
+    end
+  end
+
+  // RECORD COMPARE
+  // status.txt: frame error det_mask boundary nt blocks warn_mask warn_value cfo cfo_tol
+  task automatic compare_record(input logic [`AGC_REC_W-1:0] seen);
+    longint frame, error, det_mask, boundary, nt, blocks, warn_mask, warn_value, cfo, cfo_tol;
+    longint seen_nt, seen_cfo;
+    int     count;
+    string  diff;
+
+    if (fd == 0) begin
+      fd = $fopen(case_path("status.txt"), "r");
+      if (fd == 0)
+        $fatal(1, "cannot open %s", case_path("status.txt"));
+    end
+    count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", frame, error, det_mask, boundary, nt,
+                    blocks, warn_mask, warn_value, cfo, cfo_tol);
+    if (count != 10) begin
+      tb_error("status", $sformatf("status.txt ends before record %0d", records));
+      return;
+    end
+
+    seen_nt  = longint'($signed(seen[`AGC_REC_NT]));
+    seen_cfo = longint'($signed(seen[`AGC_REC_CFO_FINE]));
+    diff     = "";
+    if (seen[`AGC_REC_FRAME_NUM] !== frame[31:0])
+      diff = {diff, $sformatf(" frame %0d/%0d", seen[`AGC_REC_FRAME_NUM], frame)};
+    if (seen[`AGC_REC_ERROR] !== error[7:0])
+      diff = {diff, $sformatf(" error %0d/%0d", seen[`AGC_REC_ERROR], error)};
+    if (seen[`AGC_REC_DET_MASK] !== det_mask[3:0])
+      diff = {diff, $sformatf(" det_mask %h/%h", seen[`AGC_REC_DET_MASK], det_mask[3:0])};
+    if (seen[`AGC_REC_BOUNDARY_IDX] !== boundary[31:0])
+      diff = {diff, $sformatf(" boundary %0d/%0d", seen[`AGC_REC_BOUNDARY_IDX], boundary)};
+    if (seen_nt != nt || $isunknown(seen[`AGC_REC_NT]))
+      diff = {diff, $sformatf(" nt %0d/%0d", seen_nt, nt)};
+    if (seen[`AGC_REC_BLOCKS] !== blocks[12:0])
+      diff = {diff, $sformatf(" blocks %0d/%0d", seen[`AGC_REC_BLOCKS], blocks)};
+    if ((seen[`AGC_REC_WARN] & warn_mask[7:0]) !== warn_value[7:0])
+      diff = {diff, $sformatf(" warn %h mask %h/%h", seen[`AGC_REC_WARN], warn_mask[7:0], warn_value[7:0])};
+    if (cfo_tol >= 0 && ($isunknown(seen[`AGC_REC_CFO_FINE]) ||
+                         seen_cfo - cfo > cfo_tol || cfo - seen_cfo > cfo_tol))
+      diff = {diff, $sformatf(" cfo %0d/%0d tol %0d", seen_cfo, cfo, cfo_tol)};
+
+    if (seen[399:397] !== '0 || seen[447:424] !== '0)
+      diff = {diff, " reserved bits set"};
+    for (int c = NUM_CHAINS; c < 4; c++)
+      if (seen[`AGC_REC_DET_MASK] >> c != 0 || seen[192+16*c +: 16] !== '0 || seen[256+16*c +: 16] !== '0)
+        diff = {diff, $sformatf(" chain %0d fields set", c)};
+    for (int s = NUM_STREAMS; s < 4; s++)
+      if (seen[`AGC_REC_STF_MASK] >> s != 0 || seen[320+16*s +: 16] !== '0)
+        diff = {diff, $sformatf(" stream %0d fields set", s)};
+
+    if (diff != "") begin
+      mismatches++;
+      tb_error("status", $sformatf("record %0d (seen/expected):%s", records, diff));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    moved <= 1'b0;
+    if (in_reset || !enable) begin
+      beat <= 0;
+    end else if (tvalid === 1'b1 && tready === 1'b1) begin
+      moved <= 1'b1;
+      record[64*beat +: 64] = tdata;
+      if ((tlast === 1'b1) != (beat == `AGC_REC_BEATS - 1))
+        tb_error("status", $sformatf("tlast %b on record beat %0d", tlast, beat));
+
+      if (tlast === 1'b1 || beat == `AGC_REC_BEATS - 1) begin
+        beat <= 0;
+        if (!compare) begin
+          records_ignored <= records_ignored + 1;
+        end else if (records >= expected_records) begin
+          tb_error("status", $sformatf("extra record %0d (frame %0d error %0d boundary %0d blocks %0d), %0d expected",
+                                       records, record[`AGC_REC_FRAME_NUM], record[`AGC_REC_ERROR],
+                                       record[`AGC_REC_BOUNDARY_IDX], record[`AGC_REC_BLOCKS], expected_records));
+          records <= records + 1;
+        end else begin
+          if (beat == `AGC_REC_BEATS - 1)
+            compare_record(record);
+          else
+            mismatches++;
+          records <= records + 1;
+        end
+      end else begin
+        beat <= beat + 1;
+      end
+    end
+  end
+
+  final begin
+    if (fd != 0)
+      $fclose(fd);
+  end
+
+endmodule

@@ -1,0 +1,606 @@
+`timescale 1ns / 1ps
+`include "agc_defs.vh"
+
+`ifndef AGC_NC
+`define AGC_NC 2
+`endif
+`ifndef AGC_NS
+`define AGC_NS 2
+`endif
+
+module tb_top #(
+    parameter int NUM_CHAINS  = `AGC_NC,
+    parameter int NUM_STREAMS = `AGC_NS
+);
+  import agc_tb_pkg::*;
+
+  localparam realtime HALF_PERIOD  = 2.2727ns;   // 220 MHz
+  localparam int      RESET_CYCLES = 16;
+  localparam int      MAX_FRAMES   = 4096;
+
+  // CASE SETTINGS
+  int     meta_nc              = -1;
+  int     meta_ns              = -1;
+  int     meta_beats           = 0;
+  int     meta_axil_writes     = 0;
+  int     meta_llr_beats [NUM_STREAMS];
+  int     meta_records         = 0;
+  int     meta_exact           = 1;
+  int     meta_max_ber_ppm     = 0;
+  int     meta_ready_pct       = 100;
+  int     meta_stall_period    = 0;
+  int     meta_stall_len       = 0;
+  int     meta_status_ready    = 100;
+  int     meta_reset_beat      = -1;
+  int     meta_reset_len       = 0;
+  int     meta_max_cycles      = 100000;
+  int     meta_seed            = 1;
+  int     stall_limit          = 20000;
+  int     drain_cycles         = 2000;
+  string  name;
+
+  logic   clk;
+  logic   rst_n;
+  logic   rst_n_next;
+  logic   in_reset;         // the last edge sampled rst_n low
+  logic   enable;
+  logic   compare;
+  longint cycle;
+
+  // DUT PORTS
+  logic [NUM_CHAINS*`AGC_ADC_BEAT_W-1:0]   adc_tdata;
+  logic [NUM_CHAINS-1:0]                   adc_tvalid;
+  logic [NUM_CHAINS-1:0]                   adc_tready;
+  logic [NUM_STREAMS*`AGC_LLR_BEAT_W-1:0]  llr_tdata;
+  logic [NUM_STREAMS-1:0]                  llr_tvalid;
+  logic [NUM_STREAMS-1:0]                  llr_tready;
+  logic [NUM_STREAMS-1:0]                  llr_tlast;
+  logic [NUM_STREAMS-1:0]                  llr_tuser;
+  logic [63:0]                             status_tdata;
+  logic                                    status_tvalid;
+  logic                                    status_tready;
+  logic                                    status_tlast;
+  logic [`AGC_AXIL_AW-1:0]                 awaddr;
+  logic [2:0]                              awprot;
+  logic                                    awvalid;
+  logic                                    awready;
+  logic [31:0]                             wdata;
+  logic [3:0]                              wstrb;
+  logic                                    wvalid;
+  logic                                    wready;
+  logic [1:0]                              bresp;
+  logic                                    bvalid;
+  logic                                    bready;
+  logic [`AGC_AXIL_AW-1:0]                 araddr;
+  logic [2:0]                              arprot;
+  logic                                    arvalid;
+  logic                                    arready;
+  logic [31:0]                             rdata;
+  logic [1:0]                              rresp;
+  logic                                    rvalid;
+  logic                                    rready;
+  logic [NUM_CHAINS-1:0]                   gain_req_valid;
+  logic [NUM_CHAINS*5-1:0]                 gain_req_step;
+  logic                                    irq;
+
+  // CLOCK
+  initial clk = 1'b0;
+  always #(HALF_PERIOD) clk = ~clk;
+
+  agc_top #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axis_adc_tdata    (adc_tdata),
+      .s_axis_adc_tvalid   (adc_tvalid),
+      .s_axis_adc_tready   (adc_tready),
+      .m_axis_llr_tdata    (llr_tdata),
+      .m_axis_llr_tvalid   (llr_tvalid),
+      .m_axis_llr_tready   (llr_tready),
+      .m_axis_llr_tlast    (llr_tlast),
+      .m_axis_llr_tuser    (llr_tuser),
+      .m_axis_status_tdata (status_tdata),
+      .m_axis_status_tvalid(status_tvalid),
+      .m_axis_status_tready(status_tready),
+      .m_axis_status_tlast (status_tlast),
+      .s_axil_awaddr       (awaddr),
+      .s_axil_awprot       (awprot),
+      .s_axil_awvalid      (awvalid),
+      .s_axil_awready      (awready),
+      .s_axil_wdata        (wdata),
+      .s_axil_wstrb        (wstrb),
+      .s_axil_wvalid       (wvalid),
+      .s_axil_wready       (wready),
+      .s_axil_bresp        (bresp),
+      .s_axil_bvalid       (bvalid),
+      .s_axil_bready       (bready),
+      .s_axil_araddr       (araddr),
+      .s_axil_arprot       (arprot),
+      .s_axil_arvalid      (arvalid),
+      .s_axil_arready      (arready),
+      .s_axil_rdata        (rdata),
+      .s_axil_rresp        (rresp),
+      .s_axil_rvalid       (rvalid),
+      .s_axil_rready       (rready),
+      .gain_req_valid      (gain_req_valid),
+      .gain_req_step       (gain_req_step),
+      .irq                 (irq)
+  );
+
+  // ADC
+  logic adc_go;
+  int   adc_line;
+  logic adc_done;
+  int   adc_beats_presented;
+  int   adc_beats_in_reset;
+  int   adc_input_loss;
+  int   adc_ready_low_cycles;
+
+  agc_adc_bfm #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) adc (
+      .clk             (clk),
+      .in_reset        (in_reset),
+      .enable          (adc_go),
+      .beats           (meta_beats),
+      .tdata           (adc_tdata),
+      .tvalid          (adc_tvalid),
+      .tready          (adc_tready),
+      .line            (adc_line),
+      .done            (adc_done),
+      .beats_presented (adc_beats_presented),
+      .beats_in_reset  (adc_beats_in_reset),
+      .input_loss      (adc_input_loss),
+      .ready_low_cycles(adc_ready_low_cycles)
+  );
+
+  // AXI4-LITE
+  logic axil_setup_done;
+  int   axil_writes_done;
+  int   axil_writes_dropped;
+  int   axil_reads_done;
+  int   axil_first_accesses;
+
+  agc_axil_bfm #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) axil (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rst_n_next       (rst_n_next),
+      .in_reset         (in_reset),
+      .enable           (enable),
+      .seed             (meta_seed),
+      .writes           (meta_axil_writes),
+      .line             (adc_line),
+      .awaddr           (awaddr),
+      .awprot           (awprot),
+      .awvalid          (awvalid),
+      .awready          (awready),
+      .wdata            (wdata),
+      .wstrb            (wstrb),
+      .wvalid           (wvalid),
+      .wready           (wready),
+      .bresp            (bresp),
+      .bvalid           (bvalid),
+      .bready           (bready),
+      .araddr           (araddr),
+      .arprot           (arprot),
+      .arvalid          (arvalid),
+      .arready          (arready),
+      .rdata            (rdata),
+      .rresp            (rresp),
+      .rvalid           (rvalid),
+      .rready           (rready),
+      .setup_done       (axil_setup_done),
+      .writes_done      (axil_writes_done),
+      .writes_dropped   (axil_writes_dropped),
+      .reads_done       (axil_reads_done),
+      .first_accesses   (axil_first_accesses)
+  );
+
+  // LLR SINKS
+  int     llr_beats         [NUM_STREAMS];
+  int     llr_beats_ignored [NUM_STREAMS];
+  int     llr_frames        [NUM_STREAMS];
+  longint llr_bit_errors    [NUM_STREAMS];
+  longint llr_bits          [NUM_STREAMS];
+  int     llr_mismatches    [NUM_STREAMS];
+  logic   llr_moved         [NUM_STREAMS];
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_llr
+    agc_llr_sink #(
+        .STREAM(s)
+    ) sink (
+        .clk           (clk),
+        .in_reset      (in_reset),
+        .enable        (enable),
+        .compare       (compare),
+        .seed          (meta_seed),
+        .ready_pct     (meta_ready_pct),
+        .stall_period  (meta_stall_period),
+        .stall_len     (meta_stall_len),
+        .exact         (meta_exact),
+        .expected_beats(meta_llr_beats[s]),
+        .tdata         (llr_tdata[s*`AGC_LLR_BEAT_W +: `AGC_LLR_BEAT_W]),
+        .tvalid        (llr_tvalid[s]),
+        .tready        (llr_tready[s]),
+        .tlast         (llr_tlast[s]),
+        .tuser         (llr_tuser[s]),
+        .beats         (llr_beats[s]),
+        .beats_ignored (llr_beats_ignored[s]),
+        .frames        (llr_frames[s]),
+        .bit_errors    (llr_bit_errors[s]),
+        .bits          (llr_bits[s]),
+        .mismatches    (llr_mismatches[s]),
+        .moved         (llr_moved[s])
+    );
+  end
+
+  // STATUS SINK
+  int   status_records;
+  int   status_records_ignored;
+  int   status_mismatches;
+  logic status_moved;
+
+  agc_status_sink #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) status (
+      .clk             (clk),
+      .in_reset        (in_reset),
+      .enable          (enable),
+      .compare         (compare),
+      .seed            (meta_seed),
+      .ready_pct       (meta_status_ready),
+      .expected_records(meta_records),
+      .tdata           (status_tdata),
+      .tvalid          (status_tvalid),
+      .tready          (status_tready),
+      .tlast           (status_tlast),
+      .records         (status_records),
+      .records_ignored (status_records_ignored),
+      .mismatches      (status_mismatches),
+      .moved           (status_moved)
+  );
+
+  // META.TXT
+  task automatic read_meta();
+    int    fd;
+    string text;
+    string key;
+    int    value;
+    int    stream;
+
+    foreach (meta_llr_beats[s])
+      meta_llr_beats[s] = 0;
+    fd = $fopen(case_path("meta.txt"), "r");
+    if (fd == 0)
+      $fatal(1, "cannot open %s", case_path("meta.txt"));
+    while (!$feof(fd)) begin
+      text = "";
+      void'($fgets(text, fd));
+      if ($sscanf(text, "%s %d", key, value) != 2)
+        continue;
+      case (key)
+        "nc":               meta_nc           = value;
+        "ns":               meta_ns           = value;
+        "beats":            meta_beats        = value;
+        "axil_writes":      meta_axil_writes  = value;
+        "records":          meta_records      = value;
+        "exact":            meta_exact        = value;
+        "max_ber_ppm":      meta_max_ber_ppm  = value;
+        "ready_pct":        meta_ready_pct    = value;
+        "stall_period":     meta_stall_period = value;
+        "stall_len":        meta_stall_len    = value;
+        "status_ready_pct": meta_status_ready = value;
+        "reset_beat":       meta_reset_beat   = value;
+        "reset_len":        meta_reset_len    = value;
+        "max_cycles":       meta_max_cycles   = value;
+        "seed":             meta_seed         = value;
+        default: begin
+          if ($sscanf(key, "llr_beats_s%d", stream) == 1 && stream >= 0 && stream < NUM_STREAMS)
+            meta_llr_beats[stream] = value;
+          else if ($sscanf(key, "llr_beats_s%d", stream) != 1)
+            $display("meta.txt: key %s ignored", key);
+        end
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // FRAMES.TXT
+  int    frame_count;
+  int    frame_cef_beat   [MAX_FRAMES];
+  int    frame_latency    [MAX_FRAMES];
+
+  task automatic read_frames();
+    int fd;
+    int first_beat;
+    int cef_beat;
+
+    frame_count = 0;
+    fd = $fopen(case_path("frames.txt"), "r");
+    if (fd == 0) begin
+      $display("no frames.txt, latency is not measured");
+      return;
+    end
+    while ($fscanf(fd, "%d %d", first_beat, cef_beat) == 2 && frame_count < MAX_FRAMES) begin
+      frame_cef_beat[frame_count]   = cef_beat;
+      frame_latency[frame_count]    = -1;
+      frame_count++;
+    end
+    $fclose(fd);
+  endtask
+
+  // RESET SCHEDULE
+  // rst_n_next is what rst_n becomes at the coming edge, so the AXI4-Lite master can drop
+  // its valid signals on the edge where rst_n falls. The receiver counts as in reset from
+  // the first edge that samples rst_n low up to the first edge that samples it high.
+  int   reset_count;
+  logic mid_reset_done;
+
+  always_comb begin
+    rst_n_next = 1'b1;
+    if (reset_count < RESET_CYCLES)
+      rst_n_next = 1'b0;
+    if (meta_reset_beat >= 0 && adc_go && !adc_done &&
+        adc_line + 1 >= meta_reset_beat && adc_line + 1 < meta_reset_beat + meta_reset_len)
+      rst_n_next = 1'b0;
+  end
+
+  initial begin
+    rst_n          = 1'b0;
+    in_reset       = 1'b1;
+    reset_count    = 0;
+    cycle          = 0;
+    enable         = 1'b0;
+    adc_go         = 1'b0;
+    mid_reset_done = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    cycle    <= cycle + 1;
+    rst_n    <= rst_n_next;
+    in_reset <= !rst_n;
+    if (reset_count < RESET_CYCLES)
+      reset_count <= reset_count + 1;
+    if (meta_reset_beat >= 0 && adc_go && in_reset)
+      mid_reset_done <= 1'b1;
+  end
+
+  assign compare = meta_reset_beat < 0 || mid_reset_done;
+
+  // NOTHING MOVES IN RESET
+  always @(posedge clk) begin
+    if (enable && in_reset && reset_count > 0) begin
+      if (adc_tready !== '0)
+        tb_error("reset", $sformatf("ADC tready %b in reset", adc_tready));
+      if (awready !== 1'b0 || wready !== 1'b0 || arready !== 1'b0)
+        tb_error("reset", $sformatf("awready %b wready %b arready %b in reset", awready, wready, arready));
+      if (bvalid !== 1'b0 || rvalid !== 1'b0)
+        tb_error("reset", $sformatf("bvalid %b rvalid %b in reset", bvalid, rvalid));
+      if (llr_tvalid !== '0 || status_tvalid !== 1'b0)
+        tb_error("reset", $sformatf("LLR tvalid %b status tvalid %b in reset", llr_tvalid, status_tvalid));
+      if (gain_req_valid !== '0 || irq !== 1'b0)
+        tb_error("reset", $sformatf("gain_req_valid %b irq %b in reset", gain_req_valid, irq));
+    end
+  end
+
+  // FIRST-LLR LATENCY
+  // An output frame on stream 0 is matched to the latest transmitted frame whose last CEF
+  // beat came before its first beat. A one-beat frame with the error flag is an abort and
+  // leaves no latency.
+  logic  llr0_in_frame;
+  int    llr0_frame;
+  int    llr0_frame_beats;
+  int    next_unmatched;
+  int    unmatched_starts;
+  longint adc_start_cycle;
+
+  initial begin
+    llr0_in_frame    = 1'b0;
+    llr0_frame       = -1;
+    llr0_frame_beats = 0;
+    next_unmatched   = 0;
+    unmatched_starts = 0;
+    adc_start_cycle  = 0;
+  end
+
+  always @(posedge clk) begin
+    if (adc_go && adc_line == 0)
+      adc_start_cycle = cycle;
+    if (in_reset) begin
+      llr0_in_frame    = 1'b0;
+      llr0_frame_beats = 0;
+    end else if (compare && llr_tvalid[0] === 1'b1) begin
+      if (!llr0_in_frame) begin
+        llr0_in_frame = 1'b1;
+        llr0_frame    = -1;
+        for (int f = next_unmatched; f < frame_count; f++)
+          if (adc_start_cycle + longint'(frame_cef_beat[f]) <= cycle && frame_cef_beat[f] >= first_compared_line())
+            llr0_frame = f;
+        if (llr0_frame >= 0) begin
+          frame_latency[llr0_frame] = int'(cycle - adc_start_cycle - longint'(frame_cef_beat[llr0_frame]));
+          next_unmatched            = llr0_frame + 1;
+        end else begin
+          unmatched_starts++;
+        end
+      end
+      if (llr_tready[0] === 1'b1) begin
+        llr0_frame_beats++;
+        if (llr_tlast[0] === 1'b1) begin
+          if (llr0_frame_beats == 1 && llr_tuser[0] === 1'b1 && llr0_frame >= 0)
+            frame_latency[llr0_frame] = -1;
+          llr0_in_frame    = 1'b0;
+          llr0_frame_beats = 0;
+        end
+      end
+    end
+  end
+
+  function automatic int first_compared_line();
+    return meta_reset_beat < 0 ? 0 : meta_reset_beat + meta_reset_len;
+  endfunction
+
+  // WATCHDOGS AND END OF TEST
+  longint idle_cycles;
+  longint cycles_after_input;
+
+  function automatic logic outputs_complete();
+    logic complete = status_records >= meta_records;
+    for (int s = 0; s < NUM_STREAMS; s++)
+      if (llr_beats[s] < meta_llr_beats[s])
+        complete = 1'b0;
+    return complete;
+  endfunction
+
+  function automatic logic any_output_moved();
+    logic moved_any = status_moved;
+    for (int s = 0; s < NUM_STREAMS; s++)
+      moved_any |= llr_moved[s];
+    return moved_any;
+  endfunction
+
+  task automatic check_results();
+    longint errors_total;
+    longint bits_total;
+    real    ber_ppm;
+
+    errors_total = 0;
+    bits_total   = 0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      errors_total += llr_bit_errors[s];
+      bits_total   += llr_bits[s];
+      if (llr_beats[s] != meta_llr_beats[s])
+        tb_error("end", $sformatf("stream %0d gave %0d LLR beats, expected %0d", s, llr_beats[s], meta_llr_beats[s]));
+    end
+    if (status_records != meta_records)
+      tb_error("end", $sformatf("%0d status records, expected %0d", status_records, meta_records));
+    if (!adc_done)
+      tb_error("end", $sformatf("ADC stopped at line %0d of %0d", adc_line, meta_beats));
+    ber_ppm = bits_total == 0 ? 0.0 : 1.0e6 * real'(errors_total) / real'(bits_total);
+    if (meta_exact == 0 && ber_ppm > real'(meta_max_ber_ppm))
+      tb_error("end", $sformatf("BER %0.3f ppm above the limit of %0d ppm", ber_ppm, meta_max_ber_ppm));
+  endtask
+
+  task automatic write_result(string verdict);
+    int     fd;
+    string  path;
+    longint errors_total;
+    longint bits_total;
+    int     latency_max;
+
+    if (!$value$plusargs("result=%s", path))
+      path = case_path("result.txt");
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      $display("cannot write %s", path);
+      return;
+    end
+
+    errors_total = 0;
+    bits_total   = 0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      errors_total += llr_bit_errors[s];
+      bits_total   += llr_bits[s];
+    end
+    latency_max = -1;
+    for (int f = 0; f < frame_count; f++)
+      if (frame_latency[f] > latency_max)
+        latency_max = frame_latency[f];
+
+    $fdisplay(fd, "verdict %s", verdict);
+    $fdisplay(fd, "nc %0d", NUM_CHAINS);
+    $fdisplay(fd, "ns %0d", NUM_STREAMS);
+    $fdisplay(fd, "cycles %0d", cycle);
+    $fdisplay(fd, "adc_beats %0d", adc_beats_presented);
+    $fdisplay(fd, "adc_beats_in_reset %0d", adc_beats_in_reset);
+    $fdisplay(fd, "input_loss %0d", adc_input_loss);
+    $fdisplay(fd, "adc_tready_low_cycles %0d", adc_ready_low_cycles);
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      $fdisplay(fd, "llr_beats_s%0d %0d", s, llr_beats[s]);
+      $fdisplay(fd, "llr_frames_s%0d %0d", s, llr_frames[s]);
+      $fdisplay(fd, "llr_beats_ignored_s%0d %0d", s, llr_beats_ignored[s]);
+      $fdisplay(fd, "bit_errors_s%0d %0d", s, llr_bit_errors[s]);
+      $fdisplay(fd, "llr_mismatches_s%0d %0d", s, llr_mismatches[s]);
+    end
+    $fdisplay(fd, "bits %0d", bits_total);
+    $fdisplay(fd, "bit_errors %0d", errors_total);
+    $fdisplay(fd, "ber_ppm %0.3f", bits_total == 0 ? 0.0 : 1.0e6 * real'(errors_total) / real'(bits_total));
+    $fdisplay(fd, "records %0d", status_records);
+    $fdisplay(fd, "records_ignored %0d", status_records_ignored);
+    $fdisplay(fd, "record_mismatches %0d", status_mismatches);
+    $fdisplay(fd, "axil_writes %0d", axil_writes_done);
+    $fdisplay(fd, "axil_reads %0d", axil_reads_done);
+    $fdisplay(fd, "axil_writes_dropped %0d", axil_writes_dropped);
+    $fdisplay(fd, "axil_first_accesses %0d", axil_first_accesses);
+    $fdisplay(fd, "frames %0d", frame_count);
+    for (int f = 0; f < frame_count; f++)
+      $fdisplay(fd, "latency_f%0d %0d", f, frame_latency[f]);
+    $fdisplay(fd, "latency_max %0d", latency_max);
+    $fdisplay(fd, "unmatched_llr_frames %0d", unmatched_starts);
+    $fdisplay(fd, "errors %0d", error_count);
+    $fclose(fd);
+  endtask
+
+  task automatic finish_test(string reason);
+    if (reason != "")
+      tb_error("end", reason);
+    else
+      check_results();
+
+    if (error_count == 0) begin
+      write_result("pass");
+      $display("PASS %s", name);
+      $finish;
+    end else begin
+      write_result("fail");
+      $display("FAIL %s %s", name, first_error);
+      $fatal(1, "%0d errors", error_count);
+    end
+  endtask
+
+  // MAIN SEQUENCE
+  initial begin
+    name = case_name();
+    void'($value$plusargs("stall_limit=%d", stall_limit));
+    void'($value$plusargs("drain_cycles=%d", drain_cycles));
+    read_meta();
+    read_frames();
+    if (meta_nc != NUM_CHAINS || meta_ns != NUM_STREAMS) begin
+      $display("FAIL %s case is for nc %0d ns %0d, the DUT has %0d and %0d", name, meta_nc, meta_ns,
+               NUM_CHAINS, NUM_STREAMS);
+      $fatal(1, "build mismatch");
+    end
+    enable = 1'b1;
+
+    do
+      @(posedge clk);
+    while (in_reset !== 1'b0 || axil_setup_done !== 1'b1);
+    adc_go <= 1'b1;
+
+    idle_cycles        = 0;
+    cycles_after_input = 0;
+    forever begin
+      @(posedge clk);
+      if (adc_done) begin
+        cycles_after_input++;
+        idle_cycles = any_output_moved() ? 0 : idle_cycles + 1;
+        if (outputs_complete())
+          break;
+        if (cycles_after_input > longint'(meta_max_cycles))
+          finish_test($sformatf("watchdog, %0d cycles after the last ADC beat", meta_max_cycles));
+        if (idle_cycles > longint'(stall_limit))
+          finish_test($sformatf("no output moved for %0d cycles with output outstanding", stall_limit));
+      end
+    end
+
+    // Keep the sinks open a little longer to catch anything extra.
+    repeat (drain_cycles) @(posedge clk);
+    finish_test("");
+  end
+
+endmodule

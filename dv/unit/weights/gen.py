@@ -1,0 +1,214 @@
+#!/usr/bin/env python3
+"""Writes an estimation stream, CIR bursts, descriptors and NumPy MMSE bins for the
+2x2 weight testbench."""
+import os
+import sys
+
+import numpy as np
+
+NC = 2
+NS = 2
+LANES = 8
+N = 512
+BEATS = 1400
+TAG_BASE = (1 << 32) - 8 * 300
+CTX_W = 592
+BIN_W = 18
+
+
+def bitrev9(value):
+    return int(format(value, "09b")[::-1], 2)
+
+
+ORDER = np.array([bitrev9(p) for p in range(N)])
+
+# frame: name, descriptor beat, data beat, CIR beat, N_B, error, n_t, abort beat, abort code
+FRAMES = [
+    dict(num=1, ctx_beat=40, data_beat=200, cir_beat=210, nb=3, error=0, nt=-5, abort=None),
+    dict(num=2, ctx_beat=700, data_beat=None, cir_beat=720, nb=2, error=3, nt=0, abort=None),
+    dict(num=3, ctx_beat=850, data_beat=900, cir_beat=905, nb=4, error=0, nt=-16,
+         abort=(900 + 148, 4)),
+]
+MOD_QAM16 = 1
+
+
+def field(ctx, hi, lo, value):
+    mask = (1 << (hi - lo + 1)) - 1
+    return (ctx & ~(mask << lo)) | ((value & mask) << lo)
+
+
+def make_ctx(frame, tag_of_beat):
+    ctx = 0
+    ctx = field(ctx, 31, 0, frame["num"])
+    ctx = field(ctx, 103, 96, frame["error"])
+    ctx = field(ctx, 127, 120, frame["nt"])
+    if frame["data_beat"] is not None:
+        ctx = field(ctx, 479, 448, tag_of_beat(frame["data_beat"]))
+    ctx = field(ctx, 513, 512, MOD_QAM16)
+    ctx = field(ctx, 526, 514, frame["nb"])
+    ctx = field(ctx, 534, 527, 16)
+    return ctx
+
+
+def qam16(rng, count):
+    levels = np.array([-3, -1, 1, 3]) / np.sqrt(10)
+    return rng.choice(levels, count) + 1j * rng.choice(levels, count)
+
+
+def pack_complex(values, width):
+    mask = (1 << width) - 1
+    word = 0
+    for index, value in enumerate(values):
+        re = int(value.real) & mask
+        im = int(value.imag) & mask
+        word |= (re | (im << width)) << (2 * width * index)
+    return word
+
+
+def hexline(word, bits):
+    return f"{word:0{(bits + 3) // 4}x}"
+
+
+def main():
+    out_dir = sys.argv[1]
+    os.makedirs(out_dir, exist_ok=True)
+    rng = np.random.default_rng(7)
+
+    def tag_of_beat(beat):
+        return (TAG_BASE + 8 * beat) % (1 << 32)
+
+    noise_var = 4.0  # complex, ADC LSB^2 per sample
+    samples = np.round(rng.normal(0, 20, (NC, BEATS * LANES)) +
+                       1j * rng.normal(0, 20, (NC, BEATS * LANES)))
+    gi = np.where(rng.integers(0, 2, 64) > 0, 1.0, -1.0)
+    expected_bins = []
+    tolerances = []
+    expected_beta = []
+    frame_lines = []
+    cir_lines = []
+    for frame in FRAMES:
+        ctx = make_ctx(frame, tag_of_beat)
+        nvar = [int(noise_var * 64) + 3 * chain for chain in range(NC)]
+        taps = np.zeros((NC, NS, 64), dtype=complex)
+        if frame["error"] == 0:
+            main_lag = -frame["nt"]
+            for chain in range(NC):
+                for stream in range(NS):
+                    gain = 150 if chain == stream else 70
+                    taps[chain, stream, main_lag] = gain * np.exp(2j * np.pi * rng.random())
+                    for _ in range(3):
+                        lag = int(rng.integers(0, 40))
+                        taps[chain, stream, lag] += 30 * (rng.normal() + 1j * rng.normal())
+            taps = np.round(8 * taps)
+        # data field
+        if frame["data_beat"] is not None:
+            nb = frame["nb"]
+            length = 512 * nb + 64
+            chips = np.zeros((NS, length), dtype=complex)
+            for stream in range(NS):
+                for block in range(nb):
+                    chips[stream, 512 * block:512 * block + 64] = gi
+                    chips[stream, 512 * block + 64:512 * block + 512] = qam16(rng, 448)
+                chips[stream, 512 * nb:] = gi
+            start = frame["data_beat"] * LANES
+            for chain in range(NC):
+                received = np.zeros(length + 64, dtype=complex)
+                for stream in range(NS):
+                    h = taps[chain, stream] / 8
+                    # tap l sits at lag n_t + l from the main tone
+                    full = np.convolve(chips[stream], h)
+                    received[:len(full)] += full
+                shift = frame["nt"]
+                segment = received[:length]
+                positions = start + np.arange(length) + shift
+                noise = rng.normal(0, np.sqrt(noise_var / 2), length) + \
+                    1j * rng.normal(0, np.sqrt(noise_var / 2), length)
+                samples[chain, positions] = np.round(segment + noise)
+            samples = np.clip(samples.real, -2048, 2047) + 1j * np.clip(samples.imag, -2048, 2047)
+            # reference MMSE
+            h_freq = np.fft.fft(taps / 8, N, axis=2)  # [chain, stream, k]
+            sigma2 = (sum(nvar) // NC) / 64.0  # UQ18.6 mean, rounded down
+            weights = np.zeros((N, NS, NC), dtype=complex)
+            beta = np.zeros(NS)
+            for k in range(N):
+                hk = h_freq[:, :, k]
+                gram = hk.conj().T @ hk + sigma2 * np.eye(NS)
+                weights[k] = np.linalg.solve(gram, hk.conj().T)
+                beta += np.real(np.diag(weights[k] @ hk)) / N
+            expected_beta.append(beta)
+            blocks = nb
+            if frame["abort"] is not None:
+                written = frame["abort"][0] - frame["data_beat"]
+                blocks = max(0, (written - 8) // 64)
+            for block in range(blocks):
+                window = np.zeros((NC, N), dtype=complex)
+                begin = start + 64 + 512 * block + frame["nt"]
+                for chain in range(NC):
+                    window[chain] = samples[chain, begin:begin + N]
+                y_freq = np.fft.fft(window, axis=1)
+                x = np.einsum("ksc,ck->sk", weights, y_freq) * 2 ** 10
+                x = np.round(x.real) + 1j * np.round(x.imag)
+                top = (1 << (BIN_W - 1)) - 1
+                x = np.clip(x.real, -top - 1, top) + 1j * np.clip(x.imag, -top - 1, top)
+                # One forward LSB (4 ADC LSB of DFT) on each chain, through the weights,
+                # plus 2^-9 of the block peak and 8 LSB.
+                peak = np.max(np.abs(np.concatenate([x.real.ravel(), x.imag.ravel()])))
+                tol = 8 + peak / 512 + 2 ** 12 * np.sum(np.abs(weights), axis=2).T  # [s, k]
+                for beat in range(64):
+                    word = 0
+                    for stream in range(NS):
+                        for lane in range(LANES):
+                            value = int(np.ceil(tol[stream, ORDER[8 * beat + lane]]))
+                            word |= min(value, 0xFFFF) << (16 * (stream * LANES + lane))
+                    tolerances.append(hexline(word, NS * LANES * 16))
+                    word = 0
+                    for stream in range(NS):
+                        word |= pack_complex(x[stream, ORDER[8 * beat:8 * beat + 8]], BIN_W) << (
+                            stream * 8 * 2 * BIN_W)
+                    expected_bins.append(hexline(word, NS * 8 * 2 * BIN_W))
+        else:
+            expected_beta.append(np.ones(NS))
+        # CIR burst, 8 beats
+        for beat in range(8):
+            word = 0
+            for chain in range(NC):
+                for stream in range(NS):
+                    index = chain * NS + stream
+                    word |= pack_complex(taps[chain, stream, 8 * beat:8 * beat + 8], 16) << (
+                        256 * index)
+            cir_lines.append(hexline(word, NC * NS * 256))
+        nvar_word = sum(value << (24 * chain) for chain, value in enumerate(nvar))
+        abort_beat, abort_code = frame["abort"] if frame["abort"] else (0xFFFF, 0)
+        beta_inv = [min(0xFFFF, int(round(2 ** 14 / b))) for b in expected_beta[-1]]
+        frame_lines.append(" ".join([
+            hexline(ctx, CTX_W), hexline(nvar_word, 24 * NC), f"{frame['ctx_beat']:04x}",
+            f"{frame['cir_beat']:04x}", f"{1 if frame['error'] else 8:04x}",
+            f"{abort_beat:04x}", f"{abort_code:02x}",
+            hexline(sum(v << (16 * s) for s, v in enumerate(beta_inv)), 16 * NS)]))
+
+    est_lines = []
+    for beat in range(BEATS):
+        word = 0
+        for chain in range(NC):
+            word |= pack_complex(samples[chain, beat * 8:beat * 8 + 8], 12) << (192 * chain)
+        est_lines.append(hexline(word, NC * 192))
+    with open(os.path.join(out_dir, "est.hex"), "w") as handle:
+        handle.write("\n".join(est_lines) + "\n")
+    with open(os.path.join(out_dir, "cir.hex"), "w") as handle:
+        handle.write("\n".join(cir_lines) + "\n")
+    with open(os.path.join(out_dir, "tolerance.hex"), "w") as handle:
+        handle.write("\n".join(tolerances) + "\n")
+    with open(os.path.join(out_dir, "bins.hex"), "w") as handle:
+        handle.write("\n".join(expected_bins) + "\n")
+    # frame table, one field per file for $readmemh
+    columns = list(zip(*[line.split() for line in frame_lines]))
+    names = ["ctx", "nvar", "ctx_beat", "cir_beat", "cir_len", "abort_beat", "abort_code", "beta"]
+    for name, column in zip(names, columns):
+        with open(os.path.join(out_dir, f"frame_{name}.hex"), "w") as handle:
+            handle.write("\n".join(column) + "\n")
+    with open(os.path.join(out_dir, "tag_base.hex"), "w") as handle:
+        handle.write(f"{TAG_BASE:08x}\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,24 @@
++incdir+rtl
+rtl/agc_ram_1r1w.v
+rtl/agc_fifo.v
+rtl/agc_fifo_flop.v
+rtl/agc_fifo_ram.v
+rtl/agc_fft_twiddle_rom.v
+rtl/agc_fft_sdf.v
+rtl/agc_fft_lanes.v
+rtl/agc_fft_w8.v
+rtl/agc_fft_twiddle.v
+rtl/agc_fft_round.v
+rtl/agc_fft512.v
+rtl/agc_recip_seed_rom.v
+rtl/agc_recip.v
+rtl/agc_fw_control.v
+rtl/agc_fw_buffer.v
+rtl/agc_fw_cir.v
+rtl/agc_fw_weight_cell.v
+rtl/agc_fw_weights.v
+rtl/agc_fw_apply.v
+rtl/agc_fft_weights.v
+dv/checkers/agc_fft_chk.sv
+dv/checkers/agc_fft_weights_chk.sv
+dv/unit/weights/tb_weights.sv
