@@ -520,7 +520,6 @@ module agc_cfo_sco_est #(
   reg  [  PER_W-1:0] angle_per_reg;
   reg  [ANGLE_W-1:0] angle_reg;
   reg                bnd_wait_reg;
-  reg                bnd_done_reg;
   reg  [  PER_W-1:0] bnd_per_reg;
   reg                bnd_valid_reg;
   reg  [  IDX_W-1:0] bnd_idx_reg;
@@ -545,7 +544,6 @@ module agc_cfo_sco_est #(
     if (!rst_n || clear) begin
       angle_seen_reg   <= 1'b0;
       bnd_wait_reg     <= 1'b0;
-      bnd_done_reg     <= 1'b0;
       bnd_valid_reg    <= 1'b0;
       coarse_reg       <= {ANGLE_W{1'b0}};
       coarse_range_reg <= 1'b0;
@@ -565,13 +563,12 @@ module agc_cfo_sco_est #(
         angle_per_reg  <= angle_per;
         angle_reg      <= angle;
       end
-      if (boundary_seen && !bnd_wait_reg && !bnd_done_reg && coarse_en) begin
+      if (boundary_seen && !bnd_wait_reg && coarse_en) begin
         bnd_wait_reg <= 1'b1;
         bnd_per_reg  <= dot_per_reg;
         bnd_idx_reg  <= dot_idx_reg;
       end else if (bnd_wait_reg && (coarse_ready || coarse_early)) begin
         bnd_wait_reg     <= 1'b0;
-        bnd_done_reg     <= 1'b1;
         bnd_valid_reg    <= 1'b1;
         coarse_reg       <= coarse_new;
         coarse_range_reg <= coarse_mag > cfg_cfo_limit;

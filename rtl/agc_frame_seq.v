@@ -154,11 +154,26 @@ module agc_frame_seq #(
     end
   end
 
+  // QUIET WINDOW AFTER A FRAME
+  reg quiet_reg;
+  reg [IDX_W-1:0] quiet_idx_reg;
+  wire [IDX_W-1:0] ver_idx = det_pk_idx[IDX_W*ver_chain+:IDX_W];
+  wire [IDX_W-1:0] quiet_ahead = quiet_idx_reg - ver_idx;
+  wire ver_quiet = quiet_reg && !quiet_ahead[IDX_W-1] && (quiet_ahead != {IDX_W{1'b0}});
+  // Reports trail the conditioned stream by the search correlator and detector latency.
+  wire quiet_over = quiet_reg && reached(cond_valid, cond_tag, quiet_idx_reg + 32'd256);
+  wire [7:0] act_rl = `AGC_CFG(cfg_active, `AGC_CW_FRAME1, 7, 0);
+  wire [7:0] act_rs = `AGC_CFG(cfg_active, `AGC_CW_FRAME1, 15, 8);
+  wire [2:0] act_ks = `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 6, 4);
+  wire [IDX_W-1:0] preamble_len = ({24'd0, act_rl} << 6) + ({24'd0, act_rs} << act_ks) + 32'd128;
+
   wire slots_free = run && rec_slot_free && term_slot_free;
-  wire start_normal = (state_reg == ST_IDLE) && !restart_reg && ver_any && slots_free;
+  wire ver_new = ver_any && !ver_quiet;
+  wire start_normal = (state_reg == ST_IDLE) && !restart_reg && ver_new && slots_free;
   wire start_restart = (state_reg == ST_IDLE) && restart_reg && slots_free;
   wire start_now = start_normal || start_restart;
-  wire missed_now = (state_reg == ST_IDLE) && slots_free == 1'b0 && run && (restart_reg || ver_any);
+  wire missed_now = (state_reg == ST_IDLE) && slots_free == 1'b0 && run && (restart_reg || ver_new);
+  wire quiet_drop = (state_reg == ST_IDLE) && ver_any && ver_quiet && !restart_reg;
   wire [IDX_W-1:0] start_idx_now = start_restart ? restart_idx_reg :
       det_pk_idx[IDX_W*ver_chain+:IDX_W];
   wire [1:0] start_ref_now = start_restart ? restart_chain_reg : ver_chain;
@@ -198,13 +213,21 @@ module agc_frame_seq #(
     end
   end
 
+  // REFERENCE HITS BY PERIOD
+  reg [3:0] hit_hist_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the period parity pair is kept, as in the estimator's period count.
+  wire [7:0] ref_rel = det_pk_idx[IDX_W*ref_reg+:8] - start_reg[7:0] + 8'd32;
+  // verilator lint_on UNUSEDSIGNAL
+  wire per_hit = hit_hist_reg[per_num[1:0]];
+
   // The frame's own STF can correlate with S_L every 64 chips, so a candidate must have
   // recurred at least one period past the STF.
   wire preempt_now = pre_any && ((state_reg == ST_LSTF && lost_reg) ||
       state_reg == ST_CEF || state_reg == ST_DATA);
 
   // ABORT CAUSES, LOWEST CODE FIRST
-  wire no_boundary_now = (state_reg == ST_LSTF) && per_valid && !per_bnd && !bnd_seen_reg &&
+  wire no_boundary_now = (state_reg == ST_LSTF) && per_valid && !(per_bnd && per_hit) && !bnd_seen_reg &&
       ({1'b0, per_num} >= {3'd0, cfg_rl} + {3'd0, cfg_rx});
   wire stream_count_now = (state_reg == ST_STF) && fine_valid && (stf_pass != {NC{1'b1}});
   wire gi_abort_now = (state_reg == ST_DATA) && eq_gi_abort && (eq_gi_abort_frame == frame_num_reg);
@@ -221,14 +244,16 @@ module agc_frame_seq #(
     else abort_code = `AGC_ERR_NONE;
   end
 
-  wire             abort_now = (abort_code != `AGC_ERR_NONE) && !ce_fail;
+  // ce_fail belongs to a frame past its CEF start, so it only masks aborts there
+  wire             ce_fail_now = ce_fail && (state_reg == ST_CEF || state_reg == ST_DATA);
+  wire             abort_now = (abort_code != `AGC_ERR_NONE) && !ce_fail_now;
 
   // FIELD EVENTS
   wire             fine_due = reached(cond_valid, cond_tag, cef_idx_reg - 32'd8);
   wire             cef_now = (state_reg == ST_STF) && reached(est_valid, est_tag, cef_idx_reg);
   wire             data_now = (state_reg == ST_CEF) && reached(est_valid, est_tag, data_idx_reg);
   wire             end_now = (state_reg == ST_DATA) && reached(est_valid, est_tag, end_idx_reg);
-  wire             ce_end_now = (state_reg == ST_CEF || state_reg == ST_DATA) && ce_fail;
+  wire             ce_end_now = ce_fail_now;
   wire             boundary_now = (state_reg == ST_LSTF) && bnd_valid;
 
   wire [IDX_W-1:0] cef_idx_new = bnd_idx + 32'd1 + ({24'd0, cfg_rs} << cfg_ks);
@@ -308,6 +333,7 @@ module agc_frame_seq #(
       member_reg        <= {NC{1'b0}};
       lost_reg          <= 1'b0;
       bnd_seen_reg      <= 1'b0;
+      hit_hist_reg      <= 4'd0;
       pb_reg            <= {IDX_W{1'b0}};
       cef_idx_reg       <= {IDX_W{1'b0}};
       data_idx_reg      <= {IDX_W{1'b0}};
@@ -322,6 +348,8 @@ module agc_frame_seq #(
       stf_mask_reg      <= {NC{1'b0}};
       main_tone_reg     <= 64'd0;
       restart_reg       <= 1'b0;
+      quiet_reg         <= 1'b0;
+      quiet_idx_reg     <= {IDX_W{1'b0}};
       restart_chain_reg <= 2'd0;
       restart_idx_reg   <= {IDX_W{1'b0}};
       cfg_reg           <= {CFG_W{1'b0}};
@@ -376,6 +404,7 @@ module agc_frame_seq #(
         ref_reg           <= start_ref_now;
         lost_reg          <= 1'b0;
         bnd_seen_reg      <= 1'b0;
+        hit_hist_reg      <= 4'd0;
         pb_reg            <= {IDX_W{1'b0}};
         cef_idx_reg       <= {IDX_W{1'b0}};
         data_idx_reg      <= {IDX_W{1'b0}};
@@ -394,12 +423,27 @@ module agc_frame_seq #(
         take_reg          <= start_restart ? restart_mask : {NC{1'b0}};
       end
       if (state_reg == ST_IDLE) restart_reg <= 1'b0;
+
+      // quiet window, so that the STF of a missed or ended frame never starts another
+      if (quiet_over) quiet_reg <= 1'b0;
+      if (quiet_drop) drop_reg <= det_ver;
+      if (missed_now) begin
+        quiet_reg     <= 1'b1;
+        quiet_idx_reg <= (restart_reg ? restart_idx_reg : ver_idx) + preamble_len;
+      end
+      if (in_frame && (abort_now || end_now || ce_end_now)) begin
+        quiet_reg     <= 1'b1;
+        quiet_idx_reg <= (state_reg == ST_LSTF) ? start_reg + preamble_len : cef_idx_reg + 32'd64;
+      end
       member_reg <= member_now;
 
       // L-STF
       if (state_reg == ST_LSTF && ref_report) lost_reg <= !ref_hit;
-      if (state_reg == ST_LSTF && per_valid && per_bnd) bnd_seen_reg <= 1'b1;
-      if (boundary_now && !abort_now) begin
+      if (state_reg == ST_LSTF && ref_report) hit_hist_reg[ref_rel[7:6]] <= ref_hit;
+
+      // A sign change in a period without the reference peak is not the boundary.
+      if (state_reg == ST_LSTF && per_valid && per_bnd && per_hit) bnd_seen_reg <= 1'b1;
+      if (boundary_now && bnd_seen_reg && !abort_now) begin
         state_reg                         <= ST_STF;
         pb_reg                            <= bnd_idx;
         cef_idx_reg                       <= cef_idx_new;
@@ -448,7 +492,7 @@ module agc_frame_seq #(
       end
 
       // CEF AND DATA
-      if (data_now && !abort_now && !ce_fail) state_reg <= ST_DATA;
+      if (data_now && !abort_now && !ce_fail_now) state_reg <= ST_DATA;
       if ((end_now || ce_end_now) && !abort_now) begin
         state_reg <= ST_IDLE;
         drop_reg  <= {NC{1'b1}};

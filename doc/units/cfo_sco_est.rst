@@ -48,9 +48,9 @@ Coarse CFO
 ----------
 
 After each period the normalized ``Sn`` of the new sum goes through the CORDIC, so the
-angle of ``S_l`` is ready when period ``l`` is tested. At the first boundary the
-estimator reports ``bnd_valid`` with ``p_b``, the reference chain's report index of that
-period, and
+angle of ``S_l`` is ready when period ``l`` is tested. At every boundary found while
+``coarse_en`` is high the estimator reports ``bnd_valid`` with ``p_b``, the reference
+chain's report index of that period, and
 
 .. code-block:: text
 
@@ -58,7 +58,9 @@ period, and
    coarse_range = |coarse| > CFO_LIMIT[23:0]
 
 The angle is ``atan2`` in 2^-24 cycle modulo 2^24 (a full turn). ``bnd_valid`` comes
-at most 6 cycles after the test.
+at most 6 cycles after the test. The sequencer decides which boundary is the frame's,
+so a rejected one (a period without the reference peak) does not stop the search, and
+the coarse outputs always hold the latest report.
 
 STF captures
 ------------

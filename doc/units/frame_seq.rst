@@ -39,6 +39,19 @@ the start the sequencer:
 A verification while ``run`` is high but a slot is missing pulses ``ev_missed_det``
 and starts nothing. With ``run`` low a verification is ignored.
 
+With the default vector words the STF of every stream correlates with ``S_L`` at one
+phase every 64 chips, well enough for a detector to verify it. After a missed start or
+the end of a frame we therefore open a quiet window, in which a verification is
+dropped (its chain gets ``drop`` and re-arms) and counts as nothing:
+
+- after a missed start at index ``v``, up to ``v + 64 R_L + R_S N_S + 128``,
+- after a frame that ends in LSTF, up to ``s + 64 R_L + R_S N_S + 128``,
+- after a frame that ends in STF, CEF or DATA, up to ``T + 64``.
+
+The window closes when the conditioned stream passes its end plus 256 samples, which
+covers the report latency. Only verifications whose report index lies inside it are
+dropped, and a restart after preemption ignores it.
+
 L-STF
 -----
 
@@ -46,8 +59,12 @@ Chains that verify in LSTF join the member mask (det mask). Members hold their l
 (``hold``). A reference report with ``pk_hit`` low marks the lock as lost, and one with
 ``pk_hit`` high clears the mark.
 
-When the estimator reports the boundary (``bnd_valid``, index ``p_b``) the sequencer,
-in the next cycle:
+The estimator reports a boundary for every period whose test is negative. We keep the
+reference chain's ``pk_hit`` of the last four periods and take a boundary only if its
+period had the reference peak, because a period without the peak (the lock lost, or
+the STF behind an L-STF with no inverted period) gives a test of random sign. When an
+accepted boundary arrives (``bnd_valid``, index ``p_b``) the sequencer, in the next
+cycle:
 
 - pulses ``freq_load`` with the coarse CFO and ``align_load`` with
   ``align_phase = (p_b + 1) mod 8``,
@@ -61,8 +78,9 @@ in the next cycle:
 These loads come at most 32 cycles after the search correlator output the beat that
 holds ``p_b``, which the front-end checker asserts.
 
-If a period test reports no boundary at period ``R_L + R_X`` or later, the frame aborts
-with NO_BOUNDARY.
+If a period test at period ``R_L + R_X`` or later gives no accepted boundary, the frame
+aborts with NO_BOUNDARY. Periods are counted from the start index, so this is
+``R_L + R_X + K_V`` periods into the L-STF.
 
 STF
 ---
@@ -84,7 +102,8 @@ CEF and data
 
 The state is DATA from the estimation beat at ``T_data``. The frame ends without a
 message when the estimation stream reaches ``T_end``, or when ``ce_fail`` arrives in CEF
-or DATA (the channel estimator reports NO_CEF itself).
+or DATA (the channel estimator reports NO_CEF itself). ``ce_fail`` in any other state
+is ignored.
 
 Descriptor
 ----------
@@ -119,31 +138,37 @@ Fractional timing, slips, ``n_t``, SNR, blocks and missed GIs are zero.
 Aborts
 ------
 
-The causes are evaluated in every cycle of a frame:
+Every cause is evaluated in every cycle of a frame, in the fields listed below.
 
-========================  ====  ================================================
-cause                     code  condition in cycle t
-========================  ====  ================================================
-NO_BOUNDARY               1     LSTF, no boundary by period ``R_L + R_X``
-STREAM_COUNT              2     STF, ``fine_valid`` with a failed chain
-INPUT                     3     ``in_abort`` from any chain
-TRUNCATED                 4     a cycle without ``all_valid``, or ``eq_gi_abort``
-                                for this frame number in DATA
-PREEMPTED                 6     accepted preemption candidate (below)
-STOPPED                   8     ``run`` low
-========================  ====  ================================================
+============================================  ===============  ====  ====================================
+cause                                         fields           code  message
+============================================  ===============  ====  ====================================
+no accepted boundary by period ``R_L + R_X``  LSTF             1     descriptor with the code
+failed STF power check at ``fine_valid``      STF              2     descriptor, STF mask from the check
+``in_abort`` from any chain                   LSTF, STF        3     descriptor with the code
+``in_abort`` from any chain                   CEF              3     ``fe_ce_abort``
+``in_abort`` from any chain                   DATA             3     ``fe_data_abort``
+a cycle without ``all_valid``                 LSTF, STF        4     descriptor with the code
+a cycle without ``all_valid``                 CEF              4     ``fe_ce_abort``
+a cycle without ``all_valid``                 DATA             4     ``fe_data_abort``
+``eq_gi_abort`` for this frame number         DATA             4     ``fe_data_abort``
+accepted preemption candidate                 LSTF, lock lost  6     descriptor with the code
+accepted preemption candidate                 CEF              6     ``fe_ce_abort``
+accepted preemption candidate                 DATA             6     ``fe_data_abort``
+``run`` low                                   LSTF, STF        8     descriptor with the code
+``run`` low                                   CEF              8     ``fe_ce_abort``
+``run`` low                                   DATA             8     ``fe_data_abort``
+``ce_fail``                                   CEF, DATA        5     none, the channel estimator sends it
+============================================  ===============  ====  ====================================
 
-When several causes meet in one cycle the lowest code wins. ``ce_fail`` in the same
-cycle takes precedence over all of them, because the channel estimator has already
-ended the frame with NO_CEF. In cycle ``t + 1`` the frame is in IDLE,
-``frame_active`` is low, every detector is dropped and the estimator is cleared. The
-message depends on the state in cycle ``t``:
-
-- LSTF or STF: ``fe_ctx_valid`` with the descriptor and the code,
-- CEF: ``fe_ce_abort`` with ``fe_ce_abort_code``,
-- DATA: ``fe_data_abort`` with ``fe_data_abort_code``.
-
-A boundary, a field change or a normal end in the same cycle as an abort is dropped.
+When several causes meet in one cycle the lowest code wins. ``ce_fail`` in CEF or DATA
+takes precedence over all of them, because the channel estimator has already ended the
+frame with NO_CEF. In cycle ``t + 1`` the frame is in IDLE, ``frame_active`` is low,
+every detector is dropped and the estimator is cleared. A frame that ends in LSTF or
+STF sends its only descriptor with the code. A frame that ends in CEF or DATA has
+already sent its descriptor with code 0 and sends at most one of ``fe_ce_abort`` and
+``fe_data_abort``, with the code on the matching code port. A boundary, a field change
+or a normal end in the same cycle as an abort is dropped.
 
 Preemption
 ----------
@@ -157,6 +182,41 @@ are free and ``run`` is high: the start index is ``pre_idx``, the reporting chai
 reference and the only member, and it is told to ``take`` its candidate. Its first
 report follows one period after ``pre_idx``, so the new frame's L-STF continues and its
 boundary is found as usual. Without a free slot ``ev_missed_det`` is pulsed instead.
+
+Verification
+------------
+
+The front-end testbench (``dv/unit/front_end``) drives ``agc_front_end`` of the small
+build with frames from the reference model's transmitter, a -15 dB cross-talk channel
+at 40 dB SNR and a 1.5 MHz CFO. ``gen.py`` writes a cycle script per case (ADC beats,
+``tvalid`` per chain, ``run``, the two slot flags, ``ce_fail`` and ``eq_gi_abort``) and
+the expected messages, taken from the transmit timing. The testbench checks one
+descriptor per started frame, at most one abort message in the right port, the
+boundary, CEF and data indices, the masks, the CFO within 50 units, ``frame_active``
+at the end, ``ev_missed_det`` and ``ev_preempt``, and ``est_tag mod 8 = (p_b + 1) mod 8``
+from 512 samples after the boundary to the end of the frame.
+
+=================  ============================================================
+case               stimulus and expected result
+=================  ============================================================
+clean              one frame, code 0, exact indices
+no_boundary        the last L-STF period not inverted, NO_BOUNDARY descriptor
+stream_count       stream 2 absent in the STF, STREAM_COUNT, STF mask 01
+input              saturated burst in block 2, ``fe_data_abort`` INPUT
+truncated_gap      chain 2 invalid for one cycle in the CEF, ``fe_ce_abort``
+                   TRUNCATED
+truncated_gi       ``eq_gi_abort`` for frame 5 (ignored), then for frame 0 in the
+                   data, ``fe_data_abort`` TRUNCATED
+stopped            ``run`` low in the STF, STOPPED descriptor
+ce_fail            ``ce_fail`` in the CEF, no abort message
+preempt_data       a second frame in block 3, ``fe_data_abort`` PREEMPTED, then
+                   the second frame with exact indices
+preempt_lstf       the first L-STF stops after 14 periods and a frame starts 37
+                   chips later, PREEMPTED descriptor, then the restarted frame
+missed             ``rec_slot_free`` low, one ``ev_missed_det``, no frame
+two_causes         a gap and ``run`` low in one STF cycle, TRUNCATED descriptor
+ce_fail_stopped    ``ce_fail`` and ``run`` low in one CEF cycle, no abort message
+=================  ============================================================
 
 Other events
 ------------

@@ -15,34 +15,40 @@ module agc_cfo_sco_est_chk (
 );
 
   localparam int CORDIC_LAT = 11;
-
-  logic bnd_seen;
   logic stf_seen;
+
+  logic [CORDIC_LAT-1:0] launch_pipe;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) launch_pipe <= '0;
+    else launch_pipe <= {launch_pipe[CORDIC_LAT-2:0], cordic_launch};
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      bnd_seen <= 1'b0;
       stf_seen <= 1'b0;
     end else begin
-      if (bnd_valid) bnd_seen <= 1'b1;
       if (stf_start) stf_seen <= 1'b1;
     end
   end
 
-  // one boundary per frame, and a fine result only after the STF captures were set up
-  assert property (@(posedge clk) disable iff (!rst_n || clear) bnd_valid |-> !bnd_seen);
+  // boundaries end with the STF start, and a fine result only comes after it
+  assert property (@(posedge clk) disable iff (!rst_n || clear) bnd_valid |-> !stf_seen);
   assert property (@(posedge clk) disable iff (!rst_n || clear) fine_valid |-> stf_seen);
 
   // the CORDIC returns every operation after its fixed latency
   assert property (@(posedge clk) disable iff (!rst_n) cordic_launch |-> ##CORDIC_LAT angle_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) angle_valid |-> $past(
-      cordic_launch, CORDIC_LAT
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) angle_valid |-> launch_pipe[CORDIC_LAT-1]);
 
-  // a pending boundary gets its coarse angle within two periods
-  assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(
+  // a pending boundary gets its coarse angle within two periods, unless a clear ends it
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
       bnd_wait_reg
-  ) |-> ##[1:16] bnd_valid);
+  ) |-> ##[1:16] !bnd_wait_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      bnd_wait_reg
+  ) && !$past(
+      clear
+  ) |-> bnd_valid);
 
   // the fine step closes once per frame
   assert property (@(posedge clk) disable iff (!rst_n) fine_valid |=> !fine_valid);
