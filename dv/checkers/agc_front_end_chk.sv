@@ -19,8 +19,8 @@ module agc_front_end_chk #(
   localparam int DEADLINE_CYCLES = 32;
 
   // tready is low in reset and high from the first cycle after it
-  assert property (@(posedge clk) $past(!rst_n) |-> tready == '0);
-  assert property (@(posedge clk) $past(rst_n) && $past(rst_n, 2) |-> tready == '1);
+  assert property (@(posedge clk) !rst_n |=> tready == '0);
+  assert property (@(posedge clk) rst_n |=> tready == '1);
 
   // the boundary loads arrive within 32 cycles of the beat holding p_b leaving the
   // search correlator; inside a frame every cycle carries a beat
