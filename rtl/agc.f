@@ -22,6 +22,11 @@ rtl/agc_chan_est_recip.v
 rtl/agc_chan_est_acc.v
 rtl/agc_chan_est_stats.v
 rtl/agc_chan_est.v
+rtl/agc_denoise_index.v
+rtl/agc_denoise_gain.v
+rtl/agc_denoise_thresh.v
+rtl/agc_denoise_cir.v
+rtl/agc_denoise.v
 rtl/agc_fft_round.v
 rtl/agc_fft_w8.v
 rtl/agc_fft_twiddle_rom.v

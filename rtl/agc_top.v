@@ -5,119 +5,125 @@ module agc_top #(
     parameter NUM_CHAINS  = 2,
     parameter NUM_STREAMS = 2
 ) (
-    input  wire                                      clk,
-    input  wire                                      rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // ADC input per chain
-    input  wire [NUM_CHAINS*`AGC_ADC_BEAT_W-1:0]     s_axis_adc_tdata,
-    input  wire [NUM_CHAINS-1:0]                     s_axis_adc_tvalid,
-    output wire [NUM_CHAINS-1:0]                     s_axis_adc_tready,
+    input  wire [NUM_CHAINS*`AGC_ADC_BEAT_W-1:0] s_axis_adc_tdata,
+    input  wire [                NUM_CHAINS-1:0] s_axis_adc_tvalid,
+    output wire [                NUM_CHAINS-1:0] s_axis_adc_tready,
 
     // LLR output per stream
-    output wire [NUM_STREAMS*`AGC_LLR_BEAT_W-1:0]    m_axis_llr_tdata,
-    output wire [NUM_STREAMS-1:0]                    m_axis_llr_tvalid,
-    input  wire [NUM_STREAMS-1:0]                    m_axis_llr_tready,
-    output wire [NUM_STREAMS-1:0]                    m_axis_llr_tlast,
-    output wire [NUM_STREAMS-1:0]                    m_axis_llr_tuser,
+    output wire [NUM_STREAMS*`AGC_LLR_BEAT_W-1:0] m_axis_llr_tdata,
+    output wire [                NUM_STREAMS-1:0] m_axis_llr_tvalid,
+    input  wire [                NUM_STREAMS-1:0] m_axis_llr_tready,
+    output wire [                NUM_STREAMS-1:0] m_axis_llr_tlast,
+    output wire [                NUM_STREAMS-1:0] m_axis_llr_tuser,
 
     // Status records
-    output wire [63:0]                               m_axis_status_tdata,
-    output wire                                      m_axis_status_tvalid,
-    input  wire                                      m_axis_status_tready,
-    output wire                                      m_axis_status_tlast,
+    output wire [63:0] m_axis_status_tdata,
+    output wire        m_axis_status_tvalid,
+    input  wire        m_axis_status_tready,
+    output wire        m_axis_status_tlast,
 
     // AXI4-Lite
-    input  wire [`AGC_AXIL_AW-1:0]                   s_axil_awaddr,
-    input  wire [2:0]                                s_axil_awprot,
-    input  wire                                      s_axil_awvalid,
-    output wire                                      s_axil_awready,
-    input  wire [31:0]                               s_axil_wdata,
-    input  wire [3:0]                                s_axil_wstrb,
-    input  wire                                      s_axil_wvalid,
-    output wire                                      s_axil_wready,
-    output wire [1:0]                                s_axil_bresp,
-    output wire                                      s_axil_bvalid,
-    input  wire                                      s_axil_bready,
-    input  wire [`AGC_AXIL_AW-1:0]                   s_axil_araddr,
-    input  wire [2:0]                                s_axil_arprot,
-    input  wire                                      s_axil_arvalid,
-    output wire                                      s_axil_arready,
-    output wire [31:0]                               s_axil_rdata,
-    output wire [1:0]                                s_axil_rresp,
-    output wire                                      s_axil_rvalid,
-    input  wire                                      s_axil_rready,
+    input  wire [`AGC_AXIL_AW-1:0] s_axil_awaddr,
+    input  wire [             2:0] s_axil_awprot,
+    input  wire                    s_axil_awvalid,
+    output wire                    s_axil_awready,
+    input  wire [            31:0] s_axil_wdata,
+    input  wire [             3:0] s_axil_wstrb,
+    input  wire                    s_axil_wvalid,
+    output wire                    s_axil_wready,
+    output wire [             1:0] s_axil_bresp,
+    output wire                    s_axil_bvalid,
+    input  wire                    s_axil_bready,
+    input  wire [`AGC_AXIL_AW-1:0] s_axil_araddr,
+    input  wire [             2:0] s_axil_arprot,
+    input  wire                    s_axil_arvalid,
+    output wire                    s_axil_arready,
+    output wire [            31:0] s_axil_rdata,
+    output wire [             1:0] s_axil_rresp,
+    output wire                    s_axil_rvalid,
+    input  wire                    s_axil_rready,
 
     // Gain requests and interrupt
-    output wire [NUM_CHAINS-1:0]                     gain_req_valid,
-    output wire [NUM_CHAINS*5-1:0]                   gain_req_step,
-    output wire                                      irq
+    output wire [  NUM_CHAINS-1:0] gain_req_valid,
+    output wire [NUM_CHAINS*5-1:0] gain_req_step,
+    output wire                    irq
 );
 
   localparam NC = NUM_CHAINS;
   localparam NS = NUM_STREAMS;
 
   // CONFIGURATION AND CONTROL
-  wire [`AGC_CFG_W-1:0]                  cfg_active;
-  wire [`AGC_CFG_W-1:0]                  frame_cfg;
-  wire                                   run;
-  wire                                   cfg_apply;
-  wire                                   rec_slot_free;
-  wire                                   term_slot_free;
-  wire                                   frame_reserve;
-  wire                                   frame_active;
+  wire [            `AGC_CFG_W-1:0] cfg_active;
+  wire [            `AGC_CFG_W-1:0] frame_cfg;
+  wire                              run;
+  wire                              cfg_apply;
+  wire                              rec_slot_free;
+  wire                              term_slot_free;
+  wire                              frame_reserve;
+  wire                              frame_active;
 
   // EVENTS
-  wire                                   ev_false_start;
-  wire                                   ev_preempt;
-  wire                                   ev_missed_det;
-  wire                                   ev_slip;
-  wire                                   ev_dropped_cycle;
-  wire [NC-1:0]                          ev_clip;
-  wire [NC-1:0]                          ev_dropout;
+  wire                              ev_false_start;
+  wire                              ev_preempt;
+  wire                              ev_missed_det;
+  wire                              ev_slip;
+  wire                              ev_dropped_cycle;
+  wire [                    NC-1:0] ev_clip;
+  wire [                    NC-1:0] ev_dropout;
 
   // FRONT END TO BACK END
-  wire                                   fe_ctx_valid;
-  wire [`AGC_CTX_W-1:0]                  fe_ctx;
-  wire [NC*32-1:0]                       fe_stf_power;
-  wire                                   fe_ce_abort;
-  wire [`AGC_ERR_W-1:0]                  fe_ce_abort_code;
-  wire                                   ce_fail;
-  wire                                   slot_valid;
-  wire [`AGC_IDX_W-1:0]                  slot_tag;
-  wire [NC*2*`AGC_XBEAT_W-1:0]           slot_xc;
-  wire                                   est_valid;
-  wire [`AGC_IDX_W-1:0]                  est_tag;
-  wire [NC*`AGC_BEAT_W-1:0]              est_data;
-  wire                                   fe_data_abort;
-  wire [`AGC_ERR_W-1:0]                  fe_data_abort_code;
-  wire                                   eq_gi_abort;
-  wire [31:0]                            eq_gi_abort_frame;
+  wire                              fe_ctx_valid;
+  wire [            `AGC_CTX_W-1:0] fe_ctx;
+  wire [                 NC*32-1:0] fe_stf_power;
+  wire                              fe_ce_abort;
+  wire [            `AGC_ERR_W-1:0] fe_ce_abort_code;
+  wire                              ce_fail;
+  wire                              slot_valid;
+  wire [            `AGC_IDX_W-1:0] slot_tag;
+  wire [     NC*2*`AGC_XBEAT_W-1:0] slot_xc;
+  wire                              est_valid;
+  wire [            `AGC_IDX_W-1:0] est_tag;
+  wire [        NC*`AGC_BEAT_W-1:0] est_data;
+  wire                              fe_data_abort;
+  wire [            `AGC_ERR_W-1:0] fe_data_abort_code;
+  wire                              eq_gi_abort;
+  wire [                      31:0] eq_gi_abort_frame;
 
-  // CIR STREAM
-  wire                                   cir_valid;
-  wire                                   cir_first;
-  wire                                   cir_last;
-  wire [NC*NS*8*`AGC_CIR_TAP_W-1:0]      cir_taps;
-  wire [NC*`AGC_NVAR_W-1:0]              cir_nvar;
-  wire [`AGC_CTX_W-1:0]                  cir_ctx;
+  // CIR STREAMS, RAW AND DENOISED
+  wire                              raw_valid;
+  wire                              raw_first;
+  wire                              raw_last;
+  wire [NC*NS*8*`AGC_CIR_TAP_W-1:0] raw_taps;
+  wire [        NC*`AGC_NVAR_W-1:0] raw_nvar;
+  wire [            `AGC_CTX_W-1:0] raw_ctx;
+  wire                              cir_valid;
+  wire                              cir_first;
+  wire                              cir_last;
+  wire [NC*NS*8*`AGC_CIR_TAP_W-1:0] cir_taps;
+  wire [        NC*`AGC_NVAR_W-1:0] cir_nvar;
+  wire [            `AGC_CTX_W-1:0] cir_ctx;
 
   // EQUALIZED BINS AND ADMISSION
-  wire                                   eqb_valid;
-  wire                                   eqb_first;
-  wire                                   eqb_last;
-  wire [NS*8*`AGC_BIN_C_W-1:0]           eqb_bins;
-  wire                                   eqb_frame_last;
-  wire [`AGC_CTX_W-1:0]                  eqb_ctx;
-  wire [NS*`AGC_BETA_W-1:0]              eqb_beta_inv;
-  wire                                   term_valid;
-  wire [`AGC_CTX_W-1:0]                  term_ctx;
-  wire                                   blk_admit;
-  wire [5:0]                             blk_admit_beats;
-  wire [9:0]                             eq_room_beats;
+  wire                              eqb_valid;
+  wire                              eqb_first;
+  wire                              eqb_last;
+  wire [     NS*8*`AGC_BIN_C_W-1:0] eqb_bins;
+  wire                              eqb_frame_last;
+  wire [            `AGC_CTX_W-1:0] eqb_ctx;
+  wire [        NS*`AGC_BETA_W-1:0] eqb_beta_inv;
+  wire                              term_valid;
+  wire [            `AGC_CTX_W-1:0] term_ctx;
+  wire                              blk_admit;
+  wire [                       5:0] blk_admit_beats;
+  wire [                       9:0] eq_room_beats;
 
   // RECORDS
-  wire                                   rec_valid;
-  wire [`AGC_REC_W-1:0]                  rec_data;
+  wire                              rec_valid;
+  wire [            `AGC_REC_W-1:0] rec_data;
 
   // REGISTERS
   agc_regs #(
@@ -229,12 +235,34 @@ module agc_top #(
       .slot_tag        (slot_tag),
       .slot_xc         (slot_xc),
       .ce_fail         (ce_fail),
-      .cir_valid       (cir_valid),
-      .cir_first       (cir_first),
-      .cir_last        (cir_last),
-      .cir_taps        (cir_taps),
-      .cir_nvar        (cir_nvar),
-      .cir_ctx         (cir_ctx)
+      .cir_valid       (raw_valid),
+      .cir_first       (raw_first),
+      .cir_last        (raw_last),
+      .cir_taps        (raw_taps),
+      .cir_nvar        (raw_nvar),
+      .cir_ctx         (raw_ctx)
+  );
+
+  // DENOISER
+  agc_denoise #(
+      .NUM_CHAINS (NC),
+      .NUM_STREAMS(NS)
+  ) u_denoise (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .frame_cfg  (frame_cfg),
+      .s_cir_valid(raw_valid),
+      .s_cir_first(raw_first),
+      .s_cir_last (raw_last),
+      .s_cir_taps (raw_taps),
+      .s_cir_nvar (raw_nvar),
+      .s_cir_ctx  (raw_ctx),
+      .m_cir_valid(cir_valid),
+      .m_cir_first(cir_first),
+      .m_cir_last (cir_last),
+      .m_cir_taps (cir_taps),
+      .m_cir_nvar (cir_nvar),
+      .m_cir_ctx  (cir_ctx)
   );
 
   // FFT AND WEIGHTS

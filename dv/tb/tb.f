@@ -3,6 +3,7 @@
 +incdir+dv/tb
 dv/checkers/agc_cfo_sco_est_chk.sv
 dv/checkers/agc_chan_est_chk.sv
+dv/checkers/agc_denoise_chk.sv
 dv/checkers/agc_derot_resamp_chk.sv
 dv/checkers/agc_detector_chk.sv
 dv/checkers/agc_eq_demap_chk.sv
