@@ -58,7 +58,10 @@ sequence. Cases that write ``SCO_K = 0`` have no SCO, which is what the current 
 (integer timing, no resampler) expects.
 
 Every case starts with a noise lead-in, and a transmitter cut or a preemption stops
-the signal while the ADC keeps delivering noise. Register writes set every
+the signal while the ADC keeps delivering noise. A case can add a fixed echo to every
+diagonal CIR (``"echo": [lag, dB]``, relative to the main tap, before the CIR is
+normalized), and a frame can start a given number of chips after the previous frame's
+first chip (``start_after``) so that two transmissions overlap. Register writes set every
 configuration word that differs from its reset value and then RUN, all at beat 0.
 Writes between frames go 64 beats before the next frame, followed by CTRL with RUN and
 APPLY.
@@ -81,8 +84,29 @@ never from the RTL.
   The generator refuses a case in which a window ends within ``K_V + 2`` periods after
   the new preamble, because the abort time is not fixed to the sample.
 - Warning bits are given with a mask of the bits that are certain. The CFO range bit
-  is left out within 0.2 MHz of the limit. ``GI_ERROR`` is never checked because it
-  depends on the fixed-point noise floor.
+  is left out within 0.2 MHz of the limit. ``GI_ERROR`` depends on the fixed-point
+  noise floor, so it is checked only in a frame that asks for it (``gi_error``), and
+  the generator refuses such a frame unless the model's mean GI error variance is at
+  least four times the register limit (the predicted variance ``1/beta - 1`` times the
+  GI ratio) on some stream.
+- The generator runs the input conditioner's dropout rule on the ADC samples, with the
+  exact DC removal and beat power of the unit note and the case's ``IN0`` and ``IN1``
+  fields. A dropout event inside a frame, before the frame's own outcome is decided,
+  ends it with ``INPUT`` and keeps the blocks written before the abort. With the reset
+  values the event comes 65 low beats after the transmitter stops, so a frame cut in
+  its CEF ends with ``INPUT`` about 75 cycles before the CEF power check could give
+  ``NO_CEF``. A frame cut in its data ends with ``INPUT`` only when more than about
+  520 samples of the frame remain after the cut.
+- An L-STF cut short never reaches its boundary. The frame ends with ``NO_BOUNDARY``
+  after ``R_L + R_X`` periods, with ``INPUT`` if the silence becomes a dropout first,
+  or with ``PREEMPTED`` when an overlapping preamble has recurred ``K_P`` times after
+  the locked peak was lost. Its record has boundary 0, no block and no checked warning.
+  The L-STF must last at least ``K_V + 2`` periods so that the frame surely starts.
+- A frame marked ``missed`` was verified while no record slot or terminator beat was
+  free. It has no record and no LLR beat, and frame numbers count started frames
+  only.
+- Two abort causes of one frame must lie at least 128 samples apart, or the
+  generator refuses the case.
 - The CFO is checked against the fine field of the record in units of 2^-24 cycle per
   chip, with a tolerance of 50 (about 5 kHz) at high SNR and 200 below 30 dB.
 
@@ -104,6 +128,100 @@ warning bits
 For the implementation-loss cases the generator decodes the same frames, channels and
 bits with the SNR lowered by 0.5 dB and writes that BER as ``max_ber_ppm``. The case
 SNR is chosen so that the model is near 1.96e-4 on these frames.
+
+Top-level testbench
+-------------------
+
+The testbench in ``dv/tb`` is module-based SystemVerilog with tasks. It reads the case
+folder named by ``+case_dir=DIR`` and stops at once if ``nc`` and ``ns`` of
+``meta.txt`` differ from the ``tb_top`` parameters ``NUM_CHAINS`` and ``NUM_STREAMS``
+(defaults from the macros ``AGC_NC`` and ``AGC_NS``). ``dv/tb/tb.f`` lists the RTL
+through ``rtl/agc.f``, every bound checker and the testbench, and is read from the
+repository root.
+
+=====================  ===================================================================
+module                 role
+=====================  ===================================================================
+``tb_top``             clock, reset schedule, DUT, latency, watchdogs, verdict
+``agc_adc_bfm``        one ``adc.hex`` line per cycle, never stalls
+``agc_axil_bfm``       AXI4-Lite master for ``axil.hex``, read-back, post-reset access
+``agc_llr_sink``       one per stream, random ``tready``, compares ``llr_s<k>.hex``
+``agc_status_sink``    random ``tready``, compares ``status.txt``
+``agc_tb_pkg``         error log, random generator, case paths
+=====================  ===================================================================
+
+A run holds ``rst_n`` low for 16 cycles, issues the beat-0 writes in file order, reads
+back every configuration word they wrote, and then starts the ADC. Line ``n`` of
+``adc.hex`` is presented in ADC cycle ``n``. Later writes are queued in beat order as
+their ADC cycle is presented and are issued one at a time. The AXI4-Lite master picks
+AW first, W first or both together, with random gaps before each valid and before
+``bready`` and ``rready``. After the last line the run goes on until every expected
+LLR beat and record has arrived, then for 2000 more cycles (``+drain_cycles``) to catch
+extra output.
+
+Every random ready signal and AXI4-Lite delay comes from a xorshift generator per port,
+seeded from ``seed`` of ``meta.txt``. The simulator's own generator is not used, so a
+case gives the same handshake pattern in every simulator and a failure in one can be
+replayed in the other.
+
+The checks are:
+
+- every ADC line with a valid chain presented out of reset meets ``tready`` high on that
+  chain, or it counts as input loss, and all chains are ready in the first cycle after
+  every reset;
+- in reset every ready and valid output, ``gain_req_valid`` and ``irq`` are low;
+- on the LLR and status streams ``tvalid`` never drops, and data, ``tlast`` and
+  ``tuser`` never change, before the handshake, and ``tuser`` is never set without
+  ``tlast``;
+- the hard decision of LLR slot ``i`` is bit ``6i+5``, compared with every TLAST and
+  TUSER as in the table above, and the first mismatches are printed with their beat
+  index;
+- a record is 7 beats with TLAST on beat 6 only and no gap while ``tready`` is high,
+  and its reserved bits and the fields of missing chains and streams are zero;
+- the counts of LLR beats and records equal those of ``meta.txt``, with nothing extra.
+
+A run fails when the output is not complete ``max_cycles`` after the last ADC line, or
+when no LLR beat or record moves for 20000 cycles (``+stall_limit``) while output is
+still expected. The last line of the log is ``PASS <case>`` or ``FAIL <case> <first
+error>``, and a failing run ends in ``$fatal`` so the simulator exits nonzero.
+
+With ``reset_beat`` set, ``rst_n`` is low while lines ``reset_beat`` to
+``reset_beat + reset_len - 1`` are presented, so the first line processed after the
+reset is ``reset_beat + reset_len + 1``. The AXI4-Lite master drops its valid signals
+on the edge where ``rst_n`` falls and abandons the transfer in flight and the queued
+writes that fall due in reset. In the first cycle after reset it offers a write of
+FRAME0's reset value and a read of ID at once, and all three handshakes must complete
+in that cycle. It then reads FRAME0 back. The same access follows the initial reset.
+Output accepted before the reset is counted as ignored, and comparison starts again at
+beat 0 and record 0.
+
+The first-LLR latency of a frame is counted from the cycle in which ADC line
+``last_cef_beat`` is presented to the cycle in which the first LLR beat of the frame is
+presented on stream 0, whatever the sink's ``tready``. Each output frame is matched to
+the latest frame of ``frames.txt`` whose ``last_cef_beat`` came before it, and a frame
+whose output is a single terminator beat gets no latency.
+
+The testbench writes ``result.txt`` into the case folder (``+result=FILE`` moves it):
+
+===========================  ================================================================
+key                          meaning
+===========================  ================================================================
+``verdict``                  ``pass`` or ``fail``
+``cycles``                   clock cycles of the run
+``adc_beats``                ADC lines with a valid chain presented out of reset
+``adc_beats_in_reset``       such lines presented in reset
+``input_loss``               lines lost to ``tready`` low
+``adc_tready_low_cycles``    cycles out of reset with ``tready`` low on any chain
+``llr_beats_s<k>``           compared LLR beats of stream ``k``, ``llr_frames_s<k>`` of
+                             them with TLAST
+``llr_beats_ignored_s<k>``   beats accepted before a mid-run reset
+``bit_errors_s<k>``          hard-decision errors of stream ``k``
+``bits``, ``bit_errors``     over all streams, and ``ber_ppm``
+``records``                  compared records, ``records_ignored`` before a mid-run reset
+``axil_writes_dropped``      writes abandoned or discarded by a reset
+``latency_f<n>``             first-LLR latency of frame ``n`` in cycles, -1 if none
+``latency_max``              largest latency of the run
+===========================  ================================================================
 
 Model self-test
 ---------------
@@ -148,7 +266,10 @@ record and no LLR beat.
 Test plan
 ---------
 
-All cases run in the small build and, unless marked, in the large build too.
+All cases run in the small build and, unless marked, in the large build too. The
+default list (``dv/tests/tests.txt``) is what CI runs. Cases marked as measuring runs
+are too long for it and are run by hand before a release. The covers column names the
+requirement or the design review row (``design_review.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -194,11 +315,23 @@ All cases run in the small build and, unless marked, in the large build too.
    * - ``preempt_data``
      - second preamble in block 3 of frame 1: three blocks, terminator, ``PREEMPTED``,
        frame 2 decoded
-     - second preamble mid-frame, invariant: one record and one TLAST per frame
+     - second preamble mid-frame, R2-1, invariant: one record and one TLAST per frame
      - both
    * - ``preempt_cef``
      - second preamble in the CEF: terminator only, ``PREEMPTED``, frame 2 decoded
      - corner: preamble during the CEF
+     - both
+   * - ``lstf_restart``
+     - a preamble starts 3 periods and 23 chips into another L-STF, which stops after
+       8 periods: the first frame ends with ``PREEMPTED`` and a terminator only, the
+       second is decoded with its own boundary
+     - R2-4
+     - both
+   * - ``strong_echo_lstf``
+     - as ``echo_beyond_window`` with the reset value of DET1, so the echo's own L-STF
+       peaks recur ``K_P`` times while the main peak stays locked: no preemption, the
+       frame is decoded
+     - R2-4, corner: echo at another chip phase
      - both
    * - ``missing_stream``
      - stream 2 silent in the STF: ``STREAM_COUNT``, terminator
@@ -214,23 +347,43 @@ All cases run in the small build and, unless marked, in the large build too.
      - DR-8
      - both
    * - ``truncated_cef``
-     - ``N_B = 1``, transmitter stops after two CEF segments: ``NO_CEF``, terminator
-     - DR-8
+     - ``N_B = 1``, transmitter stops after two CEF segments: the dropout rule fires
+       before the CEF power check, so ``INPUT`` and a terminator
+     - DR-8, dropout in a frame
+     - both
+   * - ``echo_beyond_window``
+     - ``W_P = 32``, QPSK, an echo at +96 chips 6 dB below the main tap on every
+       diagonal CIR, outside the captured lags: decoded (BER below 2 %), one record
+       with ``GI_ERROR`` set, TLAST on the last beat. ``K_P = 0`` keeps the echo's
+       L-STF peaks from preempting the frame
+     - R2-3
      - both
    * - ``back_to_back_mod_change``
      - 16-QAM then 64-QAM 200 samples later, writes and APPLY between them
      - DR-7
      - both
-   * - ``llr_stall_back_to_back``
-     - two 16-block frames, LLR sink stalled 600 cycles every 3000
+   * - ``weight_hold_stall``
+     - two 16-block QPSK frames 64 samples apart, one 640-cycle LLR stall that holds
+       frame 1's last blocks in the output FIFO while frame 2's CIR arrives: both
+       frames exact
      - DR-6
+     - both
+   * - ``llr_stall_back_to_back``
+     - two 16-block 16-QAM frames, LLR sink stalled 600 cycles every 3000 (20 %, above
+       the allowance)
+     - DR-6, beyond the backpressure allowance
      - both
    * - ``backpressure_qam64``
      - 64 blocks of 64-QAM, sink ready 87 % of cycles, lossless
      - DR-2, output rate target
      - both
+   * - ``burst_stall_qam64``
+     - 256 blocks of 64-QAM, sink stalled 128 of every 1024 cycles (12.5 %), lossless
+       with no abort
+     - R2-2, output rate target
+     - both
    * - ``backpressure_qam64_long``
-     - as above with 4096 blocks (long measuring run, not in the default list)
+     - as ``backpressure_qam64`` with 4096 blocks (measuring run outside CI)
      - DR-2
      - both
    * - ``full_rate_long``
@@ -241,9 +394,18 @@ All cases run in the small build and, unless marked, in the large build too.
      - ten one-block frames, status sink ready 2 % of cycles, every record in order
      - DR-9, invariant: one record per frame
      - both
+   * - ``terminator_reservation``
+     - LLR sink stalled for its first 9000 cycles, status sink ready: a 6-block 64-QAM
+       frame fills 252 beats of the output FIFO, four frames cut in the CEF take the
+       last four beats with their terminators (``INPUT``), two clean frames during the
+       stall find no terminator beat and do not start, two frames after the stall
+       start as usual
+     - R2-5, DR-9, invariant: one record and one TLAST per started frame
+     - both
    * - ``reset_mid_traffic``
-     - reset in frame 1's data, registers rewritten, only frame 2 expected
-     - reset under traffic
+     - reset while frame 1's last blocks are in the back end, registers rewritten,
+       only frame 2 expected, an access in the first cycle after each reset
+     - reset under traffic, access after reset
      - both
    * - ``precursor_edge``
      - -3 dB precursor at lag ``-W_P`` with ``r_p = 4.0``: ``n_t = -16``, exact bits
@@ -255,6 +417,9 @@ All cases run in the small build and, unless marked, in the large build too.
      - implementation-loss target
      - small
 
+The model-level measurements above (``agc_stats.py``) are measuring runs outside CI
+as well.
+
 Not covered yet
 ---------------
 
@@ -262,4 +427,5 @@ Not covered yet
   integer timing and has no resampler yet),
 - implementation loss with SCO and fractional timing, and BER cases for the large
   build,
-- narrowband interferer, saturated ADC and dropout cases.
+- narrowband interferer, saturated ADC, and a dropout inside the data field,
+- a write in flight when reset is asserted (covered by the register unit test only).

@@ -56,10 +56,11 @@ class Channel:
 
 
 def random_sparse_channel(rng, num_chains, num_streams, post_taps=2, post_range=(4, 48),
-                          post_db=(-24.0, -12.0), cross_db=-15.0, precursor=None):
+                          post_db=(-24.0, -12.0), cross_db=-15.0, precursor=None, echo=None):
     """Diagonal-dominant CIRs, the analog combiner having separated the streams.
 
-    precursor is None or (lag, power_db) with lag < 0, placed on every diagonal CIR.
+    precursor is None or (lag, power_db) with lag < 0, and echo is None or (lag, power_db)
+    with lag > 0, both relative to the main tap and placed on every diagonal CIR.
     """
     taps = []
     for chain in range(num_chains):
@@ -78,6 +79,10 @@ def random_sparse_channel(rng, num_chains, num_streams, post_taps=2, post_range=
                 lag, power = precursor
                 delays.insert(0, int(lag))
                 gains.insert(0, 10.0 ** (power / 20.0) * np.exp(2j * np.pi * rng.random()))
+            if echo is not None and chain == stream:
+                lag, power = echo
+                delays.append(int(lag))
+                gains.append(10.0 ** (power / 20.0) * np.exp(2j * np.pi * rng.random()))
             gains = np.asarray(gains)
             if chain == stream:
                 gains = gains / np.sqrt(np.sum(np.abs(gains) ** 2))

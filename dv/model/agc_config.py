@@ -150,6 +150,18 @@ class Config:
         return field(self.words["CE0"], 31, 16) / 256.0
 
     @property
+    def dc_shift(self):
+        return field(self.words["IN0"], 3, 0)
+
+    @property
+    def dropout_level(self):
+        return field(self.words["IN0"], 31, 24)
+
+    @property
+    def dropout_count(self):
+        return field(self.words["IN1"], 23, 16)
+
+    @property
     def llr_scale(self):
         return field(self.words["EQ0"], 7, 0)
 
@@ -160,6 +172,10 @@ class Config:
     @property
     def phase_gain(self):
         return field(self.words["EQ0"], 15, 12)
+
+    @property
+    def gi_ratio(self):
+        return field(self.words["EQ0"], 31, 16) / 256.0
 
     # SETTERS USED BY THE CASES
     def set_modulation(self, name):

@@ -51,6 +51,7 @@ class FrameResult:
         self.end = None
         self.block_last_sample = []
         self.last_gi_missed = False
+        self.gi_error_ratio = None
 
     def warn(self, bit):
         self.warnings |= 1 << bit
@@ -235,20 +236,20 @@ class Receiver:
         self.gi_threshold = gi_threshold
 
     # WHOLE STREAM
-    def run(self, samples, valid_length=None, max_frames=None):
+    def run(self, samples, valid_length=None, max_frames=None, start=PERIOD):
         samples = np.asarray(samples)
         self.valid_length = samples.shape[1] if valid_length is None else valid_length
         xc, xc_power, pngc = search_metrics(samples, self.golay.l_stf)
         self.detectors = [Detector(self.cfg, xc_power[c], pngc[c]) for c in range(self.num_chains)]
         frames = []
-        found = self.verify_all(PERIOD)
+        found = self.verify_all(start)
         while found is not None and (max_frames is None or len(frames) < max_frames):
             result = self.frame(samples, xc, found)
             frames.append(result)
             if result.end is None:
                 break
             following = None
-            if result.boundary is not None:
+            if result.boundary is not None and self.cfg.k_p > 0:
                 # The default S1 word correlates with S_L every 64 samples, so the model
                 # looks for a preempting preamble only from the CEF on.
                 cef_start = result.boundary + 1 + self.cfg.r_s * self.cfg.n_s
@@ -512,5 +513,9 @@ class Receiver:
             result.warn(WARN_TRUNCATED)
         if gi_errors:
             result.snr_db = -10.0 * np.log10(np.mean(gi_errors, axis=0))
+
+            # Mean GI error over the variance predicted from the bias, the GI_ERROR rule
+            predicted = np.maximum((1.0 - beta) / beta, 1e-12)
+            result.gi_error_ratio = float(np.max(np.mean(gi_errors, axis=0) / predicted))
         result.hard = np.concatenate(hard, axis=1) if hard else np.zeros((self.num_streams, 0), dtype=np.int64)
         result.llr = np.concatenate(llrs, axis=1) if llrs else np.zeros((self.num_streams, 0))

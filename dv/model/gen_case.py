@@ -19,6 +19,10 @@ BUILD_SHAPE = {"small": (2, 2), "large": (4, 4)}
 LANES = 8
 CFO_TOL_DEFAULT = 50                 # record units of 2^-24 cycle per chip, about 5 kHz
 WARN_CERTAIN = 0x0F                   # GI_ERROR depends on the fixed-point noise floor
+GI_ERROR_MARGIN = 4.0                 # model ratio over the register limit for a certain warning
+ABORT_GUARD = 128                     # least spacing of two abort causes, in samples
+IN_ABORT_DELAY = 7 * LANES            # input beat to in_abort
+CE_FAIL_DELAY = 19 * LANES            # last captured sample to the error beat
 
 FRAME_DEFAULTS = {
     "modulation": None,              # None keeps the configured one
@@ -30,13 +34,17 @@ FRAME_DEFAULTS = {
     "snr_db": 40.0,
     "channel": "sparse",
     "precursor": None,
+    "echo": None,                    # [lag, dB] on every diagonal CIR
     "cross_db": -15.0,
     "gap": 1200,                     # noise samples before the frame
-    "cut": None,                     # {"field": "cef"|"block"|"final_gi", "chips": n}
+    "cut": None,                     # {"field": "lstf"|"cef"|"block"|"final_gi", "chips": n}
     "missing_stf": [],
     "writes": {},                    # configuration words written before this frame
     "write_ctrl": "apply",           # apply or run: the CTRL bit that activates the writes
     "preempt_at": None,              # {"field": "cef"|"data", "block": b, "chips": n}
+    "start_after": None,             # chips after the previous frame's first chip, overlapping it
+    "missed": False,                 # verified while no record slot or terminator beat was free
+    "gi_error": False,               # GI_ERROR warning expected, the model must show a wide margin
     "expect": {},                    # record fields fixed by the case
 }
 
@@ -121,7 +129,7 @@ class Stimulus:
         else:
             taps = agc_channel.random_sparse_channel(
                 self.rng, self.num_chains, self.num_streams, cross_db=spec["cross_db"],
-                precursor=spec["precursor"])
+                precursor=spec["precursor"], echo=spec["echo"])
         cfo_hz = spec["cfo_mhz"] * 1e6
         sco = None if spec["sco_ppm"] is None else spec["sco_ppm"] * 1e-6
         return agc_channel.Channel(taps, delay=spec["delay"], frac=spec["frac"], cfo_hz=cfo_hz,
@@ -150,6 +158,8 @@ class Stimulus:
             self.frame_settings(frame_cfg, spec)
             if index > 0 and planned[-1]["preempt"] is not None:
                 cursor = planned[-1]["preempt"]
+            elif index > 0 and spec["start_after"] is not None:
+                cursor = planned[-1]["first"] + int(spec["start_after"])
             else:
                 cursor += spec["gap"]
             if index > 0:
@@ -209,6 +219,8 @@ class Stimulus:
     @staticmethod
     def field_chip(where, layout):
         field = where["field"]
+        if field == "lstf":
+            return where["chips"]
         if field == "cef":
             return layout.cef + where["chips"]
         if field == "stf":
@@ -249,24 +261,144 @@ class Stimulus:
                 record["cfo_tol"] = 4 * CFO_TOL_DEFAULT if record["cfo_tol"] >= 0 else -1
             if spec["snr_db"] < 15.0:
                 record["warn_mask"] &= ~((1 << agc_rx.WARN_DELAY_SPREAD) | (1 << agc_rx.WARN_GI_ERROR))
+            if spec["gi_error"]:
+                record["warn_mask"] |= 1 << agc_rx.WARN_GI_ERROR
+                record["warn_value"] |= 1 << agc_rx.WARN_GI_ERROR
+                record["gi_error"] = True
             cut = spec["cut"]
             early = (1 << agc_rx.WARN_CHAIN_MISSING) | (1 << agc_rx.WARN_CFO_RANGE)
-            if spec["missing_stf"]:
+            times = self.field_times(plan)
+            decided = times["end"]
+            if cut is not None and cut["field"] == "lstf":
+                code, decided = self.lstf_outcome(index, plan)
+                record.update(error=code, boundary=0, blocks=0, nt=0, cfo_tol=-1, warn_mask=0,
+                              warn_value=0, model=False)
+            elif spec["missing_stf"]:
                 record.update(error=agc_rx.ERR_STREAM_COUNT, blocks=0, cfo_tol=-1)
                 record["warn_mask"] &= early
+                decided = times["stf_check"]
             elif cut is not None and cut["field"] in ("cef", "stf"):
                 record.update(error=agc_rx.ERR_NO_CEF, blocks=0)
                 record["warn_mask"] &= early
+                decided = times["cef_check"]
             elif cut is not None:
                 record["warn_value"] |= 1 << agc_rx.WARN_TRUNCATED
                 record["final_gi_missed"] = True
             if plan["preempt"] is not None:
                 record.update(error=agc_rx.ERR_PREEMPTED, blocks=self.blocks_before(plan))
                 record["warn_mask"] &= early
+                decided = plan["preempt"] + cfg.n_l - 1 + agc_rx.PERIOD * (cfg.k_p - 1)
+            self.apply_dropout(plan, record, times, decided, early)
             for key, value in spec.get("expect", {}).items():
                 record[key] = value
+            record["missed"] = bool(spec["missed"])
             expected.append(record)
         return expected
+
+    # ABORT TIMES
+    def field_times(self, plan):
+        """Receive samples at which the frame's fields start and its checks are decided."""
+        layout, cfg, stretch = plan["layout"], plan["cfg"], 1.0 + plan["channel"].sco
+
+        def rx(chip):
+            return plan["boundary"] + (chip - layout.boundary) / stretch
+
+        cef = rx(layout.cef)
+        return {"start": plan["first"] + cfg.n_l - 1 + agc_rx.PERIOD * cfg.k_v,
+                "stf_check": plan["boundary"] + (cfg.r_s - 3) * cfg.n_s,
+                "cef": cef,
+                "cef_check": cef + layout.cef_len - cfg.w_p - 2 + CE_FAIL_DELAY,
+                "data": rx(layout.data),
+                "end": rx(layout.end)}
+
+    def lstf_outcome(self, index, plan):
+        """An L-STF cut short: the frame never finds its boundary. It ends with NO_BOUNDARY,
+        with INPUT when the silence after it becomes a dropout first, or with PREEMPTED
+        when an overlapping preamble recurs K_P times after the lock was lost."""
+        cfg, spec = plan["cfg"], plan["spec"]
+        periods = spec["cut"]["chips"] // agc_rx.PERIOD
+        if periods < cfg.k_v + 2 and not spec["missed"]:
+            raise ValueError("L-STF of %d periods may or may not verify" % periods)
+        peak = plan["first"] + cfg.n_l - 1
+        start = peak + agc_rx.PERIOD * cfg.k_v
+        lock_lost = peak + agc_rx.PERIOD * periods
+        causes = [(start + agc_rx.PERIOD * (cfg.r_l + cfg.r_x), agc_rx.ERR_NO_BOUNDARY)]
+        if index + 1 < len(self.planned):
+            following = self.planned[index + 1]
+            if following["spec"]["start_after"] is not None:
+                report = following["first"] + cfg.n_l - 1 + agc_rx.PERIOD * (cfg.k_p - 1)
+                while report <= lock_lost:
+                    report += agc_rx.PERIOD
+                causes.append((report, agc_rx.ERR_PREEMPTED))
+        dropout = self.first_dropout(lock_lost, causes[0][0])
+        if dropout is not None:
+            causes.append((dropout, agc_rx.ERR_INPUT))
+        causes.sort()
+        if len(causes) > 1 and causes[1][0] - causes[0][0] < ABORT_GUARD:
+            raise ValueError("two abort causes within %d samples" % ABORT_GUARD)
+        return causes[0][1], causes[0][0]
+
+    def dropout_events(self):
+        """Input beats that raise a dropout event on any chain, as sample indices of the
+        in_abort decision (beat power of the DC-removed samples, eight per beat)."""
+        if getattr(self, "dropouts", None) is not None:
+            return self.dropouts
+        cfg = self.cfg
+        level = LANES * cfg.dropout_level
+        run_limit = cfg.dropout_count + 1
+        events = set()
+        for chain in self.samples:
+            beats = len(chain) // LANES
+            raw_i = np.asarray(chain.real[:beats * LANES], dtype=np.int64).reshape(beats, LANES)
+            raw_q = np.asarray(chain.imag[:beats * LANES], dtype=np.int64).reshape(beats, LANES)
+            sum_i = raw_i.sum(axis=1).tolist()
+            sum_q = raw_q.sum(axis=1).tolist()
+            dc_i = np.zeros(beats, dtype=np.int64)
+            dc_q = np.zeros(beats, dtype=np.int64)
+            acc_i = acc_q = 0
+            for beat in range(beats):
+                dc_i[beat] = (acc_i + (1 << 15)) >> 16
+                dc_q[beat] = (acc_q + (1 << 15)) >> 16
+                acc_i += (sum_i[beat] * (1 << 13) - acc_i) >> cfg.dc_shift
+                acc_q += (sum_q[beat] * (1 << 13) - acc_q) >> cfg.dc_shift
+            power = np.sum((raw_i - dc_i[:, None]) ** 2 + (raw_q - dc_q[:, None]) ** 2, axis=1)
+            run = 0
+            for beat, low in enumerate((power < level).tolist()):
+                run = run + 1 if low else 0
+                if run == run_limit:
+                    events.add(LANES * beat + LANES - 1 + IN_ABORT_DELAY)
+        self.dropouts = sorted(events)
+        return self.dropouts
+
+    def first_dropout(self, begin, end):
+        for when in self.dropout_events():
+            if begin <= when < end:
+                return when
+        return None
+
+    def apply_dropout(self, plan, record, times, decided, early):
+        """A dropout event inside the frame before its own outcome is decided ends it
+        with INPUT, keeping the blocks written before the abort."""
+        if plan["spec"]["cut"] is not None and plan["spec"]["cut"]["field"] == "lstf":
+            return
+        when = self.first_dropout(times["start"], decided + ABORT_GUARD)
+        if when is None:
+            return
+        if abs(when - decided) < ABORT_GUARD:
+            raise ValueError("dropout at %d too close to the frame's outcome at %d" % (when, decided))
+        blocks = 0
+        if when >= times["data"]:
+            for block in range(plan["cfg"].n_b):
+                written = times["data"] + agc_tx.BLOCK_LEN * (block + 1) + agc_tx.GI_LEN
+                if abs(written - when) < ABORT_GUARD:
+                    raise ValueError("dropout too close to the end of block %d" % block)
+                if written <= when:
+                    blocks += 1
+        record.update(error=agc_rx.ERR_INPUT, blocks=blocks, final_gi_missed=False, dropout=True)
+        record["warn_mask"] &= early
+        record["warn_value"] &= early
+        if when < times["cef"]:
+            record["cfo_tol"] = -1
 
     def expected_nt(self, channel, cfg):
         n_t = 0
@@ -316,10 +448,18 @@ class Stimulus:
     def run_model(self, records):
         receiver = agc_rx.Receiver(self.cfg, self.num_chains, self.num_streams, schedule=self.schedule)
         results = receiver.run(self.samples)
+
+        # The model follows one candidate to its end, so it searches again after every L-STF cut short
+        for plan in self.planned:
+            if plan["spec"]["cut"] is not None and plan["spec"]["cut"]["field"] == "lstf":
+                again = agc_rx.Receiver(self.cfg, self.num_chains, self.num_streams, schedule=self.schedule)
+                results += again.run(self.samples, start=plan["first"] + plan["stop_chip"] + agc_rx.PERIOD)
         self.model_results = results
         notes = []
         errors = total = 0
         for index, (plan, record) in enumerate(zip(self.planned, records)):
+            if not record.get("model", True):
+                continue
             match = [r for r in results if r.boundary is not None and abs(r.boundary - plan["boundary"]) <= 2]
             if not match:
                 notes.append("frame %d: model found no frame at boundary %d" % (index, plan["boundary"]))
@@ -327,12 +467,22 @@ class Stimulus:
             result = match[0]
             for key, value in (("error", result.error), ("boundary", result.boundary),
                                ("nt", result.n_t), ("blocks", result.blocks)):
+                # The model receiver has no input conditioner, so it cannot see a dropout
+                if record.get("dropout") and key in ("error", "blocks"):
+                    continue
                 if value != record[key]:
                     notes.append("frame %d: model %s %s, expected %s" % (index, key, value, record[key]))
             if record["cfo_tol"] >= 0:
                 fine = int(round(result.cfo_fine / agc_config.CFO_UNIT))
                 if abs(fine - record["cfo"]) > record["cfo_tol"]:
                     notes.append("frame %d: model CFO %d, expected %d" % (index, fine, record["cfo"]))
+            if record.get("gi_error"):
+                limit = GI_ERROR_MARGIN * plan["cfg"].gi_ratio
+                ratio = result.gi_error_ratio
+                if ratio is None or ratio < limit:
+                    raise ValueError("frame %d: model GI error ratio %s is below %.1f, the warning is not certain"
+                                     % (index, ratio, limit))
+                notes.append("frame %d: model GI error ratio %.1f" % (index, ratio))
             if result.hard is not None:
                 count = min(result.hard.shape[1], record["blocks"] * agc_tx.DATA_LEN * 2 * plan["cfg"].bits_per_axis)
                 errors += int(np.sum(result.hard[:, :count] != plan["bits"][:, :count]))
@@ -373,6 +523,9 @@ class Stimulus:
     def write(self, out_dir):
         os.makedirs(out_dir, exist_ok=True)
         records = self.expect()
+        started = [index for index, record in enumerate(records) if not record["missed"]]
+        self.planned = [self.planned[index] for index in started]
+        records = [records[index] for index in started]
         notes, errors, total = ([], 0, 0)
         if self.case["check_model"] and self.planned:
             notes, errors, total = self.run_model(records)
