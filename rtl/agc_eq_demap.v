@@ -43,7 +43,9 @@ module agc_eq_demap #(
   localparam SAMPLE_W = 16;
   localparam Y_W = 8 * 2 * SAMPLE_W;
   localparam BETA_W = `AGC_BETA_W;
-  localparam DELAY = 28;  // GI of block b must set block b+1 before its data leaves
+  localparam LONG_DELAY = 28;  // GI of block b must set block b+1 before its data leaves
+  localparam SHORT_DELAY = 2;  // block 0, no earlier GI to wait for
+  localparam SHORT_MIN_AGE = LONG_DELAY - SHORT_DELAY;  // of the last long-delay beat
   localparam DELAY_ADDR_W = 5;
   localparam LLR_STAGES = 8;
   localparam [5:0] LAST_DATA_BEAT = 6'd55;
@@ -110,6 +112,7 @@ module agc_eq_demap #(
 
   wire [NS*BETA_W-1:0] push_beta = blk_desc_reg[F_BLOCK0] ? eqb_beta_inv : frame_beta_reg;
   wire [   DESC_W-1:0] push_desc = {push_beta, blk_desc_reg};
+  wire                 block0_push = eqb_valid && eqb_last && blk_desc_reg[F_BLOCK0];
 
   // BLOCK DESCRIPTORS TO THE TRANSFORM OUTPUT
   // The FIFO flags, the ready pulses and the other transforms' strobes are observed by
@@ -192,73 +195,51 @@ module agc_eq_demap #(
   assign ifft_valid = ifft_valid_all[0];
   assign ifft_first = ifft_first_all[0];
 
-  // TRANSFORM OUTPUT REGISTER AND BEAT COUNT
-  reg              i0_valid_reg;
-  reg [       5:0] i0_beat_reg;
-  reg [NS*Y_W-1:0] i0_data_reg;
+  // UNBIASING
+  // The transform output is already registered, so the product is formed on it directly
+  // and the first beat takes its beta from the descriptor FIFO head.
+  reg y_valid_reg;
+  reg [5:0] y_beat_reg;
+  reg [NS*Y_W-1:0] y_reg;
   reg [DESC_W-1:0] desc_ifft_reg;
+
+  wire [NS*BETA_W-1:0] unbias_beta = (ifft_valid && ifft_first) ? desc_head[F_BETA+:NS*BETA_W]
+      : desc_ifft_reg[F_BETA+:NS*BETA_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      i0_valid_reg <= 1'b0;
-      i0_beat_reg  <= 6'd0;
+      y_valid_reg <= 1'b0;
+      y_beat_reg  <= 6'd0;
     end else begin
-      i0_valid_reg <= ifft_valid;
+      y_valid_reg <= ifft_valid;
       if (ifft_valid) begin
-        i0_beat_reg <= ifft_first ? 6'd0 : i0_beat_reg + 6'd1;
+        y_beat_reg <= ifft_first ? 6'd0 : y_beat_reg + 6'd1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (ifft_valid) begin
-      i0_data_reg <= ifft_data;
-    end
     if (ifft_valid && ifft_first) begin
       desc_ifft_reg <= desc_head;
     end
   end
 
-  // UNBIASING
-  reg              i1_valid_reg;
-  reg              i2_valid_reg;
-  reg [       5:0] i1_beat_reg;
-  reg [       5:0] i2_beat_reg;
-  reg [NS*Y_W-1:0] i2_y_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      i1_valid_reg <= 1'b0;
-      i2_valid_reg <= 1'b0;
-    end else begin
-      i1_valid_reg <= i0_valid_reg;
-      i2_valid_reg <= i1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    i1_beat_reg <= i0_beat_reg;
-    i2_beat_reg <= i1_beat_reg;
-  end
-
   genvar ln;
   generate
     for (st = 0; st < NS; st = st + 1) begin : g_unbias
-      wire signed [16:0] beta_s = {1'b0, desc_ifft_reg[F_BETA+BETA_W*st+:BETA_W]};
+      wire signed [16:0] beta_s = {1'b0, unbias_beta[BETA_W*st+:BETA_W]};
       for (ln = 0; ln < 16; ln = ln + 1) begin : g_part
-        wire signed [SAMPLE_W-1:0] raw = i0_data_reg[Y_W*st+SAMPLE_W*ln+:SAMPLE_W];
+        wire signed [SAMPLE_W-1:0] raw = ifft_data[Y_W*st+SAMPLE_W*ln+:SAMPLE_W];
         wire signed [32:0] product = raw * beta_s;
-        reg signed [32:0] product_reg;
-        wire signed [32:0] rounded = (product_reg + 33'sd8192) >>> 14;
+        wire signed [32:0] rounded = (product + 33'sd8192) >>> 14;
 
         always @(posedge clk) begin
-          product_reg <= product;
           if (rounded > 33'sd32767) begin
-            i2_y_reg[Y_W*st+SAMPLE_W*ln+:SAMPLE_W] <= 16'h7fff;
+            y_reg[Y_W*st+SAMPLE_W*ln+:SAMPLE_W] <= 16'h7fff;
           end else if (rounded < -33'sd32768) begin
-            i2_y_reg[Y_W*st+SAMPLE_W*ln+:SAMPLE_W] <= 16'h8000;
+            y_reg[Y_W*st+SAMPLE_W*ln+:SAMPLE_W] <= 16'h8000;
           end else begin
-            i2_y_reg[Y_W*st+SAMPLE_W*ln+:SAMPLE_W] <= rounded[SAMPLE_W-1:0];
+            y_reg[Y_W*st+SAMPLE_W*ln+:SAMPLE_W] <= rounded[SAMPLE_W-1:0];
           end
         end
       end
@@ -272,19 +253,26 @@ module agc_eq_demap #(
   wire [NS*16-1:0] rot_sin;
   wire [NS*16-1:0] scale_mant;
   wire [ NS*6-1:0] scale_shift;
-  wire             noise_start = i2_valid_reg && (i2_beat_reg == NOISE_BEAT);
+  wire             block_noise = y_valid_reg && (y_beat_reg == NOISE_BEAT);
+  wire             noise_start = (block_noise && !desc_ifft_reg[F_BLOCK0]) || block0_push;
+
+  // Block 0 starts its rotation and noise scale when its descriptor is pushed, because
+  // its data leave the short delay line long before beat NOISE_BEAT could be used.
+  wire [      1:0] noise_mod = block0_push ? blk_desc_reg[F_MOD+:2] : desc_ifft_reg[F_MOD+:2];
+  wire [      7:0] noise_scale = block0_push ? blk_desc_reg[F_SCALE+:8] : desc_ifft_reg[F_SCALE+:8];
 
   generate
     for (st = 0; st < NS; st = st + 1) begin : g_track
       agc_eq_gi_track u_gi (
           .clk          (clk),
           .rst_n        (rst_n),
-          .in_valid     (i2_valid_reg),
-          .in_beat      (i2_beat_reg),
-          .in_y         (i2_y_reg[Y_W*st+:Y_W]),
+          .in_valid     (y_valid_reg),
+          .in_beat      (y_beat_reg),
+          .in_y         (y_reg[Y_W*st+:Y_W]),
           .in_gi_seq    (desc_ifft_reg[F_SEQ+:64]),
           .in_phase_gain(desc_ifft_reg[F_PG+:4]),
           .in_block0    (desc_ifft_reg[F_BLOCK0]),
+          .rot0_start   (block0_push),
           .gi_done      (gi_done[st]),
           .gi_missed    (gi_missed[st]),
           .gi_err_var   (gi_err_var[24*st+:24]),
@@ -297,11 +285,11 @@ module agc_eq_demap #(
           .clk        (clk),
           .rst_n      (rst_n),
           .start      (noise_start),
-          .block0     (desc_ifft_reg[F_BLOCK0]),
-          .beta_inv   (desc_ifft_reg[F_BETA+BETA_W*st+:BETA_W]),
+          .block0     (block0_push),
+          .beta_inv   (push_beta[BETA_W*st+:BETA_W]),
           .err_var    (gi_err_var[24*st+:24]),
-          .modulation (desc_ifft_reg[F_MOD+:2]),
-          .llr_scale  (desc_ifft_reg[F_SCALE+:8]),
+          .modulation (noise_mod),
+          .llr_scale  (noise_scale),
           .scale_ready(scale_ready[st]),
           .scale_mant (scale_mant[16*st+:16]),
           .scale_shift(scale_shift[6*st+:6])
@@ -310,25 +298,48 @@ module agc_eq_demap #(
   endgenerate
 
   // DELAY LINE
-  reg     [DELAY_ADDR_W-1:0] delay_ptr_reg;
-  reg     [       DELAY-1:0] delay_valid_reg;
-  reg     [             5:0] delay_beat_reg  [0:DELAY-1];
-  wire    [      NS*Y_W-1:0] d0_y;
-  integer                    k;
+  // Block 0 is read back after SHORT_DELAY cycles, the least that keeps its last LLR beat
+  // from reaching the output before its own trailing GI result. It falls back to
+  // LONG_DELAY when a beat of the block before it would still be in the line then.
+  reg [DELAY_ADDR_W-1:0] delay_ptr_reg;
+  reg [LONG_DELAY-1:0] long_valid_reg;
+  reg [SHORT_DELAY-1:0] short_valid_reg;
+  reg [5:0] delay_beat_reg[0:LONG_DELAY-1];
+  reg [DELAY_ADDR_W-1:0] long_age_reg;  // cycles since the last long-delay beat
+  reg short_block_reg;
+  wire [NS*Y_W-1:0] d0_y;
+  integer k;
+
+  wire short_start = desc_ifft_reg[F_BLOCK0] && (long_age_reg > SHORT_MIN_AGE[DELAY_ADDR_W-1:0]);
+  wire y_short = (y_beat_reg == 6'd0) ? short_start : short_block_reg;
+  wire short_read = short_valid_reg[SHORT_DELAY-2];
+  wire [DELAY_ADDR_W-1:0] read_lag = short_read ? SHORT_DELAY - 1 : LONG_DELAY - 1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       delay_ptr_reg   <= {DELAY_ADDR_W{1'b0}};
-      delay_valid_reg <= {DELAY{1'b0}};
+      long_valid_reg  <= {LONG_DELAY{1'b0}};
+      short_valid_reg <= {SHORT_DELAY{1'b0}};
+      long_age_reg    <= {DELAY_ADDR_W{1'b1}};
+      short_block_reg <= 1'b0;
     end else begin
       delay_ptr_reg   <= delay_ptr_reg + 1'b1;
-      delay_valid_reg <= {delay_valid_reg[DELAY-2:0], i2_valid_reg};
+      long_valid_reg  <= {long_valid_reg[LONG_DELAY-2:0], y_valid_reg && !y_short};
+      short_valid_reg <= {short_valid_reg[SHORT_DELAY-2:0], y_valid_reg && y_short};
+      if (y_valid_reg && !y_short) begin
+        long_age_reg <= {{(DELAY_ADDR_W - 1) {1'b0}}, 1'b1};
+      end else if (long_age_reg != {DELAY_ADDR_W{1'b1}}) begin
+        long_age_reg <= long_age_reg + 1'b1;
+      end
+      if (y_valid_reg && (y_beat_reg == 6'd0)) begin
+        short_block_reg <= short_start;
+      end
     end
   end
 
   always @(posedge clk) begin
-    delay_beat_reg[0] <= i2_beat_reg;
-    for (k = 1; k < DELAY; k = k + 1) begin
+    delay_beat_reg[0] <= y_beat_reg;
+    for (k = 1; k < LONG_DELAY; k = k + 1) begin
       delay_beat_reg[k] <= delay_beat_reg[k-1];
     end
   end
@@ -340,15 +351,17 @@ module agc_eq_demap #(
       .clk    (clk),
       .wr_en  (1'b1),
       .wr_addr(delay_ptr_reg),
-      .wr_data(i2_y_reg),
+      .wr_data(y_reg),
       .rd_en  (1'b1),
-      .rd_addr(delay_ptr_reg - (DELAY - 1)),
+      .rd_addr(delay_ptr_reg - read_lag),
       .rd_data(d0_y)
   );
 
-  // The RAM output and the last sideband stage hold the same beat.
-  wire d0_valid = delay_valid_reg[DELAY-1];
-  wire [5:0] d0_beat = delay_beat_reg[DELAY-1];
+  // The RAM output and the sideband tap of its delay hold the same beat.
+  wire d0_short = short_valid_reg[SHORT_DELAY-1];
+  wire d0_long = long_valid_reg[LONG_DELAY-1];
+  wire d0_valid = d0_short || d0_long;
+  wire [5:0] d0_beat = d0_short ? delay_beat_reg[SHORT_DELAY-1] : delay_beat_reg[LONG_DELAY-1];
   wire d0_first = d0_valid && (d0_beat == 6'd0);
 
   // LLR PIPELINE SIDEBAND

@@ -188,7 +188,7 @@ The checker asserts that no FIFO ever refuses a write and that ``count`` never e
 cycles:
 
 - A block is reserved from its admission until its last LLR beat is written. Our own
-  part of that is 182 cycles from its first bin to its last LLR beat, and with about
+  part of that is 180 cycles from its first bin to its last LLR beat, and with about
   100 cycles of forward FFT and weight apply before it the total is about 280 cycles.
   At 64-QAM that holds at most 184 beats reserved (42 beats per 64 cycles).
 - Up to four terminator beats are reserved (one per frame with a status slot), and one
@@ -235,13 +235,36 @@ Latency
 -------
 
 The pipeline from the inverse FFT output to the FIFO write is fixed. The trailing GI of
-block ``b`` sets the phase and noise variance of block ``b + 1``, so the data beats wait
-in a 28-cycle delay line (``agc_ram_1r1w``) while the GI is measured. The first LLR beat
-of a QPSK frame is valid at the output ``L_ifft + 46`` cycles after the last ``eqb``
-beat of block 0, where ``L_ifft`` is the inverse FFT's latency (68 cycles with the
-current inverse FFT). The reciprocal unit may take at most 21 cycles, and the checker
-asserts that the phase, the noise scale and the GI result of every block are ready in
-time.
+block ``b`` sets the phase and noise variance of block ``b + 1``, so the data beats
+wait in a 28-cycle delay line (``agc_ram_1r1w``) while the GI is measured. The reciprocal
+unit may take at most 21 cycles for this to hold.
+
+Block 0 has no earlier GI to wait for. Its rotation by zero and its noise scale are
+started when its descriptor is pushed with its last ``eqb`` beat, and its beats are read
+back from the same RAM after 2 cycles. We cannot go lower, because the output stage needs
+the result of the block's own trailing GI with its last LLR beat (TUSER, the missed-GI
+count and the abort rule), and with 2 cycles the two arrive in the same cycle. The early
+start assumes that the inverse FFT takes 17 to 39 cycles from its last input beat to its
+first output beat (22 today).
+
+A block 0 whose first beat comes 25 cycles or less after the last beat of a block in the
+28-cycle line would leave before that block, so it takes the 28-cycle line too. This
+happens only when a frame starts right after the previous one.
+
+The table gives the cycles from the last ``eqb`` beat of block 0 to its first LLR beat
+at the output port, with the current inverse FFT.
+
+=======================  ===========  ======================
+modulation               block 0      block 0 in the 28-cycle
+                                      line
+=======================  ===========  ======================
+QPSK                     40           66
+16-QAM, 64-QAM           38           64
+=======================  ===========  ======================
+
+The checker asserts that the two delays never deliver in the same cycle, that every block
+leaves the delay line as 64 consecutive beats, and that the phase, the noise scale and the
+GI result of every block are ready in time and not overwritten before they are used.
 
 Tests
 -----

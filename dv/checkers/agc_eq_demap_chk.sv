@@ -14,6 +14,10 @@ module agc_eq_demap_chk #(
     input logic [    NUM_STREAMS-1:0] ifft_valid_all,
     input logic [    NUM_STREAMS-1:0] ifft_first_all,
     input logic                       d0_first,
+    input logic                       d0_short,
+    input logic                       d0_long,
+    input logic [                5:0] d0_beat,
+    input logic                       d0_block0,
     input logic                       block_first_scale,
     input logic [    NUM_STREAMS-1:0] rot_ready,
     input logic [    NUM_STREAMS-1:0] scale_ready,
@@ -46,6 +50,27 @@ module agc_eq_demap_chk #(
   a_ifft_desc :
   assert property (@(posedge clk) disable iff (!rst_n) (ifft_valid_all[0] && ifft_first_all[0]) |-> desc_valid);
 
+  // DELAY LINE
+  // Blocks are at least 64 cycles apart (a_block_shape), so block 1 leaves the long delay
+  // after block 0 has left the short one. Block 0 falls back to the long delay right
+  // after another block, so the two taps never meet and beats leave in order.
+  a_delay_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) !(d0_short && d0_long));
+  a_delay_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((d0_short || d0_long) && (d0_beat != 6'd63)) |=> ((d0_short || d0_long) && (d0_beat == $past(
+      d0_beat
+  ) + 6'd1)));
+  a_delay_whole_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((d0_short || d0_long) && (d0_beat != 6'd63)) |=> (d0_short == $past(
+      d0_short
+  )));
+  c_block0_short :
+  cover property (@(posedge clk) disable iff (!rst_n) d0_short && d0_first);
+  c_block0_long :
+  cover property (@(posedge clk) disable iff (!rst_n) d0_long && d0_first && d0_block0);
+
   // BLOCK PARAMETERS READY BEFORE THEIR FIRST BEAT
   logic rot_fresh;
   logic scale_fresh;
@@ -61,8 +86,8 @@ module agc_eq_demap_chk #(
       else if (d0_first) rot_fresh <= 1'b0;
       if (scale_ready[0]) scale_fresh <= 1'b1;
       else if (block_first_scale) scale_fresh <= 1'b0;
-      if (gi_done[0]) gi_fresh <= 1'b1;
-      else if (pk_valid && pk_last) gi_fresh <= 1'b0;
+      if (pk_valid && pk_last) gi_fresh <= 1'b0;
+      else if (gi_done[0]) gi_fresh <= 1'b1;
     end
   end
 
@@ -70,8 +95,14 @@ module agc_eq_demap_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) d0_first |-> rot_fresh);
   a_scale_ready :
   assert property (@(posedge clk) disable iff (!rst_n) block_first_scale |-> scale_fresh);
+  a_rotation_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) rot_ready[0] |-> !rot_fresh);
+  a_scale_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) scale_ready[0] |-> !scale_fresh);
+
+  // The output stage reads the GI result with the last beat, so it may arrive in that cycle.
   a_gi_before_end :
-  assert property (@(posedge clk) disable iff (!rst_n) (pk_valid && pk_last) |-> gi_fresh);
+  assert property (@(posedge clk) disable iff (!rst_n) (pk_valid && pk_last) |-> (gi_fresh || gi_done[0]));
   a_gi_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n) gi_done[0] |-> !gi_fresh);
   a_pack_aligned :
@@ -176,6 +207,10 @@ bind agc_eq_demap agc_eq_demap_chk #(
     .ifft_valid_all   (ifft_valid_all),
     .ifft_first_all   (ifft_first_all),
     .d0_first         (d0_first),
+    .d0_short         (d0_short),
+    .d0_long          (d0_long),
+    .d0_beat          (d0_beat),
+    .d0_block0        (desc_ifft_reg[F_BLOCK0]),
     .block_first_scale(sb_first_reg[6]),
     .rot_ready        (rot_ready),
     .scale_ready      (scale_ready),

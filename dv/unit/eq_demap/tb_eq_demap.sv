@@ -144,6 +144,9 @@ module tb_eq_demap;
       ev = event_mem[e];
       flags = ev[7:0];
       if (flags[2]) begin
+        // Half of the frames start after an idle gap around the point where block 0 may
+        // take the short delay line, so both delays and the boundary between them are hit.
+        if ($urandom_range(0, 1) == 0) repeat ($urandom_range(16, 40)) @(posedge clk);
         while (!term_slot_free) @(posedge clk);
         frame_reserve <= 1'b1;
         @(posedge clk);
