@@ -11,3 +11,9 @@ ELAB_CMD          = gatesyn lint --top agc_top --rules chip --no-latches $(forea
 SYNTH_VERSION_CMD = gatesyn --version
 PNR_VERSION_CMD   = laypnr -version
 EQ_VERSION_CMD    = eqcheck --version
+
+# Synthesis of one top; the words after the script are name=value pairs.
+SYNTH_CMD         = gatesyn tools/synth.tcl
+
+# Layout runs the OpenROAD flow scripts with the router in place of openroad.
+PNR_FLOW_VARS     = OPENROAD_EXE=$(shell command -v laypnr)

@@ -1,0 +1,69 @@
+# ARGUMENTS
+array set opt {params {} blackboxes {} dont_use {} files {} libdir {} incdir {} threads 1}
+foreach word $argv {
+  set split_at [string first = $word]
+  set opt([string range $word 0 [expr {$split_at - 1}]]) [string range $word [expr {$split_at + 1}] end]
+}
+set out $opt(out)
+file mkdir $out
+set_thread_count $opt(threads)
+
+# LIBRARIES
+read_liberty {*}$opt(libs)
+if {[llength $opt(dont_use)] > 0} {
+  set_dont_use -quiet $opt(dont_use)
+}
+
+# SOURCES
+set rtl_options [list -top $opt(top)]
+foreach dir $opt(incdir) {
+  lappend rtl_options -include $dir
+}
+foreach dir $opt(libdir) {
+  lappend rtl_options -library_dir $dir
+}
+foreach param $opt(params) {
+  lappend rtl_options -parameter $param
+}
+
+# RAM wrappers stay instances, so layout can place a macro in each.
+foreach box $opt(blackboxes) {
+  lappend rtl_options -blackbox $box
+}
+read_rtl {*}$rtl_options {*}$opt(files)
+
+# Registers keep their polarity so the netlist can be proved against the RTL.
+set_design_rules -same_polarity
+read_sdc $opt(sdc)
+
+# BUILD
+synthesize -stages $out/stages
+write_netlist $out/$opt(top).v
+
+# REPORTS
+report_cell_usage > $out/cells.rpt
+report_results > $out/timing.rpt
+report_checks -path_count 10 >> $out/timing.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
+
+# SUMMARY
+# The estimate adds port buffers, a clock tree and buffered wide nets, and it
+# also times the pins of the RAM black boxes, which the plain timer leaves out.
+set estimate_slack 1e30
+set report [open $out/estimate.rpt]
+foreach line [split [read $report] "\n"] {
+  if {[regexp {^Path from .* slack (-?[0-9.]+)} $line -> slack] && $slack < $estimate_slack} {
+    set estimate_slack $slack
+  }
+}
+close $report
+
+# A plain name and value a line, which the make targets print as they stand.
+set summary [open $out/summary.txt w]
+puts $summary [format "top                %s" $opt(top)]
+puts $summary [format "parameters         %s" [expr {[llength $opt(params)] ? [join $opt(params)] : "default"}]]
+puts $summary [format "cells              %d" [llength [get_cells *]]]
+puts $summary [format "flops              %d" [llength [all_registers]]]
+puts $summary [format "setup_wns_ps       %.0f" [worst_slack -max]]
+puts $summary [format "estimate_wns_ps    %.0f" $estimate_slack]
+close $summary
