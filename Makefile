@@ -19,7 +19,7 @@ RTL_LIST   := rtl/agc.f
 BUILD_DIR  := build/$(BUILD)
 PARAMS     := NUM_CHAINS=$(NUM_CHAINS) NUM_STREAMS=$(NUM_STREAMS)
 
-.PHONY: all test lint elab unit-% clean
+.PHONY: all test lint elab mutants unit-% clean
 
 all: lint test elab
 
@@ -31,6 +31,12 @@ test:
 
 unit-%:
 	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --only $* \
+	  --sim-template '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
+	  --sim-define '$(SIM_DEFINE)'
+
+# MUTANTS (deliberate test bugs, each applied to a copy of the tree)
+mutants:
+	python3 dv/mutants/run.py --jobs $(JOBS) \
 	  --sim-template '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --sim-define '$(SIM_DEFINE)'
 
@@ -46,3 +52,4 @@ elab:
 
 clean:
 	rm -rf build
+include syn/syn.mk

@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+"""Applies each mutant of the table to a copy of the tree and runs the test that should catch it."""
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv/mutants/mutants.tsv")
+WAIVED = os.path.join(ROOT, "dv/mutants/waived.txt")
+COPY_ITEMS = ["rtl", "dv", "tools", "Makefile"]
+
+
+def load_rows():
+    with open(TABLE) as handle:
+        header = handle.readline().rstrip("\n").split("\t")
+        return [dict(zip(header, line.rstrip("\n").split("\t"))) for line in handle if line.strip()]
+
+
+def load_waived():
+    waived = {}
+    if os.path.exists(WAIVED):
+        with open(WAIVED) as handle:
+            for line in handle:
+                words = line.split("#", 1)[0].split(None, 1)
+                if words:
+                    waived[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return waived
+
+
+def run_mutant(args, row):
+    work = os.path.join(ROOT, "build/mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in COPY_ITEMS:
+        source = os.path.join(ROOT, item)
+        target = os.path.join(work, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, target)
+        else:
+            shutil.copy(source, target)
+
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return row["id"], "line gone", ""
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+
+    lint = subprocess.run(["slang", "--quiet", "-Irtl", "-f", "rtl/agc.f", "--top", "agc_top"],
+                          cwd=work, capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row["id"], "no build", lint.stderr.splitlines()[0] if lint.stderr else ""
+
+    command = [sys.executable, "dv/run_tests.py", "--build", "small", "--only", row["test"],
+               "--jobs", "1", "--timeout", str(args.timeout),
+               "--sim-template", args.sim_template, "--sim-random-init", args.sim_random_init,
+               "--sim-define", args.sim_define]
+    result = subprocess.run(command, cwd=work, capture_output=True, text=True)
+    text = result.stdout
+    if "time-out" in text:
+        return row["id"], "time-out", ""
+    if result.returncode != 0 and "FAIL" in text:
+        return row["id"], "killed", ""
+    return row["id"], "survived", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="*", help="only rows of these units")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--sim-template", required=True)
+    parser.add_argument("--sim-random-init", required=True)
+    parser.add_argument("--sim-define", required=True)
+    args = parser.parse_args()
+
+    rows = [row for row in load_rows() if not args.units or row["unit"] in args.units]
+    waived = load_waived()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_mutant(args, row), rows))
+
+    killed = survived = 0
+    for (ident, outcome, note), row in zip(results, rows):
+        label = outcome
+        if outcome == "killed":
+            killed += 1
+        elif ident in waived:
+            label = f"waived ({waived[ident]})"
+        else:
+            survived += 1
+        print(f"{ident}  {row['unit']:<12} {label:<10} {row['test']}  {note}")
+    print(f"{killed} passed, {survived} failed")
+    return 1 if survived else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
