@@ -44,7 +44,8 @@ module agc_fft_weights #(
 
   localparam NC = NUM_CHAINS;
   localparam NS = NUM_STREAMS;
-  localparam MMSE = (NC == 2) && (NS == 2);
+  localparam CIR_ROUNDS = (NC * NS > 4) ? 2 : 1;
+  localparam ENGINES = NC * NS / CIR_ROUNDS;
   localparam BUF_BLOCKS = (NC > 2) ? 8 : 4;
   localparam PTR_W = $clog2(64 * BUF_BLOCKS) + 1;
   localparam LANES = `AGC_LANES;
@@ -54,7 +55,9 @@ module agc_fft_weights #(
   localparam FFT_LAT = 85;
   localparam APPLY_LAT = 5;
   localparam TERM_LAT = BUF_LAT + FFT_LAT + APPLY_LAT;
-  localparam START_GAP = 24;
+  // Block 0 waits until its last W memory word and 1/beta are in place (two rounds and
+  // 256 cycles of the 4x4 engine in the large build).
+  localparam START_GAP = (CIR_ROUNDS > 1) ? 316 : 24;
   localparam DATA_SCALE_LOG2 = 2;
 
   // CONTROL
@@ -67,6 +70,7 @@ module agc_fft_weights #(
   wire [            3:0] tap_wr_addr;
   wire                   feed_valid;
   wire                   feed_first;
+  wire                   feed_round;
   wire                   feed_rd_en;
   wire [            3:0] feed_rd_addr;
   wire                   frame_start;
@@ -76,9 +80,10 @@ module agc_fft_weights #(
 
   agc_fw_control #(
       .NUM_CHAINS(NC),
-      .BUF_BLOCKS(BUF_BLOCKS),
-      .HAS_TAPS  (MMSE ? 1 : 0),
-      .START_GAP (START_GAP)
+      .BUF_BLOCKS (BUF_BLOCKS),
+      .HAS_TAPS   (1),
+      .FEED_ROUNDS(CIR_ROUNDS),
+      .START_GAP  (START_GAP)
   ) u_control (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -105,6 +110,7 @@ module agc_fft_weights #(
       .tap_wr_addr       (tap_wr_addr),
       .feed_valid        (feed_valid),
       .feed_first        (feed_first),
+      .feed_round        (feed_round),
       .feed_rd_en        (feed_rd_en),
       .feed_rd_addr      (feed_rd_addr),
       .frame_start       (frame_start),
@@ -167,40 +173,29 @@ module agc_fft_weights #(
   endgenerate
 
   // CIR TRANSFORMS
-  wire                            h_valid;
-  wire                            h_first;
-  wire [NC*NS*8*`AGC_BIN_C_W-1:0] h_data;
+  wire                              h_valid;
+  wire                              h_first;
+  wire [ENGINES*8*`AGC_BIN_C_W-1:0] h_data;
 
-  generate
-    if (MMSE) begin : g_cir
-      agc_fw_cir #(
-          .NUM_CHAINS (NC),
-          .NUM_STREAMS(NS)
-      ) u_cir (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .tap_wr_en   (tap_wr_en),
-          .tap_wr_addr (tap_wr_addr),
-          .cir_taps    (cir_taps),
-          .feed_valid  (feed_valid),
-          .feed_first  (feed_first),
-          .feed_rd_en  (feed_rd_en),
-          .feed_rd_addr(feed_rd_addr),
-          .h_valid     (h_valid),
-          .h_first     (h_first),
-          .h_data      (h_data)
-      );
-    end else begin : g_no_cir
-      assign h_valid = 1'b0;
-      assign h_first = 1'b0;
-      assign h_data  = {(NC * NS * 8 * `AGC_BIN_C_W) {1'b0}};
-
-      /* verilator lint_off UNUSEDSIGNAL */  // taps are dropped without the 4x4 engine
-      wire unused_taps = ^{tap_wr_en, tap_wr_addr, cir_taps, feed_valid, feed_first, feed_rd_en,
-                           feed_rd_addr};
-      /* verilator lint_on UNUSEDSIGNAL */
-    end
-  endgenerate
+  agc_fw_cir #(
+      .NUM_CHAINS (NC),
+      .NUM_STREAMS(NS),
+      .ROUNDS     (CIR_ROUNDS)
+  ) u_cir (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tap_wr_en   (tap_wr_en),
+      .tap_wr_addr (tap_wr_addr),
+      .cir_taps    (cir_taps),
+      .feed_valid  (feed_valid),
+      .feed_first  (feed_first),
+      .feed_round  (feed_round),
+      .feed_rd_en  (feed_rd_en),
+      .feed_rd_addr(feed_rd_addr),
+      .h_valid     (h_valid),
+      .h_first     (h_first),
+      .h_data      (h_data)
+  );
 
   // WEIGHTS
   wire           w_wr_en;
@@ -213,7 +208,8 @@ module agc_fft_weights #(
 
   agc_fw_weights #(
       .NUM_CHAINS (NC),
-      .NUM_STREAMS(NS)
+      .NUM_STREAMS(NS),
+      .CIR_ROUNDS (CIR_ROUNDS)
   ) u_weights (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -4,8 +4,9 @@
 module agc_fw_control #(
     parameter NUM_CHAINS = 2,
     parameter BUF_BLOCKS = 4,
-    parameter HAS_TAPS   = 1,
-    parameter START_GAP  = 24  // cycles from the CIR transform start to block 0
+    parameter HAS_TAPS    = 1,
+    parameter FEED_ROUNDS = 1,   // 64-cycle CIR transform rounds per frame
+    parameter START_GAP   = 24   // cycles from the CIR transform start to block 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -44,6 +45,7 @@ module agc_fw_control #(
     output wire [            3:0] tap_wr_addr,
     output wire                   feed_valid,
     output wire                   feed_first,
+    output wire                   feed_round,
     output wire                   feed_rd_en,
     output wire [            3:0] feed_rd_addr,
     output reg                    frame_start,
@@ -68,7 +70,8 @@ module agc_fw_control #(
   localparam NVAR_SUM_W = `AGC_NVAR_W + 2;
   localparam DESC_W = `AGC_CTX_W + `AGC_NVAR_W + 4 + 1 + 1;
   localparam TOKEN_W = `AGC_CTX_W + 2;
-  localparam GAP_W = 8;
+  localparam GAP_W = 10;
+  localparam [6:0] FEED_LAST = 64 * FEED_ROUNDS - 1;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_BLOCKS = 2'd1;
@@ -398,7 +401,7 @@ module agc_fw_control #(
       // CIR FEED
       if (feed_active_reg) begin
         feed_count_reg <= feed_count_reg + 1'b1;
-        if (feed_count_reg == 7'd63) begin
+        if (feed_count_reg == FEED_LAST) begin
           feed_active_reg <= 1'b0;
           slot_release    <= (HAS_TAPS != 0);
         end
@@ -432,7 +435,7 @@ module agc_fw_control #(
             blk_rd_start    <= 1'b1;
             blk_rd_beat     <= window_beat;
             blk_rd_rot      <= head_nt[2:0];
-            busy_reg        <= 7'd64;
+            busy_reg        <= 7'd63;
             block_reg       <= block_reg + 1'b1;
           end else if (reader_free && !feed_active_reg &&
                        (head_overflow || (block_reg == head_nb) ||
@@ -457,9 +460,10 @@ module agc_fw_control #(
 
   // CIR FEED PORTS
   assign feed_valid = feed_active_reg;
-  assign feed_first = feed_active_reg && (feed_count_reg == 7'd0);
-  assign feed_rd_en   = feed_active_reg && (feed_count_reg[6:3] == 4'd0) &&
-      (feed_count_reg[3:0] < head_beats) && (HAS_TAPS != 0);
+  assign feed_first = feed_active_reg && (feed_count_reg[5:0] == 6'd0);
+  assign feed_round = feed_count_reg[6];
+  assign feed_rd_en   = feed_active_reg && (feed_count_reg[5:3] == 3'd0) &&
+      ({1'b0, feed_count_reg[2:0]} < head_beats) && (HAS_TAPS != 0);
   assign feed_rd_addr = {head_slot, feed_count_reg[2:0]};
 
   // OUTPUT TOKENS

@@ -3,16 +3,17 @@
 
 module agc_fw_weights #(
     parameter NUM_CHAINS  = 2,
-    parameter NUM_STREAMS = 2
+    parameter NUM_STREAMS = 2,
+    parameter CIR_ROUNDS  = 1
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire                                             frame_start,
-    input wire [                          `AGC_NVAR_W-1:0] frame_nvar,
-    input wire                                             h_valid,
-    input wire                                             h_first,
-    input wire [NUM_CHAINS*NUM_STREAMS*8*`AGC_BIN_C_W-1:0] h_data,
+    input wire                                                        frame_start,
+    input wire [                                     `AGC_NVAR_W-1:0] frame_nvar,
+    input wire                                                        h_valid,
+    input wire                                                        h_first,
+    input wire [NUM_CHAINS*NUM_STREAMS/CIR_ROUNDS*8*`AGC_BIN_C_W-1:0] h_data,
 
     output reg                                                 w_wr_en,
     output reg [                                          5:0] w_wr_addr,
@@ -30,8 +31,6 @@ module agc_fw_weights #(
   localparam BETA_W = 18;
   localparam LANE_SUM_W = BETA_W + 3;
   localparam ACC_W = LANE_SUM_W + 6;
-  localparam [5:0] UNIT_SHIFT = 6'd16;
-  localparam [`AGC_BIN_W-1:0] UNIT_WEIGHT = 18'd65536;
 
   integer lane_index;
   integer stream_index;
@@ -223,46 +222,282 @@ module agc_fw_weights #(
       wire unused_h_data = ^h_data;
       /* verilator lint_on UNUSEDSIGNAL */
 
-    end else begin : g_identity
+    end else begin : g_quad
 
-      // The 4x4 engine is not built: every frame gets the identity, stream s from chain s.
-      reg [6:0] count_reg;
+      localparam QUAD_LAT = 50;
+      localparam ENGINES = NC * NS / 2;
+      localparam BANK_W = ENGINES * LANES * `AGC_BIN_C_W;
+      localparam CELL_H_W = 16 * `AGC_BIN_C_W;
+      localparam QUAD_BETA_W = 4 * BETA_W;
+      localparam PAIR_SUM_W = BETA_W + 1;
+      localparam QUAD_ACC_W = PAIR_SUM_W + 8;
+
+      // FRAME NOISE EXPONENT
+      reg [`AGC_NVAR_W-1:0] nvar_reg;
+      reg signed [6:0] k_noise_reg;
+      reg [4:0] lead_n;
+
+      always @(*) begin
+        lead_n = 5'd0;
+        for (lane_index = 0; lane_index < `AGC_NVAR_W; lane_index = lane_index + 1) begin
+          if (frame_nvar[lane_index]) begin
+            lead_n = lane_index[4:0];
+          end
+        end
+      end
+
+      /* verilator lint_off UNUSEDSIGNAL */  // halved below
+      wire [5:0] noise_gap = 6'd32 - {1'b0, lead_n};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (frame_start) begin
+          nvar_reg    <= frame_nvar;
+          k_noise_reg <= -$signed({2'b00, noise_gap[5:1]});
+        end
+      end
+
+      // H MEMORY WRITE
+      // Round 0 holds chains 0 and 1, round 1 chains 2 and 3, one bank each, so a full beat
+      // is written without a mask.
+      reg next_round_reg;
+      reg round_reg;
+      reg [5:0] h_beat_reg;
+      wire h_round = h_first ? next_round_reg : round_reg;
+      wire [5:0] h_beat = h_first ? 6'd0 : h_beat_reg;
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          count_reg  <= 7'd0;
-          w_wr_en    <= 1'b0;
-          beta_ready <= 1'b0;
+          next_round_reg <= 1'b0;
+          round_reg      <= 1'b0;
+          h_beat_reg     <= 6'd0;
         end else begin
-          w_wr_en <= 1'b0;
           if (frame_start) begin
-            count_reg  <= 7'd64;
-            beta_ready <= 1'b1;
-          end else if (count_reg != 7'd0) begin
-            count_reg <= count_reg - 1'b1;
-            w_wr_en   <= 1'b1;
+            next_round_reg <= 1'b0;
+          end else if (h_valid && h_first) begin
+            next_round_reg <= 1'b1;
+          end
+          if (h_valid) begin
+            round_reg  <= h_round;
+            h_beat_reg <= h_beat + 1'b1;
+          end
+        end
+      end
+
+      // H MEMORY READ
+      // The weight engine starts with the first beat of round 1 and reads one beat every
+      // four cycles, so it never overtakes the round 1 writes.
+      reg read_active_reg;
+      reg [7:0] read_count_reg;
+      wire read_start = h_valid && h_first && h_round;
+      wire read_en = read_active_reg && (read_count_reg[1:0] == 2'd0);
+      wire [BANK_W-1:0] bank_data[0:1];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          read_active_reg <= 1'b0;
+          read_count_reg  <= 8'd0;
+        end else if (read_start) begin
+          read_active_reg <= 1'b1;
+          read_count_reg  <= 8'd0;
+        end else if (read_active_reg) begin
+          read_count_reg <= read_count_reg + 1'b1;
+          if (read_count_reg == 8'd255) begin
+            read_active_reg <= 1'b0;
+          end
+        end
+      end
+
+      genvar bank;
+      for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+        agc_ram_1r1w #(
+            .DATA_W(BANK_W),
+            .ADDR_W(6)
+        ) u_h_mem (
+            .clk    (clk),
+            .wr_en  (h_valid && (h_round == bank)),
+            .wr_addr(h_beat),
+            .wr_data(h_data),
+            .rd_en  (read_en),
+            .rd_addr(read_count_reg[7:2]),
+            .rd_data(bank_data[bank])
+        );
+      end
+
+      // SUBCARRIER PAIR SELECT
+      reg sel_valid_reg;
+      reg [7:0] sel_count_reg;
+      reg cell_in_valid_reg;
+      reg [7:0] cell_in_count_reg;
+      reg [CELL_H_W-1:0] cell_h_reg[0:1];
+      integer cir_index;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          sel_valid_reg     <= 1'b0;
+          cell_in_valid_reg <= 1'b0;
+        end else begin
+          sel_valid_reg     <= read_active_reg;
+          cell_in_valid_reg <= sel_valid_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        sel_count_reg     <= read_count_reg;
+        cell_in_count_reg <= sel_count_reg;
+        for (lane_index = 0; lane_index < 2; lane_index = lane_index + 1) begin
+          for (cir_index = 0; cir_index < 16; cir_index = cir_index + 1) begin
+            cell_h_reg[lane_index][cir_index*`AGC_BIN_C_W+:`AGC_BIN_C_W] <=
+                bank_data[cir_index>>3][((cir_index&7)*LANES+2*sel_count_reg[1:0]+lane_index)*
+                `AGC_BIN_C_W+:`AGC_BIN_C_W];
+          end
+        end
+      end
+
+      // CELLS
+      wire [CELL_H_W-1:0] cell_w[0:1];
+      wire [5:0] cell_shift[0:1];
+      wire [QUAD_BETA_W-1:0] cell_beta[0:1];
+
+      genvar cell_index;
+      for (cell_index = 0; cell_index < 2; cell_index = cell_index + 1) begin : g_cell
+        agc_fw_quad_cell u_cell (
+            .clk    (clk),
+            .h      (cell_h_reg[cell_index]),
+            .nvar   (nvar_reg),
+            .k_noise(k_noise_reg),
+            .w      (cell_w[cell_index]),
+            .shift  (cell_shift[cell_index]),
+            .beta   (cell_beta[cell_index])
+        );
+      end
+
+      // VALID ALIGNMENT
+      reg [QUAD_LAT-1:0] valid_line_reg;
+      wire cell_valid = valid_line_reg[QUAD_LAT-1];
+      wire [7:0] cell_count;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_line_reg <= {QUAD_LAT{1'b0}};
+          w_wr_en        <= 1'b0;
+        end else begin
+          valid_line_reg <= {valid_line_reg[QUAD_LAT-2:0], cell_in_valid_reg};
+          w_wr_en        <= cell_valid && (cell_count[1:0] == 2'd3);
+        end
+      end
+
+      agc_fw_delay #(
+          .WIDTH(8),
+          .DEPTH(QUAD_LAT)
+      ) u_count_line (
+          .clk     (clk),
+          .in_data (cell_in_count_reg),
+          .out_data(cell_count)
+      );
+
+      // W MEMORY BEAT
+      // Lanes 2q and 2q + 1 arrive in cycle q of a beat, the word is written with lanes 6 and 7.
+      reg  [6*LANE_W-1:0] collect_reg;
+      wire [2*LANE_W-1:0] pair_word = {cell_shift[1], cell_w[1], cell_shift[0], cell_w[0]};
+
+      always @(posedge clk) begin
+        if (cell_valid) begin
+          case (cell_count[1:0])
+            2'd0: collect_reg[0+:2*LANE_W] <= pair_word;
+            2'd1: collect_reg[2*LANE_W+:2*LANE_W] <= pair_word;
+            2'd2: collect_reg[4*LANE_W+:2*LANE_W] <= pair_word;
+            default: ;
+          endcase
+        end
+        w_wr_addr <= cell_count[7:2];
+        w_wr_data <= {pair_word, collect_reg};
+      end
+
+      // BIAS SUM OVER THE FRAME
+      reg [PAIR_SUM_W-1:0] pair_sum_reg[0:3];
+      reg [QUAD_ACC_W-1:0] acc_reg[0:3];
+      reg sum_valid_reg;
+      reg sum_first_reg;
+      reg sum_last_reg;
+      reg acc_done_reg;
+
+      always @(posedge clk) begin
+        for (stream_index = 0; stream_index < 4; stream_index = stream_index + 1) begin
+          pair_sum_reg[stream_index] <= {1'b0, cell_beta[0][stream_index*BETA_W+:BETA_W]} +
+              {1'b0, cell_beta[1][stream_index*BETA_W+:BETA_W]};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          sum_valid_reg <= 1'b0;
+          sum_first_reg <= 1'b0;
+          sum_last_reg  <= 1'b0;
+          acc_done_reg  <= 1'b0;
+        end else begin
+          sum_valid_reg <= cell_valid;
+          sum_first_reg <= cell_valid && (cell_count == 8'd0);
+          sum_last_reg  <= cell_valid && (cell_count == 8'd255);
+          acc_done_reg  <= sum_valid_reg && sum_last_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (sum_valid_reg) begin
+          for (stream_index = 0; stream_index < 4; stream_index = stream_index + 1) begin
+            acc_reg[stream_index] <= (sum_first_reg ? {QUAD_ACC_W{1'b0}} : acc_reg[stream_index]) +
+                {8'd0, pair_sum_reg[stream_index]};
+          end
+        end
+      end
+
+      // BIAS RECIPROCAL
+      wire [3:0] recip_valid;
+      wire [15:0] recip_mant[0:3];
+      wire [5:0] recip_exp[0:3];
+
+      genvar stream;
+      for (stream = 0; stream < 4; stream = stream + 1) begin : g_stream
+        /* verilator lint_off UNUSEDSIGNAL */  // the mean of 512 values of 18 bits
+        wire [QUAD_ACC_W-1:0] mean = acc_reg[stream] >> 9;
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire [17:0] mean_clamped = (mean[17:0] == 18'd0) ? 18'd1 : mean[17:0];
+
+        agc_recip #(
+            .IN_W (18),
+            .OUT_W(16)
+        ) u_recip (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .s_valid(acc_done_reg),
+            .s_data (mean_clamped),
+            .m_valid(recip_valid[stream]),
+            .m_mant (recip_mant[stream]),
+            .m_exp  (recip_exp[stream])
+        );
+
+        always @(posedge clk) begin
+          if (recip_valid[stream]) begin
+            if (recip_exp[stream] < 6'd15) begin
+              beta_inv[stream*`AGC_BETA_W+:`AGC_BETA_W] <= {`AGC_BETA_W{1'b1}};
+            end else begin
+              beta_inv[stream*`AGC_BETA_W+:`AGC_BETA_W] <=
+                  recip_mant[stream] >> (recip_exp[stream] - 6'd15);
+            end
           end
         end
       end
 
       always @(posedge clk) begin
-        w_wr_addr <= 6'd0 - count_reg[5:0];
-        w_wr_data <= {(8 * LANE_W) {1'b0}};
-        for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
-          w_wr_data[lane_index*LANE_W+MATRIX_W+:6] <= UNIT_SHIFT;
-          for (stream_index = 0; stream_index < NS; stream_index = stream_index + 1) begin
-            w_wr_data[lane_index*LANE_W+(stream_index*NC+stream_index)*`AGC_BIN_C_W+:`AGC_BIN_W]
-                <= UNIT_WEIGHT;
-          end
-        end
-        for (stream_index = 0; stream_index < NS; stream_index = stream_index + 1) begin
-          beta_inv[stream_index*`AGC_BETA_W+:`AGC_BETA_W] <= 16'd16384;
+        if (!rst_n) begin
+          beta_ready <= 1'b0;
+        end else if (frame_start) begin
+          beta_ready <= 1'b0;
+        end else if (recip_valid[0]) begin
+          beta_ready <= 1'b1;
         end
       end
-
-      /* verilator lint_off UNUSEDSIGNAL */  // no channel is used without the 4x4 engine
-      wire unused_inputs = ^{frame_nvar, h_valid, h_first, h_data};
-      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 

@@ -3,7 +3,8 @@ FFT and weight engine
 
 ``agc_fft_weights`` sits between the front end and the equalizer. It keeps the data
 blocks of every chain in a time-domain block buffer, transforms each frame's CIRs,
-computes one set of 2x2 MMSE weights per frame into the W memory, and feeds every
+computes one set of MMSE weights per frame into the W memory (2x2 in the small build,
+4x4 in the large build), and feeds every
 admitted block through a forward FFT per chain and the apply array. The result is the
 equalized bin stream of the internal streams note, one 64-beat block at a time,
 followed by exactly one terminator per frame.
@@ -13,8 +14,11 @@ Sub-modules:
 - ``agc_fw_control``: block buffer writer, frame table, descriptor and tap-slot
   bookkeeping, frame sequencer, admission and output tokens
 - ``agc_fw_buffer``: block buffer (two banks per build) and the rotating window read
-- ``agc_fw_cir``: tap buffer and one CIR engine per chain and stream
-- ``agc_fw_weights`` with eight ``agc_fw_weight_cell``: weights, bias and ``1/beta``
+- ``agc_fw_cir``: tap buffer and the CIR engines
+- ``agc_fw_weights``: weights, bias and ``1/beta``, with eight ``agc_fw_weight_cell``
+  (small build) or the H memory and two ``agc_fw_quad_cell`` (large build)
+- ``agc_fw_quad_cell`` with ``agc_fw_block_norm`` and ``agc_fw_delay``: 4x4 weights of
+  one subcarrier per cycle
 - ``agc_fw_apply``: ``X = W Y`` per subcarrier and stream
 
 Ports are those of ``u_fft_weights`` in ``agc_top``.
@@ -40,8 +44,9 @@ CIR bursts
 ~~~~~~~~~~
 
 A CIR burst is queued with its descriptor, the chain mean of ``cir_nvar`` (rounded
-down, UQ18.6) and its beat count. In the small build its taps go into one of two tap
-slots (``agc_ram_1r1w``, 16 x 1024 bits). Bursts arrive in the order of the descriptors
+down, UQ18.6) and its beat count. Its taps go into one of two tap slots
+(``agc_ram_1r1w``, 16 x 1024 bits in the small build, 16 x 4096 bits in the large
+build). Bursts arrive in the order of the descriptors
 on ``fe_ctx``, so the n-th burst belongs to the n-th frame table entry.
 
 Frame sequencer
@@ -51,10 +56,11 @@ Frames are served strictly in order. A frame starts when the previous frame's
 terminator has been issued and its burst is at the head of the queue. The sequencer
 then:
 
-1. feeds the tap slot to the CIR engines for 64 cycles (taps past ``L_CIR`` are zero),
-2. issues block 0 no earlier than 25 cycles after the CIR feed started, so that every
-   weight is in the W memory one cycle before block 0 reads it and ``1/beta`` is ready
-   before block 0's last beat,
+1. feeds the tap slot to the CIR engines for 64 cycles per round (taps past ``L_CIR``
+   are zero), one round in the small build and two in the large build,
+2. issues block 0 no earlier than 25 cycles (small) or 317 cycles (large) after the CIR
+   feed started, so that every weight is in the W memory before block 0 reads it and
+   ``1/beta`` is ready before block 0's last beat,
 3. issues block ``b`` when it is written, no block is being read, and
    ``eq_room_beats`` is at least the block's LLR beats (14, 28 or 42 for QPSK, 16-QAM and
    64-QAM from ``AGC_CTX_MOD``), pulsing ``blk_admit`` with ``blk_admit_beats``,
@@ -79,11 +85,17 @@ Transforms and lockstep
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Data blocks go through ``agc_fft512`` per chain (``IN_W`` 12, ``SCALE_LOG2`` 2). The CIRs
-go through ``agc_fft512`` with ``IN_W`` 16, ``SCALE_LOG2`` 0 and ``IN_SPAN_LOG2`` 6, one
-engine per chain and stream (four in the small build, one round). All engines deliver
-bit-reversed order, so the weight cells, the W memory (64 words, one per beat) and the
-apply array all work on beat ``b``, lane ``j`` = subcarrier ``bitrev9(8b + j)``
-without reordering.
+go through ``agc_fft512`` with ``IN_W`` 16, ``SCALE_LOG2`` 0 and ``IN_SPAN_LOG2`` 6.
+The small build has four CIR engines and transforms its four CIRs in one round. The
+large build has eight CIR engines and transforms its sixteen CIRs in two rounds, chains
+0 and 1 first, then chains 2 and 3. All engines deliver bit-reversed order, so the
+weight cells, the H and W memories (64 words, one per beat) and the apply array all
+work on beat ``b``, lane ``j`` = subcarrier ``bitrev9(8b + j)`` without reordering.
+
+The large build does not borrow the forward engines for the second round. Their
+inputs are 12 bits wide and scaled by 4, so carrying 16-bit taps at unit scale would
+mean a wider forward engine and a mux and demux on the data path. We pay for four more
+CIR engines instead. The latency is the same as with the borrowed engines.
 
 Units and scaling
 -----------------
@@ -131,20 +143,62 @@ summed over the 512 subcarriers and divided by 512. ``eqb_beta_inv`` is its reci
 in UQ2.14 (saturated at 0xFFFF when ``beta`` is below 1/4). It is updated once per
 frame and is valid with ``eqb_last`` of the frame's block 0 (the checker asserts this).
 
+4x4 weight engine
+-----------------
+
+In the large build the weights cannot follow the CIR engines in lockstep, because the
+engine handles two subcarriers per cycle. Every H beat therefore goes into the H memory,
+two ``agc_ram_1r1w`` banks of 64 x 2304 bits, one per round, so that a round writes
+whole words without a mask. The engine starts with the first beat of round 1 and reads
+one beat of both banks every four cycles, so it never overtakes the round 1 writes.
+Lanes ``2q`` and ``2q + 1`` of that beat go to the two ``agc_fw_quad_cell`` in cycle
+``q``, and the W memory word of the beat is written once lanes 6 and 7 are out.
+
+The cell normalizes ``H_q`` exactly like the 2x2 cell (``H' = H_q 2^-k`` with 16-bit
+entries and the same noise floor on ``k``). From there on every matrix is kept as
+mantissas with one shared exponent. A block normalization (``agc_fw_block_norm``, 3
+cycles) finds the leading one of the group and rounds it to 22-bit mantissas. With
+``G = H'^H H' + v 2^-2k I`` split into 2x2 blocks ``A``, ``B``, ``D`` and ``H'`` into
+streams 0 and 1 (``H1``) and streams 2 and 3 (``H2``), the cell computes:
+
+- ``det(A)``, ``Pa = adj(A) B`` and ``Qa = adj(A) H1^H``
+- ``S' = det(A) D - B^H Pa`` and ``R' = det(A) H2^H - B^H Qa``, where ``S' = det(A) S``
+  and ``S = D - B^H A^-1 B`` is the Schur complement
+- ``W2 = adj(S') R' / det(S')``, the rows of streams 2 and 3
+- ``W1 = (Qa - Pa W2) / det(A)``, the rows of streams 0 and 1
+
+Both reciprocals come from ``agc_recip``. The terms of a difference are aligned to the
+larger exponent before they are subtracted. ``Qa`` first gets 20 guard bits to keep the
+precision of the cancellation in ``W1``. The two row pairs are then aligned to one
+exponent ``e_W``, rounded to the 18-bit ``W_m`` of the W memory and given the apply
+shift ``s = e_G + k - 15 - e_W``, clamped to ``0 .. 63``. The bias is
+``(W H)_ss = Re(sum_c W_m[s][c] H'[c][s]) 2^(e_W - e_G)`` in UQ2.16. Its sum, mean and
+reciprocal follow the small build with two cells instead of eight.
+
+Note that the 22-bit mantissas make most products of this cell 23 x 23 bits in one
+stage (16 x 16 in the Gram stage). With 18-bit mantissas the worst test subcarrier
+(``cond(H)`` of 63) was 20 % off, because the rounding of ``G`` grows with
+``cond(H)^2``.
+
 Latency
 -------
 
-====================================================  ======
-step                                                  cycles
-====================================================  ======
-block issue to window beat into the forward FFT       3
-forward FFT, first beat in to first beat out          85
-apply (W memory read, products, sums, shift)          5
-block issue to first ``eqb`` beat                     93
-CIR feed start to first H beat                        87
-weight cell and write register                        20
-CIR feed start to first W memory write                107
-====================================================  ======
+====================================================  ======  ======
+step                                                  small   large
+====================================================  ======  ======
+block issue to window beat into the forward FFT       3       3
+forward FFT, first beat in to first beat out          85      85
+apply (W memory read, products, sums, shift)          5       5
+block issue to first ``eqb`` beat                     93      93
+CIR feed start to first H beat                        87      87
+CIR feed start to first H beat of round 1             --      151
+H memory read and lane select                         --      3
+weight cell and write register                        20      51
+CIR feed start to first W memory write                107     208
+CIR feed start to last W memory write                 170     460
+CIR feed start to block 0 issue                       25      317
+CIR feed start to first ``eqb`` beat                  118     410
+====================================================  ======  ======
 
 A terminator leaves 93 cycles after it is issued, which is at least 64 cycles after the
 frame's last block was issued, so it follows that block's last beat.
@@ -171,18 +225,6 @@ Special cases
 - ``term_ctx`` and ``eqb_ctx`` are the frame's ``cir_ctx`` with only the error field
   replaced in ``term_ctx``.
 
-Large build
------------
-
-The 4x4 weight engine is not built. With ``NUM_STREAMS = 4`` the module elaborates and
-runs the whole data path (writer, block buffer, admission, forward FFTs, apply array,
-terminators), but the CIR engines and weight cells are absent and the taps are
-dropped. Every frame loads the identity into the W memory (stream ``s`` from chain
-``s``, ``W_m = 2^16``, ``s = 16``), so ``eqb`` bins equal the chain's forward bins
-``Y_q`` and ``eqb_beta_inv`` is 1.0. Frames are therefore framed and terminated
-correctly but not equalized, and the error code stays as received. This is a known
-issue of the large build.
-
 Verification
 ------------
 
@@ -193,19 +235,26 @@ first frame), three descriptors and CIR bursts made by NumPy:
 - frame 2: error code 3 (terminator only)
 - frame 3: ``N_B`` 4, ``n_t = -16``, data abort (code 4) after two complete blocks
 
+The same frames run in both builds at once, one DUT each, from the ``small`` and
+``large`` folders that ``gen.py`` writes.
+
 NumPy computes the exact MMSE from the same taps and samples (``sigma^2`` as the
 rounded-down chain mean) and the bins ``2^10 W Y``. The tolerance per bin is
 ``8 + peak / 512 + 2^12 sum_c |W[s][c]|``, where the last term is one LSB of each
 chain's forward bin carried through the weights, which dominates in faded
-subcarriers. The test also checks flags, contexts, ``eqb_frame_last``, terminator
+subcarriers. The large build adds ``2^-2 max|W| sum_c |Y[c]|`` (``2^10`` times
+``2^-12`` of the largest weight on every chain's bin), because its 16 weights of a
+subcarrier share one exponent. Every entry therefore carries a few LSB of the largest
+entry (``2^-17``), and the ``2^-12`` leaves room for the rounding of ``G`` in
+ill-conditioned subcarriers. The test also checks flags, contexts, ``eqb_frame_last``, terminator
 order and codes, admission beats and ``1/beta`` within 16 LSB.
 
-==========================  ==========================================
-result (seed 1)             value
-==========================  ==========================================
-worst bin error             293 LSB, 0.59 of its tolerance
-worst ``1/beta`` error      1 LSB
-==========================  ==========================================
+==========================  ===============================  ===============================
+result (seed 1)             small                            large
+==========================  ===============================  ===============================
+worst bin error             293 LSB, 0.59 of its tolerance   793 LSB, 0.58 of its tolerance
+worst ``1/beta`` error      1 LSB                            0 LSB
+==========================  ===============================  ===============================
 
 ``dv/checkers/agc_fft_weights_chk.sv`` asserts: no bins and terminator in one cycle,
 64-beat blocks, admission only with room and at most one block per 64 cycles, no

@@ -1,13 +1,12 @@
 #!/usr/bin/env python3
 """Writes an estimation stream, CIR bursts, descriptors and NumPy MMSE bins for the
-2x2 weight testbench."""
+weight testbench, one folder per build (small 2x2, large 4x4)."""
 import os
 import sys
 
 import numpy as np
 
-NC = 2
-NS = 2
+BUILDS = [("small", 2, 2), ("large", 4, 4)]
 LANES = 8
 N = 512
 BEATS = 1400
@@ -69,10 +68,9 @@ def hexline(word, bits):
     return f"{word:0{(bits + 3) // 4}x}"
 
 
-def main():
-    out_dir = sys.argv[1]
+def write_build(out_dir, NC, NS):
     os.makedirs(out_dir, exist_ok=True)
-    rng = np.random.default_rng(7)
+    rng = np.random.default_rng(7 if NC == 2 else 11)
 
     def tag_of_beat(beat):
         return (TAG_BASE + 8 * beat) % (1 << 32)
@@ -154,6 +152,11 @@ def main():
                 # plus 2^-9 of the block peak and 8 LSB.
                 peak = np.max(np.abs(np.concatenate([x.real.ravel(), x.imag.ravel()])))
                 tol = 8 + peak / 512 + 2 ** 12 * np.sum(np.abs(weights), axis=2).T  # [s, k]
+                if NC == 4:
+                    # The 4x4 weights share one exponent per subcarrier, so every entry
+                    # carries an error of up to 2^-12 of the largest entry.
+                    largest = np.max(np.abs(weights), axis=(1, 2))  # [k]
+                    tol = tol + 2 ** 10 * 2.0 ** -12 * largest * np.sum(np.abs(y_freq), axis=0)
                 for beat in range(64):
                     word = 0
                     for stream in range(NS):
@@ -208,6 +211,11 @@ def main():
             handle.write("\n".join(column) + "\n")
     with open(os.path.join(out_dir, "tag_base.hex"), "w") as handle:
         handle.write(f"{TAG_BASE:08x}\n")
+
+
+def main():
+    for name, chains, streams in BUILDS:
+        write_build(os.path.join(sys.argv[1], name), chains, streams)
 
 
 if __name__ == "__main__":

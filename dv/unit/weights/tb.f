@@ -16,9 +16,13 @@ rtl/agc_fw_control.v
 rtl/agc_fw_buffer.v
 rtl/agc_fw_cir.v
 rtl/agc_fw_weight_cell.v
+rtl/agc_fw_delay.v
+rtl/agc_fw_block_norm.v
+rtl/agc_fw_quad_cell.v
 rtl/agc_fw_weights.v
 rtl/agc_fw_apply.v
 rtl/agc_fft_weights.v
 dv/checkers/agc_fft_chk.sv
 dv/checkers/agc_fft_weights_chk.sv
+dv/unit/weights/tb_weights_case.sv
 dv/unit/weights/tb_weights.sv

@@ -1,307 +1,48 @@
-// Block buffer, transforms, 2x2 MMSE weights and apply against NumPy.
+// Back-end unit test of both builds against NumPy.
 `timescale 1ns / 1ps
-`include "agc_defs.vh"
 
 module tb_weights;
 
-  localparam NC = 2;
-  localparam NS = 2;
-  localparam BEATS = 1400;
-  localparam FRAMES = 3;
-  localparam BLOCKS = 5;  // 3 from frame 1 and 2 from frame 3
-  localparam BIN_BEATS = 64 * BLOCKS;
-  localparam WATCHDOG = 6000;
-  localparam STALL_END = 420;  // admission held off until this beat
+  localparam WATCHDOG = 8000;
 
   reg clk = 1'b0;
-  reg rst_n = 1'b0;
   always #1 clk = ~clk;
 
-  // VECTORS
-  reg [NC*`AGC_BEAT_W-1:0] est_mem[0:BEATS-1];
-  reg [NC*NS*8*`AGC_CIR_TAP_W-1:0] cir_mem[0:8*FRAMES-1];
-  reg [NS*8*`AGC_BIN_C_W-1:0] bins_mem[0:BIN_BEATS-1];
-  reg [NS*8*16-1:0] tolerance_mem[0:BIN_BEATS-1];
-  reg [`AGC_CTX_W-1:0] ctx_mem[0:FRAMES-1];
-  reg [NC*`AGC_NVAR_W-1:0] nvar_mem[0:FRAMES-1];
-  reg [15:0] ctx_beat_mem[0:FRAMES-1];
-  reg [15:0] cir_beat_mem[0:FRAMES-1];
-  reg [15:0] cir_len_mem[0:FRAMES-1];
-  reg [15:0] abort_beat_mem[0:FRAMES-1];
-  reg [7:0] abort_code_mem[0:FRAMES-1];
-  reg [NS*16-1:0] beta_mem[0:FRAMES-1];
-  reg [31:0] tag_base_mem[0:0];
-  string vec_dir;
+  wire small_done;
+  wire small_passed;
+  wire large_done;
+  wire large_passed;
 
-  initial begin
-    if (!$value$plusargs("vec_dir=%s", vec_dir)) begin
-      $fatal(1, "FAIL: +vec_dir not given");
-    end
-    $readmemh({vec_dir, "/est.hex"}, est_mem);
-    $readmemh({vec_dir, "/cir.hex"}, cir_mem);
-    $readmemh({vec_dir, "/bins.hex"}, bins_mem);
-    $readmemh({vec_dir, "/tolerance.hex"}, tolerance_mem);
-    $readmemh({vec_dir, "/frame_ctx.hex"}, ctx_mem);
-    $readmemh({vec_dir, "/frame_nvar.hex"}, nvar_mem);
-    $readmemh({vec_dir, "/frame_ctx_beat.hex"}, ctx_beat_mem);
-    $readmemh({vec_dir, "/frame_cir_beat.hex"}, cir_beat_mem);
-    $readmemh({vec_dir, "/frame_cir_len.hex"}, cir_len_mem);
-    $readmemh({vec_dir, "/frame_abort_beat.hex"}, abort_beat_mem);
-    $readmemh({vec_dir, "/frame_abort_code.hex"}, abort_code_mem);
-    $readmemh({vec_dir, "/frame_beta.hex"}, beta_mem);
-    $readmemh({vec_dir, "/tag_base.hex"}, tag_base_mem);
-  end
-
-  // STIMULUS, one estimation beat per cycle
-  integer beat = -1;
-  reg est_valid;
-  reg [`AGC_IDX_W-1:0] est_tag;
-  reg [NC*`AGC_BEAT_W-1:0] est_data;
-  reg fe_ctx_valid;
-  reg [`AGC_CTX_W-1:0] fe_ctx;
-  reg fe_data_abort;
-  reg [7:0] fe_data_abort_code;
-  reg cir_valid;
-  reg cir_first;
-  reg cir_last;
-  reg [NC*NS*8*`AGC_CIR_TAP_W-1:0] cir_taps;
-  reg [NC*`AGC_NVAR_W-1:0] cir_nvar;
-  reg [`AGC_CTX_W-1:0] cir_ctx;
-  reg [9:0] eq_room_beats;
-
-  always @(posedge clk) begin
-    integer frame;
-    integer offset;
-    if (!rst_n) begin
-      beat <= -1;
-      est_valid <= 1'b0;
-      fe_ctx_valid <= 1'b0;
-      fe_data_abort <= 1'b0;
-      cir_valid <= 1'b0;
-      cir_first <= 1'b0;
-      cir_last <= 1'b0;
-      eq_room_beats <= 10'd0;
-    end else begin
-      beat <= beat + 1;
-      est_valid <= (beat + 1 < BEATS);
-      est_tag <= tag_base_mem[0] + 8 * (beat + 1);
-      est_data <= est_mem[(beat+1)%BEATS];
-      eq_room_beats <= (beat + 1 < STALL_END) ? 10'd20 : 10'd500;
-      fe_ctx_valid <= 1'b0;
-      fe_data_abort <= 1'b0;
-      cir_valid <= 1'b0;
-      cir_first <= 1'b0;
-      cir_last <= 1'b0;
-      for (frame = 0; frame < FRAMES; frame = frame + 1) begin
-        if (beat + 1 == ctx_beat_mem[frame]) begin
-          fe_ctx_valid <= 1'b1;
-          fe_ctx <= ctx_mem[frame];
-        end
-        if (beat + 1 == abort_beat_mem[frame]) begin
-          fe_data_abort <= 1'b1;
-          fe_data_abort_code <= abort_code_mem[frame];
-        end
-        offset = beat + 1 - cir_beat_mem[frame];
-        if (offset >= 0 && offset < cir_len_mem[frame]) begin
-          cir_valid <= 1'b1;
-          cir_first <= (offset == 0);
-          cir_last  <= (offset == cir_len_mem[frame] - 1);
-          cir_taps  <= (cir_len_mem[frame] == 1) ? '0 : cir_mem[8*frame+offset];
-          cir_nvar  <= nvar_mem[frame];
-          cir_ctx   <= ctx_mem[frame];
-        end
-      end
-    end
-  end
-
-  // DUT
-  wire blk_admit;
-  wire [5:0] blk_admit_beats;
-  wire eqb_valid;
-  wire eqb_first;
-  wire eqb_last;
-  wire [NS*8*`AGC_BIN_C_W-1:0] eqb_bins;
-  wire eqb_frame_last;
-  wire [`AGC_CTX_W-1:0] eqb_ctx;
-  wire [NS*`AGC_BETA_W-1:0] eqb_beta_inv;
-  wire term_valid;
-  wire [`AGC_CTX_W-1:0] term_ctx;
-
-  agc_fft_weights #(
-      .NUM_CHAINS (NC),
-      .NUM_STREAMS(NS)
-  ) u_dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .fe_ctx_valid      (fe_ctx_valid),
-      .fe_ctx            (fe_ctx),
-      .est_valid         (est_valid),
-      .est_tag           (est_tag),
-      .est_data          (est_data),
-      .fe_data_abort     (fe_data_abort),
-      .fe_data_abort_code(fe_data_abort_code),
-      .cir_valid         (cir_valid),
-      .cir_first         (cir_first),
-      .cir_last          (cir_last),
-      .cir_taps          (cir_taps),
-      .cir_nvar          (cir_nvar),
-      .cir_ctx           (cir_ctx),
-      .blk_admit         (blk_admit),
-      .blk_admit_beats   (blk_admit_beats),
-      .eq_room_beats     (eq_room_beats),
-      .eqb_valid         (eqb_valid),
-      .eqb_first         (eqb_first),
-      .eqb_last          (eqb_last),
-      .eqb_bins          (eqb_bins),
-      .eqb_frame_last    (eqb_frame_last),
-      .eqb_ctx           (eqb_ctx),
-      .eqb_beta_inv      (eqb_beta_inv),
-      .term_valid        (term_valid),
-      .term_ctx          (term_ctx)
+  tb_weights_case #(
+      .NC  (2),
+      .NS  (2),
+      .NAME("small")
+  ) u_small (
+      .clk   (clk),
+      .done  (small_done),
+      .passed(small_passed)
   );
 
-  // EXPECTED SEQUENCE: frame 1 blocks 0..2, its terminator, frame 2 terminator, frame 3
-  // blocks 0 and 1, its terminator with the abort code
-  integer errors = 0;
-  integer bin_beat = 0;
-  integer terms = 0;
-  integer admits = 0;
-  integer worst = 0;
-  integer worst_ratio = 0;
-  integer beta_worst = 0;
-  reg [31:0] expect_frame[0:2];
-  reg [7:0] expect_code[0:2];
-  integer expect_blocks[0:2];
+  tb_weights_case #(
+      .NC  (4),
+      .NS  (4),
+      .NAME("large")
+  ) u_large (
+      .clk   (clk),
+      .done  (large_done),
+      .passed(large_passed)
+  );
 
   initial begin
-    expect_frame[0]  = 1;
-    expect_frame[1]  = 2;
-    expect_frame[2]  = 3;
-    expect_code[0]   = 0;
-    expect_code[1]   = 3;
-    expect_code[2]   = 4;
-    expect_blocks[0] = 3;
-    expect_blocks[1] = 0;
-    expect_blocks[2] = 2;
-  end
-
-  // Each bin has its own tolerance from the vectors, because the rounding of the forward
-  // bins is amplified by the weights of faded subcarriers.
-  always @(posedge clk) begin
-    integer value;
-    integer got;
-    integer want;
-    integer error;
-    integer block;
-    integer frame_index;
-    integer stream;
-    integer beta_got;
-    integer beta_want;
-    if (blk_admit) begin
-      admits = admits + 1;
-      if (blk_admit_beats != 6'd28) begin
-        $error("FAIL: admitted %0d beats for a 16-QAM block", blk_admit_beats);
-        errors = errors + 1;
-      end
-      if (beat < STALL_END) begin
-        $error("FAIL: block admitted without room");
-        errors = errors + 1;
-      end
-    end
-    if (eqb_valid && term_valid) begin
-      $error("FAIL: bins and terminator together");
-      errors = errors + 1;
-    end
-    if (eqb_valid) begin
-      if (bin_beat >= BIN_BEATS) begin
-        $error("FAIL: more bins than expected");
-        errors = errors + 1;
-      end else begin
-        block = bin_beat / 64;
-        frame_index = (block < 3) ? 0 : 2;
-        if (eqb_first !== (bin_beat % 64 == 0) || eqb_last !== (bin_beat % 64 == 63)) begin
-          $error("FAIL: beat %0d flags first %b last %b", bin_beat, eqb_first, eqb_last);
-          errors = errors + 1;
-        end
-        if (eqb_first) begin
-          if (eqb_ctx[31:0] != expect_frame[frame_index]) begin
-            $error("FAIL: block %0d carries frame %0d", block, eqb_ctx[31:0]);
-            errors = errors + 1;
-          end
-          if (eqb_frame_last !== (block == 2)) begin
-            $error("FAIL: block %0d frame_last %b", block, eqb_frame_last);
-            errors = errors + 1;
-          end
-        end
-        if (eqb_last && (block == 0 || block == 3)) begin
-          for (stream = 0; stream < NS; stream = stream + 1) begin
-            beta_got = eqb_beta_inv[16*stream+:16];
-            beta_want = beta_mem[frame_index][16*stream+:16];
-            error = (beta_got > beta_want) ? beta_got - beta_want : beta_want - beta_got;
-            if (error > beta_worst) beta_worst = error;
-            if (error > 16) begin
-              $error("FAIL: frame %0d beta_inv %0d got %h want %h", frame_index + 1, stream,
-                     beta_got, beta_want);
-              errors = errors + 1;
-            end
-          end
-        end
-        for (value = 0; value < 16 * NS; value = value + 1) begin
-          got   = $signed(eqb_bins[value*18+:18]);
-          want  = $signed(bins_mem[bin_beat][value*18+:18]);
-          error = (got > want) ? got - want : want - got;
-          if (error > worst) worst = error;
-          if (1000 * error / tolerance_mem[bin_beat][(value/2)*16+:16] > worst_ratio)
-            worst_ratio = 1000 * error / tolerance_mem[bin_beat][(value/2)*16+:16];
-          if (error > tolerance_mem[bin_beat][(value/2)*16+:16] || $isunknown(
-                  eqb_bins[value*18+:18]
-              )) begin
-            $error("FAIL: beat %0d value %0d got %0d want %0d", bin_beat, value, got, want);
-            errors = errors + 1;
-          end
-        end
-      end
-      bin_beat = bin_beat + 1;
-    end
-    if (term_valid) begin
-      if (terms >= 3) begin
-        $error("FAIL: extra terminator");
-        errors = errors + 1;
-      end else begin
-        if (term_ctx[31:0] != expect_frame[terms] || term_ctx[`AGC_REC_ERROR] != expect_code[terms]) begin
-          $error("FAIL: terminator %0d frame %0d code %0d", terms, term_ctx[31:0],
-                 term_ctx[`AGC_REC_ERROR]);
-          errors = errors + 1;
-        end
-        if (bin_beat != 64 * (expect_blocks[0] + ((terms >= 2) ? expect_blocks[2] : 0))) begin
-          $error("FAIL: terminator %0d after %0d bin beats", terms, bin_beat);
-          errors = errors + 1;
-        end
-      end
-      terms = terms + 1;
-    end
-  end
-
-  // RUN
-  initial begin
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    wait (terms == 3 && bin_beat == BIN_BEATS);
-    repeat (200) @(posedge clk);
-    if (admits != BLOCKS) begin
-      $error("FAIL: %0d blocks admitted", admits);
-      errors = errors + 1;
-    end
-    $display("worst bin error %0d LSB, %0d/1000 of its tolerance, worst beta_inv error %0d LSB",
-             worst, worst_ratio, beta_worst);
-    if (errors == 0) $display("PASS: tb_weights");
-    else $display("FAIL: tb_weights with %0d errors", errors);
+    wait (small_done === 1'b1 && large_done === 1'b1);
+    if (small_passed && large_passed) $display("PASS: tb_weights");
+    else $display("FAIL: tb_weights");
     $finish;
   end
 
   initial begin
     #(2 * WATCHDOG);
-    $error("FAIL: watchdog, %0d bin beats and %0d terminators", bin_beat, terms);
+    $error("FAIL: watchdog, small done %b, large done %b", small_done, large_done);
     $finish;
   end
 
