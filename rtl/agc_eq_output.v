@@ -55,7 +55,7 @@ module agc_eq_output #(
   localparam NS = NUM_STREAMS;
   localparam BEAT_W = `AGC_LLR_BEAT_W;
   localparam WORD_W = BEAT_W + 2;
-  localparam DEPTH_LOG2 = 8;
+  localparam DEPTH_LOG2 = 9;
   localparam DEPTH = 1 << DEPTH_LOG2;
   localparam ROOM_W = 11;
   localparam [15:0] UNIT_BETA = 16'd16384;

@@ -129,13 +129,15 @@ endmodule
 
 // Reservation and FIFO rules of the output stage.
 module agc_eq_output_chk #(
-    parameter NUM_STREAMS = 2
+    parameter NUM_STREAMS = 2,
+    parameter DEPTH_LOG2  = 9,
+    parameter COUNT_W     = DEPTH_LOG2 + 1
 ) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     fifo_write,
     input logic [  NUM_STREAMS-1:0] fifo_ready,
-    input logic [NUM_STREAMS*9-1:0] fifo_count,
+    input logic [NUM_STREAMS*COUNT_W-1:0] fifo_count,
     input logic [             10:0] inflight_reg,
     input logic [              5:0] term_reserved_reg,
     input logic [              9:0] eq_room_beats,
@@ -148,14 +150,14 @@ module agc_eq_output_chk #(
     input logic [              5:0] blk_admit_beats
 );
 
-  localparam int DEPTH = 256;
+  localparam int DEPTH = 1 << DEPTH_LOG2;
 
   int room_min;
   always_comb begin
     room_min = DEPTH;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       int room;
-      room = DEPTH - int'(fifo_count[9*s+:9]) - int'(inflight_reg) - int'(term_reserved_reg);
+      room = DEPTH - int'(fifo_count[COUNT_W*s+:COUNT_W]) - int'(inflight_reg) - int'(term_reserved_reg);
       if (room < room_min) room_min = room;
     end
   end
@@ -167,7 +169,7 @@ module agc_eq_output_chk #(
   generate
     for (g = 0; g < NUM_STREAMS; g++) begin : g_count
       a_depth :
-      assert property (@(posedge clk) disable iff (!rst_n) fifo_count[9*g+:9] <= DEPTH);
+      assert property (@(posedge clk) disable iff (!rst_n) fifo_count[COUNT_W*g+:COUNT_W] <= DEPTH);
     end
   endgenerate
 
@@ -226,7 +228,8 @@ bind agc_eq_demap agc_eq_demap_chk #(
 );
 
 bind agc_eq_output agc_eq_output_chk #(
-    .NUM_STREAMS(NUM_STREAMS)
+    .NUM_STREAMS(NUM_STREAMS),
+    .DEPTH_LOG2 (DEPTH_LOG2)
 ) u_agc_eq_output_chk (
     .clk              (clk),
     .rst_n            (rst_n),
