@@ -135,7 +135,7 @@ A beat holds 64 LLRs, slot ``i`` at bits ``[6i+5:6i]``. Slots are filled in stre
 order, so symbol ``k`` contributes its I bits and then its Q bits, and a symbol may
 straddle two beats. A block is 14, 28 or 42 beats for QPSK, 16-QAM and 64-QAM.
 
-Each stream has an ``agc_fifo`` of 256 beats, whose word is ``{tuser, tlast, llr[383:0]}``.
+Each stream has an ``agc_fifo`` of 512 beats, whose word is ``{tuser, tlast, llr[383:0]}``.
 The streams always receive the same beat structure.
 
 =============================================  =========================================
@@ -170,7 +170,7 @@ GI never aborts. It finishes the frame with TUSER 1 and the ``TRUNCATED`` warnin
 Flow control and reservations
 -----------------------------
 
-For every stream we keep ``room = 256 - count - inflight - term_reserved``, where
+For every stream we keep ``room = 512 - count - inflight - term_reserved``, where
 ``count`` is the FIFO occupancy, ``inflight`` the beats admitted and not yet written
 and ``term_reserved`` the terminator beats reserved and not yet used.
 
@@ -184,25 +184,23 @@ and ``term_reserved`` the terminator beats reserved and not yet used.
   reservation can arrive in the same cycle.
 
 The checker asserts that no FIFO ever refuses a write and that ``count`` never exceeds
-256. The FIFO sizing works out as follows at 64-QAM, which fills 42 beats per 64
+512. The FIFO sizing works out as follows at 64-QAM, which fills 42 beats per 64
 cycles:
 
-- A block is reserved from its admission until its last LLR beat is written. Our own
-  part of that is 180 cycles from its first bin to its last LLR beat, and with about
-  100 cycles of forward FFT and weight apply before it the total is about 280 cycles.
-  At 64-QAM that holds at most 184 beats reserved (42 beats per 64 cycles).
-- Up to four terminator beats are reserved (one per frame with a status slot), and one
-  beat is held back, so a steady stream with an always-ready sink needs
-  ``184 + 4 + 1 + 42 = 231`` beats of room before each admission. The 256-beat FIFO
-  meets this, so admission never starves at full rate.
-- Under a sink stall the occupancy grows by 42 beats per 64 cycles. Admission continues
-  while ``count <= 256 - 231 = 25``, so the FIFO alone absorbs a stall of 38 cycles with
-  no pause in admission. A longer stall pauses admission, the FIFO still receives every
-  reserved beat and never overflows, and the block buffer before the forward FFT holds
-  the blocks meanwhile.
-- A sink within the 12.5 % allowance drains 56 beats per 64 cycles against 42 filled,
-  so the backlog of any burst is cleared at 14 beats per 64 cycles and the occupancy
-  stays bounded.
+- A block is reserved from its admission until its last LLR beat is written, about 280
+  cycles including the forward FFT and weight apply. At 64-QAM that holds at most 184
+  beats reserved.
+- Up to four terminator beats are reserved and one beat is held back, so a steady
+  stream with an always-ready sink needs ``184 + 4 + 1 + 42 = 231`` beats of room before
+  each admission.
+- Under a sink stall the occupancy grows by 42 beats per 64 cycles, and admission
+  continues while ``count <= 512 - 231 = 281``. The FIFO therefore absorbs a stall of
+  428 cycles with no pause in admission. The forward FFT takes at most one block per
+  64 cycles, the same rate at which blocks arrive, so a pause in admission would never
+  be recovered. A sink within the 12.5 % allowance in bursts of up to 428 cycles
+  therefore loses nothing.
+- Between bursts such a sink drains 56 beats per 64 cycles against 42 filled, so the
+  backlog of a burst is cleared at 14 beats per 64 cycles.
 
 Status record
 -------------
