@@ -460,6 +460,7 @@ module agc_detector (
   reg [      IDX_W-1:0] tag9_reg;
   reg [ LANES*XA_W-1:0] xa9_reg;
   reg [LANES*CNT_W-1:0] count9_reg;
+  reg [    LANES*2-1:0] offset9_reg;
   reg [        P_W-1:0] max_p9_reg;
   reg                   max_any9_reg;
   reg [            2:0] max_lane9_reg;
@@ -484,6 +485,7 @@ module agc_detector (
       tag9_reg <= tag8_reg;
       xa9_reg <= xa8_reg;
       count9_reg <= count_new8;
+      offset9_reg <= offset8;
       max_p9_reg <= tree_p[14];
       max_any9_reg <= tree_any[14];
       max_lane9_reg <= tree_lane[14];
@@ -515,6 +517,8 @@ module agc_detector (
   wire [5:0] beat_phase = {tag9_reg[5:3], max_lane9_reg} - {5'd0, max_back9_reg};
   wire row_match = valid9_reg && (tag9_reg[5:3] == phase_reg[5:3]);
   wire [CNT_W-1:0] count_at = count9_reg[CNT_W*phase_reg[2:0]+:CNT_W];
+  wire [1:0] offset_at = offset9_reg[2*phase_reg[2:0]+:2];
+  wire [5:0] centre_phase = phase_reg + {{4{offset_at[1]}}, offset_at};
   wire [CNT_W-1:0] verify_count = {2'b00, cfg_kv} + 1'b1;
   wire beat_better = max_any9_reg && (!best_any_reg || max_p9_reg > best_max_reg);
   wire [IDX_W-1:0] pre_position = tag9_reg + {29'd0, reach_lane9_reg} +
@@ -594,7 +598,12 @@ module agc_detector (
             if (row_match) begin
               best_any_reg <= 1'b0;
               if (count_at >= 6'd2) recurred_reg <= 1'b1;
-              if (count_at >= verify_count) begin
+
+              // A count of 1 means the candidate had no peak in the period it was taken from,
+              // so it may sit one sample off the first L-STF peak. Move it onto the largest M.
+              if (count_at == 6'd1 && offset_at != 2'b00) begin
+                phase_reg <= centre_phase;
+              end else if (count_at >= verify_count) begin
                 state_reg     <= ST_LOCK;
                 ver_valid_reg <= 1'b1;
                 pk_valid_reg  <= 1'b1;

@@ -82,7 +82,13 @@ and ``n_m = n_f`` otherwise (eq. 8). The candidate is held as its phase
 
 In CAND, every update of the candidate's counter is a check:
 
-- if the counter is at least ``K_V + 1`` (``K_V`` = DET1[3:0]), the candidate is
+- if the counter is 1 and ``M`` of ``n_m - 1`` or ``n_m + 1`` is larger than ``M[n_m]``
+  in this period, the candidate moves to that sample (the neighbour choice of
+  ``pre_idx``). A count of 1 means that no peak was found near the candidate in the
+  period it was taken from. Such a candidate was set on noise and can lie one sample
+  from the first L-STF peak, whose hits it would still count. It is checked again at
+  its new phase;
+- otherwise, if the counter is at least ``K_V + 1`` (``K_V`` = DET1[3:0]), the candidate is
   verified, which means the main tone and ``K_V`` recurrences, and the state is LOCK;
 - if the counter is 0, the candidate fails and the detector re-arms on the best peak of
   the current period, which is the largest ``P`` with ``low`` in the eight beats ending
@@ -93,7 +99,9 @@ In CAND, every update of the candidate's counter is a check:
   the state is SEARCH.
 
 Because the re-armed candidate lies in the eight beats ending with the check, its next
-update comes in a later beat and no check is lost.
+update comes in a later beat and no check is lost. A candidate that has recurred is
+never moved, so a one-sample step of the peak later in the L-STF leaves its phase
+as it was.
 
 Locked state and reports
 ------------------------

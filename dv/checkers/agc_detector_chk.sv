@@ -18,9 +18,11 @@ module agc_detector_chk (
     input logic                  ev_false_start,
     input logic [           1:0] state_reg,
     input logic [           5:0] phase_reg,
+    input logic [           5:0] count_at,
     input logic [           4:0] settle_reg
 );
 
+  localparam logic [1:0] ST_CAND = 2'd2;
   localparam logic [1:0] ST_LOCK = 2'd3;
 
   // input tags step by one beat and sit on beat boundaries
@@ -31,6 +33,21 @@ module agc_detector_chk (
   assert property (@(posedge clk) disable iff (!rst_n) pk_valid |-> pk_idx[5:0] == $past(
       phase_reg
   ));
+
+  // a candidate moves without failing only on its first hit, and by one sample
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      state_reg
+  ) == ST_CAND && state_reg == ST_CAND && phase_reg != $past(
+      phase_reg
+  ) && $past(
+      count_at
+  ) != 6'd0 |-> $past(
+      count_at
+  ) == 6'd1 && (phase_reg == $past(
+      phase_reg
+  ) + 6'd1 || phase_reg == $past(
+      phase_reg
+  ) - 6'd1));
 
   // reports only in the locked state or at the verifying check
   assert property (@(posedge clk) disable iff (!rst_n) pk_valid && !ver_valid |-> $past(
@@ -83,5 +100,6 @@ bind agc_detector agc_detector_chk u_agc_detector_chk (
     .ev_false_start(ev_false_start),
     .state_reg     (state_reg),
     .phase_reg     (phase_reg),
+    .count_at      (count_at),
     .settle_reg    (settle_reg)
 );
