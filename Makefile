@@ -19,7 +19,7 @@ RTL_LIST   := rtl/agc.f
 BUILD_DIR  := build/$(BUILD)
 PARAMS     := NUM_CHAINS=$(NUM_CHAINS) NUM_STREAMS=$(NUM_STREAMS)
 
-.PHONY: all test lint elab mutants unit-% clean
+.PHONY: all test measure lint elab mutants unit-% clean
 
 all: lint test elab
 
@@ -27,6 +27,11 @@ all: lint test elab
 test:
 	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --jobs $(JOBS) \
 	  --sim-template '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
+	  --sim-define '$(SIM_DEFINE)'
+
+measure:
+	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --jobs $(JOBS) --list dv/tests/measure.txt \
+	  --timeout 3600 --sim-template '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --sim-define '$(SIM_DEFINE)'
 
 unit-%:

@@ -1,0 +1,151 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who took no part in it. They
+worked concrete cases through it and recomputed its budgets. A second reading of the
+plan against the requirements added cases R2-1 to R2-5. Each row gives the failing
+case, its severity, the fix and the test or run that covers it. Test names are those
+of ``dv/tests/tests.txt``. A row whose test does not exist yet says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DR-1
+     - Small build, clean 16-QAM frame of 16 blocks, sink always ready. About 3.7
+       blocks sit between admission and the sink, so a two-block FIFO halves the
+       back-end rate or overfills under backpressure.
+     - high
+     - Admission counts every admitted, undrained block. Each output FIFO holds 512
+       beats, above four 64-QAM blocks (168 beats) plus a long stall. The forward FFT
+       issues a block every 64 cycles (it took 65 at first, which overflowed the block
+       buffer near block 178 of a long frame).
+     - ``full_rate_long`` (256 blocks of 64-QAM, sink always ready) and
+       ``backpressure_qam64``; assertions ``a_no_refusal`` and ``a_depth`` in the
+       equalizer checker
+   * - DR-2
+     - Eight symbols per beat give 56 beats per 64 cycles, exactly the rate of a sink
+       that accepts 87.5 % of cycles, so the backlog is a random walk.
+     - high
+     - 64 LLRs per beat, 42 beats per 64-QAM block, so the sink drains faster than the
+       stream fills.
+     - ``backpressure_qam64`` (87 % random ready, 64 blocks) in CI;
+       ``backpressure_qam64_long`` (4096 blocks) in ``make measure``
+   * - DR-3
+     - One 64-counter bank with a recount takes 64 (small) and 256 (large) cycles
+       against 30 and 50, so the large build misses 700 cycles.
+     - high
+     - One counter bank per CIR in parallel; stage 2 reads stage 1's counters below a
+       bin edge. The denoiser takes 14 cycles.
+     - ``denoise`` unit test (counted rank equals sorted rank on every CIR); first-LLR
+       latency measured by every top-level case
+   * - DR-4
+     - The coarse correction lands inside the periods used for the fine estimate, and
+       a 9 MHz residual biases the fine CFO.
+     - high
+     - Pipelined CORDIC, coarse load within 32 cycles of the boundary, three settling
+       STF periods, fine estimate closed three periods before the CEF.
+     - ``clean_qam64`` (8.3 MHz) and ``cfo_over_limit`` (11 MHz) with exact hard
+       decisions; coarse-load deadline assertion in the front-end checker.
+       ``sco_qam64_9mhz`` fails (listed) because SCO is not corrected yet
+   * - DR-5
+     - Without a prefix and postfix the U estimate at precursor lags reads the STF
+       tail, so the N delta invariant fails; copy 2 of the large CEF follows copy 1
+       with the wrong sign.
+     - high
+     - Every CEF copy has a prefix equal to U's last segment and a postfix equal to
+       V's first, both with the copy's sign.
+     - ``selftest`` (noiseless N delta and zero mate terms at every lag, both
+       builds), ``golay_corr`` and ``chan_est`` unit tests
+   * - DR-6
+     - Back-to-back frames with a long sink stall: frame k+1's weights overwrite W
+       while frame k's blocks wait.
+     - high
+     - A new frame's CIR transforms and weight writes wait until the previous frame's
+       last block has passed the apply stage; a block buffer overflow meanwhile
+       aborts the new frame.
+     - ``weight_hold_stall`` (one 640-cycle stall holds frame k's last blocks while
+       frame k+1's CIR arrives) and ``llr_stall_back_to_back``
+   * - DR-7
+     - A modulation change between back-to-back frames demaps frame k's last blocks
+       with frame k+1's setting; a half-written vector can be used.
+     - high
+     - Pending and active sets switched by APPLY or RUN rising, a per-frame snapshot,
+       back-end fields carried in the frame descriptor, ``S_L`` reloaded only with no
+       candidate pending.
+     - ``back_to_back_mod_change``; ``regs`` unit test for the pending and active sets.
+       A Golay vector rewritten in mid-frame has no test yet
+   * - DR-8
+     - The transmitter stops in the last block, so only the final GI is missing and
+       the frame ends clean with noise LLRs.
+     - medium
+     - Missed GIs are counted, a missing final GI sets the truncation warning and
+       TUSER, and the CEF main-tone power is checked against the STF peak.
+     - ``truncated_last_block``, ``truncated_final_gi``, ``truncated_cef``
+   * - DR-9
+     - A slow status sink over many short frames drops records.
+     - medium
+     - A frame starts only after reserving a record slot; the FIFO holds eight records.
+     - ``status_stall_short_frames``; ``regs`` unit test
+   * - DR-10
+     - The large build's second CIR round has no storage, because the 4x4 weight
+       engine reads two subcarriers per cycle.
+     - medium
+     - The H memory holds all sixteen CIRs.
+     - large-build ``clean_qpsk``, ``clean_qam16``, ``clean_qam64`` with the first-LLR
+       latency; ``weights`` unit test, 4x4 case
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R2-1
+     - QAM data looks like noise to the search correlator, so a detector that just
+       meets one false start per 10^7 samples aborts about one in five 4096-block
+       frames through a false preemption.
+     - high
+     - Preemption needs its own count of ``K_P`` periods (default 16), and the frame
+       continues until then.
+     - ``preempt_data`` and ``preempt_cef`` (preemption after ``K_P`` periods);
+       ``full_rate_long`` and ``burst_stall_qam64`` (256 blocks, no false
+       preemption). Longer frames only in ``make measure``
+   * - R2-2
+     - A sink that stalls 128 of every 1024 cycles at 64-QAM delays admissions that
+       are never recovered, so the block buffer overflows near block 112.
+     - high
+     - The output FIFO (512 beats) absorbs a stall of up to 428 cycles at 64-QAM on
+       top of all reservations, so admission does not wait. The forward FFT also had
+       to issue a block every 64 cycles, not every 65.
+     - ``burst_stall_qam64`` (128 of every 1024 cycles stalled, 256 blocks)
+   * - R2-3
+     - An echo at +96 chips with ``N_C = 128`` and ``W_P = 32`` lies outside the
+       captured lags and adds nothing to them, so the frame ends with wrong bits and
+       no flag.
+     - high
+     - The GI error variance is compared with the variance predicted by the weight
+       engine; a ratio above the register limit sets a warning.
+     - ``echo_beyond_window``
+   * - R2-4
+     - A preamble that starts during another frame's L-STF at another chip phase is
+       lost, because the detector only follows the first candidate until the boundary.
+     - high
+     - The scan and periodicity check keep running in the L-STF; if another phase
+       verifies while the locked peak has gone, the frame restarts on it.
+     - ``front_end`` unit test (restart in the L-STF); top-level ``lstf_restart`` and
+       ``strong_echo_lstf`` fail (listed)
+   * - R2-5
+     - With the LLR sink stalled, aborted frames keep starting and each needs a
+       terminator beat, so the output FIFO eventually has no room for one.
+     - medium
+     - A frame starts only if it can also reserve one terminator beat in every output
+       FIFO; reserved beats are excluded from the admission room.
+     - ``terminator_reservation``

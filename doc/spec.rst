@@ -1,0 +1,112 @@
+Aubergine-CHEST design specification
+====================================
+
+Aubergine-CHEST receives two or four ADC chains at 1.76 GS/s, finds a multi-stream
+Golay preamble, synchronizes in time and frequency, estimates every chain-to-stream
+channel and equalizes 512-chip single-carrier blocks in the frequency domain into
+6-bit LLRs per stream. One clock (``clk``, 220 MHz) carries eight complex samples per
+chain in every cycle. The small build has two chains and two streams, the large build
+four and four, from one source (``agc_top`` parameters ``NUM_CHAINS`` and
+``NUM_STREAMS``).
+
+The algorithms follow the first reference document (Golay-correlation based
+synchronization and channel estimation for multi-stream sub-THz receivers): threshold
+detection with the adaptive window scan (eqs. 6 to 8), quadratic-regression timing
+(eqs. 9 to 18), the boundary test (eq. 20), stream-combined CFO (eq. 22) and SCO
+(eq. 23), power-ratio precursor search (eqs. 24, 25), the shared multi-length Golay
+correlator and counted-rank threshold selection for denoising (eq. 27).
+
+Documents
+---------
+
+=======================  ===============================================================
+document                 content
+=======================  ===============================================================
+interface.rst            ports, registers, status record, LLR beats, reset, collisions
+frame_format.rst         preamble, CEF construction, data blocks, timing reference
+streams.rst              buses between the units, sample index, frame descriptor
+units/\*.rst             each unit's function, formats, thresholds and latency
+design_review.rst        review findings, their fixes and the tests that cover them
+verification.rst         test plan and how expected values are produced
+case_files.rst           files exchanged between the reference model and testbench
+=======================  ===============================================================
+
+Data flow
+---------
+
+.. code-block:: text
+
+   ADC chain c --> input conditioner --+--> search correlator (S_L) --> detector --+
+                                       |                                           |
+                                       +--> derotator --> slot A, slot B corr. ----+--> CFO/SCO estimator
+                                              |                |                   |        |
+                                              |                +--> channel est. --+   frame sequencer
+                                              |                        |
+                                              +--> block buffer --> forward FFT --> apply W --> inverse FFT
+                                                                        ^                          |
+                                                  CIR FFTs --> MMSE weights --> W memory      GI tracking, LLRs
+                                                                                                   |
+                                                                                     output FIFO per stream
+
+The search path runs in every cycle, whether or not a frame is in progress, so a new
+preamble is seen during any field. The estimation path (derotator, slot correlators,
+block buffer) follows the frame sequencer's field timing. There is no delay line
+between the two paths.
+
+Frame sequence
+--------------
+
+==========  ==========================================================================
+phase       what happens
+==========  ==========================================================================
+search      every chain's detector scans for the L-STF; the first chain to verify
+            starts a frame if a status slot and a terminator beat per output FIFO are
+            free
+L-STF       per period the stream-combined autocorrelation of the main-tone peaks is
+            accumulated and the boundary test runs
+boundary    coarse CFO and the integer alignment are loaded into the derotators, and
+            slot A gets each chain's STF sequence
+STF         three periods settle, the fine CFO accumulates and closes three periods
+            before the CEF, every chain's STF peak is checked
+CEF         slot A and slot B correlate the CEF pair and its mate; the channel
+            estimator builds every CIR, finds ``n_t`` and the noise level
+data        blocks are buffered, transformed, equalized and demapped; the detector
+            keeps searching for preemption
+==========  ==========================================================================
+
+Configuration ranges
+--------------------
+
+The configuration words are listed in ``interface.rst``. The frame fields take these
+values; others give undefined behaviour. The field formats leave room for ``N_L = 32``
+and for ``N_S`` and ``N_C`` of 256, which the front end does not support yet.
+
+==================  ============  =========  ============================================
+field               range         default    note
+==================  ============  =========  ============================================
+``N_L``             64            64         the coarse CFO lag, 64 gives +-13.75 MHz
+``N_S``             128           128
+``N_C``             128           128
+``R_L``             8 to 255      32         copies before the inverted one
+``R_S``             14 to 255     14         three settle, eight fine peaks, three close
+``R_X``             0 to 255      4          extra periods before the no-boundary abort
+``N_B``             1 to 4096     16
+``L_CIR``           1 to 64       64
+``W_P``             0 to 32       16
+modulation          0, 1, 2       1          QPSK, 16-QAM, 64-QAM
+==================  ============  =========  ============================================
+
+Frequency plan
+--------------
+
+The 64-chip coarse estimator is unambiguous to +-1.76 GHz / (2 x 64) = +-13.75 MHz.
+A +-60 ppm offset at a 150 GHz carrier is 9 MHz, which is the default CFO limit. A
+larger estimate sets the CFO range warning and the frame continues, so carriers above
+about 229 GHz (where 60 ppm reaches 13.75 MHz) are outside the supported range.
+
+Errors
+------
+
+Every started frame ends with exactly one status record and one TLAST beat on every
+stream. The error codes, their priority and the warning bits are listed in
+``interface.rst``; each unit's document says when it raises them.

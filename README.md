@@ -1,0 +1,97 @@
+# Aubergine-CHEST
+
+Aubergine-CHEST is a multi-stream MIMO single-carrier receiver front end for sub-THz
+point-to-point links. It takes two or four ADC chains at 1.76 GS/s (eight samples per
+220 MHz clock), detects a Golay preamble, synchronizes timing and frequency, estimates
+every chain-to-stream channel and equalizes 512-chip blocks in the frequency domain into
+6-bit LLRs per stream. One Verilog-2005 source gives a 2x2 (small) and a 4x4 (large)
+build.
+
+```
+  ADC 0..NC-1 (AXI4-Stream, 8 x 10-bit I/Q per beat)
+      |
+  input conditioner ---> search correlator (S_L) ---> detector ----+
+      |                                                            |
+  derotator (NCO, alignment) ---> slot A / slot B correlators ---> CFO/SCO estimator
+      |                                   |                        frame sequencer
+      |                            channel estimator
+      |                                   |
+  block buffer ---> forward FFT ---> apply MMSE W <--- weights <--- CIR FFTs
+                                          |
+                                     inverse FFT ---> GI phase/noise ---> LLRs
+                                                                           |
+  AXI4-Lite registers, status records, interrupt         LLR output per stream (AXI4-Stream)
+```
+
+## Features
+
+- Golay vectors (delay and weight words) loaded over AXI4-Lite; one delay-adder
+  correlator structure for lengths 32 to 256, eight lanes per clock.
+- Power-normalized threshold detection with the 64-point window scan, main-tone
+  choice and a periodicity check; preemption by a new preamble after a longer check.
+- Boundary detection by sign inversion, stream-combined coarse and fine CFO through a
+  pipelined CORDIC, SCO reported from the CFO.
+- CEF channel estimation with prefix and postfix (exact zero-correlation window),
+  power-ratio precursor search and joint ISI-free timing.
+- 512-point eight-lane FFT engines, 2x2 MMSE weights per subcarrier, GI-based phase
+  and noise tracking, max-log LLRs for Gray QPSK, 16-QAM and 64-QAM.
+- Credit-based block admission, output FIFOs with reserved terminator beats, one
+  status record and one TLAST per started frame.
+- Pending and active configuration sets, per-frame snapshots, event counters.
+
+## Using it
+
+```
+make test BUILD=small     # unit tests, model self-test, top-level cases of the 2x2 build
+make test BUILD=large     # the same for the 4x4 build
+make lint BUILD=small     # Verilator -Wall and slang
+make elab BUILD=small     # elaboration check: no latch, loop, undriven or multiply driven net
+```
+
+The commands of the simulator, synthesis and layout tools sit in `tools/`
+(`tools/README.rst` lists versions and which tool runs each step). Python 3 with NumPy
+and SciPy runs the reference model. The register map for software is `sw/agc_regs.h`.
+
+## Documents
+
+`doc/spec.rst` is the entry point; `doc/interface.rst` specifies ports, registers,
+records and reset; `doc/units/` has one note per unit; `doc/design_review.rst` lists
+review findings and their tests; `doc/verification.rst` is the test plan.
+
+## Measured results
+
+Only figures that a make target measured are listed. `make test` writes each top-level
+case's measurements to `build/<build>/tests/<case>/result.txt`.
+
+| figure | small build | large build | target | make target |
+| --- | --- | --- | --- | --- |
+| first LLR after the last CEF sample (clean cases, worst) | 287 cycles | 581 cycles | 300 / 700 | `make test` |
+| input beats lost, `tready` low outside reset (every top-level case) | 0 | 0 | 0 | `make test` |
+| 64-QAM, 64 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make test` |
+| 64-QAM, 256 blocks, sink stalled 128 of every 1024 cycles | lossless | see known issues | lossless | `make test` |
+| 64-QAM, 256 blocks, sink always ready | no gap, no overflow | | no gap, no overflow | `make test` |
+| 16-QAM at 20.4 dB: RTL BER against the model's BER 0.5 dB lower | 119 ppm against 313 ppm | not run | RTL not above model | `make test` |
+| 64-QAM at 25.1 dB: RTL BER against the model's BER 0.5 dB lower | 207 ppm against 417 ppm | not run | RTL not above model | `make test` |
+| noise-only input, 10^6 samples | no frame started | no frame started | at most 1 false start per 10^7 | `make test` |
+| synthesis, per unit (cells, slack at the slow corner) | see `doc/implementation.rst` | | 220 MHz | `make synth-unit` |
+
+The BER figures come from a few hundred bit errors each, so they show the order of the
+loss, not a tight bound. Detection at -5 dB (99 %) and the false-start rate per 10^7
+noise samples were measured on the reference model, not on the RTL.
+
+## Known issues
+
+Every failing test, missed target and feature not yet built:
+
+- The sampling-clock offset is estimated and reported but not corrected: the Farrow
+  resampler and sample slips are not built, so `sco_qam16_9mhz` and `sco_qam64_9mhz`
+  fail and frames longer than a few hundred blocks need SCO below a few ppm.
+- Quadratic-regression timing is not built; the record's fractional timing is zero.
+- `N_L = 32` and lengths of 256 for `N_S` and `N_C` are not supported by the front end.
+- `strong_echo_lstf`: a -6 dB echo's L-STF peaks preempt the frame in its L-STF.
+- `lstf_restart`: a frame restarted on a preamble that began in another frame's L-STF
+  has its boundary 2 samples late when the new main tone is in lane 6.
+- Setup timing at 220 MHz is not met in several units (`doc/implementation.rst`), and
+  the whole top does not fit in synthesis on the build machine, so it is synthesized
+  unit by unit. Layout and equivalence checking have not been run.
+- Coverage and formal targets are not in CI yet.
