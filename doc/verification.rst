@@ -104,7 +104,14 @@ never from the RTL.
   The L-STF must last at least ``K_V + 2`` periods so that the frame surely starts.
 - A frame marked ``missed`` was verified while no record slot or terminator beat was
   free. It has no record and no LLR beat, and frame numbers count started frames
-  only.
+  only. When the LLR sink stalls once from the start, the generator checks every such
+  mark against the room rule of the 512-beat output FIFO. Inside the stall nothing
+  drains, so a frame starts only while the beats and terminator reservations of the
+  frames started before it leave at least one beat. A frame's last block must also find
+  three beats to spare (its own terminator, the beat held back and the next frame's
+  reservation). The generator refuses the case when one of these does not hold, when
+  the room depends on when a block is admitted, or when a frame starts within 1024
+  cycles of the end of the stall plus the time to drain it.
 - Two abort causes of one frame must lie at least 128 samples apart, or the
   generator refuses the case.
 - The CFO is checked against the fine field of the record in units of 2^-24 cycle per
@@ -395,11 +402,11 @@ requirement or the design review row (``design_review.rst``).
      - DR-9, invariant: one record per frame
      - both
    * - ``terminator_reservation``
-     - LLR sink stalled for its first 9000 cycles, status sink ready: a 6-block 64-QAM
-       frame fills 252 beats of the output FIFO, four frames cut in the CEF take the
-       last four beats with their terminators (``INPUT``), two clean frames during the
-       stall find no terminator beat and do not start, two frames after the stall
-       start as usual
+     - LLR sink stalled for its first 13000 cycles, status sink ready: a 12-block
+       64-QAM frame fills 504 beats of the 512-beat output FIFO, eight frames cut in the
+       CEF reserve the last eight beats for their terminators (``INPUT``), two clean
+       frames during the stall find no terminator beat and do not start, and two frames
+       after the stall start as usual
      - R2-5, DR-9, invariant: one record and one TLAST per started frame
      - both
    * - ``reset_mid_traffic``

@@ -23,6 +23,9 @@ GI_ERROR_MARGIN = 4.0                 # model ratio over the register limit for 
 ABORT_GUARD = 128                     # least spacing of two abort causes, in samples
 IN_ABORT_DELAY = 7 * LANES            # input beat to in_abort
 CE_FAIL_DELAY = 19 * LANES            # last captured sample to the error beat
+OUT_FIFO_BEATS = 512                  # LLR output FIFO of every stream
+STALL_GUARD = 1024                    # cycles kept clear of the end of an LLR stall
+ADMIT_SETTLE = 4096                   # samples after a frame's end by which its blocks are admitted
 
 FRAME_DEFAULTS = {
     "modulation": None,              # None keeps the configured one
@@ -295,6 +298,63 @@ class Stimulus:
             expected.append(record)
         return expected
 
+    # TERMINATOR RESERVATIONS
+    def frame_beats(self, plan, record):
+        per_block = agc_tx.DATA_LEN * 2 * plan["cfg"].bits_per_axis // agc_rx.LLR_PER_BEAT
+        return record["blocks"] * per_block + (1 if record["error"] != agc_rx.ERR_NONE else 0)
+
+    def check_reservations(self, records):
+        """Checks the missed flags against the output FIFO room while the LLR sink is in its
+        first stall, where nothing drains. A frame starts when the room left after the beats
+        and terminator reservations of the frames started before it is at least one."""
+        case = self.case
+        stall_len, stall_period = int(case["stall_len"]), int(case["stall_period"])
+        if stall_len <= 0 or int(case["ready_pct"]) < 100:
+            if any(record["missed"] for record in records) and int(case["status_ready_pct"]) >= 100:
+                raise ValueError("a frame is marked missed, but neither sink stalls")
+            return
+        if stall_period < self.total // LANES + int(case["max_cycles"]):
+            if any(record["missed"] for record in records):
+                raise ValueError("missed frames need a single LLR stall from the start")
+            return
+
+        held_low = held_high = 0
+        started = []
+        for index, (plan, record) in enumerate(zip(self.planned, records)):
+            start = self.field_times(plan)["start"]
+            beat = int(start) // LANES
+            if beat + STALL_GUARD <= stall_len:
+                held_low = sum(self.frame_beats(p, r) if p["end"] + ADMIT_SETTLE <= start else 1
+                               for p, r in started)
+                held_high = sum(self.frame_beats(p, r) for p, r in started)
+                if OUT_FIFO_BEATS - held_low < 1:
+                    refused = True
+                elif OUT_FIFO_BEATS - held_high >= 1:
+                    refused = False
+                else:
+                    raise ValueError("frame %d: room at its start is between %d and %d beats"
+                                     % (index, OUT_FIFO_BEATS - held_high, OUT_FIFO_BEATS - held_low))
+            elif beat >= stall_len + held_high + STALL_GUARD:
+                refused = False
+            else:
+                raise ValueError("frame %d starts at beat %d, too close to the end of the LLR stall "
+                                 "at cycle %d" % (index, beat, stall_len))
+            if refused != record["missed"]:
+                if record["missed"] and int(case["status_ready_pct"]) < 100:
+                    continue
+                raise ValueError("frame %d: %s, the room rule says it %s" % (
+                    index, "marked missed" if record["missed"] else "expected to start",
+                    "is refused" if refused else "starts"))
+            if not refused:
+                started.append((plan, record))
+
+            # The last block must still be admitted with the frame's own terminator reserved, one
+            # beat held back and the next frame's reservation possibly in, so three beats spare.
+            if not refused and record["blocks"] and beat + STALL_GUARD <= stall_len:
+                data = self.frame_beats(plan, dict(record, error=agc_rx.ERR_NONE))
+                if held_high + data + 3 > OUT_FIFO_BEATS:
+                    raise ValueError("frame %d: its last block cannot be admitted during the stall" % index)
+
     # ABORT TIMES
     def field_times(self, plan):
         """Receive samples at which the frame's fields start and its checks are decided."""
@@ -523,6 +583,7 @@ class Stimulus:
     def write(self, out_dir):
         os.makedirs(out_dir, exist_ok=True)
         records = self.expect()
+        self.check_reservations(records)
         started = [index for index, record in enumerate(records) if not record["missed"]]
         self.planned = [self.planned[index] for index in started]
         records = [records[index] for index in started]
