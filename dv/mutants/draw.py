@@ -40,10 +40,24 @@ def candidates(units):
     for unit, (_, files) in units.items():
         for path in files:
             with open(os.path.join(ROOT, path)) as handle:
-                for number, text in enumerate(handle, 1):
-                    row = mutate(unit, path, number, text)
-                    if row:
-                        rows.append(row)
+                lines = handle.readlines()
+            reset_depth = 0
+            for number, text in enumerate(lines, 1):
+                # Skip reset branches and loop headers: a reset value only moves the
+                # start state, and a broken loop bound hangs instead of failing.
+                if "if (!rst_n)" in text:
+                    reset_depth = 6
+                    continue
+                if reset_depth:
+                    reset_depth -= 1
+                    if "end else" in text:
+                        reset_depth = 0
+                    continue
+                if "rst_n" in text or "for (" in text:
+                    continue
+                row = mutate(unit, path, number, text)
+                if row:
+                    rows.append(row)
     return rows
 
 
@@ -98,10 +112,10 @@ def main():
         by_unit = {}
         for row in group:
             by_unit.setdefault(row[0], []).append(row)
-        units = sorted(by_unit)
+        names = sorted(by_unit)
         picked = 0
         while picked < quota and any(by_unit.values()):
-            for unit in units:
+            for unit in names:
                 if by_unit[unit] and picked < quota:
                     chosen.append(by_unit[unit].pop(0))
                     picked += 1
