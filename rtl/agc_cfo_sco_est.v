@@ -435,10 +435,23 @@ module agc_cfo_sco_est #(
   reg signed [         CIN_W-1:0] fine_re_n_reg;
   reg signed [         CIN_W-1:0] fine_im_n_reg;
   reg        [NC*(16+FPWR_W)-1:0] pass_rhs_reg;
+  reg        [         NC*32-1:0] rhs_lo_reg;  // threshold times power bits 15:0
+  reg        [     NC*FPWR_W-1:0] rhs_hi_reg;  // threshold times the bits above
+  reg        [              15:0] stf_th_reg;
+  reg        [               2:0] ks_reg;
+  reg        [              23:0] sco_k_reg;
   reg        [            NC-1:0] pass_reg;
   reg        [         NC*32-1:0] power_reg;
-  wire       [               4:0] pow_shift = {1'b0, cfg_ks, 1'b0} - 5'd3;
-  wire       [               4:0] lhs_shift = 5'd18 - {1'b0, cfg_ks, 1'b0};
+  wire       [               4:0] pow_shift = {1'b0, ks_reg, 1'b0} - 5'd3;
+  wire       [               4:0] lhs_shift = 5'd18 - {1'b0, ks_reg, 1'b0};
+
+  // The threshold, K_S and the SCO constant hold for the whole frame, so they are
+  // registered here to keep the products and the total off the input port's budget.
+  always @(posedge clk) begin
+    stf_th_reg <= cfg_stf_th;
+    ks_reg     <= cfg_ks;
+    sco_k_reg  <= cfg_sco_k;
+  end
 
   always @(posedge clk) begin : fine_close
     reg [FPOW_W+8-1:0] lhs;
@@ -461,23 +474,30 @@ module agc_cfo_sco_est #(
         3'd1: begin
           fine_re_reg <= fine_sum_re;
           fine_im_reg <= fine_sum_im;
-          for (chain = 0; chain < NC; chain = chain + 1)
-          pass_rhs_reg[(16+FPWR_W)*chain+:16+FPWR_W] <=
-                cfg_stf_th * fine_pwr_all[FPWR_W*chain+:FPWR_W];
+          for (chain = 0; chain < NC; chain = chain + 1) begin
+            rhs_lo_reg[32*chain+:32] <= stf_th_reg * fine_pwr_all[FPWR_W*chain+:16];
+            rhs_hi_reg[(FPWR_W)*chain+:FPWR_W] <=
+                stf_th_reg * fine_pwr_all[FPWR_W*chain+16+:FPWR_W-16];
+          end
           fine_step_reg <= 3'd2;
         end
         3'd2: begin
           fine_shift_reg <= norm_shift(fine_re_reg, fine_im_reg);
           for (chain = 0; chain < NC; chain = chain + 1) begin
-            lhs = {8'd0, fine_pow_all[FPOW_W*chain+:FPOW_W]} << lhs_shift;
-            pass_reg[chain] <= {{(FPOW_W + 8 - 16 - FPWR_W) {1'b0}},
-                                pass_rhs_reg[(16+FPWR_W)*chain+:16+FPWR_W]} < lhs;
+            pass_rhs_reg[(16+FPWR_W)*chain+:16+FPWR_W] <=
+                {rhs_hi_reg[FPWR_W*chain+:FPWR_W], 16'd0} +
+                {{(FPWR_W - 16) {1'b0}}, rhs_lo_reg[32*chain+:32]};
             scaled = fine_pow_all[FPOW_W*chain+:FPOW_W] >> pow_shift;
             power_reg[32*chain+:32] <= (|scaled[FPOW_W-1:32]) ? 32'hFFFF_FFFF : scaled[31:0];
           end
           fine_step_reg <= 3'd3;
         end
         3'd3: begin
+          for (chain = 0; chain < NC; chain = chain + 1) begin
+            lhs = {8'd0, fine_pow_all[FPOW_W*chain+:FPOW_W]} << lhs_shift;
+            pass_reg[chain] <= {{(FPOW_W + 8 - 16 - FPWR_W) {1'b0}},
+                                pass_rhs_reg[(16+FPWR_W)*chain+:16+FPWR_W]} < lhs;
+          end
           fine_re_n_reg   <= sat_cin(fine_re_reg >>> fine_shift_reg);
           fine_im_n_reg   <= sat_cin(fine_im_reg >>> fine_shift_reg);
           cordic_fine_reg <= 1'b1;
@@ -535,7 +555,7 @@ module agc_cfo_sco_est #(
   wire               coarse_early = angle_seen_reg && angle_per_reg == bnd_per_reg;
   wire [ANGLE_W-1:0] coarse_angle = coarse_ready ? angle : angle_reg;
   wire [ANGLE_W-1:0] coarse_new = $signed(coarse_angle) >>> 6;
-  wire [ANGLE_W-1:0] residual = $signed(angle) >>> cfg_ks;
+  wire [ANGLE_W-1:0] residual = $signed(angle) >>> ks_reg;
   wire [ANGLE_W-1:0] total_new = coarse_reg + residual;
   wire [ANGLE_W-1:0] coarse_mag = coarse_new[ANGLE_W-1] ? -coarse_new : coarse_new;
   wire [ANGLE_W-1:0] total_mag = total_new[ANGLE_W-1] ? -total_new : total_new;
@@ -608,8 +628,8 @@ module agc_cfo_sco_est #(
         else sco_reg <= sco_shifted[15:0];
       end
     end
-    sco_hi_reg <= $signed(sco_cfo_reg) * $signed({1'b0, cfg_sco_k[23:12]});
-    sco_lo_reg <= $signed(sco_cfo_reg) * $signed({1'b0, cfg_sco_k[11:0]});
+    sco_hi_reg <= $signed(sco_cfo_reg) * $signed({1'b0, sco_k_reg[23:12]});
+    sco_lo_reg <= $signed(sco_cfo_reg) * $signed({1'b0, sco_k_reg[11:0]});
   end
 
   assign per_valid    = per_valid_reg;

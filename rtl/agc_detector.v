@@ -49,8 +49,9 @@ module agc_detector (
   localparam CMP_W = P_W + 10;
   localparam CNT_W = 6;
   localparam CNT_MAX = 63;
-  localparam SETTLE_BEATS = 24;
+  localparam SETTLE_BEATS = 25;  // 24 input beats and the input register
   localparam SETTLE_W = 5;
+  localparam SPREAD = 4;  // samples a peak's counts spread past its first one
 
 
   localparam [1:0] ST_SEARCH = 2'd0;
@@ -69,6 +70,25 @@ module agc_detector (
     end
   endfunction
 
+  // STAGE 0: INPUT REGISTER
+  reg                    valid0_reg;
+  reg [       IDX_W-1:0] tag0_reg;
+  reg [`AGC_XBEAT_W-1:0] xc0_reg;
+  reg [ `AGC_BEAT_W-1:0] data0_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) valid0_reg <= 1'b0;
+    else valid0_reg <= c_valid;
+  end
+
+  always @(posedge clk) begin
+    if (c_valid) begin
+      tag0_reg  <= c_tag;
+      xc0_reg   <= c_xc;
+      data0_reg <= c_data;
+    end
+  end
+
   // STAGE 1: SQUARES
   reg                    valid1_reg;
   reg [       IDX_W-1:0] tag1_reg;
@@ -78,7 +98,7 @@ module agc_detector (
 
   always @(posedge clk) begin
     if (!rst_n) valid1_reg <= 1'b0;
-    else valid1_reg <= c_valid;
+    else valid1_reg <= valid0_reg;
   end
 
   reg        [  LANES*XA_W-1:0] xa0;
@@ -95,10 +115,10 @@ module agc_detector (
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      xa_i = sat18(c_xc[80*lane+:XW]);
-      xa_q = sat18(c_xc[80*lane+XW+:XW]);
-      r_i = c_data[24*lane+:SW];
-      r_q = c_data[24*lane+SW+:SW];
+      xa_i = sat18(xc0_reg[80*lane+:XW]);
+      xa_q = sat18(xc0_reg[80*lane+XW+:XW]);
+      r_i = data0_reg[24*lane+:SW];
+      r_q = data0_reg[24*lane+SW+:SW];
       sq_i = xa_i * xa_i;
       sq_q = xa_q * xa_q;
       rsq_i = r_i * r_i;
@@ -110,8 +130,8 @@ module agc_detector (
   end
 
   always @(posedge clk) begin
-    if (c_valid) begin
-      tag1_reg  <= c_tag;
+    if (valid0_reg) begin
+      tag1_reg  <= tag0_reg;
       xa1_reg   <= xa0;
       mag1_reg  <= mag0;
       spow1_reg <= spow0;
@@ -211,7 +231,6 @@ module agc_detector (
   reg [LANES*MAG_W-1:0] mag4_reg;
   reg [LANES*MAG_W-1:0] magp4_reg;
   reg [  LANES*P_W-1:0] p4_reg;
-  reg [      PWR_W-1:0] pwr4_reg;
   reg [       SP_W-1:0] sp4_reg;
   reg [  TH_W+HALF-1:0] low_hi4_reg;
   reg [  TH_W+HALF-1:0] low_lo4_reg;
@@ -243,7 +262,6 @@ module agc_detector (
       mag4_reg    <= mag3_reg;
       magp4_reg   <= magp3_reg;
       p4_reg      <= p3_reg;
-      pwr4_reg    <= pwr3_reg;
       sp4_reg     <= sp3;
       low_hi4_reg <= cfg_low_th * pwr3_reg[PWR_W-1:HALF];
       low_lo4_reg <= cfg_low_th * pwr3_reg[HALF-1:0];
@@ -379,6 +397,9 @@ module agc_detector (
   reg  [      MAG_W-1:0] mag_right;
   reg  [      CNT_W-1:0] count_old;
   reg  [            5:0] distance;
+  reg  [            3:0] after_report;
+  reg                    reach9_reg;
+  reg  [            2:0] reach_lane9_reg;
   wire                   process8 = valid7_reg && valid8_reg;
 
   always @(*) begin
@@ -390,9 +411,11 @@ module agc_detector (
       else if (count_old == CNT_MAX[CNT_W-1:0]) count_new8[CNT_W*lane+:CNT_W] = count_old;
       else count_new8[CNT_W*lane+:CNT_W] = count_old + 1'b1;
       distance = {tag8_reg[5:3], lane[2:0]} - phase_reg;
+      after_report = {1'b1, lane[2:0]} - {1'b0, reach_lane9_reg};
       reach8[lane] = (cfg_kp != {CNT_W{1'b0}}) && (count_new8[CNT_W*lane+:CNT_W] >= cfg_kp) &&
           !(state_reg == ST_LOCK && hold &&
-            (distance <= 6'd3 || distance >= 6'd61));
+            (distance <= 6'd3 || distance >= 6'd61)) &&
+          !(reach9_reg && after_report <= SPREAD[3:0]);
 
       // neighbour with the largest correlation power, -1, 0 or +1
       mag_mid = mag8_reg[MAG_W*lane+:MAG_W];
@@ -408,6 +431,7 @@ module agc_detector (
   reg [P_W-1:0] tree_p     [0:14];
   reg           tree_any   [0:14];
   reg [    2:0] tree_lane  [0:14];
+  reg           tree_back  [0:14];  // M of the sample before is larger
   reg           pick_right;
 
   always @(*) begin
@@ -415,11 +439,13 @@ module agc_detector (
       tree_p[lane]    = p8_reg[P_W*lane+:P_W];
       tree_any[lane]  = low8_reg[lane];
       tree_lane[lane] = lane[2:0];
+      tree_back[lane] = magp8_reg[MAG_W*lane+:MAG_W] > mag8_reg[MAG_W*lane+:MAG_W];
     end
     for (lane = 0; lane < 7; lane = lane + 1) begin
       pick_right = tree_any[2*lane+1] && (!tree_any[2*lane] || tree_p[2*lane+1] > tree_p[2*lane]);
       tree_p[LANES+lane] = pick_right ? tree_p[2*lane+1] : tree_p[2*lane];
       tree_lane[LANES+lane] = pick_right ? tree_lane[2*lane+1] : tree_lane[2*lane];
+      tree_back[LANES+lane] = pick_right ? tree_back[2*lane+1] : tree_back[2*lane];
       tree_any[LANES+lane] = tree_any[2*lane] || tree_any[2*lane+1];
     end
   end
@@ -465,8 +491,6 @@ module agc_detector (
   reg                   max_any9_reg;
   reg [            2:0] max_lane9_reg;
   reg                   max_back9_reg;
-  reg                   reach9_reg;
-  reg [            2:0] reach_lane9_reg;
   reg [            1:0] reach_offset9_reg;
   reg [            2:0] first_reach;
 
@@ -489,7 +513,7 @@ module agc_detector (
       max_p9_reg <= tree_p[14];
       max_any9_reg <= tree_any[14];
       max_lane9_reg <= tree_lane[14];
-      max_back9_reg <= magp8_reg[MAG_W*tree_lane[14]+:MAG_W] > mag8_reg[MAG_W*tree_lane[14]+:MAG_W];
+      max_back9_reg <= tree_back[14];
       reach9_reg <= |reach8;
       reach_lane9_reg <= first_reach;
       reach_offset9_reg <= offset8[2*first_reach+:2];
@@ -635,7 +659,7 @@ module agc_detector (
   end
 
   assign busy           = (state_reg != ST_SEARCH);
-  assign pwr            = pwr4_reg;
+  assign pwr            = pwr3_reg;
   assign ver_valid      = ver_valid_reg;
   assign pk_valid       = pk_valid_reg;
   assign pk_idx         = pk_idx_reg;

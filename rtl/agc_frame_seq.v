@@ -119,6 +119,7 @@ module agc_frame_seq #(
   reg  [      1:0] ref_reg;
   reg  [   NC-1:0] member_reg;
   reg              lost_reg;
+  reg              lost_tested_reg;  // a period test came after the latest reference report
   reg              bnd_seen_reg;
   reg  [IDX_W-1:0] pb_reg;
   reg  [IDX_W-1:0] cef_idx_reg;
@@ -223,7 +224,8 @@ module agc_frame_seq #(
 
   // The frame's own STF can correlate with S_L every 64 chips, so a candidate must have
   // recurred at least one period past the STF.
-  wire preempt_now = pre_any && ((state_reg == ST_LSTF && lost_reg) ||
+  wire lstf_lost = lost_reg && lost_tested_reg && !bnd_seen_reg;
+  wire preempt_now = pre_any && ((state_reg == ST_LSTF && lstf_lost) ||
       state_reg == ST_CEF || state_reg == ST_DATA);
 
   // ABORT CAUSES, LOWEST CODE FIRST
@@ -332,6 +334,7 @@ module agc_frame_seq #(
       ref_reg           <= 2'd0;
       member_reg        <= {NC{1'b0}};
       lost_reg          <= 1'b0;
+      lost_tested_reg   <= 1'b0;
       bnd_seen_reg      <= 1'b0;
       hit_hist_reg      <= 4'd0;
       pb_reg            <= {IDX_W{1'b0}};
@@ -438,7 +441,12 @@ module agc_frame_seq #(
       member_reg <= member_now;
 
       // L-STF
+      // The reference peak also ends after the inverted period, whose test arrives after the
+      // next report. A miss therefore counts only from the next period test, and only if that
+      // test found no boundary, so an echo's L-STF tail cannot preempt the frame.
       if (state_reg == ST_LSTF && ref_report) lost_reg <= !ref_hit;
+      if (ref_report) lost_tested_reg <= 1'b0;
+      else if (per_valid) lost_tested_reg <= 1'b1;
       if (state_reg == ST_LSTF && ref_report) hit_hist_reg[ref_rel[7:6]] <= ref_hit;
 
       // A sign change in a period without the reference peak is not the boundary.

@@ -122,7 +122,12 @@ Preemption candidates
 
 Whenever a counter is updated to a value of at least ``K_P`` (DET1[9:4], 0 turns this
 off) the detector pulses ``pre_valid``, so a recurring peak is reported once per period.
-The first such lane of the beat wins. ``pre_idx`` is the sample among
+The first such lane of the beat wins. A peak raises the counters of up to five
+consecutive samples, because ``P`` and ``hit`` each widen it, and these can straddle a
+beat. A counter that reaches ``K_P`` at most four samples after the previous beat's
+report is therefore taken as the same peak and not reported. Otherwise its own
+``pre_idx`` could overwrite the pending candidate between the report and ``take``,
+and the new frame would lock up to two samples late. ``pre_idx`` is the sample among
 ``n - 1``, ``n`` and ``n + 1`` with the largest ``M``, and it is kept as the pending
 preemption candidate. While the detector is in LOCK with ``hold`` high, the locked
 phase and the three phases on either side are excluded, because ``P`` and ``hit``
@@ -141,11 +146,12 @@ samples and the 64-sample windows. A flush during LOCK drops the lock without a 
 Timing
 ------
 
-Only beats with the correlator's ``m_valid`` are processed. A beat is decided when the
+Only beats with the correlator's ``m_valid`` are processed. The correlator output is
+registered at the input, so the squares get a whole cycle. A beat is decided when the
 following beat has reached the comparators, because ``hit`` needs ``peak[n+1]``. With
-no gaps, a report (``pk_valid``, ``ver_valid``, ``pre_valid``) comes out 10 cycles after
+no gaps, a report (``pk_valid``, ``ver_valid``, ``pre_valid``) comes out 11 cycles after
 the correlator presented the beat that holds its sample. ``pwr`` is ``W[b]`` of the
-newest beat.
+newest beat, 4 cycles after the correlator presented it.
 
 Ports
 -----

@@ -57,7 +57,11 @@ L-STF
 
 Chains that verify in LSTF join the member mask (det mask). Members hold their lock
 (``hold``). A reference report with ``pk_hit`` low marks the lock as lost, and one with
-``pk_hit`` high clears the mark.
+``pk_hit`` high clears the mark. The mark counts for preemption only after the next
+period test (``per_valid``) and only while no boundary has been seen. The reference
+peak also ends after the inverted period, and that period's test arrives after the
+next reference report, so without the wait an echo's L-STF peaks (up to 96 chips
+behind the main path) would preempt a frame whose boundary is on its way.
 
 The estimator reports a boundary for every period whose test is negative. We keep the
 reference chain's ``pk_hit`` of the last four periods and take a boundary only if its
@@ -173,9 +177,11 @@ or a normal end in the same cycle as an abort is dropped.
 Preemption
 ----------
 
-A ``pre_valid`` from any chain is accepted in LSTF when the reference lock is lost, and
-in CEF and DATA when its index lies at least 64 samples past ``T``. The frame's own STF
-can correlate with ``S_L`` every 64 chips, so reports from it are never taken. On an
+A ``pre_valid`` from any chain is accepted in LSTF when the reference lock is lost (as
+defined under L-STF), and in CEF and DATA when its index lies at least 64 samples past
+``T``. An echo's L-STF peaks end within about 100 samples of ``p_b``, in the STF,
+where nothing is accepted. The frame's own STF can correlate with ``S_L`` every 64
+chips, so reports from it are never taken. On an
 accepted candidate the frame aborts with PREEMPTED and ``ev_preempt`` is pulsed. In the
 next cycle (``t + 1``, state IDLE) a new frame starts on that candidate if the slots
 are free and ``run`` is high: the start index is ``pre_idx``, the reporting chain is the

@@ -15,6 +15,7 @@ module agc_detector_chk (
     input logic [`AGC_IDX_W-1:0] pk_idx,
     input logic                  pk_hit,
     input logic                  pre_valid,
+    input logic [`AGC_IDX_W-1:0] pre_idx,
     input logic                  ev_false_start,
     input logic [           1:0] state_reg,
     input logic [           5:0] phase_reg,
@@ -72,6 +73,13 @@ module agc_detector_chk (
   // a flush or drop always leaves the state idle
   assert property (@(posedge clk) disable iff (!rst_n) flush || drop |=> !busy);
 
+  // a peak counted across a beat boundary is reported once
+  assert property (@(posedge clk) disable iff (!rst_n) pre_valid && $past(
+      pre_valid
+  ) |-> pre_idx - $past(
+      pre_idx
+  ) >= 32'd3);
+
   // events are single pulses on distinct checks
   assert property (@(posedge clk) disable iff (!rst_n) ev_false_start |-> !ver_valid);
   assert property (@(posedge clk) disable iff (!rst_n) take |=> state_reg == ST_LOCK || $past(
@@ -97,6 +105,7 @@ bind agc_detector agc_detector_chk u_agc_detector_chk (
     .pk_idx        (pk_idx),
     .pk_hit        (pk_hit),
     .pre_valid     (pre_valid),
+    .pre_idx       (pre_idx),
     .ev_false_start(ev_false_start),
     .state_reg     (state_reg),
     .phase_reg     (phase_reg),
