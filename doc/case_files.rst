@@ -11,8 +11,9 @@ file                content
 meta.txt            ``key value`` lines (below)
 adc.hex             one line per ADC cycle: ``{valid[NC-1:0], data[NC*160-1:0]}``, chain 0 lowest
 axil.hex            one line per register write: ``{beat[31:0], addr[15:0], data[31:0]}``. The
-                    write is issued when ADC cycle ``beat`` is presented; beat 0 writes happen
-                    before the ADC stream starts, in file order
+                    write is issued when ADC cycle ``beat`` is presented, in beat order and in
+                    file order within a beat; beat 0 writes happen before the ADC stream
+                    starts. A write that falls due while ``rst_n`` is low is dropped
 llr_s<k>.hex        expected LLR beats of stream ``k``: ``{tlast, tuser, hard[63:0]}``, where
                     ``hard[i]`` is the expected hard decision (sign bit) of slot ``i``
 status.txt          one line per expected record: ``frame error det_mask boundary nt blocks
@@ -40,7 +41,12 @@ stall_period        LLR sink: every ``stall_period`` cycles ``tready`` drops for
 stall_len           ``stall_len`` cycles (0 for none), on top of ``ready_pct``
 status_ready_pct    status sink ready probability in percent
 reset_beat          ADC cycle at which ``rst_n`` is pulled low for ``reset_len`` cycles
-                    (-1 for none); expected outputs then cover only what follows the reset
+                    (-1 for none); expected outputs then cover only what follows the reset,
+                    and sample 0 after it is line ``reset_beat + reset_len + 1``
 max_cycles          watchdog limit in clock cycles after the last ADC beat
 seed                seed of the sinks' random ready signals
 ==================  ==========================================================================
+
+The first-LLR latency in ``result.txt`` counts cycles from the ADC cycle of
+``last_cef_beat`` to the first cycle in which the frame's first LLR beat of stream 0 is
+presented (``tvalid`` high), whatever the sink's ``tready``.

@@ -442,7 +442,7 @@ module tb_top #(
   end
 
   function automatic int first_compared_line();
-    return meta_reset_beat < 0 ? 0 : meta_reset_beat + meta_reset_len;
+    return meta_reset_beat < 0 ? 0 : meta_reset_beat + meta_reset_len + 1;
   endfunction
 
   // WATCHDOGS AND END OF TEST
@@ -577,9 +577,13 @@ module tb_top #(
     end
     enable = 1'b1;
 
-    do
+    idle_cycles = 0;
+    do begin
       @(posedge clk);
-    while (in_reset !== 1'b0 || axil_setup_done !== 1'b1);
+      idle_cycles++;
+      if (idle_cycles > longint'(stall_limit))
+        finish_test($sformatf("register setup not finished after %0d cycles", stall_limit));
+    end while (in_reset !== 1'b0 || axil_setup_done !== 1'b1);
     adc_go <= 1'b1;
 
     idle_cycles        = 0;
