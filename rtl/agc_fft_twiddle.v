@@ -22,6 +22,9 @@ module agc_fft_twiddle #(
   localparam FRAC = 16;
   localparam PROD_W = DW + TW_W;
   localparam SUM_W = PROD_W + 1;
+  localparam LOW_W = TW_W / 2;  // unsigned low part of the twiddle
+  localparam HIGH_W = TW_W - LOW_W;
+  localparam PART_W = DW + LOW_W + 1;
   localparam signed [SUM_W-1:0] ROUND = 1 <<< (FRAC - 1);
 
   // POSITION
@@ -62,10 +65,14 @@ module agc_fft_twiddle #(
       reg signed [DW-1:0] im_reg;
       reg signed [TW_W-1:0] wr_reg;
       reg signed [TW_W-1:0] wi_reg;
-      reg signed [PROD_W-1:0] rr_reg;
-      reg signed [PROD_W-1:0] ii_reg;
-      reg signed [PROD_W-1:0] ri_reg;
-      reg signed [PROD_W-1:0] ir_reg;
+      reg signed [PART_W-1:0] rr_low_reg;
+      reg signed [PART_W-1:0] ii_low_reg;
+      reg signed [PART_W-1:0] ri_low_reg;
+      reg signed [PART_W-1:0] ir_low_reg;
+      reg signed [PART_W-1:0] rr_high_reg;
+      reg signed [PART_W-1:0] ii_high_reg;
+      reg signed [PART_W-1:0] ri_high_reg;
+      reg signed [PART_W-1:0] ir_high_reg;
 
       agc_fft_twiddle_rom u_rom (
           .addr   ({FINE[0], lane[2:0], pos_in}),
@@ -80,17 +87,34 @@ module agc_fft_twiddle #(
         wi_reg <= (CONJ != 0) ? -$signed(twiddle[2*TW_W-1:TW_W]) : twiddle[2*TW_W-1:TW_W];
       end
 
-      // PRODUCTS
+      // PARTIAL PRODUCTS
+      // The twiddle is split at bit LOW_W, so each stage holds about one 16x9 multiply and
+      // the two halves meet again in the sums.
+      wire signed [LOW_W:0] wr_low = {1'b0, wr_reg[LOW_W-1:0]};
+      wire signed [LOW_W:0] wi_low = {1'b0, wi_reg[LOW_W-1:0]};
+      wire signed [HIGH_W-1:0] wr_high = wr_reg[TW_W-1:LOW_W];
+      wire signed [HIGH_W-1:0] wi_high = wi_reg[TW_W-1:LOW_W];
+
       always @(posedge clk) begin
-        rr_reg <= {{TW_W{re_reg[DW-1]}}, re_reg} * {{DW{wr_reg[TW_W-1]}}, wr_reg};
-        ii_reg <= {{TW_W{im_reg[DW-1]}}, im_reg} * {{DW{wi_reg[TW_W-1]}}, wi_reg};
-        ri_reg <= {{TW_W{re_reg[DW-1]}}, re_reg} * {{DW{wi_reg[TW_W-1]}}, wi_reg};
-        ir_reg <= {{TW_W{im_reg[DW-1]}}, im_reg} * {{DW{wr_reg[TW_W-1]}}, wr_reg};
+        rr_low_reg  <= re_reg * wr_low;
+        ii_low_reg  <= im_reg * wi_low;
+        ri_low_reg  <= re_reg * wi_low;
+        ir_low_reg  <= im_reg * wr_low;
+        rr_high_reg <= re_reg * wr_high;
+        ii_high_reg <= im_reg * wi_high;
+        ri_high_reg <= re_reg * wi_high;
+        ir_high_reg <= im_reg * wr_high;
       end
 
       // SUMS
-      wire signed [SUM_W-1:0] re_sum = {rr_reg[PROD_W-1], rr_reg} - {ii_reg[PROD_W-1], ii_reg} + ROUND;
-      wire signed [SUM_W-1:0] im_sum = {ri_reg[PROD_W-1], ri_reg} + {ir_reg[PROD_W-1], ir_reg} + ROUND;
+      wire signed [SUM_W-1:0] re_high = ({{(SUM_W - PART_W) {rr_high_reg[PART_W-1]}}, rr_high_reg} -
+          {{(SUM_W - PART_W) {ii_high_reg[PART_W-1]}}, ii_high_reg}) <<< LOW_W;
+      wire signed [SUM_W-1:0] im_high = ({{(SUM_W - PART_W) {ri_high_reg[PART_W-1]}}, ri_high_reg} +
+          {{(SUM_W - PART_W) {ir_high_reg[PART_W-1]}}, ir_high_reg}) <<< LOW_W;
+      wire signed [SUM_W-1:0] re_sum = {{(SUM_W - PART_W) {rr_low_reg[PART_W-1]}}, rr_low_reg} -
+          {{(SUM_W - PART_W) {ii_low_reg[PART_W-1]}}, ii_low_reg} + re_high + ROUND;
+      wire signed [SUM_W-1:0] im_sum = {{(SUM_W - PART_W) {ri_low_reg[PART_W-1]}}, ri_low_reg} +
+          {{(SUM_W - PART_W) {ir_low_reg[PART_W-1]}}, ir_low_reg} + im_high + ROUND;
       /* verilator lint_off UNUSEDSIGNAL */  // only the in-range bits of the rotated value are kept
       wire signed [SUM_W-1:0] re_scaled = re_sum >>> FRAC;
       wire signed [SUM_W-1:0] im_scaled = im_sum >>> FRAC;

@@ -9,4 +9,5 @@ rtl/agc_recip_seed_rom.v
 rtl/agc_recip.v
 rtl/agc_fft512.v
 rtl/agc_ifft512.v
+dv/checkers/agc_fft_chk.sv
 dv/unit/fft/tb_fft.sv

@@ -95,10 +95,10 @@ module tb_fft;
 
   // ENGINES
   wire fwd_valid, fwd_first, data_valid, data_first, cir_valid, cir_first, inv_valid, inv_first;
-  wire [8*2*FWD_OUT-1:0] fwd_m;
+  wire [ 8*2*FWD_OUT-1:0] fwd_m;
   wire [8*2*DATA_OUT-1:0] data_m;
-  wire [8*2*CIR_OUT-1:0] cir_m;
-  wire [8*2*INV_OUT-1:0] inv_m;
+  wire [ 8*2*CIR_OUT-1:0] cir_m;
+  wire [ 8*2*INV_OUT-1:0] inv_m;
 
   agc_fft512 #(
       .IN_W      (FWD_IN),
@@ -201,7 +201,9 @@ module tb_fft;
         want_value = $signed(want[value*width+:18]) <<< (32 - width) >>> (32 - width);
         error = (got_value > want_value) ? got_value - want_value : want_value - got_value;
         if (error > worst[engine]) worst[engine] = error;
-        if (error > tolerance[engine] || $isunknown(got[value*width+:18] & ((1 << width) - 1))) begin
+        if (error > tolerance[engine] || $isunknown(
+                got[value*width+:18] & ((1 << width) - 1)
+            )) begin
           $error("FAIL: engine %0d beat %0d value %0d got %0d want %0d", engine, count[engine],
                  value, got_value, want_value);
           errors = errors + 1;
@@ -213,7 +215,8 @@ module tb_fft;
 
   always @(posedge clk) begin
     if (fwd_valid && count[0] < BEATS) check_beat(0, FWD_OUT, fwd_first, fwd_m, fwd_out[count[0]]);
-    if (data_valid && count[1] < BEATS) check_beat(1, DATA_OUT, data_first, data_m, data_out[count[1]]);
+    if (data_valid && count[1] < BEATS)
+      check_beat(1, DATA_OUT, data_first, data_m, data_out[count[1]]);
     if (cir_valid && count[2] < BEATS) check_beat(2, CIR_OUT, cir_first, cir_m, cir_out[count[2]]);
     if (inv_valid && count[3] < BEATS) check_beat(3, INV_OUT, inv_first, inv_m, inv_out[count[3]]);
   end
@@ -285,8 +288,8 @@ module tb_fft;
       .m_exp  (recip_exp[1])
   );
 
-  task automatic check_recip(input integer unit, input logic [15:0] mant, input logic [5:0] exponent,
-                             input logic [39:0] want);
+  task automatic check_recip(input integer unit, input logic [15:0] mant,
+                             input logic [5:0] exponent, input logic [39:0] want);
     longint got_scaled;
     longint want_scaled;
     longint error;
@@ -328,8 +331,8 @@ module tb_fft;
     for (engine = 0; engine < 4; engine = engine + 1) begin
       $display("engine %0d: %0d beats, worst error %0d LSB", engine, count[engine], worst[engine]);
     end
-    $display("recip 24: worst error %0d/256 LSB, recip 48: worst error %0d/256 LSB", recip_worst[0],
-             recip_worst[1]);
+    $display("recip 24: worst error %0d/256 LSB, recip 48: worst error %0d/256 LSB",
+             recip_worst[0], recip_worst[1]);
     if (errors == 0) $display("PASS: tb_fft");
     else $display("FAIL: tb_fft with %0d errors", errors);
     $finish;
