@@ -53,66 +53,101 @@ module agc_cordic #(
   wire signed [IW-1:0] y_in = {{(IW - IN_W - GUARD) {s_y[IN_W-1]}}, s_y, {GUARD{1'b0}}};
 
   reg [STAGES:0] valid_reg;
-  reg signed [IW-1:0] x_reg[0:STAGES];
-  reg signed [IW-1:0] y_reg[0:STAGES];
-  reg [ANGLE_W-1:0] z_reg[0:STAGES];
 
   always @(posedge clk) begin
     if (!rst_n) valid_reg <= {(STAGES + 1) {1'b0}};
     else valid_reg <= {valid_reg[STAGES-1:0], s_valid};
   end
 
+  // The registers sit after the first rotation, after every second one up to the 19th, and
+  // after the last. Each middle stage keeps both signs of its second rotation and the next
+  // stage picks one, so a sign found late never waits in front of an add/sub.
+  reg signed [IW-1:0] x_reg[0:STAGES-1];  // second rotation positive
+  reg signed [IW-1:0] y_reg[0:STAGES-1];
+  reg [ANGLE_W-1:0] z_reg[0:STAGES];
+  reg signed [IW-1:0] x_down_reg[1:STAGES-1];  // second rotation negative
+  reg signed [IW-1:0] y_down_reg[1:STAGES-1];
+  reg [ANGLE_W-1:0] z_down_reg[1:STAGES-1];
+  reg [STAGES-1:1] down_reg;
+
+  // HALF-PLANE FOLD AND FIRST ROTATION
+  wire fold = x_in[IW-1];
+  wire signed [IW-1:0] x_fold = fold ? -x_in : x_in;
+  wire signed [IW-1:0] y_fold = fold ? -y_in : y_in;
+  wire [ANGLE_W-1:0] z_fold = fold ? HALF_TURN : {ANGLE_W{1'b0}};
+  wire fold_down = fold ? ((y_in != 0) && !y_in[IW-1]) : y_in[IW-1];
+
   always @(posedge clk) begin
-    if (x_in < 0) begin
-      x_reg[0] <= -x_in;
-      y_reg[0] <= -y_in;
-      z_reg[0] <= HALF_TURN;
+    if (!fold_down) begin
+      x_reg[0] <= x_fold + y_fold;
+      y_reg[0] <= y_fold - x_fold;
+      z_reg[0] <= z_fold + arctan(0);
     end else begin
-      x_reg[0] <= x_in;
-      y_reg[0] <= y_in;
-      z_reg[0] <= {ANGLE_W{1'b0}};
+      x_reg[0] <= x_fold - y_fold;
+      y_reg[0] <= y_fold + x_fold;
+      z_reg[0] <= z_fold - arctan(0);
     end
   end
 
   // MICRO-ROTATIONS
   genvar stage;
   generate
-    for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
-      reg signed [     IW-1:0] x_mid;
-      reg signed [     IW-1:0] y_mid;
-      reg        [ANGLE_W-1:0] z_mid;
-      reg signed [     IW-1:0] x_out;
-      reg signed [     IW-1:0] y_out;
-      reg        [ANGLE_W-1:0] z_out;
+    for (stage = 1; stage < STAGES; stage = stage + 1) begin : g_stage
+      localparam FIRST = PER_STAGE * stage - 1;
+      localparam SECOND = FIRST + 1;
+
+      wire signed [     IW-1:0] x_now;
+      wire signed [     IW-1:0] y_now;
+      wire        [ANGLE_W-1:0] z_now;
+      reg signed  [     IW-1:0] x_mid;
+      reg signed  [     IW-1:0] y_mid;
+      reg         [ANGLE_W-1:0] z_mid;
+
+      if (stage == 1) begin : g_single
+        assign x_now = x_reg[0];
+        assign y_now = y_reg[0];
+        assign z_now = z_reg[0];
+      end else begin : g_pick
+        assign x_now = down_reg[stage-1] ? x_down_reg[stage-1] : x_reg[stage-1];
+        assign y_now = down_reg[stage-1] ? y_down_reg[stage-1] : y_reg[stage-1];
+        assign z_now = down_reg[stage-1] ? z_down_reg[stage-1] : z_reg[stage-1];
+      end
 
       always @(*) begin
-        if (!y_reg[stage][IW-1]) begin
-          x_mid = x_reg[stage] + (y_reg[stage] >>> (PER_STAGE * stage));
-          y_mid = y_reg[stage] - (x_reg[stage] >>> (PER_STAGE * stage));
-          z_mid = z_reg[stage] + arctan(PER_STAGE * stage);
+        if (!y_now[IW-1]) begin
+          x_mid = x_now + (y_now >>> FIRST);
+          y_mid = y_now - (x_now >>> FIRST);
+          z_mid = z_now + arctan(FIRST);
         end else begin
-          x_mid = x_reg[stage] - (y_reg[stage] >>> (PER_STAGE * stage));
-          y_mid = y_reg[stage] + (x_reg[stage] >>> (PER_STAGE * stage));
-          z_mid = z_reg[stage] - arctan(PER_STAGE * stage);
-        end
-        if (!y_mid[IW-1]) begin
-          x_out = x_mid + (y_mid >>> (PER_STAGE * stage + 1));
-          y_out = y_mid - (x_mid >>> (PER_STAGE * stage + 1));
-          z_out = z_mid + arctan(PER_STAGE * stage + 1);
-        end else begin
-          x_out = x_mid - (y_mid >>> (PER_STAGE * stage + 1));
-          y_out = y_mid + (x_mid >>> (PER_STAGE * stage + 1));
-          z_out = z_mid - arctan(PER_STAGE * stage + 1);
+          x_mid = x_now - (y_now >>> FIRST);
+          y_mid = y_now + (x_now >>> FIRST);
+          z_mid = z_now - arctan(FIRST);
         end
       end
 
       always @(posedge clk) begin
-        x_reg[stage+1] <= x_out;
-        y_reg[stage+1] <= y_out;
-        z_reg[stage+1] <= z_out;
+        x_reg[stage]      <= x_mid + (y_mid >>> SECOND);
+        y_reg[stage]      <= y_mid - (x_mid >>> SECOND);
+        z_reg[stage]      <= z_mid + arctan(SECOND);
+        x_down_reg[stage] <= x_mid - (y_mid >>> SECOND);
+        y_down_reg[stage] <= y_mid + (x_mid >>> SECOND);
+        z_down_reg[stage] <= z_mid - arctan(SECOND);
+        down_reg[stage]   <= y_mid[IW-1];
       end
     end
   endgenerate
+
+  // LAST ROTATION
+  wire last_down = down_reg[STAGES-1] ? y_down_reg[STAGES-1][IW-1] : y_reg[STAGES-1][IW-1];
+  wire [ANGLE_W-1:0] z_last = down_reg[STAGES-1] ? z_down_reg[STAGES-1] : z_reg[STAGES-1];
+
+  always @(posedge clk) begin
+    if (!last_down) begin
+      z_reg[STAGES] <= z_last + arctan(ITERATIONS - 1);
+    end else begin
+      z_reg[STAGES] <= z_last - arctan(ITERATIONS - 1);
+    end
+  end
 
   assign m_valid = valid_reg[STAGES];
   assign m_angle = z_reg[STAGES];

@@ -117,8 +117,11 @@ It is recorded only.
 CORDIC
 ------
 
-``agc_cordic`` is a vectoring CORDIC with 20 iterations, two per pipeline stage after a
-half-plane fold, and a latency of 11 cycles at one operation per cycle. Inputs are
+``agc_cordic`` is a vectoring CORDIC with 20 iterations and a latency of 11 cycles at
+one operation per cycle. The first stage holds the half-plane fold and the first
+iteration, the nine middle stages two iterations each and the last stage the 20th
+iteration, which only changes the angle. A middle stage registers both outcomes of its
+second iteration and the next stage picks one by the registered sign. Inputs are
 20-bit signed and six guard bits are carried. Its unit test
 (``dv/unit/cordic``) checks 2010 vectors, axes and the fold included, against
 ``atan2`` within 16 units of 2^-24 cycle and the fixed latency.
