@@ -33,6 +33,7 @@ module agc_fw_weight_cell (
   localparam signed [6:0] K_TOP = 7'sd14;
 
   integer index;
+  integer step;
 
   // UNPACK
   wire signed [BIN_W-1:0] h_re[0:3];
@@ -108,13 +109,25 @@ module agc_fw_weight_cell (
   reg [G_W-1:0] sig3_reg;
   reg signed [6:0] k3_reg;
 
+  // A right shift is taken on the 19-bit value before the rounding LSB is added. Shifts of
+  // 36 and more are written out because the rounding constant leaves the 36-bit range there.
+  localparam N_W = BIN_W + 1;
+  localparam signed [N_W-1:0] N_ONE = 1;
+
   function automatic signed [HP_W-1:0] normalize(input signed [BIN_W-1:0] value,
                                                  input signed [6:0] k);
     reg signed [SH_W-1:0] wide;
+    reg signed [ N_W-1:0] narrow;
     begin
-      wide = {{(SH_W - BIN_W) {value[BIN_W-1]}}, value};
-      if (k > 0) begin
-        wide = (wide + (1 <<< (k - 1))) >>> k;
+      wide   = {{(SH_W - BIN_W) {value[BIN_W-1]}}, value};
+      narrow = {value[BIN_W-1], value};
+      if (k > 7'sd36) begin
+        wide = {SH_W{value[BIN_W-1]}};
+      end else if (k == 7'sd36) begin
+        wide = {SH_W{~value[BIN_W-1]}};
+      end else if (k > 0) begin
+        narrow = ((narrow >>> (k - 1)) + N_ONE) >>> 1;
+        wide   = {{(SH_W - N_W) {narrow[N_W-1]}}, narrow};
       end else begin
         wide = wide <<< (-k);
       end
@@ -343,55 +356,101 @@ module agc_fw_weight_cell (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // STAGE 9, BIAS PRODUCTS
-  // (A H)_ss = sum_c Re(A[s][c] H[c][s]), entry 2c + s of H.
-  reg signed [QP_W-1:0] qp9[0:7];
+  // (A H)_ss = sum_c Re(A[s][c] H[c][s]), entry 2c + s of H. The bias path has slack
+  // until the reciprocal is out, so its products are taken in 16-bit slices of A and
+  // summed over stages 10 to 12.
+  localparam SLICE_W = 16;
+  localparam QS_P_W = SLICE_W + HP_W + 1;  // one slice product
+  localparam QS_S_W = QS_P_W + 2;  // four slice products
+
+  reg signed [QS_P_W-1:0] qs9[0:23];  // product n, slice j at 3n + j
   reg signed [A_W-1:0] a9_re[0:3];
   reg signed [A_W-1:0] a9_im[0:3];
   reg signed [6:0] k9_reg;
 
+  function automatic signed [QS_P_W-1:0] slice_product(
+      input signed [A_W-1:0] value, input [1:0] slice, input signed [HP_W-1:0] factor);
+    begin
+      if (slice == 2'd2) begin
+        slice_product = $signed(value[A_W-1:2*SLICE_W]) * factor;
+      end else if (slice == 2'd1) begin
+        slice_product = $signed({1'b0, value[2*SLICE_W-1:SLICE_W]}) * factor;
+      end else begin
+        slice_product = $signed({1'b0, value[SLICE_W-1:0]}) * factor;
+      end
+    end
+  endfunction
+
   always @(posedge clk) begin
     for (index = 0; index < 4; index = index + 1) begin
-      qp9[2*index]   <= a8_re[index] * hp8_re[2*index[0]+index[1]];
-      qp9[2*index+1] <= a8_im[index] * hp8_im[2*index[0]+index[1]];
-      a9_re[index]   <= a8_re[index];
-      a9_im[index]   <= a8_im[index];
+      for (step = 0; step < 3; step = step + 1) begin
+        qs9[6*index+step]   <= slice_product(a8_re[index], step[1:0], hp8_re[2*index[0]+index[1]]);
+        qs9[6*index+3+step] <= slice_product(a8_im[index], step[1:0], hp8_im[2*index[0]+index[1]]);
+      end
+      a9_re[index] <= a8_re[index];
+      a9_im[index] <= a8_im[index];
     end
     k9_reg <= k8_reg;
   end
 
-  // STAGE 10, BIAS SUMS
-  reg [Q_W-1:0] q10[0:1];
-  reg signed [Q_W-1:0] q_sum[0:1];
+  // STAGE 10, SLICE SUMS
+  // Stream s adds products 4s and 4s + 2 and subtracts 4s + 1 and 4s + 3.
+  reg signed [QS_S_W-1:0] qs10[0:5];  // stream s, slice j at 3s + j
 
-  always @(*) begin
+  function automatic signed [QS_S_W-1:0] widen_slice(input signed [QS_P_W-1:0] value);
+    begin
+      widen_slice = {{(QS_S_W - QS_P_W) {value[QS_P_W-1]}}, value};
+    end
+  endfunction
+
+  always @(posedge clk) begin
     for (index = 0; index < 2; index = index + 1) begin
-      q_sum[index] = {{2{qp9[4*index][QP_W-1]}}, qp9[4*index]} -
-          {{2{qp9[4*index+1][QP_W-1]}}, qp9[4*index+1]} +
-          {{2{qp9[4*index+2][QP_W-1]}}, qp9[4*index+2]} -
-          {{2{qp9[4*index+3][QP_W-1]}}, qp9[4*index+3]};
+      for (step = 0; step < 3; step = step + 1) begin
+        qs10[3*index+step] <= widen_slice(qs9[12*index+step]) - widen_slice(qs9[12*index+3+step]) +
+            widen_slice(qs9[12*index+6+step]) - widen_slice(qs9[12*index+9+step]);
+      end
+    end
+  end
+
+  // STAGES 11 AND 12, BIAS SUMS
+  reg signed [Q_W-1:0] q11_low[0:1];
+  reg signed [QS_S_W-1:0] q11_top[0:1];
+  reg signed [Q_W-1:0] q12[0:1];
+
+  function automatic signed [Q_W-1:0] widen_sum(input signed [QS_S_W-1:0] value);
+    begin
+      widen_sum = {{(Q_W - QS_S_W) {value[QS_S_W-1]}}, value};
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    for (index = 0; index < 2; index = index + 1) begin
+      q11_low[index] <= widen_sum(qs10[3*index]) + (widen_sum(qs10[3*index+1]) <<< SLICE_W);
+      q11_top[index] <= qs10[3*index+2];
+      q12[index] <= q11_low[index] + (widen_sum(q11_top[index]) <<< (2 * SLICE_W));
     end
   end
 
   // ALIGN WITH THE RECIPROCAL
   localparam A_DELAY = RECIP_LAT - 1;
-  localparam Q_DELAY = RECIP_LAT - 2;
+  localparam Q_DELAY = RECIP_LAT - 5;
   reg signed [A_W-1:0] a_line_re[0:A_DELAY-1][0:3];
   reg signed [A_W-1:0] a_line_im[0:A_DELAY-1][0:3];
+  reg [Q_W-1:0] q13[0:1];
   reg [Q_W-1:0] q_line[0:Q_DELAY-1][0:1];
   reg signed [6:0] k_line[0:A_DELAY-1];
-  integer step;
 
   always @(posedge clk) begin
     for (index = 0; index < 2; index = index + 1) begin
-      q10[index] <= q_sum[index][Q_W-1] ? {Q_W{1'b0}} : q_sum[index];
+      q13[index] <= q12[index][Q_W-1] ? {Q_W{1'b0}} : q12[index];
     end
     for (index = 0; index < 4; index = index + 1) begin
       a_line_re[0][index] <= a9_re[index];
       a_line_im[0][index] <= a9_im[index];
     end
     k_line[0] <= k9_reg;
-    q_line[0][0] <= q10[0];
-    q_line[0][1] <= q10[1];
+    q_line[0][0] <= q13[0];
+    q_line[0][1] <= q13[1];
     for (step = 1; step < A_DELAY; step = step + 1) begin
       for (index = 0; index < 4; index = index + 1) begin
         a_line_re[step][index] <= a_line_re[step-1][index];
@@ -424,8 +483,17 @@ module agc_fw_weight_cell (
   localparam signed [6:0] Q_OFFSET = 17 - G_DROP;
   localparam [QS_W-1:0] QT_MAX = (1 << QT_W) - 1;
 
-  reg signed [P_W-1:0] p16_re[0:3];
-  reg signed [P_W-1:0] p16_im[0:3];
+  localparam PART_W = 2 * M_W + 1;
+  localparam TOP_W = A_W - 2 * M_W;
+
+  // The weight product is taken in three 16-bit slices of the adjugate entry and added in
+  // stage 17, because the whole product does not fit one cycle.
+  reg signed [PART_W-1:0] low16_re[0:3];
+  reg signed [PART_W-1:0] low16_im[0:3];
+  reg signed [PART_W-1:0] mid16_re[0:3];
+  reg signed [PART_W-1:0] mid16_im[0:3];
+  reg signed [TOP_W+M_W:0] top16_re[0:3];
+  reg signed [TOP_W+M_W:0] top16_im[0:3];
   reg [QT_W-1:0] qt16[0:1];
   reg [M_W-1:0] m16_reg;
   reg [5:0] e16_reg;
@@ -447,8 +515,12 @@ module agc_fw_weight_cell (
 
   always @(posedge clk) begin
     for (index = 0; index < 4; index = index + 1) begin
-      p16_re[index] <= a_al_re[index] * $signed({1'b0, recip_mant});
-      p16_im[index] <= a_al_im[index] * $signed({1'b0, recip_mant});
+      low16_re[index] <= $signed({1'b0, a_al_re[index][M_W-1:0]}) * $signed({1'b0, recip_mant});
+      low16_im[index] <= $signed({1'b0, a_al_im[index][M_W-1:0]}) * $signed({1'b0, recip_mant});
+      mid16_re[index] <= $signed({1'b0, a_al_re[index][2*M_W-1:M_W]}) * $signed({1'b0, recip_mant});
+      mid16_im[index] <= $signed({1'b0, a_al_im[index][2*M_W-1:M_W]}) * $signed({1'b0, recip_mant});
+      top16_re[index] <= $signed(a_al_re[index][A_W-1:2*M_W]) * $signed({1'b0, recip_mant});
+      top16_im[index] <= $signed(a_al_im[index][A_W-1:2*M_W]) * $signed({1'b0, recip_mant});
     end
     for (index = 0; index < 2; index = index + 1) begin
       qt16[index] <= (q_shifted[index] > QT_MAX) ? QT_MAX[QT_W-1:0] : q_shifted[index][QT_W-1:0];
@@ -458,28 +530,26 @@ module agc_fw_weight_cell (
     k16_reg <= k_al;
   end
 
-  // STAGE 17, WEIGHT MAGNITUDE AND BIAS PRODUCT
-  reg [P_W-2:0] p_mask;
-  reg [P_W-2:0] mask17_reg;
+  // STAGE 17, WEIGHT PRODUCT AND BIAS PRODUCT
   reg signed [P_W-1:0] p17_re[0:3];
   reg signed [P_W-1:0] p17_im[0:3];
   reg [QT_W+M_W-1:0] bp17[0:1];
   reg [5:0] e17_reg;
   reg signed [6:0] k17_reg;
 
-  always @(*) begin
-    p_mask = {(P_W - 1) {1'b0}};
-    for (index = 0; index < 4; index = index + 1) begin
-      p_mask = p_mask | (p16_re[index][P_W-2:0] ^ {(P_W - 1) {p16_re[index][P_W-1]}}) |
-          (p16_im[index][P_W-2:0] ^ {(P_W - 1) {p16_im[index][P_W-1]}});
+  function automatic signed [P_W-1:0] slices(
+      input signed [PART_W-1:0] low, input signed [PART_W-1:0] mid, input signed [TOP_W+M_W:0] top);
+    begin
+      slices = {{(P_W - PART_W) {low[PART_W-1]}}, low} +
+          ({{(P_W - PART_W) {mid[PART_W-1]}}, mid} <<< M_W) +
+          ({{(P_W - TOP_W - M_W - 1) {top[TOP_W+M_W]}}, top} <<< (2 * M_W));
     end
-  end
+  endfunction
 
   always @(posedge clk) begin
-    mask17_reg <= p_mask;
     for (index = 0; index < 4; index = index + 1) begin
-      p17_re[index] <= p16_re[index];
-      p17_im[index] <= p16_im[index];
+      p17_re[index] <= slices(low16_re[index], mid16_re[index], top16_re[index]);
+      p17_im[index] <= slices(low16_im[index], mid16_im[index], top16_im[index]);
     end
     for (index = 0; index < 2; index = index + 1) begin
       bp17[index] <= qt16[index] * m16_reg;
@@ -489,6 +559,7 @@ module agc_fw_weight_cell (
   end
 
   // STAGE 18, WEIGHT EXPONENT
+  reg [P_W-2:0] p_mask;
   reg [P_LEAD_W-1:0] lead_p;
   reg [P_LEAD_W-1:0] lead18_reg;
   reg zero18_reg;
@@ -499,9 +570,14 @@ module agc_fw_weight_cell (
   reg signed [6:0] k18_reg;
 
   always @(*) begin
+    p_mask = {(P_W - 1) {1'b0}};
+    for (index = 0; index < 4; index = index + 1) begin
+      p_mask = p_mask | (p17_re[index][P_W-2:0] ^ {(P_W - 1) {p17_re[index][P_W-1]}}) |
+          (p17_im[index][P_W-2:0] ^ {(P_W - 1) {p17_im[index][P_W-1]}});
+    end
     lead_p = {P_LEAD_W{1'b0}};
     for (index = 0; index < P_W - 1; index = index + 1) begin
-      if (mask17_reg[index]) begin
+      if (p_mask[index]) begin
         lead_p = index[P_LEAD_W-1:0];
       end
     end
@@ -509,7 +585,7 @@ module agc_fw_weight_cell (
 
   always @(posedge clk) begin
     lead18_reg <= lead_p;
-    zero18_reg <= (mask17_reg == {(P_W - 1) {1'b0}});
+    zero18_reg <= (p_mask == {(P_W - 1) {1'b0}});
     for (index = 0; index < 4; index = index + 1) begin
       p18_re[index] <= p17_re[index];
       p18_im[index] <= p17_im[index];
@@ -523,21 +599,23 @@ module agc_fw_weight_cell (
 
   // STAGE 19, WEIGHT MANTISSA AND SHIFT
   localparam signed [8:0] SHIFT_BASE = G_DROP + 16;
-  localparam signed [P_W:0] W_MAX = (1 <<< (BIN_W - 1)) - 1;
-  localparam signed [P_W:0] W_MIN = -(1 <<< (BIN_W - 1));
+
+  // Every value is below 2^(lead + 1) in magnitude, so the value shifted to put bit lead at
+  // BIN_W - 1 fits BIN_W + 1 bits. The shift comes first and the rounding adds one LSB of
+  // that narrow result, which equals rounding the full product.
+  localparam T_W = BIN_W + 1;
+  localparam PAD_W = BIN_W - 1;
+  localparam signed [T_W:0] W_MAX = (1 <<< (BIN_W - 1)) - 1;
 
   function automatic [BIN_W-1:0] mantissa(input signed [P_W-1:0] value, input [P_LEAD_W-1:0] lead);
-    reg signed [P_W:0] wide;
+    reg signed [P_W+PAD_W-1:0] aligned;
+    reg signed [T_W:0] rounded;
     begin
-      wide = {value[P_W-1], value};
-      if (lead > 7'd16) begin
-        wide = (wide + (1 <<< (lead - 7'd17))) >>> (lead - 7'd16);
-      end else begin
-        wide = wide <<< (7'd16 - lead);
-      end
-      if (wide > W_MAX) mantissa = W_MAX[BIN_W-1:0];
-      else if (wide < W_MIN) mantissa = W_MIN[BIN_W-1:0];
-      else mantissa = wide[BIN_W-1:0];
+      aligned = $signed({value, {PAD_W{1'b0}}}) >>> lead;
+      rounded = {aligned[T_W-1], aligned[T_W-1:0]} + {{T_W{1'b0}}, (lead > PAD_W - 1)};
+      rounded = rounded >>> 1;
+      if (rounded > W_MAX) mantissa = W_MAX[BIN_W-1:0];
+      else mantissa = rounded[BIN_W-1:0];
     end
   endfunction
 

@@ -134,6 +134,10 @@ is never below ``k_N = -((32 - lead(v)) >> 1)``, which keeps the noise term belo
   ``[2^16, 2^17)`` and a per-subcarrier shift ``s = 20 + e + k - lead(P)``, clamped to
   ``0 .. 63`` (63 when the channel is zero)
 
+The products ``P = A m`` and ``(A H')_ss`` are 49 x 16 bits. Each is taken in three
+16-bit slices of ``A``, and the slices are added in later stages (the bias over the
+stages that wait for the reciprocal), so the cell keeps its latency of 19 cycles.
+
 A W memory word holds, per lane, ``W_m`` (stream ``s``, chain ``c`` at entry
 ``2s + c``) and ``s``. The apply array computes
 ``X_s = sat18((sum_c W_m[s][c] Y_q[c] + 2^(s-1)) >> s)``.
