@@ -67,8 +67,16 @@ module agc_chan_est_acc #(
   reg  [     POS_W-1:0] capture_end_reg;
   reg  [     POS_W-1:0] lag_base_reg;
   reg  [    ADDR_W-1:0] word_mask_reg;
+  reg                   window_open_reg;
+  reg                   copy2_open_reg;
+  reg  [       POS_W:0] copy2_from_reg;
+  reg  [       POS_W:0] last_from_reg;
   wire [     POS_W-1:0] cef_len = {{(POS_W - 1) {1'b0}}, 1'b1} << cef_log2;
   wire [     POS_W-1:0] final_start = large_cef ? 16'd17 * cef_len : 16'd7 * cef_len;
+  wire [     POS_W-1:0] window_len = 16'd8 * cef_len;
+  wire [     POS_W-1:0] copy2_start = 16'd10 * cef_len;
+  wire [     POS_W-1:0] copy2_end = 16'd18 * cef_len;
+  wire [     POS_W-1:0] capture_end = (large_cef ? 16'd18 * cef_len : 16'd8 * cef_len) - 16'd1;
   // Only the low bits of these values are needed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [     POS_W-1:0] cef_words = cef_len >> 3;
@@ -76,14 +84,18 @@ module agc_chan_est_acc #(
 
   always @(posedge clk) begin
     start_idx_reg <= cef_idx + {15'd0, cef_len, 1'b0} - 32'd1 - {26'd0, pre_lags};
-    window_len_reg <= 16'd8 * cef_len;
-    copy2_start_reg <= 16'd10 * cef_len;
-    copy2_end_reg <= 16'd18 * cef_len;
+    window_len_reg <= window_len;
+    copy2_start_reg <= copy2_start;
+    copy2_end_reg <= copy2_end;
     first_seg_end_reg <= cef_len;
     final_start_reg <= final_start;
-    capture_end_reg <= (large_cef ? 16'd18 * cef_len : 16'd8 * cef_len) - 16'd1;
+    capture_end_reg <= capture_end;
     lag_base_reg <= final_start + {10'd0, pre_lags};
     word_mask_reg <= cef_words[ADDR_W-1:0] - 5'd1;
+    window_open_reg <= $signed(window_len) > 0;
+    copy2_open_reg <= $signed(copy2_end) > $signed(copy2_start);
+    copy2_from_reg <= $signed({copy2_start[POS_W-1], copy2_start}) - 17'sd7;
+    last_from_reg <= $signed({capture_end[POS_W-1], capture_end}) - 17'sd7;
   end
 
   // LANE CONTROL
@@ -134,12 +146,22 @@ module agc_chan_est_acc #(
   end
 
   // CAPTURE STATE
-  reg  cap_active_reg;
-  reg  cap_started_reg;
-  wire touches = |lane_in;
+  reg cap_active_reg;
+  reg cap_started_reg;
+
+  // The beat tests compare pos with bounds moved by the seven lanes. This equals testing
+  // every lane but keeps the lane adders off the path to the capture state.
+  wire signed [POS_W:0] pos_ext = {pos[POS_W-1], pos};
+  wire copy1_low = pos >= -16'sd7;
+  wire copy1_high = pos < $signed(window_len_reg);
+  wire copy2_low = pos_ext >= $signed(copy2_from_reg);
+  wire copy2_high = pos < $signed(copy2_end_reg);
+  wire touches_copy1 = window_open_reg && copy1_low && copy1_high;
+  wire touches_copy2 = large_cef && copy2_open_reg && copy2_low && copy2_high;
+  wire touches = touches_copy1 || touches_copy2;
   wire accept = cap_active_reg && slot_valid && touches;
   wire late = accept && !cap_started_reg && (pos > 0);
-  wire last_beat = accept && (pos + 16'sd7 >= $signed(capture_end_reg));
+  wire last_beat = accept && (pos_ext >= $signed(last_from_reg));
 
   always @(posedge clk) begin
     if (!rst_n || cap_flush) begin
