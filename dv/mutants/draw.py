@@ -12,7 +12,9 @@ import subprocess
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv/mutants/mutants.tsv")
-HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
+HEADER = ("# Deliberate test bugs. Each row is applied to a copy of the tree by run.py, never "
+          "to the product. Drawn by draw.py.\n"
+          "id\tunit\tfile\tline\tclass\told\tnew\ttest\n")
 
 # Fault operators, tried in this order.
 OPERATORS = [
@@ -99,7 +101,8 @@ def main():
     existing = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
-            existing = [line.rstrip("\n").split("\t") for line in handle][1:]
+            existing = [line.rstrip("\n").split("\t") for line in handle
+                        if not line.startswith("#")][1:]
     taken = {(row[2], row[3]) for row in existing}
 
     pool = [row for row in candidates(units) if (row[1], str(row[2])) not in taken]

@@ -15,8 +15,9 @@ COPY_ITEMS = ["rtl", "dv", "tools", "Makefile"]
 
 def load_rows():
     with open(TABLE) as handle:
-        header = handle.readline().rstrip("\n").split("\t")
-        return [dict(zip(header, line.rstrip("\n").split("\t"))) for line in handle if line.strip()]
+        lines = [line.rstrip("\n") for line in handle if line.strip() and not line.startswith("#")]
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:]]
 
 
 def load_waived():
@@ -45,9 +46,11 @@ def run_mutant(args, row):
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    # The drawn line may have moved since the draw; take the nearest exact match.
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return row["id"], "line gone", ""
+    number = min(matches, key=lambda index: abs(index - (int(row["line"]) - 1)))
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
