@@ -47,7 +47,7 @@ def candidates(units):
             for number, text in enumerate(lines, 1):
                 # Skip reset branches and loop headers: a reset value only moves the
                 # start state, and a broken loop bound hangs instead of failing.
-                if "if (!rst_n)" in text:
+                if "if (!rst_n" in text:
                     reset_depth = 6
                     continue
                 if reset_depth:
@@ -123,7 +123,7 @@ def main():
                     chosen.append(by_unit[unit].pop(0))
                     picked += 1
 
-    next_id = len(existing) + 1
+    next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     with open(TABLE, "a" if existing else "w") as handle:
         if not existing:
             handle.write(HEADER)
