@@ -168,34 +168,40 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 339
    * - ``synth-unit``
      - ``agc_detector``
-     - 43,982
-     - 9,446
-     - -167
-     - 72
+     - 44,965
+     - 9,963
+     - 19
+     - 84
    * - ``synth-unit``
      - ``agc_cfo_sco_est``
-     - 27,992
-     - 3,699
-     - -232
-     - 8
+     - 30,712
+     - 4,437
+     - 142
+     - 315
+   * - ``synth-unit``
+     - ``agc_cordic``
+     - 5,967
+     - 1,294
+     - 394
+     - 532
    * - ``synth-unit``
      - ``agc_frame_seq``
-     - 6,301
-     - 1,504
-     - 64
-     - 13
+     - 6,284
+     - 1,505
+     - 69
+     - 14
    * - ``synth-unit``
      - ``agc_front_end``
-     - 737,182
-     - 181,606
-     - -60
-     - 155
+     - 742,532
+     - 183,343
+     - -160
+     - 59
    * - ``synth-unit``
      - ``agc_chan_est``
-     - 105,511
-     - 15,982
-     - -88
-     - 84
+     - 105,565
+     - 15,983
+     - -77
+     - 30
    * - ``synth-unit``
      - ``agc_denoise``
      - 74,729
@@ -204,28 +210,28 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 262
    * - ``synth-unit``
      - ``agc_fft512``
-     - 109,494
-     - 27,200
-     - 199
-     - 479
+     - 114,294
+     - 28,400
+     - 694
+     - 870
    * - ``synth-unit``
      - ``agc_ifft512``
-     - 128,070
-     - 31,863
-     - -52
-     - 207
+     - 133,435
+     - 33,167
+     - 444
+     - 742
    * - ``synth-unit``
      - ``agc_fft_weights``
-     - 1,451,312
-     - 283,001
-     - -523
-     - 88
+     - 1,469,305
+     - 296,033
+     - -324
+     - 144
    * - ``synth-unit``
      - ``agc_eq_demap``
-     - 467,043
-     - 88,388
-     - -98
-     - 227
+     - 472,858
+     - 89,040
+     - 118
+     - 172
 
 Layout of ``agc_frame_seq`` was run from an earlier netlist of the unit (5,760
 cells, 1,466 flops, 917 ps in the timer), with the flow command given under Layout
@@ -257,52 +263,29 @@ that already does not fit.
 Failing paths
 -------------
 
-Seven runs miss the clock in the timer. The RTL is to be fixed, and the clock stays
-at 4545 ps.
+A first round of RTL changes closed the paths of the detector, the CFO and SCO
+estimator, the CORDIC, the twiddle multiply of both FFT engines and the equalizer.
+Three units still miss the clock in the timer, and the clock stays at 4545 ps.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - start point
-     - end point
-     - levels
+     - worst path
      - WNS
    * - ``agc_fft_weights``
-     - ``u_recip.m_mant`` in the MMSE weight cell
-     - ``p16_im`` of the same cell
-     - 101
-     - -523
-   * - ``agc_cfo_sco_est``
-     - input ``cfg_stf_th``
-     - ``pass_rhs_reg``
-     - 63
-     - -232
-   * - ``agc_detector``
-     - input ``c_xc``
-     - ``mag1_reg``
-     - 49
-     - -167
-   * - ``agc_eq_demap``
-     - ``wi_reg`` of IFFT twiddle stage 3
-     - ``ri_reg`` of the same lane
-     - 54
-     - -98
-   * - ``agc_chan_est``
-     - input ``slot_tag``
-     - ``u_acc.cap_active_reg``
-     - 57
-     - -88
+     - ``g00 * g11`` determinant product (30 by 30 bits) in lane 7 of the 2x2 weight
+       cell; the other lanes pass
+     - -324
    * - ``agc_front_end``
-     - CORDIC ``y_reg[7]`` of ``u_cfo_sco_est``
-     - CORDIC ``y_reg[8]``
-     - 64
-     - -60
-   * - ``agc_ifft512``
-     - ``wr_reg`` of twiddle stage 6
-     - ``rr_reg`` of the same lane
-     - 60
-     - -52
+     - ``u_detector.ver_valid_reg`` to ``u_cfo_sco_est.target_reg``, across two units
+     - -160
+   * - ``agc_chan_est``
+     - ``nvar_shift_reg`` to the noise variance of ``agc_chan_est_stats``
+     - -77
+
+The 4x4 weight cell (``agc_fw_quad_cell``) still has 23 by 23-bit products in one
+stage and has not been synthesized on its own.
 
 Not yet run
 -----------
