@@ -68,8 +68,9 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | first LLR after the last CEF sample (clean cases, worst) | 287 cycles | 581 cycles | 300 / 700 | `make test` |
 | input beats lost, `tready` low outside reset (every top-level case) | 0 | 0 | 0 | `make test` |
 | 64-QAM, 64 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make test` |
-| 64-QAM, 256 blocks, sink stalled 128 of every 1024 cycles | lossless | see known issues | lossless | `make test` |
-| 64-QAM, 256 blocks, sink always ready | no gap, no overflow | | no gap, no overflow | `make test` |
+| 64-QAM, 4096 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make measure` |
+| 64-QAM, 256 blocks, sink stalled 128 of every 1024 cycles | lossless | lossless | lossless | `make test` |
+| 64-QAM, 256 blocks, sink always ready | no gap, no overflow | no gap, no overflow | no gap, no overflow | `make test` |
 | 16-QAM at 20.4 dB: RTL BER against the model's BER 0.5 dB lower | 119 ppm against 313 ppm | not run | RTL not above model | `make test` |
 | 64-QAM at 25.1 dB: RTL BER against the model's BER 0.5 dB lower | 207 ppm against 417 ppm | not run | RTL not above model | `make test` |
 | noise-only input, 10^6 samples | no frame started | no frame started | at most 1 false start per 10^7 | `make test` |
