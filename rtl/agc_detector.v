@@ -537,12 +537,13 @@ module agc_detector (
   reg [IDX_W-1:0] pre_idx_reg;
   reg false_start_reg;
   reg recurred_reg;
+  reg fresh_reg;  // the candidate has not been checked yet
+  reg rescan_reg;  // the running scan was started by a check
 
   wire [5:0] beat_phase = {tag9_reg[5:3], max_lane9_reg} - {5'd0, max_back9_reg};
   wire row_match = valid9_reg && (tag9_reg[5:3] == phase_reg[5:3]);
   wire [CNT_W-1:0] count_at = count9_reg[CNT_W*phase_reg[2:0]+:CNT_W];
   wire [1:0] offset_at = offset9_reg[2*phase_reg[2:0]+:2];
-  wire [5:0] centre_phase = phase_reg + {{4{offset_at[1]}}, offset_at};
   wire [CNT_W-1:0] verify_count = {2'b00, cfg_kv} + 1'b1;
   wire beat_better = max_any9_reg && (!best_any_reg || max_p9_reg > best_max_reg);
   wire [IDX_W-1:0] pre_position = tag9_reg + {29'd0, reach_lane9_reg} +
@@ -568,6 +569,8 @@ module agc_detector (
       pre_idx_reg     <= {IDX_W{1'b0}};
       false_start_reg <= 1'b0;
       recurred_reg    <= 1'b0;
+      fresh_reg       <= 1'b0;
+      rescan_reg      <= 1'b0;
     end else begin
       ver_valid_reg   <= 1'b0;
       pk_valid_reg    <= 1'b0;
@@ -600,6 +603,7 @@ module agc_detector (
               scan_max_reg   <= max_p9_reg;
               scan_phase_reg <= beat_phase;
               scan_left_reg  <= 4'd8;
+              rescan_reg     <= 1'b0;
               state_reg      <= ST_SCAN;
             end
           end
@@ -609,6 +613,7 @@ module agc_detector (
               state_reg    <= ST_CAND;
               best_any_reg <= 1'b0;
               recurred_reg <= 1'b0;
+              fresh_reg    <= !rescan_reg;
               if (max_any9_reg && max_p9_reg > scan_max_reg) phase_reg <= beat_phase;
               else phase_reg <= scan_phase_reg;
             end else if (max_any9_reg && max_p9_reg > scan_max_reg) begin
@@ -621,12 +626,18 @@ module agc_detector (
           ST_CAND: begin
             if (row_match) begin
               best_any_reg <= 1'b0;
+              fresh_reg    <= 1'b0;
               if (count_at >= 6'd2) recurred_reg <= 1'b1;
 
-              // A count of 1 means the candidate had no peak in the period it was taken from,
-              // so it may sit one sample off the first L-STF peak. Move it onto the largest M.
-              if (count_at == 6'd1 && offset_at != 2'b00) begin
-                phase_reg <= centre_phase;
+              // A first check with a count of 1, or of 2 with a larger neighbour, means the
+              // candidate was set on noise next to the L-STF. Scan again from this beat.
+              if (fresh_reg && count_at < verify_count &&
+                  (count_at == 6'd1 || (count_at == 6'd2 && offset_at != 2'b00))) begin
+                state_reg      <= ST_SCAN;
+                scan_max_reg   <= max_any9_reg ? max_p9_reg : {P_W{1'b0}};
+                scan_phase_reg <= max_any9_reg ? beat_phase : phase_reg;
+                scan_left_reg  <= 4'd8;
+                rescan_reg     <= 1'b1;
               end else if (count_at >= verify_count) begin
                 state_reg     <= ST_LOCK;
                 ver_valid_reg <= 1'b1;
@@ -637,6 +648,7 @@ module agc_detector (
               end else if (count_at == {CNT_W{1'b0}}) begin
                 false_start_reg <= recurred_reg;
                 recurred_reg    <= 1'b0;
+                fresh_reg       <= 1'b1;
                 if (beat_better) phase_reg <= beat_phase;
                 else if (best_any_reg) phase_reg <= best_phase_reg;
                 else state_reg <= ST_SEARCH;

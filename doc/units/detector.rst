@@ -82,12 +82,16 @@ and ``n_m = n_f`` otherwise (eq. 8). The candidate is held as its phase
 
 In CAND, every update of the candidate's counter is a check:
 
-- if the counter is 1 and ``M`` of ``n_m - 1`` or ``n_m + 1`` is larger than ``M[n_m]``
-  in this period, the candidate moves to that sample (the neighbour choice of
-  ``pre_idx``). A count of 1 means that no peak was found near the candidate in the
-  period it was taken from. Such a candidate was set on noise and can lie one sample
-  from the first L-STF peak, whose hits it would still count. It is checked again at
-  its new phase;
+- at the candidate's first check, a counter below ``K_V + 1`` that is 1, or 2 with ``M``
+  of ``n_m - 1`` or ``n_m + 1`` larger than ``M[n_m]``, starts the scan again from the
+  checking beat. The
+  new candidate is the largest ``P`` of that scan, and it is not scanned again. A count
+  of 1 means that no peak was found near the candidate in its own period, and a count of
+  2 with a larger neighbour means that a noise peak one period before the L-STF was
+  followed by the first L-STF peak one sample away. Either way the candidate was set on
+  noise next to the L-STF, and it can lie one sample from the peak or, at a CFO near the
+  64-chip ambiguity limit, on a sidelobe four samples before it that recurs above the
+  verify threshold. A re-arm after a failed check counts as a new candidate;
 - otherwise, if the counter is at least ``K_V + 1`` (``K_V`` = DET1[3:0]), the candidate is
   verified, which means the main tone and ``K_V`` recurrences, and the state is LOCK;
 - if the counter is 0, the candidate fails and the detector re-arms on the best peak of
@@ -99,9 +103,11 @@ In CAND, every update of the candidate's counter is a check:
   the state is SEARCH.
 
 Because the re-armed candidate lies in the eight beats ending with the check, its next
-update comes in a later beat and no check is lost. A candidate that has recurred is
-never moved, so a one-sample step of the peak later in the L-STF leaves its phase
-as it was.
+update comes in a later beat and no check is lost. A candidate is moved only by a
+failed check or at a first check with a count of at most 2, so a one-sample step of
+the peak later in the L-STF leaves its phase as it was. The scan spans more than a
+period, so a candidate taken on the first L-STF peak is often first checked two periods
+after it, with a count of 3, and a step after the second period is kept as well.
 
 Locked state and reports
 ------------------------

@@ -23,6 +23,7 @@ module agc_detector_chk (
     input logic [           4:0] settle_reg
 );
 
+  localparam logic [1:0] ST_SCAN = 2'd1;
   localparam logic [1:0] ST_CAND = 2'd2;
   localparam logic [1:0] ST_LOCK = 2'd3;
 
@@ -35,20 +36,21 @@ module agc_detector_chk (
       phase_reg
   ));
 
-  // a candidate moves without failing only on its first hit, and by one sample
+  // a checked candidate keeps its phase unless it fails, and is scanned again only on a low count
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       state_reg
   ) == ST_CAND && state_reg == ST_CAND && phase_reg != $past(
       phase_reg
-  ) && $past(
+  ) |-> $past(
       count_at
-  ) != 6'd0 |-> $past(
+  ) == 6'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      state_reg
+  ) == ST_CAND && state_reg == ST_SCAN |-> $past(
       count_at
-  ) == 6'd1 && (phase_reg == $past(
-      phase_reg
-  ) + 6'd1 || phase_reg == $past(
-      phase_reg
-  ) - 6'd1));
+  ) == 6'd1 || $past(
+      count_at
+  ) == 6'd2);
 
   // reports only in the locked state or at the verifying check
   assert property (@(posedge clk) disable iff (!rst_n) pk_valid && !ver_valid |-> $past(
