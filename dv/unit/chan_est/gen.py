@@ -18,6 +18,7 @@ ADC_MAX = 2047
 PRE_BEATS = 8
 POST_BEATS = 8
 GAP_BEATS = 16
+STEADY = 1 << 18
 
 ERR_STREAM_COUNT = 2
 ERR_INPUT = 3
@@ -109,6 +110,7 @@ class Build:
         self.exp_taps = []
         self.defaults = default_words()
         self.tag = TAG_BASE
+        self.abort_beat = None
 
     # STIMULUS
     def junk_beat(self):
@@ -164,7 +166,7 @@ class Build:
     # CHANNEL AND CORRELATIONS
     def frame(self, cef_log2=7, pre_lags=16, cir_len=64, large=False, channel=None,
               sigma=0.0, stf_scale=0.0, abort_at=None, extra_error_at=None, late=False,
-              check_invariant=False, golay_words=None):
+              check_invariant=False, golay_words=None, desc_at=None, abort_after_last=None):
         nc, ns = self.nc, self.ns
         large = large and ns > 2
         cfg = list(self.defaults)
@@ -323,7 +325,12 @@ class Build:
         last_sample = first_sample + (18 * n if large else 8 * n) - 1
         desc_beat = 0 if not late else ((first_sample - first_tag) & 0xFFFFFFFF) // LANES + 2
         last_beat = ((last_sample - first_tag) & 0xFFFFFFFF) // LANES
+        if abort_after_last is not None:
+            abort_at = last_beat + abort_after_last
         desc, ctx = self.descriptor(cfg, stf, cef_idx, large)
+        if desc_at is not None:
+            self.ctl[desc_at] |= 1 | (desc << 8) | STEADY
+            desc_beat = None
         abort_code = ERR_PREEMPTED
         error_desc = None
         for beat in range(beats):
@@ -340,11 +347,14 @@ class Build:
                 ctl |= 1 | (desc << 8)
             if abort_at is not None and beat == abort_at:
                 ctl |= (1 << 16) | (abort_code << 24)
+                self.abort_beat = len(self.beats)
             if extra_error_at is not None and beat == extra_error_at:
                 error_desc, error_ctx = self.descriptor(cfg, stf, 0, False, ERR_STREAM_COUNT)
                 ctl |= 1 | (error_desc << 8)
             if beat == last_beat:
                 ctl |= 1 << 17
+            if abort_after_last is not None and last_beat < beat <= abort_at:
+                ctl |= STEADY
             self.add_beat(value, ctl)
 
         # Expected bursts, in descriptor order
@@ -482,6 +492,16 @@ def build(name, chains, streams, out_dir):
     channel = sparse_channel(rng, chains, streams)
     bench.frame(channel=channel, large=large, sigma=6.0, late=True)
     bench.gap()
+
+    # Next descriptor on the beat after an abort, and on the beat before one
+    for offset in (1, -1):
+        channel = sparse_channel(rng, chains, streams)
+        bench.frame(channel=channel, large=large, sigma=6.0, abort_after_last=5)
+        bench.gap()
+        channel = sparse_channel(rng, chains, streams, [(0, 0, -4, complex(90, 30))])
+        bench.frame(channel=channel, large=large, cir_len=16, sigma=8.0,
+                    desc_at=bench.abort_beat + offset)
+        bench.gap()
 
     # Clean frame after all of the above
     channel = sparse_channel(rng, chains, streams, [(0, 0, -1, complex(150, 0))])

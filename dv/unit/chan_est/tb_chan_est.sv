@@ -137,7 +137,8 @@ module chan_est_bench #(
       slot_valid <= 1'b0;
       fe_ctx_valid <= 1'b0;
       fe_ce_abort <= 1'b0;
-      if (beat < beat_count && (steady || $urandom_range(7) != 0)) begin
+      // A beat flagged in ctl[18] follows its predecessor without a bubble.
+      if (beat < beat_count && (steady || ctl_mem[beat][18] || $urandom_range(7) != 0)) begin
         logic [31:0] ctl;
         ctl = ctl_mem[beat];
         slot_valid <= 1'b1;
