@@ -58,3 +58,5 @@ elab:
 clean:
 	rm -rf build
 include syn/syn.mk
+include dv/coverage/coverage.mk
+include dv/formal/formal.mk

@@ -436,3 +436,100 @@ Not covered yet
   build,
 - narrowband interferer, saturated ADC, and a dropout inside the data field,
 - a write in flight when reset is asserted (covered by the register unit test only).
+
+Coverage and formal
+-------------------
+
+Line and branch coverage of the RTL is measured with Verilator on the top-level
+testbench. ``make coverage`` runs ``dv/coverage/run.py``, which builds ``tb_top`` from
+``dv/tb/tb.f`` with line and user coverage, generates every top-level case of the build
+that is not a known issue into ``build/cov/cases/<case>``, runs each one with
+``+verilator+rand+reset+2 +verilator+seed+1`` and merges the data. The summary in
+``build/cov/summary.txt`` lists lines and branches per RTL file and ends with the totals.
+A point counts as hit when any instance of its module hits it. A case folder is reused
+while it is newer than the model and ``cases.json``. The goal is 90 % of lines and
+90 % of branches.
+
+A point is excluded only by a line of ``dv/coverage/exclusions.txt`` (file, line, point
+kind, branch arm, reason). The summary names a rule that matches no point, because an
+RTL edit has moved its line. The only rule so far is the read-during-write arm of
+``agc_ram_1r1w``, which returns X by the contract of the register-file macro.
+
+The first run of the small build covered 28 cases and took 5 min 8 s on 8 jobs
+(242 s of it the Verilator build).
+
+==========  ===============  =======
+measure     hit              result
+==========  ===============  =======
+lines       2386 of 2752     86.7 %
+branches    1146 of 1173     97.7 %
+==========  ===============  =======
+
+Most missed lines are rows of constant tables, which Verilator counts as one line each.
+
+=============================  =====  ========  ====================================
+file                           lines  branches  missed
+=============================  =====  ========  ====================================
+``agc_chan_est_recip.v``       1.6 %  none      253 of 257 reciprocal rows, because
+                                                every case has unit-energy diagonal
+                                                taps
+``agc_denoise_gain.v``         52 %   none      31 gain table rows
+``agc_eq_db_table.v``          54 %   none      60 dB table rows
+``agc_regs.v``                 73 %   92 %      reads of CTRL, STATUS and the IRQ
+                                                words, IRQ clear, counter and active
+                                                word reads (the register unit test
+                                                has them)
+``agc_eq_noise.v``             88 %   88 %      variance floor, normalization shift
+                                                limits
+``agc_eq_output.v``            100 %  86 %      saturation of the GI miss run, abort
+                                                with a pending terminator, lowest
+                                                room on abort
+=============================  =====  ========  ====================================
+
+Without the three tables the lines reach 99 %. We would rather add cases with weak and
+strong channel gains than exclude the tables.
+
+``make formal`` runs every ``.sby`` job of ``dv/formal`` with SymbiYosys into
+``build/formal/<job>`` and prints the number of passed and failed jobs. An undecided
+proof counts as failed. Each job reads the RTL and a property module, and each property
+on the ports also runs in simulation as a concurrent assertion.
+
+===============  ============================  ===================  ======================
+job              design, sizes                 method               result
+===============  ============================  ===================  ======================
+``fifo_flop``    ``agc_fifo_flop``, 4 words    k-induction, depth   proved, 1 s
+                 of 4 bits                     8, Yices
+``status_fifo``  ``agc_regs_status_fifo``, 4   k-induction, depth   proved, 4 s
+                 records                       6, Bitwuzla
+===============  ============================  ===================  ======================
+
+Both proofs follow one word (record) picked by a free input at its push. Its position
+behind the words already stored is counted down on every pop, and at position zero the
+output must be that word (each 64-bit beat in turn for a record). This proves that
+nothing is lost, duplicated or reordered. Shadow counts prove that the level equals
+pushes minus pops, that the open reservations equal grants minus records, and that
+records plus reservations never exceed the depth. A few further assertions on the
+internal pointers let the induction close at a small depth.
+
+The status FIFO proof assumes that a record is pushed only against a reservation.
+Without that rule an unreserved push can take a reserved slot, so the register block
+checks it in simulation (``a_push_reserved``).
+
+=====================================  ==============================================
+proved property                        simulation assertion
+=====================================  ==============================================
+FIFO level, bound, ready and valid     ``agc_fifo_chk``: ``a_count_step``,
+                                       ``a_count_bound``, ``a_ready_full``,
+                                       ``a_no_valid_empty``
+FIFO valid, order, no loss or          ``agc_fifo_order_chk``: ``a_valid_stored``,
+duplicate                              ``a_level``, ``a_order``
+reservations, bound, slot free,        ``agc_regs_chk``: ``a_count_bound``,
+no overflow, valid, last beat          ``a_slot_free``, ``a_no_overflow``,
+                                       ``a_valid_stored``, ``a_last_beat``
+reservation count, record level and    ``agc_status_order_chk``: ``a_reserved_step``,
+record order                           ``a_level``, ``a_order``
+=====================================  ==============================================
+
+The order checkers keep a reference queue and are bound to ``agc_fifo_flop``,
+``agc_fifo_ram`` and ``agc_regs_status_fifo``. The RAM FIFO counts a word before it
+reaches the output, so ``a_valid_stored`` is off there.

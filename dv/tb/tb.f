@@ -10,6 +10,7 @@ dv/checkers/agc_eq_demap_chk.sv
 dv/checkers/agc_fft_chk.sv
 dv/checkers/agc_fft_weights_chk.sv
 dv/checkers/agc_fifo_chk.sv
+dv/checkers/agc_fifo_order_chk.sv
 dv/checkers/agc_frame_seq_chk.sv
 dv/checkers/agc_front_end_chk.sv
 dv/checkers/agc_golay_corr_chk.sv

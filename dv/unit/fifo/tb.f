@@ -4,4 +4,5 @@ rtl/agc_fifo.v
 rtl/agc_fifo_flop.v
 rtl/agc_fifo_ram.v
 dv/checkers/agc_fifo_chk.sv
+dv/checkers/agc_fifo_order_chk.sv
 dv/unit/fifo/tb_fifo.sv
