@@ -140,8 +140,8 @@ First review
      - high
      - The scan and periodicity check keep running in the L-STF; if another phase
        verifies while the locked peak has gone, the frame restarts on it.
-     - ``front_end`` unit test (restart in the L-STF); top-level ``lstf_restart`` and
-       ``strong_echo_lstf`` fail (listed)
+     - ``lstf_restart`` and ``front_end`` unit test (restart in the L-STF);
+       ``strong_echo_lstf`` (an echo's L-STF peaks at another phase must not preempt)
    * - R2-5
      - With the LLR sink stalled, aborted frames keep starting and each needs a
        terminator beat, so the output FIFO eventually has no room for one.

@@ -46,6 +46,11 @@ make test BUILD=small     # unit tests, model self-test, top-level cases of the 
 make test BUILD=large     # the same for the 4x4 build
 make lint BUILD=small     # Verilator -Wall and slang
 make elab BUILD=small     # elaboration check: no latch, loop, undriven or multiply driven net
+make mutants              # deliberate one-line faults, each against its test
+make measure BUILD=small  # long measuring runs outside CI
+make coverage             # line and branch coverage of the small build
+make formal               # bounded and inductive proofs at small sizes
+make synth-unit UNIT=agc_detector   # synthesis of one unit
 ```
 
 The commands of the simulator, synthesis and layout tools sit in `tools/`
@@ -74,6 +79,8 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | 16-QAM at 20.4 dB: RTL BER against the model's BER 0.5 dB lower | 119 ppm against 313 ppm | not run | RTL not above model | `make test` |
 | 64-QAM at 25.1 dB: RTL BER against the model's BER 0.5 dB lower | 207 ppm against 417 ppm | not run | RTL not above model | `make test` |
 | noise-only input, 10^6 samples | no frame started | no frame started | at most 1 false start per 10^7 | `make test` |
+| line and branch coverage, top-level cases | 86.7 % lines, 97.7 % branches | not run | 90 % | `make coverage` |
+| formal proofs (FIFO order, status record reservation) | 2 proved by k-induction | | all proved | `make formal` |
 | synthesis, per unit (cells, slack at the slow corner) | see `doc/implementation.rst` | | 220 MHz | `make synth-unit` |
 
 The BER figures come from a few hundred bit errors each, so they show the order of the
@@ -86,13 +93,26 @@ Every failing test, missed target and feature not yet built:
 
 - The sampling-clock offset is estimated and reported but not corrected: the Farrow
   resampler and sample slips are not built, so `sco_qam16_9mhz` and `sco_qam64_9mhz`
-  fail and frames longer than a few hundred blocks need SCO below a few ppm.
+  fail (listed in `dv/tests/known_issues.txt`) and long frames need a small SCO.
 - Quadratic-regression timing is not built; the record's fractional timing is zero.
 - `N_L = 32` and lengths of 256 for `N_S` and `N_C` are not supported by the front end.
-- `strong_echo_lstf`: a -6 dB echo's L-STF peaks preempt the frame in its L-STF.
-- `lstf_restart`: a frame restarted on a preamble that began in another frame's L-STF
-  has its boundary 2 samples late when the new main tone is in lane 6.
-- Setup timing at 220 MHz is not met in several units (`doc/implementation.rst`), and
-  the whole top does not fit in synthesis on the build machine, so it is synthesized
-  unit by unit. Layout and equivalence checking have not been run.
-- Coverage and formal targets are not in CI yet.
+- Setup timing at 220 MHz is missed in three units at the slow corner (`make
+  synth-unit`): `agc_fft_weights` -324 ps, `agc_front_end` -160 ps, `agc_chan_est`
+  -77 ps. The 4x4 weight cell has 23-bit products in one stage and has not been
+  synthesized alone. The whole top runs out of memory in synthesis on the build
+  machine, so it is synthesized unit by unit. Layout (beyond one unit), the RAM macro
+  binding and equivalence checking have not been run.
+- Line coverage is 86.7 % against the 90 % target (`make coverage`, small build);
+  branch coverage is 97.7 %. Most missed lines are rows of constant tables.
+- Coverage and formal proofs run as make targets, not yet in CI.
+- A Golay vector rewritten in mid-frame has no top-level test, and resets during an
+  AXI4-Lite write, during the L-STF or CEF and in the middle of a status record are
+  not tested.
+- The channel estimator counts the first beat of a capture as late if it is armed
+  while the slot stream is still inside an aborted frame's window. The front end's
+  field timing does not produce this, and no test exercises it.
+- After an L-STF restart some frame descriptor bits are unknown (X) in four-state
+  simulation; the fields that the record carries are known.
+- The reference model's detector lacks the RTL's rescan of a candidate beside the peak,
+  so on some channels it finds no frame where the RTL does (the expected values come
+  from the transmit timing, not from the model's receiver).
