@@ -533,3 +533,26 @@ record order                           ``a_level``, ``a_order``
 The order checkers keep a reference queue and are bound to ``agc_fifo_flop``,
 ``agc_fifo_ram`` and ``agc_regs_status_fifo``. The RAM FIFO counts a word before it
 reaches the output, so ``a_valid_stored`` is off there.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds deliberate test bugs: one-line faults drawn once by
+``dv/mutants/draw.py`` with ``shuf`` from a fixed random source, half in control logic
+and half in the datapath, spread over thirteen units, each with the fault of the first
+operator of a fixed list that applies. Every row names the unit test that must catch
+it. ``make mutants`` applies each row to a copy of the tree under ``build/mutants/``
+(never to the product), checks that the copy still builds, and runs the named test. A
+mutant is killed only when that test fails; a build error or a wall-clock time-out is
+not a kill. The table was committed before the first run.
+
+- One drawn row did not build and was removed, and one row was drawn in its place.
+- M14 survived the first run; two channel-estimator cases (a descriptor next to an
+  abort) were added and kill it.
+- M24 and M28 are waived in ``dv/mutants/waived.txt``, each with its reason: both
+  change a reset value that no later cycle reads.
+- M20 changes the reset value of the detector's ``recurred_reg``, which is cleared on
+  the only entry to the candidate state before it is read. It survives, and no
+  equivalence proof has been run, so it is listed in ``dv/mutants/open.txt``: the run
+  reports it without failing, and it stays on the known-issue list until it is killed
+  or proved equivalent.

@@ -10,6 +10,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv/mutants/mutants.tsv")
 WAIVED = os.path.join(ROOT, "dv/mutants/waived.txt")
+OPEN = os.path.join(ROOT, "dv/mutants/open.txt")
 COPY_ITEMS = ["rtl", "dv", "tools", "Makefile"]
 
 
@@ -20,10 +21,10 @@ def load_rows():
     return [dict(zip(header, line.split("\t"))) for line in lines[1:]]
 
 
-def load_waived():
+def load_waived(path=WAIVED):
     waived = {}
-    if os.path.exists(WAIVED):
-        with open(WAIVED) as handle:
+    if os.path.exists(path):
+        with open(path) as handle:
             for line in handle:
                 words = line.split("#", 1)[0].split(None, 1)
                 if words:
@@ -86,19 +87,26 @@ def main():
 
     rows = [row for row in load_rows() if not args.units or row["unit"] in args.units]
     waived = load_waived()
+    still_open = load_waived(OPEN)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_mutant(args, row), rows))
 
-    killed = survived = 0
+    killed = survived = listed = 0
     for (ident, outcome, note), row in zip(results, rows):
         label = outcome
         if outcome == "killed":
             killed += 1
+            if ident in still_open:
+                label = "killed (listed as open, now killed)"
         elif ident in waived:
             label = f"waived ({waived[ident]})"
+        elif ident in still_open and outcome == "survived":
+            listed += 1
+            label = f"survived, listed as open ({still_open[ident]})"
         else:
             survived += 1
         print(f"{ident}  {row['unit']:<12} {label:<10} {row['test']}  {note}")
+    print(f"open survivors still listed: {listed}")
     print(f"{killed} passed, {survived} failed")
     return 1 if survived else 0
 

@@ -105,6 +105,9 @@ Every failing test, missed target and feature not yet built:
 - Line coverage is 86.7 % against the 90 % target (`make coverage`, small build);
   branch coverage is 97.7 %. Most missed lines are rows of constant tables.
 - Coverage and formal proofs run as make targets, not yet in CI.
+- Mutant M20 (a reset value in the detector that is never read) survives its test and
+  has no equivalence proof yet; it is listed in `dv/mutants/open.txt` and does not
+  fail `make mutants`.
 - A Golay vector rewritten in mid-frame has no top-level test, and resets during an
   AXI4-Lite write, during the L-STF or CEF and in the middle of a status record are
   not tested.
