@@ -46,6 +46,8 @@ def steps_for(args, name, kind, out_dir):
     seed = str(args.seed)
     if kind == "model":
         return [f"python3 dv/model/{name}.py"]
+    if kind == "check":
+        return [f"python3 dv/checks/{name}.py"]
     if kind == "unit":
         steps = []
         unit = os.path.join("dv/unit", name)
