@@ -116,6 +116,17 @@ module agc_cfo_sco_est #(
     trig_idx_pipe_reg <= {trig_idx_pipe_reg[0+:(COMBINE_WAIT-1)*IDX_W], ref_idx};
   end
 
+  // MEMBER MASK FOR THE STF STEPS
+  // The STF capture and the fine sum take the mask of the cycle before. The sequencer holds
+  // it steady from the boundary on, and the registered copy keeps the frame start logic
+  // off the target adder.
+  reg [NC-1:0] member_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) member_last_reg <= {NC{1'b0}};
+    else member_last_reg <= member;
+  end
+
   // PER-CHAIN PEAK PRODUCTS AND STF CAPTURE
   wire [  NC*AC_W-1:0] hold_re_all;
   wire [  NC*AC_W-1:0] hold_im_all;
@@ -240,8 +251,8 @@ module agc_cfo_sco_est #(
           if (stf_start) begin
             taken_reg <= 4'd0;
             summed_reg <= 4'd0;
-            target_reg <= stf_first + {{(IDX_W - 6) {off_reg[5] & member[gc]}},
-                                       off_reg & {6{member[gc]}}};
+            target_reg <= stf_first + {{(IDX_W - 6) {off_reg[5] & member_last_reg[gc]}},
+                                       off_reg & {6{member_last_reg[gc]}}};
           end else if (cap_hit) begin
             taken_reg     <= taken_reg + 1'b1;
             target_reg    <= target_reg + stf_step;
@@ -419,7 +430,7 @@ module agc_cfo_sco_est #(
     fine_sum_re = {S_W{1'b0}};
     fine_sum_im = {S_W{1'b0}};
     for (chain = 0; chain < NC; chain = chain + 1) begin
-      if (member[chain]) begin
+      if (member_last_reg[chain]) begin
         fine_sum_re = fine_sum_re + {{(S_W - AC_W) {fine_re_all[AC_W*chain+AC_W-1]}}, fine_re_all[AC_W*chain+:AC_W]};
         fine_sum_im = fine_sum_im + {{(S_W - AC_W) {fine_im_all[AC_W*chain+AC_W-1]}}, fine_im_all[AC_W*chain+:AC_W]};
       end

@@ -164,17 +164,37 @@ module agc_chan_est #(
   end
 
   // ACCUMULATION
-  reg               rd_req;
-  reg  [       1:0] rd_kind;
-  reg               rd_last;
-  reg  [       4:0] rd_word;
-  wire              tap_valid;
-  wire [       1:0] tap_kind;
-  wire              tap_last;
-  wire [       4:0] tap_word;
-  wire [ LAG_W-1:0] tap_lag0;
-  wire [ LANES-1:0] tap_final;
-  wire [TAPS_W-1:0] tap_data;
+  reg                          rd_req;
+  reg  [                  1:0] rd_kind;
+  reg                          rd_last;
+  reg  [                  4:0] rd_word;
+  wire                         tap_valid;
+  wire [                  1:0] tap_kind;
+  wire                         tap_last;
+  wire [                  4:0] tap_word;
+  wire [            LAG_W-1:0] tap_lag0;
+  wire [            LANES-1:0] tap_final;
+  wire [           TAPS_W-1:0] tap_data;
+
+  // SLOT INPUT REGISTER
+  // The slot beats are registered at the port, because the capture window compare in
+  // the accumulator starts from slot_tag and cannot also absorb the input delay.
+  reg                          slot_valid_reg;
+  reg  [       `AGC_IDX_W-1:0] slot_tag_reg;
+  reg  [NC*2*`AGC_XBEAT_W-1:0] slot_xc_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid_reg <= 1'b0;
+    end else begin
+      slot_valid_reg <= slot_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    slot_tag_reg <= slot_tag;
+    slot_xc_reg  <= slot_xc;
+  end
 
   agc_chan_est_acc #(
       .NUM_CHAINS (NC),
@@ -190,9 +210,9 @@ module agc_chan_est #(
       .large_cef (large_reg),
       .cap_late  (cap_late),
       .cap_done  (cap_done),
-      .slot_valid(slot_valid),
-      .slot_tag  (slot_tag),
-      .slot_xc   (slot_xc),
+      .slot_valid(slot_valid_reg),
+      .slot_tag  (slot_tag_reg),
+      .slot_xc   (slot_xc_reg),
       .rd_req    (rd_req),
       .rd_kind   (rd_kind),
       .rd_last   (rd_last),

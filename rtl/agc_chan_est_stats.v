@@ -393,11 +393,12 @@ module agc_chan_est_stats #(
 
   // NOISE VARIANCE
   // The three stages below run every cycle. The output reads start with noise_done and
-  // take four cycles to the first beat, so nvar is settled by then.
+  // take four cycles to the first beat, so nvar is settled by then. The rounding half is
+  // added with the partial products so that the last stage holds only the shift.
   reg     [ NC*3*PART_W-1:0] partial;
   reg     [NC*PRODUCT_W-1:0] product;
   reg     [   PRODUCT_W-1:0] rounded;
-  reg     [   PRODUCT_W-1:0] round_half;
+  wire    [   PRODUCT_W-1:0] round_half = {{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (nvar_shift - 5'd1);
   integer                    k;
 
   always @(posedge clk) begin
@@ -408,16 +409,16 @@ module agc_chan_est_stats #(
       product[c*PRODUCT_W+:PRODUCT_W] <=
           {{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*3)*PART_W+:PART_W]} +
           ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*3+1)*PART_W+:PART_W]} << SLICE_W) +
-          ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*3+2)*PART_W+:PART_W]} << (2 * SLICE_W));
+          ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*3+2)*PART_W+:PART_W]} << (2 * SLICE_W)) +
+          round_half;
     end
   end
 
   reg [NC*NVAR_W-1:0] nvar_next;
 
   always @* begin
-    round_half = {{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (nvar_shift - 5'd1);
     for (c = 0; c < NC; c = c + 1) begin
-      rounded = (product[c*PRODUCT_W+:PRODUCT_W] + round_half) >> nvar_shift;
+      rounded = product[c*PRODUCT_W+:PRODUCT_W] >> nvar_shift;
       nvar_next[c*NVAR_W+:NVAR_W] = (|rounded[PRODUCT_W-1:NVAR_W]) ? {NVAR_W{1'b1}} :
           rounded[NVAR_W-1:0];
     end

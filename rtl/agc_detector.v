@@ -30,6 +30,7 @@ module agc_detector (
 );
 
   localparam LANES = `AGC_LANES;
+  localparam PAIRS = 4;  // first level of the beat maximum tree
   localparam IDX_W = `AGC_IDX_W;
   localparam XW = `AGC_XW;
   localparam SW = `AGC_SW;
@@ -382,8 +383,10 @@ module agc_detector (
   reg  [  LANES*P_W-1:0] p8_reg;
   reg  [      LANES-1:0] low8_reg;
   reg  [      LANES-1:0] peak8_reg;
+  reg  [      PAIRS-1:0] right8_reg;  // first tree level picks the odd lane
+  reg  [      LANES-1:0] back8_reg;
   reg                    peak_last_reg;
-  reg  [      CNT_W-1:0] count_reg                           [0:63];
+  reg  [      CNT_W-1:0] count_reg                                          [0:63];
   reg  [            1:0] state_reg;
   reg  [            5:0] phase_reg;
 
@@ -428,6 +431,8 @@ module agc_detector (
   end
 
   // beat maximum of P over lanes with a low-threshold crossing, as a three-level tree
+  // The first level's choices and the backward comparisons are made in stage 7, so that
+  // only two comparisons remain between p8_reg and the stage 9 maximum.
   reg [P_W-1:0] tree_p     [0:14];
   reg           tree_any   [0:14];
   reg [    2:0] tree_lane  [0:14];
@@ -439,10 +444,12 @@ module agc_detector (
       tree_p[lane]    = p8_reg[P_W*lane+:P_W];
       tree_any[lane]  = low8_reg[lane];
       tree_lane[lane] = lane[2:0];
-      tree_back[lane] = magp8_reg[MAG_W*lane+:MAG_W] > mag8_reg[MAG_W*lane+:MAG_W];
+      tree_back[lane] = back8_reg[lane];
     end
     for (lane = 0; lane < 7; lane = lane + 1) begin
-      pick_right = tree_any[2*lane+1] && (!tree_any[2*lane] || tree_p[2*lane+1] > tree_p[2*lane]);
+      if (lane < PAIRS) pick_right = right8_reg[lane[1:0]];
+      else
+        pick_right = tree_any[2*lane+1] && (!tree_any[2*lane] || tree_p[2*lane+1] > tree_p[2*lane]);
       tree_p[LANES+lane] = pick_right ? tree_p[2*lane+1] : tree_p[2*lane];
       tree_lane[LANES+lane] = pick_right ? tree_lane[2*lane+1] : tree_lane[2*lane];
       tree_back[LANES+lane] = pick_right ? tree_back[2*lane+1] : tree_back[2*lane];
@@ -471,6 +478,13 @@ module agc_detector (
 
   always @(posedge clk) begin
     if (valid7_reg) begin
+      for (lane = 0; lane < PAIRS; lane = lane + 1) begin
+        right8_reg[lane] <= low7_reg[2*lane+1] && (!low7_reg[2*lane] ||
+            p7_reg[P_W*(2*lane+1)+:P_W] > p7_reg[P_W*(2*lane)+:P_W]);
+      end
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        back8_reg[lane] <= magp7_reg[MAG_W*lane+:MAG_W] > mag7_reg[MAG_W*lane+:MAG_W];
+      end
       tag8_reg  <= tag7_reg;
       xa8_reg   <= xa7_reg;
       mag8_reg  <= mag7_reg;

@@ -141,26 +141,32 @@ module agc_frame_seq #(
   wire             in_frame = (state_reg != ST_IDLE);
 
   // START CANDIDATE
+  reg              quiet_reg;
+  reg  [IDX_W-1:0] quiet_idx_reg;
+  reg  [IDX_W-1:0] quiet_ahead;
   reg  [      1:0] ver_chain;
   reg              ver_any;
+  reg              ver_early;  // the candidate lies inside the quiet window
 
+  // The window test is made for every chain and only its result is selected, which keeps
+  // the subtraction off the path from det_ver to the estimator's member mask.
   always @(*) begin
     ver_chain = 2'd0;
     ver_any   = 1'b0;
+    ver_early = 1'b0;
     for (chain = NC - 1; chain >= 0; chain = chain - 1) begin
+      quiet_ahead = quiet_idx_reg - det_pk_idx[IDX_W*chain+:IDX_W];
       if (det_ver[chain]) begin
         ver_chain = chain[1:0];
         ver_any   = 1'b1;
+        ver_early = !quiet_ahead[IDX_W-1] && (quiet_ahead != {IDX_W{1'b0}});
       end
     end
   end
 
   // QUIET WINDOW AFTER A FRAME
-  reg quiet_reg;
-  reg [IDX_W-1:0] quiet_idx_reg;
   wire [IDX_W-1:0] ver_idx = det_pk_idx[IDX_W*ver_chain+:IDX_W];
-  wire [IDX_W-1:0] quiet_ahead = quiet_idx_reg - ver_idx;
-  wire ver_quiet = quiet_reg && !quiet_ahead[IDX_W-1] && (quiet_ahead != {IDX_W{1'b0}});
+  wire ver_quiet = quiet_reg && ver_early;
   // Reports trail the conditioned stream by the search correlator and detector latency.
   wire quiet_over = quiet_reg && reached(cond_valid, cond_tag, quiet_idx_reg + 32'd256);
   wire [7:0] act_rl = `AGC_CFG(cfg_active, `AGC_CW_FRAME1, 7, 0);

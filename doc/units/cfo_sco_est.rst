@@ -77,6 +77,11 @@ and the last three periods before the CEF leave time to load the result. For eve
 capture the estimator takes slot A's ``XA[q_k]`` (20-bit parts) and the chain's
 detector power ``W`` of the same cycle.
 
+The STF steps read the member mask of the previous cycle, both at ``stf_start`` and
+for the fine sum, to keep the sequencer's start logic away from the target adder. The
+sequencer holds the mask steady from the boundary on, so the values match those of the
+current mask.
+
 Fine CFO
 --------
 

@@ -152,9 +152,9 @@ all CIRs in parallel. Lane ``j`` of beat ``b`` carries cut tap ``8 b + j``, or z
 descriptor with ``AGC_REC_NT`` set to ``n_t`` (8 bits, two's complement) and the warning
 bit above.
 
-The first CIR beat leaves 19 cycles after the slot beat that holds the last captured
+The first CIR beat leaves 20 cycles after the slot beat that holds the last captured
 sample, with the default ``W_P = 16`` and a slot stream without bubbles. The unit test
-measured 18 to 21 cycles over its settings (``W_P`` from 8 to 32, ``N_C`` of 64 and 128),
+measured 19 to 22 cycles over its settings (``W_P`` from 8 to 32, ``N_C`` of 64 and 128),
 with and without bubbles, and it fails above 24. These figures hold while ``n_t`` is
 known before the capture ends, which is the case for ``N_C >= 64``.
 
@@ -187,8 +187,9 @@ Implementation
 --------------
 
 Each chain has one accumulator RAM of 32 words, each holding eight lags of all ``NS``
-accumulators (24-bit I and Q). A word is read when its slot beat arrives and written
-two cycles later. The first segment of copy 1 starts every accumulator from zero. The read address
+accumulators (24-bit I and Q). The slot stream passes an input register at the port,
+because the tag path into the lane control cannot carry the input delay as well. A
+word is read one cycle after its slot beat arrives and written two cycles later. The first segment of copy 1 starts every accumulator from zero. The read address
 is ``(t - T) / 8`` modulo ``N_C / 8``, so the RAM position ``q`` of lag ``tau`` is
 ``(tau - 1)`` modulo ``N_C``. Consecutive visits to one word are ``N_C / 8`` beats apart,
 which is why ``N_C`` must be at least 32.
@@ -233,9 +234,10 @@ corner, with the RAMs as black boxes, meets the 220 MHz clock in both builds.
 =======  ========  =========  ==================================================
 build    cells     registers  slack at 4545 ps and worst path
 =======  ========  =========  ==================================================
-small    102,292   15,957     70 ps, precursor scaling into the head register
+small    110,288   18,576     102 ps, precursor scaling into the head register
 large    299,070   39,766     1 ps, slot tag to the lane control of the add stage
 =======  ========  =========  ==================================================
 
-The large build has no margin on the tag path, which assumes the slot stream arrives
-1 ns into the cycle. If layout misses it, the slot stream gets an input register.
+The large row predates the slot input register, which takes the tag path off the port
+in both builds. The noise variance adds its rounding half in the product stage, so its
+last stage holds only the shift and the saturation.

@@ -96,7 +96,7 @@ bind agc_chan_est agc_chan_est_chk #(
     .fe_ctx_valid(fe_ctx_valid),
     .queue_ready (queue_ready),
     .fe_ce_abort (fe_ce_abort),
-    .slot_tag    (slot_tag),
+    .slot_tag    (slot_tag_reg),
     .ce_fail     (ce_fail),
     .cir_valid   (cir_valid),
     .cir_first   (cir_first),
