@@ -192,16 +192,16 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 14
    * - ``synth-unit``
      - ``agc_front_end``
-     - 742,532
-     - 183,343
-     - -160
-     - 59
+     - 743,258
+     - 183,371
+     - 300
+     - 393
    * - ``synth-unit``
      - ``agc_chan_est``
-     - 105,565
-     - 15,983
-     - -77
-     - 30
+     - 110,288
+     - 18,576
+     - 102
+     - 21
    * - ``synth-unit``
      - ``agc_denoise``
      - 74,729
@@ -263,9 +263,9 @@ that already does not fit.
 Failing paths
 -------------
 
-A first round of RTL changes closed the paths of the detector, the CFO and SCO
-estimator, the CORDIC, the twiddle multiply of both FFT engines and the equalizer.
-Three units still miss the clock in the timer, and the clock stays at 4545 ps.
+Two rounds of RTL changes closed the paths of the detector, the CFO and SCO
+estimator, the CORDIC, the frame sequencer, the channel estimator, the twiddle
+multiply of both FFT engines and the equalizer. The clock stays at 4545 ps.
 
 .. list-table::
    :header-rows: 1
@@ -277,12 +277,6 @@ Three units still miss the clock in the timer, and the clock stays at 4545 ps.
      - ``g00 * g11`` determinant product (30 by 30 bits) in lane 7 of the 2x2 weight
        cell; the other lanes pass
      - -324
-   * - ``agc_front_end``
-     - ``u_detector.ver_valid_reg`` to ``u_cfo_sco_est.target_reg``, across two units
-     - -160
-   * - ``agc_chan_est``
-     - ``nvar_shift_reg`` to the noise variance of ``agc_chan_est_stats``
-     - -77
 
 The 4x4 weight cell (``agc_fw_quad_cell``) still has 23 by 23-bit products in one
 stage and has not been synthesized on its own.
