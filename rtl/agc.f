@@ -52,6 +52,10 @@ rtl/agc_fw_buffer.v
 rtl/agc_fw_cir.v
 rtl/agc_fw_control.v
 rtl/agc_fw_weight_cell.v
+rtl/agc_fw_cdot.v
+rtl/agc_fw_quad_gram.v
+rtl/agc_fw_quad_schur.v
+rtl/agc_fw_quad_output.v
 rtl/agc_fw_quad_cell.v
 rtl/agc_fw_block_norm.v
 rtl/agc_fw_delay.v

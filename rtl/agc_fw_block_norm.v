@@ -72,13 +72,30 @@ module agc_fw_block_norm #(
   end
 
   // STAGE 3, SHIFT AND ROUND
+  // Every value is below 2^(lead + 1) in magnitude, so a right shift by one less than the
+  // amount fits OUT_W + 1 bits. The shift comes first and the rounding adds one LSB of that
+  // narrow value, which equals rounding the full value and keeps the adder short.
+  localparam N_W = OUT_W + 2;
+  localparam signed [N_W-1:0] N_ONE = 1;
+  localparam signed [N_W-1:0] N_MAX = (1 <<< (OUT_W - 1)) - 1;
+
   function automatic [OUT_W-1:0] scale(input signed [IN_W-1:0] value,
                                        input signed [LEAD_W:0] amount);
     reg signed [WIDE_W-1:0] wide;
+    /* verilator lint_off UNUSEDSIGNAL */  // the bits above N_W are sign copies
+    reg signed [  IN_W-1:0] part;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg signed [   N_W-1:0] narrow;
     begin
       wide = {{OUT_W{value[IN_W-1]}}, value};
       if (amount > 0) begin
-        wide = (wide + (1 <<< (amount - 1))) >>> amount;
+        part   = value >>> (amount - 1);
+        narrow = ($signed(part[N_W-1:0]) + N_ONE) >>> 1;
+        if (narrow > N_MAX) begin
+          wide = OUT_MAX;
+        end else begin
+          wide = {{(WIDE_W - N_W) {narrow[N_W-1]}}, narrow};
+        end
       end else begin
         wide = wide <<< (-amount);
       end

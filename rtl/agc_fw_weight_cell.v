@@ -16,7 +16,6 @@ module agc_fw_weight_cell (
   localparam BIN_W = `AGC_BIN_W;
   localparam HP_W = 16;  // normalized channel
   localparam SQ_W = 2 * HP_W;
-  localparam PAIR_W = SQ_W + 1;
   localparam G_W = 30;  // Gram entries after dropping four bits
   localparam G_DROP = 4;
   localparam DET_W = 2 * G_W;
@@ -102,11 +101,14 @@ module agc_fw_weight_cell (
   localparam signed [SH_W-1:0] HP_MAX = (1 <<< (HP_W - 1)) - 1;
   localparam signed [SH_W-1:0] HP_MIN = -(1 <<< (HP_W - 1));
   localparam NV_W = `AGC_NVAR_W + 32;
-  localparam [NV_W-1:0] NV_MAX = (1 << G_W) - 1;
+  localparam SIG_W = G_W + 1;
+  localparam [NV_W-1:0] SIG_CAP = (1 << SIG_W) - 1;
+  localparam [SIG_W:0] NV_MAX = (1 << G_W) - 1;
 
   reg signed [HP_W-1:0] hp3_re[0:3];
   reg signed [HP_W-1:0] hp3_im[0:3];
-  reg [G_W-1:0] sig3_reg;
+  reg [SIG_W-1:0] sig3_reg;  // one bit below the noise LSB while sig_round3_reg is set
+  reg sig_round3_reg;
   reg signed [6:0] k3_reg;
 
   // A right shift is taken on the 19-bit value before the rounding LSB is added. Shifts of
@@ -144,18 +146,21 @@ module agc_fw_weight_cell (
     sig_shift = {k2_reg, 1'b0} + G_DROP[7:0];
     sig_wide  = {{(NV_W - `AGC_NVAR_W) {1'b0}}, nvar};
     if (sig_shift > 0) begin
-      sig_wide = (sig_wide + ({{(NV_W - 1) {1'b0}}, 1'b1} << (sig_shift - 1))) >> sig_shift;
+      sig_wide = sig_wide >> (sig_shift - 1);
     end else begin
       sig_wide = sig_wide << (-sig_shift);
     end
-    if (sig_wide > NV_MAX) begin
-      sig_wide = NV_MAX;
+    if (sig_wide > SIG_CAP) begin
+      sig_wide = SIG_CAP;
     end
   end
 
+  // The noise keeps one bit more here and is rounded in stage 4, so neither stage holds a
+  // wide adder. Anything at the cap saturates in stage 4 as well.
   always @(posedge clk) begin
-    sig3_reg <= sig_wide[G_W-1:0];
-    k3_reg   <= k2_reg;
+    sig3_reg       <= sig_wide[SIG_W-1:0];
+    sig_round3_reg <= (sig_shift > 0);
+    k3_reg         <= k2_reg;
     for (index = 0; index < 4; index = index + 1) begin
       hp3_re[index] <= normalize(h2_re[index], k2_reg);
       hp3_im[index] <= normalize(h2_im[index], k2_reg);
@@ -166,6 +171,8 @@ module agc_fw_weight_cell (
   // Entry 2c + s holds chain c, stream s.
   reg signed [SQ_W-1:0] sq4[0:7];  // |h_c0|^2 parts at 0..3, |h_c1|^2 parts at 4..7
   reg signed [SQ_W-1:0] cross4[0:7];  // conj(h_c0) h_c1, chain c at 4c
+  wire [SIG_W:0] sig_full = {1'b0, sig3_reg};
+  wire [SIG_W:0] sig_rounded = sig_round3_reg ? ((sig_full + 1'b1) >> 1) : sig_full;
   reg [G_W-1:0] sig4_reg;
   reg signed [HP_W-1:0] hp4_re[0:3];
   reg signed [HP_W-1:0] hp4_im[0:3];
@@ -188,7 +195,7 @@ module agc_fw_weight_cell (
     cross4[5] <= hp3_im[2] * hp3_im[3];
     cross4[6] <= hp3_re[2] * hp3_im[3];
     cross4[7] <= hp3_im[2] * hp3_re[3];
-    sig4_reg  <= sig3_reg;
+    sig4_reg  <= (sig_rounded > NV_MAX) ? NV_MAX[G_W-1:0] : sig_rounded[G_W-1:0];
     k4_reg    <= k3_reg;
     for (index = 0; index < 4; index = index + 1) begin
       hp4_re[index] <= hp3_re[index];
@@ -196,48 +203,99 @@ module agc_fw_weight_cell (
     end
   end
 
-  // STAGE 5, PAIR SUMS
-  reg signed [PAIR_W-1:0] pair5[0:7];  // g00 a, b; g11 a, b; g01 re a, b; g01 im a, b
-  reg [G_W-1:0] sig5_reg;
+  // STAGE 5, GRAM MATRIX PLUS NOISE
+  // The noise goes in above the dropped bits, which equals adding it after the rounding
+  // and leaves one carry chain per entry.
+  localparam GS_W = SQ_W + 6;
+  localparam signed [GS_W-1:0] G_ROUND = 1 <<< (G_DROP - 1);
+  localparam signed [GS_W-1:0] G_MAX = (1 <<< G_W) - 1;
+
+  function automatic signed [GS_W-1:0] widen_sq(input signed [SQ_W-1:0] value);
+    begin
+      widen_sq = {{(GS_W - SQ_W) {value[SQ_W-1]}}, value};
+    end
+  endfunction
+
+  wire signed [GS_W-1:0] sig_high = {{(GS_W - G_W - G_DROP) {1'b0}}, sig4_reg, {G_DROP{1'b0}}};
+  wire signed [GS_W-1:0] g00_sum = widen_sq(
+      sq4[0]
+  ) + widen_sq(
+      sq4[1]
+  ) + widen_sq(
+      sq4[2]
+  ) + widen_sq(
+      sq4[3]
+  ) + G_ROUND + sig_high;
+  wire signed [GS_W-1:0] g11_sum = widen_sq(
+      sq4[4]
+  ) + widen_sq(
+      sq4[5]
+  ) + widen_sq(
+      sq4[6]
+  ) + widen_sq(
+      sq4[7]
+  ) + G_ROUND + sig_high;
+  /* verilator lint_off UNUSEDSIGNAL */  // the off-diagonal sums are within G_W bits
+  wire signed [GS_W-1:0] g01r_sum = widen_sq(
+      cross4[0]
+  ) + widen_sq(
+      cross4[1]
+  ) + widen_sq(
+      cross4[4]
+  ) + widen_sq(
+      cross4[5]
+  ) + G_ROUND;
+  wire signed [GS_W-1:0] g01i_sum = widen_sq(
+      cross4[2]
+  ) - widen_sq(
+      cross4[3]
+  ) + widen_sq(
+      cross4[6]
+  ) - widen_sq(
+      cross4[7]
+  ) + G_ROUND;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [GS_W-1:0] g00_scaled = g00_sum >>> G_DROP;
+  wire signed [GS_W-1:0] g11_scaled = g11_sum >>> G_DROP;
+
+  reg [G_W-1:0] g00_5_reg;
+  reg [G_W-1:0] g11_5_reg;
+  reg signed [G_W-1:0] g01r_5_reg;
+  reg signed [G_W-1:0] g01i_5_reg;
   reg signed [HP_W-1:0] hp5_re[0:3];
   reg signed [HP_W-1:0] hp5_im[0:3];
   reg signed [6:0] k5_reg;
 
   always @(posedge clk) begin
-    pair5[0] <= {sq4[0][SQ_W-1], sq4[0]} + {sq4[1][SQ_W-1], sq4[1]};
-    pair5[1] <= {sq4[2][SQ_W-1], sq4[2]} + {sq4[3][SQ_W-1], sq4[3]};
-    pair5[2] <= {sq4[4][SQ_W-1], sq4[4]} + {sq4[5][SQ_W-1], sq4[5]};
-    pair5[3] <= {sq4[6][SQ_W-1], sq4[6]} + {sq4[7][SQ_W-1], sq4[7]};
-    pair5[4] <= {cross4[0][SQ_W-1], cross4[0]} + {cross4[1][SQ_W-1], cross4[1]};
-    pair5[5] <= {cross4[4][SQ_W-1], cross4[4]} + {cross4[5][SQ_W-1], cross4[5]};
-    pair5[6] <= {cross4[2][SQ_W-1], cross4[2]} - {cross4[3][SQ_W-1], cross4[3]};
-    pair5[7] <= {cross4[6][SQ_W-1], cross4[6]} - {cross4[7][SQ_W-1], cross4[7]};
-    sig5_reg <= sig4_reg;
-    k5_reg   <= k4_reg;
+    g00_5_reg  <= (g00_scaled > G_MAX) ? G_MAX[G_W-1:0] : g00_scaled[G_W-1:0];
+    g11_5_reg  <= (g11_scaled > G_MAX) ? G_MAX[G_W-1:0] : g11_scaled[G_W-1:0];
+    g01r_5_reg <= g01r_sum[G_DROP+:G_W];
+    g01i_5_reg <= g01i_sum[G_DROP+:G_W];
+    k5_reg     <= k4_reg;
     for (index = 0; index < 4; index = index + 1) begin
       hp5_re[index] <= hp4_re[index];
       hp5_im[index] <= hp4_im[index];
     end
   end
 
-  // STAGE 6, GRAM MATRIX PLUS NOISE
-  localparam GS_W = PAIR_W + 2;
-  localparam signed [GS_W-1:0] G_ROUND = 1 <<< (G_DROP - 1);
-  localparam [GS_W-1:0] G_MAX = (1 << G_W) - 1;
+  // STAGE 6, DETERMINANT HALF PRODUCTS
+  // Every 30-bit factor is split into a high half (signed for g01) and an unsigned low
+  // half, because a whole 30 x 30 product does not fit one cycle.
+  localparam HALF_W = 15;
+  localparam HH_W = 2 * HALF_W;
 
-  wire signed [GS_W-1:0] g00_sum = ({{2{pair5[0][PAIR_W-1]}}, pair5[0]} +
-      {{2{pair5[1][PAIR_W-1]}}, pair5[1]} + G_ROUND) >>> G_DROP;
-  wire signed [GS_W-1:0] g11_sum = ({{2{pair5[2][PAIR_W-1]}}, pair5[2]} +
-      {{2{pair5[3][PAIR_W-1]}}, pair5[3]} + G_ROUND) >>> G_DROP;
-  /* verilator lint_off UNUSEDSIGNAL */  // the off-diagonal sums are within G_W bits
-  wire signed [GS_W-1:0] g01r_sum = ({{2{pair5[4][PAIR_W-1]}}, pair5[4]} +
-      {{2{pair5[5][PAIR_W-1]}}, pair5[5]} + G_ROUND) >>> G_DROP;
-  wire signed [GS_W-1:0] g01i_sum = ({{2{pair5[6][PAIR_W-1]}}, pair5[6]} +
-      {{2{pair5[7][PAIR_W-1]}}, pair5[7]} + G_ROUND) >>> G_DROP;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [GS_W-1:0] g00_noisy = g00_sum + {{(GS_W - G_W) {1'b0}}, sig5_reg};
-  wire [GS_W-1:0] g11_noisy = g11_sum + {{(GS_W - G_W) {1'b0}}, sig5_reg};
+  wire signed [HALF_W-1:0] g01r_high = g01r_5_reg[G_W-1:HALF_W];
+  wire signed [HALF_W:0] g01r_low = {1'b0, g01r_5_reg[HALF_W-1:0]};
+  wire signed [HALF_W-1:0] g01i_high = g01i_5_reg[G_W-1:HALF_W];
+  wire signed [HALF_W:0] g01i_low = {1'b0, g01i_5_reg[HALF_W-1:0]};
 
+  reg [HH_W-1:0] dd6[0:3];  // high high, high low, low high, low low
+  reg signed [HH_W-1:0] dr6_high;
+  reg signed [HH_W:0] dr6_cross;
+  reg [HH_W-1:0] dr6_low;
+  reg signed [HH_W-1:0] di6_high;
+  reg signed [HH_W:0] di6_cross;
+  reg [HH_W-1:0] di6_low;
   reg [G_W-1:0] g00_6_reg;
   reg [G_W-1:0] g11_6_reg;
   reg signed [G_W-1:0] g01r_6_reg;
@@ -247,10 +305,20 @@ module agc_fw_weight_cell (
   reg signed [6:0] k6_reg;
 
   always @(posedge clk) begin
-    g00_6_reg  <= (g00_noisy > G_MAX) ? G_MAX[G_W-1:0] : g00_noisy[G_W-1:0];
-    g11_6_reg  <= (g11_noisy > G_MAX) ? G_MAX[G_W-1:0] : g11_noisy[G_W-1:0];
-    g01r_6_reg <= g01r_sum[G_W-1:0];
-    g01i_6_reg <= g01i_sum[G_W-1:0];
+    dd6[0]     <= g00_5_reg[G_W-1:HALF_W] * g11_5_reg[G_W-1:HALF_W];
+    dd6[1]     <= g00_5_reg[G_W-1:HALF_W] * g11_5_reg[HALF_W-1:0];
+    dd6[2]     <= g00_5_reg[HALF_W-1:0] * g11_5_reg[G_W-1:HALF_W];
+    dd6[3]     <= g00_5_reg[HALF_W-1:0] * g11_5_reg[HALF_W-1:0];
+    dr6_high   <= g01r_high * g01r_high;
+    dr6_cross  <= g01r_high * g01r_low;
+    dr6_low    <= g01r_5_reg[HALF_W-1:0] * g01r_5_reg[HALF_W-1:0];
+    di6_high   <= g01i_high * g01i_high;
+    di6_cross  <= g01i_high * g01i_low;
+    di6_low    <= g01i_5_reg[HALF_W-1:0] * g01i_5_reg[HALF_W-1:0];
+    g00_6_reg  <= g00_5_reg;
+    g11_6_reg  <= g11_5_reg;
+    g01r_6_reg <= g01r_5_reg;
+    g01i_6_reg <= g01i_5_reg;
     k6_reg     <= k5_reg;
     for (index = 0; index < 4; index = index + 1) begin
       hp6_re[index] <= hp5_re[index];
@@ -258,17 +326,23 @@ module agc_fw_weight_cell (
     end
   end
 
-  // STAGE 7, DETERMINANT AND ADJUGATE PRODUCTS
+  // STAGE 7, DETERMINANT SUMS AND ADJUGATE PRODUCTS
   wire signed [G_W:0] g00_s = {1'b0, g00_6_reg};
   wire signed [G_W:0] g11_s = {1'b0, g11_6_reg};
   wire signed [G_W:0] g01r_s = {g01r_6_reg[G_W-1], g01r_6_reg};
   wire signed [G_W:0] g01i_s = {g01i_6_reg[G_W-1], g01i_6_reg};
 
-  wire [DET_W-1:0] g01r_wide = {{(DET_W - G_W) {g01r_6_reg[G_W-1]}}, g01r_6_reg};
-  wire [DET_W-1:0] g01i_wide = {{(DET_W - G_W) {g01i_6_reg[G_W-1]}}, g01i_6_reg};
-  reg [DET_W-1:0] d_diag7_reg;
-  reg [DET_W-1:0] d_re7_reg;
-  reg [DET_W-1:0] d_im7_reg;
+  localparam DS_W = DET_W + 1;
+
+  function automatic [DS_W-1:0] square(input signed [HH_W-1:0] high, input signed [HH_W:0] middle,
+                                       input [HH_W-1:0] low);
+    begin
+      square = {1'b0, high, {HH_W{1'b0}}} + ({{(DS_W - HH_W - 1) {middle[HH_W]}}, middle} << (HALF_W + 1)) +
+          {{(DS_W - HH_W) {1'b0}}, low};
+    end
+  endfunction
+
+  reg [DS_W-1:0] det7_reg;  // two's complement
   reg signed [AP_W-1:0] ap7[0:23];
   reg signed [HP_W-1:0] hp7_re[0:3];
   reg signed [HP_W-1:0] hp7_im[0:3];
@@ -276,9 +350,13 @@ module agc_fw_weight_cell (
 
   // Products for W[s][c] = adj(G) H^H, chain c uses entries 2c (stream 0) and 2c + 1.
   always @(posedge clk) begin
-    d_diag7_reg <= g00_6_reg * g11_6_reg;
-    d_re7_reg   <= g01r_wide * g01r_wide;
-    d_im7_reg   <= g01i_wide * g01i_wide;
+    det7_reg <= {1'b0, dd6[0], {HH_W{1'b0}}} + {{(HALF_W + 1) {1'b0}}, dd6[1], {HALF_W{1'b0}}} +
+        {{(HALF_W + 1) {1'b0}}, dd6[2], {HALF_W{1'b0}}} + {{(HH_W + 1) {1'b0}}, dd6[3]} -
+        square(
+        dr6_high, dr6_cross, dr6_low
+    ) - square(
+        di6_high, di6_cross, di6_low
+    );
     for (index = 0; index < 2; index = index + 1) begin
       ap7[12*index+0]  <= g11_s * hp6_re[2*index];
       ap7[12*index+1]  <= g01r_s * hp6_re[2*index+1];
@@ -301,8 +379,7 @@ module agc_fw_weight_cell (
   end
 
   // STAGE 8, DETERMINANT AND ADJUGATE SUMS
-  wire signed [DET_W+1:0] det_signed = {2'b00, d_diag7_reg} - {2'b00, d_re7_reg} -
-      {2'b00, d_im7_reg};
+  wire det_low = det7_reg[DS_W-1] || (det7_reg == {DS_W{1'b0}});
 
   reg [DET_W-1:0] det8_reg;
   reg signed [A_W-1:0] a8_re[0:3];  // stream s, chain c at 2s + c
@@ -322,7 +399,7 @@ module agc_fw_weight_cell (
   // A zero determinant only occurs with no noise and a singular channel; one LSB keeps
   // the reciprocal defined.
   always @(posedge clk) begin
-    det8_reg <= (det_signed <= 0) ? {{(DET_W - 1) {1'b0}}, 1'b1} : det_signed[DET_W-1:0];
+    det8_reg <= det_low ? {{(DET_W - 1) {1'b0}}, 1'b1} : det7_reg[DET_W-1:0];
     for (index = 0; index < 2; index = index + 1) begin
       a8_re[index]   <= sum3(ap7[12*index+0], -ap7[12*index+1], -ap7[12*index+2]);
       a8_im[index]   <= sum3(-ap7[12*index+3], -ap7[12*index+4], ap7[12*index+5]);

@@ -17,8 +17,11 @@ Sub-modules:
 - ``agc_fw_cir``: tap buffer and the CIR engines
 - ``agc_fw_weights``: weights, bias and ``1/beta``, with eight ``agc_fw_weight_cell``
   (small build) or the H memory and two ``agc_fw_quad_cell`` (large build)
-- ``agc_fw_quad_cell`` with ``agc_fw_block_norm`` and ``agc_fw_delay``: 4x4 weights of
-  one subcarrier per cycle
+- ``agc_fw_quad_cell``: 4x4 weights of one subcarrier per cycle, built from
+  ``agc_fw_quad_gram`` (normalization and Gram matrix), ``agc_fw_quad_schur`` (block
+  ``A`` and the Schur complement), ``agc_fw_quad_output`` (shared exponent, apply shift
+  and bias), ``agc_fw_cdot`` (sums of complex products), ``agc_fw_block_norm`` and
+  ``agc_fw_delay``
 - ``agc_fw_apply``: ``X = W Y`` per subcarrier and stream
 
 Ports are those of ``u_fft_weights`` in ``agc_top``.
@@ -136,7 +139,18 @@ is never below ``k_N = -((32 - lead(v)) >> 1)``, which keeps the noise term belo
 
 The products ``P = A m`` and ``(A H')_ss`` are 49 x 16 bits. Each is taken in three
 16-bit slices of ``A``, and the slices are added in later stages (the bias over the
-stages that wait for the reciprocal), so the cell keeps its latency of 19 cycles.
+stages that wait for the reciprocal).
+
+The determinant products are 30 x 30 bits, which do not fit one cycle. We split every
+Gram entry into two 15-bit halves (the upper half signed for ``g01``), take the half
+products in one stage and add them, with the subtraction of ``|g01|^2``, into ``det``
+in the next. The clamp to 1 then only looks at the sign and a zero test. The stage this
+needs comes from the Gram sums, which add the four squares or cross products, the
+rounding constant and the noise in one stage. The noise term ``round(v 2^-(2k + 4))``
+is added four bits up, ahead of the shift, which gives the same result as adding it
+after the rounding. The noise term itself is shifted in stage 3 with one extra bit and rounded
+in stage 4, so neither stage holds a wide adder. The cell keeps its latency of 19
+cycles.
 
 A W memory word holds, per lane, ``W_m`` (stream ``s``, chain ``c`` at entry
 ``2s + c``) and ``s``. The apply array computes
@@ -161,7 +175,9 @@ Lanes ``2q`` and ``2q + 1`` of that beat go to the two ``agc_fw_quad_cell`` in c
 The cell normalizes ``H_q`` exactly like the 2x2 cell (``H' = H_q 2^-k`` with 16-bit
 entries and the same noise floor on ``k``). From there on every matrix is kept as
 mantissas with one shared exponent. A block normalization (``agc_fw_block_norm``, 3
-cycles) finds the leading one of the group and rounds it to 22-bit mantissas. With
+cycles) finds the leading one of the group and rounds it to 22-bit mantissas. It
+shifts first and then adds the rounding bit to the short result, which gives the same
+mantissas as rounding the full value. With
 ``G = H'^H H' + v 2^-2k I`` split into 2x2 blocks ``A``, ``B``, ``D`` and ``H'`` into
 streams 0 and 1 (``H1``) and streams 2 and 3 (``H2``), the cell computes:
 
@@ -179,10 +195,15 @@ shift ``s = e_G + k - 15 - e_W``, clamped to ``0 .. 63``. The bias is
 ``(W H)_ss = Re(sum_c W_m[s][c] H'[c][s]) 2^(e_W - e_G)`` in UQ2.16. Its sum, mean and
 reciprocal follow the small build with two cells instead of eight.
 
-Note that the 22-bit mantissas make most products of this cell 23 x 23 bits in one
-stage (16 x 16 in the Gram stage). With 18-bit mantissas the worst test subcarrier
-(``cond(H)`` of 63) was 20 % off, because the rounding of ``G`` grows with
-``cond(H)^2``.
+The 22-bit mantissas make most products of this cell 23 x 23 bits. With 18-bit
+mantissas the worst test subcarrier (``cond(H)`` of 63) was 20 % off, because the
+rounding of ``G`` grows with ``cond(H)^2``. A 23 x 23 product does not fit one cycle, so
+``agc_fw_cdot`` takes every product of the ``adj(A)``, Schur, ``adj(S)``, ``Pa W2`` and
+bias steps in two halves of its second factor (12 low bits unsigned, 11 high bits
+signed). The half products are registered, and their sum is added into the
+existing sum stage that follows, so the latency is unchanged. The Gram products are
+16 x 16 bits and the products with a reciprocal are 23 x 17 bits, and both stay whole.
+All results are bit-exact with the unsplit products.
 
 Latency
 -------

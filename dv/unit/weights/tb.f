@@ -18,6 +18,10 @@ rtl/agc_fw_cir.v
 rtl/agc_fw_weight_cell.v
 rtl/agc_fw_delay.v
 rtl/agc_fw_block_norm.v
+rtl/agc_fw_cdot.v
+rtl/agc_fw_quad_gram.v
+rtl/agc_fw_quad_schur.v
+rtl/agc_fw_quad_output.v
 rtl/agc_fw_quad_cell.v
 rtl/agc_fw_weights.v
 rtl/agc_fw_apply.v
