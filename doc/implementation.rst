@@ -222,10 +222,16 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 742
    * - ``synth-unit``
      - ``agc_fft_weights``
-     - 1,469,305
-     - 296,033
-     - -324
-     - 144
+     - 1,469,343
+     - 296,109
+     - 188
+     - 343
+   * - ``synth-unit``
+     - ``agc_fw_quad_cell`` (large build's 4x4 cell)
+     - 614,821
+     - 94,617
+     - 206
+     - 3
    * - ``synth-unit``
      - ``agc_eq_demap``
      - 472,858
@@ -265,21 +271,10 @@ Failing paths
 
 Two rounds of RTL changes closed the paths of the detector, the CFO and SCO
 estimator, the CORDIC, the frame sequencer, the channel estimator, the twiddle
-multiply of both FFT engines and the equalizer. The clock stays at 4545 ps.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - worst path
-     - WNS
-   * - ``agc_fft_weights``
-     - ``g00 * g11`` determinant product (30 by 30 bits) in lane 7 of the 2x2 weight
-       cell; the other lanes pass
-     - -324
-
-The 4x4 weight cell (``agc_fw_quad_cell``) still has 23 by 23-bit products in one
-stage and has not been synthesized on its own.
+multiply of both FFT engines, the weight cells and the equalizer. Every unit in the
+table now meets 4545 ps in the timer. The 4x4 cell keeps only 3 ps in the
+layout estimate (a 50-bit variable shift and subtract).
+The clock stays at 4545 ps.
 
 Not yet run
 -----------
