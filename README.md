@@ -70,7 +70,7 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 
 | figure | small build | large build | target | make target |
 | --- | --- | --- | --- | --- |
-| first LLR after the last CEF sample (clean cases, worst) | 287 cycles | 581 cycles | 300 / 700 | `make test` |
+| first LLR after the last CEF sample (clean cases, worst) | 288 cycles | 580 cycles | 300 / 700 | `make test` |
 | input beats lost, `tready` low outside reset (every top-level case) | 0 | 0 | 0 | `make test` |
 | 64-QAM, 64 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make test` |
 | 64-QAM, 4096 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make measure` |
@@ -81,7 +81,7 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | noise-only input, 10^6 samples | no frame started | no frame started | at most 1 false start per 10^7 | `make test` |
 | line and branch coverage, top-level cases | 86.7 % lines, 97.7 % branches | not run | 90 % | `make coverage` |
 | formal proofs (FIFO order, status record reservation) | 2 proved by k-induction | | all proved | `make formal` |
-| synthesis, per unit (cells, slack at the slow corner) | see `doc/implementation.rst` | | 220 MHz | `make synth-unit` |
+| synthesis, per unit: worst setup slack at the slow corner | every unit positive, see `doc/implementation.rst` | | 220 MHz | `make synth-unit` |
 
 The BER figures come from a few hundred bit errors each, so they show the order of the
 loss, not a tight bound. Detection at -5 dB (99 %) and the false-start rate per 10^7
@@ -96,12 +96,11 @@ Every failing test, missed target and feature not yet built:
   fail (listed in `dv/tests/known_issues.txt`) and long frames need a small SCO.
 - Quadratic-regression timing is not built; the record's fractional timing is zero.
 - `N_L = 32` and lengths of 256 for `N_S` and `N_C` are not supported by the front end.
-- Setup timing at 220 MHz is missed in three units at the slow corner (`make
-  synth-unit`): `agc_fft_weights` -324 ps, `agc_front_end` -160 ps, `agc_chan_est`
-  -77 ps. The 4x4 weight cell has 23-bit products in one stage and has not been
-  synthesized alone. The whole top runs out of memory in synthesis on the build
-  machine, so it is synthesized unit by unit. Layout (beyond one unit), the RAM macro
-  binding and equivalence checking have not been run.
+- Every unit meets 220 MHz at the slow corner in synthesis (`make synth-unit`), the
+  4x4 weight cell with only 3 ps in the layout estimate. The whole top runs out of
+  memory in synthesis on the build machine, so it is synthesized unit by unit. Layout
+  (beyond one unit), RAM macro binding, equivalence checking and gate-level
+  simulation have not been run.
 - Line coverage is 86.7 % against the 90 % target (`make coverage`, small build);
   branch coverage is 97.7 %. Most missed lines are rows of constant tables.
 - Coverage and formal proofs run as make targets, not yet in CI.
