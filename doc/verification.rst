@@ -547,12 +547,12 @@ mutant is killed only when that test fails; a build error or a wall-clock time-o
 not a kill. The table was committed before the first run.
 
 - One drawn row did not build and was removed, and one row was drawn in its place.
-- M14 survived the first run; two channel-estimator cases (a descriptor next to an
-  abort) were added and kill it.
-- M24 and M28 are waived in ``dv/mutants/waived.txt``, each with its reason: both
-  change a reset value that no later cycle reads.
-- M20 changes the reset value of the detector's ``recurred_reg``, which is cleared on
-  the only entry to the candidate state before it is read. It survives, and no
-  equivalence proof has been run, so it is listed in ``dv/mutants/open.txt``: the run
-  reports it without failing, and it stays on the known-issue list until it is killed
-  or proved equivalent.
+- M14 survived the first run; channel-estimator cases with a descriptor next to an
+  abort, at abort delays of 5 and 8 beats after the last captured beat, kill it.
+- M20 and M24 change a reset value that no later cycle reads. Each is proved
+  equivalent with eqy (``dv/mutants/equiv/``, listed in ``dv/mutants/proved.txt``);
+  the proof reruns in every ``make mutants`` on the RTL as it stands, and a failed or
+  undecided proof counts as a survivor.
+- M28 is waived in ``dv/mutants/waived.txt`` with its reason: its cone reaches an
+  output only through ``busy``, which is low in the only cycle where it differs. Its
+  proof needs the whole channel estimator and did not finish.

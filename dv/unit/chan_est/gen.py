@@ -494,14 +494,18 @@ def build(name, chains, streams, out_dir):
     bench.gap()
 
     # Next descriptor on the beat after an abort, and on the beat before one
-    for offset in (1, -1):
-        channel = sparse_channel(rng, chains, streams)
-        bench.frame(channel=channel, large=large, sigma=6.0, abort_after_last=5)
-        bench.gap()
-        channel = sparse_channel(rng, chains, streams, [(0, 0, -4, complex(90, 30))])
-        bench.frame(channel=channel, large=large, cir_len=16, sigma=8.0,
-                    desc_at=bench.abort_beat + offset)
-        bench.gap()
+    # An abort 5 beats after the last captured beat meets the first re-read request. At 8
+    # beats the tap stage holds a re-read word of precursor lags when the flush comes, and
+    # a stray beat from it would land in the noise sums of the next frame.
+    for abort_delay in (5, 8):
+        for offset in (1, -1):
+            channel = sparse_channel(rng, chains, streams)
+            bench.frame(channel=channel, large=large, sigma=6.0, abort_after_last=abort_delay)
+            bench.gap()
+            channel = sparse_channel(rng, chains, streams, [(0, 0, -4, complex(90, 30))])
+            bench.frame(channel=channel, large=large, cir_len=16, sigma=8.0,
+                        desc_at=bench.abort_beat + offset)
+            bench.gap()
 
     # Clean frame after all of the above
     channel = sparse_channel(rng, chains, streams, [(0, 0, -1, complex(150, 0))])

@@ -79,6 +79,7 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | 16-QAM at 20.4 dB: RTL BER against the model's BER 0.5 dB lower | 119 ppm against 313 ppm | not run | RTL not above model | `make test` |
 | 64-QAM at 25.1 dB: RTL BER against the model's BER 0.5 dB lower | 207 ppm against 417 ppm | not run | RTL not above model | `make test` |
 | noise-only input, 10^6 samples | no frame started | no frame started | at most 1 false start per 10^7 | `make test` |
+| mutants killed by their tests (30 rows) | 27 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
 | line and branch coverage, top-level cases | 86.7 % lines, 97.7 % branches | not run | 90 % | `make coverage` |
 | formal proofs (FIFO order, status record reservation) | 2 proved by k-induction | | all proved | `make formal` |
 | synthesis, per unit: worst setup slack at the slow corner | every unit positive, see `doc/implementation.rst` | | 220 MHz | `make synth-unit` |
@@ -104,9 +105,8 @@ Every failing test, missed target and feature not yet built:
 - Line coverage is 86.7 % against the 90 % target (`make coverage`, small build);
   branch coverage is 97.7 %. Most missed lines are rows of constant tables.
 - Coverage and formal proofs run as make targets, not yet in CI.
-- Mutant M20 (a reset value in the detector that is never read) survives its test and
-  has no equivalence proof yet; it is listed in `dv/mutants/open.txt` and does not
-  fail `make mutants`.
+- Mutant M28 (a reset value in the channel estimator) is waived with a reason; M20 and
+  M24 are proved equivalent in every mutant run.
 - A Golay vector rewritten in mid-frame has no top-level test, and resets during an
   AXI4-Lite write, during the L-STF or CEF and in the middle of a status record are
   not tested.
