@@ -59,6 +59,7 @@ rtl/agc_fw_quad_output.v
 rtl/agc_fw_quad_cell.v
 rtl/agc_fw_block_norm.v
 rtl/agc_fw_delay.v
+rtl/agc_fw_beta_inv.v
 rtl/agc_fw_weights.v
 rtl/agc_fft_weights.v
 rtl/agc_top.v

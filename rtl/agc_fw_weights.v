@@ -15,11 +15,11 @@ module agc_fw_weights #(
     input wire                                                        h_first,
     input wire [NUM_CHAINS*NUM_STREAMS/CIR_ROUNDS*8*`AGC_BIN_C_W-1:0] h_data,
 
-    output reg                                                 w_wr_en,
-    output reg [                                          5:0] w_wr_addr,
-    output reg [8*(NUM_CHAINS*NUM_STREAMS*`AGC_BIN_C_W+6)-1:0] w_wr_data,
-    output reg [                  NUM_STREAMS*`AGC_BETA_W-1:0] beta_inv,
-    output reg                                                 beta_ready
+    output reg                                                  w_wr_en,
+    output reg  [                                          5:0] w_wr_addr,
+    output reg  [8*(NUM_CHAINS*NUM_STREAMS*`AGC_BIN_C_W+6)-1:0] w_wr_data,
+    output wire [                  NUM_STREAMS*`AGC_BETA_W-1:0] beta_inv,
+    output reg                                                  beta_ready
 );
 
   localparam NC = NUM_CHAINS;
@@ -171,41 +171,21 @@ module agc_fw_weights #(
         end
       end
 
-      // BIAS RECIPROCAL
+      // BIAS RECIPROCAL, EVERY STREAM READY IN THE SAME CYCLE
       wire [1:0] recip_valid;
-      wire [15:0] recip_mant[0:1];
-      wire [5:0] recip_exp[0:1];
 
       genvar stream;
       for (stream = 0; stream < 2; stream = stream + 1) begin : g_stream
-        wire [ACC_W-1:0] mean = acc_reg[stream] >> 9;
-        wire [17:0] mean_clamped = (mean[ACC_W-1:18] != 0) ? 18'h3FFFF :
-            (mean[17:0] == 18'd0) ? 18'd1 : mean[17:0];
-
-        agc_recip #(
-            .IN_W (18),
-            .OUT_W(16)
-        ) u_recip (
-            .clk    (clk),
-            .rst_n  (rst_n),
-            .s_valid(acc_done_reg),
-            .s_data (mean_clamped),
-            .m_valid(recip_valid[stream]),
-            .m_mant (recip_mant[stream]),
-            .m_exp  (recip_exp[stream])
+        agc_fw_beta_inv #(
+            .SUM_W(ACC_W)
+        ) u_beta_inv (
+            .clk       (clk),
+            .rst_n     (rst_n),
+            .s_valid   (acc_done_reg),
+            .s_sum     (acc_reg[stream]),
+            .m_valid   (recip_valid[stream]),
+            .m_beta_inv(beta_inv[stream*`AGC_BETA_W+:`AGC_BETA_W])
         );
-
-        // 1/beta in UQ2.14 is m 2^(15 - e), saturated where beta is below 1/4.
-        always @(posedge clk) begin
-          if (recip_valid[stream]) begin
-            if (recip_exp[stream] < 6'd15) begin
-              beta_inv[stream*`AGC_BETA_W+:`AGC_BETA_W] <= {`AGC_BETA_W{1'b1}};
-            end else begin
-              beta_inv[stream*`AGC_BETA_W+:`AGC_BETA_W] <=
-                  recip_mant[stream] >> (recip_exp[stream] - 6'd15);
-            end
-          end
-        end
       end
 
       always @(posedge clk) begin
@@ -213,7 +193,7 @@ module agc_fw_weights #(
           beta_ready <= 1'b0;
         end else if (frame_start) begin
           beta_ready <= 1'b0;
-        end else if (recip_valid[0]) begin
+        end else if (&recip_valid) begin
           beta_ready <= 1'b1;
         end
       end
@@ -452,41 +432,21 @@ module agc_fw_weights #(
         end
       end
 
-      // BIAS RECIPROCAL
+      // BIAS RECIPROCAL, EVERY STREAM READY IN THE SAME CYCLE
       wire [3:0] recip_valid;
-      wire [15:0] recip_mant[0:3];
-      wire [5:0] recip_exp[0:3];
 
       genvar stream;
       for (stream = 0; stream < 4; stream = stream + 1) begin : g_stream
-        /* verilator lint_off UNUSEDSIGNAL */  // the mean of 512 values of 18 bits
-        wire [QUAD_ACC_W-1:0] mean = acc_reg[stream] >> 9;
-        /* verilator lint_on UNUSEDSIGNAL */
-        wire [17:0] mean_clamped = (mean[17:0] == 18'd0) ? 18'd1 : mean[17:0];
-
-        agc_recip #(
-            .IN_W (18),
-            .OUT_W(16)
-        ) u_recip (
-            .clk    (clk),
-            .rst_n  (rst_n),
-            .s_valid(acc_done_reg),
-            .s_data (mean_clamped),
-            .m_valid(recip_valid[stream]),
-            .m_mant (recip_mant[stream]),
-            .m_exp  (recip_exp[stream])
+        agc_fw_beta_inv #(
+            .SUM_W(QUAD_ACC_W)
+        ) u_beta_inv (
+            .clk       (clk),
+            .rst_n     (rst_n),
+            .s_valid   (acc_done_reg),
+            .s_sum     (acc_reg[stream]),
+            .m_valid   (recip_valid[stream]),
+            .m_beta_inv(beta_inv[stream*`AGC_BETA_W+:`AGC_BETA_W])
         );
-
-        always @(posedge clk) begin
-          if (recip_valid[stream]) begin
-            if (recip_exp[stream] < 6'd15) begin
-              beta_inv[stream*`AGC_BETA_W+:`AGC_BETA_W] <= {`AGC_BETA_W{1'b1}};
-            end else begin
-              beta_inv[stream*`AGC_BETA_W+:`AGC_BETA_W] <=
-                  recip_mant[stream] >> (recip_exp[stream] - 6'd15);
-            end
-          end
-        end
       end
 
       always @(posedge clk) begin
@@ -494,7 +454,7 @@ module agc_fw_weights #(
           beta_ready <= 1'b0;
         end else if (frame_start) begin
           beta_ready <= 1'b0;
-        end else if (recip_valid[0]) begin
+        end else if (&recip_valid) begin
           beta_ready <= 1'b1;
         end
       end

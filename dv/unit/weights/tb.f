@@ -23,6 +23,7 @@ rtl/agc_fw_quad_gram.v
 rtl/agc_fw_quad_schur.v
 rtl/agc_fw_quad_output.v
 rtl/agc_fw_quad_cell.v
+rtl/agc_fw_beta_inv.v
 rtl/agc_fw_weights.v
 rtl/agc_fw_apply.v
 rtl/agc_fft_weights.v
