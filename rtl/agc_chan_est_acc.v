@@ -148,6 +148,7 @@ module agc_chan_est_acc #(
   // CAPTURE STATE
   reg cap_active_reg;
   reg cap_started_reg;
+  reg cap_pending_reg;  // armed, window bounds not yet loaded
 
   // The beat tests compare pos with bounds moved by the seven lanes. This equals testing
   // every lane but keeps the lane adders off the path to the capture state.
@@ -163,13 +164,21 @@ module agc_chan_est_acc #(
   wire late = accept && !cap_started_reg && (pos > 0);
   wire last_beat = accept && (pos_ext >= $signed(last_from_reg));
 
+  // The window bounds reach start_idx_reg two cycles after the arm, so the capture opens
+  // one cycle late. Opening at once would test that cycle's beat against the previous
+  // frame's window and could flag it as late.
   always @(posedge clk) begin
     if (!rst_n || cap_flush) begin
+      cap_pending_reg <= 1'b0;
       cap_active_reg  <= 1'b0;
       cap_started_reg <= 1'b0;
     end else if (cap_arm) begin
-      cap_active_reg  <= 1'b1;
+      cap_pending_reg <= 1'b1;
+      cap_active_reg  <= 1'b0;
       cap_started_reg <= 1'b0;
+    end else if (cap_pending_reg) begin
+      cap_pending_reg <= 1'b0;
+      cap_active_reg  <= 1'b1;
     end else if (accept) begin
       cap_started_reg <= 1'b1;
       if (last_beat || late) begin

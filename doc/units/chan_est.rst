@@ -175,7 +175,10 @@ the first beat that reaches the window has ``p > 0``         ``NO_CEF``, ``ce_fa
 ===========================================================  ===========================
 
 The last case catches a capture that started after its window had begun, for example
-behind a queued descriptor. ``ce_fail`` is a one-cycle pulse in the cycle of the
+behind a queued descriptor. A capture takes slot beats from the second cycle after its
+descriptor leaves the queue, when the new window bounds are loaded. A beat in the cycle
+between is not tested, so a capture armed while the slot stream is still inside an
+aborted frame's window starts cleanly. ``ce_fail`` is a one-cycle pulse in the cycle of the
 error beat. When an abort and a failed check meet in one cycle, the abort wins. The
 read-out starts four cycles before the first CIR beat, and an abort after that point
 is ignored.
@@ -226,6 +229,7 @@ error descriptor queued behind a capture        order of the two bursts
 ``W_P = 32``, precursor at -32, ``L_CIR = 8``   cut ending before lag 0
 ``N_C = 64``                                    short window, other vector words
 error descriptor while idle, late capture       pass-through, ``NO_CEF``
+descriptor inside an aborted capture's window   next frame clean, no ``NO_CEF``
 ==============================================  ===========================================
 
 Both builds pass, with the latencies given above. A synthesis estimate at the slow

@@ -507,6 +507,18 @@ def build(name, chains, streams, out_dir):
                         desc_at=bench.abort_beat + offset)
             bench.gap()
 
+    # Next descriptor while the slot stream is still inside the window of an aborted capture.
+    # The beats around the arm come without bubbles, so the first beat after it lies inside
+    # the old window.
+    channel = sparse_channel(rng, chains, streams)
+    bench.frame(channel=channel, large=large, sigma=6.0, abort_at=PRE_BEATS + 40)
+    inside = bench.abort_beat + 1
+    channel = sparse_channel(rng, chains, streams, [(1, 1, -6, complex(80, -20))])
+    bench.frame(channel=channel, large=large, sigma=6.0, desc_at=inside)
+    for beat in range(inside, inside + 8):
+        bench.ctl[beat] |= STEADY
+    bench.gap()
+
     # Clean frame after all of the above
     channel = sparse_channel(rng, chains, streams, [(0, 0, -1, complex(150, 0))])
     bench.frame(channel=channel, large=large, sigma=4.0)

@@ -110,9 +110,6 @@ Every failing test, missed target and feature not yet built:
 - A Golay vector rewritten in mid-frame has no top-level test, and resets during an
   AXI4-Lite write, during the L-STF or CEF and in the middle of a status record are
   not tested.
-- The channel estimator counts the first beat of a capture as late if it is armed
-  while the slot stream is still inside an aborted frame's window. The front end's
-  field timing does not produce this, and no test exercises it.
 - After an L-STF restart some frame descriptor bits are unknown (X) in four-state
   simulation; the fields that the record carries are known.
 - The reference model's detector lacks the RTL's rescan of a candidate beside the peak,
