@@ -164,19 +164,19 @@ module agc_chan_est_acc #(
   wire late = accept && !cap_started_reg && (pos > 0);
   wire last_beat = accept && (pos_ext >= $signed(last_from_reg));
 
-  // The window bounds reach start_idx_reg two cycles after the arm, so the capture opens
-  // one cycle late. Opening at once would test that cycle's beat against the previous
-  // frame's window and could flag it as late.
   always @(posedge clk) begin
     if (!rst_n || cap_flush) begin
+      cap_started_reg <= 1'b0;
+      cap_active_reg  <= 1'b0;
       cap_pending_reg <= 1'b0;
-      cap_active_reg  <= 1'b0;
-      cap_started_reg <= 1'b0;
     end else if (cap_arm) begin
-      cap_pending_reg <= 1'b1;
-      cap_active_reg  <= 1'b0;
       cap_started_reg <= 1'b0;
+      cap_active_reg  <= 1'b0;
+      cap_pending_reg <= 1'b1;
     end else if (cap_pending_reg) begin
+      // The window bounds reach start_idx_reg two cycles after the arm, so the capture
+      // opens one cycle late. Opening at once would test that cycle's beat against the
+      // previous frame's window and could flag it as late.
       cap_pending_reg <= 1'b0;
       cap_active_reg  <= 1'b1;
     end else if (accept) begin
