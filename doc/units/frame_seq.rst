@@ -202,6 +202,11 @@ boundary, CEF and data indices, the masks, the CFO within 50 units, ``frame_acti
 at the end, ``ev_missed_det`` and ``ev_preempt``, and ``est_tag mod 8 = (p_b + 1) mod 8``
 from 512 samples after the boundary to the end of the frame.
 
+The bound checker asserts that no bit of a descriptor is unknown while
+``fe_ctx_valid`` is high. The unit test runs four-state, so this holds for every case
+below, the restart in ``preempt_lstf`` included. The top-level tests start the design
+two-state from a random state and cannot show unknown bits.
+
 =================  ============================================================
 case               stimulus and expected result
 =================  ============================================================

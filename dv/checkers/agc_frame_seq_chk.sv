@@ -58,6 +58,9 @@ module agc_frame_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) frame_reserve && started |-> ctx_sent);
   assert property (@(posedge clk) disable iff (!rst_n) !(fe_ce_abort && fe_data_abort));
 
+  // every descriptor field is defined
+  assert property (@(posedge clk) disable iff (!rst_n) fe_ctx_valid |-> !$isunknown(fe_ctx));
+
   // abort codes are from the list and never zero
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_ce_abort |-> fe_ce_abort_code inside {[8'd1 : 8'd8]});
