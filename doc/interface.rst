@@ -304,7 +304,7 @@ Configuration words
 ~~~~~~~~~~~~~~~~~~~
 
 Pending word ``k`` is at 0x040 + 4k and is read/write. Active word ``k`` is at
-0x200 + 4k and is read only. Both sets reset to the values below. Words 12 to 15 do
+0x200 + 4k and is read only. Both sets reset to the values below. Words 13 to 15 do
 not exist, read 0 and ignore writes. Fixed-point fields are unsigned unless marked.
 The field ranges are in ``spec.rst``.
 
@@ -331,6 +331,8 @@ k     name          reset         fields
                                   [23:16] dropout count, [28:24] gain hold
 11    EQ0           0x04004410    [7:0] LLR scale, [11:8] ``K_G``, [15:12] phase gain,
                                   [31:16] GI error ratio UQ8.8
+12    TIMING0       0x0000C0C0    [7:0] ``W1``, [15:8] ``W2``, timing-regression loop-filter
+                                  weights UQ0.8 (see ``units/timing_regress.rst``)
 16    GOLAY_L       0x12015303    L-STF sequence ``S_L``
 17    GOLAY_S1      0x340E9CA0    STF sequence of stream 1
 18    GOLAY_S2      0x491160CD    STF sequence of stream 2

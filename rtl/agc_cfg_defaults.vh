@@ -14,6 +14,7 @@
 `define AGC_DEF_IN0        32'h10C8_1FFA     // DC shift 10, clip 511, 200 clips, dropout 16
 `define AGC_DEF_IN1        32'h0840_4008     // window 2^8 beats, target 1024, 64 dropout beats, hold 8
 `define AGC_DEF_EQ0        32'h0400_4410     // LLR scale 16, K_G 4, phase gain 4, GI ratio 4.0
+`define AGC_DEF_TIMING0    32'h0000_C0C0     // W1 0.75, W2 0.75
 `define AGC_DEF_GOLAY_L    32'h1201_5303
 `define AGC_DEF_GOLAY_S1   32'h340E_9CA0
 `define AGC_DEF_GOLAY_S2   32'h4911_60CD

@@ -129,6 +129,7 @@
 `define AGC_CW_IN0         9                 // [3:0] DC shift, [13:4] clip level, [23:16] clip count, [31:24] dropout level
 `define AGC_CW_IN1         10                // [3:0] power window log2, [15:4] power target, [23:16] dropout count, [28:24] gain hold
 `define AGC_CW_EQ0         11                // [7:0] LLR scale, [11:8] K_G, [15:12] phase gain, [31:16] GI error ratio UQ8.8
+`define AGC_CW_TIMING0     12                // [7:0] W1, [15:8] W2, loop-filter weights UQ0.8
 `define AGC_CW_GOLAY_L     16                // Golay vector words
 `define AGC_CW_GOLAY_S1    17
 `define AGC_CW_GOLAY_S2    18

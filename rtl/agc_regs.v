@@ -103,8 +103,8 @@ module agc_regs #(
   localparam IRQ_ERR = 1;
   localparam IRQ_WARN = 2;
 
-  // Configuration words 12 to 15 have no storage
-  localparam [NCFG-1:0] CFG_USED = 24'hFF_0FFF;
+  // Configuration words 13 to 15 have no storage
+  localparam [NCFG-1:0] CFG_USED = 24'hFF_1FFF;
   localparam [`AGC_CFG_W-1:0] CFG_RESET = {
     `AGC_DEF_GOLAY_GI,
     `AGC_DEF_GOLAY_MATE,
@@ -117,7 +117,7 @@ module agc_regs #(
     32'd0,
     32'd0,
     32'd0,
-    32'd0,
+    `AGC_DEF_TIMING0,
     `AGC_DEF_EQ0,
     `AGC_DEF_IN1,
     `AGC_DEF_IN0,

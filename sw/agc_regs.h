@@ -66,6 +66,7 @@
 #define AGC_CW_IN0            9u
 #define AGC_CW_IN1            10u
 #define AGC_CW_EQ0            11u
+#define AGC_CW_TIMING0        12u
 #define AGC_CW_GOLAY_L        16u
 #define AGC_CW_GOLAY_S1       17u
 #define AGC_CW_GOLAY_S2       18u
@@ -156,6 +157,11 @@
 #define AGC_EQ0_GI_RATIO_SHIFT      16
 #define AGC_EQ0_GI_RATIO_MASK       0xFFFF0000u
 
+#define AGC_TIMING0_W1_SHIFT        0
+#define AGC_TIMING0_W1_MASK         0x000000FFu
+#define AGC_TIMING0_W2_SHIFT        8
+#define AGC_TIMING0_W2_MASK         0x0000FF00u
+
 /* Golay vector word: delay exponent of stage k at [3k+2:3k], weight bit at [24+k] */
 #define AGC_GOLAY_DELAY_SHIFT(k)    (3u * (k))
 #define AGC_GOLAY_DELAY_MASK(k)     (0x7u << (3u * (k)))
@@ -174,6 +180,7 @@
 #define AGC_DEF_IN0         0x10C81FFAu
 #define AGC_DEF_IN1         0x08404008u
 #define AGC_DEF_EQ0         0x04004410u
+#define AGC_DEF_TIMING0     0x0000C0C0u
 #define AGC_DEF_GOLAY_L     0x12015303u
 #define AGC_DEF_GOLAY_S1    0x340E9CA0u
 #define AGC_DEF_GOLAY_S2    0x491160CDu

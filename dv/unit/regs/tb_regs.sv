@@ -195,6 +195,7 @@ module tb_regs #(
       9: return `AGC_DEF_IN0;
       10: return `AGC_DEF_IN1;
       11: return `AGC_DEF_EQ0;
+      12: return `AGC_DEF_TIMING0;
       16: return `AGC_DEF_GOLAY_L;
       17: return `AGC_DEF_GOLAY_S1;
       18: return `AGC_DEF_GOLAY_S2;
@@ -208,7 +209,7 @@ module tb_regs #(
   endfunction
 
   function automatic bit cfg_word_exists(input int k);
-    return (k >= 0) && (k < CFG_WORDS) && !((k >= 12) && (k <= 15));
+    return (k >= 0) && (k < CFG_WORDS) && !((k >= 13) && (k <= 15));
   endfunction
 
   function automatic bit counter_exists(input int k);
@@ -666,7 +667,7 @@ module tb_regs #(
     logic [31:0] data;
     logic [11:0] addr;
 
-    // Pending words take every bit, words 12 to 15 keep nothing
+    // Pending words take every bit, words 13 to 15 keep nothing
     for (int k = 0; k < CFG_WORDS; k++) begin
       data = $urandom;
       axil_write(A_CFG + 12'(4 * k), data, 4'hF, k % 3);
