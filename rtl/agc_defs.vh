@@ -23,6 +23,13 @@
 `define AGC_GOLAY_W        32
 `define AGC_GOLAY_STAGES   8
 
+// TIMING REGRESSION
+`define AGC_TR_XC_W        18                // I or Q of one report sample
+`define AGC_TR_XC3_W       108               // {XA[n+1], XA[n], XA[n-1]}, each {Q, I}
+`define AGC_TR_FRAC_BITS   12                // fractional timing in 2^-12 sample
+`define AGC_TR_STAGE_W     13                // one stage's value, +-2048
+`define AGC_TR_FRAC_W      16                // total of both stages, +-4096
+
 // CHANNEL AND BACK END
 `define AGC_CIR_W          16                // CIR tap I or Q, 3 fractional bits
 `define AGC_CIR_TAP_W      32                // {Q, I}

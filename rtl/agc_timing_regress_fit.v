@@ -1,0 +1,349 @@
+// Three-point fit, loop filters and divider of one chain.
+`include "agc_defs.vh"
+
+module agc_timing_regress_fit (
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             clear,
+    input  wire       [                7:0] cfg_w1,
+    input  wire       [                7:0] cfg_w2,
+    input  wire                             s1_valid,
+    input  wire       [  `AGC_TR_XC3_W-1:0] s1_xc3,
+    input  wire                             s2_valid,
+    input  wire       [  `AGC_TR_XC3_W-1:0] s2_xc3,
+    input  wire                             read,        // divide the states of read_stage
+    input  wire                             read_stage,
+    output reg signed [`AGC_TR_STAGE_W-1:0] value        // nine cycles after read
+);
+
+  localparam XC_W = `AGC_TR_XC_W;
+  localparam PROD_W = 2 * XC_W;
+  localparam YH_W = PROD_W + 1;
+  localparam TERM_W = 40;
+  localparam DIFF_W = TERM_W + 1;
+  localparam GAIN_W = 9;
+  localparam SCALED_W = DIFF_W + GAIN_W + 1;
+  localparam MAG_W = TERM_W - 1;
+  localparam NORM_W = 20;
+  localparam LEAD_W = 6;
+  localparam QUOT_W = `AGC_TR_FRAC_BITS + 1;
+  localparam STEPS_PER_STAGE = 3;
+  localparam DIV_STAGES = 5;
+  localparam [`AGC_TR_STAGE_W-1:0] LIMIT = 1 << (`AGC_TR_FRAC_BITS - 1);
+
+  // INPUT SELECT
+  reg                     in_valid_reg;
+  reg                     in_stage_reg;
+  reg [`AGC_TR_XC3_W-1:0] in_xc3_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= s1_valid | s2_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_stage_reg <= s2_valid;
+    in_xc3_reg   <= s2_valid ? s2_xc3 : s1_xc3;
+  end
+
+  wire signed [  XC_W-1:0] i_minus = in_xc3_reg[XC_W-1:0];
+  wire signed [  XC_W-1:0] q_minus = in_xc3_reg[2*XC_W-1:XC_W];
+  wire signed [  XC_W-1:0] i_zero = in_xc3_reg[3*XC_W-1:2*XC_W];
+  wire signed [  XC_W-1:0] q_zero = in_xc3_reg[4*XC_W-1:3*XC_W];
+  wire signed [  XC_W-1:0] i_plus = in_xc3_reg[5*XC_W-1:4*XC_W];
+  wire signed [  XC_W-1:0] q_plus = in_xc3_reg[6*XC_W-1:5*XC_W];
+
+  // PRODUCTS
+  reg                      prod_valid_reg;
+  reg                      prod_stage_reg;
+  reg signed  [PROD_W-1:0] ii_minus_reg;
+  reg signed  [PROD_W-1:0] qq_minus_reg;
+  reg signed  [PROD_W-1:0] ii_zero_reg;
+  reg signed  [PROD_W-1:0] qq_zero_reg;
+  reg signed  [PROD_W-1:0] ii_plus_reg;
+  reg signed  [PROD_W-1:0] qq_plus_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      prod_valid_reg <= 1'b0;
+    end else begin
+      prod_valid_reg <= in_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    prod_stage_reg <= in_stage_reg;
+    ii_minus_reg   <= i_minus * i_zero;
+    qq_minus_reg   <= q_minus * q_zero;
+    ii_zero_reg    <= i_zero * i_zero;
+    qq_zero_reg    <= q_zero * q_zero;
+    ii_plus_reg    <= i_plus * i_zero;
+    qq_plus_reg    <= q_plus * q_zero;
+  end
+
+  // INNER PRODUCTS
+  reg                   yh_valid_reg;
+  reg                   yh_stage_reg;
+  reg signed [YH_W-1:0] yh_minus_reg;
+  reg signed [YH_W-1:0] yh_zero_reg;
+  reg signed [YH_W-1:0] yh_plus_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      yh_valid_reg <= 1'b0;
+    end else begin
+      yh_valid_reg <= prod_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    yh_stage_reg <= prod_stage_reg;
+    yh_minus_reg <= {ii_minus_reg[PROD_W-1], ii_minus_reg} + {qq_minus_reg[PROD_W-1], qq_minus_reg};
+    yh_zero_reg <= {ii_zero_reg[PROD_W-1], ii_zero_reg} + {qq_zero_reg[PROD_W-1], qq_zero_reg};
+    yh_plus_reg <= {ii_plus_reg[PROD_W-1], ii_plus_reg} + {qq_plus_reg[PROD_W-1], qq_plus_reg};
+  end
+
+  // SLOPE AND CURVATURE
+  wire signed [TERM_W-1:0] yh_minus_wide = {{(TERM_W - YH_W) {yh_minus_reg[YH_W-1]}}, yh_minus_reg};
+  wire signed [TERM_W-1:0] yh_zero_wide = {{(TERM_W - YH_W) {yh_zero_reg[YH_W-1]}}, yh_zero_reg};
+  wire signed [TERM_W-1:0] yh_plus_wide = {{(TERM_W - YH_W) {yh_plus_reg[YH_W-1]}}, yh_plus_reg};
+
+  reg term_valid_reg;
+  reg term_stage_reg;
+  reg signed [TERM_W-1:0] slope_reg;
+  reg signed [TERM_W-1:0] curve_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      term_valid_reg <= 1'b0;
+    end else begin
+      term_valid_reg <= yh_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    term_stage_reg <= yh_stage_reg;
+    slope_reg      <= yh_plus_wide - yh_minus_wide;
+    curve_reg      <= (yh_zero_wide <<< 1) - yh_minus_wide - yh_plus_wide;
+  end
+
+  // FILTER STATES, index 0 for stage 1 and 1 for stage 2
+  reg signed  [TERM_W-1:0] slope_state_reg                               [0:1];
+  reg signed  [TERM_W-1:0] curve_state_reg                               [0:1];
+  reg         [       1:0] first_reg;
+
+  // FILTER ERROR
+  reg                      error_valid_reg;
+  reg                      error_stage_reg;
+  reg                      error_first_reg;
+  reg signed  [TERM_W-1:0] error_slope_reg;
+  reg signed  [TERM_W-1:0] error_curve_reg;
+  reg signed  [DIFF_W-1:0] slope_diff_reg;
+  reg signed  [DIFF_W-1:0] curve_diff_reg;
+
+  wire signed [TERM_W-1:0] slope_state = slope_state_reg[term_stage_reg];
+  wire signed [TERM_W-1:0] curve_state = curve_state_reg[term_stage_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      error_valid_reg <= 1'b0;
+    end else begin
+      error_valid_reg <= term_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    error_stage_reg <= term_stage_reg;
+    error_first_reg <= first_reg[term_stage_reg];
+    error_slope_reg <= slope_reg;
+    error_curve_reg <= curve_reg;
+    slope_diff_reg  <= {slope_reg[TERM_W-1], slope_reg} - {slope_state[TERM_W-1], slope_state};
+    curve_diff_reg  <= {curve_reg[TERM_W-1], curve_reg} - {curve_state[TERM_W-1], curve_state};
+  end
+
+  // FILTER GAIN
+  wire signed [    GAIN_W:0] gain1 = $signed({1'b0, 9'd256 - {1'b0, cfg_w1}});
+  wire signed [    GAIN_W:0] gain2 = $signed({1'b0, 9'd256 - {1'b0, cfg_w2}});
+
+  reg                        gain_valid_reg;
+  reg                        gain_stage_reg;
+  reg                        gain_first_reg;
+  reg signed  [  TERM_W-1:0] gain_slope_reg;
+  reg signed  [  TERM_W-1:0] gain_curve_reg;
+  reg signed  [SCALED_W-1:0] slope_scaled_reg;
+  reg signed  [SCALED_W-1:0] curve_scaled_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      gain_valid_reg <= 1'b0;
+    end else begin
+      gain_valid_reg <= error_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    gain_stage_reg   <= error_stage_reg;
+    gain_first_reg   <= error_first_reg;
+    gain_slope_reg   <= error_slope_reg;
+    gain_curve_reg   <= error_curve_reg;
+    slope_scaled_reg <= slope_diff_reg * gain1;
+    curve_scaled_reg <= curve_diff_reg * gain2;
+  end
+
+  // FILTER UPDATE
+  // The eight-bit shift of a convex step always lands between the state and the new term,
+  // so the sum fits the state width and the top bits are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SCALED_W-1:0] slope_step = slope_scaled_reg >>> 8;
+  wire signed [SCALED_W-1:0] curve_step = curve_scaled_reg >>> 8;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      first_reg          <= 2'b11;
+      slope_state_reg[0] <= {TERM_W{1'b0}};
+      slope_state_reg[1] <= {TERM_W{1'b0}};
+      curve_state_reg[0] <= {TERM_W{1'b0}};
+      curve_state_reg[1] <= {TERM_W{1'b0}};
+    end else if (gain_valid_reg) begin
+      first_reg[gain_stage_reg] <= 1'b0;
+      if (gain_first_reg) begin
+        slope_state_reg[gain_stage_reg] <= gain_slope_reg;
+        curve_state_reg[gain_stage_reg] <= gain_curve_reg;
+      end else begin
+        slope_state_reg[gain_stage_reg] <= slope_state_reg[gain_stage_reg] + slope_step[TERM_W-1:0];
+        curve_state_reg[gain_stage_reg] <= curve_state_reg[gain_stage_reg] + curve_step[TERM_W-1:0];
+      end
+    end
+  end
+
+  // DIVIDER: MAGNITUDE AND SIGN
+  wire signed [TERM_W-1:0] read_slope = slope_state_reg[read_stage];
+  wire signed [TERM_W-1:0] read_curve = curve_state_reg[read_stage];
+
+  reg                      abs_negative_reg;
+  reg                      abs_no_peak_reg;
+  reg         [TERM_W-1:0] abs_slope_reg;
+  reg         [ MAG_W-1:0] abs_curve_reg;
+
+  always @(posedge clk) begin
+    if (read) begin
+      abs_negative_reg <= read_slope[TERM_W-1];
+      abs_no_peak_reg  <= read_curve[TERM_W-1] | (read_curve == {TERM_W{1'b0}});
+      abs_slope_reg    <= read_slope[TERM_W-1] ? -read_slope : read_slope;
+      abs_curve_reg    <= read_curve[MAG_W-1:0];
+    end
+  end
+
+  // DIVIDER: LEADING ONE AND CLAMP
+  reg     [LEAD_W-1:0] lead;
+  integer              bit_index;
+
+  always @(*) begin
+    lead = {LEAD_W{1'b0}};
+    for (bit_index = 0; bit_index < MAG_W; bit_index = bit_index + 1) begin
+      if (abs_curve_reg[bit_index]) begin
+        lead = bit_index[LEAD_W-1:0];
+      end
+    end
+  end
+
+  reg              lead_negative_reg;
+  reg              lead_no_peak_reg;
+  reg              lead_clamp_reg;
+  reg [ MAG_W-1:0] lead_slope_reg;
+  reg [ MAG_W-1:0] lead_curve_reg;
+  reg [LEAD_W-1:0] lead_shift_reg;
+
+  always @(posedge clk) begin
+    lead_negative_reg <= abs_negative_reg;
+    lead_no_peak_reg  <= abs_no_peak_reg;
+    lead_clamp_reg    <= abs_slope_reg >= {1'b0, abs_curve_reg};
+    lead_slope_reg    <= abs_slope_reg[MAG_W-1:0];
+    lead_curve_reg    <= abs_curve_reg;
+    lead_shift_reg    <= (MAG_W - 1) - lead;
+  end
+
+  // DIVIDER: NORMALIZE
+  // Bits shifted out of the slope matter only when it is clamped anyway.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MAG_W-1:0] slope_norm = lead_slope_reg << lead_shift_reg;
+  wire [MAG_W-1:0] curve_norm = lead_curve_reg << lead_shift_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [NORM_W-1:0] div_num_reg[0:DIV_STAGES];
+  reg [NORM_W-1:0] div_den_reg[0:DIV_STAGES];
+  reg [QUOT_W-1:0] div_quot_reg[0:DIV_STAGES];
+  reg [DIV_STAGES:0] div_negative_reg;
+  reg [DIV_STAGES:0] div_no_peak_reg;
+  reg [DIV_STAGES:0] div_clamp_reg;
+
+  always @(posedge clk) begin
+    div_num_reg[0]      <= slope_norm[MAG_W-1-:NORM_W];
+    div_den_reg[0]      <= curve_norm[MAG_W-1-:NORM_W];
+    div_quot_reg[0]     <= {QUOT_W{1'b0}};
+    div_negative_reg[0] <= lead_negative_reg;
+    div_no_peak_reg[0]  <= lead_no_peak_reg;
+    div_clamp_reg[0]    <= lead_clamp_reg;
+  end
+
+  // DIVIDER: RESTORING STEPS
+  // Step k tests the remainder against the divisor, the remainder being doubled first
+  // on every step but the one of quotient bit 12.
+  genvar stage;
+  generate
+    for (stage = 0; stage < DIV_STAGES; stage = stage + 1) begin : g_div
+      reg     [  NORM_W:0] remainder;
+      reg     [  NORM_W:0] trial;
+      reg     [QUOT_W-1:0] quotient;
+      integer              step;
+      integer              bit_pos;
+
+      always @(*) begin
+        remainder = {1'b0, div_num_reg[stage]};
+        quotient  = div_quot_reg[stage];
+        for (step = 0; step < STEPS_PER_STAGE; step = step + 1) begin
+          bit_pos = QUOT_W - 1 - (stage * STEPS_PER_STAGE + step);
+          if (bit_pos >= 0) begin
+            if (bit_pos != QUOT_W - 1) begin
+              remainder = {remainder[NORM_W-1:0], 1'b0};
+            end
+            trial = remainder - {1'b0, div_den_reg[stage]};
+            if (!trial[NORM_W]) begin
+              remainder         = trial;
+              quotient[bit_pos] = 1'b1;
+            end
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        div_num_reg[stage+1]      <= remainder[NORM_W-1:0];
+        div_den_reg[stage+1]      <= div_den_reg[stage];
+        div_quot_reg[stage+1]     <= quotient;
+        div_negative_reg[stage+1] <= div_negative_reg[stage];
+        div_no_peak_reg[stage+1]  <= div_no_peak_reg[stage];
+        div_clamp_reg[stage+1]    <= div_clamp_reg[stage];
+      end
+    end
+  endgenerate
+
+  // ROUND, CLAMP AND SIGN
+  wire [QUOT_W-2:0] quotient_half = div_quot_reg[DIV_STAGES][QUOT_W-1:1];
+  wire [QUOT_W-2:0] rounded = quotient_half + {{(QUOT_W - 2) {1'b0}}, div_quot_reg[DIV_STAGES][0]};
+  wire [`AGC_TR_STAGE_W-1:0] magnitude = div_clamp_reg[DIV_STAGES] ? LIMIT : {1'b0, rounded};
+
+  always @(posedge clk) begin
+    if (div_no_peak_reg[DIV_STAGES]) begin
+      value <= {`AGC_TR_STAGE_W{1'b0}};
+    end else if (div_negative_reg[DIV_STAGES]) begin
+      value <= -magnitude;
+    end else begin
+      value <= magnitude;
+    end
+  end
+
+endmodule
