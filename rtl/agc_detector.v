@@ -23,6 +23,8 @@ module agc_detector (
     output wire                    pk_valid,
     output wire [  `AGC_IDX_W-1:0] pk_idx,
     output wire [            35:0] pk_xc,
+    output wire [            35:0] pk_xc_prev,
+    output wire [            35:0] pk_xc_next,
     output wire                    pk_hit,
     output wire                    pre_valid,
     output wire [  `AGC_IDX_W-1:0] pre_idx,
@@ -499,6 +501,8 @@ module agc_detector (
   reg                   valid9_reg;
   reg [      IDX_W-1:0] tag9_reg;
   reg [ LANES*XA_W-1:0] xa9_reg;
+  reg [       XA_W-1:0] xa_prev9_reg;  // lane 7 of the beat before
+  reg [       XA_W-1:0] xa_next9_reg;  // lane 0 of the beat after
   reg [LANES*CNT_W-1:0] count9_reg;
   reg [    LANES*2-1:0] offset9_reg;
   reg [        P_W-1:0] max_p9_reg;
@@ -522,6 +526,8 @@ module agc_detector (
     if (process8) begin
       tag9_reg <= tag8_reg;
       xa9_reg <= xa8_reg;
+      xa_prev9_reg <= xa9_reg[XA_W*(LANES-1)+:XA_W];
+      xa_next9_reg <= xa7_reg[0+:XA_W];
       count9_reg <= count_new8;
       offset9_reg <= offset8;
       max_p9_reg <= tree_p[14];
@@ -546,6 +552,8 @@ module agc_detector (
   reg pk_valid_reg;
   reg [IDX_W-1:0] pk_idx_reg;
   reg [35:0] pk_xc_reg;
+  reg [35:0] pk_xc_prev_reg;
+  reg [35:0] pk_xc_next_reg;
   reg pk_hit_reg;
   reg pre_valid_reg;
   reg [IDX_W-1:0] pre_idx_reg;
@@ -554,6 +562,8 @@ module agc_detector (
   reg fresh_reg;  // the candidate has not been checked yet
   reg rescan_reg;  // the running scan was started by a check
 
+  wire [(LANES+2)*XA_W-1:0] xa_window = {xa_next9_reg, xa9_reg, xa_prev9_reg};
+  wire [3:0] next_lane = {1'b0, phase_reg[2:0]} + 4'd2;
   wire [5:0] beat_phase = {tag9_reg[5:3], max_lane9_reg} - {5'd0, max_back9_reg};
   wire row_match = valid9_reg && (tag9_reg[5:3] == phase_reg[5:3]);
   wire [CNT_W-1:0] count_at = count9_reg[CNT_W*phase_reg[2:0]+:CNT_W];
@@ -578,6 +588,8 @@ module agc_detector (
       pk_valid_reg    <= 1'b0;
       pk_idx_reg      <= {IDX_W{1'b0}};
       pk_xc_reg       <= 36'd0;
+      pk_xc_prev_reg  <= 36'd0;
+      pk_xc_next_reg  <= 36'd0;
       pk_hit_reg      <= 1'b0;
       pre_valid_reg   <= 1'b0;
       pre_idx_reg     <= {IDX_W{1'b0}};
@@ -653,12 +665,14 @@ module agc_detector (
                 scan_left_reg  <= 4'd8;
                 rescan_reg     <= 1'b1;
               end else if (count_at >= verify_count) begin
-                state_reg     <= ST_LOCK;
-                ver_valid_reg <= 1'b1;
-                pk_valid_reg  <= 1'b1;
-                pk_hit_reg    <= 1'b1;
-                pk_idx_reg    <= {tag9_reg[IDX_W-1:3], phase_reg[2:0]};
-                pk_xc_reg     <= xa9_reg[XA_W*phase_reg[2:0]+:XA_W];
+                state_reg      <= ST_LOCK;
+                ver_valid_reg  <= 1'b1;
+                pk_valid_reg   <= 1'b1;
+                pk_hit_reg     <= 1'b1;
+                pk_idx_reg     <= {tag9_reg[IDX_W-1:3], phase_reg[2:0]};
+                pk_xc_reg      <= xa9_reg[XA_W*phase_reg[2:0]+:XA_W];
+                pk_xc_prev_reg <= xa_window[XA_W*phase_reg[2:0]+:XA_W];
+                pk_xc_next_reg <= xa_window[XA_W*next_lane+:XA_W];
               end else if (count_at == {CNT_W{1'b0}}) begin
                 false_start_reg <= recurred_reg;
                 recurred_reg    <= 1'b0;
@@ -676,6 +690,8 @@ module agc_detector (
               pk_hit_reg   <= (count_at != {CNT_W{1'b0}});
               pk_idx_reg   <= {tag9_reg[IDX_W-1:3], phase_reg[2:0]};
               pk_xc_reg    <= xa9_reg[XA_W*phase_reg[2:0]+:XA_W];
+              pk_xc_prev_reg <= xa_window[XA_W*phase_reg[2:0]+:XA_W];
+              pk_xc_next_reg <= xa_window[XA_W*next_lane+:XA_W];
               if (!hold && count_at == {CNT_W{1'b0}}) state_reg <= ST_SEARCH;
             end
           end
@@ -690,6 +706,8 @@ module agc_detector (
   assign pk_valid       = pk_valid_reg;
   assign pk_idx         = pk_idx_reg;
   assign pk_xc          = pk_xc_reg;
+  assign pk_xc_prev     = pk_xc_prev_reg;
+  assign pk_xc_next     = pk_xc_next_reg;
   assign pk_hit         = pk_hit_reg;
   assign pre_valid      = pre_valid_reg;
   assign pre_idx        = pre_idx_reg;

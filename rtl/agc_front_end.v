@@ -147,6 +147,9 @@ module agc_front_end #(
       wire [ BEAT_W-1:0] search_data;
       wire [ BEAT_W-1:0] derot_data;
       // verilator lint_off UNUSEDSIGNAL
+      // Report neighbours for the timing regression, which is not connected yet.
+      wire [       35:0] det_pk_xc_prev;
+      wire [       35:0] det_pk_xc_next;
       // Slot B runs in step with slot A, and the delayed input beats are not used.
       wire               slot_b_valid;
       wire [  IDX_W-1:0] slot_b_tag;
@@ -213,6 +216,8 @@ module agc_front_end #(
           .pk_valid      (det_pk_valid[gc]),
           .pk_idx        (det_pk_idx[IDX_W*gc+:IDX_W]),
           .pk_xc         (det_pk_xc[36*gc+:36]),
+          .pk_xc_prev    (det_pk_xc_prev),
+          .pk_xc_next    (det_pk_xc_next),
           .pk_hit        (det_pk_hit[gc]),
           .pre_valid     (det_pre[gc]),
           .pre_idx       (det_pre_idx[IDX_W*gc+:IDX_W]),

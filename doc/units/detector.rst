@@ -114,7 +114,10 @@ Locked state and reports
 
 In LOCK the detector reports the locked phase once per period, on the update of its
 counter, with ``pk_valid``, the sample index ``pk_idx``, ``pk_xc`` (``XA`` at that
-sample, 18-bit I and Q) and ``pk_hit`` (the counter is not 0). The report of the
+sample, 18-bit I and Q), ``pk_xc_prev`` and ``pk_xc_next`` (``XA`` at ``pk_idx - 1``
+and ``pk_idx + 1``, same format) and ``pk_hit`` (the counter is not 0). The three
+samples feed the timing regression. A report on lane 0 or 7 takes its neighbour from
+the previous or the next beat, which the decided stage already holds. The report of the
 verifying check carries ``ver_valid`` as well, and ``pk_idx`` of that report is the
 start index of a frame started on it.
 
@@ -181,6 +184,8 @@ port               width  meaning
 ``pk_valid``       1      report of the locked phase
 ``pk_idx``         32     sample index of the report
 ``pk_xc``          36     ``{Q, I}`` of ``XA``, 18 bits each
+``pk_xc_prev``     36     ``XA`` at ``pk_idx - 1``, same format
+``pk_xc_next``     36     ``XA`` at ``pk_idx + 1``, same format
 ``pk_hit``         1      the counter of the report is not 0
 ``pre_valid``      1      a counter of at least ``K_P`` was updated
 ``pre_idx``        32     preemption candidate
@@ -207,3 +212,7 @@ and no preemption report, that a candidate made by a noise spike is released and
 preamble starting 40 samples after the spike verifies at its first peak plus
 ``64 K_V``, that a one-sample step in the L-STF still verifies at the same index, and
 that an L-STF at -5 dB verifies on a recurrence of its first peak within one sample.
+Two more L-STF cases put the locked peak on lane 0 and on lane 7 of a beat. On every
+report the testbench compares ``pk_xc``, ``pk_xc_prev`` and ``pk_xc_next`` with the
+saturated ``XA`` that ``gen.py`` computes from the same input samples, and a case that
+verifies must give at least 20 reports.

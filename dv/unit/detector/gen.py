@@ -42,6 +42,25 @@ def lstf(extra_after=None):
     return np.concatenate(parts)
 
 
+def search_xa(samples):
+    """XA of the search correlator for every sample, I and Q saturated to 18 bits."""
+    q = np.clip(np.round(samples), -2048, 2047)
+    seq = golay_a(GOLAY_L, LOG2_L)
+    xa = np.zeros(len(q), dtype=complex)
+    for n in range(PERIOD - 1, len(q)):
+        xa[n] = np.dot(seq, q[n - PERIOD + 1:n + 1])
+    limit = 1 << 17
+    return (np.clip(xa.real, -limit, limit - 1).astype(np.int64),
+            np.clip(xa.imag, -limit, limit - 1).astype(np.int64))
+
+
+def write_xa(path, samples):
+    real, imag = search_xa(samples)
+    with open(path, "w") as handle:
+        for i, q in zip(real, imag):
+            handle.write("%09x\n" % (((int(q) & 0x3FFFF) << 18) | (int(i) & 0x3FFFF)))
+
+
 def noise(rng, count, sigma):
     return sigma * (rng.standard_normal(count) + 1j * rng.standard_normal(count)) / np.sqrt(2)
 
@@ -93,6 +112,15 @@ def main():
     first_peak = start + PERIOD - 1
     cases.append(("one-sample step", rx, 1, first_peak + K_V * PERIOD, first_peak + K_V * PERIOD))
 
+    # peaks on the first and the last lane of a beat, whose neighbours lie in the adjacent beats
+    for start, lane in ((1601, 0), (1600, 7)):
+        rx = noise(rng, total, 20.0)
+        field = 300.0 * lstf()
+        rx[start:start + len(field)] += field
+        first_peak = start + PERIOD - 1
+        cases.append(("peak on lane %d" % lane, rx, 1, first_peak + K_V * PERIOD,
+                      first_peak + K_V * PERIOD))
+
     # L-STF at -5 dB: verified on a recurrence of the first peak, within one sample
     signal = 100.0
     sigma = signal * np.sqrt(10 ** 0.5)
@@ -106,6 +134,7 @@ def main():
     with open(os.path.join(out, "cases.hex"), "w") as handle:
         for index, (name, rx, mode, low, high) in enumerate(cases):
             write_beats(os.path.join(out, "case%d.hex" % index), rx)
+            write_xa(os.path.join(out, "xa%d.hex" % index), rx)
             handle.write("%04x%02x%08x%08x\n" % (beats, mode, low, high))
             print("case %d: %s, mode %d, %d..%d" % (index, name, mode, low, high))
 

@@ -3,8 +3,9 @@
 
 module tb_detector;
 
-  localparam int CASES = 5;
+  localparam int CASES = 7;
   localparam int MAX_BEATS = 2048;
+  localparam int K_REPORTS = 20;  // locked reports of an L-STF of 32 periods
   localparam int WATCHDOG = 20000;
   localparam logic [31:0] DET0 = `AGC_DEF_DET0;
   localparam logic [31:0] DET1 = `AGC_DEF_DET1;
@@ -15,8 +16,9 @@ module tb_detector;
   always #5 clk = ~clk;
 
   // VECTORS
-  logic [            87:0] case_mem       [    CASES];
-  logic [           191:0] beat_mem       [MAX_BEATS];
+  logic [            87:0] case_mem       [      CASES];
+  logic [           191:0] beat_mem       [  MAX_BEATS];
+  logic [            35:0] xa_mem         [8*MAX_BEATS];
 
   // SEARCH CORRELATOR AND DETECTOR
   logic                    load;
@@ -33,6 +35,8 @@ module tb_detector;
   logic                    pk_valid;
   logic [  `AGC_IDX_W-1:0] pk_idx;
   logic [            35:0] pk_xc;
+  logic [            35:0] pk_xc_prev;
+  logic [            35:0] pk_xc_next;
   logic                    pk_hit;
   logic                    pre_valid;
   logic [  `AGC_IDX_W-1:0] pre_idx;
@@ -77,6 +81,8 @@ module tb_detector;
       .pk_valid      (pk_valid),
       .pk_idx        (pk_idx),
       .pk_xc         (pk_xc),
+      .pk_xc_prev    (pk_xc_prev),
+      .pk_xc_next    (pk_xc_next),
       .pk_hit        (pk_hit),
       .pre_valid     (pre_valid),
       .pre_idx       (pre_idx),
@@ -88,9 +94,24 @@ module tb_detector;
   int first_idx;
   int pre_count;
   int false_starts;
+  int reports;
+  int xc_errors = 0;
 
+  // Every report carries XA of its sample and both neighbours, as the model computes them.
   always @(posedge clk) begin
     if (rst_n) begin
+      if (pk_valid) begin
+        reports++;
+        if (pk_idx < 1 || pk_idx + 1 >= 8 * MAX_BEATS) begin
+          xc_errors++;
+          $error("report at sample %0d outside the vectors", pk_idx);
+        end else if (pk_xc !== xa_mem[pk_idx] || pk_xc_prev !== xa_mem[pk_idx-1] ||
+                     pk_xc_next !== xa_mem[pk_idx+1]) begin
+          xc_errors++;
+          $error("report at sample %0d: XA %09h %09h %09h, expected %09h %09h %09h", pk_idx,
+                 pk_xc_prev, pk_xc, pk_xc_next, xa_mem[pk_idx-1], xa_mem[pk_idx], xa_mem[pk_idx+1]);
+        end
+      end
       if (ver_valid) begin
         if (verified == 0) first_idx = int'(pk_idx);
         verified++;
@@ -118,6 +139,7 @@ module tb_detector;
     };
     name = $sformatf("%s/case%0d.hex", dir, index);
     $readmemh(name, beat_mem);
+    $readmemh($sformatf("%s/xa%0d.hex", dir, index), xa_mem);
     rst_n   <= 1'b0;
     load    <= 1'b0;
     s_valid <= 1'b0;
@@ -130,6 +152,7 @@ module tb_detector;
     verified     = 0;
     pre_count    = 0;
     false_starts = 0;
+    reports      = 0;
     for (int beat = 0; beat < beats; beat++) begin
       s_valid <= 1'b1;
       s_tag   <= 32'(8 * beat);
@@ -164,8 +187,13 @@ module tb_detector;
         end
       end
     endcase
+    if (mode != 0 && reports < K_REPORTS) begin
+      errors++;
+      $error("case %0d: %0d reports, at least %0d expected", index, reports, K_REPORTS);
+    end
     $display("case %0d: %0d verifications (first at %0d), %0d false starts, %0d preemption reports",
              index, verified, first_idx, false_starts, pre_count);
+    $display("case %0d: %0d reports with XA and neighbours checked", index, reports);
   endtask
 
   initial begin
@@ -177,6 +205,7 @@ module tb_detector;
     s_tag   = '0;
     s_data  = '0;
     for (int index = 0; index < CASES; index++) run_case(index, dir);
+    errors += xc_errors;
     if (errors == 0) $display("PASS detector: %0d cases", CASES);
     else $display("FAIL detector: %0d errors", errors);
     $finish;
