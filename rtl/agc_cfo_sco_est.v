@@ -41,7 +41,10 @@ module agc_cfo_sco_est #(
     output wire                               fine_range,
     output wire [                       15:0] sco,
     output wire [             NUM_CHAINS-1:0] stf_pass,
-    output wire [          NUM_CHAINS*32-1:0] stf_power
+    output wire [          NUM_CHAINS*32-1:0] stf_power,
+    output wire [             NUM_CHAINS-1:0] s2_valid,
+    output wire [         NUM_CHAINS*108-1:0] s2_xc3,
+    output wire                               s2_close
 );
 
   localparam NC = NUM_CHAINS;
@@ -61,6 +64,8 @@ module agc_cfo_sco_est #(
   localparam SHIFT_W = 6;
   localparam ANGLE_W = 24;
   localparam TEST_W = 2 * CIN_W + 1;
+  localparam TR_W = `AGC_TR_XC_W;
+  localparam XA_C_W = 2 * XW;
 
   integer chain;
 
@@ -75,6 +80,21 @@ module agc_cfo_sco_est #(
       norm_shift = {SHIFT_W{1'b0}};
       for (position = CIN_W - 1; position < S_W; position = position + 1)
       if (bits[position]) norm_shift = position[SHIFT_W-1:0] - (CIN_W - 2);
+    end
+  endfunction
+
+  // Slot A XA, halved and saturated, as the regression takes it
+  function [2*TR_W-1:0] regress_xa;
+    input [XA_C_W-1:0] value;
+    reg [XW-1:0] half_i;
+    reg [XW-1:0] half_q;
+    begin
+      half_i = $signed(value[XW-1:0]) >>> 1;
+      half_q = $signed(value[XA_C_W-1:XW]) >>> 1;
+      regress_xa[TR_W-1:0] = (half_i[XW-1:TR_W-1] == {(XW - TR_W + 1) {half_i[XW-1]}}) ?
+          half_i[TR_W-1:0] : {half_i[XW-1], {(TR_W - 1) {~half_i[XW-1]}}};
+      regress_xa[2*TR_W-1:TR_W] = (half_q[XW-1:TR_W-1] == {(XW - TR_W + 1) {half_q[XW-1]}}) ?
+          half_q[TR_W-1:0] : {half_q[XW-1], {(TR_W - 1) {~half_q[XW-1]}}};
     end
   endfunction
 
@@ -136,6 +156,7 @@ module agc_cfo_sco_est #(
   wire [NC*FPOW_W-1:0] fine_pow_all;
   wire [NC*FPWR_W-1:0] fine_pwr_all;
   wire [       NC-1:0] fine_done_all;
+  wire [       NC-1:0] regress_done_all;
   wire [    IDX_W-1:0] stf_first = stf_pb + ({24'd0, cfg_rs} - 32'd10 << cfg_ks);
   wire [    IDX_W-1:0] stf_step = 32'd1 << cfg_ks;
 
@@ -300,8 +321,73 @@ module agc_cfo_sco_est #(
       assign fine_pow_all[FPOW_W*gc+:FPOW_W] = pow_sum_reg;
       assign fine_pwr_all[FPWR_W*gc+:FPWR_W] = pwr_sum_reg;
       assign fine_done_all[gc]               = (summed_reg == STF_PEAKS[3:0]);
+
+      // STAGE-2 REGRESSION CAPTURE
+      // The neighbours of a capture at lane 0 or 7 lie in the adjacent valid beats, so
+      // every capture is sent with the next valid beat.
+      reg [XA_C_W-1:0] last_lane7_reg;
+      reg nb_wait_reg;
+      reg nb_need_next_reg;
+      reg [XA_C_W-1:0] nb_minus_reg;
+      reg [XA_C_W-1:0] nb_zero_reg;
+      reg [XA_C_W-1:0] nb_plus_reg;
+      reg [3:0] regress_count_reg;
+      reg s2_valid_reg;
+      reg [`AGC_TR_XC3_W-1:0] s2_xc3_reg;
+      wire [`AGC_XBEAT_W-1:0] slot_beat = slot_xc[`AGC_XBEAT_W*gc+:`AGC_XBEAT_W];
+      wire [2:0] minus_lane = cap_lane - 3'd1;
+      wire [2:0] plus_lane = cap_lane + 3'd1;
+      wire nb_send = slot_valid && nb_wait_reg;
+      wire [XA_C_W-1:0] nb_plus = nb_need_next_reg ? slot_beat[0+:XA_C_W] : nb_plus_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || clear) begin
+          nb_wait_reg       <= 1'b0;
+          s2_valid_reg      <= 1'b0;
+          regress_count_reg <= 4'd0;
+        end else begin
+          s2_valid_reg <= nb_send;
+          if (cap_hit) nb_wait_reg <= 1'b1;
+          else if (nb_send) nb_wait_reg <= 1'b0;
+          if (stf_start) regress_count_reg <= 4'd0;
+          else if (nb_send) regress_count_reg <= regress_count_reg + 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (slot_valid) last_lane7_reg <= slot_beat[80*(`AGC_LANES-1)+:XA_C_W];
+        if (cap_hit) begin
+          nb_minus_reg <= (cap_lane == 3'd0) ? last_lane7_reg : slot_beat[80*minus_lane+:XA_C_W];
+          nb_zero_reg <= slot_beat[80*cap_lane+:XA_C_W];
+          nb_plus_reg <= slot_beat[80*plus_lane+:XA_C_W];
+          nb_need_next_reg <= (cap_lane == 3'd7);
+        end
+        if (nb_send) begin
+          s2_xc3_reg <= {regress_xa(nb_plus), regress_xa(nb_zero_reg), regress_xa(nb_minus_reg)};
+        end
+      end
+
+      assign regress_done_all[gc]                    = (regress_count_reg == STF_PEAKS[3:0]);
+      assign s2_valid[gc]                            = s2_valid_reg;
+      assign s2_xc3[`AGC_TR_XC3_W*gc+:`AGC_TR_XC3_W] = s2_xc3_reg;
     end
   endgenerate
+
+  // STAGE-2 CLOSE
+  reg regress_done_reg;
+  reg s2_close_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      regress_done_reg <= 1'b0;
+      s2_close_reg     <= 1'b0;
+    end else begin
+      regress_done_reg <= &regress_done_all;
+      s2_close_reg     <= (&regress_done_all) && !regress_done_reg;
+    end
+  end
+
+  assign s2_close = s2_close_reg;
 
   // COARSE: STREAM-COMBINED SUM AND BOUNDARY TEST
   reg signed [ACS_W-1:0] comb_re;

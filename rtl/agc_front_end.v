@@ -137,6 +137,12 @@ module agc_front_end #(
   // verilator lint_on UNUSEDSIGNAL
   wire [NC*XBEAT_W-1:0] slot_a_xc;
   wire [NC*XBEAT_W-1:0] slot_b_xc;
+  // verilator lint_off UNUSEDSIGNAL
+  // Inputs of the timing regression, which is not connected yet.
+  wire [        NC-1:0] regress_s2_valid;
+  wire [    NC*108-1:0] regress_s2_xc3;
+  wire                  regress_s2_close;
+  // verilator lint_on UNUSEDSIGNAL
 
   genvar gc;
   generate
@@ -345,7 +351,10 @@ module agc_front_end #(
       .fine_range   (fine_range),
       .sco          (sco),
       .stf_pass     (stf_pass),
-      .stf_power    (fe_stf_power)
+      .stf_power    (fe_stf_power),
+      .s2_valid     (regress_s2_valid),
+      .s2_xc3       (regress_s2_xc3),
+      .s2_close     (regress_s2_close)
   );
 
   // FRAME SEQUENCER

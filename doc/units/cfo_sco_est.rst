@@ -82,6 +82,23 @@ for the fine sum, to keep the sequencer's start logic away from the target adder
 sequencer holds the mask steady from the boundary on, so the values match those of the
 current mask.
 
+Stage-2 timing reports
+----------------------
+
+Each capture is also sent to the timing regression as ``s2_xc3``, which holds
+``XA[q_k - 1]``, ``XA[q_k]`` and ``XA[q_k + 1]`` of slot A in the layout of the
+regression's ``s1_xc3``. Every part is shifted right by one (arithmetic) and saturated
+to 18 bits. With ``N_S = 128`` a 12-bit input never reaches the saturation. A neighbour of a capture on
+lane 0 or 7 lies in the previous or the next valid slot beat. Every capture is
+therefore sent, with ``s2_valid`` of its chain, in the cycle after the next valid
+slot beat. ``s2_close`` is a one-cycle pulse in the cycle after the eighth report of
+the last chain. A ``clear`` or ``stf_start`` restarts the count.
+
+The bound checker keeps the last three valid slot beats of every chain and asserts
+that each report is three consecutive samples around a sample of the middle beat, that
+a chain sends at most eight reports per STF, and that ``s2_close`` comes exactly once,
+when the last chain has sent its eighth.
+
 Fine CFO
 --------
 
