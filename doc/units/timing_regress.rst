@@ -134,9 +134,10 @@ report per period of the front end always gives. ``s1_valid`` and ``s2_valid`` o
 chain must not be high in the same cycle, and neither may ``s1_close`` and
 ``s2_close``. If they are, stage 2 is taken and the stage-1 input is dropped.
 
-``clear`` zeroes every filter state, ``F1`` and ``frac``, marks every stage as not
-yet reported, and cancels a close still in the pipeline, so a preempted frame's
-result never reaches the next frame.
+``clear`` zeroes every filter state, ``F1`` and ``frac``, and marks every stage as not
+yet reported. Reports in flight or in the cycle of ``clear`` are dropped. A ``clear``
+in the cycle of a close or in the 16 cycles after it cancels that close, so a
+preempted frame's result never reaches the next frame.
 
 Ports
 -----
@@ -164,24 +165,50 @@ Configuration
 -------------
 
 ``cfg_w`` comes from the configuration word TIMING0 (word 12, bits 15:0). The default
-is ``W1 = W2 = 0.75`` (``0xC0C0``). ``dv/model/regress_weights.py`` runs the model on
-a single-path channel with a delay drawn uniformly from half a sample either side, 26
-L-STF reports and 8 STF reports, and prints the RMS error of stage 1 and of the total
-for equal weights from 0 to 0.97.
+is ``W1 = W2 = 0.75`` (``0xC0C0``). We chose it with ``dv/model/regress_weights.py``,
+which runs the model on a single-path channel with a delay drawn uniformly from half a
+sample either side, 26 L-STF reports and 8 STF reports, and prints the RMS error of
+stage 1 and of the total. The table holds its output for 200 trials per point
+(``python3 dv/model/regress_weights.py 200 2``, no make target).
+
+=========  ===============  ===============  ===============  ===============  ===============  ===============
+W1 = W2    stage 1, -5 dB   total, -5 dB     stage 1, 0 dB    total, 0 dB      stage 1, 10 dB   total, 10 dB
+=========  ===============  ===============  ===============  ===============  ===============  ===============
+0          0.139            0.069            0.106            0.054            0.097            0.045
+0.5        0.120            0.061            0.107            0.051            0.094            0.043
+0.75       0.113            0.055            0.109            0.050            0.097            0.044
+0.875      0.114            0.055            0.101            0.047            0.097            0.044
+0.9375     0.116            0.059            0.101            0.048            0.097            0.045
+0.96875    0.110            0.057            0.104            0.053            0.095            0.044
+=========  ===============  ===============  ===============  ===============  ===============  ===============
+
+RMS errors are in samples. At -5 dB, the detection limit of the requirements, 0.75 gives
+the lowest total error, and at 0 and 10 dB it is within 0.003 sample of the best
+weight. With 200 trials an RMS figure is known to about 5 %, so 0.75 and 0.875 cannot
+be told apart, and we took the one that averages fewer periods because stage 2 has
+only eight. Above 0 dB the error hardly depends on the weights, because it is
+set by the bias of the three-point parabola on the sinc-shaped peak (up to about 0.1
+sample in stage 1), not by noise. Stage 2 halves it because it fits a peak that stage
+1 has already moved close to the centre.
 
 Verification
 ------------
 
 The model is ``dv/model/agc_regress.py``. The unit test ``dv/unit/timing_regress``
-runs vectors from ``gen.py``, which drives the model report by report, and compares
-every ``frac_valid`` with it exactly, in both builds. The cases are:
+runs a cycle script from ``gen.py``, which drives the model report by report, and
+compares the cycle, stage and value of every ``frac_valid`` with it exactly. One run
+drives a 4-chain and a 2-chain instance from the same script. The cases are:
 
 - a peak exactly half a sample late and half a sample early, in both stages;
 - peaks at the ends of the fit range and beyond it, which must clamp;
 - a flat peak, a convex fit and a stage closed without reports, which give 0;
 - a report in the same cycle as its close;
-- a ``clear`` with a close in the pipeline;
-- random frames of both stages with random weights and chain offsets.
+- a ``clear`` in the cycle of a close and 5, 16 and 17 cycles after it;
+- full-scale inputs with weights of 0, 255 and two unequal values;
+- 24 frames of both stages on a single-path channel at -5 to 30 dB, with random
+  delays, weights, report offsets, close delays and missing chains.
+
+``make unit-timing_regress`` checks 61 results (30 of stage 2) in 9992 cycles.
 
 The checker ``agc_timing_regress_chk`` is bound in the test. It asserts exactly one
 ``frac_valid`` 17 cycles after every close that no ``clear`` cancelled, none

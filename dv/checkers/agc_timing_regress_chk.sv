@@ -72,11 +72,11 @@ module agc_timing_regress_chk #(
 
     a_stage1_range :
     assert property (@(posedge clk) disable iff (!rst_n) frac_valid && !frac_stage |->
-        total >= -STAGE_LIMIT && total <= STAGE_LIMIT);
+        int'(total) >= -STAGE_LIMIT && int'(total) <= STAGE_LIMIT);
     a_stage2_range :
     assert property (@(posedge clk) disable iff (!rst_n) frac_valid && frac_stage |->
-        residual >= -STAGE_LIMIT && residual <= STAGE_LIMIT &&
-        total >= -TOTAL_LIMIT && total <= TOTAL_LIMIT);
+        int'(residual) >= -STAGE_LIMIT && int'(residual) <= STAGE_LIMIT &&
+        int'(total) >= -TOTAL_LIMIT && int'(total) <= TOTAL_LIMIT);
     a_held :
     assert property (@(posedge clk) disable iff (!rst_n) !frac_valid && !$past(
         clear
