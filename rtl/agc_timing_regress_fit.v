@@ -17,8 +17,10 @@ module agc_timing_regress_fit (
 );
 
   localparam XC_W = `AGC_TR_XC_W;
-  localparam PROD_W = 2 * XC_W;
-  localparam YH_W = PROD_W + 1;
+  localparam PAIRS = 6;
+  localparam SPLIT_W = 9;
+  localparam PART_W = XC_W + SPLIT_W + 1;
+  localparam YH_W = PART_W + SPLIT_W;
   localparam TERM_W = 40;
   localparam DIFF_W = TERM_W + 1;
   localparam GAIN_W = 9;
@@ -49,22 +51,23 @@ module agc_timing_regress_fit (
     in_xc3_reg   <= s2_valid ? s2_xc3 : s1_xc3;
   end
 
-  wire signed [  XC_W-1:0] i_minus = in_xc3_reg[XC_W-1:0];
-  wire signed [  XC_W-1:0] q_minus = in_xc3_reg[2*XC_W-1:XC_W];
-  wire signed [  XC_W-1:0] i_zero = in_xc3_reg[3*XC_W-1:2*XC_W];
-  wire signed [  XC_W-1:0] q_zero = in_xc3_reg[4*XC_W-1:3*XC_W];
-  wire signed [  XC_W-1:0] i_plus = in_xc3_reg[5*XC_W-1:4*XC_W];
-  wire signed [  XC_W-1:0] q_plus = in_xc3_reg[6*XC_W-1:5*XC_W];
+  wire signed [        XC_W-1:0] i_minus = in_xc3_reg[XC_W-1:0];
+  wire signed [        XC_W-1:0] q_minus = in_xc3_reg[2*XC_W-1:XC_W];
+  wire signed [        XC_W-1:0] i_zero = in_xc3_reg[3*XC_W-1:2*XC_W];
+  wire signed [        XC_W-1:0] q_zero = in_xc3_reg[4*XC_W-1:3*XC_W];
+  wire signed [        XC_W-1:0] i_plus = in_xc3_reg[5*XC_W-1:4*XC_W];
+  wire signed [        XC_W-1:0] q_plus = in_xc3_reg[6*XC_W-1:5*XC_W];
 
-  // PRODUCTS
-  reg                      prod_valid_reg;
-  reg                      prod_stage_reg;
-  reg signed  [PROD_W-1:0] ii_minus_reg;
-  reg signed  [PROD_W-1:0] qq_minus_reg;
-  reg signed  [PROD_W-1:0] ii_zero_reg;
-  reg signed  [PROD_W-1:0] qq_zero_reg;
-  reg signed  [PROD_W-1:0] ii_plus_reg;
-  reg signed  [PROD_W-1:0] qq_plus_reg;
+  // PARTIAL PRODUCTS
+  // Each 18x18 product is split at bit 9 of its second factor and summed in the next stage,
+  // because a whole product with the fan-out of the shared centre sample misses the clock.
+  wire        [  PAIRS*XC_W-1:0] factor_a = {q_plus, i_plus, q_zero, i_zero, q_minus, i_minus};
+  wire        [  PAIRS*XC_W-1:0] factor_b = {q_zero, i_zero, q_zero, i_zero, q_zero, i_zero};
+
+  reg                            prod_valid_reg;
+  reg                            prod_stage_reg;
+  reg         [PAIRS*PART_W-1:0] prod_high_reg;
+  reg         [PAIRS*PART_W-1:0] prod_low_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -76,13 +79,30 @@ module agc_timing_regress_fit (
 
   always @(posedge clk) begin
     prod_stage_reg <= in_stage_reg;
-    ii_minus_reg   <= i_minus * i_zero;
-    qq_minus_reg   <= q_minus * q_zero;
-    ii_zero_reg    <= i_zero * i_zero;
-    qq_zero_reg    <= q_zero * q_zero;
-    ii_plus_reg    <= i_plus * i_zero;
-    qq_plus_reg    <= q_plus * q_zero;
   end
+
+  wire [PAIRS*YH_W-1:0] term_all;
+
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+      wire signed [XC_W-1:0] a = factor_a[pair*XC_W+:XC_W];
+      wire signed [XC_W-SPLIT_W-1:0] b_high = factor_b[pair*XC_W+SPLIT_W+:XC_W-SPLIT_W];
+      wire signed [SPLIT_W:0] b_low = {1'b0, factor_b[pair*XC_W+:SPLIT_W]};
+      wire signed [PART_W-1:0] high = a * b_high;
+      wire signed [PART_W-1:0] low = a * b_low;
+      wire [PART_W-1:0] high_reg = prod_high_reg[pair*PART_W+:PART_W];
+      wire [PART_W-1:0] low_reg = prod_low_reg[pair*PART_W+:PART_W];
+
+      always @(posedge clk) begin
+        prod_high_reg[pair*PART_W+:PART_W] <= high;
+        prod_low_reg[pair*PART_W+:PART_W]  <= low;
+      end
+
+      assign term_all[pair*YH_W+:YH_W] = {high_reg, {SPLIT_W{1'b0}}} +
+          {{SPLIT_W{low_reg[PART_W-1]}}, low_reg};
+    end
+  endgenerate
 
   // INNER PRODUCTS
   reg                   yh_valid_reg;
@@ -101,9 +121,9 @@ module agc_timing_regress_fit (
 
   always @(posedge clk) begin
     yh_stage_reg <= prod_stage_reg;
-    yh_minus_reg <= {ii_minus_reg[PROD_W-1], ii_minus_reg} + {qq_minus_reg[PROD_W-1], qq_minus_reg};
-    yh_zero_reg <= {ii_zero_reg[PROD_W-1], ii_zero_reg} + {qq_zero_reg[PROD_W-1], qq_zero_reg};
-    yh_plus_reg <= {ii_plus_reg[PROD_W-1], ii_plus_reg} + {qq_plus_reg[PROD_W-1], qq_plus_reg};
+    yh_minus_reg <= term_all[0*YH_W+:YH_W] + term_all[1*YH_W+:YH_W];
+    yh_zero_reg  <= term_all[2*YH_W+:YH_W] + term_all[3*YH_W+:YH_W];
+    yh_plus_reg  <= term_all[4*YH_W+:YH_W] + term_all[5*YH_W+:YH_W];
   end
 
   // SLOPE AND CURVATURE
@@ -165,16 +185,22 @@ module agc_timing_regress_fit (
   end
 
   // FILTER GAIN
-  wire signed [    GAIN_W:0] gain1 = $signed({1'b0, 9'd256 - {1'b0, cfg_w1}});
-  wire signed [    GAIN_W:0] gain2 = $signed({1'b0, 9'd256 - {1'b0, cfg_w2}});
+  // The gains are registered to keep the configuration port off the multiplier path.
+  reg signed [GAIN_W:0] gain1_reg;
+  reg signed [GAIN_W:0] gain2_reg;
 
-  reg                        gain_valid_reg;
-  reg                        gain_stage_reg;
-  reg                        gain_first_reg;
-  reg signed  [  TERM_W-1:0] gain_slope_reg;
-  reg signed  [  TERM_W-1:0] gain_curve_reg;
-  reg signed  [SCALED_W-1:0] slope_scaled_reg;
-  reg signed  [SCALED_W-1:0] curve_scaled_reg;
+  always @(posedge clk) begin
+    gain1_reg <= $signed({1'b0, 9'd256 - {1'b0, cfg_w1}});
+    gain2_reg <= $signed({1'b0, 9'd256 - {1'b0, cfg_w2}});
+  end
+
+  reg                       gain_valid_reg;
+  reg                       gain_stage_reg;
+  reg                       gain_first_reg;
+  reg signed [  TERM_W-1:0] gain_slope_reg;
+  reg signed [  TERM_W-1:0] gain_curve_reg;
+  reg signed [SCALED_W-1:0] slope_scaled_reg;
+  reg signed [SCALED_W-1:0] curve_scaled_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -189,8 +215,8 @@ module agc_timing_regress_fit (
     gain_first_reg   <= error_first_reg;
     gain_slope_reg   <= error_slope_reg;
     gain_curve_reg   <= error_curve_reg;
-    slope_scaled_reg <= slope_diff_reg * gain1;
-    curve_scaled_reg <= curve_diff_reg * gain2;
+    slope_scaled_reg <= slope_diff_reg * gain1_reg;
+    curve_scaled_reg <= curve_diff_reg * gain2_reg;
   end
 
   // FILTER UPDATE
