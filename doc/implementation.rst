@@ -168,16 +168,28 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 339
    * - ``synth-unit``
      - ``agc_detector``
-     - 44,965
-     - 9,963
-     - 19
-     - 84
+     - 45,923
+     - 10,119
+     - 935
+     - 819
    * - ``synth-unit``
      - ``agc_cfo_sco_est``
-     - 30,712
-     - 4,437
-     - 142
-     - 315
+     - 33,002
+     - 4,905
+     - 243
+     - 447
+   * - ``synth-unit``
+     - ``agc_timing_regress``
+     - 18,981
+     - 3,204
+     - 256
+     - 490
+   * - ``synth-unit``
+     - ``agc_timing_regress`` ``NUM_CHAINS=4``
+     - 37,961
+     - 6,356
+     - 217
+     - 349
    * - ``synth-unit``
      - ``agc_cordic``
      - 5,967
@@ -271,7 +283,10 @@ Failing paths
 
 Two rounds of RTL changes closed the paths of the detector, the CFO and SCO
 estimator, the CORDIC, the frame sequencer, the channel estimator, the twiddle
-multiply of both FFT engines, the weight cells and the equalizer. Every unit in the
+multiply of both FFT engines, the weight cells and the equalizer. The timing
+regression first missed by 252 ps in its 18x18 fit products and by 165 ps from the
+weight port through the filter multiply. Its products are now split into two 18x9
+halves, and the filter gains are registered. Every unit in the
 table now meets 4545 ps in the timer. The 4x4 cell keeps only 3 ps in the
 layout estimate (a 50-bit variable shift and subtract).
 The clock stays at 4545 ps.
