@@ -137,6 +137,12 @@ module agc_front_end #(
   // verilator lint_on UNUSEDSIGNAL
   wire [NC*XBEAT_W-1:0] slot_a_xc;
   wire [NC*XBEAT_W-1:0] slot_b_xc;
+  // verilator lint_off UNUSEDSIGNAL
+  // Inputs of the timing regression, which is not connected yet.
+  wire [        NC-1:0] regress_s2_valid;
+  wire [    NC*108-1:0] regress_s2_xc3;
+  wire                  regress_s2_close;
+  // verilator lint_on UNUSEDSIGNAL
 
   genvar gc;
   generate
@@ -147,6 +153,9 @@ module agc_front_end #(
       wire [ BEAT_W-1:0] search_data;
       wire [ BEAT_W-1:0] derot_data;
       // verilator lint_off UNUSEDSIGNAL
+      // Report neighbours for the timing regression, which is not connected yet.
+      wire [       35:0] det_pk_xc_prev;
+      wire [       35:0] det_pk_xc_next;
       // Slot B runs in step with slot A, and the delayed input beats are not used.
       wire               slot_b_valid;
       wire [  IDX_W-1:0] slot_b_tag;
@@ -213,6 +222,8 @@ module agc_front_end #(
           .pk_valid      (det_pk_valid[gc]),
           .pk_idx        (det_pk_idx[IDX_W*gc+:IDX_W]),
           .pk_xc         (det_pk_xc[36*gc+:36]),
+          .pk_xc_prev    (det_pk_xc_prev),
+          .pk_xc_next    (det_pk_xc_next),
           .pk_hit        (det_pk_hit[gc]),
           .pre_valid     (det_pre[gc]),
           .pre_idx       (det_pre_idx[IDX_W*gc+:IDX_W]),
@@ -340,7 +351,10 @@ module agc_front_end #(
       .fine_range   (fine_range),
       .sco          (sco),
       .stf_pass     (stf_pass),
-      .stf_power    (fe_stf_power)
+      .stf_power    (fe_stf_power),
+      .s2_valid     (regress_s2_valid),
+      .s2_xc3       (regress_s2_xc3),
+      .s2_close     (regress_s2_close)
   );
 
   // FRAME SEQUENCER
