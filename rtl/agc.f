@@ -34,6 +34,7 @@ rtl/agc_fft_twiddle.v
 rtl/agc_fft_lanes.v
 rtl/agc_fft_sdf.v
 rtl/agc_fft512.v
+rtl/agc_cir_fft.v
 rtl/agc_ifft512.v
 rtl/agc_recip_seed_rom.v
 rtl/agc_recip.v

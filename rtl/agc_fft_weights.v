@@ -56,8 +56,9 @@ module agc_fft_weights #(
   localparam APPLY_LAT = 5;
   localparam TERM_LAT = BUF_LAT + FFT_LAT + APPLY_LAT;
   // Block 0 waits until its last W memory word and 1/beta are in place (two rounds and
-  // 256 cycles of the 4x4 engine in the large build).
-  localparam START_GAP = (CIR_ROUNDS > 1) ? 316 : 24;
+  // 256 cycles of the 4x4 engine in the large build). In the small build the weights
+  // are written well before block 0 reads them, so block 0 may follow the feed at once.
+  localparam START_GAP = (CIR_ROUNDS > 1) ? 255 : 0;
   localparam DATA_SCALE_LOG2 = 2;
 
   // CONTROL

@@ -102,11 +102,9 @@ module agc_fw_cir #(
   genvar cir;
   generate
     for (cir = 0; cir < ENGINES; cir = cir + 1) begin : g_cir
-      agc_fft512 #(
-          .IN_W        (`AGC_CIR_W),
-          .OUT_W       (`AGC_BIN_W),
-          .SCALE_LOG2  (0),
-          .IN_SPAN_LOG2(6)
+      agc_cir_fft #(
+          .IN_W (`AGC_CIR_W),
+          .OUT_W(`AGC_BIN_W)
       ) u_fft (
           .clk    (clk),
           .rst_n  (rst_n),

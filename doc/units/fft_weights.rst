@@ -61,7 +61,7 @@ then:
 
 1. feeds the tap slot to the CIR engines for 64 cycles per round (taps past ``L_CIR``
    are zero), one round in the small build and two in the large build,
-2. issues block 0 no earlier than 25 cycles (small) or 317 cycles (large) after the CIR
+2. issues block 0 no earlier than 1 cycle (small) or 256 cycles (large) after the CIR
    feed started, so that every weight is in the W memory before block 0 reads it and
    ``1/beta`` is ready before block 0's last beat,
 3. issues block ``b`` when it is written, no block is being read, and
@@ -72,9 +72,12 @@ then:
 
 A block reads 64 consecutive cycles and nothing stalls inside it, so blocks leave at
 most one per 64 cycles. The next frame's CIR feed starts after the previous frame's
-terminator is issued, which is after its last block has been read. Its weight writes
-then start 107 cycles later, after the last block's weights were read (88 cycles after
-that block's issue), so one W memory serves both frames.
+terminator is issued, more than 64 cycles after its last block was issued. Its weight
+writes start 46 cycles (small) or 147 cycles (large) after the feed. The writes and
+the reads of a block both walk the W memory upwards from word 0, the reads one word a
+cycle from 88 cycles after the block's issue and the writes at most one word a cycle.
+Every word is therefore rewritten after the last block of the previous frame has read
+it, so one W memory serves both frames.
 
 Window read
 ~~~~~~~~~~~
@@ -88,7 +91,9 @@ Transforms and lockstep
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Data blocks go through ``agc_fft512`` per chain (``IN_W`` 12, ``SCALE_LOG2`` 2). The CIRs
-go through ``agc_fft512`` with ``IN_W`` 16, ``SCALE_LOG2`` 0 and ``IN_SPAN_LOG2`` 6.
+go through ``agc_cir_fft`` (``IN_W`` 16), the pruned transform of 64 taps, which gives
+the bits of ``agc_fft512`` with ``SCALE_LOG2`` 0 and ``IN_SPAN_LOG2`` 6 in 24 cycles instead
+of 85.
 The small build has four CIR engines and transforms its four CIRs in one round. The
 large build has eight CIR engines and transforms its sixteen CIRs in two rounds, chains
 0 and 1 first, then chains 2 and 3. All engines deliver bit-reversed order, so the
@@ -215,14 +220,14 @@ block issue to window beat into the forward FFT       3       3
 forward FFT, first beat in to first beat out          85      85
 apply (W memory read, products, sums, shift)          5       5
 block issue to first ``eqb`` beat                     93      93
-CIR feed start to first H beat                        87      87
-CIR feed start to first H beat of round 1             --      151
+CIR feed start to first H beat                        26      26
+CIR feed start to first H beat of round 1             --      90
 H memory read and lane select                         --      3
 weight cell and write register                        20      51
-CIR feed start to first W memory write                107     208
-CIR feed start to last W memory write                 170     460
-CIR feed start to block 0 issue                       25      317
-CIR feed start to first ``eqb`` beat                  118     410
+CIR feed start to first W memory write                46      147
+CIR feed start to last W memory write                 109     399
+CIR feed start to block 0 issue                       1       256
+CIR feed start to first ``eqb`` beat                  94      349
 ====================================================  ======  ======
 
 A terminator leaves 93 cycles after it is issued, which is at least 64 cycles after the

@@ -52,3 +52,14 @@ bind agc_ifft512 agc_fft_chk u_fft_chk (
     .m_valid(m_valid),
     .m_first(m_first)
 );
+
+bind agc_cir_fft agc_fft_chk #(
+    .LATENCY(24)
+) u_fft_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_first(s_first),
+    .m_valid(m_valid),
+    .m_first(m_first)
+);

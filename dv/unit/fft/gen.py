@@ -64,6 +64,82 @@ def random_block(rng, kind, width, span):
     return block
 
 
+# FIXED-POINT CIR TRANSFORM
+GUARD = 3
+TW_FRAC = 16
+HALF_ROOT2 = 46341
+
+
+def bitrev3(value):
+    return ((value & 1) << 2) | (value & 2) | ((value >> 2) & 1)
+
+
+def twiddle_word(exponent):
+    """Table value of e^(-j 2 pi e / 512) scaled by 2^16, as the ROM holds it."""
+    angle = 2 * np.pi * exponent / N
+    return int(round(np.cos(angle) * (1 << TW_FRAC))), int(round(-np.sin(angle) * (1 << TW_FRAC)))
+
+
+def rotate_twiddle(re, im, exponent):
+    wr, wi = twiddle_word(exponent)
+    half = 1 << (TW_FRAC - 1)
+    return (re * wr - im * wi + half) >> TW_FRAC, (re * wi + im * wr + half) >> TW_FRAC
+
+
+def rotate_w8(re, im, power):
+    """Multiplies by e^(-j pi power / 4); odd powers are scaled by 46341 / 2^16 with rounding."""
+    half = 1 << (TW_FRAC - 1)
+    if power == 0:
+        return re, im
+    if power == 2:
+        return im, -re
+    if power == 1:
+        u, v = re + im, im - re
+    else:
+        u, v = im - re, -(re + im)
+    return (u * HALF_ROOT2 + half) >> TW_FRAC, (v * HALF_ROOT2 + half) >> TW_FRAC
+
+
+def cir_fixed(block, out_w):
+    """Radix-2^3 decimation in frequency over the 64 nonzero taps, in integers.
+
+    The first three stages of the 512-point flow graph only copy the taps, so index
+    i = 64 g + n carries tap n times e^(-j 2 pi n bitrev3(g) / 512). Stages 4 to 9 follow
+    as in the full engine, and the output is the array in bit-reversed bin order.
+    """
+    re = [0] * N
+    im = [0] * N
+    for index in range(N):
+        tap = block[index % 64]
+        re[index], im[index] = rotate_twiddle(int(tap.real) << GUARD, int(tap.imag) << GUARD,
+                                              (index % 64) * bitrev3(index >> 6))
+    for stage in range(3, 9):
+        span = N >> (stage + 1)
+        for index in range(N):
+            if index & span:
+                continue
+            low, high = index, index + span
+            re[low], re[high] = re[low] + re[high], re[low] - re[high]
+            im[low], im[high] = im[low] + im[high], im[low] - im[high]
+        for index in range(N):
+            bit = 8 - stage
+            if stage % 3 == 0 and (index >> (bit - 1)) & 3 == 3:
+                re[index], im[index] = im[index], -re[index]
+            elif stage % 3 == 1 and (index >> (bit - 1)) & 1:
+                power = 2 * ((index >> bit) & 1) + ((index >> (bit + 1)) & 1)
+                re[index], im[index] = rotate_w8(re[index], im[index], power)
+            elif stage == 5:
+                re[index], im[index] = rotate_twiddle(re[index], im[index],
+                                                      8 * (index & 7) * bitrev3((index >> 3) & 7))
+    top = (1 << (out_w - 1)) - 1
+    result = np.zeros(N, dtype=complex)
+    for index in range(N):
+        value_re = min(max((re[index] + (1 << (GUARD - 1))) >> GUARD, -top - 1), top)
+        value_im = min(max((im[index] + (1 << (GUARD - 1))) >> GUARD, -top - 1), top)
+        result[index] = value_re + 1j * value_im
+    return result
+
+
 KINDS = ["uniform", "gauss", "impulse", "tone", "uniform", "max", "gauss", "uniform",
          "tone", "gauss", "uniform", "impulse"]
 
@@ -76,6 +152,15 @@ ENGINES = [
 ]
 
 
+CIR_TOLERANCE = 4
+
+
+def model_error(fixed, block, out_w):
+    reference = saturate(round_half_up(np.fft.fft(block)[ORDER]), out_w)
+    return int(max(np.max(np.abs(fixed.real - reference.real)),
+                   np.max(np.abs(fixed.imag - reference.imag))))
+
+
 def main():
     out_dir = sys.argv[1]
     os.makedirs(out_dir, exist_ok=True)
@@ -85,11 +170,16 @@ def main():
     for name, forward, in_w, out_w, scale, span in ENGINES:
         stimulus = []
         expected = []
+        exact = []
+        worst_model = 0
         for kind in KINDS[:BLOCKS]:
             if forward:
                 block = random_block(rng, kind, in_w, span)
                 if name == "cir":
                     block = np.round(block / 8)  # taps of 8 h with |h| up to 512 ADC LSB
+                    fixed = cir_fixed(block, out_w)
+                    exact += pack(fixed, out_w)
+                    worst_model = max(worst_model, model_error(fixed, block, out_w))
                 result = np.fft.fft(block)[ORDER] / 2.0 ** scale
                 stimulus += pack(block, in_w)
             else:
@@ -101,6 +191,12 @@ def main():
             handle.write("\n".join(stimulus) + "\n")
         with open(os.path.join(out_dir, f"{name}_out.hex"), "w") as handle:
             handle.write("\n".join(expected) + "\n")
+        if exact:
+            # The integer model must itself stay within the engine tolerance of NumPy.
+            if worst_model > CIR_TOLERANCE:
+                sys.exit(f"integer CIR model is {worst_model} LSB off NumPy")
+            with open(os.path.join(out_dir, f"{name}_exact.hex"), "w") as handle:
+                handle.write("\n".join(exact) + "\n")
     recip_vectors(rng, out_dir, 24, RECIPS)
     recip_vectors(rng, out_dir, 48, RECIPS)
 

@@ -7,6 +7,8 @@ module tb_fft;
   localparam BLOCKS = 12;
   localparam BEATS = 64 * BLOCKS;
   localparam LATENCY = 85;
+  localparam CIR_LATENCY = 24;
+  localparam ENGINES = 7;
   localparam WATCHDOG = 20000;
 
   // name, IN_W, OUT_W
@@ -26,6 +28,7 @@ module tb_fft;
   reg [8*2*DATA_OUT-1:0] data_out[0:BEATS-1];
   reg [8*2*CIR_IN-1:0] cir_in[0:BEATS-1];
   reg [8*2*CIR_OUT-1:0] cir_out[0:BEATS-1];
+  reg [8*2*CIR_OUT-1:0] cir_exact[0:BEATS-1];
   reg [8*2*INV_IN-1:0] inv_in[0:BEATS-1];
   reg [8*2*INV_OUT-1:0] inv_out[0:BEATS-1];
   reg [15:0] gaps[0:BLOCKS-1];
@@ -41,6 +44,7 @@ module tb_fft;
     $readmemh({vec_dir, "/data_out.hex"}, data_out);
     $readmemh({vec_dir, "/cir_in.hex"}, cir_in);
     $readmemh({vec_dir, "/cir_out.hex"}, cir_out);
+    $readmemh({vec_dir, "/cir_exact.hex"}, cir_exact);
     $readmemh({vec_dir, "/inv_in.hex"}, inv_in);
     $readmemh({vec_dir, "/inv_out.hex"}, inv_out);
     $readmemh({vec_dir, "/gaps.hex"}, gaps);
@@ -95,9 +99,11 @@ module tb_fft;
 
   // ENGINES
   wire fwd_valid, fwd_first, data_valid, data_first, cir_valid, cir_first, inv_valid, inv_first;
+  wire pruned_valid, pruned_first;
   wire [ 8*2*FWD_OUT-1:0] fwd_m;
   wire [8*2*DATA_OUT-1:0] data_m;
   wire [ 8*2*CIR_OUT-1:0] cir_m;
+  wire [ 8*2*CIR_OUT-1:0] pruned_m;
   wire [ 8*2*INV_OUT-1:0] inv_m;
 
   agc_fft512 #(
@@ -146,6 +152,20 @@ module tb_fft;
       .m_data (cir_m)
   );
 
+  agc_cir_fft #(
+      .IN_W (CIR_IN),
+      .OUT_W(CIR_OUT)
+  ) u_pruned (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_valid),
+      .s_first(s_first),
+      .s_data (cir_s),
+      .m_valid(pruned_valid),
+      .m_first(pruned_first),
+      .m_data (pruned_m)
+  );
+
   agc_ifft512 #(
       .IN_W (INV_IN),
       .OUT_W(INV_OUT)
@@ -161,21 +181,30 @@ module tb_fft;
   );
 
   // CHECKS
+  // Checks 4 and 5 hold the full and the pruned CIR engine to the integer model bit for
+  // bit, and check 6 holds the pruned engine to NumPy.
   integer errors = 0;
-  integer count[0:3];
-  integer worst[0:3];
-  integer tolerance[0:3];
+  integer count[0:ENGINES-1];
+  integer worst[0:ENGINES-1];
+  integer tolerance[0:ENGINES-1];
+  integer latency[0:ENGINES-1];
 
   initial begin
     integer engine;
-    for (engine = 0; engine < 4; engine = engine + 1) begin
-      count[engine] = 0;
-      worst[engine] = 0;
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin
+      count[engine]   = 0;
+      worst[engine]   = 0;
+      latency[engine] = LATENCY;
     end
     tolerance[0] = 1;
     tolerance[1] = 2;
     tolerance[2] = 4;
     tolerance[3] = 1;
+    tolerance[4] = 0;
+    tolerance[5] = 0;
+    tolerance[6] = 4;
+    latency[5]   = CIR_LATENCY;
+    latency[6]   = CIR_LATENCY;
   end
 
   task automatic check_beat(input integer engine, input integer width, input logic first,
@@ -191,7 +220,7 @@ module tb_fft;
         $error("FAIL: engine %0d beat %0d first flag %b", engine, count[engine], first);
         errors = errors + 1;
       end
-      if (first && (cycle - first_in_cycle[block] != LATENCY)) begin
+      if (first && (cycle - first_in_cycle[block] != latency[engine])) begin
         $error("FAIL: engine %0d block %0d latency %0d", engine, block,
                cycle - first_in_cycle[block]);
         errors = errors + 1;
@@ -219,6 +248,11 @@ module tb_fft;
       check_beat(1, DATA_OUT, data_first, data_m, data_out[count[1]]);
     if (cir_valid && count[2] < BEATS) check_beat(2, CIR_OUT, cir_first, cir_m, cir_out[count[2]]);
     if (inv_valid && count[3] < BEATS) check_beat(3, INV_OUT, inv_first, inv_m, inv_out[count[3]]);
+    if (cir_valid && count[4] < BEATS) check_beat(4, CIR_OUT, cir_first, cir_m, cir_exact[count[4]]);
+    if (pruned_valid && count[5] < BEATS)
+      check_beat(5, CIR_OUT, pruned_first, pruned_m, cir_exact[count[5]]);
+    if (pruned_valid && count[6] < BEATS)
+      check_beat(6, CIR_OUT, pruned_first, pruned_m, cir_out[count[6]]);
   end
 
   // RECIPROCALS
@@ -322,13 +356,14 @@ module tb_fft;
   initial begin
     integer engine;
     wait (count[0] == BEATS && count[1] == BEATS && count[2] == BEATS && count[3] == BEATS &&
+          count[4] == BEATS && count[5] == BEATS && count[6] == BEATS &&
           recip_count[0] == RECIPS && recip_count[1] == RECIPS);
     repeat (100) @(posedge clk);
-    if (fwd_valid || data_valid || cir_valid || inv_valid) begin
+    if (fwd_valid || data_valid || cir_valid || inv_valid || pruned_valid) begin
       $error("FAIL: output valid after the last block");
       errors = errors + 1;
     end
-    for (engine = 0; engine < 4; engine = engine + 1) begin
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin
       $display("engine %0d: %0d beats, worst error %0d LSB", engine, count[engine], worst[engine]);
     end
     $display("recip 24: worst error %0d/256 LSB, recip 48: worst error %0d/256 LSB",

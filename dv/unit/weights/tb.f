@@ -10,6 +10,7 @@ rtl/agc_fft_w8.v
 rtl/agc_fft_twiddle.v
 rtl/agc_fft_round.v
 rtl/agc_fft512.v
+rtl/agc_cir_fft.v
 rtl/agc_recip_seed_rom.v
 rtl/agc_recip.v
 rtl/agc_fw_control.v
