@@ -1,5 +1,5 @@
 # ARGUMENTS
-array set opt {params {} blackboxes {} dont_use {} files {} libdir {} incdir {} threads 1}
+array set opt {params {} blackboxes {} keep {} dont_use {} files {} libdir {} incdir {} threads 1}
 foreach word $argv {
   set split_at [string first = $word]
   set opt([string range $word 0 [expr {$split_at - 1}]]) [string range $word [expr {$split_at + 1}] end]
@@ -30,6 +30,12 @@ foreach param $opt(params) {
 foreach box $opt(blackboxes) {
   lappend rtl_options -blackbox $box
 }
+
+# Kept modules are built once per parameter set and keep their ports, so a whole-top run
+# needs far less memory than a flat one. Paths across their borders are still timed.
+if {[llength $opt(keep)] > 0} {
+  set_keep_hierarchy -ports {*}$opt(keep)
+}
 read_rtl {*}$rtl_options {*}$opt(files)
 
 # Registers keep their polarity so the netlist can be proved against the RTL.
@@ -58,12 +64,23 @@ foreach line [split [read $report] "\n"] {
 }
 close $report
 
+set design_area ""
+set report [open $out/timing.rpt]
+foreach line [split [read $report] "\n"] {
+  regexp {^area ([0-9.]+)} $line -> design_area
+}
+close $report
+if {$design_area eq "" || $estimate_slack == 1e30} {
+  error "timing.rpt or estimate.rpt lacks the area or a path slack"
+}
+
 # A plain name and value a line, which the make targets print as they stand.
 set summary [open $out/summary.txt w]
 puts $summary [format "top                %s" $opt(top)]
 puts $summary [format "parameters         %s" [expr {[llength $opt(params)] ? [join $opt(params)] : "default"}]]
 puts $summary [format "cells              %d" [llength [get_cells *]]]
 puts $summary [format "flops              %d" [llength [all_registers]]]
+puts $summary [format "area_um2           %.0f" $design_area]
 puts $summary [format "setup_wns_ps       %.0f" [worst_slack -max]]
 puts $summary [format "estimate_wns_ps    %.0f" $estimate_slack]
 close $summary
