@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -16,6 +17,10 @@ from run_tests import BUILD_SHAPE, known_issues, read_list  # noqa: E402
 OUT = "build/cov"
 TARGET = 90.0
 WORST = 10
+
+# Unit tests whose benches also build under Verilator. They reach points that no
+# top-level case reaches cheaply, such as every row of a constant table.
+UNIT_TESTS = ["tables", "regs", "chan_est", "front_end"]
 
 
 def run(command, log_path, timeout=None):
@@ -65,6 +70,51 @@ def build_model(args):
         print(f"verilator build failed, see {OUT}/build.log")
         sys.exit(1)
     print(f"verilator build {seconds:.0f} s")
+
+
+# UNIT TESTS
+def build_unit(args, name):
+    obj = f"{OUT}/units/{name}/obj"
+    os.makedirs(os.path.join(ROOT, obj), exist_ok=True)
+    command = [
+        "verilator", "--binary", "--timing", "--assert",
+        "--coverage-line", "--coverage-user",
+        "--x-assign", "unique", "--x-initial", "unique",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        "--output-split-cfuncs", "2000", "-MAKEFLAGS", "OPT_FAST=-O1",
+        "--top-module", f"tb_{name}", "-f", f"dv/unit/{name}/tb.f",
+        "-Mdir", obj, "-o", "Vtb",
+    ]
+    return run(command, f"{OUT}/units/{name}/build.log")
+
+
+def run_unit(args, name):
+    unit_dir = f"{OUT}/units/{name}"
+    os.makedirs(os.path.join(ROOT, unit_dir), exist_ok=True)
+    start = time.time()
+    if not args.no_build and build_unit(args, name) != 0:
+        return name, "build failed", time.time() - start
+    plusargs = []
+    if os.path.exists(os.path.join(ROOT, "dv/unit", name, "gen.py")):
+        generate = ["python3", f"dv/unit/{name}/gen.py", unit_dir]
+        if run(generate, f"{unit_dir}/gen.log", args.timeout) != 0:
+            return name, "gen failed", time.time() - start
+        plusargs.append(f"+vec_dir={unit_dir}")
+    data = f"{unit_dir}/coverage.dat"
+    if os.path.exists(os.path.join(ROOT, data)):
+        os.remove(os.path.join(ROOT, data))
+    simulate = [f"{unit_dir}/obj/Vtb"] + plusargs + [
+        "+verilator+rand+reset+2", "+verilator+seed+1", f"+verilator+coverage+file+{data}"]
+    status = run(simulate, f"{unit_dir}/sim.log", args.timeout)
+    with open(os.path.join(ROOT, unit_dir, "sim.log")) as log:
+        text = log.read()
+    if status is None:
+        verdict = "time-out"
+    elif status == 0 and re.search(r"\bPASS\b", text) and not re.search(r"\bFAIL\b", text):
+        verdict = "PASS"
+    else:
+        verdict = "FAIL"
+    return name, verdict, time.time() - start
 
 
 # CASES
@@ -196,11 +246,19 @@ def summarize(merged):
     return "\n".join(out) + "\n"
 
 
+def merge(data, merged):
+    if run(["verilator_coverage", "--write", merged] + data, f"{merged}.log") != 0:
+        print(f"merge failed, see {merged}.log")
+        return False
+    return True
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="small", choices=sorted(BUILD_SHAPE))
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--units", nargs="*", default=UNIT_TESTS)
     parser.add_argument("--flist", default="dv/tb/tb.f")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--no-build", action="store_true")
@@ -212,33 +270,45 @@ def main():
         build_model(args)
 
     names = top_cases(args.build, args.only)
+    units = args.units
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        unit_jobs = [pool.submit(run_unit, args, name) for name in units]
         results = list(pool.map(lambda name: run_case(args, name), names))
+        unit_results = [job.result() for job in unit_jobs]
     for name, verdict, seconds in results:
         print(f"{verdict:8} {name}  {seconds:.0f} s")
+    for name, verdict, seconds in unit_results:
+        print(f"{verdict:8} unit {name}  {seconds:.0f} s")
 
     data = [f"{OUT}/cases/{name}/coverage.dat" for name, _, _ in results
             if os.path.exists(os.path.join(ROOT, OUT, "cases", name, "coverage.dat"))]
+    unit_data = [f"{OUT}/units/{name}/coverage.dat" for name, _, _ in unit_results
+                 if os.path.exists(os.path.join(ROOT, OUT, "units", name, "coverage.dat"))]
     if not data:
         print("no coverage data")
         return 1
+
+    # TOP-LEVEL CASES ALONE, THEN WITH THE UNIT TESTS
+    merged_top = f"{OUT}/merged_top.dat"
     merged = f"{OUT}/merged.dat"
-    if run(["verilator_coverage", "--write", merged] + data, f"{OUT}/merge.log") != 0:
-        print(f"merge failed, see {OUT}/merge.log")
+    if not merge(data, merged_top) or not merge(data + unit_data, merged):
         return 1
     run(["verilator_coverage", "--annotate", f"{OUT}/annotated", "--annotate-min", "1", merged],
         f"{OUT}/annotate.log")
 
+    top_totals = summarize(merged_top).splitlines()[-2:]
     text = summarize(merged)
+    text += "top-level cases alone:\n" + "".join(f"  {line}\n" for line in top_totals)
     header = f"cases: {len(data)} of {len(names)} ({', '.join(sorted(n for n, _, _ in results))})\n"
-    failed = [name for name, verdict, _ in results if verdict != "PASS"]
+    header += f"unit tests: {len(unit_data)} of {len(units)} ({', '.join(units)})\n"
+    failed = [name for name, verdict, _ in results + unit_results if verdict != "PASS"]
     if failed:
-        header += f"cases that did not pass: {', '.join(failed)}\n"
+        header += f"cases or unit tests that did not pass: {', '.join(failed)}\n"
     header += "\n"
     with open(os.path.join(ROOT, OUT, "summary.txt"), "w") as summary:
         summary.write(header + text)
     print(f"wall time {time.time() - start:.0f} s, summary in {OUT}/summary.txt")
-    print(text, end="")
+    print(header + text, end="")
     return 1 if failed else 0
 
 

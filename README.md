@@ -80,7 +80,7 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | 64-QAM at 25.1 dB: RTL BER against the model's BER 0.5 dB lower | 207 ppm against 417 ppm | not run | RTL not above model | `make test` |
 | noise-only input, 10^6 samples | no frame started | no frame started | at most 1 false start per 10^7 | `make test` |
 | mutants killed by their tests (30 rows) | 27 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
-| line and branch coverage, top-level cases | 86.7 % lines, 97.7 % branches | not run | 90 % | `make coverage` |
+| line and branch coverage, top-level cases and four unit tests | 99.7 % lines, 98.2 % branches (top-level cases alone 86.9 %, 97.7 %) | not run | 90 % | `make coverage` |
 | formal proofs (FIFO order, status record reservation) | 2 proved by k-induction | | all proved | `make formal` |
 | synthesis, per unit: worst setup slack at the slow corner | every unit positive, see `doc/implementation.rst` | | 220 MHz | `make synth-unit` |
 
@@ -102,16 +102,22 @@ Every failing test, missed target and feature not yet built:
   memory in synthesis on the build machine, so it is synthesized unit by unit. Layout
   (beyond one unit), RAM macro binding, equivalence checking and gate-level
   simulation have not been run.
-- Line coverage is 86.7 % against the 90 % target (`make coverage`, small build);
-  branch coverage is 97.7 %. Most missed lines are rows of constant tables.
+- The line coverage target is met only with the unit tests counted. The top-level
+  cases alone reach 86.9 % of lines (`make coverage`, small build), because most rows
+  of the constant tables are read only by the table unit test. No test reaches the
+  overflow path of the weight unit's block buffer, the SCO saturation, the shift
+  limits of the GI noise scaling or the late fine CFO load of the frame sequencer.
 - Coverage and formal proofs run as make targets, not yet in CI.
 - Mutant M28 (a reset value in the channel estimator) is waived with a reason; M20 and
   M24 are proved equivalent in every mutant run.
 - A Golay vector rewritten in mid-frame has no top-level test, and resets during an
   AXI4-Lite write, during the L-STF or CEF and in the middle of a status record are
   not tested.
-- After an L-STF restart some frame descriptor bits are unknown (X) in four-state
-  simulation; the fields that the record carries are known.
+- Unknown frame descriptor bits after an L-STF restart were once reported in four-state
+  simulation, but the cause was not found and the effect is not reproduced. The
+  frame sequencer's checker now asserts that every descriptor bit is known, and the
+  four-state front-end unit test (`make unit-front_end`) passes it. The top-level
+  tests start the design two-state, so they cannot show unknown bits.
 - The reference model's detector lacks the RTL's rescan of a candidate beside the peak,
   so on some channels it finds no frame where the RTL does (the expected values come
   from the transmit timing, not from the model's receiver).
