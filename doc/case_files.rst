@@ -18,6 +18,9 @@ llr_s<k>.hex        expected LLR beats of stream ``k``: ``{tlast, tuser, hard[63
                     ``hard[i]`` is the expected hard decision (sign bit) of slot ``i``
 status.txt          one line per expected record: ``frame error det_mask boundary nt blocks
                     warn_mask warn_value cfo cfo_tol``; ``cfo_tol < 0`` skips the CFO check
+fields.txt          one line per expected record with the remaining fields (below)
+counters.txt        expected event counters, IRQ_STATUS and STATUS at the end of the case
+                    (below)
 frames.txt          one line per transmitted frame: ``first_beat last_cef_beat``
 result.txt          written by the testbench: ``key value`` lines of what it measured
 ==================  ==========================================================================
@@ -50,3 +53,39 @@ seed                seed of the sinks' random ready signals
 The first-LLR latency in ``result.txt`` counts cycles from the ADC cycle of
 ``last_cef_beat`` to the first cycle in which the frame's first LLR beat of stream 0 is
 presented (``tvalid`` high), whatever the sink's ``tready``.
+
+Record fields
+-------------
+
+Line ``n`` of ``fields.txt`` belongs to line ``n`` of ``status.txt`` and holds 29
+numbers in this order. A negative tolerance or flag skips the field, which the
+generator does for fields the frame never reached.
+
+==================================  ===================================================
+numbers                             meaning
+==================================  ===================================================
+``start_low start_high``            range of ``START_IDX``
+``stf_mask``                        expected ``STF_MASK``, -1 to skip
+``tone_tol``                        tolerance of every ``MAIN_TONE`` entry around 0
+``frac0 .. frac3 frac_tol``         ``FRAC_TIMING`` per chain, 2^-12 sample
+``coarse coarse_tol``               ``CFO_COARSE``, compared modulo 2^24
+``sco_k sco sco_tol sco_rel``       the frame's ``SCO_K``, expected ``SCO`` and its
+                                    tolerance, and 1 when ``SCO`` must equal
+                                    ``sat16((CFO_FINE * SCO_K) >> 20)`` of the same
+                                    record
+``snr_check snr_low0..3             1 to check ``SNR``, with the lowest and highest
+snr_high0..3``                      Q8.8 value per stream
+``missed_low missed_high``          range of ``MISSED_GI``
+``slip_ins slip_del slip_tol``      ``SLIP_INS`` and ``SLIP_DEL`` and their tolerance
+==================================  ===================================================
+
+Counters
+--------
+
+``counters.txt`` has one ``cnt k low high`` line for each of the 24 event counters,
+then ``irq_status value mask`` and ``status value mask``. The testbench reads every
+counter, IRQ_STATUS and STATUS once all output has drained and checks
+``low <= CNT k <= high`` and ``(read & mask) == (value & mask)``. For ``DROPPED_CYCLE``
+the testbench adds its own count of the cycles out of reset in which a chain was not
+valid, up to the AR handshake of that read, and lowers ``low`` by 8 cycles for the path
+from the port to the counter.

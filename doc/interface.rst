@@ -89,7 +89,8 @@ time) is at ``[20k+19:20k]`` as ``{Q, I}``, with I in ``[20k+9:20k]`` and Q in
 cycle from the first cycle after reset, because the ADC cannot be stalled. The
 receiver processes a cycle only when every chain's ``tvalid`` is high. A cycle in
 which any chain is not valid is dropped for all chains, including the beats that were
-valid. It is counted in ``DROPPED_CYCLE`` and does not advance the sample index.
+valid. It is counted in ``DROPPED_CYCLE`` and does not advance the sample index. A
+cycle in which no chain is valid counts as well.
 Inside a frame such a cycle truncates the frame, which ends with error code
 ``TRUNCATED``.
 
@@ -146,7 +147,7 @@ field                 bits         meaning
 ``FRAME_NUM``         31:0         frame number, started frames counted from 0 after reset,
                                    modulo 2^32
 ``START_IDX``         63:32        sample index of the main tone of the chain that verified
-                                   first (the frame start)
+                                   first (the frame start), in the period where it verified
 ``BOUNDARY_IDX``      95:64        sample index of the last L-STF chip on the main path
 ``ERROR``             103:96       error code (below), 0 for a completed frame
 ``WARN``              111:104      warning bits (below)
@@ -360,7 +361,8 @@ k       name                counts
 10      FALSE_START         detection candidates released by the periodicity check
 11      PREEMPT             preemptions by a new preamble
 12      SLIP                resampler slips
-13      MISSED_DET          verified detections that found no free record slot
+13      MISSED_DET          verified detections that found no free record slot or terminator
+                            beat
 14      DROPPED_CYCLE       input cycles dropped because a chain was not valid
 15      WARN                records with any warning bit set
 16..19  CLIP ``c``          saturation events of chain ``c = k - 16``

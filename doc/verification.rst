@@ -116,6 +116,71 @@ never from the RTL.
   generator refuses the case.
 - The CFO is checked against the fine field of the record in units of 2^-24 cycle per
   chip, with a tolerance of 50 (about 5 kHz) at high SNR and 200 below 30 dB.
+- ``START_IDX`` is the main-path index of the L-STF peak ``K_V`` periods after the first,
+  where the frame verifies. A noise hit at the same phase in the period before the
+  L-STF counts towards ``K_V``, so the generator runs the detector's integer hit rule
+  (``peak`` within one sample) on the samples of the periods before, and each period
+  with a hit on some chain moves the start one period earlier. A hit within 10 % of
+  either threshold may go either way. A frame that starts on a preemption starts at the
+  preempting candidate, the peak ``K_P - 1`` periods after the new preamble's first, or
+  the first such peak after the lock was lost.
+- Every chain's main path has the same delay, so every ``MAIN_TONE`` entry is 0. We take
+  ``FRAC_TIMING`` as the delay of the chain's main path after its integer main tone,
+  which is the channel's fractional offset wrapped to half a sample (0 in every case so
+  far).
+- ``CFO_COARSE`` is the true CFO wrapped to the 64-chip range. When it wraps, the STF
+  peaks cancel and ``STF_MASK`` is 0. Otherwise ``STF_MASK`` has every stream but the
+  silent ones.
+- ``SCO`` is ``(CFO x SCO_K) >> 20`` of the expected CFO, within the CFO tolerance
+  scaled the same way, and it must also follow exactly from the record's own
+  ``CFO_FINE`` by that rule.
+- ``SNR`` and ``MISSED_GI`` come from the model receiver run on the same samples,
+  over the delivered blocks only. When its own search misses the frame, it is started
+  at the true main tone. A GI counts as missed below half the expected gain, and GIs
+  within 10 % of that threshold may go either way.
+- The slips of a frame follow the model's slip schedule from the boundary to the end
+  of the frame, within one slip each way. With ``SCO_K = 0`` there is none.
+- The counters follow from the records. ``STARTED`` counts them, ``COMPLETED`` and
+  ``ABORTED e`` count them by error code, ``PREEMPT`` counts code 6 and ``MISSED_DET``
+  counts the frames marked ``missed``. ``WARN`` lies between the records with a certain
+  warning and those with any possible one, and it must also equal the records with a
+  warning seen on the port, as must the error-code counters.
+- Clip and dropout events are counted by the input conditioner's rules on the ADC
+  samples from the first processed beat after the last reset. A dropout event comes
+  about 65 beats into every quiet stretch, so the noise lead-in and the tail of most
+  cases give one each.
+- ``DROPPED_CYCLE`` counts every cycle out of reset in which a chain is not valid, the
+  cycles before the first ADC line and after the last included.
+- ``FALSE_START`` depends on how noise peaks recur, and the model's detector does not
+  have the RTL's rescan of a fresh candidate. We check only an upper bound of twice the
+  model's rate of candidates that fail after a recurrence (4.5e-5 per chain and sample
+  in ``agc_stats.py --what false``) plus 10.
+- IRQ_STATUS has RECORD after any record, ERROR after a record with an error code and
+  WARNING after a record with a certain warning. STATUS shows RUN from the last CTRL
+  write, no pending configuration, no active frame and an empty record FIFO.
+
+Record tolerances
+~~~~~~~~~~~~~~~~~
+
+Tolerances of the estimated fields are four times the spread of the model receiver
+over 16 noise seeds on one channel (16-QAM, 8 blocks, 3 MHz), measured with
+``agc_stats.py --what spread`` in the small build. A row applies from its SNR up.
+
+=======  ======================  ==================  ======================
+SNR      CFO_COARSE, 2^-24       FRAC_TIMING,        SNR spread (8 blocks)
+         cycle per chip          2^-12 sample
+=======  ======================  ==================  ======================
+30 dB    22 (rms 5.3)            35 (rms 0.0021)     0.26 dB
+20 dB    58 (rms 14.3)           69 (rms 0.0042)     0.25 dB
+15 dB    101 (rms 25.1)          118 (rms 0.0072)    0.26 dB
+=======  ======================  ==================  ======================
+
+The SNR spread of an 8-block frame is 0.26 dB at every SNR we measured, and it grows
+with the square root of ``8 / N`` for ``N`` delivered blocks. The upper bound is the
+model's SNR plus four spreads. The lower bound also allows the RTL's own rounding
+noise. We take the most that the implementation-loss budget permits, a noise 33.5 dB
+below the symbol energy, which costs 0.5 dB at the 64-QAM target of 24.4 dB. At 40 dB
+the lower bound is therefore about 32.5 dB less four spreads.
 
 Exact and statistical checks
 ----------------------------
@@ -125,11 +190,17 @@ compared exactly                       compared statistically
 =====================================  ================================================
 number of LLR beats, TLAST, TUSER      hard decisions of cases with ``exact = 0``,
 per stream                             against ``max_ber_ppm``
-hard decisions of ``exact = 1`` cases  CFO, against ``cfo_tol``
-record count and order, frame number,  detection rate at -5 dB and false starts per
-error code, detection mask, boundary,  10^7 noise samples (model level, see below)
-``n_t``, delivered blocks, masked
-warning bits
+hard decisions of ``exact = 1`` cases  fine and coarse CFO, fractional timing and SNR,
+record count and order, frame number,  against the tolerances above
+error code, detection and STF masks,   ``MISSED_GI`` within its uncertain GIs
+start index, boundary, ``n_t``, main   slips, within one each way
+tones, delivered blocks, masked        ``WARN`` counter and IRQ_STATUS WARNING, within
+warning bits                           the uncertain warnings
+``SCO`` against the record's CFO       ``FALSE_START``, below its bound
+counters of records, error codes,      ``DROPPED_CYCLE``, within 8 cycles of the port
+preemptions, missed detections, clip   count
+and dropout events                     detection rate at -5 dB and false starts per
+IRQ_STATUS RECORD and ERROR, STATUS    10^7 noise samples (model level, see below)
 =====================================  ================================================
 
 For the implementation-loss cases the generator decodes the same frames, channels and
@@ -151,9 +222,10 @@ module                 role
 =====================  ===================================================================
 ``tb_top``             clock, reset schedule, DUT, latency, watchdogs, verdict
 ``agc_adc_bfm``        one ``adc.hex`` line per cycle, never stalls
-``agc_axil_bfm``       AXI4-Lite master for ``axil.hex``, read-back, post-reset access
+``agc_axil_bfm``       AXI4-Lite master for ``axil.hex``, read-back, post-reset access,
+                       counter reads at the end
 ``agc_llr_sink``       one per stream, random ``tready``, compares ``llr_s<k>.hex``
-``agc_status_sink``    random ``tready``, compares ``status.txt``
+``agc_status_sink``    random ``tready``, compares ``status.txt`` and ``fields.txt``
 ``agc_tb_pkg``         error log, random generator, case paths
 =====================  ===================================================================
 
@@ -185,7 +257,10 @@ The checks are:
   index;
 - a record is 7 beats with TLAST on beat 6 only and no gap while ``tready`` is high,
   and its reserved bits and the fields of missing chains and streams are zero;
-- the counts of LLR beats and records equal those of ``meta.txt``, with nothing extra.
+- every record field is compared with ``status.txt`` and ``fields.txt``;
+- the counts of LLR beats and records equal those of ``meta.txt``, with nothing extra;
+- after the drain every event counter, IRQ_STATUS and STATUS are read and compared with
+  ``counters.txt``.
 
 A run fails when the output is not complete ``max_cycles`` after the last ADC line, or
 when no LLR beat or record moves for 20000 cycles (``+stall_limit``) while output is
@@ -228,6 +303,10 @@ key                          meaning
 ``axil_writes_dropped``      writes abandoned or discarded by a reset
 ``latency_f<n>``             first-LLR latency of frame ``n`` in cycles, -1 if none
 ``latency_max``              largest latency of the run
+``cnt_<k>``                  event counter ``k`` at the end, ``irq_status`` and
+                             ``status_reg`` the two registers
+``dropped_cycles_at_read``   cycles with a chain not valid, counted at the port up to the
+                             read of ``DROPPED_CYCLE``
 ===========================  ================================================================
 
 Model self-test

@@ -52,6 +52,8 @@ class FrameResult:
         self.block_last_sample = []
         self.last_gi_missed = False
         self.gi_error_ratio = None
+        self.gi_error_blocks = np.zeros((0, 0))        # block, stream
+        self.gi_gain_blocks = np.zeros((0, 0))
 
     def warn(self, bit):
         self.warnings |= 1 << bit
@@ -84,6 +86,7 @@ class Detector:
         self.pngc = pngc
         self.length = len(pngc)
         self.false_starts = 0
+        self.recurred_failures = 0              # failed after recurring at least once
 
     def candidate(self, position):
         above = np.nonzero(self.pngc[position:] > self.cfg.low_threshold)[0]
@@ -125,6 +128,8 @@ class Detector:
             if failed is None:
                 return n_m, n_m + PERIOD * periods
             self.false_starts += 1
+            if failed >= 2:
+                self.recurred_failures += 1
             centre = n_m + PERIOD * failed
             if centre + PERIOD >= self.length:
                 return None, None
@@ -469,7 +474,7 @@ class Receiver:
         theta = np.zeros(self.num_streams)
         error_var = (1.0 - beta) / beta
         bits_per_axis = cfg.bits_per_axis
-        hard, llrs, gi_errors = [], [], []
+        hard, llrs, gi_errors, gi_gains = [], [], [], []
         missed_run = 0
         self.phase_shift = cfg.phase_gain if self.phase_gain is None else self.phase_gain
         result.block_last_sample = []
@@ -496,6 +501,7 @@ class Receiver:
             guard = symbols[:, agc_tx.DATA_LEN:] * np.exp(1j * theta)[:, None]
             gain = guard @ gi / len(gi)
             found = np.abs(gain) >= self.gi_threshold
+            gi_gains.append(np.abs(gain))
             result.last_gi_missed = not np.all(found)
             if result.last_gi_missed:
                 result.missed_gi += 1
@@ -512,6 +518,8 @@ class Receiver:
         if result.blocks == cfg.n_b and result.last_gi_missed:
             result.warn(WARN_TRUNCATED)
         if gi_errors:
+            result.gi_error_blocks = np.array(gi_errors)
+            result.gi_gain_blocks = np.array(gi_gains)
             result.snr_db = -10.0 * np.log10(np.mean(gi_errors, axis=0))
 
             # Mean GI error over the variance predicted from the bias, the GI_ERROR rule

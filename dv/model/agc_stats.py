@@ -75,7 +75,7 @@ def false_starts(samples_count, seed=5, build="small"):
     cfg = agc_config.Config()
     rng = np.random.default_rng(seed)
     chunk = 1 << 20
-    starts = released = 0
+    starts = released = recurred = 0
     done = 0
     while done < samples_count:
         length = min(chunk, samples_count - done)
@@ -92,17 +92,48 @@ def false_starts(samples_count, seed=5, build="small"):
                 starts += 1
                 position = n_m + agc_rx.PERIOD * (cfg.r_l + cfg.r_x + 2)
             released += detector.false_starts
+            recurred += detector.recurred_failures
         done += length
-    return starts, released
+    return starts, released, recurred
+
+
+def record_spread(snr_db, seeds, build="small", channel_seed=4000):
+    """Spread of the record estimates over noise seeds on one channel, bits and CFO."""
+    case = {"name": "spread", "seed": channel_seed, "builds": [build], "config": {"SCO_K": 0},
+            "frames": [{"modulation": "qam16", "n_b": 8, "cfo_mhz": 3.0, "snr_db": snr_db}]}
+    real_add_noise = agc_channel.add_noise
+    coarse, fine, snr, frac = [], [], [], []
+    for seed in range(seeds):
+        noise_rng = np.random.default_rng(5000 + seed)
+        agc_channel.add_noise = lambda signal, var, rng: real_add_noise(signal, var, noise_rng)
+        try:
+            stimulus = gen_case.Stimulus(case, build)
+            stimulus.build_stream()
+        finally:
+            agc_channel.add_noise = real_add_noise
+        plan = stimulus.planned[0]
+        truth = plan["channel"].cfo_hz / agc_config.CHIP_RATE / agc_config.CFO_UNIT
+        result = stimulus.model_frame(plan, regression=True)
+        coarse.append(result.cfo_coarse / agc_config.CFO_UNIT - truth)
+        fine.append(result.cfo_fine / agc_config.CFO_UNIT - truth)
+        snr.append(result.snr_db)
+        frac.append(result.frac_timing - plan["channel"].frac)
+    snr = np.array(snr)
+    return {"coarse_rms": float(np.sqrt(np.mean(np.square(coarse)))),
+            "fine_rms": float(np.sqrt(np.mean(np.square(fine)))),
+            "snr_std": float(np.max(np.std(snr, axis=0))),
+            "snr_mean": float(np.mean(snr)),
+            "frac_rms": float(np.sqrt(np.mean(np.square(frac))))}
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--what", choices=["ber", "detect", "false"], default="ber")
+    parser.add_argument("--what", choices=["ber", "detect", "false", "spread"], default="ber")
     parser.add_argument("--build", default="small")
     parser.add_argument("--frames", type=int, default=4)
     parser.add_argument("--trials", type=int, default=200)
     parser.add_argument("--samples", type=float, default=1e7)
+    parser.add_argument("--seeds", type=int, default=16)
     args = parser.parse_args()
     if args.what == "ber":
         for modulation, snrs in (("qam16", np.arange(16.0, 20.01, 0.5)),
@@ -113,10 +144,17 @@ def main():
     elif args.what == "detect":
         rate = detection_rate(-5.0, args.trials, args.build)
         print("%s detection at -5 dB per chain: %s" % (args.build, " ".join("%.4f" % r for r in rate)))
+    elif args.what == "spread":
+        for snr_db in (40.0, 30.0, 25.0, 20.0, 15.0):
+            spread = record_spread(snr_db, args.seeds, args.build)
+            print("%s %.1f dB: coarse rms %.1f, fine rms %.1f (2^-24 cycle per chip), SNR %.2f dB std "
+                  "%.3f dB, frac rms %.4f sample" % (args.build, snr_db, spread["coarse_rms"],
+                                                     spread["fine_rms"], spread["snr_mean"],
+                                                     spread["snr_std"], spread["frac_rms"]), flush=True)
     else:
-        starts, released = false_starts(int(args.samples), build=args.build)
-        print("%s false starts %d in %d noise samples per chain, %d candidates released" % (
-            args.build, starts, int(args.samples), released))
+        starts, released, recurred = false_starts(int(args.samples), build=args.build)
+        print("%s false starts %d in %d noise samples per chain, %d candidates released, %d of them "
+              "after a recurrence" % (args.build, starts, int(args.samples), released, recurred))
     return 0
 
 

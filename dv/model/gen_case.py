@@ -27,6 +27,28 @@ OUT_FIFO_BEATS = 512                  # LLR output FIFO of every stream
 STALL_GUARD = 1024                    # cycles kept clear of the end of an LLR stall
 ADMIT_SETTLE = 4096                   # samples after a frame's end by which its blocks are admitted
 
+# Record tolerances, four times the model's spread over 16 noise seeds (agc_stats.py --what
+# spread): lowest frame SNR of the row in dB, coarse CFO in 2^-24 cycle per chip and fractional
+# timing in 2^-12 sample
+RECORD_TOLERANCE = [
+    (30.0, 22, 35),
+    (20.0, 58, 69),
+    (15.0, 101, 118),
+]
+SNR_SPREAD_DB = 0.263                 # model SNR spread of an 8-block frame
+SNR_SPREAD_BLOCKS = 8
+SPREAD_MULTIPLE = 4
+IMPLEMENTATION_NOISE_DB = -33.5       # costs 0.5 dB at the 64-QAM BER target of 24.4 dB
+FALSE_START_RATE = 2 * 4.5e-5         # per chain and sample, twice the model's rate
+FALSE_START_SLACK = 10
+GI_FOUND = 0.5                        # GI gain against the expected one
+GI_GAIN_MARGIN = 0.1                  # relative band around GI_FOUND where a miss is uncertain
+HIT_MARGIN = 0.1                      # relative band around a detector threshold left uncertain
+WARN_BITS = 0x1F
+COUNTERS = 24
+REG_IRQ_STATUS = 0x00C
+REG_IRQ_ENABLE = 0x010
+
 FRAME_DEFAULTS = {
     "modulation": None,              # None keeps the configured one
     "n_b": None,
@@ -292,6 +314,7 @@ class Stimulus:
                 record["warn_mask"] &= early
                 decided = plan["preempt"] + cfg.n_l - 1 + agc_rx.PERIOD * (cfg.k_p - 1)
             self.apply_dropout(plan, record, times, decided, early)
+            record["decided"] = decided
             for key, value in spec.get("expect", {}).items():
                 record[key] = value
             record["missed"] = bool(spec["missed"])
@@ -454,7 +477,8 @@ class Stimulus:
                     raise ValueError("dropout too close to the end of block %d" % block)
                 if written <= when:
                     blocks += 1
-        record.update(error=agc_rx.ERR_INPUT, blocks=blocks, final_gi_missed=False, dropout=True)
+        record.update(error=agc_rx.ERR_INPUT, blocks=blocks, final_gi_missed=False, dropout=True,
+                      dropout_at=when)
         record["warn_mask"] &= early
         record["warn_value"] &= early
         if when < times["cef"]:
@@ -525,6 +549,7 @@ class Stimulus:
                 notes.append("frame %d: model found no frame at boundary %d" % (index, plan["boundary"]))
                 continue
             result = match[0]
+            plan["model"] = result
             for key, value in (("error", result.error), ("boundary", result.boundary),
                                ("nt", result.n_t), ("blocks", result.blocks)):
                 # The model receiver has no input conditioner, so it cannot see a dropout
@@ -560,6 +585,288 @@ class Stimulus:
         _, errors, total = reference.run_model(reference.expect())
         self.reference_ber = 1e6 * errors / max(total, 1)
         return int(np.ceil(self.reference_ber))
+
+
+    # RECORD FIELDS
+    def first_line(self):
+        reset_beat = int(self.case["reset_beat"])
+        return reset_beat + int(self.case["reset_len"]) + 1 if reset_beat >= 0 else 0
+
+    def search_correlation(self, cfg):
+        if getattr(self, "search", None) is None or self.search[0] != cfg.words["GOLAY_L"]:
+            xc = agc_rx.search_metrics(self.samples, cfg.golay_set().l_stf)[0]
+            self.search = (cfg.words["GOLAY_L"], xc)
+        return self.search[1]
+
+    def early_periods(self, plan):
+        """Periods right before the L-STF in which a chain already has a detector hit at
+        the phase of the main tone. Each one lets that chain verify a period earlier. Gives
+        the most certain and the most possible such periods over the chains."""
+        cfg = plan["cfg"]
+        xc = self.search_correlation(cfg)
+        verify = agc_config.field(cfg.words["DET0"], 31, 16)
+        floor = agc_config.field(cfg.words["DET1"], 31, 16)
+        first_peak = self.start_index(plan) - agc_rx.PERIOD * cfg.k_v
+        certain = possible = 0
+        for chain in range(self.num_chains):
+            samples = self.samples[chain].astype(complex)
+            power = np.abs(xc[chain]) ** 2
+            runs = [0, 0]
+            for period in range(1, cfg.k_v + 1):
+                centre = first_peak - agc_rx.PERIOD * period
+                if LANES * ((centre - 1) // LANES - 7) < 1:
+                    break
+                ratio = 0.0
+                for n in (centre - 1, centre, centre + 1):
+                    window = slice(LANES * (n // LANES - 7), LANES * (n // LANES + 1))
+                    energy = np.sum(np.abs(samples[window]) ** 2)
+                    pair = np.sum(power[window] + power[window.start - 1:window.stop - 1])
+                    value = (power[n] + power[n - 1]) * 1024
+                    ratio = max(ratio, min(value / max(verify * energy, 1e-9), value / max(floor * pair, 1e-9)))
+                if ratio > 1.0 + HIT_MARGIN and runs[0] == period - 1:
+                    runs[0] = period
+                if ratio > 1.0 - HIT_MARGIN and runs[1] == period - 1:
+                    runs[1] = period
+            certain = max(certain, runs[0])
+            possible = max(possible, runs[1])
+        return certain, possible
+
+    def model_frame(self, plan, regression=False):
+        """The model receiver on one frame, started at the frame's true main tone."""
+        cfg = plan["cfg"]
+        self.search_correlation(cfg)
+        receiver = agc_rx.Receiver(self.cfg, self.num_chains, self.num_streams, regression=regression,
+                                   schedule=self.schedule)
+        receiver.valid_length = self.samples.shape[1]
+        start = self.start_index(plan)
+        n_m = start - agc_rx.PERIOD * cfg.k_v
+        return receiver.frame(self.samples, self.search[1], [(n_m, start)] * self.num_chains)
+
+    def start_index(self, plan):
+        layout, cfg, stretch = plan["layout"], plan["cfg"], 1.0 + plan["channel"].sco
+        verified = cfg.n_l - 1 + agc_rx.PERIOD * cfg.k_v
+        return int(round(plan["boundary"] - (layout.boundary - verified) / stretch))
+
+    @staticmethod
+    def tolerance(snr_db):
+        for lowest, coarse, frac in RECORD_TOLERANCE:
+            if snr_db >= lowest:
+                return coarse, frac
+        raise ValueError("no record tolerance below %.1f dB" % RECORD_TOLERANCE[-1][0])
+
+    @staticmethod
+    def snr_bounds(snr_db, blocks):
+        """Q8.8 bounds of a record SNR. The RTL may add implementation noise, so the lower
+        bound also allows the noise that the loss budget permits."""
+        spread = SPREAD_MULTIPLE * SNR_SPREAD_DB * np.sqrt(SNR_SPREAD_BLOCKS / blocks)
+        floor = -10.0 * np.log10(10.0 ** (-snr_db / 10.0) + 10.0 ** (IMPLEMENTATION_NOISE_DB / 10.0))
+        return int(np.floor((floor - spread) * 256)), int(np.ceil((snr_db + spread) * 256))
+
+    def stage(self, plan, record):
+        """How far the frame got: lstf, stf or cef (the CEF or later)."""
+        cut = plan["spec"]["cut"]
+        if cut is not None and cut["field"] == "lstf":
+            return "lstf"
+        if record["error"] == agc_rx.ERR_STREAM_COUNT:
+            return "stf"
+        if record.get("dropout"):
+            times = self.field_times(plan)
+            if record["dropout_at"] < plan["boundary"]:
+                return "lstf"
+            if record["dropout_at"] < times["cef"] + ABORT_GUARD:
+                return "stf"
+        return "cef"
+
+    def record_fields(self, records):
+        rows = []
+        offset = LANES * self.first_line()
+        previous = None
+        for plan, record in zip(self.planned, records):
+            cfg, channel, spec = plan["cfg"], plan["channel"], plan["spec"]
+            coarse_tol, frac_tol = self.tolerance(spec["snr_db"])
+            stage = self.stage(plan, record)
+            certain, possible = self.early_periods(plan)
+            start = self.start_index(plan) - offset
+            row = {"start_low": start - agc_rx.PERIOD * possible, "start_high": start - agc_rx.PERIOD * certain,
+                   "stf_mask": -1, "tone_tol": -1, "frac": [0] * 4, "frac_tol": -1, "coarse": 0,
+                   "coarse_tol": -1, "sco_k": cfg.sco_k, "sco": 0, "sco_tol": -1, "sco_rel": 0,
+                   "snr_check": 0, "snr_low": [0] * 4, "snr_high": [0] * 4, "missed_low": -1,
+                   "missed_high": -1, "slip_ins": 0, "slip_del": 0, "slip_tol": -1}
+
+            # A preempting frame starts on the preemption candidate
+            if previous is not None and previous["error"] == agc_rx.ERR_PREEMPTED:
+                row["start_low"] = row["start_high"] = int(round(previous["decided"])) - offset
+            previous = record
+            if stage == "lstf":
+                rows.append(row)
+                continue
+
+            # BOUNDARY ON
+            row["tone_tol"] = 0
+            fractions = np.asarray(channel.frac, dtype=float)
+            wrapped = (fractions + 0.5) % 1.0 - 0.5
+            row["frac"][:self.num_chains] = [int(round(value * 4096)) for value in wrapped]
+            if np.all(0.5 - np.abs(wrapped) > frac_tol / 4096.0):
+                row["frac_tol"] = frac_tol
+            cycles = channel.cfo_hz / agc_config.CHIP_RATE
+            alias = (cycles + 1.0 / 128.0) % (1.0 / 64.0) - 1.0 / 128.0
+            row["coarse"] = int(round(alias / agc_config.CFO_UNIT))
+            if 1.0 / 128.0 - abs(alias) > coarse_tol * agc_config.CFO_UNIT:
+                row["coarse_tol"] = coarse_tol
+            row["stf_mask"] = ((1 << self.num_streams) - 1) & ~sum(1 << s for s in spec["missing_stf"])
+
+            # A coarse CFO that aliased by 1/64 cycle per chip turns twice over an STF period,
+            # so every STF peak is lost
+            if abs(alias - cycles) > 1.0 / 256.0:
+                row["stf_mask"] = 0 if row["coarse_tol"] >= 0 else -1
+            if "stf_mask" in spec["expect"]:
+                row["stf_mask"] = spec["expect"]["stf_mask"]
+            if stage == "stf":
+                rows.append(row)
+                continue
+
+            # FINE STEP ON
+            row["sco_rel"] = 1
+            if record["cfo_tol"] >= 0:
+                row["sco"] = (record["cfo"] * cfg.sco_k) >> 20
+                row["sco_tol"] = (record["cfo_tol"] * cfg.sco_k + (1 << 20) - 1) >> 20
+
+            # Slips from the boundary to where the frame ended
+            if cfg.sco_k:
+                span = int(record["decided"] - plan["boundary"])
+                slips = agc_rx.slip_schedule(max(span, 0), channel.sco)
+                row.update(slip_ins=slips["insertions"], slip_del=slips["deletions"], slip_tol=1)
+            else:
+                row["slip_tol"] = 0
+
+            # SNR and missed GIs over the delivered blocks
+            blocks = record["blocks"]
+            if blocks == 0:
+                row.update(snr_check=1, missed_low=0, missed_high=0)
+                rows.append(row)
+                continue
+            result = plan.get("model")
+            if result is None or len(result.gi_error_blocks) < blocks:
+                result = self.model_frame(plan)
+            if len(result.gi_error_blocks) < blocks:
+                raise ValueError("the model delivers %d of the %d blocks of a frame, so its SNR is unknown"
+                                 % (len(result.gi_error_blocks), blocks))
+            errors = np.mean(result.gi_error_blocks[:blocks], axis=0)
+            for stream, value in enumerate(errors):
+                row["snr_low"][stream], row["snr_high"][stream] = self.snr_bounds(-10.0 * np.log10(value), blocks)
+            row["snr_check"] = 1
+            lowest = np.min(result.gi_gain_blocks[:blocks], axis=1)
+            row["missed_low"] = min(255, int(np.sum(lowest < GI_FOUND * (1 - GI_GAIN_MARGIN))))
+            row["missed_high"] = min(255, int(np.sum(lowest < GI_FOUND * (1 + GI_GAIN_MARGIN))))
+            rows.append(row)
+        return rows
+
+    # EVENT COUNTERS
+    def input_events(self):
+        """Saturation and dropout events per chain from the first processed beat on."""
+        cfg = self.cfg
+        for plan in self.planned:
+            if any(plan["cfg"].words[name] != cfg.words[name] for name in ("IN0", "IN1")):
+                raise ValueError("the input conditioner settings change within the case")
+        clip_level = agc_config.field(cfg.words["IN0"], 13, 4)
+        clip_count = agc_config.field(cfg.words["IN0"], 23, 16)
+        window = 1 << agc_config.field(cfg.words["IN1"], 3, 0)
+        level = LANES * cfg.dropout_level
+        run_limit = cfg.dropout_count + 1
+        first = LANES * self.first_line()
+        clips, dropouts = [], []
+        for chain in self.samples:
+            chain = chain[first:]
+            beats = len(chain) // LANES
+            raw_i = np.asarray(chain.real[:beats * LANES], dtype=np.int64).reshape(beats, LANES)
+            raw_q = np.asarray(chain.imag[:beats * LANES], dtype=np.int64).reshape(beats, LANES)
+
+            # Saturation, at most once per power window
+            hits = np.sum((np.abs(raw_i) >= clip_level) | (np.abs(raw_q) >= clip_level), axis=1)
+            per_window = np.add.reduceat(hits, np.arange(0, beats, window)) if beats else np.zeros(0)
+            clips.append(int(np.sum(per_window > clip_count)))
+
+            # Dropout, once per run of low beats
+            sum_i = raw_i.sum(axis=1).tolist()
+            sum_q = raw_q.sum(axis=1).tolist()
+            dc_i = np.zeros(beats, dtype=np.int64)
+            dc_q = np.zeros(beats, dtype=np.int64)
+            acc_i = acc_q = 0
+            for beat in range(beats):
+                dc_i[beat] = (acc_i + (1 << 15)) >> 16
+                dc_q[beat] = (acc_q + (1 << 15)) >> 16
+                acc_i += (sum_i[beat] * (1 << 13) - acc_i) >> cfg.dc_shift
+                acc_q += (sum_q[beat] * (1 << 13) - acc_q) >> cfg.dc_shift
+            power = np.sum((raw_i - dc_i[:, None]) ** 2 + (raw_q - dc_q[:, None]) ** 2, axis=1)
+            run = events = 0
+            for low in (power < level).tolist():
+                run = run + 1 if low else 0
+                if run == run_limit:
+                    events += 1
+            dropouts.append(events)
+        return clips, dropouts
+
+    def register_state(self):
+        """STATUS bits that follow from the register writes after the last reset."""
+        first = self.first_line()
+        pending, active = {}, {}
+        run = 0
+        for beat, address, data in sorted(self.writes, key=lambda write: write[0]):
+            if self.case["reset_beat"] >= 0 and beat < first:
+                continue
+            if address == agc_config.REG_CTRL:
+                rising = data & agc_config.CTRL_RUN and not run
+                run = data & agc_config.CTRL_RUN
+                if rising or data & agc_config.CTRL_APPLY:
+                    active = dict(pending)
+            elif agc_config.REG_CFG_BASE <= address < agc_config.REG_CFG_BASE + 4 * 24:
+                pending[address] = data
+        return {"run": 1 if run else 0, "cfg_pending": 1 if pending != active else 0}
+
+    def counters(self, records, fields):
+        """Expected [low, high] of every event counter, and IRQ_STATUS and STATUS with their
+        checked bits."""
+        bounds = [[0, 0] for _ in range(COUNTERS)]
+        bounds[0] = [len(records)] * 2
+        for code in range(9):
+            count = sum(1 for record in records if record["error"] == code)
+            bounds[1 if code == 0 else code + 1] = [count, count]
+        bounds[11] = [sum(1 for record in records if record["error"] == agc_rx.ERR_PREEMPTED)] * 2
+        slips = sum(row["slip_ins"] + row["slip_del"] for row in fields)
+        slip_tol = sum(max(row["slip_tol"], 0) for row in fields)
+        bounds[12] = [max(0, slips - slip_tol), slips + slip_tol]
+        missed = sum(1 for spec in self.case["frames"] if spec.get("missed"))
+        bounds[13] = [missed, missed]
+        bounds[14] = [0, 0]                   # the testbench adds the cycles it presents invalid
+        certain = sum(1 for record in records if record["warn_value"] & WARN_BITS)
+        possible = sum(1 for record in records if record["warn_value"] & WARN_BITS
+                       or ~record["warn_mask"] & WARN_BITS)
+        bounds[15] = [certain, possible]
+        clips, dropouts = self.input_events()
+        for chain in range(self.num_chains):
+            bounds[16 + chain] = [clips[chain]] * 2
+            bounds[20 + chain] = [dropouts[chain]] * 2
+
+        # Noise candidates that recur once and then fail count as false starts. The detector's
+        # rescan is not modelled, so only an upper bound from the model's rate is checked.
+        samples = self.samples.shape[1] - LANES * self.first_line()
+        bounds[10] = [0, int(np.ceil(FALSE_START_RATE * self.num_chains * samples)) + FALSE_START_SLACK]
+
+        irq_value = irq_mask = 0
+        if records:
+            irq_value |= 1
+        if any(record["error"] for record in records):
+            irq_value |= 2
+        if certain:
+            irq_value |= 4
+        irq_mask = 3 | (4 if certain or certain == possible else 0)
+        if any(address in (REG_IRQ_STATUS, REG_IRQ_ENABLE)
+               for _, address, _ in self.writes):
+            irq_mask = 0
+        state = self.register_state()
+        status_value = state["run"] | state["cfg_pending"] << 2
+        status_mask = 0xFF07
+        return bounds, (irq_value, irq_mask), (status_value, status_mask)
 
     # FILES
     def after_reset(self, records):
@@ -623,6 +930,21 @@ class Stimulus:
                 first = plan["boundary"] - layout.boundary / stretch
                 last_cef = plan["boundary"] + (layout.data - 1 - layout.boundary) / stretch
                 handle.write("%d %d\n" % (int(first) // LANES, int(last_cef) // LANES))
+        fields = self.record_fields(records)
+        with open(os.path.join(out_dir, "fields.txt"), "w") as handle:
+            for row in fields:
+                values = [row["start_low"], row["start_high"], row["stf_mask"], row["tone_tol"]]
+                values += row["frac"] + [row["frac_tol"], row["coarse"], row["coarse_tol"], row["sco_k"],
+                                         row["sco"], row["sco_tol"], row["sco_rel"]]
+                values += [row["snr_check"]] + row["snr_low"] + row["snr_high"]
+                values += [row["missed_low"], row["missed_high"], row["slip_ins"], row["slip_del"], row["slip_tol"]]
+                handle.write(" ".join("%d" % value for value in values) + "\n")
+        bounds, irq_status, status = self.counters(records, fields)
+        with open(os.path.join(out_dir, "counters.txt"), "w") as handle:
+            for index, (low, high) in enumerate(bounds):
+                handle.write("cnt %d %d %d\n" % (index, low, high))
+            handle.write("irq_status %d %d\n" % irq_status)
+            handle.write("status %d %d\n" % status)
 
         beats = self.samples.shape[1] // LANES
         meta = [("nc", nc), ("ns", self.num_streams), ("beats", beats),

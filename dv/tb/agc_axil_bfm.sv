@@ -35,6 +35,10 @@ module agc_axil_bfm #(
     input  logic                     rvalid,
     output logic                     rready,
 
+    input  logic                     final_reads,   // read the counters once every write is done
+    output logic                     final_done,
+    output logic [31:0]              final_values [`AGC_CNT_NUM + 2],   // counters, IRQ_STATUS, STATUS
+
     output logic                     setup_done,    // beat 0 writes and read-back finished
     output int                       writes_done,
     output int                       writes_dropped,
@@ -273,6 +277,27 @@ module agc_axil_bfm #(
     axil_check(FRAME0_ADDR, `AGC_DEF_FRAME0, 0);
   endtask
 
+  // END-OF-CASE READS
+  task automatic read_final();
+    logic [31:0] data;
+    logic [1:0]  resp;
+    logic [`AGC_AXIL_AW-1:0] addr;
+
+    for (int k = 0; k < `AGC_CNT_NUM + 2; k++) begin
+      if (k < `AGC_CNT_NUM)
+        addr = `AGC_AXIL_AW'(`AGC_REG_CNT_BASE + 4 * k);
+      else
+        addr = k == `AGC_CNT_NUM ? `AGC_REG_IRQ_STATUS : `AGC_REG_STATUS;
+      axil_read(addr, draw(0, 2), data, resp);
+      if (aborted)
+        return;
+      if (resp !== 2'b00)
+        tb_error("axil", $sformatf("read of %h answered %b", addr, resp));
+      final_values[k] = data;
+    end
+    final_done <= 1'b1;
+  endtask
+
   function automatic logic queue_due();
     if (queue.size() == 0)
       return 1'b0;
@@ -320,6 +345,9 @@ module agc_axil_bfm #(
     arvalid           = 1'b0;
     rready            = 1'b0;
     setup_done        = 1'b0;
+    final_done        = 1'b0;
+    foreach (final_values[k])
+      final_values[k] = '0;
     writes_done       = 0;
     writes_dropped    = 0;
     reads_done        = 0;
@@ -368,6 +396,10 @@ module agc_axil_bfm #(
         issue(queue.pop_front());
         if (aborted)
           writes_dropped++;
+        continue;
+      end
+      if (final_reads && !final_done && queue.size() == 0) begin
+        read_final();
         continue;
       end
       @(posedge clk);

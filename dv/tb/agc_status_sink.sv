@@ -21,12 +21,15 @@ module agc_status_sink #(
     output int           records,           // compared records
     output int           records_ignored,   // completed before compare
     output int           mismatches,
+    output int           error_records [9], // compared records per error code
+    output int           warn_records,      // compared records with a warning bit set
     output logic         moved
 );
   import agc_tb_pkg::*;
 
   int unsigned                 prng;
   int                          fd;
+  int                          fields_fd;
   int                          beat;
   logic [`AGC_REC_W-1:0]       record;
   logic                        held;
@@ -45,6 +48,10 @@ module agc_status_sink #(
     mismatches      = 0;
     moved           = 1'b0;
     fd              = 0;
+    fields_fd       = 0;
+    warn_records    = 0;
+    foreach (error_records[e])
+      error_records[e] = 0;
     beat            = 0;
     record          = '0;
     held            = 1'b0;
@@ -83,6 +90,105 @@ module agc_status_sink #(
       held_beat <= {tlast, tdata};
     end
   end
+
+  // FIELDS.TXT
+  // start_low start_high stf_mask tone_tol frac[4] frac_tol coarse coarse_tol sco_k sco sco_tol sco_rel
+  // snr_check snr_low[4] snr_high[4] missed_low missed_high slip_ins slip_del slip_tol; a negative
+  // tolerance or bound skips the field
+  localparam int FIELD_COUNT = 29;
+
+  function automatic bit outside(longint seen, longint expected, longint tolerance);
+    return seen - expected > tolerance || expected - seen > tolerance;
+  endfunction
+
+  task automatic compare_fields(input logic [`AGC_REC_W-1:0] seen, inout string diff);
+    longint value [FIELD_COUNT];
+    longint start_low, start_high, stf_mask, tone_tol, frac_tol, coarse, coarse_tol;
+    longint sco_k, sco, sco_tol, sco_rel, snr_check, missed_low, missed_high;
+    longint slip_ins, slip_del, slip_tol;
+    longint seen_field, product, related;
+    logic [31:0] start_diff;
+    logic [23:0] coarse_diff;
+
+    if (fields_fd == 0) begin
+      fields_fd = $fopen(case_path("fields.txt"), "r");
+      if (fields_fd == 0)
+        $fatal(1, "cannot open %s", case_path("fields.txt"));
+    end
+    for (int i = 0; i < FIELD_COUNT; i++)
+      if ($fscanf(fields_fd, "%d", value[i]) != 1) begin
+        tb_error("status", $sformatf("fields.txt ends before record %0d", records));
+        return;
+      end
+    start_low   = value[0];
+    start_high  = value[1];
+    stf_mask    = value[2];
+    tone_tol    = value[3];
+    frac_tol    = value[8];
+    coarse      = value[9];
+    coarse_tol  = value[10];
+    sco_k       = value[11];
+    sco         = value[12];
+    sco_tol     = value[13];
+    sco_rel     = value[14];
+    snr_check   = value[15];
+    missed_low  = value[24];
+    missed_high = value[25];
+    slip_ins    = value[26];
+    slip_del    = value[27];
+    slip_tol    = value[28];
+
+    // TIMING
+    start_diff = seen[`AGC_REC_START_IDX] - start_low[31:0];
+    if ($isunknown(seen[`AGC_REC_START_IDX]) || $signed(start_diff) < 0 || $signed(start_diff) > start_high - start_low)
+      diff = {diff, $sformatf(" start %0d/%0d..%0d", seen[`AGC_REC_START_IDX], start_low, start_high)};
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      seen_field = longint'($signed(seen[192+16*c +: 16]));
+      if (tone_tol >= 0 && ($isunknown(seen[192+16*c +: 16]) || outside(seen_field, 0, tone_tol)))
+        diff = {diff, $sformatf(" main_tone%0d %0d/0", c, seen_field)};
+      seen_field = longint'($signed(seen[256+16*c +: 16]));
+      if (frac_tol >= 0 && ($isunknown(seen[256+16*c +: 16]) || outside(seen_field, value[4+c], frac_tol)))
+        diff = {diff, $sformatf(" frac%0d %0d/%0d tol %0d", c, seen_field, value[4+c], frac_tol)};
+    end
+
+    // STF AND FREQUENCY
+    if (stf_mask >= 0 && seen[`AGC_REC_STF_MASK] !== stf_mask[3:0])
+      diff = {diff, $sformatf(" stf_mask %h/%h", seen[`AGC_REC_STF_MASK], stf_mask[3:0])};
+    coarse_diff = seen[`AGC_REC_CFO_COARSE] - coarse[23:0];
+    if (coarse_tol >= 0 && ($isunknown(seen[`AGC_REC_CFO_COARSE]) ||
+                            outside(longint'($signed(coarse_diff)), 0, coarse_tol)))
+      diff = {diff, $sformatf(" coarse %0d/%0d tol %0d", $signed(seen[`AGC_REC_CFO_COARSE]), coarse, coarse_tol)};
+    seen_field = longint'($signed(seen[`AGC_REC_SCO]));
+    if (sco_tol >= 0 && ($isunknown(seen[`AGC_REC_SCO]) || outside(seen_field, sco, sco_tol)))
+      diff = {diff, $sformatf(" sco %0d/%0d tol %0d", seen_field, sco, sco_tol)};
+    if (sco_rel != 0) begin
+      product = longint'($signed(seen[`AGC_REC_CFO_FINE])) * sco_k;
+      related = product >>> 20;
+      if (related > 32767)
+        related = 32767;
+      else if (related < -32768)
+        related = -32768;
+      if ($isunknown(seen[`AGC_REC_SCO]) || seen_field != related)
+        diff = {diff, $sformatf(" sco %0d, the fine CFO gives %0d", seen_field, related)};
+    end
+
+    // EQUALIZER
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      seen_field = longint'($signed(seen[320+16*s +: 16]));
+      if (snr_check != 0 && ($isunknown(seen[320+16*s +: 16]) || seen_field < value[16+s] ||
+                             seen_field > value[20+s]))
+        diff = {diff, $sformatf(" snr%0d %0d/%0d..%0d", s, seen_field, value[16+s], value[20+s])};
+    end
+    seen_field = longint'(seen[`AGC_REC_MISSED_GI]);
+    if (missed_low >= 0 && ($isunknown(seen[`AGC_REC_MISSED_GI]) ||
+                            seen_field < missed_low || seen_field > missed_high))
+      diff = {diff, $sformatf(" missed_gi %0d/%0d..%0d", seen_field, missed_low, missed_high)};
+    if (slip_tol >= 0 && ($isunknown(seen[`AGC_REC_SLIP_INS]) || $isunknown(seen[`AGC_REC_SLIP_DEL]) ||
+                          outside(longint'(seen[`AGC_REC_SLIP_INS]), slip_ins, slip_tol) ||
+                          outside(longint'(seen[`AGC_REC_SLIP_DEL]), slip_del, slip_tol)))
+      diff = {diff, $sformatf(" slips %0d,%0d/%0d,%0d tol %0d", seen[`AGC_REC_SLIP_INS],
+                              seen[`AGC_REC_SLIP_DEL], slip_ins, slip_del, slip_tol)};
+  endtask
 
   // RECORD COMPARE
   // status.txt: frame error det_mask boundary nt blocks warn_mask warn_value cfo cfo_tol
@@ -134,6 +240,13 @@ module agc_status_sink #(
       if (seen[`AGC_REC_STF_MASK] >> s != 0 || seen[320+16*s +: 16] !== '0)
         diff = {diff, $sformatf(" stream %0d fields set", s)};
 
+    compare_fields(seen, diff);
+
+    if (seen[`AGC_REC_ERROR] < 9)
+      error_records[seen[`AGC_REC_ERROR]]++;
+    if (seen[`AGC_REC_WARN] != '0)
+      warn_records++;
+
     if (diff != "") begin
       mismatches++;
       tb_error("status", $sformatf("record %0d (seen/expected):%s", records, diff));
@@ -175,6 +288,8 @@ module agc_status_sink #(
   final begin
     if (fd != 0)
       $fclose(fd);
+    if (fields_fd != 0)
+      $fclose(fields_fd);
   end
 
 endmodule

@@ -17,6 +17,8 @@ module tb_top #(
   localparam realtime HALF_PERIOD  = 2.2727ns;   // 220 MHz
   localparam int      RESET_CYCLES = 16;
   localparam int      MAX_FRAMES   = 4096;
+  localparam int      DROP_LATENCY = 8;          // input cycle to its DROPPED_CYCLE count, at most
+  localparam int      READ_LIMIT   = 5000;       // cycles allowed for the end-of-case reads
 
   // CASE SETTINGS
   int     meta_nc              = -1;
@@ -157,7 +159,10 @@ module tb_top #(
   );
 
   // AXI4-LITE
-  logic axil_setup_done;
+  logic        axil_setup_done;
+  logic        final_reads;
+  logic        final_done;
+  logic [31:0] final_values [`AGC_CNT_NUM + 2];
   int   axil_writes_done;
   int   axil_writes_dropped;
   int   axil_reads_done;
@@ -194,6 +199,9 @@ module tb_top #(
       .rresp            (rresp),
       .rvalid           (rvalid),
       .rready           (rready),
+      .final_reads      (final_reads),
+      .final_done       (final_done),
+      .final_values     (final_values),
       .setup_done       (axil_setup_done),
       .writes_done      (axil_writes_done),
       .writes_dropped   (axil_writes_dropped),
@@ -243,6 +251,8 @@ module tb_top #(
   int   status_records;
   int   status_records_ignored;
   int   status_mismatches;
+  int   status_error_records [9];
+  int   status_warn_records;
   logic status_moved;
 
   agc_status_sink #(
@@ -263,6 +273,8 @@ module tb_top #(
       .records         (status_records),
       .records_ignored (status_records_ignored),
       .mismatches      (status_mismatches),
+      .error_records   (status_error_records),
+      .warn_records    (status_warn_records),
       .moved           (status_moved)
   );
 
@@ -358,6 +370,7 @@ module tb_top #(
     cycle          = 0;
     enable         = 1'b0;
     adc_go         = 1'b0;
+    final_reads    = 1'b0;
     mid_reset_done = 1'b0;
   end
 
@@ -444,6 +457,93 @@ module tb_top #(
   function automatic int first_compared_line();
     return meta_reset_beat < 0 ? 0 : meta_reset_beat + meta_reset_len + 1;
   endfunction
+
+  // DROPPED INPUT CYCLES
+  // Every cycle out of reset with a chain not valid is dropped, whether or not a line was
+  // presented, so the count is taken at the port up to the AR handshake of its counter read.
+  longint dropped_cycles;
+  longint dropped_at_read;
+
+  initial begin
+    dropped_cycles  = 0;
+    dropped_at_read = -1;
+  end
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      dropped_cycles = 0;
+    end else if (enable) begin
+      if (adc_tvalid !== '1)
+        dropped_cycles++;
+      if (arvalid && arready === 1'b1 && araddr == `AGC_AXIL_AW'(`AGC_REG_CNT_BASE + 4 * `AGC_CNT_DROPPED_CYCLE))
+        dropped_at_read = dropped_cycles;
+    end
+  end
+
+  // EVENT COUNTERS AND REGISTERS
+  // counters.txt: "cnt k low high", "irq_status value mask" and "status value mask"
+  task automatic check_counters();
+    int          fd;
+    string       text;
+    string       key;
+    longint      first, second, third;
+    longint      low, high, seen;
+    int          count;
+    int          lines;
+
+    fd = $fopen(case_path("counters.txt"), "r");
+    if (fd == 0) begin
+      tb_error("counters", $sformatf("cannot open %s", case_path("counters.txt")));
+      return;
+    end
+    lines = 0;
+    while (!$feof(fd)) begin
+      text = "";
+      void'($fgets(text, fd));
+      count = $sscanf(text, "%s %d %d %d", key, first, second, third);
+      if (count <= 0)
+        continue;
+      lines++;
+      if (key == "cnt" && count == 4 && first >= 0 && first < `AGC_CNT_NUM) begin
+        low  = second;
+        high = third;
+        if (first == `AGC_CNT_DROPPED_CYCLE) begin
+          low  += dropped_at_read - DROP_LATENCY;
+          high += dropped_at_read;
+          if (low < 0)
+            low = 0;
+        end
+        seen = longint'(final_values[first]);
+        if (seen < low || seen > high)
+          tb_error("counters", $sformatf("counter %0d reads %0d, expected %0d to %0d", first, seen, low, high));
+      end else if (key == "irq_status" && count == 3) begin
+        if ((final_values[`AGC_CNT_NUM] & second[31:0]) != (first[31:0] & second[31:0]))
+          tb_error("counters", $sformatf("IRQ_STATUS reads %h, expected %h in mask %h", final_values[`AGC_CNT_NUM],
+                                         first[31:0], second[31:0]));
+      end else if (key == "status" && count == 3) begin
+        if ((final_values[`AGC_CNT_NUM+1] & second[31:0]) != (first[31:0] & second[31:0]))
+          tb_error("counters", $sformatf("STATUS reads %h, expected %h in mask %h", final_values[`AGC_CNT_NUM+1],
+                                         first[31:0], second[31:0]));
+      end else begin
+        tb_error("counters", $sformatf("counters.txt: cannot read line %s", text));
+      end
+    end
+    $fclose(fd);
+    if (lines != `AGC_CNT_NUM + 2)
+      tb_error("counters", $sformatf("counters.txt has %0d lines, expected %0d", lines, `AGC_CNT_NUM + 2));
+
+    // The record counters must also agree with the records seen on the port
+    if (final_values[`AGC_CNT_STARTED] != status_records)
+      tb_error("counters", $sformatf("STARTED %0d, %0d records seen", final_values[`AGC_CNT_STARTED], status_records));
+    for (int e = 0; e < 9; e++)
+      if (final_values[e == 0 ? `AGC_CNT_COMPLETED : `AGC_CNT_ABORT_BASE + e - 1] != status_error_records[e])
+        tb_error("counters", $sformatf("counter of error code %0d reads %0d, %0d such records seen", e,
+                                       final_values[e == 0 ? `AGC_CNT_COMPLETED : `AGC_CNT_ABORT_BASE + e - 1],
+                                       status_error_records[e]));
+    if (final_values[`AGC_CNT_WARN] != status_warn_records)
+      tb_error("counters", $sformatf("WARN %0d, %0d records with a warning seen", final_values[`AGC_CNT_WARN],
+                                     status_warn_records));
+  endtask
 
   // WATCHDOGS AND END OF TEST
   longint idle_cycles;
@@ -541,16 +641,22 @@ module tb_top #(
     for (int f = 0; f < frame_count; f++)
       $fdisplay(fd, "latency_f%0d %0d", f, frame_latency[f]);
     $fdisplay(fd, "latency_max %0d", latency_max);
+    for (int k = 0; k < `AGC_CNT_NUM; k++)
+      $fdisplay(fd, "cnt_%0d %0d", k, final_values[k]);
+    $fdisplay(fd, "irq_status %0d", final_values[`AGC_CNT_NUM]);
+    $fdisplay(fd, "status_reg %0d", final_values[`AGC_CNT_NUM+1]);
+    $fdisplay(fd, "dropped_cycles_at_read %0d", dropped_at_read);
     $fdisplay(fd, "unmatched_llr_frames %0d", unmatched_starts);
     $fdisplay(fd, "errors %0d", error_count);
     $fclose(fd);
   endtask
 
   task automatic finish_test(string reason);
-    if (reason != "")
+    if (reason != "") begin
       tb_error("end", reason);
-    else
+    end else begin
       check_results();
+    end
 
     if (error_count == 0) begin
       write_result("pass");
@@ -604,6 +710,16 @@ module tb_top #(
 
     // Keep the sinks open a little longer to catch anything extra.
     repeat (drain_cycles) @(posedge clk);
+
+    final_reads <= 1'b1;
+    idle_cycles = 0;
+    while (final_done !== 1'b1) begin
+      @(posedge clk);
+      idle_cycles++;
+      if (idle_cycles > READ_LIMIT)
+        finish_test($sformatf("counter reads not finished after %0d cycles", READ_LIMIT));
+    end
+    check_counters();
     finish_test("");
   end
 
