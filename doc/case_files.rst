@@ -48,6 +48,8 @@ reset_beat          ADC cycle at which ``rst_n`` is pulled low for ``reset_len``
                     and sample 0 after it is line ``reset_beat + reset_len + 1``
 max_cycles          watchdog limit in clock cycles after the last ADC beat
 seed                seed of the sinks' random ready signals
+axil_gap            longest random AXI4-Lite delay in cycles (3 unless a case sets it)
+min_irq_collisions  IRQ_STATUS clears that must meet a record push of the same bit
 ==================  ==========================================================================
 
 The first-LLR latency in ``result.txt`` counts cycles from the ADC cycle of

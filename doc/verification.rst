@@ -64,7 +64,10 @@ normalized), and a frame can start a given number of chips after the previous fr
 first chip (``start_after``) so that two transmissions overlap. Register writes set every
 configuration word that differs from its reset value and then RUN, all at beat 0.
 Writes between frames go 64 beats before the next frame, followed by CTRL with RUN and
-APPLY.
+APPLY. A case can
+also write IRQ_ENABLE and IRQ_STATUS a given number of chips after a frame's first chip
+(``register_writes``), repeated back to back to cover a record push whose cycle is not
+known in advance.
 
 Expected values
 ---------------
@@ -226,6 +229,7 @@ module                 role
                        counter reads at the end
 ``agc_llr_sink``       one per stream, random ``tready``, compares ``llr_s<k>.hex``
 ``agc_status_sink``    random ``tready``, compares ``status.txt`` and ``fields.txt``
+``agc_irq_monitor``    replays IRQ_STATUS and IRQ_ENABLE and checks ``irq`` in every cycle
 ``agc_tb_pkg``         error log, random generator, case paths
 =====================  ===================================================================
 
@@ -260,7 +264,9 @@ The checks are:
 - every record field is compared with ``status.txt`` and ``fields.txt``;
 - the counts of LLR beats and records equal those of ``meta.txt``, with nothing extra;
 - after the drain every event counter, IRQ_STATUS and STATUS are read and compared with
-  ``counters.txt``.
+  ``counters.txt``;
+- ``irq`` equals the OR of IRQ_STATUS and IRQ_ENABLE in every cycle out of reset, and
+  every read of IRQ_STATUS returns the replayed value (below).
 
 A run fails when the output is not complete ``max_cycles`` after the last ADC line, or
 when no LLR beat or record moves for 20000 cycles (``+stall_limit``) while output is
@@ -282,6 +288,16 @@ The first-LLR latency of a frame is counted from the cycle in which ADC line
 presented on stream 0, whatever the sink's ``tready``. Each output frame is matched to
 the latest frame of ``frames.txt`` whose ``last_cef_beat`` came before it, and a frame
 whose output is a single terminator beat gets no latency.
+
+The interrupt monitor follows the AXI4-Lite writes to IRQ_ENABLE and IRQ_STATUS, which
+take effect at the end of the cycle after their later handshake, and the record pushes.
+A push is seen only on the status port, two cycles after it when the record FIFO was
+empty, so the monitor stores ``irq`` and replays the registers when a reset starts and
+at the end of the run. A clear and a push of the same bit in one cycle leave the bit
+set. When the previous record left the FIFO less than three cycles before a first beat,
+the push time is only known to lie after the previous push, and ``irq`` is not compared
+in that window while one of the record's bits is enabled. ``min_irq_collisions`` in
+``meta.txt`` makes a run fail unless that many clears met a push of the same bit.
 
 The testbench writes ``result.txt`` into the case folder (``+result=FILE`` moves it):
 
@@ -307,6 +323,9 @@ key                          meaning
                              ``status_reg`` the two registers
 ``dropped_cycles_at_read``   cycles with a chain not valid, counted at the port up to the
                              read of ``DROPPED_CYCLE``
+``irq_compared_cycles``      cycles in which ``irq`` was compared, ``irq_skipped_cycles``
+                             not compared, ``irq_high_cycles`` with ``irq`` high and
+                             ``irq_collisions`` clears that met a push
 ===========================  ================================================================
 
 Model self-test
@@ -492,6 +511,13 @@ requirement or the design review row (``design_review.rst``).
      - reset while frame 1's last blocks are in the back end, registers rewritten,
        only frame 2 expected, an access in the first cycle after each reset
      - reset under traffic, access after reset
+     - both
+   * - ``irq_clear_collision``
+     - four QPSK frames: a record sets RECORD while masked, enabling raises ``irq``, a
+       clear lowers it, then bursts of back-to-back clears around a completed frame's,
+       a stream-count abort's and a CFO warning's record pushes, the last with RECORD
+       masked; at least one clear must meet a push
+     - interrupt set, enable, clear and the clear-and-set collision
      - both
    * - ``precursor_edge``
      - -3 dB precursor at lag ``-W_P`` with ``r_p = 4.0``: ``n_t = -16``, exact bits

@@ -46,8 +46,6 @@ GI_GAIN_MARGIN = 0.1                  # relative band around GI_FOUND where a mi
 HIT_MARGIN = 0.1                      # relative band around a detector threshold left uncertain
 WARN_BITS = 0x1F
 COUNTERS = 24
-REG_IRQ_STATUS = 0x00C
-REG_IRQ_ENABLE = 0x010
 
 FRAME_DEFAULTS = {
     "modulation": None,              # None keeps the configured one
@@ -92,7 +90,11 @@ CASE_DEFAULTS = {
     "reset_len": 0,
     "max_cycles": 20000,
     "check_model": True,
+    "register_writes": [],           # {"frame": i, "after": chips after its first chip, "reg", "data", "repeat"}
+    "axil_gap": 3,                   # longest random AXI4-Lite delay in cycles
+    "min_irq_collisions": 0,         # W1C clears that must meet a record push
 }
+REGISTERS = {"IRQ_STATUS": 0x00C, "IRQ_ENABLE": 0x010}
 
 
 def load_cases(path=CASES_FILE):
@@ -230,8 +232,20 @@ class Stimulus:
         received = agc_channel.add_noise(signal, noise_var, self.rng)
         self.samples = agc_channel.adc(received, scale)
         self.planned = planned
+        self.register_writes()
         self.total = total
         return self.samples
+
+    def register_writes(self):
+        """Writes of the interrupt registers placed relative to a frame's first chip. A
+        repeated write goes out back to back, to cover a record push whose cycle is not
+        known in advance."""
+        for entry in self.case["register_writes"]:
+            beat = (self.planned[entry["frame"]]["first"] + int(entry["after"])) // LANES
+            address = REGISTERS[entry["reg"]]
+            for _ in range(int(entry.get("repeat", 1))):
+                self.writes.append((beat, address, int(entry["data"])))
+        self.writes.sort(key=lambda write: write[0])
 
     def frame_settings(self, cfg, spec):
         for name, value in spec["writes"].items():
@@ -860,7 +874,7 @@ class Stimulus:
         if certain:
             irq_value |= 4
         irq_mask = 3 | (4 if certain or certain == possible else 0)
-        if any(address in (REG_IRQ_STATUS, REG_IRQ_ENABLE)
+        if any(address in tuple(REGISTERS.values())
                for _, address, _ in self.writes):
             irq_mask = 0
         state = self.register_state()
@@ -952,7 +966,7 @@ class Stimulus:
         meta += [("llr_beats_s%d" % k, len(rows)) for k, rows in enumerate(streams)]
         meta += [("records", len(records)), ("exact", exact), ("max_ber_ppm", max_ber_ppm)]
         for key in ("ready_pct", "stall_period", "stall_len", "status_ready_pct", "reset_beat",
-                    "reset_len", "max_cycles", "seed"):
+                    "reset_len", "max_cycles", "seed", "axil_gap", "min_irq_collisions"):
             meta.append((key, int(self.case[key])))
         with open(os.path.join(out_dir, "meta.txt"), "w") as handle:
             for key, value in meta:

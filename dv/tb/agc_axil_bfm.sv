@@ -12,6 +12,7 @@ module agc_axil_bfm #(
     input  logic                     in_reset,      // the last edge sampled rst_n low
     input  logic                     enable,
     input  int                       seed,
+    input  int                       gap_max,       // longest random delay in cycles
     input  int                       writes,        // lines in axil.hex
     input  int                       line,          // ADC line presented this cycle
 
@@ -85,14 +86,14 @@ module agc_axil_bfm #(
     int  aw_delay, w_delay, b_delay;
     bit  aw_done, w_done;
 
-    aw_delay = draw(0, 3);
-    w_delay  = draw(0, 3);
+    aw_delay = draw(0, gap_max);
+    w_delay  = draw(0, gap_max);
     case (draw(0, 2))
       0: w_delay = aw_delay;
       1: w_delay = aw_delay + 1 + w_delay;
       default: aw_delay = w_delay + 1 + aw_delay;
     endcase
-    b_delay = draw(0, 2);
+    b_delay = draw(0, gap_max < 2 ? gap_max : 2);
     aw_done = 1'b0;
     w_done  = 1'b0;
     resp    = 2'b11;

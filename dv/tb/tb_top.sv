@@ -37,6 +37,8 @@ module tb_top #(
   int     meta_reset_len       = 0;
   int     meta_max_cycles      = 100000;
   int     meta_seed            = 1;
+  int     meta_min_irq_collisions = 0;
+  int     meta_axil_gap        = 3;
   int     stall_limit          = 20000;
   int     drain_cycles         = 2000;
   string  name;
@@ -178,6 +180,7 @@ module tb_top #(
       .in_reset         (in_reset),
       .enable           (enable),
       .seed             (meta_seed),
+      .gap_max          (meta_axil_gap),
       .writes           (meta_axil_writes),
       .line             (adc_line),
       .awaddr           (awaddr),
@@ -278,6 +281,42 @@ module tb_top #(
       .moved           (status_moved)
   );
 
+  // INTERRUPT
+  int irq_compared_cycles;
+  int irq_skipped_cycles;
+  int irq_high_cycles;
+  int irq_collisions;
+  int irq_status_reads;
+
+  agc_irq_monitor irq_monitor (
+      .clk            (clk),
+      .in_reset       (in_reset),
+      .enable         (enable),
+      .awaddr         (awaddr),
+      .awvalid        (awvalid),
+      .awready        (awready),
+      .wdata          (wdata),
+      .wstrb          (wstrb),
+      .wvalid         (wvalid),
+      .wready         (wready),
+      .araddr         (araddr),
+      .arvalid        (arvalid),
+      .arready        (arready),
+      .rdata          (rdata),
+      .rvalid         (rvalid),
+      .rready         (rready),
+      .status_tdata   (status_tdata),
+      .status_tvalid  (status_tvalid),
+      .status_tready  (status_tready),
+      .status_tlast   (status_tlast),
+      .irq            (irq),
+      .compared_cycles(irq_compared_cycles),
+      .skipped_cycles (irq_skipped_cycles),
+      .irq_high_cycles(irq_high_cycles),
+      .collisions     (irq_collisions),
+      .status_reads   (irq_status_reads)
+  );
+
   // META.TXT
   task automatic read_meta();
     int    fd;
@@ -312,6 +351,8 @@ module tb_top #(
         "reset_len":        meta_reset_len    = value;
         "max_cycles":       meta_max_cycles   = value;
         "seed":             meta_seed         = value;
+        "min_irq_collisions": meta_min_irq_collisions = value;
+        "axil_gap":         meta_axil_gap     = value;
         default: begin
           if ($sscanf(key, "llr_beats_s%d", stream) == 1 && stream >= 0 && stream < NUM_STREAMS)
             meta_llr_beats[stream] = value;
@@ -646,6 +687,10 @@ module tb_top #(
     $fdisplay(fd, "irq_status %0d", final_values[`AGC_CNT_NUM]);
     $fdisplay(fd, "status_reg %0d", final_values[`AGC_CNT_NUM+1]);
     $fdisplay(fd, "dropped_cycles_at_read %0d", dropped_at_read);
+    $fdisplay(fd, "irq_compared_cycles %0d", irq_compared_cycles);
+    $fdisplay(fd, "irq_skipped_cycles %0d", irq_skipped_cycles);
+    $fdisplay(fd, "irq_high_cycles %0d", irq_high_cycles);
+    $fdisplay(fd, "irq_collisions %0d", irq_collisions);
     $fdisplay(fd, "unmatched_llr_frames %0d", unmatched_starts);
     $fdisplay(fd, "errors %0d", error_count);
     $fclose(fd);
@@ -656,6 +701,12 @@ module tb_top #(
       tb_error("end", reason);
     end else begin
       check_results();
+      irq_monitor.evaluate();
+      if (irq_collisions < meta_min_irq_collisions)
+        tb_error("irq", $sformatf("%0d W1C clears met a record push, the case needs %0d", irq_collisions,
+                                  meta_min_irq_collisions));
+      if (irq_status_reads == 0)
+        tb_error("irq", "IRQ_STATUS was never read");
     end
 
     if (error_count == 0) begin
