@@ -266,7 +266,9 @@ The checks are:
 - after the drain every event counter, IRQ_STATUS and STATUS are read and compared with
   ``counters.txt``;
 - ``irq`` equals the OR of IRQ_STATUS and IRQ_ENABLE in every cycle out of reset, and
-  every read of IRQ_STATUS returns the replayed value (below).
+  every read of IRQ_STATUS returns the replayed value (below);
+- the first LLR of every frame comes at most 300 cycles (small build) or 700 cycles
+  (large build) after its last CEF sample.
 
 A run fails when the output is not complete ``max_cycles`` after the last ADC line, or
 when no LLR beat or record moves for 20000 cycles (``+stall_limit``) while output is
@@ -287,7 +289,9 @@ The first-LLR latency of a frame is counted from the cycle in which ADC line
 ``last_cef_beat`` is presented to the cycle in which the first LLR beat of the frame is
 presented on stream 0, whatever the sink's ``tready``. Each output frame is matched to
 the latest frame of ``frames.txt`` whose ``last_cef_beat`` came before it, and a frame
-whose output is a single terminator beat gets no latency.
+whose output is a single terminator beat gets no latency. Every frame is held to the
+limit, also in the cases with a stalled sink, because none of them has yet delayed a
+first LLR beat beyond it.
 
 The interrupt monitor follows the AXI4-Lite writes to IRQ_ENABLE and IRQ_STATUS, which
 take effect at the end of the cycle after their later handshake, and the record pushes.
@@ -323,6 +327,7 @@ key                          meaning
                              ``status_reg`` the two registers
 ``dropped_cycles_at_read``   cycles with a chain not valid, counted at the port up to the
                              read of ``DROPPED_CYCLE``
+``latency_limit``            the first-LLR latency limit of the build
 ``irq_compared_cycles``      cycles in which ``irq`` was compared, ``irq_skipped_cycles``
                              not compared, ``irq_high_cycles`` with ``irq`` high and
                              ``irq_collisions`` clears that met a push

@@ -19,6 +19,7 @@ module tb_top #(
   localparam int      MAX_FRAMES   = 4096;
   localparam int      DROP_LATENCY = 8;          // input cycle to its DROPPED_CYCLE count, at most
   localparam int      READ_LIMIT   = 5000;       // cycles allowed for the end-of-case reads
+  localparam int      LATENCY_LIMIT = NUM_STREAMS > 2 ? 700 : 300;
 
   // CASE SETTINGS
   int     meta_nc              = -1;
@@ -622,6 +623,10 @@ module tb_top #(
       tb_error("end", $sformatf("%0d status records, expected %0d", status_records, meta_records));
     if (!adc_done)
       tb_error("end", $sformatf("ADC stopped at line %0d of %0d", adc_line, meta_beats));
+    for (int f = 0; f < frame_count; f++)
+      if (frame_latency[f] > LATENCY_LIMIT)
+        tb_error("latency", $sformatf("first LLR of frame %0d came %0d cycles after its last CEF sample, the limit is %0d",
+                                      f, frame_latency[f], LATENCY_LIMIT));
     ber_ppm = bits_total == 0 ? 0.0 : 1.0e6 * real'(errors_total) / real'(bits_total);
     if (meta_exact == 0 && ber_ppm > real'(meta_max_ber_ppm))
       tb_error("end", $sformatf("BER %0.3f ppm above the limit of %0d ppm", ber_ppm, meta_max_ber_ppm));
@@ -682,6 +687,7 @@ module tb_top #(
     for (int f = 0; f < frame_count; f++)
       $fdisplay(fd, "latency_f%0d %0d", f, frame_latency[f]);
     $fdisplay(fd, "latency_max %0d", latency_max);
+    $fdisplay(fd, "latency_limit %0d", LATENCY_LIMIT);
     for (int k = 0; k < `AGC_CNT_NUM; k++)
       $fdisplay(fd, "cnt_%0d %0d", k, final_values[k]);
     $fdisplay(fd, "irq_status %0d", final_values[`AGC_CNT_NUM]);
