@@ -70,7 +70,11 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 
 | figure | small build | large build | target | make target |
 | --- | --- | --- | --- | --- |
-| first LLR after the last CEF sample (clean cases, worst) | 288 cycles | 580 cycles | 300 / 700 | `make test` |
+| first LLR after the last CEF sample (every frame of every top-level case, worst, checked) | 288 cycles | 580 cycles | 300 / 700 | `make test` |
+| record fields, event counters, IRQ_STATUS and STATUS against the model (top-level cases) | all match but the SNR in `status_stall_short_frames` | all match but the SNR in `status_stall_short_frames` and `cfo_ambiguity_inside` | all match | `make test` |
+| `irq` against the replayed registers in every cycle, clears meeting a record push | match, 2 collisions | match, 1 collision | match, at least 1 collision | `make test` |
+| `DROPPED_CYCLE` against the cycles with a chain not valid at the port | equal in every case | equal in every case | equal | `make test` |
+| `FALSE_START` on noise-only input, 10^6 samples | 2 | 3 | none set, checked at most 191 and 371 | `make test` |
 | input beats lost, `tready` low outside reset (every top-level case) | 0 | 0 | 0 | `make test` |
 | 64-QAM, 64 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make test` |
 | 64-QAM, 4096 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make measure` |
@@ -115,6 +119,22 @@ Every failing test, missed target and feature not yet built:
   field timing does not produce this, and no test exercises it.
 - After an L-STF restart some frame descriptor bits are unknown (X) in four-state
   simulation; the fields that the record carries are known.
+- The record SNR is far below the model in one-block QPSK frames
+  (`status_stall_short_frames`, both builds: 24 to 29 dB on streams 1 and 3 against 38
+  to 40 dB) and at 13.7 MHz in the large build (`cfo_ambiguity_inside`, 30.2 dB against
+  38 dB). Both cases are listed in `dv/tests/known_issues.txt`.
+- At 40 dB the record SNR is 1.4 to 5 dB below the model (`clean_qam16`: 37.6 and
+  37.9 dB against 39.4 and 39.3 dB). It passes only because the lower bound allows the
+  rounding noise that the 0.5 dB loss budget permits, which the specification does not
+  bound for this field.
+- Fractional timing, slips and the SCO value are compared with what the specification
+  says, but every passing case has no fractional offset and `SCO_K = 0` or frames too
+  short for a slip, so these checks see zeros only.
+- `FALSE_START` is checked against an upper bound only. `GI_ERROR` is uncertain in most
+  records, so the `WARN` counter and the WARNING interrupt bit are checked within a
+  range (the counter also exactly against the records seen on the port).
+- In the large build `irq_clear_collision` meets the clear-and-set collision once. A
+  change of the back-end timing can leave it without one, and the case then fails.
 - The reference model's detector lacks the RTL's rescan of a candidate beside the peak,
   so on some channels it finds no frame where the RTL does (the expected values come
   from the transmit timing, not from the model's receiver).
