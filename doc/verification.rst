@@ -368,6 +368,9 @@ detection per chain at -5 dB   ``--what detect``  0.26 and 0.32 with the reset v
                                                   floor of 4 (200 frames)
 false starts per 10^7 samples  ``--what false``   0 per chain (305666 candidates
                                                   released)
+candidates failing after a     ``--what false``   4.5e-5 per chain and sample (179 on
+recurrence                                        two chains of 2x10^6 samples)
+record estimate spread         ``--what spread``  table under Record tolerances
 =============================  =================  =====================================
 
 The RTL runs the ``noise_only`` case (10^6 samples per chain) and must produce no

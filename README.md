@@ -122,7 +122,7 @@ Every failing test, missed target and feature not yet built:
 - The record SNR is far below the model in one-block QPSK frames
   (`status_stall_short_frames`, both builds: 24 to 29 dB on streams 1 and 3 against 38
   to 40 dB) and at 13.7 MHz in the large build (`cfo_ambiguity_inside`, 30.2 dB against
-  38 dB). Both cases are listed in `dv/tests/known_issues.txt`.
+  38.7 dB). Both cases are listed in `dv/tests/known_issues.txt`.
 - At 40 dB the record SNR is 1.4 to 5 dB below the model (`clean_qam16`: 37.6 and
   37.9 dB against 39.4 and 39.3 dB). It passes only because the lower bound allows the
   rounding noise that the 0.5 dB loss budget permits, which the specification does not
