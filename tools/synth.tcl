@@ -55,11 +55,15 @@ report_estimate -path_count 4 > $out/estimate.rpt
 # SUMMARY
 # The estimate adds port buffers, a clock tree and buffered wide nets, and it
 # also times the pins of the RAM black boxes, which the plain timer leaves out.
+# Its figure for the whole design is the FLOW-040 note in the log. The paths of
+# estimate.rpt are per kept module, with budgets at the module ports.
 set estimate_slack 1e30
-set report [open $out/estimate.rpt]
+set report [open $opt(log)]
 foreach line [split [read $report] "\n"] {
-  if {[regexp {^Path from .* slack (-?[0-9.]+)} $line -> slack] && $slack < $estimate_slack} {
+  if {[regexp {FLOW-040\].* met with (-?[0-9.]+) ps to spare} $line -> slack]} {
     set estimate_slack $slack
+  } elseif {[regexp {FLOW-040\].* missed by (-?[0-9.]+) ps} $line -> slack]} {
+    set estimate_slack [expr {-$slack}]
   }
 }
 close $report
@@ -71,7 +75,7 @@ foreach line [split [read $report] "\n"] {
 }
 close $report
 if {$design_area eq "" || $estimate_slack == 1e30} {
-  error "timing.rpt or estimate.rpt lacks the area or a path slack"
+  error "timing.rpt lacks the area or the log lacks the estimate of the whole design"
 }
 
 # A plain name and value a line, which the make targets print as they stand.
