@@ -46,7 +46,7 @@ define syn_run
 	@echo "synthesizing $(1) into $(2)"
 	@ulimit -v $(SYN_MEM_KB); $(SYNTH_CMD) top=$(1) out=$(2) sdc=$(SYN_SDC) threads=$(SYN_THREADS) \
 	  'libs=$(SYN_LIBS)' 'dont_use=$(SYN_DONT_USE)' 'blackboxes=$(SYN_BLACKBOXES)' \
-	  'params=$(3)' 'files=$(4)' 'libdir=$(5)' 'keep=$(6)' incdir=rtl > $(2)/synth.log 2>&1 \
+	  'params=$(3)' 'files=$(4)' 'libdir=$(5)' 'keep=$(6)' log=$(2)/synth.log incdir=rtl > $(2)/synth.log 2>&1 \
 	  || { tail -n 20 $(2)/synth.log; exit 1; }
 	@cat $(2)/summary.txt
 endef
