@@ -24,6 +24,7 @@ module agc_fft_sdf #(
   localparam POS_W = 6;
   localparam SUM_W = OUT_DW + 1;
   localparam LINE_W = LANES * 2 * OUT_DW;
+  localparam FLOP_LINE_MAX = 4096;  // longer delay lines go behind the RAM wrapper
 
   // POSITION
   reg  [POS_W-1:0] pos_reg;
@@ -67,18 +68,52 @@ module agc_fft_sdf #(
   end
 
   // DELAY LINE
-  reg [LINE_W-1:0] line_reg[0:STRIDE-1];
   wire [LINE_W-1:0] line_in;
-  wire [LINE_W-1:0] line_out = line_reg[STRIDE-1];
+  wire [LINE_W-1:0] line_out;
   wire [LINE_W-1:0] out_next;
-  integer tap;
 
-  always @(posedge clk) begin
-    line_reg[0] <= line_in;
-    for (tap = 1; tap < STRIDE; tap = tap + 1) begin
-      line_reg[tap] <= line_reg[tap-1];
+  generate
+    if (STRIDE * LINE_W > FLOP_LINE_MAX) begin : g_ram
+      // A circular buffer of STRIDE words replaces the shift register. Each cycle writes
+      // the slot at the pointer and reads the next one, which was written STRIDE - 1
+      // cycles earlier and arrives with the registered read, so the delay stays STRIDE.
+      reg  [STRIDE_LOG2-1:0] slot_reg;
+      wire [STRIDE_LOG2-1:0] read_slot = slot_reg + 1'b1;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          slot_reg <= {STRIDE_LOG2{1'b0}};
+        end else begin
+          slot_reg <= slot_reg + 1'b1;
+        end
+      end
+
+      agc_ram_1r1w #(
+          .DATA_W(LINE_W),
+          .ADDR_W(STRIDE_LOG2)
+      ) u_line (
+          .clk    (clk),
+          .wr_en  (1'b1),
+          .wr_addr(slot_reg),
+          .wr_data(line_in),
+          .rd_en  (1'b1),
+          .rd_addr(read_slot),
+          .rd_data(line_out)
+      );
+    end else begin : g_flops
+      reg     [LINE_W-1:0] line_reg[0:STRIDE-1];
+      integer              tap;
+
+      always @(posedge clk) begin
+        line_reg[0] <= line_in;
+        for (tap = 1; tap < STRIDE; tap = tap + 1) begin
+          line_reg[tap] <= line_reg[tap-1];
+        end
+      end
+
+      assign line_out = line_reg[STRIDE-1];
     end
-  end
+  endgenerate
 
   // BUTTERFLIES
   genvar lane;

@@ -25,39 +25,120 @@ module agc_golay_stage #(
   localparam LINE_W = LINE_BEATS * BEAT_W;
   localparam EXPONENTS = 8;
   localparam CROSS_EXPONENTS = 3;  // delays 1, 2 and 4 cross lanes
+  localparam FLOP_LINE_MAX = 4096;  // longer delay lines go behind the RAM wrapper
+
+  // Valid beats back to the tap of a delay of 2^exponent samples, at most the line.
+  function integer back_beats;
+    input integer exponent_value;
+    begin
+      back_beats = 1 << (exponent_value - CROSS_EXPONENTS);
+      if (back_beats > LINE_BEATS) begin
+        back_beats = LINE_BEATS;
+      end
+    end
+  endfunction
 
   // DELAY LINE
-  // Beat 0 is the previous valid a-input beat. The line is a flop shift register
-  // rather than a RAM because every stage reads a different tap per beat.
-  reg [LINE_W-1:0] line_reg;
+  // Beat 0 is the previous valid a-input beat. Short lines are flop shift registers.
+  // A longer line keeps beat 0 in flops and the older beats in a RAM, because the stage
+  // reads only one of the older beats, the one that its delay selects.
+  wire [BEAT_W-1:0] previous;
+  wire [BEAT_W-1:0] line_tap [CROSS_EXPONENTS+1:EXPONENTS-1];
 
-  always @(posedge clk) begin
-    if (s_valid) begin
-      line_reg <= {line_reg[LINE_W-BEAT_W-1:0], s_a};
+  genvar e;
+  generate
+    if (LINE_W > FLOP_LINE_MAX) begin : g_ram
+      localparam SLOT_W = $clog2(LINE_BEATS);
+      localparam BACK4 = back_beats(4);
+      localparam BACK5 = back_beats(5);
+      localparam BACK6 = back_beats(6);
+      localparam BACK7 = back_beats(7);  // a whole line is slot 0 again, modulo LINE_BEATS
+      reg  [BEAT_W-1:0] previous_reg;
+      reg  [SLOT_W-1:0] slot_reg;
+      reg  [SLOT_W-1:0] back;
+      wire [SLOT_W-1:0] next_slot = s_valid ? slot_reg + 1'b1 : slot_reg;
+      wire [SLOT_W-1:0] read_slot = next_slot - back;
+      wire [BEAT_W-1:0] ram_beat;
+
+      // The read is issued a cycle ahead for the next valid beat, at the slot written
+      // 2^(exponent-3) valid beats before it. That is never the slot being written in the
+      // same cycle, which the macro leaves undefined. A read made under the delay of the
+      // previous load only reaches outputs that come before the first valid one.
+      always @(*) begin
+        case (exponent)
+          3'd4: back = BACK4[SLOT_W-1:0];
+          3'd5: back = BACK5[SLOT_W-1:0];
+          3'd6: back = BACK6[SLOT_W-1:0];
+          default: back = BACK7[SLOT_W-1:0];
+        endcase
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          slot_reg <= {SLOT_W{1'b0}};
+        end else begin
+          slot_reg <= next_slot;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (s_valid) begin
+          previous_reg <= s_a;
+        end
+      end
+
+      agc_ram_1r1w #(
+          .DATA_W(BEAT_W),
+          .ADDR_W(SLOT_W)
+      ) u_line (
+          .clk    (clk),
+          .wr_en  (s_valid),
+          .wr_addr(slot_reg),
+          .wr_data(s_a),
+          .rd_en  (1'b1),
+          .rd_addr(read_slot),
+          .rd_data(ram_beat)
+      );
+
+      assign previous = previous_reg;
+      for (e = CROSS_EXPONENTS + 1; e < EXPONENTS; e = e + 1) begin : g_tap
+        assign line_tap[e] = ram_beat;
+      end
+    end else begin : g_flops
+      reg [LINE_W-1:0] line_reg;
+
+      always @(posedge clk) begin
+        if (s_valid) begin
+          line_reg <= {line_reg[LINE_W-BEAT_W-1:0], s_a};
+        end
+      end
+
+      assign previous = line_reg[BEAT_W-1:0];
+      for (e = CROSS_EXPONENTS + 1; e < EXPONENTS; e = e + 1) begin : g_tap
+        assign line_tap[e] = line_reg[(back_beats(e)-1)*BEAT_W+:BEAT_W];
+      end
     end
-  end
+  endgenerate
 
   // TAP CANDIDATES
   localparam WINDOW_LSB = (LANES / 2) * SAMPLE_W;  // oldest lane a delay of 4 reaches
   wire [2*BEAT_W-SAMPLE_W-WINDOW_LSB-1:0] window = {
-    s_a[BEAT_W-SAMPLE_W-1:0], line_reg[BEAT_W-1:WINDOW_LSB]
+    s_a[BEAT_W-SAMPLE_W-1:0], previous[BEAT_W-1:WINDOW_LSB]
   };
   wire [EXPONENTS*BEAT_W-1:0] candidate;
 
-  genvar e;
   genvar lane;
   generate
     for (e = 0; e < EXPONENTS; e = e + 1) begin : g_exponent
-      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-        if (e < CROSS_EXPONENTS) begin : g_cross
+      if (e < CROSS_EXPONENTS) begin : g_cross
+        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
           assign candidate[(e*LANES+lane)*SAMPLE_W+:SAMPLE_W] =
               window[(LANES/2+lane-(1<<e))*SAMPLE_W+:SAMPLE_W];
-        end else begin : g_beat
-          localparam TAP_FULL = (1 << (e - CROSS_EXPONENTS)) - 1;
-          localparam TAP = (TAP_FULL > LINE_BEATS - 1) ? LINE_BEATS - 1 : TAP_FULL;
-          assign candidate[(e*LANES+lane)*SAMPLE_W+:SAMPLE_W] =
-              line_reg[(TAP*LANES+lane)*SAMPLE_W+:SAMPLE_W];
         end
+      end else if (e == CROSS_EXPONENTS) begin : g_previous
+        assign candidate[e*BEAT_W+:BEAT_W] = previous;
+      end else begin : g_beat
+        assign candidate[e*BEAT_W+:BEAT_W] = line_tap[e];
       end
     end
   endgenerate

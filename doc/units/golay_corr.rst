@@ -61,17 +61,17 @@ port            width   description
 Numbers for verification
 ------------------------
 
-=================================  =================================================
-item                               value
-=================================  =================================================
+===================================  =================================================
+item                                 value
+===================================  =================================================
 latency, ``s_valid`` to ``m_valid``  9 cycles for every ``MAX_LOG2``
-throughput                         one beat per cycle, no stall
-output format                      20-bit two's complement, exact (no rounding,
-                                   no saturation)
-valid output after a load          from the ``2^K``-th valid sample after the load
-                                   on, that is once ``n - n_0 >= 2^K - 1`` where
-                                   ``n_0`` is the first sample after the load
-=================================  =================================================
+throughput                           one beat per cycle, no stall
+output format                        20-bit two's complement, exact (no rounding,
+                                     no saturation)
+valid output after a load            from the ``2^K``-th valid sample after the load
+                                     on, that is once ``n - n_0 >= 2^K - 1`` where
+                                     ``n_0`` is the first sample after the load
+===================================  =================================================
 
 With 12-bit input the exact result always fits in 20 bits. A Golay sequence has chips
 of both signs, and the most negative input is -2048, so ``|XA| <= 2048 N - 1``.
@@ -85,6 +85,13 @@ Structure
 - A delay of 8 or more is a whole number of beats and is read from one tap of the
   line in the same lane. Delays 1, 2 and 4 cross lanes: lane ``j`` takes lane
   ``j - D`` of the current beat, or lane ``j - D + 8`` of the previous beat.
+- A line of more than 4,096 bits (slot stages 4 to 7, inputs of 17 to 20 bits) keeps
+  its newest beat in flops and the older beats in an ``agc_ram_1r1w`` of 16 words,
+  written on every valid beat. The stage reads only the one tap its delay selects, so
+  the read is issued a cycle ahead, for the next valid beat, at the slot written
+  ``2^(e-3)`` valid beats before it (``e`` is the delay exponent, at most 16 beats).
+  That slot is never the one written in the same cycle. Shorter lines stay flop
+  shift registers.
 - Each stage is one register stage with an 8-to-1 tap mux, a conditional negate and
   one add per output.
 - Stage ``k`` output is ``14 + k`` bits wide up to 20, and the last stage is always
@@ -104,6 +111,10 @@ combine them with the new delays and weights, which is why the output is undefin
 the first ``2^K - 1`` samples. The delays of stages ``0 .. K-1`` must be a permutation
 of ``1 .. 2^(K-1)``, and the checker asserts this. Exponents and weights of stages ``K``
 and above are ignored. A ``load_log2`` below 5 acts as 5.
+
+Right after a load, the RAM of a long line may deliver one beat read under the old
+delay. That beat only reaches outputs within the first ``2^K - 1`` samples, because a
+stage with such a line has a delay of at least 16 samples.
 
 The delay lines are not reset. After reset the outputs are unknown in a four-state
 simulation until ``2^K`` valid samples have entered, and consumers ignore them for

@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/agc_ram_1r1w.v
 rtl/agc_golay_stage.v
 rtl/agc_golay_corr.v
 rtl/agc_detector.v
