@@ -17,3 +17,6 @@ SYNTH_CMD         = gatesyn tools/synth.tcl
 
 # Layout runs the OpenROAD flow scripts with the router in place of openroad.
 PNR_FLOW_VARS     = OPENROAD_EXE=$(shell command -v laypnr)
+
+# Static timing of a stitched netlist by the router's timer; the environment names the inputs.
+TIME_CMD          = laypnr -exit -no_init -no_splash -threads 4 tools/time_top.tcl
