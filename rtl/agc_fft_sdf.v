@@ -74,11 +74,15 @@ module agc_fft_sdf #(
 
   generate
     if (STRIDE * LINE_W > FLOP_LINE_MAX) begin : g_ram
-      // A circular buffer of STRIDE words replaces the shift register. Each cycle writes
-      // the slot at the pointer and reads the next one, which was written STRIDE - 1
-      // cycles earlier and arrives with the registered read, so the delay stays STRIDE.
+      // A circular buffer of STRIDE words replaces the shift register. The write data
+      // is registered first, so no path runs from the RAM output back into its input
+      // within one cycle. Each cycle writes the slot at the pointer and reads the slot
+      // two ahead, which holds the word of STRIDE - 1 cycles before. The registered read
+      // adds the last cycle, so the delay stays STRIDE.
+      localparam [STRIDE_LOG2-1:0] READ_AHEAD = 2;
       reg  [STRIDE_LOG2-1:0] slot_reg;
-      wire [STRIDE_LOG2-1:0] read_slot = slot_reg + 1'b1;
+      reg  [     LINE_W-1:0] write_reg;
+      wire [STRIDE_LOG2-1:0] read_slot = slot_reg + READ_AHEAD;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -88,6 +92,10 @@ module agc_fft_sdf #(
         end
       end
 
+      always @(posedge clk) begin
+        write_reg <= line_in;
+      end
+
       agc_ram_1r1w #(
           .DATA_W(LINE_W),
           .ADDR_W(STRIDE_LOG2)
@@ -95,7 +103,7 @@ module agc_fft_sdf #(
           .clk    (clk),
           .wr_en  (1'b1),
           .wr_addr(slot_reg),
-          .wr_data(line_in),
+          .wr_data(write_reg),
           .rd_en  (1'b1),
           .rd_addr(read_slot),
           .rd_data(line_out)
