@@ -3,7 +3,7 @@ Implementation
 
 The receiver is implemented on ASAP7 with one clock, ``clk``, at 220 MHz (4545 ps).
 Synthesis maps the RTL onto the RVT standard cells at the slow corner (SS, 0.63 V,
-100 C) and writes a flat netlist in which every RAM wrapper is left as an empty
+100 C) and writes a netlist in which every RAM wrapper is left as an empty
 instance. Layout takes that netlist through the OpenROAD flow scripts on ASAP7, with
 the slow corner for setup and the fast corner for hold. Each wrapper is to hold a
 RAM macro there. The commands of the synthesis tool and the router are kept in
@@ -12,8 +12,7 @@ RAM macro there. The commands of the synthesis tool and the router are kept in
 Synthesis
 ---------
 
-We synthesize one module at a time or the whole top, although the whole top does
-not yet fit this machine (see Results). The file list ``rtl/agc.f``
+We synthesize one module at a time or the whole top. The file list ``rtl/agc.f``
 gives the sources of the top. For a unit, the unit's own file is read and any
 module that it instantiates is found by name in ``rtl/``, so a unit can be
 synthesized before it joins the file list.
@@ -23,19 +22,30 @@ synthesized before it joins the file list.
    make synth-unit UNIT=agc_golay_corr PARAMS='MAX_LOG2=6'
    make synth BUILD=small
 
+A flat run of the small top needed more than 14 GB. In a whole-top run the units of
+the top and the engines that repeat inside them (``SYN_TOP_KEEP`` in ``syn/syn.mk``)
+are therefore kept as modules with their own ports. Each is built once per parameter
+set and its instances share that netlist, which holds the small top to 7.8 GB. The
+top is still timed as one netlist with the one SDC, including the paths across the
+kept ports, and the figures of the summary are those of the whole top. The large top
+needs two runs (see Results).
+
 ``FLOW_HOME`` must point to the OpenROAD flow scripts, whose ASAP7 platform
-supplies the Liberty files. Synthesis runs on at most four threads. Each run writes
-to its own folder under ``build/syn/``, named after the module and its parameters
+supplies the Liberty files. Synthesis runs on at most four threads and under a
+memory limit of 14 GB (``SYN_MEM_KB``), so that a run that outgrows the shared
+machine stops alone. Each run writes to its own folder under ``build/syn/``, named
+after the module and its parameters
 (``build/syn/agc_golay_corr.MAX_LOG2-6``) or after the build
 (``build/syn/agc_top.small``). The folder contains:
 
 ================  ==============================================================
 file              contents
 ================  ==============================================================
-``<top>.v``       flat netlist, RAM wrappers as instances with their parameters
-``summary.txt``   cells, flops and the two worst setup slacks, which make prints
+``<top>.v``       netlist, RAM wrappers as instances with their parameters
+``summary.txt``   cells, flops, area and the two worst setup slacks, which make
+                  prints
 ``timing.rpt``    totals and the ten worst setup paths at the slow corner
-``estimate.rpt``  layout estimate of the worst path of each kind
+``estimate.rpt``  layout estimate of the worst path of each kind, per kept module
 ``cells.rpt``     cell usage and area
 ``synth.log``     messages of the run
 ``stages/``       intermediate designs that guide the equivalence check
@@ -56,6 +66,50 @@ of the period and inputs needed at 0.6. Note that the wrappers are written with
 their parameters (``DATA_W``, ``ADDR_W``). Before layout each shape must be bound
 to a macro of matching size and listed in ``ADDITIONAL_LEFS`` and
 ``ADDITIONAL_LIBS`` of ``syn/config.mk``.
+
+Delay lines that are written in every cycle follow the same rule as other arrays: a
+line of more than 4,096 bits sits behind ``agc_ram_1r1w``. These are the delay lines
+of 32 and 16 beats in the forward data engines and the inverse engines, and the lines
+of stages 4 to 7 of the slot correlators. The FFT lines register their write data, so
+no path runs from a RAM output into a RAM input in one cycle. Both keep the latency of
+the flop lines they replace (see ``doc/units/fft.rst`` and ``doc/units/golay_corr.rst``).
+In the netlist of ``make synth BUILD=small`` the largest flop arrays left are the
+4,096-bit line of correlator stage 3 and the 3,584-bit slots of the status FIFO. The
+shapes that the delay lines add are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - ``DATA_W``
+     - ``ADDR_W``
+     - small
+     - large
+   * - forward data engine, span 32
+     - 272
+     - 5
+     - 2
+     - 4
+   * - forward data engine, span 16
+     - 288
+     - 4
+     - 2
+     - 4
+   * - inverse engine, span 32
+     - 352
+     - 5
+     - 2
+     - 4
+   * - inverse engine, span 16
+     - 352
+     - 4
+     - 2
+     - 4
+   * - slot correlator, stages 4 to 7
+     - 272, 288, 304, 320
+     - 4
+     - 4 each
+     - 8 each
 
 Constraints
 -----------
@@ -132,10 +186,10 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - WNS estimate
    * - ``synth-unit``
      - ``agc_golay_corr`` ``MAX_LOG2=8``
-     - 140,506
-     - 39,460
-     - 2370
-     - 2111
+     - 84,944
+     - 21,718
+     - 2163
+     - 650
    * - ``synth-unit``
      - ``agc_golay_corr`` ``MAX_LOG2=6``
      - 46,328
@@ -210,16 +264,22 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 262
    * - ``synth-unit``
      - ``agc_fft512``
-     - 114,294
-     - 28,400
-     - 694
-     - 870
+     - 89,245
+     - 15,653
+     - 523
+     - 641
+   * - ``synth-unit``
+     - ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
+     - 80,926
+     - 14,312
+     - 773
+     - 551
    * - ``synth-unit``
      - ``agc_ifft512``
-     - 133,435
-     - 33,167
-     - 444
-     - 742
+     - 101,522
+     - 16,979
+     - 374
+     - 602
    * - ``synth-unit``
      - ``agc_fft_weights``
      - 1,469,343
@@ -254,17 +314,82 @@ router DRC violations     0
 ========================  ==========
 
 Units without parameters were built with their defaults, which are those of the
-small build. The slowest run was ``agc_fft_weights`` at 7 minutes and 8.8 GB.
+small build. The slowest run was ``agc_fft_weights`` at 7 minutes and 8.8 GB. The
+rows of ``agc_golay_corr`` with ``MAX_LOG2=8``, ``agc_fft512``, ``agc_cir_fft`` and
+``agc_ifft512`` were rerun after the long delay lines moved into RAM wrappers and the
+CIR engines were pruned. The rows of ``agc_front_end``, ``agc_fft_weights`` and
+``agc_eq_demap``, which contain those engines, predate both changes, so the whole-top
+figures below are the current ones for them.
 
-The full top does not fit this machine. ``make synth BUILD=small`` ran out of
-memory after 7.5 minutes at 14.4 GB, under a 16 GB limit that leaves room for the
-simulations of the rest of the team. The small top is therefore covered unit by
-unit, from the same SDC, by the rows of its children ``agc_regs``,
-``agc_front_end``, ``agc_chan_est``, ``agc_denoise``, ``agc_fft_weights`` and
-``agc_eq_demap``, which add up to about 2.86 million cells. Their ports are timed
-with the 30 % budget, which is tighter than the top-level wiring between them. The
-large build was not run, because it has twice the chains and streams of a build
-that already does not fit.
+Whole top
+~~~~~~~~~
+
+``make synth`` builds the whole top with the units and repeated engines kept (see
+Synthesis). The small build fits one run. The large build did not fit, because two
+runs (the units of the top kept, then also the repeated engines) stopped at the
+14 GB limit with 12.9 GB and 12.4 GB resident. Its back end ``agc_fft_weights`` is
+therefore synthesized in a run of its own, which is an empty box in the run of the
+rest, and ``make synth`` sums the two (``summary_all.txt``). The paths between the
+back end and its neighbours are timed in the back end's run with the 30 % port budget,
+and in the other run only up to the ports of the neighbouring units, with budgets that
+synthesis sets itself. They have not been timed end to end.
+
+``make synth-stitch`` stitches the netlists of such a split run and has the router's
+static timer read them as one design. That timer has no wire model before placement
+and does not time the RAM pins. On the large build it ran out of memory under the
+14 GB limit twice (with four threads and with one, 11.9 GB resident), so the large top
+has not been timed as one netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - run
+     - cells
+     - flops
+     - area (um^2)
+     - WNS timer
+     - WNS estimate
+     - peak memory
+   * - ``synth BUILD=small``
+     - whole top
+     - 2,457,505
+     - 428,005
+     - 365,228
+     - -35
+     - 98
+     - 7.8 GB
+   * - ``synth BUILD=large``
+     - ``agc_fft_weights``
+     - 2,635,800
+     - 420,218
+     - 392,854
+     - -29
+     - 3
+     - 8.2 GB
+   * - ``synth BUILD=large``
+     - rest of the top
+     - 2,622,263
+     - 478,170
+     - 384,000
+     - 77
+     - 40
+     - 9.7 GB
+   * - ``synth BUILD=large``
+     - sum of both runs
+     - 5,258,063
+     - 898,388
+     - 776,854
+     - -29
+     - 3
+     - --
+
+The cells, flops and area of a large build are the sum of its two runs. RAM macros
+are not in the area. The small run took 11 minutes and each large run under 4 minutes,
+on a machine shared with other jobs. In the back end of the large build the timer
+misses by 29 ps in the 4x4 cells (see Failing paths).
+
+A flat run of the small top had run out of memory after 7.5 minutes at 14.4 GB.
 
 Failing paths
 -------------
@@ -276,11 +401,27 @@ table now meets 4545 ps in the timer. The 4x4 cell keeps only 3 ps in the
 layout estimate (a 50-bit variable shift and subtract).
 The clock stays at 4545 ps.
 
+The inverse engine with its long delay lines in RAM first missed the estimate by 12 ps
+on a path from the RAM output through the halving butterfly back into the RAM input.
+Registering the write data of those lines closed it (602 ps).
+
+In the whole small top the timer misses by 35 ps (149 ps in total) on paths of the
+channel estimator, from ``pre_ratio_reg`` to ``u_stats.head_scaled``. There
+``agc_chan_est_stats`` forms the 32 x 16 product of a precursor power and the
+pre-ratio, rounds it up and saturates it in one stage, which is more than the one
+16 x 16 product that a stage is meant to hold. Alone the unit met the timer with
+102 ps, and the estimate of the whole top leaves 98 ps, so the layout may still close
+it. Splitting the product over two stages would close it in synthesis.
+
+In the back end of the large build the timer misses by 29 ps on two endpoints of the
+4x4 cells (``sh_q37_reg`` to ``u38_values`` in ``agc_fw_quad_cell``), the variable
+shift and subtract that alone kept only 3 ps in the estimate. The estimate of that run
+still leaves 3 ps.
+
 Not yet run
 -----------
 
 - Layout of every unit but ``agc_frame_seq``, and of the top.
 - The RAM macros, which must be chosen before layout of a unit that has RAM
   wrappers.
-- Synthesis of the full top in either build (see Results).
 - The equivalence check of the netlists.

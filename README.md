@@ -70,7 +70,7 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 
 | figure | small build | large build | target | make target |
 | --- | --- | --- | --- | --- |
-| first LLR after the last CEF sample (clean cases, worst) | 288 cycles | 580 cycles | 300 / 700 | `make test` |
+| first LLR after the last CEF sample (clean cases, worst) | 280 cycles | 519 cycles | 300 / 700 | `make test` |
 | input beats lost, `tready` low outside reset (every top-level case) | 0 | 0 | 0 | `make test` |
 | 64-QAM, 64 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make test` |
 | 64-QAM, 4096 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make measure` |
@@ -83,10 +83,14 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | line and branch coverage, top-level cases | 86.7 % lines, 97.7 % branches | not run | 90 % | `make coverage` |
 | formal proofs (FIFO order, status record reservation) | 2 proved by k-induction | | all proved | `make formal` |
 | synthesis, per unit: worst setup slack at the slow corner | every unit positive, see `doc/implementation.rst` | | 220 MHz | `make synth-unit` |
+| synthesis, whole top: cells, flops, area | 2,457,505 cells, 428,005 flops, 365,228 um^2 | 5,258,063 cells, 898,388 flops, 776,854 um^2 (two runs) | | `make synth` |
+| synthesis, whole top: worst setup slack at the slow corner (timer, layout estimate) | -35 ps, +98 ps | -29 ps, +3 ps (worst of two runs) | 220 MHz | `make synth` |
 
-The BER figures come from a few hundred bit errors each, so they show the order of the
-loss, not a tight bound. Detection at -5 dB (99 %) and the false-start rate per 10^7
-noise samples were measured on the reference model, not on the RTL.
+Before the pruned CIR transform the first LLR came 288 cycles (small) and 580 cycles
+(large) after the last CEF sample. The BER figures come from a few hundred bit errors
+each, so they show the order of the loss, not a tight bound. Detection at -5 dB (99 %)
+and the false-start rate per 10^7 noise samples were measured on the reference model,
+not on the RTL.
 
 ## Known issues
 
@@ -98,8 +102,14 @@ Every failing test, missed target and feature not yet built:
 - Quadratic-regression timing is not built; the record's fractional timing is zero.
 - `N_L = 32` and lengths of 256 for `N_S` and `N_C` are not supported by the front end.
 - Every unit meets 220 MHz at the slow corner in synthesis (`make synth-unit`), the
-  4x4 weight cell with only 3 ps in the layout estimate. The whole top runs out of
-  memory in synthesis on the build machine, so it is synthesized unit by unit. Layout
+  4x4 weight cell with only 3 ps in the layout estimate. In the whole small top
+  (`make synth BUILD=small`) the timer misses by 35 ps on the pre-ratio product of the
+  channel estimator, which the layout estimate meets with 98 ps (see
+  `doc/implementation.rst`). The large top does not fit one synthesis run under the
+  14 GB limit, so its back end is synthesized apart and the figures are summed over
+  two runs. The paths between the back end and the rest are not timed end to end,
+  because the stitched netlist also ran out of memory in the timer. In the large back
+  end the timer misses by 29 ps in the 4x4 cells (3 ps left in the estimate). Layout
   (beyond one unit), RAM macro binding, equivalence checking and gate-level
   simulation have not been run.
 - Line coverage is 86.7 % against the 90 % target (`make coverage`, small build);
