@@ -248,7 +248,8 @@ module tb_fft;
       check_beat(1, DATA_OUT, data_first, data_m, data_out[count[1]]);
     if (cir_valid && count[2] < BEATS) check_beat(2, CIR_OUT, cir_first, cir_m, cir_out[count[2]]);
     if (inv_valid && count[3] < BEATS) check_beat(3, INV_OUT, inv_first, inv_m, inv_out[count[3]]);
-    if (cir_valid && count[4] < BEATS) check_beat(4, CIR_OUT, cir_first, cir_m, cir_exact[count[4]]);
+    if (cir_valid && count[4] < BEATS)
+      check_beat(4, CIR_OUT, cir_first, cir_m, cir_exact[count[4]]);
     if (pruned_valid && count[5] < BEATS)
       check_beat(5, CIR_OUT, pruned_first, pruned_m, cir_exact[count[5]]);
     if (pruned_valid && count[6] < BEATS)
