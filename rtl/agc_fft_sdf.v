@@ -24,6 +24,7 @@ module agc_fft_sdf #(
   localparam POS_W = 6;
   localparam SUM_W = OUT_DW + 1;
   localparam LINE_W = LANES * 2 * OUT_DW;
+  localparam FLOP_LINE_MAX = 4096;  // longer delay lines go behind the RAM wrapper
 
   // POSITION
   reg  [POS_W-1:0] pos_reg;
@@ -67,18 +68,60 @@ module agc_fft_sdf #(
   end
 
   // DELAY LINE
-  reg [LINE_W-1:0] line_reg[0:STRIDE-1];
   wire [LINE_W-1:0] line_in;
-  wire [LINE_W-1:0] line_out = line_reg[STRIDE-1];
+  wire [LINE_W-1:0] line_out;
   wire [LINE_W-1:0] out_next;
-  integer tap;
 
-  always @(posedge clk) begin
-    line_reg[0] <= line_in;
-    for (tap = 1; tap < STRIDE; tap = tap + 1) begin
-      line_reg[tap] <= line_reg[tap-1];
+  generate
+    if (STRIDE * LINE_W > FLOP_LINE_MAX) begin : g_ram
+      // A circular buffer of STRIDE words replaces the shift register. The write data
+      // is registered first, so no path runs from the RAM output back into its input
+      // within one cycle. Each cycle writes the slot at the pointer and reads the slot
+      // two ahead, which holds the word of STRIDE - 1 cycles before. The registered read
+      // adds the last cycle, so the delay stays STRIDE.
+      localparam [STRIDE_LOG2-1:0] READ_AHEAD = 2;
+      reg  [STRIDE_LOG2-1:0] slot_reg;
+      reg  [     LINE_W-1:0] write_reg;
+      wire [STRIDE_LOG2-1:0] read_slot = slot_reg + READ_AHEAD;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          slot_reg <= {STRIDE_LOG2{1'b0}};
+        end else begin
+          slot_reg <= slot_reg + 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        write_reg <= line_in;
+      end
+
+      agc_ram_1r1w #(
+          .DATA_W(LINE_W),
+          .ADDR_W(STRIDE_LOG2)
+      ) u_line (
+          .clk    (clk),
+          .wr_en  (1'b1),
+          .wr_addr(slot_reg),
+          .wr_data(write_reg),
+          .rd_en  (1'b1),
+          .rd_addr(read_slot),
+          .rd_data(line_out)
+      );
+    end else begin : g_flops
+      reg     [LINE_W-1:0] line_reg[0:STRIDE-1];
+      integer              tap;
+
+      always @(posedge clk) begin
+        line_reg[0] <= line_in;
+        for (tap = 1; tap < STRIDE; tap = tap + 1) begin
+          line_reg[tap] <= line_reg[tap-1];
+        end
+      end
+
+      assign line_out = line_reg[STRIDE-1];
     end
-  end
+  endgenerate
 
   // BUTTERFLIES
   genvar lane;
