@@ -69,7 +69,13 @@ module agc_llr_sink #(
   // READY PATTERN
   // tready follows ready_pct in every cycle, and is also dropped for stall_len cycles out of
   // every stall_period, reset or not, so stalls can meet the reset edge.
+  // Seed at the first enabled edge as well, because enable can rise before any edge.
+  logic seeded = 1'b0;
+
   always @(posedge clk) begin
+    if (enable && !seeded)
+      prng = prng_seed(seed, 101 + STREAM);
+    seeded = enable;
     if (!enable) begin
       prng  = prng_seed(seed, 101 + STREAM);
       cycle = 0;

@@ -53,7 +53,13 @@ module agc_status_sink #(
   end
 
   // READY PATTERN
+  // Seed at the first enabled edge as well, because enable can rise before any edge.
+  logic seeded = 1'b0;
+
   always @(posedge clk) begin
+    if (enable && !seeded)
+      prng = prng_seed(seed, 7);
+    seeded = enable;
     if (!enable) begin
       prng = prng_seed(seed, 7);
       tready <= 1'b0;
