@@ -39,7 +39,10 @@ module agc_axil_bfm #(
     output int                       writes_done,
     output int                       writes_dropped,
     output int                       reads_done,
-    output int                       first_accesses     // accesses made in a first cycle after reset
+    output int                       first_accesses,    // accesses made in a first cycle after reset
+    input  logic                     dump_request,      // read every event counter once
+    output logic                     dump_done,
+    output logic [31:0]              counters [`AGC_CNT_NUM]
 );
   import agc_tb_pkg::*;
 
@@ -273,6 +276,22 @@ module agc_axil_bfm #(
     axil_check(FRAME0_ADDR, `AGC_DEF_FRAME0, 0);
   endtask
 
+  // COUNTER READ-BACK
+  task automatic read_counters();
+    logic [31:0] data;
+    logic [1:0]  resp;
+
+    for (int k = 0; k < `AGC_CNT_NUM; k++) begin
+      axil_read(`AGC_AXIL_AW'(`AGC_REG_CNT_BASE + 4 * k), draw(0, 2), data, resp);
+      if (aborted)
+        return;
+      if (resp !== 2'b00)
+        tb_error("axil", $sformatf("read of counter %0d answered %b", k, resp));
+      counters[k] = data;
+    end
+    dump_done <= 1'b1;
+  endtask
+
   function automatic logic queue_due();
     if (queue.size() == 0)
       return 1'b0;
@@ -325,6 +344,9 @@ module agc_axil_bfm #(
     reads_done        = 0;
     first_accesses    = 0;
     aborted           = 1'b0;
+    dump_done         = 1'b0;
+    foreach (counters[k])
+      counters[k] = '0;
     foreach (shadow[i]) begin
       shadow[i]         = '0;
       shadow_written[i] = 1'b0;
@@ -368,6 +390,11 @@ module agc_axil_bfm #(
         issue(queue.pop_front());
         if (aborted)
           writes_dropped++;
+        continue;
+      end
+
+      if (dump_request && !dump_done && queue.size() == 0) begin
+        read_counters();
         continue;
       end
       @(posedge clk);

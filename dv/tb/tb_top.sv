@@ -35,6 +35,10 @@ module tb_top #(
   int     meta_reset_len       = 0;
   int     meta_max_cycles      = 100000;
   int     meta_seed            = 1;
+  int     meta_check_gain      = 0;
+  int     meta_check_counters  = 0;
+  int     meta_min_dropped     = 0;
+  int     meta_reset_in_record = 0;
   int     stall_limit          = 20000;
   int     drain_cycles         = 2000;
   string  name;
@@ -162,6 +166,9 @@ module tb_top #(
   int   axil_writes_dropped;
   int   axil_reads_done;
   int   axil_first_accesses;
+  logic counter_request;
+  logic counter_done;
+  logic [31:0] counter_values [`AGC_CNT_NUM];
 
   agc_axil_bfm #(
       .NUM_CHAINS (NUM_CHAINS),
@@ -198,7 +205,10 @@ module tb_top #(
       .writes_done      (axil_writes_done),
       .writes_dropped   (axil_writes_dropped),
       .reads_done       (axil_reads_done),
-      .first_accesses   (axil_first_accesses)
+      .first_accesses   (axil_first_accesses),
+      .dump_request     (counter_request),
+      .dump_done        (counter_done),
+      .counters         (counter_values)
   );
 
   // LLR SINKS
@@ -300,6 +310,10 @@ module tb_top #(
         "reset_len":        meta_reset_len    = value;
         "max_cycles":       meta_max_cycles   = value;
         "seed":             meta_seed         = value;
+        "check_gain":       meta_check_gain   = value;
+        "check_counters":   meta_check_counters = value;
+        "min_writes_dropped": meta_min_dropped = value;
+        "reset_in_record":  meta_reset_in_record = value;
         default: begin
           if ($sscanf(key, "llr_beats_s%d", stream) == 1 && stream >= 0 && stream < NUM_STREAMS)
             meta_llr_beats[stream] = value;
@@ -388,6 +402,151 @@ module tb_top #(
         tb_error("reset", $sformatf("gain_req_valid %b irq %b in reset", gain_req_valid, irq));
     end
   end
+
+  // GAIN REQUESTS
+  // gain.txt lists every window whose request is possible as "line chain step certain". A
+  // request is matched to the ADC line accepted GAIN_DELAY edges before it.
+  localparam int GAIN_DELAY = 9;
+  localparam int MAX_GAIN   = 4096;
+
+  int gain_count;
+  int gain_line    [MAX_GAIN];
+  int gain_chain   [MAX_GAIN];
+  int gain_step    [MAX_GAIN];
+  int gain_certain [MAX_GAIN];
+  int gain_seen    [MAX_GAIN];
+  int gain_requests_seen;
+  int accepted_line [GAIN_DELAY+1];
+
+  task automatic read_gain();
+    int fd;
+    int line_value;
+    int chain_value;
+    int step_value;
+    int certain_value;
+
+    gain_count = 0;
+    if (!meta_check_gain)
+      return;
+    fd = $fopen(case_path("gain.txt"), "r");
+    if (fd == 0)
+      $fatal(1, "cannot open %s", case_path("gain.txt"));
+    while ($fscanf(fd, "%d %d %d %d", line_value, chain_value, step_value, certain_value) == 4) begin
+      if (gain_count == MAX_GAIN)
+        $fatal(1, "gain.txt has more than %0d lines", MAX_GAIN);
+      gain_line[gain_count]    = line_value;
+      gain_chain[gain_count]   = chain_value;
+      gain_step[gain_count]    = step_value;
+      gain_certain[gain_count] = certain_value;
+      gain_seen[gain_count]    = 0;
+      gain_count++;
+    end
+    $fclose(fd);
+  endtask
+
+  initial begin
+    gain_requests_seen = 0;
+    foreach (accepted_line[i])
+      accepted_line[i] = -1;
+  end
+
+  always @(posedge clk) begin
+    int line_then;
+    int found;
+
+    for (int i = GAIN_DELAY; i > 0; i--)
+      accepted_line[i] = accepted_line[i-1];
+    accepted_line[0] = (!in_reset && adc_tvalid === '1 && adc_tready === '1) ? adc_line : -1;
+    line_then = accepted_line[GAIN_DELAY];
+    if (enable && !in_reset && meta_check_gain) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (gain_req_valid[c] === 1'b1) begin
+          gain_requests_seen++;
+          found = -1;
+          for (int g = 0; g < gain_count; g++)
+            if (gain_line[g] == line_then && gain_chain[g] == c)
+              found = g;
+          if (found < 0)
+            tb_error("gain", $sformatf("chain %0d request of %0d dB after line %0d, none expected", c,
+                                       $signed(gain_req_step[5*c +: 5]), line_then));
+          else if ($signed(gain_req_step[5*c +: 5]) != gain_step[found])
+            tb_error("gain", $sformatf("chain %0d request after line %0d has step %0d, expected %0d", c,
+                                       line_then, $signed(gain_req_step[5*c +: 5]), gain_step[found]));
+          else
+            gain_seen[found]++;
+        end else if (gain_req_valid[c] !== 1'b0) begin
+          tb_error("gain", $sformatf("gain_req_valid[%0d] is %b", c, gain_req_valid[c]));
+        end
+      end
+    end
+  end
+
+  task automatic check_gain();
+    int missing;
+
+    if (!meta_check_gain)
+      return;
+    missing = 0;
+    for (int g = 0; g < gain_count; g++) begin
+      if (gain_certain[g] != 0 && gain_seen[g] == 0 && gain_line[g] < meta_beats - GAIN_DELAY) begin
+        if (missing < 5)
+          tb_error("gain", $sformatf("no request of %0d dB on chain %0d after line %0d", gain_step[g],
+                                     gain_chain[g], gain_line[g]));
+        missing++;
+      end
+    end
+  endtask
+
+  // EVENT COUNTERS
+  task automatic check_counters();
+    int fd;
+    int index;
+    int expected;
+    int waited;
+
+    counter_request = 1'b1;
+    waited          = 0;
+    while (counter_done !== 1'b1) begin
+      @(posedge clk);
+      waited++;
+      if (waited > stall_limit) begin
+        tb_error("counters", $sformatf("counter read-back not finished after %0d cycles", stall_limit));
+        return;
+      end
+    end
+    if (!meta_check_counters)
+      return;
+    fd = $fopen(case_path("counters.txt"), "r");
+    if (fd == 0)
+      $fatal(1, "cannot open %s", case_path("counters.txt"));
+    while ($fscanf(fd, "%d %d", index, expected) == 2) begin
+      if (index < 0 || index >= `AGC_CNT_NUM)
+        tb_error("counters", $sformatf("counters.txt names counter %0d", index));
+      else if (expected >= 0 && counter_values[index] != 32'(expected))
+        tb_error("counters", $sformatf("counter %0d reads %0d, expected %0d", index, counter_values[index],
+                                       expected));
+    end
+    $fclose(fd);
+  endtask
+
+  // RESET PREMISES
+  // A case that resets inside a status record or an AXI4-Lite write fails when the reset
+  // missed its target, so a later change of timing cannot turn it into a plain reset case.
+  logic reset_hit_record;
+
+  initial reset_hit_record = 1'b0;
+
+  always @(posedge clk)
+    if (enable && rst_n && !rst_n_next && adc_go && status.beat != 0)
+      reset_hit_record <= 1'b1;
+
+  task automatic check_premises();
+    if (meta_reset_in_record && !reset_hit_record)
+      tb_error("premise", "the reset did not fall inside a status record");
+    if (axil_writes_dropped < meta_min_dropped)
+      tb_error("premise", $sformatf("%0d writes abandoned by the reset, expected at least %0d",
+                                    axil_writes_dropped, meta_min_dropped));
+  endtask
 
   // FIRST-LLR LATENCY
   // An output frame on stream 0 is matched to the latest transmitted frame whose last CEF
@@ -484,6 +643,8 @@ module tb_top #(
     ber_ppm = bits_total == 0 ? 0.0 : 1.0e6 * real'(errors_total) / real'(bits_total);
     if (meta_exact == 0 && ber_ppm > real'(meta_max_ber_ppm))
       tb_error("end", $sformatf("BER %0.3f ppm above the limit of %0d ppm", ber_ppm, meta_max_ber_ppm));
+    check_gain();
+    check_premises();
   endtask
 
   task automatic write_result(string verdict);
@@ -542,6 +703,10 @@ module tb_top #(
       $fdisplay(fd, "latency_f%0d %0d", f, frame_latency[f]);
     $fdisplay(fd, "latency_max %0d", latency_max);
     $fdisplay(fd, "unmatched_llr_frames %0d", unmatched_starts);
+    $fdisplay(fd, "gain_requests %0d", gain_requests_seen);
+    if (counter_done === 1'b1)
+      for (int k = 0; k < `AGC_CNT_NUM; k++)
+        $fdisplay(fd, "cnt_%0d %0d", k, counter_values[k]);
     $fdisplay(fd, "errors %0d", error_count);
     $fclose(fd);
   endtask
@@ -568,8 +733,10 @@ module tb_top #(
     name = case_name();
     void'($value$plusargs("stall_limit=%d", stall_limit));
     void'($value$plusargs("drain_cycles=%d", drain_cycles));
+    counter_request = 1'b0;
     read_meta();
     read_frames();
+    read_gain();
     if (meta_nc != NUM_CHAINS || meta_ns != NUM_STREAMS) begin
       $display("FAIL %s case is for nc %0d ns %0d, the DUT has %0d and %0d", name, meta_nc, meta_ns,
                NUM_CHAINS, NUM_STREAMS);
@@ -604,6 +771,7 @@ module tb_top #(
 
     // Keep the sinks open a little longer to catch anything extra.
     repeat (drain_cycles) @(posedge clk);
+    check_counters();
     finish_test("");
   end
 
