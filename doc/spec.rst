@@ -110,3 +110,32 @@ Errors
 Every started frame ends with exactly one status record and one TLAST beat on every
 stream. The error codes, their priority and the warning bits are listed in
 ``interface.rst``; each unit's document says when it raises them.
+
+Narrowband interference
+-----------------------
+
+A continuous tone on the ADC input is rated by its power over the received signal
+power of the chain (interference-to-signal ratio, ISR), both taken after the gain
+control has settled. The tone's own peak-to-mean ratio is near 1, so it never starts a
+frame by itself. Its effect on a preamble follows from the detector thresholds
+(``units/detector.rst``). The tone raises the 64-sample power that normalizes the
+L-STF peak, and its correlation with ``S_L`` raises the mean of ``P`` that the
+peak-to-mean floor compares with.
+
+=====================  =====================================================================
+ISR                    outcome with the reset thresholds
+=====================  =====================================================================
+-10 dB or below        every frame is detected and synchronized as without the tone. After
+                       the equalizer the tone adds an error of relative amplitude
+                       ``10^(ISR/20)`` to every symbol, so at high SNR the hard decisions
+                       are exact for QPSK up to -10 dB, 16-QAM up to -20 dB and 64-QAM up to
+                       -26 dB
+above -10 dB, below    not fixed: a frame may decode, decode with errors, end with an
++20 dB                 error code or not start
++20 dB or above        no frame starts, because the L-STF peak stays below the verify
+                       threshold or the peak-to-mean floor in every period
+=====================  =====================================================================
+
+Whatever the ISR, every started frame ends with one status record and one TLAST beat
+on every stream. A tone that starts in mid-frame and clips the ADC ends the frame with
+``INPUT`` through the saturation rule of ``units/input_cond.rst``.

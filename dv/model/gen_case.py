@@ -10,6 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import agc_channel  # noqa: E402
 import agc_config  # noqa: E402
+import agc_impair  # noqa: E402
 import agc_rx  # noqa: E402
 import agc_tx  # noqa: E402
 
@@ -49,6 +50,8 @@ FRAME_DEFAULTS = {
     "missed": False,                 # verified while no record slot or terminator beat was free
     "gi_error": False,               # GI_ERROR warning expected, the model must show a wide margin
     "expect": {},                    # record fields fixed by the case
+    "undetected": False,             # never verified, so no record and no output
+    "write_at": None,                # where in the previous frame this frame's writes go
 }
 
 CASE_DEFAULTS = {
@@ -70,6 +73,14 @@ CASE_DEFAULTS = {
     "reset_len": 0,
     "max_cycles": 20000,
     "check_model": True,
+    "impair": [],                    # tones, gain steps and ADC dropouts over the stream
+    "check_gain": 0,                 # compare gain requests with gain.txt
+    "check_counters": 0,             # read the event counters back and compare
+    "min_writes_dropped": 0,         # the reset must abandon at least this many writes
+    "reset_in_record": 0,            # the reset must fall inside a status record
+    "extra_writes": [],              # [beat, word, value] writes without APPLY
+    "reset_at": None,                # where the mid-run reset starts, instead of reset_beat
+    "write_before_reset": None,      # [beats before the reset, word, value]
 }
 
 
@@ -89,6 +100,7 @@ class Stimulus:
     def __init__(self, case, build):
         self.case = dict(CASE_DEFAULTS)
         self.case.update(case)
+        self.case.update(case.get("per_build", {}).get(build, {}))
         self.build = build
         self.num_chains, self.num_streams = BUILD_SHAPE[build]
         self.rng = np.random.default_rng(self.case["seed"])
@@ -150,6 +162,9 @@ class Stimulus:
         if specs:
             self.frame_settings(self.cfg, specs[0])
         self.initial_writes()
+        for beat, name, value in self.case["extra_writes"]:
+            self.writes.append((int(beat), agc_config.cfg_address(name), int(value, 0)))
+        self.writes.sort(key=lambda write: write[0])
         self.schedule = []
 
         # PLACE FRAMES
@@ -165,10 +180,17 @@ class Stimulus:
                 cursor = planned[-1]["first"] + int(spec["start_after"])
             else:
                 cursor += spec["gap"]
+            switch = cursor
             if index > 0:
-                self.frame_writes(cursor // LANES - 64, frame_cfg, active_cfg, spec["write_ctrl"])
+                beat = cursor // LANES - 64
+                if spec["write_at"] is not None:
+                    beat = self.where_sample(dict(spec["write_at"], frame=index - 1), planned) // LANES
+                self.frame_writes(beat, frame_cfg, active_cfg, spec["write_ctrl"])
+                # The model picks a frame's set by its main tone, which can be a noise peak one
+                # period ahead of the first L-STF chip, so the set switches when it is written.
+                switch = min(cursor, LANES * beat)
             active_cfg = frame_cfg
-            self.schedule.append((cursor, frame_cfg))
+            self.schedule.append((switch, frame_cfg))
             channel = self.make_channel(spec, frame_cfg)
             layout = agc_tx.FrameLayout(frame_cfg, self.num_streams)
             stretch = 1.0 + channel.sco
@@ -190,6 +212,13 @@ class Stimulus:
                             "stop_chip": stop_chip, "preempt": preempt, "end": end_rx})
             cursor = end_rx + 64
 
+        if self.case["reset_at"] is not None:
+            self.case["reset_beat"] = self.where_sample(self.case["reset_at"], planned) // LANES
+        if self.case["write_before_reset"] is not None:
+            before, name, value = self.case["write_before_reset"]
+            self.writes.append((int(self.case["reset_beat"]) - int(before), agc_config.cfg_address(name),
+                                int(value, 0)))
+
         # RENDER
         total = cursor + self.case["tail"] + self.case["noise_only"]
         total = (total + LANES - 1) // LANES * LANES
@@ -205,11 +234,104 @@ class Stimulus:
         else:
             noise_var = reference.noise_var
             scale = np.array([reference.adc_scale(c) for c in range(self.num_chains)])
+        if self.case["impair"]:
+            signal, scale, profile, zeroed = self.impairments(signal, planned, reference, scale, total)
         received = agc_channel.add_noise(signal, noise_var, self.rng)
+        if self.case["impair"]:
+            received = received * profile[None, :]
         self.samples = agc_channel.adc(received, scale)
+        if self.case["impair"]:
+            for first, count in zeroed:
+                self.samples[:, first:first + count] = 0
         self.planned = planned
         self.total = total
         return self.samples
+
+    # IMPAIRMENTS
+    def where_sample(self, where, planned):
+        if isinstance(where, int):
+            return where
+        plan = planned[where["frame"]]
+        chip = self.field_chip(where, plan["layout"])
+        stretch = 1.0 + plan["channel"].sco
+        return int(round(plan["boundary"] + (chip - plan["layout"].boundary) / stretch))
+
+    def impairments(self, signal, planned, reference, scale, total):
+        """Adds tones, and returns the ADC scale, the gain per sample and the zeroed spans.
+        A tone present from the first sample is part of the level the ADC scale is set for,
+        as the gain control would have settled on it."""
+        signal = signal.copy()
+        scale = np.array(scale, dtype=float)
+        steps, zeroed = [], []
+        for item in self.case["impair"]:
+            first = self.where_sample(item.get("at", 0), planned)
+            if item["kind"] == "tone":
+                for chain in range(self.num_chains):
+                    power = reference.signal_power(chain) * 10.0 ** (item["isr_db"] / 10.0)
+                    signal[chain] += agc_impair.tone(total, item["freq_mhz"], power,
+                                                     2 * np.pi * self.rng.random(), first)
+                    if first <= 0:
+                        level = self.case["rms_fraction"] * 512.0
+                        scale[chain] = level / np.sqrt(reference.signal_power(chain) + power
+                                                       + reference.noise_var)
+            elif item["kind"] == "gain":
+                steps.append((first, float(item["db"])))
+                if "until" in item:
+                    steps.append((self.where_sample(item["until"], planned), 0.0))
+            elif item["kind"] == "dropout":
+                zeroed.append((first, int(item["samples"])))
+            else:
+                raise ValueError("unknown impairment %s" % item["kind"])
+        return signal, scale, agc_impair.gain_profile(total, steps), zeroed
+
+    def activity(self, records):
+        """State of frame_active at a sample, from the frames that start."""
+        spans = []
+        for plan, record in zip(self.planned, records):
+            times = self.field_times(plan)
+            start, end = times["start"], times["end"]
+            if record["error"] != agc_rx.ERR_NONE:
+                spans.append((start - agc_impair.ACTIVE_LEAD, end + agc_impair.ACTIVE_TAIL, "unsure"))
+            else:
+                spans.append((start - agc_impair.ACTIVE_LEAD, start + agc_impair.ACTIVE_LEAD, "unsure"))
+                spans.append((start, end, "frame"))
+                spans.append((end - agc_impair.ACTIVE_LEAD, end + agc_impair.ACTIVE_TAIL, "unsure"))
+
+        def state(sample):
+            found = "idle"
+            for low, high, kind in spans:
+                if low <= sample <= high:
+                    if kind == "unsure":
+                        return "unsure"
+                    found = kind
+            return found
+        return state
+
+    def gain_lines(self, records):
+        state = self.activity(records)
+        lines = []
+        for chain, samples in enumerate(self.samples):
+            conditioner = agc_impair.Conditioner(self.cfg, samples)
+            for beat, step, certain in agc_impair.gain_requests(conditioner, state):
+                lines.append((beat, chain, step, int(certain)))
+        return sorted(lines)
+
+    def counter_values(self, records):
+        """Expected event counters at the end of the run, -1 where not fixed."""
+        values = [-1] * 24
+        values[0] = len(records)
+        values[1] = sum(1 for record in records if record["error"] == agc_rx.ERR_NONE)
+        for code in range(1, 9):
+            values[1 + code] = sum(1 for record in records if record["error"] == code)
+        values[11] = values[1 + agc_rx.ERR_PREEMPTED]
+        for chain in range(4):
+            if chain < self.num_chains:
+                conditioner = agc_impair.Conditioner(self.cfg, self.samples[chain])
+                values[16 + chain] = len(conditioner.clip_beats())
+                values[20 + chain] = len(conditioner.dropout_beats())
+            else:
+                values[16 + chain] = values[20 + chain] = 0
+        return values
 
     def frame_settings(self, cfg, spec):
         for name, value in spec["writes"].items():
@@ -430,8 +552,28 @@ class Stimulus:
         self.dropouts = sorted(events)
         return self.dropouts
 
+    def clip_events(self):
+        """Saturation events of every chain as sample indices of the in_abort decision."""
+        if getattr(self, "clips", None) is None:
+            self.clips = sorted({agc_impair.event_sample(beat)
+                                 for chain in self.samples
+                                 for beat in agc_impair.Conditioner(self.cfg, chain).clip_beats()})
+        return self.clips
+
+    def check_undetected(self):
+        """A frame marked undetected must not verify in the model either."""
+        receiver = agc_rx.Receiver(self.cfg, self.num_chains, self.num_streams, schedule=self.schedule)
+        results = receiver.run(self.samples)
+        for index, plan in enumerate(self.planned):
+            if not plan["spec"]["undetected"]:
+                continue
+            for result in results:
+                if result.start is not None and plan["first"] - 64 <= result.start <= plan["end"]:
+                    raise ValueError("frame %d is marked undetected, the model starts a frame at %d"
+                                     % (index, result.start))
+
     def first_dropout(self, begin, end):
-        for when in self.dropout_events():
+        for when in sorted(self.dropout_events() + self.clip_events()):
             if begin <= when < end:
                 return when
         return None
@@ -514,6 +656,11 @@ class Stimulus:
             if plan["spec"]["cut"] is not None and plan["spec"]["cut"]["field"] == "lstf":
                 again = agc_rx.Receiver(self.cfg, self.num_chains, self.num_streams, schedule=self.schedule)
                 results += again.run(self.samples, start=plan["first"] + plan["stop_chip"] + agc_rx.PERIOD)
+        # The model searches with one S_L, so a frame sent with a rewritten one is searched for again
+        for plan in self.planned:
+            if plan["cfg"].words["GOLAY_L"] != self.cfg.words["GOLAY_L"]:
+                again = agc_rx.Receiver(plan["cfg"], self.num_chains, self.num_streams)
+                results += again.run(self.samples, start=max(agc_rx.PERIOD, plan["first"] - 512), max_frames=1)
         self.model_results = results
         notes = []
         errors = total = 0
@@ -571,7 +718,10 @@ class Stimulus:
         first_line = reset_beat + int(self.case["reset_len"]) + 1
         kept_plans, kept = [], []
         for plan, record in zip(self.planned, records):
-            if plan["first"] >= LANES * first_line:
+            # An L-STF that goes on long enough after the reset is found again
+            periods_left = (plan["boundary"] - LANES * first_line) // agc_rx.PERIOD
+            restarted = plan["first"] < LANES * first_line and periods_left >= plan["cfg"].k_v + 8
+            if plan["first"] >= LANES * first_line or restarted:
                 record = dict(record, boundary=record["boundary"] - LANES * first_line)
                 kept_plans.append(plan)
                 kept.append(record)
@@ -584,7 +734,10 @@ class Stimulus:
         os.makedirs(out_dir, exist_ok=True)
         records = self.expect()
         self.check_reservations(records)
-        started = [index for index, record in enumerate(records) if not record["missed"]]
+        started = [index for index, record in enumerate(records)
+                   if not record["missed"] and not self.planned[index]["spec"]["undetected"]]
+        if self.case["check_model"]:
+            self.check_undetected()
         self.planned = [self.planned[index] for index in started]
         records = [records[index] for index in started]
         notes, errors, total = ([], 0, 0)
@@ -617,6 +770,18 @@ class Stimulus:
                     number, record["error"], record["det_mask"], record["boundary"], record["nt"],
                     record["blocks"], record["warn_mask"], record["warn_value"], record["cfo"],
                     record["cfo_tol"]))
+        if int(self.case["check_gain"]):
+            if int(self.case["reset_beat"]) >= 0:
+                raise ValueError("gain requests are not predicted across a reset")
+            with open(os.path.join(out_dir, "gain.txt"), "w") as handle:
+                for beat, chain, step, certain in self.gain_lines(records):
+                    handle.write("%d %d %d %d\n" % (beat, chain, step, certain))
+        if int(self.case["check_counters"]):
+            if int(self.case["reset_beat"]) >= 0:
+                raise ValueError("event counters are not predicted across a reset")
+            with open(os.path.join(out_dir, "counters.txt"), "w") as handle:
+                for index, value in enumerate(self.counter_values(records)):
+                    handle.write("%d %d\n" % (index, value))
         with open(os.path.join(out_dir, "frames.txt"), "w") as handle:
             for plan in self.planned:
                 layout, stretch = plan["layout"], 1.0 + plan["channel"].sco
@@ -630,7 +795,8 @@ class Stimulus:
         meta += [("llr_beats_s%d" % k, len(rows)) for k, rows in enumerate(streams)]
         meta += [("records", len(records)), ("exact", exact), ("max_ber_ppm", max_ber_ppm)]
         for key in ("ready_pct", "stall_period", "stall_len", "status_ready_pct", "reset_beat",
-                    "reset_len", "max_cycles", "seed"):
+                    "reset_len", "max_cycles", "seed", "check_gain", "check_counters",
+                    "min_writes_dropped", "reset_in_record"):
             meta.append((key, int(self.case[key])))
         with open(os.path.join(out_dir, "meta.txt"), "w") as handle:
             for key, value in meta:
