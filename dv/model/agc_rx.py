@@ -73,69 +73,117 @@ def search_metrics(samples, seq):
 
 
 class Detector:
-    """Per-chain threshold crossing, 64-point window scan, main-tone choice and
-    periodicity check (eqs. 6 to 8)."""
+    """Per-chain detector of the detector note: beat-wide power windows, recurrence
+    counters per phase, the 64-point scan with the main-tone choice (eqs. 6 to 8), the
+    rescan of a first check that lands beside the peak, and re-arming after a failed check."""
 
-    def __init__(self, cfg, xc_power, pngc):
+    SETTLE = 24 * 8                    # samples after a flush with low and peak forced off
+
+    def __init__(self, cfg, xc_power, pngc, sample_power):
         self.cfg = cfg
-        self.xc_power = xc_power
-        self.pair_power = xc_power.copy()
-        self.pair_power[1:] += xc_power[:-1]
+        self.xc_power = np.asarray(xc_power, dtype=float)
+        self.pair_power = self.xc_power.copy()
+        self.pair_power[1:] += self.xc_power[:-1]
         self.pngc = pngc
-        self.length = len(pngc)
+        self.length = len(self.xc_power)
         self.false_starts = 0
+        self.metrics(np.asarray(sample_power, dtype=float))
 
-    def candidate(self, position):
-        above = np.nonzero(self.pngc[position:] > self.cfg.low_threshold)[0]
-        if len(above) == 0:
-            return None
-        n_c = position + int(above[0])
-        stop = min(self.length, n_c + SCAN_LEN)
-        n_f = n_c + int(np.argmax(self.pngc[n_c:stop]))
+    def metrics(self, sample_power):
+        length = self.length
+        beats = (length + 7) // 8
+        padded_power = np.zeros(beats * 8)
+        padded_power[:length] = sample_power[:length]
+        padded_pair = np.zeros(beats * 8)
+        padded_pair[:length] = self.pair_power
+        energy = np.cumsum(padded_power.reshape(beats, 8).sum(axis=1))
+        pair_sum = np.cumsum(padded_pair.reshape(beats, 8).sum(axis=1))
+        window = energy.copy()
+        window[8:] -= energy[:-8]
+        mean_sum = pair_sum.copy()
+        mean_sum[8:] -= pair_sum[:-8]
+        beat_of = np.arange(length) // 8
+        scaled = self.pair_power * 1024.0
+        words = self.cfg.words
+        low_th = words["DET0"] & 0xFFFF
+        ver_th = (words["DET0"] >> 16) & 0xFFFF
+        floor = (words["DET1"] >> 16) & 0xFFFF
+        self.low = scaled > low_th * window[beat_of]
+        peak = (scaled > ver_th * window[beat_of]) & (scaled > floor * mean_sum[beat_of])
+        self.low[:self.SETTLE] = False
+        peak[:self.SETTLE] = False
+        hit = peak.copy()
+        hit[1:] |= peak[:-1]
+        hit[:-1] |= peak[1:]
+        count = np.zeros(length, dtype=np.int64)
+        for first in range(0, length, PERIOD):
+            last = min(length, first + PERIOD)
+            before = count[first - PERIOD:last - PERIOD] if first >= PERIOD else 0
+            count[first:last] = np.where(hit[first:last], np.minimum(before + 1, 63), 0)
+        self.count = count
+
+    def main_tone(self, n_f):
         if n_f > 0 and self.xc_power[n_f - 1] > self.xc_power[n_f]:
             return n_f - 1
         return n_f
 
-    def period_ok(self, centre):
-        lo, hi = centre - 1, centre + 2
-        if hi + PERIOD // 2 > self.length or lo - PERIOD // 2 < 0:
-            return False, centre
-        peak = lo + int(np.argmax(self.xc_power[lo:hi]))
-        window = self.pair_power[centre - PERIOD // 2:centre + PERIOD // 2]
-        ratio = self.pair_power[peak] / max(np.mean(window), 1e-12)
-        return (self.pngc[peak] > self.cfg.verify_threshold and ratio > self.cfg.peak_to_mean), peak
+    def best(self, first, stop):
+        """Eq. 8 choice on the largest P with low in [first, stop), or None."""
+        first, stop = max(first, 0), min(stop, self.length)
+        above = np.nonzero(self.low[first:stop])[0]
+        if len(above) == 0:
+            return None
+        index = first + above[int(np.argmax(self.pair_power[first + above]))]
+        return self.main_tone(int(index))
 
-    def best_in_period(self, centre):
-        lo = max(0, centre - PERIOD // 2)
-        hi = min(self.length, centre + PERIOD // 2)
-        best = lo + int(np.argmax(self.pngc[lo:hi]))
-        return best if self.pngc[best] > self.cfg.low_threshold else None
+    def scan(self, beat):
+        """Scan from a beat to the end of the eighth beat after it (eq. 7)."""
+        return self.best(8 * beat, 8 * beat + 72), 8 * beat + 71
+
+    def beside_peak(self, check):
+        """First-check count of 2 with a larger neighbour of the checked sample."""
+        left = self.xc_power[check - 1] if check > 0 else 0.0
+        right = self.xc_power[check + 1] if check + 1 < self.length else 0.0
+        return max(left, right) > self.xc_power[check]
 
     def verify_from(self, position, periods=None):
-        """First verified main tone at or after position, and the sample at which it verified."""
+        """First verified main tone at or after position, and the sample of the verifying check."""
         periods = self.cfg.k_v if periods is None else periods
-        n_m = self.candidate(position)
-        while n_m is not None:
-            failed = None
-            for period in range(1, periods + 1):
-                ok, _ = self.period_ok(n_m + PERIOD * period)
-                if not ok:
-                    failed = period
-                    break
-            if failed is None:
-                return n_m, n_m + PERIOD * periods
-            self.false_starts += 1
-            centre = n_m + PERIOD * failed
-            if centre + PERIOD >= self.length:
+        position = max(position, 0)
+        while True:
+            # SEARCH
+            above = np.nonzero(self.low[position:])[0]
+            if len(above) == 0:
                 return None, None
-            retry = self.best_in_period(centre)
-            if retry is not None and retry > n_m:
-                n_m = retry
-                if self.xc_power[n_m - 1] > self.xc_power[n_m]:
-                    n_m -= 1
-            else:
-                n_m = self.candidate(centre + PERIOD // 2)
-        return None, None
+            n_m, after = self.scan((position + int(above[0])) // 8)
+            first_check, rescanned, recurred = True, False, False
+
+            # CANDIDATE
+            while n_m is not None:
+                check = n_m + PERIOD * ((after - n_m) // PERIOD + 1)
+                if check >= self.length:
+                    return None, None
+                count = int(self.count[check])
+                if first_check and not rescanned and count < periods + 1 and \
+                        (count == 1 or (count == 2 and self.beside_peak(check))):
+                    n_m, after = self.scan(check // 8)
+                    rescanned = True
+                    continue
+                first_check = False
+                if count >= periods + 1:
+                    return n_m, check
+                if count == 0:
+                    if recurred:
+                        self.false_starts += 1
+                    beat = check // 8
+                    n_m = self.best(8 * (beat - 7), 8 * beat + 8)
+                    after = 8 * beat + 7
+                    first_check, rescanned, recurred = True, False, False
+                    continue
+                if count >= 2:
+                    recurred = True
+                after = check
+            position = after + 1
 
 
 # QUADRATIC REGRESSION TIMING (EQS. 9 TO 19)
@@ -240,7 +288,8 @@ class Receiver:
         samples = np.asarray(samples)
         self.valid_length = samples.shape[1] if valid_length is None else valid_length
         xc, xc_power, pngc = search_metrics(samples, self.golay.l_stf)
-        self.detectors = [Detector(self.cfg, xc_power[c], pngc[c]) for c in range(self.num_chains)]
+        power = np.abs(samples) ** 2
+        self.detectors = [Detector(self.cfg, xc_power[c], pngc[c], power[c]) for c in range(self.num_chains)]
         frames = []
         found = self.verify_all(start)
         while found is not None and (max_frames is None or len(frames) < max_frames):

@@ -62,7 +62,7 @@ def detection_rate(snr_db, trials, build="small"):
         first = boundary - layout.boundary
         xc, xc_power, pngc = agc_rx.search_metrics(stimulus.samples, cfg.golay_set().l_stf)
         for chain in range(num_chains):
-            detector = agc_rx.Detector(cfg, xc_power[chain], pngc[chain])
+            detector = agc_rx.Detector(cfg, xc_power[chain], pngc[chain], np.abs(stimulus.samples[chain]) ** 2)
             n_m, _ = detector.verify_from(max(agc_rx.PERIOD, first - 512))
             if n_m is not None and (n_m - (first + cfg.n_l - 1)) % cfg.n_l in (0, 1, cfg.n_l - 1) \
                     and n_m < boundary:
@@ -83,7 +83,7 @@ def false_starts(samples_count, seed=5, build="small"):
         samples = agc_channel.adc(noise, np.full(num_chains, 128.0))
         xc, xc_power, pngc = agc_rx.search_metrics(samples, cfg.golay_set().l_stf)
         for chain in range(num_chains):
-            detector = agc_rx.Detector(cfg, xc_power[chain], pngc[chain])
+            detector = agc_rx.Detector(cfg, xc_power[chain], pngc[chain], np.abs(samples[chain]) ** 2)
             position = agc_rx.PERIOD
             while True:
                 n_m, _ = detector.verify_from(position)

@@ -669,9 +669,12 @@ class Stimulus:
                 continue
             match = [r for r in results if r.boundary is not None and abs(r.boundary - plan["boundary"]) <= 2]
             if not match:
-                notes.append("frame %d: model found no frame at boundary %d" % (index, plan["boundary"]))
-                continue
+                raise ValueError("frame %d: the model finds no frame near boundary %d" % (index, plan["boundary"]))
             result = match[0]
+            if result.boundary != record["boundary"]:
+                notes.append("frame %d: boundary %d from the model, %d from the transmitter" % (
+                    index, result.boundary, record["boundary"]))
+                record["boundary"] = result.boundary
             for key, value in (("error", result.error), ("boundary", result.boundary),
                                ("nt", result.n_t), ("blocks", result.blocks)):
                 # The model receiver has no input conditioner, so it cannot see a dropout

@@ -126,6 +126,45 @@ def test_slips():
     check("resampler output count equals input count plus insertions minus deletions", ok)
 
 
+# DETECTOR RESCAN
+
+def test_rescan():
+    """An S_L copy one period and one sample ahead of a clean L-STF, found by a scan that a
+    weaker copy started in the beat before. The candidate's first check then sees a count of
+    2 beside the first L-STF peak, and the rescan must move it onto the L-STF phase."""
+    cfg = agc_config.Config()
+    rng = np.random.default_rng(41)
+    seq = cfg.golay_set().l_stf.astype(float)
+    first = 1000
+    peak = first + cfg.n_l - 1
+    spike = peak - agc_rx.PERIOD - 1
+    length = first + 64 * 40
+    signal = np.zeros(length, dtype=complex)
+    signal[first:first + 64 * 32] = np.tile(seq, 32)
+    signal[spike - 63:spike + 1] += 1.4 * seq
+    signal[spike - 76:spike - 12] += 0.5 * seq
+    noise = rng.standard_normal(length) + 1j * rng.standard_normal(length)
+    samples = np.round(80.0 * signal + 3.0 * noise)
+    xc, xc_power, pngc = agc_rx.search_metrics(samples[None, :], seq)
+    detector = agc_rx.Detector(cfg, xc_power[0], pngc[0], np.abs(samples) ** 2)
+
+    start = spike - 16
+    crossing = start + int(np.nonzero(detector.low[start:])[0][0])
+    candidate, after = detector.scan(crossing // 8)
+    check_at = candidate + agc_rx.PERIOD * ((after - candidate) // agc_rx.PERIOD + 1)
+    premise = candidate == spike and detector.count[check_at] == 2 and detector.beside_peak(check_at)
+    check("rescan case: the scan picks the copy and its first check lies beside the L-STF peak",
+          premise, "candidate %d, first check %d, count %d" % (candidate, check_at, detector.count[check_at]))
+
+    n_m, verified = detector.verify_from(start)
+    phase = (verified - peak) % agc_rx.PERIOD if verified is not None else -1
+    first_five = verified is not None and detector.count[verified] >= cfg.k_v + 1 \
+        and detector.count[verified - agc_rx.PERIOD] < cfg.k_v + 1
+    check("rescan moves the candidate onto the L-STF phase and verifies at its first count of K_V + 1",
+          n_m is not None and (n_m - peak) % agc_rx.PERIOD == 0 and phase == 0 and first_five,
+          "main tone %s verified at %s, first L-STF peak %d" % (n_m, verified, peak))
+
+
 # CLEAN FRAMES THROUGH THE DOUBLE-PRECISION RECEIVER
 
 def test_clean(build):
@@ -147,6 +186,7 @@ def main():
     test_cef()
     test_counted_rank()
     test_slips()
+    test_rescan()
     test_clean("small")
     test_clean("large")
     passed = sum(RESULTS)
