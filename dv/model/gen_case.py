@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import agc_channel  # noqa: E402
 import agc_config  # noqa: E402
 import agc_impair  # noqa: E402
+import agc_random  # noqa: E402
 import agc_rx  # noqa: E402
 import agc_tx  # noqa: E402
 
@@ -835,6 +836,14 @@ def adc_lines(samples, num_chains):
     return "".join(lines)
 
 
+def checked_stimulus(case, build):
+    """A built stimulus whose expectations the writer accepts, or ValueError."""
+    stimulus = Stimulus(case, build)
+    stimulus.build_stream()
+    stimulus.check_reservations(stimulus.expect())
+    return stimulus
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--case", required=True)
@@ -851,8 +860,14 @@ def main():
     if args.build not in case.get("builds", CASE_DEFAULTS["builds"]):
         print("FAIL case %s is not defined for the %s build" % (args.case, args.build))
         return 1
-    stimulus = Stimulus(case, args.build)
-    stimulus.build_stream()
+    if "random" in case:
+        case, stimulus = agc_random.expand(case, args.build, checked_stimulus)
+        os.makedirs(args.out, exist_ok=True)
+        with open(os.path.join(args.out, "case.json"), "w") as handle:
+            handle.write(json.dumps(case) + "\n")
+    else:
+        stimulus = Stimulus(case, args.build)
+        stimulus.build_stream()
     notes, errors, total = stimulus.write(args.out)
     for note in notes:
         print("model: %s" % note)
