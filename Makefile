@@ -29,10 +29,16 @@ test:
 	  --sim-template '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --sim-define '$(SIM_DEFINE)'
 
-measure:
-	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --jobs $(JOBS) --list dv/tests/measure.txt \
-	  --timeout 3600 --sim-template '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
+MEASURE_SIM := --sim-template '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --sim-define '$(SIM_DEFINE)'
+
+measure:
+	status=0; \
+	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --jobs $(JOBS) --list dv/tests/measure.txt \
+	  --timeout 3600 $(MEASURE_SIM) || status=1; \
+	python3 dv/model/agc_measure.py --build $(BUILD) --what detect $(MEASURE_SIM) || status=1; \
+	python3 dv/model/agc_measure.py --build $(BUILD) --what false $(MEASURE_SIM) || status=1; \
+	exit $$status
 
 unit-%:
 	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --only $* \

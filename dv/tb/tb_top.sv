@@ -39,6 +39,7 @@ module tb_top #(
   int     meta_check_counters  = 0;
   int     meta_min_dropped     = 0;
   int     meta_reset_in_record = 0;
+  int     meta_measure         = 0;
   int     stall_limit          = 20000;
   int     drain_cycles         = 2000;
   string  name;
@@ -314,6 +315,7 @@ module tb_top #(
         "check_counters":   meta_check_counters = value;
         "min_writes_dropped": meta_min_dropped = value;
         "reset_in_record":  meta_reset_in_record = value;
+        "measure":          meta_measure      = value;
         default: begin
           if ($sscanf(key, "llr_beats_s%d", stream) == 1 && stream >= 0 && stream < NUM_STREAMS)
             meta_llr_beats[stream] = value;
@@ -385,7 +387,7 @@ module tb_top #(
       mid_reset_done <= 1'b1;
   end
 
-  assign compare = meta_reset_beat < 0 || mid_reset_done;
+  assign compare = !meta_measure && (meta_reset_beat < 0 || mid_reset_done);
 
   // NOTHING MOVES IN RESET
   always @(posedge clk) begin
@@ -529,6 +531,34 @@ module tb_top #(
     $fclose(fd);
   endtask
 
+  // RECORD LOG
+  // A measuring run compares nothing and logs every record as one hex line to records.txt.
+  int                    record_log;
+  int                    record_beat;
+  logic [`AGC_REC_W-1:0] record_bits;
+
+  initial begin
+    record_log  = 0;
+    record_beat = 0;
+  end
+
+  always @(posedge clk) begin
+    if (in_reset || !meta_measure) begin
+      record_beat = 0;
+    end else if (status_tvalid === 1'b1 && status_tready === 1'b1) begin
+      record_bits[64*record_beat +: 64] = status_tdata;
+      if (status_tlast === 1'b1 || record_beat == `AGC_REC_BEATS - 1) begin
+        if (record_log == 0)
+          record_log = $fopen(case_path("records.txt"), "w");
+        $fdisplay(record_log, "%h", record_bits);
+        $fflush(record_log);
+        record_beat = 0;
+      end else begin
+        record_beat++;
+      end
+    end
+  end
+
   // RESET PREMISES
   // A case that resets inside a status record or an AXI4-Lite write fails when the reset
   // missed its target, so a later change of timing cannot turn it into a plain reset case.
@@ -610,6 +640,8 @@ module tb_top #(
 
   function automatic logic outputs_complete();
     logic complete = status_records >= meta_records;
+    if (meta_measure)
+      return 1'b1;
     for (int s = 0; s < NUM_STREAMS; s++)
       if (llr_beats[s] < meta_llr_beats[s])
         complete = 1'b0;
@@ -630,6 +662,10 @@ module tb_top #(
 
     errors_total = 0;
     bits_total   = 0;
+    if (meta_measure) begin
+      check_premises();
+      return;
+    end
     for (int s = 0; s < NUM_STREAMS; s++) begin
       errors_total += llr_bit_errors[s];
       bits_total   += llr_bits[s];
