@@ -36,7 +36,8 @@ def read_records(path):
             if not line:
                 continue
             value = int(line, 16)
-            records.append({"boundary": record_field(value, 95, 64), "error": record_field(value, 103, 96),
+            records.append({"start": record_field(value, 63, 32), "boundary": record_field(value, 95, 64),
+                            "error": record_field(value, 103, 96),
                             "det_mask": record_field(value, 115, 112), "stf_mask": record_field(value, 119, 116)})
     return records
 
@@ -145,6 +146,11 @@ def detection(args):
     result = simulate(args, out_dir)
     records = read_records(os.path.join(ROOT, out_dir, "records.txt"))
 
+    # A frame counts as detected per stream when a record carries its boundary and the
+    # stream's STF bit. Frames started inside their L-STF are counted as well, for contrast.
+    started = sum(1 for plan in stimulus.planned
+                  if any(plan["first"] <= record["start"] < plan["boundary"] for record in records))
+    codes = {}
     found = 0
     chains = np.zeros(stimulus.num_chains, dtype=int)
     streams = np.zeros(stimulus.num_streams, dtype=int)
@@ -157,10 +163,15 @@ def detection(args):
                 chains += [(record["det_mask"] >> chain) & 1 for chain in range(stimulus.num_chains)]
                 streams += [(record["stf_mask"] >> stream) & 1 for stream in range(stimulus.num_streams)]
                 break
+    for index, record in enumerate(records):
+        if index not in used:
+            codes[record["error"]] = codes.get(record["error"], 0) + 1
     trials = len(stimulus.planned)
-    lines = ["frames %d" % trials, "records %d" % len(records), "frames_found %d" % found,
+    lines = ["frames %d" % trials, "records %d" % len(records), "started_in_lstf %d" % started,
+             "frames_found %d" % found,
              "records_elsewhere %d" % (len(records) - len(used)),
              "started_counter %s" % result.get("cnt_0", "missing")]
+    lines += ["records_elsewhere_error%d %d" % (code, count) for code, count in sorted(codes.items())]
     lines += ["detect_chain%d %d" % (chain, count) for chain, count in enumerate(chains)]
     lines += ["stf_stream%d %d" % (stream, count) for stream, count in enumerate(streams)]
     worst = int(min(found, streams.min()))

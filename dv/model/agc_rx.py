@@ -354,7 +354,9 @@ class Receiver:
                 main_tones.append(n_m)
         accumulated = 0.0 + 0.0j
         boundary = None
-        for period in range(1, cfg.r_l + cfg.r_x + 1):
+        # Periods are counted from the start index, which lies K_V periods after the main tone
+        last_period = (start - n_m) // PERIOD + cfg.r_l + cfg.r_x
+        for period in range(1, last_period + 1):
             product = 0.0 + 0.0j
             for chain in range(self.num_chains):
                 if not result.det_mask >> chain & 1:
@@ -363,13 +365,17 @@ class Receiver:
                 if index >= length:
                     break
                 product += np.conj(xc[chain, index - PERIOD]) * xc[chain, index]
-            if period > 1 and np.real(product * np.conj(accumulated)) < 0:
+            # A boundary counts only where the reference chain had its peak, because a period
+            # without it gives a test of random sign. A rejected one leaves the search running.
+            reference = main_tones[first] + PERIOD * period
+            peak_seen = reference < length and self.detectors[first].count[reference] > 0
+            if period > 1 and np.real(product * np.conj(accumulated)) < 0 and peak_seen:
                 boundary = n_m + PERIOD * period
                 break
             accumulated += product
         if boundary is None:
             result.error = ERR_NO_BOUNDARY
-            result.end = n_m + PERIOD * (cfg.r_l + cfg.r_x + 1)
+            result.end = n_m + PERIOD * (last_period + 1)
             return result
         if result.det_mask != (1 << self.num_chains) - 1:
             result.warn(WARN_CHAIN_MISSING)
