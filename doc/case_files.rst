@@ -19,6 +19,14 @@ llr_s<k>.hex        expected LLR beats of stream ``k``: ``{tlast, tuser, hard[63
 status.txt          one line per expected record: ``frame error det_mask boundary nt blocks
                     warn_mask warn_value cfo cfo_tol``; ``cfo_tol < 0`` skips the CFO check
 frames.txt          one line per transmitted frame: ``first_beat last_cef_beat``
+gain.txt            with ``check_gain``, one line per possible gain request: ``line chain step
+                    certain``, where ``line`` is the ADC line of the window's last beat and
+                    ``certain`` is 1 when the request must come
+counters.txt        with ``check_counters``, one line per event counter: ``index value``,
+                    ``value < 0`` skips the counter
+case.json           a random case as drawn from its seed, in the form of ``cases.json``
+records.txt         written by the testbench in a measuring run: one record per line, 448
+                    bits in hex
 result.txt          written by the testbench: ``key value`` lines of what it measured
 ==================  ==========================================================================
 
@@ -45,6 +53,12 @@ reset_beat          ADC cycle at which ``rst_n`` is pulled low for ``reset_len``
                     and sample 0 after it is line ``reset_beat + reset_len + 1``
 max_cycles          watchdog limit in clock cycles after the last ADC beat
 seed                seed of the sinks' random ready signals
+check_gain          1: compare the gain requests with ``gain.txt``
+check_counters      1: compare the event counters read at the end with ``counters.txt``
+min_writes_dropped  the mid-run reset must abandon at least this many AXI4-Lite writes
+reset_in_record     1: the mid-run reset must fall after the first and before the last beat
+                    of a status record
+measure             1: compare nothing and log the records (measuring run)
 ==================  ==========================================================================
 
 The first-LLR latency in ``result.txt`` counts cycles from the ADC cycle of

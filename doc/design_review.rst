@@ -81,8 +81,9 @@ First review
      - Pending and active sets switched by APPLY or RUN rising, a per-frame snapshot,
        back-end fields carried in the frame descriptor, ``S_L`` reloaded only with no
        candidate pending.
-     - ``back_to_back_mod_change``; ``regs`` unit test for the pending and active sets.
-       A Golay vector rewritten in mid-frame has no test yet
+     - ``back_to_back_mod_change``; ``golay_rewrite_mid_frame`` (``GOLAY_L``, CEF and
+       mate rewritten with APPLY in frame 1's data, frame 2 sent with them); ``regs``
+       unit test for the pending and active sets
    * - DR-8
      - The transmitter stops in the last block, so only the final GI is missing and
        the frame ends clean with noise LLRs.

@@ -25,6 +25,10 @@ file                     content
 ``agc_channel.py``       sparse MIMO channel, fractional timing, CFO, SCO, AWGN, ADC
 ``agc_rx.py``            double-precision receiver (detection to LLRs)
 ``gen_case.py``          case folders for the testbench
+``agc_impair.py``        tones, gain steps, input conditioner (clips, dropouts, windowed
+                         power and gain requests, beat-exact)
+``agc_random.py``        random case draws from a seed
+``agc_measure.py``       detection and false starts measured on the RTL
 ``agc_stats.py``         BER curves, detection rate and false starts at model level
 ``selftest.py``          the model's own invariants
 =======================  ==============================================================
@@ -63,6 +67,13 @@ diagonal CIR (``"echo": [lag, dB]``, relative to the main tap, before the CIR is
 normalized), and a frame can start a given number of chips after the previous frame's
 first chip (``start_after``) so that two transmissions overlap. Register writes set every
 configuration word that differs from its reset value and then RUN, all at beat 0.
+
+A case can impair the stream (``impair``) with a tone, a gain step or an ADC dropout,
+each placed at an absolute sample or at a field of a frame. A tone is given by its ISR
+(``spec.rst``). When it is present from the first sample, the ADC scale is set for
+signal, tone and noise together, as the gain control would have settled. A gain step
+scales signal and noise until the next step, so a large one clips the ADC. A dropout
+sets the ADC samples to zero.
 Writes between frames go 64 beats before the next frame, followed by CTRL with RUN and
 APPLY.
 
@@ -73,7 +84,9 @@ Expectations come from the transmitted frames and the rules of the specification
 never from the RTL.
 
 - The boundary index is the sample index of the last L-STF chip on the main path,
-  counted from the first beat accepted after reset.
+  counted from the first beat accepted after reset. It is taken from the model's
+  receiver, and the case writer refuses a case whose frame the model does not find
+  within two samples of the transmitted boundary.
 - ``n_t`` follows eq. 24 in the channel estimator's form ``P_n r_p > 256 P_m``
   applied to the true diagonal taps. It is 0 unless a case places a precursor that
   passes.
@@ -97,6 +110,22 @@ never from the RTL.
   its CEF ends with ``INPUT`` about 75 cycles before the CEF power check could give
   ``NO_CEF``. A frame cut in its data ends with ``INPUT`` only when more than about
   520 samples of the frame remain after the cut.
+- The saturation rule of the input conditioner runs beside the dropout rule, on the
+  raw samples with the clip level, clip count and power window of the case. A
+  saturation event inside a frame ends it like a dropout, with ``INPUT``.
+- Gain requests follow the windowed power, coarse logarithm and hold rule of the input
+  conditioner note. ``frame_active`` is taken as high from the frame's verification to
+  the end of its last sample. A window that ends within 1024 samples of a frame's start,
+  within 4096 samples after its end, or anywhere in an aborted frame may or may not
+  raise its request, and so may the windows after it until one whose decision does not
+  depend on its predecessor. Such requests are allowed but not required.
+- The clip and dropout counters, the frame counters (``STARTED``, ``COMPLETED``, every
+  ``ABORTED`` code) and ``PREEMPT`` are fixed by the expected records and events.
+  ``FALSE_START``, ``SLIP``, ``MISSED_DET``, ``WARN`` and ``DROPPED_CYCLE`` are not
+  compared. The testbench's ADC stops presenting after the last line, and every cycle
+  from then on counts as a dropped cycle.
+- A final GI cut after ``k`` of its 64 chips is expected as missed. Because it counts as
+  missed below half its correlation gain, cases keep ``k`` at 24 or below.
 - An L-STF cut short never reaches its boundary. The frame ends with ``NO_BOUNDARY``
   after ``R_L + R_X`` periods, with ``INPUT`` if the silence becomes a dropout first,
   or with ``PREEMPTED`` when an overlapping preamble has recurred ``K_P`` times after
@@ -167,7 +196,7 @@ LLR beat and record has arrived, then for 2000 more cycles (``+drain_cycles``) t
 extra output.
 
 Every random ready signal and AXI4-Lite delay comes from a xorshift generator per port,
-seeded from ``seed`` of ``meta.txt``. The simulator's own generator is not used, so a
+seeded from ``seed`` of ``meta.txt`` at the first edge with ``enable`` high. The simulator's own generator is not used, so a
 case gives the same handshake pattern in every simulator and a failure in one can be
 replayed in the other.
 
@@ -185,7 +214,16 @@ The checks are:
   index;
 - a record is 7 beats with TLAST on beat 6 only and no gap while ``tready`` is high,
   and its reserved bits and the fields of missing chains and streams are zero;
-- the counts of LLR beats and records equal those of ``meta.txt``, with nothing extra.
+- the counts of LLR beats and records equal those of ``meta.txt``, with nothing extra;
+- with ``check_gain``, every gain request matches a line of ``gain.txt`` on its chain,
+  the ADC line accepted nine cycles before it and its step, and every certain line is
+  met (a window that closes in the last nine lines is not required);
+- after the drain, the 24 event counters are read over AXI4-Lite and written to
+  ``result.txt``, and with ``check_counters`` every value that ``counters.txt`` fixes
+  must match;
+- a case can require its reset to fall inside a status record (``reset_in_record``) or
+  to abandon at least a number of AXI4-Lite writes (``min_writes_dropped``), so that a
+  change of timing cannot quietly turn it into a plain reset case.
 
 A run fails when the output is not complete ``max_cycles`` after the last ADC line, or
 when no LLR beat or record moves for 20000 cycles (``+stall_limit``) while output is
@@ -201,6 +239,10 @@ FRAME0's reset value and a read of ID at once, and all three handshakes must com
 in that cycle. It then reads FRAME0 back. The same access follows the initial reset.
 Output accepted before the reset is counted as ignored, and comparison starts again at
 beat 0 and record 0.
+
+In a measuring run (``measure 1``) nothing is compared. The run ends ``drain_cycles``
+after the last ADC line, the protocol checks and the counter read-back still run, and
+every record is written as one hex line to ``records.txt``.
 
 The first-LLR latency of a frame is counted from the cycle in which ADC line
 ``last_cef_beat`` is presented to the cycle in which the first LLR beat of the frame is
@@ -247,7 +289,18 @@ Model self-test
 - the slip log of the resampler model gives output count = input count + insertions -
   deletions from -60 to +60 ppm;
 - the double-precision receiver decodes clean QPSK, 16-QAM and 64-QAM frames in both
-  builds with no bit error and the expected boundary, ``n_t`` and CFO.
+  builds with no bit error and the expected boundary, ``n_t`` and CFO;
+- the detector's rescan: an ``S_L`` copy one period and one sample ahead of an L-STF,
+  found by a scan that a weaker copy started a beat earlier, is first checked with a
+  count of 2 beside the L-STF peak, and the candidate moves onto the L-STF phase and
+  verifies at its first count of ``K_V + 1``.
+
+The model's detector follows the detector note: beat-wide power windows, one
+recurrence counter per phase, the scan with the main-tone choice, the rescan at a first
+check and the re-arm after a failed check. Its sample power is that of the raw ADC
+samples, without DC removal. As in the sequencer note, the receiver takes a boundary
+only in a period where the reference chain had its peak, and counts the
+``R_L + R_X`` periods of the boundary search from the start index.
 
 Model-level measurements
 ------------------------
@@ -267,8 +320,56 @@ false starts per 10^7 samples  ``--what false``   0 per chain (305666 candidates
                                                   released)
 =============================  =================  =====================================
 
+The detection and false-start rows were measured with the model's earlier detector,
+before it gained the rescan and the beat-wide windows of the detector note.
+
 The RTL runs the ``noise_only`` case (10^6 samples per chain) and must produce no
 record and no LLR beat.
+
+Detection and false starts on the RTL
+-------------------------------------
+
+``make measure`` runs ``agc_measure.py``, which writes its case folders to
+``build/<build>/measure/`` and runs the testbench in its measuring mode.
+
+- Detection: 300 QPSK frames of one block at -5 dB SNR, 3000 noise samples apart, each
+  with a CFO drawn from -9 to +9 MHz and an integer delay of 0 to 7 samples. A frame is
+  detected when a record carries its boundary within two samples. The rate per chain
+  comes from ``DET_MASK`` and the rate per stream from ``STF_MASK`` of those records.
+  The reported rate is the lowest over frames and streams, with its one-sided 95 %
+  Clopper-Pearson lower bound. With no miss in 300 frames that bound is 99.0 %. The run
+  fails below 99 %.
+- False starts: 3x10^7 noise samples per chain, in six runs of 5x10^6 that each start
+  from reset. ``STARTED`` (frames started on noise) and ``FALSE_START`` (recurring
+  candidates released) are read over AXI4-Lite at the end of every run and added up.
+  With no start in 3x10^7 samples, the one-sided 95 % upper bound of the rate is one
+  per 10^7. The run fails when the rate is above one per 10^7 or a started frame left
+  no record.
+
+Random regression
+-----------------
+
+A case entry with ``random`` (``seed``, ``max_frames``, ``max_blocks``) is drawn by
+``agc_random.py`` when the case is generated. Every frame gets a modulation, a block
+count, a CFO within +-8.8 MHz, an integer delay of 0 to 7, an SNR high enough for the
+modulation to decode without error (18, 26 and 32 dB up to 40 dB), and a gap from 64 to
+3000 samples. About one frame in seven is cut in its final GI or last block, and one in
+nine is preempted in its data by the next frame. The LLR sink is ready in 88 to 100 %
+of cycles at random, or stalled for up to 128 of every 1024 cycles, and the status sink
+is ready in 88 to 100 % of cycles. A case with a cut or a preemption compares its hard
+decisions statistically. Gain requests and counters are checked as in the bad-input
+cases.
+
+Every draw also takes an SCO within +-60 ppm and a fractional timing per chain, but
+renders them only when ``RESAMPLER`` in ``agc_random.py`` is set, because the RTL has no
+resampler yet. Until then the random cases write ``SCO_K = 0``. Setting the switch
+changes no other draw of a seed.
+
+A draw that the case writer refuses (an abort too close to a block end) moves to the
+next draw of the same seed. The expanded case is written to ``case.json`` in the case
+folder, so a failing seed can be copied into ``cases.json`` as a directed case. CI runs
+``random_1`` to ``random_3`` (up to two frames of four blocks), and ``make measure``
+runs ``random_long_101`` to ``random_long_120`` (two to four frames of up to 32 blocks).
 
 Test plan
 ---------
@@ -423,6 +524,70 @@ requirement or the design review row (``design_review.rst``).
        at 0.5 dB less
      - implementation-loss target
      - small
+   * - ``tone_isr_m20_qam16``, ``tone_isr_m10_qpsk``
+     - a tone from the first sample at -20 dB (16-QAM) and -10 dB (QPSK) against the
+       signal: decoded exactly, gain requests and counters
+     - narrowband interferer, ``spec.rst``
+     - both
+   * - ``tone_isr_p20_idle``, ``tone_isr_p30_idle``
+     - a tone at +20 and +30 dB from the first sample: no record, no output, no frame
+       started
+     - narrowband interferer, ``spec.rst``
+     - both
+   * - ``tone_mid_frame_m10``, ``tone_mid_frame_p20``
+     - a tone starting in the data at -10 dB (decoded exactly) and at +20 dB (it clips
+       the ADC, ``INPUT`` with the blocks before the saturation event and a terminator)
+     - narrowband interferer, saturated ADC
+     - both
+   * - ``saturate_idle``
+     - the ADC clipped at full scale for 8900 samples before a frame: saturation events
+       counted, gain requests of -16 dB every other window, the frame decodes after
+     - saturated ADC
+     - both
+   * - ``saturate_frame``
+     - the gain rises 20 dB in block 1: saturation event, ``INPUT`` with one block and a
+       terminator
+     - saturated ADC
+     - both
+   * - ``dropout_data``
+     - ``T_drop = 8``, ADC at zero from block 2 for 1500 samples: ``INPUT`` with two
+       blocks and a terminator
+     - dropout in mid-frame
+     - both
+   * - ``level_step``
+     - the idle level steps by +18, +40 and -40 dB: every gain request and its step
+       against the model
+     - level step, gain requests
+     - both
+   * - ``golay_rewrite_mid_frame``
+     - ``GOLAY_L``, ``GOLAY_CEF`` and ``GOLAY_MATE`` rewritten with APPLY in block 2 of
+       frame 1: frame 1 decodes with its snapshot, frame 2 with the new vectors
+     - DR-7
+     - both
+   * - ``reset_lstf``, ``reset_cef``, ``reset_data``
+     - reset in the L-STF (the rest of the L-STF is found again and the frame decodes),
+       in the CEF and in the data, then an access in the first cycle after reset and a
+       clean frame
+     - reset under traffic, access after reset
+     - both
+   * - ``reset_axil_write``
+     - reset while an AXI4-Lite write of FRAME0 is in flight (required), then the access
+       after reset and a clean frame with the rewritten set
+     - reset during a write
+     - both
+   * - ``reset_status_record``
+     - status sink ready 1 % of cycles, reset while a record is half sent (required),
+       then a clean frame
+     - reset in a status record
+     - both
+   * - ``random_1`` to ``random_3``
+     - seeded random frames, see above
+     - regression
+     - both
+   * - ``random_long_101`` to ``random_long_120``
+     - as above with longer frames (measuring runs outside CI)
+     - regression
+     - both
 
 The model-level measurements above (``agc_stats.py``) are measuring runs outside CI
 as well.
@@ -434,8 +599,11 @@ Not covered yet
   integer timing and has no resampler yet),
 - implementation loss with SCO and fractional timing, and BER cases for the large
   build,
-- narrowband interferer, saturated ADC, and a dropout inside the data field,
-- a write in flight when reset is asserted (covered by the register unit test only).
+- a tone between -10 and +20 dB, whose outcome the specification leaves open,
+- clipping that starts before a frame and lasts into it, because whether the clipped
+  L-STF verifies before the first saturation event is not fixed,
+- gain requests and counters across a reset (the reset cases check neither),
+- random cases with SCO and fractional timing, until ``RESAMPLER`` is set.
 
 Coverage and formal
 -------------------
