@@ -18,12 +18,13 @@ llr_s<k>.hex        expected LLR beats of stream ``k``: ``{tlast, tuser, hard[63
                     ``hard[i]`` is the expected hard decision (sign bit) of slot ``i``
 status.txt          one line per expected record: ``frame error det_mask boundary nt blocks
                     warn_mask warn_value cfo cfo_tol``; ``cfo_tol < 0`` skips the CFO check
+fields.txt          one line per expected record with the remaining fields (below)
+counters.txt        expected event counters, IRQ_STATUS and STATUS at the end of the case
+                    (below)
 frames.txt          one line per transmitted frame: ``first_beat last_cef_beat``
 gain.txt            with ``check_gain``, one line per possible gain request: ``line chain step
                     certain``, where ``line`` is the ADC line of the window's last beat and
                     ``certain`` is 1 when the request must come
-counters.txt        with ``check_counters``, one line per event counter: ``index value``,
-                    ``value < 0`` skips the counter
 case.json           a random case as drawn from its seed, in the form of ``cases.json``
 records.txt         written by the testbench in a measuring run: one record per line, 448
                     bits in hex
@@ -53,8 +54,9 @@ reset_beat          ADC cycle at which ``rst_n`` is pulled low for ``reset_len``
                     and sample 0 after it is line ``reset_beat + reset_len + 1``
 max_cycles          watchdog limit in clock cycles after the last ADC beat
 seed                seed of the sinks' random ready signals
+axil_gap            longest random AXI4-Lite delay in cycles (3 unless a case sets it)
+min_irq_collisions  IRQ_STATUS clears that must meet a record push of the same bit
 check_gain          1: compare the gain requests with ``gain.txt``
-check_counters      1: compare the event counters read at the end with ``counters.txt``
 min_writes_dropped  the mid-run reset must abandon at least this many AXI4-Lite writes
 reset_in_record     1: the mid-run reset must fall after the first and before the last beat
                     of a status record
@@ -64,3 +66,39 @@ measure             1: compare nothing and log the records (measuring run)
 The first-LLR latency in ``result.txt`` counts cycles from the ADC cycle of
 ``last_cef_beat`` to the first cycle in which the frame's first LLR beat of stream 0 is
 presented (``tvalid`` high), whatever the sink's ``tready``.
+
+Record fields
+-------------
+
+Line ``n`` of ``fields.txt`` belongs to line ``n`` of ``status.txt`` and holds 29
+numbers in this order. A negative tolerance or flag skips the field, which the
+generator does for fields the frame never reached.
+
+==================================  ===================================================
+numbers                             meaning
+==================================  ===================================================
+``start_low start_high``            range of ``START_IDX``
+``stf_mask``                        expected ``STF_MASK``, -1 to skip
+``tone_tol``                        tolerance of every ``MAIN_TONE`` entry around 0
+``frac0 .. frac3 frac_tol``         ``FRAC_TIMING`` per chain, 2^-12 sample
+``coarse coarse_tol``               ``CFO_COARSE``, compared modulo 2^24
+``sco_k sco sco_tol sco_rel``       the frame's ``SCO_K``, expected ``SCO`` and its
+                                    tolerance, and 1 when ``SCO`` must equal
+                                    ``sat16((CFO_FINE * SCO_K) >> 20)`` of the same
+                                    record
+``snr_check snr_low0..3             1 to check ``SNR``, with the lowest and highest
+snr_high0..3``                      Q8.8 value per stream
+``missed_low missed_high``          range of ``MISSED_GI``
+``slip_ins slip_del slip_tol``      ``SLIP_INS`` and ``SLIP_DEL`` and their tolerance
+==================================  ===================================================
+
+Counters
+--------
+
+``counters.txt`` has one ``cnt k low high`` line for each of the 24 event counters,
+then ``irq_status value mask`` and ``status value mask``. The testbench reads every
+counter, IRQ_STATUS and STATUS once all output has drained and checks
+``low <= CNT k <= high`` and ``(read & mask) == (value & mask)``. For ``DROPPED_CYCLE``
+the testbench adds its own count of the cycles out of reset in which a chain was not
+valid, up to the AR handshake of that read, and lowers ``low`` by 8 cycles for the path
+from the port to the counter.

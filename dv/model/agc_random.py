@@ -56,6 +56,13 @@ def draw_case(entry, attempt=0):
     count = int(rng.integers(settings.get("min_frames", 1), settings.get("max_frames", 3) + 1))
     frames = [draw_frame(rng, index, settings.get("max_blocks", 8)) for index in range(count)]
 
+    # The noise level of a case is set by its first frame, so every frame gets one SNR that
+    # suits its highest modulation
+    low = max(SNR_RANGE[frame["modulation"]][0] for frame in frames)
+    snr_db = round(float(rng.uniform(low, 40.0)), 1)
+    for frame in frames:
+        frame["snr_db"] = snr_db
+
     # A preemption needs a following frame to preempt with
     if "preempt_at" in frames[-1]:
         del frames[-1]["preempt_at"]

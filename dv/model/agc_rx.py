@@ -52,6 +52,8 @@ class FrameResult:
         self.block_last_sample = []
         self.last_gi_missed = False
         self.gi_error_ratio = None
+        self.gi_error_blocks = np.zeros((0, 0))        # block, stream
+        self.gi_gain_blocks = np.zeros((0, 0))
 
     def warn(self, bit):
         self.warnings |= 1 << bit
@@ -87,6 +89,7 @@ class Detector:
         self.pngc = pngc
         self.length = len(self.xc_power)
         self.false_starts = 0
+        self.recurred_failures = 0              # failed after recurring at least once
         self.metrics(np.asarray(sample_power, dtype=float))
 
     def metrics(self, sample_power):
@@ -173,8 +176,9 @@ class Detector:
                 if count >= periods + 1:
                     return n_m, check
                 if count == 0:
+                    self.false_starts += 1
                     if recurred:
-                        self.false_starts += 1
+                        self.recurred_failures += 1
                     beat = check // 8
                     n_m = self.best(8 * (beat - 7), 8 * beat + 8)
                     after = 8 * beat + 7
@@ -356,23 +360,30 @@ class Receiver:
         boundary = None
         # Periods are counted from the start index, which lies K_V periods after the main tone
         last_period = (start - n_m) // PERIOD + cfg.r_l + cfg.r_x
+        terms = 0
         for period in range(1, last_period + 1):
             product = 0.0 + 0.0j
+            added = 0
             for chain in range(self.num_chains):
                 if not result.det_mask >> chain & 1:
                     continue
                 index = main_tones[chain] + PERIOD * period
                 if index >= length:
                     break
+                # A chain reports from its verification on, and its AC needs two reports
+                if found[chain][1] is None or index - PERIOD < found[chain][1]:
+                    continue
                 product += np.conj(xc[chain, index - PERIOD]) * xc[chain, index]
+                added += 1
             # A boundary counts only where the reference chain had its peak, because a period
             # without it gives a test of random sign. A rejected one leaves the search running.
             reference = main_tones[first] + PERIOD * period
             peak_seen = reference < length and self.detectors[first].count[reference] > 0
-            if period > 1 and np.real(product * np.conj(accumulated)) < 0 and peak_seen:
+            if terms and added and np.real(product * np.conj(accumulated)) < 0 and peak_seen:
                 boundary = n_m + PERIOD * period
                 break
             accumulated += product
+            terms += added
         if boundary is None:
             result.error = ERR_NO_BOUNDARY
             result.end = n_m + PERIOD * (last_period + 1)
@@ -524,7 +535,7 @@ class Receiver:
         theta = np.zeros(self.num_streams)
         error_var = (1.0 - beta) / beta
         bits_per_axis = cfg.bits_per_axis
-        hard, llrs, gi_errors = [], [], []
+        hard, llrs, gi_errors, gi_gains = [], [], [], []
         missed_run = 0
         self.phase_shift = cfg.phase_gain if self.phase_gain is None else self.phase_gain
         result.block_last_sample = []
@@ -551,6 +562,7 @@ class Receiver:
             guard = symbols[:, agc_tx.DATA_LEN:] * np.exp(1j * theta)[:, None]
             gain = guard @ gi / len(gi)
             found = np.abs(gain) >= self.gi_threshold
+            gi_gains.append(np.abs(gain))
             result.last_gi_missed = not np.all(found)
             if result.last_gi_missed:
                 result.missed_gi += 1
@@ -567,6 +579,8 @@ class Receiver:
         if result.blocks == cfg.n_b and result.last_gi_missed:
             result.warn(WARN_TRUNCATED)
         if gi_errors:
+            result.gi_error_blocks = np.array(gi_errors)
+            result.gi_gain_blocks = np.array(gi_gains)
             result.snr_db = -10.0 * np.log10(np.mean(gi_errors, axis=0))
 
             # Mean GI error over the variance predicted from the bias, the GI_ERROR rule

@@ -12,6 +12,7 @@ module agc_axil_bfm #(
     input  logic                     in_reset,      // the last edge sampled rst_n low
     input  logic                     enable,
     input  int                       seed,
+    input  int                       gap_max,       // longest random delay in cycles
     input  int                       writes,        // lines in axil.hex
     input  int                       line,          // ADC line presented this cycle
 
@@ -35,14 +36,15 @@ module agc_axil_bfm #(
     input  logic                     rvalid,
     output logic                     rready,
 
+    input  logic                     final_reads,   // read the counters once every write is done
+    output logic                     final_done,
+    output logic [31:0]              final_values [`AGC_CNT_NUM + 2],   // counters, IRQ_STATUS, STATUS
+
     output logic                     setup_done,    // beat 0 writes and read-back finished
     output int                       writes_done,
     output int                       writes_dropped,
     output int                       reads_done,
-    output int                       first_accesses,    // accesses made in a first cycle after reset
-    input  logic                     dump_request,      // read every event counter once
-    output logic                     dump_done,
-    output logic [31:0]              counters [`AGC_CNT_NUM]
+    output int                       first_accesses     // accesses made in a first cycle after reset
 );
   import agc_tb_pkg::*;
 
@@ -84,14 +86,14 @@ module agc_axil_bfm #(
     int  aw_delay, w_delay, b_delay;
     bit  aw_done, w_done;
 
-    aw_delay = draw(0, 3);
-    w_delay  = draw(0, 3);
+    aw_delay = draw(0, gap_max);
+    w_delay  = draw(0, gap_max);
     case (draw(0, 2))
       0: w_delay = aw_delay;
       1: w_delay = aw_delay + 1 + w_delay;
       default: aw_delay = w_delay + 1 + aw_delay;
     endcase
-    b_delay = draw(0, 2);
+    b_delay = draw(0, gap_max < 2 ? gap_max : 2);
     aw_done = 1'b0;
     w_done  = 1'b0;
     resp    = 2'b11;
@@ -276,20 +278,25 @@ module agc_axil_bfm #(
     axil_check(FRAME0_ADDR, `AGC_DEF_FRAME0, 0);
   endtask
 
-  // COUNTER READ-BACK
-  task automatic read_counters();
+  // END-OF-CASE READS
+  task automatic read_final();
     logic [31:0] data;
     logic [1:0]  resp;
+    logic [`AGC_AXIL_AW-1:0] addr;
 
-    for (int k = 0; k < `AGC_CNT_NUM; k++) begin
-      axil_read(`AGC_AXIL_AW'(`AGC_REG_CNT_BASE + 4 * k), draw(0, 2), data, resp);
+    for (int k = 0; k < `AGC_CNT_NUM + 2; k++) begin
+      if (k < `AGC_CNT_NUM)
+        addr = `AGC_AXIL_AW'(`AGC_REG_CNT_BASE + 4 * k);
+      else
+        addr = k == `AGC_CNT_NUM ? `AGC_REG_IRQ_STATUS : `AGC_REG_STATUS;
+      axil_read(addr, draw(0, 2), data, resp);
       if (aborted)
         return;
       if (resp !== 2'b00)
-        tb_error("axil", $sformatf("read of counter %0d answered %b", k, resp));
-      counters[k] = data;
+        tb_error("axil", $sformatf("read of %h answered %b", addr, resp));
+      final_values[k] = data;
     end
-    dump_done <= 1'b1;
+    final_done <= 1'b1;
   endtask
 
   function automatic logic queue_due();
@@ -339,14 +346,14 @@ module agc_axil_bfm #(
     arvalid           = 1'b0;
     rready            = 1'b0;
     setup_done        = 1'b0;
+    final_done        = 1'b0;
+    foreach (final_values[k])
+      final_values[k] = '0;
     writes_done       = 0;
     writes_dropped    = 0;
     reads_done        = 0;
     first_accesses    = 0;
     aborted           = 1'b0;
-    dump_done         = 1'b0;
-    foreach (counters[k])
-      counters[k] = '0;
     foreach (shadow[i]) begin
       shadow[i]         = '0;
       shadow_written[i] = 1'b0;
@@ -392,9 +399,8 @@ module agc_axil_bfm #(
           writes_dropped++;
         continue;
       end
-
-      if (dump_request && !dump_done && queue.size() == 0) begin
-        read_counters();
+      if (final_reads && !final_done && queue.size() == 0) begin
+        read_final();
         continue;
       end
       @(posedge clk);
