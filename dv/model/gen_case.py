@@ -841,7 +841,7 @@ class Stimulus:
     def record_fields(self, records):
         rows = []
         offset = LANES * self.first_line()
-        previous = None
+        previous = previous_plan = None
         for plan, record in zip(self.planned, records):
             cfg, channel, spec = plan["cfg"], plan["channel"], plan["spec"]
             coarse_tol, frac_tol = self.tolerance(spec["snr_db"])
@@ -854,10 +854,12 @@ class Stimulus:
                    "snr_check": 0, "snr_low": [0] * 4, "snr_high": [0] * 4, "missed_low": -1,
                    "missed_high": -1, "slip_ins": 0, "slip_del": 0, "slip_tol": -1}
 
-            # A preempting frame starts on the preemption candidate
+            # A preempting frame starts on the preemption candidate. After a preempt_at cut the
+            # abort time counts from the cut, and this frame's own delay moves its peaks later.
             if previous is not None and previous["error"] == agc_rx.ERR_PREEMPTED:
-                row["start_low"] = row["start_high"] = int(round(previous["decided"])) - offset
-            previous = record
+                late = 0 if previous_plan["preempt"] is None else plan["first"] - previous_plan["preempt"]
+                row["start_low"] = row["start_high"] = int(round(previous["decided"])) + late - offset
+            previous, previous_plan = record, plan
             if stage == "lstf":
                 rows.append(row)
                 continue
