@@ -79,14 +79,24 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | 16-QAM at 20.4 dB: RTL BER against the model's BER 0.5 dB lower | 119 ppm against 313 ppm | not run | RTL not above model | `make test` |
 | 64-QAM at 25.1 dB: RTL BER against the model's BER 0.5 dB lower | 207 ppm against 417 ppm | not run | RTL not above model | `make test` |
 | noise-only input, 10^6 samples | no frame started | no frame started | at most 1 false start per 10^7 | `make test` |
+| noise-only input, 3x10^7 samples per chain: frames started (`STARTED`) | 0 (95 % bound 1.0 per 10^7) | 0 (95 % bound 1.0 per 10^7) | at most 1 per 10^7 | `make measure` |
+| the same: recurring candidates released (`FALSE_START`) | 66 | 144 | | `make measure` |
+| detection at -5 dB SNR, 300 QPSK frames: boundary and STF peak found, worst stream | 283 of 300, 94.3 % (95 % bound 91.6 %) | 288 of 300, 96.0 % (95 % bound 93.6 %) | at least 99 % per stream | `make measure` |
+| the same: frame started inside its L-STF | 300 of 300 | 300 of 300 | | `make measure` |
+| bad input: tones, clipping, dropout, level steps, Golay rewrite, resets (16 cases) | 15 pass, `tone_mid_frame_m10` listed | 15 pass, `tone_mid_frame_m10` listed | clean abort or flagged record | `make test` |
+| seeded random regression, 3 seeds in CI | all pass | all pass | all pass | `make test` |
+| seeded random regression, 20 long seeds | 19 pass, `random_long_104` listed | all pass | all pass | `make measure` |
 | mutants killed by their tests (30 rows) | 27 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
 | line and branch coverage, top-level cases | 86.7 % lines, 97.7 % branches | not run | 90 % | `make coverage` |
 | formal proofs (FIFO order, status record reservation) | 2 proved by k-induction | | all proved | `make formal` |
 | synthesis, per unit: worst setup slack at the slow corner | every unit positive, see `doc/implementation.rst` | | 220 MHz | `make synth-unit` |
 
 The BER figures come from a few hundred bit errors each, so they show the order of the
-loss, not a tight bound. Detection at -5 dB (99 %) and the false-start rate per 10^7
-noise samples were measured on the reference model, not on the RTL.
+loss, not a tight bound. Detection and false starts are measured on the RTL as
+`doc/verification.rst` describes, with a one-sided 95 % confidence bound beside each
+rate. The random LLR and status backpressure rows hold only from the commit that seeds
+the sinks' generators at the first clock edge. Before it, both sinks were ready in every
+cycle whatever the case asked for.
 
 ## Known issues
 
@@ -107,14 +117,25 @@ Every failing test, missed target and feature not yet built:
 - Coverage and formal proofs run as make targets, not yet in CI.
 - Mutant M28 (a reset value in the channel estimator) is waived with a reason; M20 and
   M24 are proved equivalent in every mutant run.
-- A Golay vector rewritten in mid-frame has no top-level test, and resets during an
-  AXI4-Lite write, during the L-STF or CEF and in the middle of a status record are
-  not tested.
+- Detection at -5 dB misses the 99 % target in both builds (`make measure`). Every
+  frame starts at the right index, but 17 of 300 (small) and 12 of 300 (large) end with
+  `NO_BOUNDARY`, because the inverted L-STF period had no reference peak and the
+  sequencer rejects a boundary in such a period (`doc/units/frame_seq.rst`). The model,
+  which follows that rule, loses the same 17 frames and one more in the small build.
+- `random_long_104` (and its directed copy) fails in the small build on one bit in the
+  last block of a frame whose final GI is cut after 14 chips. That block's phase comes
+  from a missed GI, which the model's BER limit does not allow for.
+- `tone_mid_frame_m10` fails: with a -10 dB tone from block 1 the record SNR is about
+  2 dB above the model's. Which of the two follows the GI error rule of
+  `doc/units/eq_demap.rst` is not settled yet.
+- The random cases run without SCO and fractional timing until `RESAMPLER` is set in
+  `dv/model/agc_random.py`, which waits for the resampler.
+- `make test BUILD=small` now takes about five minutes at three jobs on a shared
+  machine. The bad-input and random cases are 19 of its 62 entries.
 - The channel estimator counts the first beat of a capture as late if it is armed
   while the slot stream is still inside an aborted frame's window. The front end's
   field timing does not produce this, and no test exercises it.
 - After an L-STF restart some frame descriptor bits are unknown (X) in four-state
   simulation; the fields that the record carries are known.
-- The reference model's detector lacks the RTL's rescan of a candidate beside the peak,
-  so on some channels it finds no frame where the RTL does (the expected values come
-  from the transmit timing, not from the model's receiver).
+- Gain requests are compared only in the bad-input and random cases, and never across a
+  mid-run reset.
