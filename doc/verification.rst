@@ -125,6 +125,8 @@ never from the RTL.
 - In a case with a tone the coarse CFO of the record is compared with the model's
   estimate on the same samples rather than with the transmitted offset, because the
   tone biases the L-STF autocorrelation of both.
+- A preempting frame's start index is the abort time of the frame before it, moved by
+  the preempting frame's own delay.
 - A final GI cut after ``k`` of its 64 chips is expected as missed. Because it counts as
   missed below half its correlation gain, cases keep ``k`` at 24 or below.
 - An L-STF cut short never reaches its boundary. The frame ends with ``NO_BOUNDARY``
@@ -450,9 +452,10 @@ Random regression
 
 A case entry with ``random`` (``seed``, ``max_frames``, ``max_blocks``) is drawn by
 ``agc_random.py`` when the case is generated. Every frame gets a modulation, a block
-count, a CFO within +-8.8 MHz, an integer delay of 0 to 7, an SNR high enough for the
-modulation to decode without error (18, 26 and 32 dB up to 40 dB), and a gap from 64 to
-3000 samples. About one frame in seven is cut in its final GI or last block, and one in
+count, a CFO within +-8.8 MHz, an integer delay of 0 to 7 and a gap from 64 to 3000
+samples. The case has one SNR, because its noise level follows the first frame, drawn
+up to 40 dB from a floor at which its highest modulation decodes without error (18, 26
+and 32 dB). About one frame in seven is cut in its final GI or last block, and one in
 nine is preempted in its data by the next frame. The LLR sink is ready in 88 to 100 %
 of cycles at random, or stalled for up to 128 of every 1024 cycles, and the status sink
 is ready in 88 to 100 % of cycles. A case with a cut or a preemption compares its hard
