@@ -22,6 +22,12 @@ fields.txt          one line per expected record with the remaining fields (belo
 counters.txt        expected event counters, IRQ_STATUS and STATUS at the end of the case
                     (below)
 frames.txt          one line per transmitted frame: ``first_beat last_cef_beat``
+gain.txt            with ``check_gain``, one line per possible gain request: ``line chain step
+                    certain``, where ``line`` is the ADC line of the window's last beat and
+                    ``certain`` is 1 when the request must come
+case.json           a random case as drawn from its seed, in the form of ``cases.json``
+records.txt         written by the testbench in a measuring run: one record per line, 448
+                    bits in hex
 result.txt          written by the testbench: ``key value`` lines of what it measured
 ==================  ==========================================================================
 
@@ -50,6 +56,11 @@ max_cycles          watchdog limit in clock cycles after the last ADC beat
 seed                seed of the sinks' random ready signals
 axil_gap            longest random AXI4-Lite delay in cycles (3 unless a case sets it)
 min_irq_collisions  IRQ_STATUS clears that must meet a record push of the same bit
+check_gain          1: compare the gain requests with ``gain.txt``
+min_writes_dropped  the mid-run reset must abandon at least this many AXI4-Lite writes
+reset_in_record     1: the mid-run reset must fall after the first and before the last beat
+                    of a status record
+measure             1: compare nothing and log the records (measuring run)
 ==================  ==========================================================================
 
 The first-LLR latency in ``result.txt`` counts cycles from the ADC cycle of

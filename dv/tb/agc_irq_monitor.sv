@@ -123,8 +123,9 @@ module agc_irq_monitor (
     clear_index  = 0;
     push_index   = 0;
     read_index   = 0;
+    // A reset can cut a record off before its beat 1, which leaves that push's bits unknown
     foreach (pushes[p])
-      if (!pushes[p].complete)
+      if (!pushes[p].complete && !in_reset)
         tb_error("irq", $sformatf("record pushed near cycle %0d never showed its beat 1", pushes[p].high));
 
     for (int i = 0; i < irq_trace.size(); i++) begin
@@ -133,8 +134,8 @@ module agc_irq_monitor (
       // An uncertain push leaves its window unchecked while one of its bits is enabled
       skip = 1'b0;
       foreach (pushes[p])
-        if (pushes[p].low != pushes[p].high && now > pushes[p].low && now <= pushes[p].high + 1 &&
-            (pushes[p].bits & mask) != '0)
+        if ((pushes[p].low != pushes[p].high && now > pushes[p].low && now <= pushes[p].high + 1 &&
+             (pushes[p].bits & mask) != '0) || (!pushes[p].complete && now > pushes[p].low))
           skip = 1'b1;
 
       if (skip) begin

@@ -40,6 +40,10 @@ module tb_top #(
   int     meta_seed            = 1;
   int     meta_min_irq_collisions = 0;
   int     meta_axil_gap        = 3;
+  int     meta_check_gain      = 0;
+  int     meta_min_dropped     = 0;
+  int     meta_reset_in_record = 0;
+  int     meta_measure         = 0;
   int     stall_limit          = 20000;
   int     drain_cycles         = 2000;
   string  name;
@@ -354,6 +358,10 @@ module tb_top #(
         "seed":             meta_seed         = value;
         "min_irq_collisions": meta_min_irq_collisions = value;
         "axil_gap":         meta_axil_gap     = value;
+        "check_gain":       meta_check_gain   = value;
+        "min_writes_dropped": meta_min_dropped = value;
+        "reset_in_record":  meta_reset_in_record = value;
+        "measure":          meta_measure      = value;
         default: begin
           if ($sscanf(key, "llr_beats_s%d", stream) == 1 && stream >= 0 && stream < NUM_STREAMS)
             meta_llr_beats[stream] = value;
@@ -426,7 +434,7 @@ module tb_top #(
       mid_reset_done <= 1'b1;
   end
 
-  assign compare = meta_reset_beat < 0 || mid_reset_done;
+  assign compare = !meta_measure && (meta_reset_beat < 0 || mid_reset_done);
 
   // NOTHING MOVES IN RESET
   always @(posedge clk) begin
@@ -443,6 +451,147 @@ module tb_top #(
         tb_error("reset", $sformatf("gain_req_valid %b irq %b in reset", gain_req_valid, irq));
     end
   end
+
+  // GAIN REQUESTS
+  // gain.txt lists every window whose request is possible as "line chain step certain". A
+  // request is matched to the ADC line accepted GAIN_DELAY edges before it.
+  localparam int GAIN_DELAY = 9;
+  localparam int MAX_GAIN   = 4096;
+
+  int gain_count;
+  int gain_line    [MAX_GAIN];
+  int gain_chain   [MAX_GAIN];
+  int gain_step    [MAX_GAIN];
+  int gain_certain [MAX_GAIN];
+  int gain_seen    [MAX_GAIN];
+  int gain_requests_seen;
+  int accepted_line [GAIN_DELAY+1];
+
+  task automatic read_gain();
+    int fd;
+    int line_value;
+    int chain_value;
+    int step_value;
+    int certain_value;
+
+    gain_count = 0;
+    if (!meta_check_gain)
+      return;
+    fd = $fopen(case_path("gain.txt"), "r");
+    if (fd == 0)
+      $fatal(1, "cannot open %s", case_path("gain.txt"));
+    while ($fscanf(fd, "%d %d %d %d", line_value, chain_value, step_value, certain_value) == 4) begin
+      if (gain_count == MAX_GAIN)
+        $fatal(1, "gain.txt has more than %0d lines", MAX_GAIN);
+      gain_line[gain_count]    = line_value;
+      gain_chain[gain_count]   = chain_value;
+      gain_step[gain_count]    = step_value;
+      gain_certain[gain_count] = certain_value;
+      gain_seen[gain_count]    = 0;
+      gain_count++;
+    end
+    $fclose(fd);
+  endtask
+
+  initial begin
+    gain_requests_seen = 0;
+    foreach (accepted_line[i])
+      accepted_line[i] = -1;
+  end
+
+  always @(posedge clk) begin
+    int line_then;
+    int found;
+
+    for (int i = GAIN_DELAY; i > 0; i--)
+      accepted_line[i] = accepted_line[i-1];
+    accepted_line[0] = (!in_reset && adc_tvalid === '1 && adc_tready === '1) ? adc_line : -1;
+    line_then = accepted_line[GAIN_DELAY];
+    if (enable && !in_reset && meta_check_gain) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (gain_req_valid[c] === 1'b1) begin
+          gain_requests_seen++;
+          found = -1;
+          for (int g = 0; g < gain_count; g++)
+            if (gain_line[g] == line_then && gain_chain[g] == c)
+              found = g;
+          if (found < 0)
+            tb_error("gain", $sformatf("chain %0d request of %0d dB after line %0d, none expected", c,
+                                       $signed(gain_req_step[5*c +: 5]), line_then));
+          else if ($signed(gain_req_step[5*c +: 5]) != gain_step[found])
+            tb_error("gain", $sformatf("chain %0d request after line %0d has step %0d, expected %0d", c,
+                                       line_then, $signed(gain_req_step[5*c +: 5]), gain_step[found]));
+          else
+            gain_seen[found]++;
+        end else if (gain_req_valid[c] !== 1'b0) begin
+          tb_error("gain", $sformatf("gain_req_valid[%0d] is %b", c, gain_req_valid[c]));
+        end
+      end
+    end
+  end
+
+  task automatic check_gain();
+    int missing;
+
+    if (!meta_check_gain)
+      return;
+    missing = 0;
+    for (int g = 0; g < gain_count; g++) begin
+      if (gain_certain[g] != 0 && gain_seen[g] == 0 && gain_line[g] < meta_beats - GAIN_DELAY) begin
+        if (missing < 5)
+          tb_error("gain", $sformatf("no request of %0d dB on chain %0d after line %0d", gain_step[g],
+                                     gain_chain[g], gain_line[g]));
+        missing++;
+      end
+    end
+  endtask
+
+  // RECORD LOG
+  // A measuring run compares nothing and logs every record as one hex line to records.txt.
+  int                    record_log;
+  int                    record_beat;
+  logic [`AGC_REC_W-1:0] record_bits;
+
+  initial begin
+    record_log  = 0;
+    record_beat = 0;
+  end
+
+  always @(posedge clk) begin
+    if (in_reset || !meta_measure) begin
+      record_beat = 0;
+    end else if (status_tvalid === 1'b1 && status_tready === 1'b1) begin
+      record_bits[64*record_beat +: 64] = status_tdata;
+      if (status_tlast === 1'b1 || record_beat == `AGC_REC_BEATS - 1) begin
+        if (record_log == 0)
+          record_log = $fopen(case_path("records.txt"), "w");
+        $fdisplay(record_log, "%h", record_bits);
+        $fflush(record_log);
+        record_beat = 0;
+      end else begin
+        record_beat++;
+      end
+    end
+  end
+
+  // RESET PREMISES
+  // A case that resets inside a status record or an AXI4-Lite write fails when the reset
+  // missed its target, so a later change of timing cannot turn it into a plain reset case.
+  logic reset_hit_record;
+
+  initial reset_hit_record = 1'b0;
+
+  always @(posedge clk)
+    if (enable && rst_n && !rst_n_next && adc_go && status.beat != 0)
+      reset_hit_record <= 1'b1;
+
+  task automatic check_premises();
+    if (meta_reset_in_record && !reset_hit_record)
+      tb_error("premise", "the reset did not fall inside a status record");
+    if (axil_writes_dropped < meta_min_dropped)
+      tb_error("premise", $sformatf("%0d writes abandoned by the reset, expected at least %0d",
+                                    axil_writes_dropped, meta_min_dropped));
+  endtask
 
   // FIRST-LLR LATENCY
   // An output frame on stream 0 is matched to the latest transmitted frame whose last CEF
@@ -533,6 +682,9 @@ module tb_top #(
     int          count;
     int          lines;
 
+    // A measuring run only reports the counters
+    if (meta_measure)
+      return;
     fd = $fopen(case_path("counters.txt"), "r");
     if (fd == 0) begin
       tb_error("counters", $sformatf("cannot open %s", case_path("counters.txt")));
@@ -593,6 +745,8 @@ module tb_top #(
 
   function automatic logic outputs_complete();
     logic complete = status_records >= meta_records;
+    if (meta_measure)
+      return 1'b1;
     for (int s = 0; s < NUM_STREAMS; s++)
       if (llr_beats[s] < meta_llr_beats[s])
         complete = 1'b0;
@@ -613,6 +767,10 @@ module tb_top #(
 
     errors_total = 0;
     bits_total   = 0;
+    if (meta_measure) begin
+      check_premises();
+      return;
+    end
     for (int s = 0; s < NUM_STREAMS; s++) begin
       errors_total += llr_bit_errors[s];
       bits_total   += llr_bits[s];
@@ -630,6 +788,8 @@ module tb_top #(
     ber_ppm = bits_total == 0 ? 0.0 : 1.0e6 * real'(errors_total) / real'(bits_total);
     if (meta_exact == 0 && ber_ppm > real'(meta_max_ber_ppm))
       tb_error("end", $sformatf("BER %0.3f ppm above the limit of %0d ppm", ber_ppm, meta_max_ber_ppm));
+    check_gain();
+    check_premises();
   endtask
 
   task automatic write_result(string verdict);
@@ -698,6 +858,7 @@ module tb_top #(
     $fdisplay(fd, "irq_high_cycles %0d", irq_high_cycles);
     $fdisplay(fd, "irq_collisions %0d", irq_collisions);
     $fdisplay(fd, "unmatched_llr_frames %0d", unmatched_starts);
+    $fdisplay(fd, "gain_requests %0d", gain_requests_seen);
     $fdisplay(fd, "errors %0d", error_count);
     $fclose(fd);
   endtask
@@ -733,6 +894,7 @@ module tb_top #(
     void'($value$plusargs("drain_cycles=%d", drain_cycles));
     read_meta();
     read_frames();
+    read_gain();
     if (meta_nc != NUM_CHAINS || meta_ns != NUM_STREAMS) begin
       $display("FAIL %s case is for nc %0d ns %0d, the DUT has %0d and %0d", name, meta_nc, meta_ns,
                NUM_CHAINS, NUM_STREAMS);
