@@ -11,6 +11,8 @@
 `define AGC_SAMPLE_W       24                // {Q, I}
 `define AGC_BEAT_W         192               // 8 samples, lane 0 lowest
 `define AGC_IDX_W          32                // sample index, modulo 2^32
+`define AGC_RESAMP_GW      14                // prefiltered I or Q in the elastic buffer
+`define AGC_RESAMP_BEAT_W  224               // 8 prefiltered samples, lane 0 lowest
 
 // CORRELATOR OUTPUT
 `define AGC_XW             20                // XA or XB, I or Q, exact

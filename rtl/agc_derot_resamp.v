@@ -1,4 +1,4 @@
-// Derotator and integer beat alignment of one chain's conditioned stream.
+// Derotator, elastic buffer and Farrow resampler of one chain's conditioned stream.
 `include "agc_defs.vh"
 
 module agc_derot_resamp (
@@ -12,13 +12,19 @@ module agc_derot_resamp (
     input  wire                   phase_clear,
     input  wire                   align_load,
     input  wire [            2:0] align_phase,
-    output reg                    m_valid,
-    output reg  [ `AGC_IDX_W-1:0] m_tag,
-    output reg  [`AGC_BEAT_W-1:0] m_data
+    input  wire                   rate_load,
+    input  wire [           23:0] rate,
+    input  wire                   frac_load,
+    input  wire [           15:0] frac,
+    output wire                   m_valid,
+    output wire [ `AGC_IDX_W-1:0] m_tag,
+    output wire [`AGC_BEAT_W-1:0] m_data,
+    output wire                   m_ins,
+    output wire                   m_del,
+    output wire                   overflow
 );
 
   localparam LANES = `AGC_LANES;
-  localparam LANES_LOG2 = `AGC_LANES_LOG2;
   localparam SW = `AGC_SW;
   localparam SAMPLE_W = `AGC_SAMPLE_W;
   localparam BEAT_W = `AGC_BEAT_W;
@@ -28,10 +34,7 @@ module agc_derot_resamp (
   localparam SUM_W = PRODUCT_W + 1;
   localparam FRAC_BITS = 15;  // cosine and sine scale 2^15
   localparam ROUNDED_W = SUM_W - FRAC_BITS;
-  localparam OFFSET_W = LANES_LOG2 + 1;
   localparam NCO_STAGES = 3;
-  localparam [OFFSET_W-1:0] FULL_OFFSET = LANES;
-  localparam [IDX_W-1:0] BEAT_STEP = LANES;
   localparam signed [SW-1:0] SAMPLE_MAX = {1'b0, {(SW - 1) {1'b1}}};
   localparam signed [SW-1:0] SAMPLE_MIN = {1'b1, {(SW - 1) {1'b0}}};
   localparam signed [ROUNDED_W-1:0] ROUNDED_MAX = {
@@ -41,18 +44,18 @@ module agc_derot_resamp (
     {(ROUNDED_W - SW + 1) {1'b1}}, {(SW - 1) {1'b0}}
   };
 
-  // ALIGNMENT SETTING
-  // A load applies to the beat presented in the same cycle, so the new phase
-  // bypasses the register.
-  reg  [LANES_LOG2-1:0] align_reg;
-  wire [LANES_LOG2-1:0] align_now = align_load ? align_phase : align_reg;
-  wire [LANES_LOG2-1:0] shift_now = align_now - s_tag[LANES_LOG2-1:0];
+  // RESTART MARK
+  // A clear in a bubble cycle belongs to the next valid beat, as for the NCO.
+  reg  clear_pending_reg;
+  wire restart_now = s_valid && (phase_clear || clear_pending_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      align_reg <= {LANES_LOG2{1'b0}};
-    end else if (align_load) begin
-      align_reg <= align_phase;
+      clear_pending_reg <= 1'b0;
+    end else if (s_valid) begin
+      clear_pending_reg <= 1'b0;
+    end else if (phase_clear) begin
+      clear_pending_reg <= 1'b1;
     end
   end
 
@@ -75,7 +78,7 @@ module agc_derot_resamp (
   reg [NCO_STAGES-1:0] valid_pipe_reg;
   reg [NCO_STAGES*IDX_W-1:0] tag_pipe_reg;
   reg [NCO_STAGES*BEAT_W-1:0] data_pipe_reg;
-  reg [NCO_STAGES*LANES_LOG2-1:0] shift_pipe_reg;
+  reg [NCO_STAGES-1:0] restart_pipe_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -89,7 +92,7 @@ module agc_derot_resamp (
     if (s_valid) begin
       tag_pipe_reg[IDX_W-1:0] <= s_tag;
       data_pipe_reg[BEAT_W-1:0] <= s_data;
-      shift_pipe_reg[LANES_LOG2-1:0] <= shift_now;
+      restart_pipe_reg[0] <= restart_now;
     end
   end
 
@@ -100,8 +103,7 @@ module agc_derot_resamp (
         if (valid_pipe_reg[slot-1]) begin
           tag_pipe_reg[slot*IDX_W+:IDX_W] <= tag_pipe_reg[(slot-1)*IDX_W+:IDX_W];
           data_pipe_reg[slot*BEAT_W+:BEAT_W] <= data_pipe_reg[(slot-1)*BEAT_W+:BEAT_W];
-          shift_pipe_reg[slot*LANES_LOG2+:LANES_LOG2] <=
-              shift_pipe_reg[(slot-1)*LANES_LOG2+:LANES_LOG2];
+          restart_pipe_reg[slot] <= restart_pipe_reg[slot-1];
         end
       end
     end
@@ -110,12 +112,12 @@ module agc_derot_resamp (
   wire                       valid_3 = valid_pipe_reg[NCO_STAGES-1];
   wire [          IDX_W-1:0] tag_3 = tag_pipe_reg[(NCO_STAGES-1)*IDX_W+:IDX_W];
   wire [         BEAT_W-1:0] data_3 = data_pipe_reg[(NCO_STAGES-1)*BEAT_W+:BEAT_W];
-  wire [     LANES_LOG2-1:0] shift_3 = shift_pipe_reg[(NCO_STAGES-1)*LANES_LOG2+:LANES_LOG2];
+  wire                       restart_3 = restart_pipe_reg[NCO_STAGES-1];
 
   // PRODUCTS
   reg                        valid_4_reg;
   reg  [          IDX_W-1:0] tag_4_reg;
-  reg  [     LANES_LOG2-1:0] shift_4_reg;
+  reg                        restart_4_reg;
   reg  [LANES*PRODUCT_W-1:0] i_cos_reg;
   reg  [LANES*PRODUCT_W-1:0] q_sin_reg;
   reg  [LANES*PRODUCT_W-1:0] q_cos_reg;
@@ -150,16 +152,16 @@ module agc_derot_resamp (
 
   always @(posedge clk) begin
     if (valid_3) begin
-      tag_4_reg   <= tag_3;
-      shift_4_reg <= shift_3;
+      tag_4_reg     <= tag_3;
+      restart_4_reg <= restart_3;
     end
   end
 
   // ROUND AND SATURATE
-  reg                  valid_5_reg;
-  reg [     IDX_W-1:0] tag_5_reg;
-  reg [LANES_LOG2-1:0] shift_5_reg;
-  reg [    BEAT_W-1:0] rotated_reg;
+  reg              valid_5_reg;
+  reg [ IDX_W-1:0] tag_5_reg;
+  reg              restart_5_reg;
+  reg [BEAT_W-1:0] rotated_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -215,37 +217,78 @@ module agc_derot_resamp (
 
   always @(posedge clk) begin
     if (valid_4_reg) begin
-      tag_5_reg   <= tag_4_reg;
-      shift_5_reg <= shift_4_reg;
+      tag_5_reg     <= tag_4_reg;
+      restart_5_reg <= restart_4_reg;
     end
   end
 
-  // INTEGER ALIGNMENT
-  // Output beats start at offset 1 to 8 into {current, previous}, the latest
-  // aligned beat that the current input completes. Offset 8 is the current
-  // beat alone.
-  reg [BEAT_W-1:0] previous_reg;
-  wire [    OFFSET_W-1:0] offset = (shift_5_reg == {LANES_LOG2{1'b0}}) ? FULL_OFFSET :
-      {1'b0, shift_5_reg};
-  wire [2*BEAT_W-SAMPLE_W-1:0] window = {rotated_reg[BEAT_W-SAMPLE_W-1:0], previous_reg};
-  wire [BEAT_W-1:0] aligned = (shift_5_reg == {LANES_LOG2{1'b0}}) ? rotated_reg :
-      window[shift_5_reg*SAMPLE_W+:BEAT_W];
-  wire [IDX_W-1:0] tag_offset = {{(IDX_W - OFFSET_W) {1'b0}}, offset};
+  // PREFILTER
+  wire                          pre_valid;
+  wire [             IDX_W-1:0] pre_tag;
+  wire                          pre_restart;
+  wire [`AGC_RESAMP_BEAT_W-1:0] pre_data;
 
-  always @(posedge clk) begin
-    if (valid_5_reg) begin
-      previous_reg <= rotated_reg;
-      m_data       <= aligned;
-      m_tag        <= tag_5_reg - BEAT_STEP + tag_offset;
-    end
-  end
+  agc_resamp_prefilter u_prefilter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_valid  (valid_5_reg),
+      .s_tag    (tag_5_reg),
+      .s_restart(restart_5_reg),
+      .s_data   (rotated_reg),
+      .m_valid  (pre_valid),
+      .m_tag    (pre_tag),
+      .m_restart(pre_restart),
+      .m_data   (pre_data)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_valid <= 1'b0;
-    end else begin
-      m_valid <= valid_5_reg;
-    end
-  end
+  // ELASTIC BUFFER
+  wire                           emit_valid;
+  wire [              IDX_W-1:0] emit_tag;
+  wire [13*2*`AGC_RESAMP_GW-1:0] emit_window;
+  wire [                    1:0] emit_offset;
+  wire [                   11:0] emit_mu;
+  wire                           emit_ins;
+  wire                           emit_del;
+
+  agc_resamp_buffer u_buffer (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (pre_valid),
+      .s_tag      (pre_tag),
+      .s_restart  (pre_restart),
+      .s_data     (pre_data),
+      .rate_load  (rate_load),
+      .rate       (rate),
+      .frac_load  (frac_load),
+      .frac       (frac),
+      .align_load (align_load),
+      .align_phase(align_phase),
+      .emit_valid (emit_valid),
+      .emit_tag   (emit_tag),
+      .emit_window(emit_window),
+      .emit_offset(emit_offset),
+      .emit_mu    (emit_mu),
+      .emit_ins   (emit_ins),
+      .emit_del   (emit_del),
+      .overflow   (overflow)
+  );
+
+  // FARROW INTERPOLATOR
+  agc_resamp_farrow u_farrow (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_valid (emit_valid),
+      .s_tag   (emit_tag),
+      .s_window(emit_window),
+      .s_offset(emit_offset),
+      .s_mu    (emit_mu),
+      .s_ins   (emit_ins),
+      .s_del   (emit_del),
+      .m_valid (m_valid),
+      .m_tag   (m_tag),
+      .m_data  (m_data),
+      .m_ins   (m_ins),
+      .m_del   (m_del)
+  );
 
 endmodule

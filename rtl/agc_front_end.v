@@ -131,6 +131,12 @@ module agc_front_end #(
   wire [        NC-1:0] derot_valid;
   wire [  NC*IDX_W-1:0] derot_tag;
   // verilator lint_off UNUSEDSIGNAL
+  // Slips and overflow are not used yet.
+  wire [        NC-1:0] derot_ins;
+  wire [        NC-1:0] derot_del;
+  wire [        NC-1:0] derot_overflow;
+  // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
   // Every chain's slots see the same valid pattern and tags, so chain 0 stands for all.
   wire [        NC-1:0] slot_a_valid;
   wire [  NC*IDX_W-1:0] slot_a_tag;
@@ -231,9 +237,16 @@ module agc_front_end #(
           .phase_clear(phase_clear),
           .align_load (align_load),
           .align_phase(align_phase),
+          .rate_load  (1'b0),
+          .rate       (24'd0),
+          .frac_load  (1'b0),
+          .frac       (16'd0),
           .m_valid    (derot_valid[gc]),
           .m_tag      (derot_tag[IDX_W*gc+:IDX_W]),
-          .m_data     (derot_data)
+          .m_data     (derot_data),
+          .m_ins      (derot_ins[gc]),
+          .m_del      (derot_del[gc]),
+          .overflow   (derot_overflow[gc])
       );
 
       assign est_data[BEAT_W*gc+:BEAT_W] = derot_data;

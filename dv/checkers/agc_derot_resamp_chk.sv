@@ -5,87 +5,141 @@ module agc_derot_resamp_chk (
     input logic                  rst_n,
     input logic                  s_valid,
     input logic [`AGC_IDX_W-1:0] s_tag,
-    input logic                  align_load,
-    input logic [           2:0] align_phase,
     input logic                  m_valid,
-    input logic [`AGC_IDX_W-1:0] m_tag
+    input logic [`AGC_IDX_W-1:0] m_tag,
+    input logic                  m_ins,
+    input logic                  m_del,
+    input logic                  buf_valid,
+    input logic                  buf_restart,
+    input logic                  buf_push,
+    input logic                  buf_dropped,
+    input logic                  emit,
+    input logic                  skip,
+    input logic [           5:0] shift,
+    input logic                  ins,
+    input logic                  del,
+    input logic [           5:0] fill,
+    input logic [           5:0] fifo_count
 );
 
-  localparam int LATENCY = 6;
   localparam int LANES = `AGC_LANES;
+  localparam int NEED = 13;
+  localparam int WINDOW = 32;
+  localparam int FARROW_LATENCY = 4;
 
-  // REFERENCE STATE
-  int          settled;
-  logic [ 2:0] align_held;
-  logic [31:0] align_epoch;
-  logic [31:0] last_input_tag;
-  logic        have_input;
+  // SAMPLE ACCOUNTS SINCE THE LAST RESTART
+  longint written;
+  longint consumed;
+  longint skipped;
+  longint dropped;
+  longint produced;
+  longint insertions;
+  longint deletions;
+  logic have_output;
+  logic realigned;
   logic [31:0] last_output_tag;
-  logic [31:0] last_output_epoch;
-  logic        have_output;
-
-  wire  [ 2:0] align_now = align_load ? align_phase : align_held;
-  wire  [31:0] epoch_now = align_load ? align_epoch + 1 : align_epoch;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      settled     <= 0;
-      align_held  <= '0;
-      align_epoch <= '0;
-      have_input  <= 1'b0;
-      have_output <= 1'b0;
+      written    <= 0;
+      consumed   <= 0;
+      skipped    <= 0;
+      dropped    <= 0;
+      produced   <= 0;
+      insertions <= 0;
+      deletions  <= 0;
+    end else if (buf_valid && buf_restart) begin
+      written    <= LANES;
+      consumed   <= 0;
+      skipped    <= 0;
+      dropped    <= 0;
+      produced   <= 0;
+      insertions <= 0;
+      deletions  <= 0;
     end else begin
-      if (settled < LATENCY) begin
-        settled <= settled + 1;
-      end
-      align_held  <= align_now;
-      align_epoch <= epoch_now;
-      if (s_valid) begin
-        have_input     <= 1'b1;
-        last_input_tag <= s_tag;
-      end
-      if (m_valid) begin
-        have_output       <= 1'b1;
-        last_output_tag   <= m_tag;
-        last_output_epoch <= $past(epoch_now, LATENCY);
-      end
+      written    <= written + (buf_valid ? LANES : 0);
+      consumed   <= consumed + (emit ? shift : 0);
+      skipped    <= skipped + (skip ? shift : 0);
+      dropped    <= dropped + (buf_dropped ? LANES : 0);
+      produced   <= produced + (emit ? LANES : 0);
+      insertions <= insertions + (emit && ins ? 1 : 0);
+      deletions  <= deletions + (emit && del ? 1 : 0);
     end
   end
 
+  // Output samples equal consumed input samples plus insertions minus deletions.
+  a_slip_balance :
+  assert property (@(posedge clk) disable iff (!rst_n) produced == consumed + insertions - deletions);
+
+  // Every sample written is consumed, skipped at a realignment, dropped at an overflow or held.
+  a_buffer_balance :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      written == consumed + skipped + dropped + fill + LANES * fifo_count);
+
+  a_fill_range :
+  assert property (@(posedge clk) disable iff (!rst_n) fill <= WINDOW);
+
+  a_emit_needs_window :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> fill >= NEED);
+
+  a_take_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit |-> (shift == (ins ? 7 : (del ? 9 : 8)) && !(ins && del)));
+
+  a_drop_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_dropped |-> buf_push && fifo_count == 32);
+
   // INPUT CONTRACT
+  logic        have_input;
+  logic [31:0] last_input_tag;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      have_input <= 1'b0;
+    end else if (s_valid) begin
+      have_input     <= 1'b1;
+      last_input_tag <= s_tag;
+    end
+  end
+
   a_input_tags_consecutive :
   assert property (@(posedge clk) disable iff (!rst_n)
       (s_valid && have_input) |-> s_tag == last_input_tag + LANES);
 
-  // FIXED LATENCY
-  a_valid_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) settled >= LATENCY |-> m_valid == $past(
-      s_valid, LATENCY
-  ));
-
+  // OUTPUT
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_valid));
 
-  // ALIGNMENT
-  a_tag_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (settled >= LATENCY && m_valid) |-> m_tag[2:0] == $past(
-      align_now, LATENCY
-  ));
+  a_output_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> ##FARROW_LATENCY m_valid);
+
+  // Tags step by one beat except after a realignment or a restart.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      have_output <= 1'b0;
+      realigned   <= 1'b0;
+    end else begin
+      if (skip || (buf_valid && buf_restart) || (buf_valid && fill == 0)) realigned <= 1'b1;
+      else if (emit) realigned <= 1'b0;
+      if (m_valid) begin
+        have_output     <= 1'b1;
+        last_output_tag <= m_tag;
+      end
+    end
+  end
 
   a_tag_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (settled >= LATENCY && m_valid && have_output &&
-       $past(
-      epoch_now, LATENCY
-  ) == last_output_epoch) |-> m_tag == last_output_tag + LANES);
+      (emit && !realigned) ##FARROW_LATENCY m_valid |-> have_output && m_tag == last_output_tag + LANES);
 
-  c_realign :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      settled >= LATENCY && m_valid && have_output &&
-      $past(
-      epoch_now, LATENCY
-  ) != last_output_epoch);
+  c_insertion :
+  cover property (@(posedge clk) disable iff (!rst_n) m_valid && m_ins);
+
+  c_deletion :
+  cover property (@(posedge clk) disable iff (!rst_n) m_valid && m_del);
+
+  c_bubble_after_deletion :
+  cover property (@(posedge clk) disable iff (!rst_n) emit && del ##1 !emit);
 
 endmodule
 
@@ -94,8 +148,19 @@ bind agc_derot_resamp agc_derot_resamp_chk u_agc_derot_resamp_chk (
     .rst_n      (rst_n),
     .s_valid    (s_valid),
     .s_tag      (s_tag),
-    .align_load (align_load),
-    .align_phase(align_phase),
     .m_valid    (m_valid),
-    .m_tag      (m_tag)
+    .m_tag      (m_tag),
+    .m_ins      (m_ins),
+    .m_del      (m_del),
+    .buf_valid  (u_buffer.s_valid),
+    .buf_restart(u_buffer.s_restart),
+    .buf_push   (u_buffer.push),
+    .buf_dropped(u_buffer.push && !u_buffer.fifo_s_ready),
+    .emit       (u_buffer.emit_now),
+    .skip       (u_buffer.skip_now),
+    .shift      (u_buffer.shift),
+    .ins        (u_buffer.ins_now),
+    .del        (u_buffer.del_now),
+    .fill       (u_buffer.fill_reg),
+    .fifo_count (u_buffer.fifo_count)
 );

@@ -1,121 +1,140 @@
-import math
 import os
 import sys
 
 import numpy as np
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+import agc_resamp  # noqa: E402
+
 LANES = 8
-PHASE_BITS = 24
-TABLE_BITS = 8
-AMPLITUDE = 32767
-CYCLES = 6000
-
-
-def quarter_table():
-    return [
-        int(math.floor(AMPLITUDE * math.sin(math.pi / 2 * (k + 0.5) / (1 << TABLE_BITS)) + 0.5))
-        for k in range(1 << TABLE_BITS)
-    ]
-
-
-def cos_sin(phase, table):
-    """Cosine and sine of 2 pi (p + 0.5) / 1024, p the top ten phase bits."""
-    top = phase >> (PHASE_BITS - TABLE_BITS - 2)
-    quadrant, index = top >> TABLE_BITS, top & ((1 << TABLE_BITS) - 1)
-    direct, mirror = table[index], table[(1 << TABLE_BITS) - 1 - index]
-    return {
-        0: (mirror, direct),
-        1: (-direct, mirror),
-        2: (-mirror, -direct),
-        3: (direct, -mirror),
-    }[quadrant]
-
-
-def saturate(value):
-    return max(-2048, min(2047, value))
-
-
-def rotate(sample_i, sample_q, cosine, sine):
-    half = 1 << 14
-    out_i = (sample_i * cosine + sample_q * sine + half) >> 15
-    out_q = (sample_q * cosine - sample_i * sine + half) >> 15
-    return saturate(out_i), saturate(out_q)
+PPM_60 = 16106                     # 60e-6 in 2^-28 sample per sample
+FAST_RATE = (1 << 23) - 1          # a slip about every four beats
+BLOCK_BEATS = 64
 
 
 def to_hex(value, bits):
     return format(int(value) & ((1 << bits) - 1), "0{}x".format((bits + 3) // 4))
 
 
+def segments(rng):
+    """Test phases: (name, cycles, valid probability, settings at the first cycle)."""
+    fractions = [0, 1024, 2048, 3072, int(rng.integers(-4096, 4096)), -2048, 30000, -30000]
+    plan = [("start", 400, 1.0, {"phase_clear": True, "freq": 0, "rate": 0, "frac": 0})]
+    for value in fractions:
+        plan.append(("frac %d" % value, 150, 1.0, {"frac": value, "freq": int(rng.integers(-4000, 4000))}))
+    plan += [
+        ("plus 60 ppm", 2600, 1.0, {"phase_clear": True, "rate": PPM_60, "frac": 1024, "align": 3}),
+        ("minus 60 ppm", 2600, 1.0, {"phase_clear": True, "rate": -PPM_60, "frac": -1024, "align": 5}),
+        ("fast insertions", 1200, 1.0, {"phase_clear": True, "rate": FAST_RATE, "frac": 2048, "align": 0}),
+        ("restart after overflow", 300, 1.0, {"phase_clear": True, "rate": 0, "frac": 0}),
+        ("fast deletions", 1500, 1.0, {"phase_clear": True, "rate": -FAST_RATE, "frac": 3000, "align": 6}),
+        ("deletions with bubbles", 1500, 0.6, {"rate": -FAST_RATE // 3, "frac": -700}),
+        ("insertions with bubbles", 1500, 0.8, {"rate": FAST_RATE // 5, "frac": 500, "align": 2}),
+        ("random loads", 2500, 0.9, {"random": True}),
+    ]
+    return plan
+
+
 def main():
     out_dir = sys.argv[1]
     seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
     rng = np.random.default_rng(seed)
-    table = quarter_table()
+    unit = agc_resamp.DerotResamp()
 
-    tag = int(rng.integers(0, 1 << 32))
+    tag = int(rng.integers(0, 1 << 32)) & ~7
     tag_base = tag
-    accum = 0
-    freq = 0
-    align = 0
-    previous = None
-    stim = []
-    expect = []
+    stim, expect = [], []
+    counts = {"beats": 0, "ins": 0, "del": 0, "overflow": 0, "bubbles": 0,
+              "slip_first": 0, "slip_last": 0, "full": 0, "empty": 0}
+    origin = None
+    previous_valid = True
+    for name, cycles, valid_rate, settings in segments(rng):
+        for cycle in range(cycles):
+            controls = {}
+            random_loads = settings.get("random", False)
+            if cycle == 0:
+                if settings.get("phase_clear"):
+                    controls["phase_clear"] = True
+                if "freq" in settings:
+                    controls.update(freq_load=True, freq=settings["freq"])
+                if "rate" in settings:
+                    controls.update(rate_load=True, rate=settings["rate"])
+                if "frac" in settings:
+                    controls.update(frac_load=True, frac=settings["frac"])
+                if "align" in settings:
+                    controls.update(align_load=True, align_phase=settings["align"])
+            if random_loads:
+                if rng.random() < 0.01:
+                    controls.update(freq_load=True, freq=int(rng.integers(-(1 << 23), 1 << 23)))
+                if rng.random() < 0.01:
+                    controls.update(rate_load=True, rate=int(rng.choice([PPM_60, -PPM_60, FAST_RATE, -FAST_RATE,
+                                                                         int(rng.integers(-(1 << 23), 1 << 23))])))
+                if rng.random() < 0.01:
+                    controls.update(frac_load=True, frac=int(rng.integers(-5000, 5000)))
+                if rng.random() < 0.01:
+                    controls.update(align_load=True, align_phase=int(rng.integers(0, LANES)))
+                if rng.random() < 0.003:
+                    controls["phase_clear"] = True
+            valid = rng.random() < valid_rate
+            if valid_rate < 1.0 and rng.random() < 0.02:
+                valid = False
+            amplitude = 2048 if rng.random() < 0.2 else int(rng.integers(1, 2049))
+            data_i = rng.integers(-amplitude, amplitude, LANES)
+            data_q = rng.integers(-amplitude, amplitude, LANES)
+            if not valid and not previous_valid:
+                counts["bubbles"] += 1
+            previous_valid = valid
 
-    for cycle in range(CYCLES):
-        valid = rng.random() < (0.95 if cycle < CYCLES // 2 else 0.6)
-        freq_load = rng.random() < 0.01
-        phase_clear = rng.random() < 0.005
-        align_load = rng.random() < 0.01
-        new_freq = int(rng.choice([rng.integers(-(1 << 23), 1 << 23), rng.integers(-4000, 4000)]))
-        if rng.random() < 0.05:
-            new_freq = int(rng.choice([-(1 << 23), (1 << 23) - 1, 0, 1, -1]))
-        new_align = int(rng.integers(0, LANES))
-        if rng.random() < 0.2:
-            amplitude = 2048
-        else:
-            amplitude = int(rng.integers(1, 2049))
-        data_i = rng.integers(-amplitude, amplitude, LANES)
-        data_q = rng.integers(-amplitude, amplitude, LANES)
+            data = 0
+            for lane in range(LANES):
+                data |= (int(data_i[lane]) & 0xFFF) << (24 * lane)
+                data |= (int(data_q[lane]) & 0xFFF) << (24 * lane + 12)
+            flags = (int(valid) | int(controls.get("freq_load", False)) << 1 |
+                     int(controls.get("phase_clear", False)) << 2 | int(controls.get("align_load", False)) << 3 |
+                     int(controls.get("rate_load", False)) << 4 | int(controls.get("frac_load", False)) << 5)
+            word = data
+            word |= (controls.get("freq", 0) & 0xFFFFFF) << 192
+            word |= (controls.get("rate", 0) & 0xFFFFFF) << 216
+            word |= (controls.get("frac", 0) & 0xFFFF) << 240
+            word |= (controls.get("align_phase", 0) & 7) << 256
+            word |= flags << 259
+            stim.append(to_hex(word, 268))
 
-        data = 0
-        for lane in range(LANES):
-            data |= (int(data_i[lane]) & 0xFFF) << (24 * lane)
-            data |= (int(data_q[lane]) & 0xFFF) << (24 * lane + 12)
-        flags = int(valid) | (int(freq_load) << 1) | (int(phase_clear) << 2) | (int(align_load) << 3)
-        word = (flags << 220) | (new_align << 216) | ((new_freq & 0xFFFFFF) << 192) | data
-        stim.append(to_hex(word, 224))
+            samples = [(int(data_i[lane]), int(data_q[lane])) for lane in range(LANES)]
+            out, overflow = unit.step(valid, tag, samples, controls)
+            if controls.get("align_load"):
+                origin = None
+            line = int(overflow) << 227
+            if out is not None:
+                out_tag, beat, ins, dele = out
+                if origin is None:
+                    origin = out_tag
+                position = ((out_tag - origin) >> 3) % BLOCK_BEATS
+                if ins or dele:
+                    counts["slip_first"] += int(position == 0)
+                    counts["slip_last"] += int(position == BLOCK_BEATS - 1)
+                value = 0
+                for lane in range(LANES):
+                    value |= (beat[lane][0] & 0xFFF) << (24 * lane)
+                    value |= (beat[lane][1] & 0xFFF) << (24 * lane + 12)
+                line |= 1 << 226 | int(ins) << 225 | int(dele) << 224 | (out_tag & 0xFFFFFFFF) << 192 | value
+                counts["beats"] += 1
+                counts["ins"] += int(ins)
+                counts["del"] += int(dele)
+            counts["overflow"] += int(overflow)
+            occupancy = unit.buffer.occupancy()
+            counts["full"] += int(occupancy >= 256)
+            counts["empty"] += int(0 < occupancy < agc_resamp.NEED)
+            expect.append(to_hex(line, 228))
+            if valid:
+                tag = (tag + LANES) & 0xFFFFFFFF
 
-        # reference model, controls apply to the beat of the same cycle
-        if freq_load:
-            freq = new_freq & 0xFFFFFF
-        if align_load:
-            align = new_align
-        if phase_clear:
-            accum = 0
-        if not valid:
-            continue
-        rotated = []
-        for lane in range(LANES):
-            phase = (accum + lane * freq) & 0xFFFFFF
-            cosine, sine = cos_sin(phase, table)
-            rotated.append(rotate(int(data_i[lane]), int(data_q[lane]), cosine, sine))
-        accum = (accum + LANES * freq) & 0xFFFFFF
-
-        shift = (align - tag) & (LANES - 1)
-        offset = shift if shift else LANES
-        window = (previous if previous is not None else [(0, 0)] * LANES) + rotated
-        out = window[offset:offset + LANES]
-        mask = 0
-        out_data = 0
-        for lane in range(LANES):
-            if previous is not None or offset + lane >= LANES:
-                mask |= 1 << lane
-            out_data |= (out[lane][0] & 0xFFF) << (24 * lane)
-            out_data |= (out[lane][1] & 0xFFF) << (24 * lane + 12)
-        out_tag = (tag - LANES + offset) & 0xFFFFFFFF
-        expect.append(to_hex((mask << 224) | (out_tag << 192) | out_data, 232))
-        previous = rotated
-        tag = (tag + LANES) & 0xFFFFFFFF
+    missing = [key for key, value in counts.items() if value == 0]
+    print("derot vectors: " + ", ".join("%s %d" % item for item in counts.items()))
+    if missing:
+        print("FAIL derot vectors do not reach: " + ", ".join(missing))
+        return 1
 
     os.makedirs(out_dir, exist_ok=True)
     with open(os.path.join(out_dir, "stim.hex"), "w") as handle:
@@ -123,8 +142,9 @@ def main():
     with open(os.path.join(out_dir, "expect.hex"), "w") as handle:
         handle.write("\n".join(expect) + "\n")
     with open(os.path.join(out_dir, "count.hex"), "w") as handle:
-        handle.write("{}\n{}\n{}\n".format(to_hex(len(stim), 32), to_hex(len(expect), 32), to_hex(tag_base, 32)))
+        handle.write("{}\n{}\n{}\n".format(to_hex(len(stim), 32), to_hex(counts["beats"], 32), to_hex(tag_base, 32)))
+    return 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

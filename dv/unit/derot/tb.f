@@ -1,6 +1,11 @@
 +incdir+rtl
+rtl/agc_ram_1r1w.v
 rtl/agc_sincos_rom.v
 rtl/agc_nco.v
+rtl/agc_resamp_prefilter.v
+rtl/agc_resamp_fifo.v
+rtl/agc_resamp_buffer.v
+rtl/agc_resamp_farrow.v
 rtl/agc_derot_resamp.v
 dv/checkers/agc_derot_resamp_chk.sv
 dv/unit/derot/tb_derot.sv

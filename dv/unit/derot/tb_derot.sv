@@ -2,10 +2,9 @@
 
 module tb_derot;
 
-  localparam int LATENCY = 6;
   localparam int LANES = 8;
-  localparam int MAX_CYCLES = 1 << 14;
-  localparam int WATCHDOG_CYCLES = 50000;
+  localparam int MAX_CYCLES = 1 << 15;
+  localparam int WATCHDOG_CYCLES = 100000;
   localparam int REPORT_LIMIT = 10;
 
   logic clk = 1'b0;
@@ -15,8 +14,8 @@ module tb_derot;
 
   // VECTORS
   logic  [           31:0] count_mem   [         3];
-  logic  [          223:0] stim_mem    [MAX_CYCLES];
-  logic  [          231:0] expect_mem  [MAX_CYCLES];
+  logic  [          267:0] stim_mem    [MAX_CYCLES];
+  logic  [          227:0] expect_mem  [MAX_CYCLES];
   string                   vec_dir;
 
   // DUT
@@ -28,9 +27,16 @@ module tb_derot;
   logic                    phase_clear;
   logic                    align_load;
   logic  [            2:0] align_phase;
+  logic                    rate_load;
+  logic  [           23:0] rate;
+  logic                    frac_load;
+  logic  [           15:0] frac;
   logic                    m_valid;
   logic  [ `AGC_IDX_W-1:0] m_tag;
   logic  [`AGC_BEAT_W-1:0] m_data;
+  logic                    m_ins;
+  logic                    m_del;
+  logic                    overflow;
 
   agc_derot_resamp dut (
       .clk        (clk),
@@ -43,18 +49,28 @@ module tb_derot;
       .phase_clear(phase_clear),
       .align_load (align_load),
       .align_phase(align_phase),
+      .rate_load  (rate_load),
+      .rate       (rate),
+      .frac_load  (frac_load),
+      .frac       (frac),
       .m_valid    (m_valid),
       .m_tag      (m_tag),
-      .m_data     (m_data)
+      .m_data     (m_data),
+      .m_ins      (m_ins),
+      .m_del      (m_del),
+      .overflow   (overflow)
   );
 
   // SCOREBOARD
+  // Every cycle from the first stimulus on is compared with the model: output valid,
+  // slip flags, tag, data and the overflow pulse.
   int errors = 0;
   int expected_beats;
   int output_beats = 0;
-  int compared_lanes = 0;
-  longint cycle_count = 0;
-  longint input_cycle[$];
+  int slips = 0;
+  int overflows = 0;
+  int checked_cycles = 0;
+  bit checking = 1'b0;
 
   task automatic report(input string text);
     errors++;
@@ -64,40 +80,47 @@ module tb_derot;
   endtask
 
   always @(posedge clk) begin
-    cycle_count <= cycle_count + 1;
-  end
-
-  always @(posedge clk) begin
-    logic [231:0] expected;
-    longint start;
-    if (rst_n && m_valid) begin
-      if (output_beats >= expected_beats || input_cycle.size() == 0) begin
-        report("unexpected output beat");
-      end else begin
-        expected = expect_mem[output_beats];
-        start = input_cycle.pop_front();
-        if (cycle_count - start != longint'(LATENCY)) begin
-          report($sformatf("beat %0d latency %0d", output_beats, cycle_count - start));
-        end
-        if (m_tag !== expected[223:192]) begin
-          report($sformatf("beat %0d tag %h expected %h", output_beats, m_tag, expected[223:192]));
+    logic [227:0] expected;
+    if (checking) begin
+      expected = expect_mem[checked_cycles];
+      if (m_valid !== expected[226] || overflow !== expected[227]) begin
+        report($sformatf(
+               "cycle %0d: valid %b overflow %b, expected %b %b",
+               checked_cycles,
+               m_valid,
+               overflow,
+               expected[226],
+               expected[227]
+               ));
+      end else if (m_valid) begin
+        if (m_tag !== expected[223:192] || m_ins !== expected[225] || m_del !== expected[224]) begin
+          report($sformatf(
+                 "cycle %0d: tag %h ins %b del %b, expected %h %b %b",
+                 checked_cycles,
+                 m_tag,
+                 m_ins,
+                 m_del,
+                 expected[223:192],
+                 expected[225],
+                 expected[224]
+                 ));
         end
         for (int lane = 0; lane < LANES; lane++) begin
-          if (expected[224+lane]) begin
-            compared_lanes++;
-            if (m_data[24*lane+:24] !== expected[24*lane+:24]) begin
-              report($sformatf(
-                     "beat %0d lane %0d: got %h expected %h",
-                     output_beats,
-                     lane,
-                     m_data[24*lane+:24],
-                     expected[24*lane+:24]
-                     ));
-            end
+          if (m_data[24*lane+:24] !== expected[24*lane+:24]) begin
+            report($sformatf(
+                   "cycle %0d lane %0d: got %h expected %h",
+                   checked_cycles,
+                   lane,
+                   m_data[24*lane+:24],
+                   expected[24*lane+:24]
+                   ));
           end
         end
       end
-      output_beats++;
+      if (m_valid === 1'b1) output_beats++;
+      if (m_valid === 1'b1 && (m_ins || m_del)) slips++;
+      if (overflow === 1'b1) overflows++;
+      checked_cycles++;
     end
   end
 
@@ -113,8 +136,12 @@ module tb_derot;
     phase_clear = 1'b0;
     align_load = 1'b0;
     align_phase = '0;
+    rate_load = 1'b0;
+    rate = '0;
+    frac_load = 1'b0;
+    frac = '0;
     if (!$value$plusargs("vec_dir=%s", vec_dir)) begin
-      vec_dir = "build/h1/derot";
+      vec_dir = "build/small/tests/derot";
     end
     $readmemh({vec_dir, "/count.hex"}, count_mem);
     $readmemh({vec_dir, "/stim.hex"}, stim_mem);
@@ -128,34 +155,43 @@ module tb_derot;
     @(posedge clk);
 
     for (int cycle = 0; cycle < cycles; cycle++) begin
-      logic [223:0] stim;
+      logic [267:0] stim;
       stim = stim_mem[cycle];
-      @(posedge clk);
-      s_valid     <= stim[220];
-      freq_load   <= stim[221];
-      phase_clear <= stim[222];
-      align_load  <= stim[223];
-      align_phase <= stim[218:216];
+      s_valid     <= stim[259];
+      freq_load   <= stim[260];
+      phase_clear <= stim[261];
+      align_load  <= stim[262];
+      rate_load   <= stim[263];
+      frac_load   <= stim[264];
+      align_phase <= stim[258:256];
+      frac        <= stim[255:240];
+      rate        <= stim[239:216];
       freq        <= stim[215:192];
       s_data      <= stim[191:0];
       s_tag       <= tag;
-      if (stim[220]) begin
-        input_cycle.push_back(cycle_count + 1);
+      checking    <= 1'b1;
+      if (stim[259]) begin
         tag = tag + LANES;
       end
+      @(posedge clk);
+      if (cycle == cycles - 1) checking <= 1'b0;
     end
-    @(posedge clk);
     s_valid     <= 1'b0;
     freq_load   <= 1'b0;
     phase_clear <= 1'b0;
     align_load  <= 1'b0;
-    repeat (LATENCY + 4) @(posedge clk);
+    rate_load   <= 1'b0;
+    frac_load   <= 1'b0;
+    repeat (4) @(posedge clk);
 
+    if (checked_cycles != cycles) begin
+      report($sformatf("%0d cycles checked, expected %0d", checked_cycles, cycles));
+    end
     if (output_beats != expected_beats) begin
       report($sformatf("%0d output beats, expected %0d", output_beats, expected_beats));
     end
-    $display("derot: %0d beats, %0d lanes compared, latency %0d cycles", output_beats,
-             compared_lanes, LATENCY);
+    $display("derot: %0d cycles, %0d beats, %0d slips, %0d overflows", checked_cycles,
+             output_beats, slips, overflows);
     if (errors == 0) begin
       $display("PASS derot");
     end else begin

@@ -1,0 +1,279 @@
+"""Bit-exact model of agc_derot_resamp: NCO, spline prefilter, elastic buffer and
+cubic B-spline Farrow interpolator, cycle by cycle."""
+import math
+from collections import deque
+
+LANES = 8
+PHASE_BITS = 24
+TABLE_BITS = 8
+AMPLITUDE = 32767
+NCO_DELAY = 5                      # input beat to the prefilter input, cycles
+PREFILTER_DELAY = 2                # beat after the filtered one to the buffer input
+FARROW_DELAY = 4                   # emit decision to the output beat
+PREFILTER_TAPS = (9457, -2531, 669, -157)
+WINDOW = 32
+NEED = 13
+ROOM = WINDOW - LANES
+FIFO_DEPTH = 32
+MU_BITS = 28
+MU_ONE = 1 << MU_BITS
+FRAC_MIN = -4096
+FRAC_MAX = 4095
+
+
+def wrap(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+# NCO
+
+def quarter_table():
+    return [int(math.floor(AMPLITUDE * math.sin(math.pi / 2 * (k + 0.5) / (1 << TABLE_BITS)) + 0.5))
+            for k in range(1 << TABLE_BITS)]
+
+
+TABLE = quarter_table()
+
+
+def cos_sin(phase):
+    top = phase >> (PHASE_BITS - TABLE_BITS - 2)
+    quadrant, index = top >> TABLE_BITS, top & ((1 << TABLE_BITS) - 1)
+    direct, mirror = TABLE[index], TABLE[(1 << TABLE_BITS) - 1 - index]
+    return {0: (mirror, direct), 1: (-direct, mirror), 2: (-mirror, -direct), 3: (direct, -mirror)}[quadrant]
+
+
+def saturate(value, bits=12):
+    limit = 1 << (bits - 1)
+    return max(-limit, min(limit - 1, value))
+
+
+def rotate(sample, cosine, sine):
+    sample_i, sample_q = sample
+    half = 1 << 14
+    return (saturate((sample_i * cosine + sample_q * sine + half) >> 15),
+            saturate((sample_q * cosine - sample_i * sine + half) >> 15))
+
+
+# PREFILTER AND FARROW
+
+def prefilter(window):
+    """Spline coefficients g (2^-3 units, scaled by 1/6) of the eight middle samples of a
+    24-sample window: the previous, the filtered and the next beat."""
+    out = []
+    for lane in range(LANES):
+        centre = LANES + lane
+        parts = []
+        for part in range(2):
+            acc = PREFILTER_TAPS[0] * window[centre][part]
+            for distance in range(1, 4):
+                acc += PREFILTER_TAPS[distance] * (window[centre - distance][part] + window[centre + distance][part])
+            parts.append((acc + 2048) >> 12)
+        out.append(tuple(parts))
+    return out
+
+
+def farrow(taps, mu):
+    """One output sample from g at positions -1, 0, 1, 2 and the phase mu (UQ0.12)."""
+    a, b, c, d = taps
+    d0 = a + 4 * b + c + 4
+    d1 = 3 * (c - a)
+    d2 = 3 * (a - 2 * b + c)
+    d3 = -a + 3 * b - 3 * c + d
+    e2 = d2 + ((d3 * mu) >> 12)
+    e1 = d1 + ((e2 * mu) >> 12)
+    e0 = d0 + ((e1 * mu) >> 12)
+    return saturate(e0 >> 3)
+
+
+def interpolate_beat(window, offset, mu):
+    """Output beat from the 13 oldest window entries, the integer offset (-1, 0, 1)
+    and the phase."""
+    beat = []
+    for lane in range(LANES):
+        first = lane + offset + 1
+        beat.append(tuple(farrow([window[first + k][part] for k in range(4)], mu) for part in range(2)))
+    return beat
+
+
+# ELASTIC BUFFER
+
+class BeatFifo:
+    """The buffer's beat FIFO: RAM, one pending read, a skid and a head register."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.ram = deque()
+        self.pending = None
+        self.skid = None
+        self.head = None
+        self.count = 0
+
+    def step(self, push, pop, flush):
+        if flush:
+            self.clear()
+            return
+        out_kept = self.head is not None and not pop
+        stage_fill = int(out_kept) + int(self.skid is not None) + int(self.pending is not None)
+        issue = len(self.ram) > 0 and stage_fill < 2
+        read = self.ram.popleft() if issue else None
+        pending = self.pending
+        if pop:
+            self.head = None
+        if not out_kept:
+            if self.skid is not None:
+                self.head, self.skid = self.skid, pending
+            else:
+                self.head = pending
+        elif pending is not None:
+            self.skid = pending
+        self.pending = read
+        if push is not None:
+            self.ram.append(push)
+        self.count += int(push is not None) - int(pop)
+
+
+class Buffer:
+    def __init__(self):
+        self.rate = 0
+        self.frac = 0
+        self.align = 0
+        self.skip_pending = False
+        self.window = []
+        self.base = 0
+        self.chip = 0
+        self.mu = 0
+        self.fifo = BeatFifo()
+        self.overflow = False
+        self.stats = {"written": 0, "consumed": 0, "skipped": 0, "ins": 0, "del": 0, "dropped": 0}
+
+    def step(self, beat, controls):
+        """beat is None or (tag, restart, samples). Returns the emitted beat or None."""
+        emitted = None
+        fifo = self.fifo
+        restart = beat is not None and beat[1]
+        fill = len(self.window)
+        skip = not restart and self.skip_pending and fill >= LANES
+        emit = not restart and not skip and fill >= NEED
+        overflow = False
+        if restart:
+            fifo.step(None, False, True)
+            self.window = list(beat[2])
+            self.base = beat[0]
+            self.chip = (beat[0] + 2) & 0xFFFFFFFF
+            self.mu = 0
+            self.stats["written"] += LANES
+        else:
+            step = self.mu - 8 * self.rate
+            ins, dele = step < 0, step >= MU_ONE
+            take = 7 if ins else (9 if dele else 8)
+            delta = (self.align - self.base - 2) & 7
+            shift = take if emit else (delta if skip else 0)
+            if emit:
+                phase = (self.mu >> (MU_BITS - 12)) + self.frac
+                emitted = (self.chip, interpolate_beat(self.window, phase >> 12, phase & 4095), ins, dele)
+                self.chip = (self.chip + LANES) & 0xFFFFFFFF
+                self.mu = step & (MU_ONE - 1)
+                self.stats["consumed"] += take
+                self.stats["ins"] += int(ins)
+                self.stats["del"] += int(dele)
+            if skip:
+                self.stats["skipped"] += delta
+                self.chip = (self.base + delta + 2) & 0xFFFFFFFF
+                self.skip_pending = False
+            kept = self.window[shift:]
+            room = len(kept) <= ROOM
+            busy = fifo.count > 0
+            take_fifo = busy and fifo.head is not None and room
+            take_input = not busy and beat is not None and room
+            push = beat if beat is not None and (busy or not room) else None
+            if push is not None and fifo.count == FIFO_DEPTH:
+                push = None
+                overflow = True
+                self.stats["dropped"] += LANES
+            if take_input and fill == 0:
+                self.base = beat[0]
+                self.chip = (beat[0] + 2) & 0xFFFFFFFF
+            else:
+                self.base = (self.base + shift) & 0xFFFFFFFF
+            if take_fifo:
+                kept += list(fifo.head[2])
+            elif take_input:
+                kept += list(beat[2])
+            if beat is not None and not overflow:
+                self.stats["written"] += LANES
+            self.window = kept
+            fifo.step(push, take_fifo, False)
+
+        # control registers
+        if controls.get("rate_load"):
+            self.rate = wrap(controls["rate"], 24)
+        if controls.get("frac_load"):
+            self.frac = max(FRAC_MIN, min(FRAC_MAX, wrap(controls["frac"], 16)))
+        if controls.get("align_load"):
+            self.align = controls["align_phase"] & 7
+            self.skip_pending = True
+        self.overflow = overflow
+        return emitted
+
+    def occupancy(self):
+        return len(self.window) + LANES * self.fifo.count
+
+
+class DerotResamp:
+    """The whole unit. step() takes one cycle's inputs and returns that cycle's outputs."""
+
+    def __init__(self):
+        self.accum = 0
+        self.freq = 0
+        self.clear_pending = False
+        self.pre_in = deque([None] * NCO_DELAY)
+        self.pre_out = deque([None] * PREFILTER_DELAY)
+        self.out = deque([None] * FARROW_DELAY)
+        self.current = None
+        self.previous = [(0, 0)] * LANES
+        self.current_data = [(0, 0)] * LANES
+        self.buffer = Buffer()
+        self.overflow_pipe = False
+
+    def step(self, valid, tag, data, controls):
+        # NCO, controls apply to the beat of this cycle
+        if controls.get("freq_load"):
+            self.freq = controls["freq"] & 0xFFFFFF
+        clear = controls.get("phase_clear", False)
+        if clear:
+            self.accum = 0
+        rotated = None
+        if valid:
+            restart = clear or self.clear_pending
+            self.clear_pending = False
+            beat = []
+            for lane in range(LANES):
+                cosine, sine = cos_sin((self.accum + lane * self.freq) & 0xFFFFFF)
+                beat.append(rotate(data[lane], cosine, sine))
+            self.accum = (self.accum + LANES * self.freq) & 0xFFFFFF
+            rotated = (tag, restart, beat)
+        elif clear:
+            self.clear_pending = True
+        self.pre_in.append(rotated)
+        arriving = self.pre_in.popleft()
+
+        # prefilter: a beat leaves when the next one arrives
+        filtered = None
+        if arriving is not None:
+            if self.current is not None:
+                window = self.previous + self.current_data + arriving[2]
+                filtered = (self.current[0], self.current[1], prefilter(window))
+            self.previous = self.current_data
+            self.current_data = arriving[2]
+            self.current = (arriving[0], arriving[1])
+        self.pre_out.append(filtered)
+        to_buffer = self.pre_out.popleft()
+
+        overflow = self.overflow_pipe
+        emitted = self.buffer.step(to_buffer, controls)
+        self.overflow_pipe = self.buffer.overflow
+        self.out.append(emitted)
+        return self.out.popleft(), overflow
