@@ -160,13 +160,16 @@ field                 bits         meaning
 ``MAIN_TONE``         255:192      chain ``c`` at ``[192+16c+15:192+16c]``, signed offset in
                                    samples of the chain's main tone from ``START_IDX``
 ``FRAC_TIMING``       319:256      chain ``c`` at ``[256+16c+15:256+16c]``, signed fractional
-                                   timing, 2^-12 sample
+                                   timing applied by the chain's resampler from the CEF on,
+                                   2^-12 sample
 ``SNR``               383:320      stream ``s`` at ``[320+16s+15:320+16s]``, signed dB in Q8.8,
                                    0 when no block was delivered
 ``BLOCKS``            396:384      data blocks whose LLRs were delivered
 ``MISSED_GI``         407:400      missed GIs of the delivered blocks, saturating at 255
-``SLIP_INS``          415:408      resampler sample insertions during the frame
-``SLIP_DEL``          423:416      resampler sample deletions during the frame
+``SLIP_INS``          415:408      resampler insertions (output beats that consumed seven
+                                   input samples) while the frame was active, saturating at
+                                   255
+``SLIP_DEL``          423:416      resampler deletions (nine input samples), the same way
 ====================  ===========  ==========================================================
 
 Bits 399:397 and 447:424 are zero, as are the fields of chains and streams that the
@@ -359,7 +362,7 @@ k       name                counts
 2..9    ABORTED ``e``       records with error code ``e = k - 1`` (1 to 8)
 10      FALSE_START         detection candidates released by the periodicity check
 11      PREEMPT             preemptions by a new preamble
-12      SLIP                resampler slips
+12      SLIP                resampler slips of either direction inside frames
 13      MISSED_DET          verified detections that found no free record slot
 14      DROPPED_CYCLE       input cycles dropped because a chain was not valid
 15      WARN                records with any warning bit set

@@ -31,6 +31,30 @@ beat carries a 32-bit tag, the sample index of its lane 0, so lane ``j`` holds s
 ``tag + j``. Every stream below that carries samples or correlations carries the tag
 along, and units compare positions by tag (modular difference, never magnitude).
 
+Chip index
+----------
+
+Everything after the resampler counts transmitter chips instead of ADC samples. The
+resampler of every chain carries a chip counter that steps by 8 per output beat. When
+it realigns at the boundary, the counter is set to the sample index of the first
+sample it keeps, so at that point the chip index ``k`` and the sample index ``n`` of
+the same sample agree. After that, chip ``k`` is read at input sample position
+
+``n(k) = k + I(k) - D(k) + mu(k) + frac(c)``
+
+where ``I`` and ``D`` count the insertions and deletions since the realignment, ``mu``
+is the Farrow phase and ``frac(c)`` the chain's fractional offset. The relation holds to
+within ``7 rho`` samples inside a beat (``units/derot_resamp.rst``). The estimation
+stream, the slot correlators, the channel estimator, the block buffer and the field
+times ``T``, ``T_data`` and ``T_end`` use chip indices. The search correlators, the
+detectors, the boundary index ``p_b``, preemption and truncation detection stay in
+sample indices. The two differ by at most the slips of one frame (126 at 60 ppm over
+4096 blocks), so a comparison of a sample index with a chip time, such as the
+preemption window, is off by that much at most.
+
+Before the first realignment after a restart, the chip counter starts at the tag of
+the first buffered beat plus 2, so the chip index leads the sample index by 2.
+
 A correlation output ``X[n]`` is indexed by the last input sample of its window:
 
 ``XA[n] = sum_{m=0}^{N-1} Ga[m] r[n-N+1+m]``, and ``XB`` likewise with ``Gb``.
@@ -81,10 +105,13 @@ Estimation stream (agc_derot_resamp to the slot correlators and the block buffer
 --------------------------------------------------------------------------------
 
 Same layout as the conditioned stream (``est_valid``, ``est_tag``, ``est_data`` per
-chain). Samples are derotated and resampled, 12-bit I and Q in ADC LSB. The stream is
-realigned so that from the first STF chip on, ``est_tag`` of every beat is
-congruent to the first STF chip index modulo 8, which puts the STF, the CEF and every
-data block on beat boundaries. A beat may be a bubble (``est_valid`` low).
+chain). Samples are derotated and resampled, 12-bit I and Q in ADC LSB, and
+``est_tag`` is a chip index. The stream is realigned so that from the first STF chip
+on, ``est_tag`` of every beat is congruent to the first STF chip index modulo 8, which
+puts the STF, the CEF and every data block on beat boundaries. Tags step by exactly 8
+from beat to beat across slips. A beat may be a bubble (``est_valid`` low), which
+happens after a deletion and in the cycle of the realignment, so every unit on this
+stream and on the slot stream advances on valid beats only.
 
 Slot stream (agc_front_end to agc_chan_est)
 -------------------------------------------

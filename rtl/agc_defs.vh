@@ -88,6 +88,7 @@
 `define AGC_REC_MISSED_GI      407:400
 `define AGC_REC_SLIP_INS       415:408
 `define AGC_REC_SLIP_DEL       423:416
+`define AGC_SLIP_TABLE_W       128           // {SLIP_DEL, SLIP_INS} of the last 8 frames, by frame number
 
 // FRAME CONTEXT: record fields, then the back end's configuration snapshot
 `define AGC_CTX_W          592

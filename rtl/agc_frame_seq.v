@@ -20,6 +20,9 @@ module agc_frame_seq #(
     input  wire [           `AGC_IDX_W-1:0] cond_tag,
     input  wire                             est_valid,
     input  wire [           `AGC_IDX_W-1:0] est_tag,
+    input  wire                             est_ins,
+    input  wire                             est_del,
+    input  wire                             est_overflow,
     input  wire [           NUM_CHAINS-1:0] det_ver,
     input  wire [           NUM_CHAINS-1:0] det_pk_valid,
     input  wire [NUM_CHAINS*`AGC_IDX_W-1:0] det_pk_idx,
@@ -49,11 +52,18 @@ module agc_frame_seq #(
     input  wire                             fine_range,
     input  wire [                     15:0] sco,
     input  wire [           NUM_CHAINS-1:0] stf_pass,
+    input  wire                             tr_valid,
+    input  wire                             tr_stage,
+    input  wire [        NUM_CHAINS*16-1:0] tr_frac,
     output wire                             freq_load,
     output wire [                     23:0] freq,
     output wire                             phase_clear,
     output wire                             align_load,
     output wire [                      2:0] align_phase,
+    output wire                             rate_load,
+    output wire [                     23:0] rate,
+    output wire                             frac_load,
+    output wire [        NUM_CHAINS*16-1:0] frac,
     output wire                             slot_a_load,
     output wire                             slot_a_cef,
     output wire                             slot_b_load,
@@ -69,7 +79,9 @@ module agc_frame_seq #(
     output wire                             fine_late,
     output wire                             ev_preempt,
     output wire                             ev_missed_det,
-    output wire                             ev_dropped_cycle
+    output wire                             ev_slip,
+    output wire                             ev_dropped_cycle,
+    output wire [    `AGC_SLIP_TABLE_W-1:0] slip_table
 );
 
   localparam NC = NUM_CHAINS;
@@ -248,6 +260,7 @@ module agc_frame_seq #(
     else if (|in_abort) abort_code = `AGC_ERR_INPUT;
     else if (!all_valid || gi_abort_now) abort_code = `AGC_ERR_TRUNCATED;
     else if (preempt_now) abort_code = `AGC_ERR_PREEMPTED;
+    else if (est_overflow) abort_code = `AGC_ERR_OVERFLOW;
     else if (!run) abort_code = `AGC_ERR_STOPPED;
     else abort_code = `AGC_ERR_NONE;
   end
@@ -274,6 +287,126 @@ module agc_frame_seq #(
     for (chain = 0; chain < NC; chain = chain + 1)
     if (member_reg[chain])
       main_tone_new[16*chain+:16] = {{10{chain_off[6*chain+5]}}, chain_off[6*chain+:6]};
+  end
+
+  // RESAMPLER CONTROL
+  // The estimator's SCO follows its CFO by two cycles, so the coarse rate is loaded two
+  // cycles after the boundary and the fine rate waits for its own copy.
+  wire bnd_take = boundary_now && bnd_seen_reg && !abort_now;
+  wire                      fine_load_now = (state_reg == ST_STF && fine_due && !fine_done_reg &&
+      fine_ready_reg) || (fine_wait_reg && fine_valid);
+  wire [23:0] sco_rate = {{8{sco[15]}}, sco};
+  reg [1:0] coarse_wait_reg;
+  reg [1:0] fine_sco_wait_reg;
+  reg fine_sco_ready_reg;
+  reg [23:0] fine_rate_reg;
+  reg fine_rate_due_reg;
+  reg frac_fine_ready_reg;
+  reg [NC*16-1:0] frac_fine_reg;
+  reg [NC*16-1:0] frac_total_reg;
+  reg rate_load_reg;
+  reg [23:0] rate_reg;
+  reg frac_load_reg;
+  reg [NC*16-1:0] frac_reg;
+  wire fine_rate_now = (fine_load_now || fine_rate_due_reg) && fine_sco_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      coarse_wait_reg     <= 2'd0;
+      fine_sco_wait_reg   <= 2'd0;
+      fine_sco_ready_reg  <= 1'b0;
+      fine_rate_reg       <= 24'd0;
+      fine_rate_due_reg   <= 1'b0;
+      frac_fine_ready_reg <= 1'b0;
+      frac_fine_reg       <= {(NC * 16) {1'b0}};
+      frac_total_reg      <= {(NC * 16) {1'b0}};
+      rate_load_reg       <= 1'b0;
+      rate_reg            <= 24'd0;
+      frac_load_reg       <= 1'b0;
+      frac_reg            <= {(NC * 16) {1'b0}};
+    end else begin
+      rate_load_reg     <= 1'b0;
+      frac_load_reg     <= 1'b0;
+      coarse_wait_reg   <= {coarse_wait_reg[0], bnd_take};
+      fine_sco_wait_reg <= {fine_sco_wait_reg[0], state_reg == ST_STF && fine_valid};
+
+      // frame start: no SCO, no offset
+      if (start_now) begin
+        rate_load_reg       <= 1'b1;
+        rate_reg            <= 24'd0;
+        frac_load_reg       <= 1'b1;
+        frac_reg            <= {(NC * 16) {1'b0}};
+        frac_total_reg      <= {(NC * 16) {1'b0}};
+        fine_sco_ready_reg  <= 1'b0;
+        fine_rate_due_reg   <= 1'b0;
+        frac_fine_ready_reg <= 1'b0;
+      end
+
+      // coarse SCO and stage-1 timing in the STF
+      if (state_reg == ST_STF && coarse_wait_reg[1]) begin
+        rate_load_reg <= 1'b1;
+        rate_reg      <= sco_rate;
+      end
+      if (state_reg == ST_STF && tr_valid && !tr_stage) begin
+        frac_load_reg  <= 1'b1;
+        frac_reg       <= tr_frac;
+        frac_total_reg <= tr_frac;
+      end
+      if (state_reg == ST_STF && tr_valid && tr_stage) begin
+        frac_fine_ready_reg <= 1'b1;
+        frac_fine_reg       <= tr_frac;
+      end
+
+      // fine SCO and stage-2 timing with the fine CFO
+      if (fine_sco_wait_reg[1]) begin
+        fine_sco_ready_reg <= 1'b1;
+        fine_rate_reg      <= sco_rate;
+      end
+      if (fine_load_now && !fine_sco_ready_reg) fine_rate_due_reg <= 1'b1;
+      if (fine_rate_now) begin
+        fine_rate_due_reg <= 1'b0;
+        rate_load_reg     <= 1'b1;
+        rate_reg          <= fine_rate_reg;
+      end
+      if (fine_load_now && frac_fine_ready_reg) begin
+        frac_load_reg  <= 1'b1;
+        frac_reg       <= frac_fine_reg;
+        frac_total_reg <= frac_fine_reg;
+      end
+    end
+  end
+
+  // SLIP COUNTS
+  // The record is written well after the front end has left the frame, so the counts of
+  // the last eight frames are kept by frame number. No more than eight frames can hold a
+  // status slot.
+  reg [7:0] ins_count_reg;
+  reg [7:0] del_count_reg;
+  reg ev_slip_reg;
+  reg [`AGC_SLIP_TABLE_W-1:0] slip_table_reg;
+  wire count_slip = in_frame && est_valid;
+  wire [               7:0] ins_count_next = (count_slip && est_ins && ins_count_reg != 8'hFF) ?
+      ins_count_reg + 8'd1 : ins_count_reg;
+  wire [               7:0] del_count_next = (count_slip && est_del && del_count_reg != 8'hFF) ?
+      del_count_reg + 8'd1 : del_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ins_count_reg  <= 8'd0;
+      del_count_reg  <= 8'd0;
+      ev_slip_reg    <= 1'b0;
+      slip_table_reg <= {`AGC_SLIP_TABLE_W{1'b0}};
+    end else begin
+      ev_slip_reg <= count_slip && (est_ins || est_del);
+      if (start_now) begin
+        ins_count_reg <= 8'd0;
+        del_count_reg <= 8'd0;
+      end else begin
+        ins_count_reg <= ins_count_next;
+        del_count_reg <= del_count_next;
+      end
+      if (in_frame) slip_table_reg[16*frame_num_reg[2:0]+:16] <= {del_count_next, ins_count_next};
+    end
   end
 
   // OUTPUT REGISTERS
@@ -317,6 +450,7 @@ module agc_frame_seq #(
       ctx[`AGC_REC_CFO_FINE] = fine_reg;
       ctx[`AGC_REC_SCO] = sco;
       ctx[`AGC_REC_MAIN_TONE] = main_tone_reg;
+      ctx[256+:16*NC] = frac_total_reg;
       ctx[`AGC_CTX_DATA_IDX] = data_idx_reg;
       ctx[`AGC_CTX_CEF_IDX] = cef_idx_reg;
       ctx[`AGC_CTX_MOD] = cfg_mod;
@@ -569,5 +703,11 @@ module agc_frame_seq #(
   assign ev_preempt         = preempt_reg;
   assign ev_missed_det      = missed_reg;
   assign ev_dropped_cycle   = dropped_reg;
+  assign ev_slip            = ev_slip_reg;
+  assign slip_table         = slip_table_reg;
+  assign rate_load          = rate_load_reg;
+  assign rate               = rate_reg;
+  assign frac_load          = frac_load_reg;
+  assign frac               = frac_reg;
 
 endmodule

@@ -44,6 +44,7 @@ module agc_front_end #(
     output wire                                  ev_missed_det,
     output wire                                  ev_slip,
     output wire                                  ev_dropped_cycle,
+    output wire [         `AGC_SLIP_TABLE_W-1:0] fe_slip_table,
     output wire [                NUM_CHAINS-1:0] ev_clip,
     output wire [                NUM_CHAINS-1:0] ev_dropout
 );
@@ -108,6 +109,10 @@ module agc_front_end #(
   wire                  phase_clear;
   wire                  align_load;
   wire [           2:0] align_phase;
+  wire                  rate_load;
+  wire [          23:0] rate;
+  wire                  frac_load;
+  wire [     NC*16-1:0] frac;
   wire                  slot_a_load;
   wire                  slot_a_cef;
   wire                  slot_b_load;
@@ -131,11 +136,11 @@ module agc_front_end #(
   wire [        NC-1:0] derot_valid;
   wire [  NC*IDX_W-1:0] derot_tag;
   // verilator lint_off UNUSEDSIGNAL
-  // Slips and overflow are not used yet.
+  // Every chain slips with chain 0, so its flags stand for all.
   wire [        NC-1:0] derot_ins;
   wire [        NC-1:0] derot_del;
-  wire [        NC-1:0] derot_overflow;
   // verilator lint_on UNUSEDSIGNAL
+  wire [        NC-1:0] derot_overflow;
   // verilator lint_off UNUSEDSIGNAL
   // Every chain's slots see the same valid pattern and tags, so chain 0 stands for all.
   wire [        NC-1:0] slot_a_valid;
@@ -237,10 +242,10 @@ module agc_front_end #(
           .phase_clear(phase_clear),
           .align_load (align_load),
           .align_phase(align_phase),
-          .rate_load  (1'b0),
-          .rate       (24'd0),
-          .frac_load  (1'b0),
-          .frac       (16'd0),
+          .rate_load  (rate_load),
+          .rate       (rate),
+          .frac_load  (frac_load),
+          .frac       (frac[16*gc+:16]),
           .m_valid    (derot_valid[gc]),
           .m_tag      (derot_tag[IDX_W*gc+:IDX_W]),
           .m_data     (derot_data),
@@ -356,6 +361,12 @@ module agc_front_end #(
       .stf_power    (fe_stf_power)
   );
 
+  // FRACTIONAL TIMING
+  // The regression unit is not in this build yet, so every chain keeps a zero offset.
+  wire             tr_valid = 1'b0;
+  wire             tr_stage = 1'b0;
+  wire [NC*16-1:0] tr_frac = {(NC * 16) {1'b0}};
+
   // FRAME SEQUENCER
   agc_frame_seq #(
       .NUM_CHAINS (NC),
@@ -376,6 +387,9 @@ module agc_front_end #(
       .cond_tag          (cond_tag[0+:IDX_W]),
       .est_valid         (derot_valid[0]),
       .est_tag           (derot_tag[0+:IDX_W]),
+      .est_ins           (derot_ins[0]),
+      .est_del           (derot_del[0]),
+      .est_overflow      (|derot_overflow),
       .det_ver           (det_ver),
       .det_pk_valid      (det_pk_valid),
       .det_pk_idx        (det_pk_idx),
@@ -405,11 +419,18 @@ module agc_front_end #(
       .fine_range        (fine_range),
       .sco               (sco),
       .stf_pass          (stf_pass),
+      .tr_valid          (tr_valid),
+      .tr_stage          (tr_stage),
+      .tr_frac           (tr_frac),
       .freq_load         (freq_load),
       .freq              (freq),
       .phase_clear       (phase_clear),
       .align_load        (align_load),
       .align_phase       (align_phase),
+      .rate_load         (rate_load),
+      .rate              (rate),
+      .frac_load         (frac_load),
+      .frac              (frac),
       .slot_a_load       (slot_a_load),
       .slot_a_cef        (slot_a_cef),
       .slot_b_load       (slot_b_load),
@@ -425,7 +446,9 @@ module agc_front_end #(
       .fine_late         (fine_late),
       .ev_preempt        (ev_preempt),
       .ev_missed_det     (ev_missed_det),
-      .ev_dropped_cycle  (ev_dropped_cycle)
+      .ev_slip           (ev_slip),
+      .ev_dropped_cycle  (ev_dropped_cycle),
+      .slip_table        (fe_slip_table)
   );
 
   // OUTPUTS
@@ -435,6 +458,5 @@ module agc_front_end #(
   assign est_valid         = derot_valid[0];
   assign est_tag           = derot_tag[0+:IDX_W];
   assign ev_false_start    = |det_false_start;
-  assign ev_slip           = 1'b0;
 
 endmodule

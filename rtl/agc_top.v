@@ -124,6 +124,16 @@ module agc_top #(
   // RECORDS
   wire                              rec_valid;
   wire [            `AGC_REC_W-1:0] rec_data;
+  wire [     `AGC_SLIP_TABLE_W-1:0] fe_slip_table;
+  reg  [            `AGC_REC_W-1:0] rec_slipped;
+
+  // The slip counts are known only at the end of the frame, after its descriptor has
+  // left, so they are taken from the front end's table when the record is written.
+  always @(*) begin
+    rec_slipped = rec_data;
+    rec_slipped[`AGC_REC_SLIP_INS] = fe_slip_table[16*rec_data[2:0]+:8];
+    rec_slipped[`AGC_REC_SLIP_DEL] = fe_slip_table[16*rec_data[2:0]+8+:8];
+  end
 
   // REGISTERS
   agc_regs #(
@@ -163,7 +173,7 @@ module agc_top #(
       .rec_slot_free       (rec_slot_free),
       .frame_reserve       (frame_reserve),
       .rec_valid           (rec_valid),
-      .rec_data            (rec_data),
+      .rec_data            (rec_slipped),
       .ev_false_start      (ev_false_start),
       .ev_preempt          (ev_preempt),
       .ev_missed_det       (ev_missed_det),
@@ -214,6 +224,7 @@ module agc_top #(
       .ev_missed_det     (ev_missed_det),
       .ev_slip           (ev_slip),
       .ev_dropped_cycle  (ev_dropped_cycle),
+      .fe_slip_table     (fe_slip_table),
       .ev_clip           (ev_clip),
       .ev_dropout        (ev_dropout)
   );

@@ -2,10 +2,12 @@ Frame sequencer
 ===============
 
 ``agc_frame_seq`` starts frames on detector verifications, tracks the fields of a
-frame by sample index, loads the derotators and slot correlators, sends the frame
-descriptor and ends or aborts the frame. It sits in ``agc_front_end`` with the
-detectors and the CFO estimator. All field times below are sample indices on the main
-path of the reference chain, compared with stream tags by modular difference.
+frame by sample and chip index, loads the derotators, resamplers and slot correlators,
+sends the frame descriptor and ends or aborts the frame. It sits in ``agc_front_end``
+with the detectors and the CFO estimator. Times up to the boundary are sample indices
+of the search path. From the boundary on, field times are chip indices of the
+estimation stream (``doc/streams.rst``), which equal sample indices at the boundary.
+Both are compared with stream tags by modular difference.
 
 States
 ------
@@ -34,7 +36,8 @@ the start the sequencer:
 - copies ``cfg_active`` into ``frame_cfg``, which holds until the next start,
 - gives the frame the next frame number (0 after reset, then counting up by one),
 - takes the reference report's ``pk_idx`` as the start index ``s``,
-- pulses ``freq_load`` with 0 and ``phase_clear`` to every derotator.
+- pulses ``freq_load`` with 0 and ``phase_clear`` to every derotator, and loads a zero
+  rate and zero fractional offsets into every resampler.
 
 A verification while ``run`` is high but a slot is missing pulses ``ev_missed_det``
 and starts nothing. With ``run`` low a verification is ignored.
@@ -80,7 +83,10 @@ cycle:
   CFO_RANGE from the coarse CFO and CHAIN_MISSING if a chain is not a member.
 
 These loads come at most 32 cycles after the search correlator output the beat that
-holds ``p_b``, which the front-end checker asserts.
+holds ``p_b``, which the front-end checker asserts. The estimator's SCO follows its CFO
+by two cycles, so the coarse SCO is loaded as the resampler rate two cycles after the
+other boundary loads. The stage-1 fractional timing is loaded into every chain's
+resampler when the regression unit reports it in the STF.
 
 If a period test at period ``R_L + R_X`` or later gives no accepted boundary, the frame
 aborts with NO_BOUNDARY. Periods are counted from the start index, so this is
@@ -97,6 +103,13 @@ the one holding ``T``. That beat therefore runs with the new frequency, up to se
 samples ahead of ``T``. If the estimate is late, it is loaded when it arrives and the
 checker flags it.
 
+The fine SCO (two cycles behind ``fine_valid``) and the stage-2 fractional timing are
+loaded into the resamplers in the same cycle as the fine CFO. The resampler's read point
+then lies at least two beats before ``T`` and at most its buffer depth (256 samples)
+before it, so the new rate and offset apply from a point in the last three STF periods,
+which nothing captures. A stage-2 result that arrives after that point is not loaded.
+The offset in force is the record's FRAC_TIMING.
+
 When the estimation stream reaches the beat at ``T``, the sequencer loads slot A with
 the CEF word and slot B with the mate word (length ``N_C``), sends the descriptor
 (``fe_ctx_valid``) with error code 0 and enters CEF.
@@ -108,6 +121,19 @@ The state is DATA from the estimation beat at ``T_data``. The frame ends without
 message when the estimation stream reaches ``T_end``, or when ``ce_fail`` arrives in CEF
 or DATA (the channel estimator reports NO_CEF itself). ``ce_fail`` in any other state
 is ignored.
+
+Slips
+-----
+
+While a frame is active, every estimation beat of chain 0 with ``m_ins`` or ``m_del``
+pulses ``ev_slip`` one cycle later and counts into the frame's insertion or deletion
+count (8 bits each, saturating). Every chain slips in the same beats. The record is
+written long after the front end has left the frame, so the counts of the last eight
+frames are kept in ``slip_table`` (16 bits per frame, ``{deletions, insertions}`` at
+``16 (n mod 8)`` for frame number ``n``), which holds its entry while the frame runs.
+``agc_top`` copies the entry of the record's frame number into SLIP_INS and SLIP_DEL
+when the record is written. A frame cannot start while eight records are reserved, so
+an entry is never reused before its record is out.
 
 Descriptor
 ----------
@@ -126,6 +152,7 @@ field                          value
 ``AGC_REC_CFO_FINE``           total CFO (the coarse CFO until the fine step)
 ``AGC_REC_SCO``                SCO from the latest CFO
 ``AGC_REC_MAIN_TONE``          ``off(c)`` per chain in the boundary period, 16-bit
+``AGC_REC_FRAC_TIMING``        fractional offset in force per chain, 16-bit
 ``AGC_CTX_DATA_IDX``           ``T_data``
 ``AGC_CTX_CEF_IDX``            ``T``
 ``AGC_CTX_MOD``, ``NB``        FRAME0[13:12], FRAME2[12:0] of ``frame_cfg``
@@ -136,7 +163,7 @@ field                          value
 ``AGC_CTX_GI_RATIO``           EQ0[31:16]
 =============================  ================================================
 
-Fractional timing, slips, ``n_t``, SNR, blocks and missed GIs are zero.
+Slips, ``n_t``, SNR, blocks and missed GIs are zero.
 ``fe_stf_power`` is valid from ``fine_valid`` to the next frame's STF.
 
 Aborts
@@ -159,6 +186,9 @@ a cycle without ``all_valid``                 DATA             4     ``fe_data_a
 accepted preemption candidate                 LSTF, lock lost  6     descriptor with the code
 accepted preemption candidate                 CEF              6     ``fe_ce_abort``
 accepted preemption candidate                 DATA             6     ``fe_data_abort``
+resampler ``overflow`` from any chain         LSTF, STF        7     descriptor with the code
+resampler ``overflow`` from any chain         CEF              7     ``fe_ce_abort``
+resampler ``overflow`` from any chain         DATA             7     ``fe_data_abort``
 ``run`` low                                   LSTF, STF        8     descriptor with the code
 ``run`` low                                   CEF              8     ``fe_ce_abort``
 ``run`` low                                   DATA             8     ``fe_data_abort``

@@ -3,6 +3,8 @@ cubic B-spline Farrow interpolator, cycle by cycle."""
 import math
 from collections import deque
 
+import numpy as np
+
 LANES = 8
 PHASE_BITS = 24
 TABLE_BITS = 8
@@ -277,3 +279,28 @@ class DerotResamp:
         self.overflow_pipe = self.buffer.overflow
         self.out.append(emitted)
         return self.out.popleft(), overflow
+
+
+# FLOATING-POINT VIEW FOR THE FRAME MODEL
+
+def spline_coefficients(samples):
+    """Prefilter of one chain in floating point, with the fixed-point taps."""
+    taps = [tap * 6.0 / 32768.0 for tap in PREFILTER_TAPS]
+    kernel = np.array(taps[:0:-1] + taps, dtype=float)
+    return np.convolve(samples, kernel, mode="same")
+
+
+def spline_sample_at(samples, positions):
+    """Prefilter and cubic B-spline at fractional sample positions."""
+    coef = spline_coefficients(np.asarray(samples, dtype=complex))
+    positions = np.asarray(positions, dtype=float)
+    base = np.floor(positions).astype(np.int64)
+    mu = positions - base
+    weights = [(1 - mu) ** 3 / 6, (3 * mu ** 3 - 6 * mu ** 2 + 4) / 6,
+               (-3 * mu ** 3 + 3 * mu ** 2 + 3 * mu + 1) / 6, mu ** 3 / 6]
+    out = np.zeros(len(positions), dtype=complex)
+    for k, weight in zip(range(-1, 3), weights):
+        index = base + k
+        valid = (index >= 0) & (index < len(coef))
+        out[valid] += weight[valid] * coef[index[valid]]
+    return out

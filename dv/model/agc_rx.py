@@ -1,9 +1,9 @@
 import numpy as np
 
-import agc_channel
 import agc_golay
+import agc_resamp
 import agc_tx
-from agc_config import CHIP_RATE
+from agc_config import CFO_UNIT, CHIP_RATE, SCO_UNIT
 
 ERR_NONE = 0
 ERR_NO_BOUNDARY = 1
@@ -170,7 +170,14 @@ def slip_schedule(num_input, sco):
 
 
 def interpolate(samples, positions):
-    return agc_channel.sample_at(samples, positions)
+    return agc_resamp.spline_sample_at(samples, positions)
+
+
+def register_sco(cfo, sco_k):
+    """SCO as the estimator computes it from a CFO in cycle per chip, in sample per sample."""
+    units = int(round(cfo / CFO_UNIT))
+    value = (units * sco_k) >> 20
+    return max(-32768, min(32767, value)) * SCO_UNIT
 
 
 # CHANNEL ESTIMATION HELPERS
@@ -440,12 +447,12 @@ class Receiver:
         """Derotated, resampled copy of the frame in transmitter chip time, index 0 at
         the boundary chip."""
         offsets = np.arange(frame_len + 2 * 256)
-        sco_coarse = coarse * CHIP_RATE / self.cfg.carrier_hz
-        sco_fine = fine * CHIP_RATE / self.cfg.carrier_hz
-        positions = boundary + offsets / (1.0 + sco_coarse)
-        at_cef = boundary + cef_offset / (1.0 + sco_coarse)
+        sco_coarse = register_sco(coarse, self.cfg.sco_k)
+        sco_fine = register_sco(fine, self.cfg.sco_k)
+        positions = boundary + offsets * (1.0 - sco_coarse)
+        at_cef = boundary + cef_offset * (1.0 - sco_coarse)
         late = offsets > cef_offset
-        positions[late] = at_cef + (offsets[late] - cef_offset) / (1.0 + sco_fine)
+        positions[late] = at_cef + (offsets[late] - cef_offset) * (1.0 - sco_fine)
         phase = 2.0 * np.pi * coarse * positions
         phase[late] = 2.0 * np.pi * (coarse * at_cef + fine * (positions[late] - at_cef))
         out = np.zeros((self.num_chains, len(offsets)), dtype=complex)

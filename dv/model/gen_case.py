@@ -26,6 +26,7 @@ CE_FAIL_DELAY = 19 * LANES            # last captured sample to the error beat
 OUT_FIFO_BEATS = 512                  # LLR output FIFO of every stream
 STALL_GUARD = 1024                    # cycles kept clear of the end of an LLR stall
 ADMIT_SETTLE = 4096                   # samples after a frame's end by which its blocks are admitted
+SLIP_TOL = 1                          # the estimated rate and the start of the count move it by one
 
 FRAME_DEFAULTS = {
     "modulation": None,              # None keeps the configured one
@@ -617,6 +618,9 @@ class Stimulus:
                     number, record["error"], record["det_mask"], record["boundary"], record["nt"],
                     record["blocks"], record["warn_mask"], record["warn_value"], record["cfo"],
                     record["cfo_tol"]))
+        with open(os.path.join(out_dir, "slips.txt"), "w") as handle:
+            for plan, record in zip(self.planned, records):
+                handle.write("%d %d %d\n" % expected_slips(plan, record))
         with open(os.path.join(out_dir, "frames.txt"), "w") as handle:
             for plan in self.planned:
                 layout, stretch = plan["layout"], 1.0 + plan["channel"].sco
@@ -640,6 +644,21 @@ class Stimulus:
             for note in notes:
                 handle.write("note %s\n" % note)
         return notes, errors, total
+
+
+def expected_slips(plan, record):
+    """Insertions, deletions and tolerance of a frame that ends normally. The resampler
+    runs at the register SCO from the boundary to the end of the data, and its phase starts
+    at zero, so a positive rate slips on its first beat."""
+    if record["error"] != agc_rx.ERR_NONE or record["missed"]:
+        return 0, 0, -1
+    cfg, layout = plan["cfg"], plan["layout"]
+    cfo = plan["channel"].cfo_hz / agc_config.CHIP_RATE
+    rate = agc_rx.register_sco(cfo, cfg.sco_k)
+    drift = rate * (layout.end - layout.boundary)
+    if drift > 0:
+        return int(np.floor(drift)) + 1, 0, SLIP_TOL
+    return 0, int(np.floor(-drift)), SLIP_TOL
 
 
 def pack_bits(bits):

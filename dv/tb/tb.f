@@ -21,4 +21,5 @@ dv/tb/agc_adc_bfm.sv
 dv/tb/agc_axil_bfm.sv
 dv/tb/agc_llr_sink.sv
 dv/tb/agc_status_sink.sv
+dv/tb/agc_slip_monitor.sv
 dv/tb/tb_top.sv

@@ -266,6 +266,42 @@ module tb_top #(
       .moved           (status_moved)
   );
 
+  // SLIP MONITOR
+  int     slip_records;
+  int     slip_mismatches;
+  longint slip_count;
+
+  agc_slip_monitor slip_monitor (
+      .clk         (clk),
+      .in_reset    (in_reset),
+      .enable      (enable),
+      .compare     (compare),
+      .tdata       (status_tdata),
+      .tvalid      (status_tvalid),
+      .tready      (status_tready),
+      .tlast       (status_tlast),
+      .frame_active(dut.u_front_end.frame_active),
+      .frame_num   (dut.u_front_end.u_frame_seq.frame_num_reg),
+      .est_valid   (dut.u_front_end.derot_valid[0]),
+      .est_ins     (dut.u_front_end.derot_ins[0]),
+      .est_del     (dut.u_front_end.derot_del[0]),
+      .buf_restart (dut.u_front_end.g_chain[0].u_derot_resamp.u_buffer.restart_now),
+      .buf_written (dut.u_front_end.g_chain[0].u_derot_resamp.u_buffer.s_valid &&
+                    !dut.u_front_end.g_chain[0].u_derot_resamp.u_buffer.restart_now),
+      .buf_dropped (dut.u_front_end.g_chain[0].u_derot_resamp.u_buffer.push &&
+                    !dut.u_front_end.g_chain[0].u_derot_resamp.u_buffer.fifo_s_ready),
+      .emit        (dut.u_front_end.g_chain[0].u_derot_resamp.u_buffer.emit_now),
+      .skip        (dut.u_front_end.g_chain[0].u_derot_resamp.u_buffer.skip_now),
+      .emit_ins    (dut.u_front_end.g_chain[0].u_derot_resamp.u_buffer.ins_now),
+      .emit_del    (dut.u_front_end.g_chain[0].u_derot_resamp.u_buffer.del_now),
+      .shift       (dut.u_front_end.g_chain[0].u_derot_resamp.u_buffer.shift),
+      .fill        (dut.u_front_end.g_chain[0].u_derot_resamp.u_buffer.fill_reg),
+      .fifo_count  (dut.u_front_end.g_chain[0].u_derot_resamp.u_buffer.fifo_count),
+      .records     (slip_records),
+      .mismatches  (slip_mismatches),
+      .slips       (slip_count)
+  );
+
   // META.TXT
   task automatic read_meta();
     int    fd;
@@ -479,6 +515,9 @@ module tb_top #(
     end
     if (status_records != meta_records)
       tb_error("end", $sformatf("%0d status records, expected %0d", status_records, meta_records));
+    if (slip_records != status_records)
+      tb_error("end", $sformatf("slip monitor saw %0d records, the status sink %0d", slip_records, status_records));
+    slip_monitor.check_balance();
     if (!adc_done)
       tb_error("end", $sformatf("ADC stopped at line %0d of %0d", adc_line, meta_beats));
     ber_ppm = bits_total == 0 ? 0.0 : 1.0e6 * real'(errors_total) / real'(bits_total);
@@ -533,6 +572,8 @@ module tb_top #(
     $fdisplay(fd, "records %0d", status_records);
     $fdisplay(fd, "records_ignored %0d", status_records_ignored);
     $fdisplay(fd, "record_mismatches %0d", status_mismatches);
+    $fdisplay(fd, "slips %0d", slip_count);
+    $fdisplay(fd, "slip_mismatches %0d", slip_mismatches);
     $fdisplay(fd, "axil_writes %0d", axil_writes_done);
     $fdisplay(fd, "axil_reads %0d", axil_reads_done);
     $fdisplay(fd, "axil_writes_dropped %0d", axil_writes_dropped);
