@@ -9,6 +9,10 @@ over the L-STF periods, and stage 2 on slot A over the STF, after the derotator 
 resampler have applied the stage-1 result. Each chain has its own datapath and
 divider, so both builds have the same latency.
 
+The detector's ``pk_xc_prev``, ``pk_xc`` and ``pk_xc_next`` give ``s1_xc3`` with
+``pk_valid``. The CFO and SCO estimator gives ``s2_valid``, ``s2_xc3`` and
+``s2_close`` directly (see ``cfo_sco_est.rst``).
+
 Fit of one report
 -----------------
 
@@ -130,7 +134,9 @@ Both stages have this latency, well inside the 24 cycles that the load deadlines
 allow.
 
 Reports of one chain and stage must be at least four cycles apart, which the one
-report per period of the front end always gives. ``s1_valid`` and ``s2_valid`` of one
+report per period of the front end always gives. The weights are registered before
+use, so ``cfg_w`` must be steady from the cycle before the first report of a frame,
+which the frame's configuration snapshot gives. ``s1_valid`` and ``s2_valid`` of one
 chain must not be high in the same cycle, and neither may ``s1_close`` and
 ``s2_close``. If they are, stage 2 is taken and the stage-1 input is dropped.
 

@@ -1,12 +1,7 @@
-"""Bit-exact model of agc_timing_regress, two-stage quadratic-regression timing."""
-
 XC_W = 18
-STATE_W = 40
 NORM_W = 20
 QUOTIENT_BITS = 12
-HALF = 1 << (QUOTIENT_BITS - 1)          # half a sample in 2^-12 sample
-STAGE_LIMIT = HALF
-TOTAL_LIMIT = 2 * HALF
+STAGE_LIMIT = 1 << (QUOTIENT_BITS - 1)   # half a sample in 2^-12 sample
 LATENCY = 17                             # close to frac_valid, cycles
 
 
