@@ -76,7 +76,10 @@ over STF periods 4 to ``R_S - 3``, with the same filters and the correlation len
    after stage 1:  frac = F1
    after stage 2:  frac = F1 + F2
 
-``frac`` is always the total to apply relative to the integer main tone.
+``frac`` is always the total to apply relative to the integer main tone. Note that
+the sum is only right when the STF reaching slot A has been resampled by ``F1``. As
+long as the resampler does not interpolate, stage 2 sees the whole offset again and
+``F1 + F2`` counts it about twice.
 
 Division
 --------
@@ -194,8 +197,11 @@ weight. With 200 trials an RMS figure is known to about 5 %, so 0.75 and 0.875 c
 be told apart, and we took the one that averages fewer periods because stage 2 has
 only eight. Above 0 dB the error hardly depends on the weights, because it is
 set by the bias of the three-point parabola on the sinc-shaped peak (up to about 0.1
-sample in stage 1), not by noise. Stage 2 halves it because it fits a peak that stage
-1 has already moved close to the centre.
+sample in stage 1), not by noise. The fit underestimates a band-limited peak, and the
+model gives 0.17 sample after stage 1 and 0.24 after stage 2 for a peak 0.3 sample
+late at 40 dB. Stage 2 halves the error because it fits a peak that stage 1 has
+already moved close to the centre. An offset of exactly 0 or half a sample is found
+exactly, because the three points are then symmetric.
 
 Verification
 ------------
