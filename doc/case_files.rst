@@ -18,6 +18,10 @@ llr_s<k>.hex        expected LLR beats of stream ``k``: ``{tlast, tuser, hard[63
                     ``hard[i]`` is the expected hard decision (sign bit) of slot ``i``
 status.txt          one line per expected record: ``frame error det_mask boundary nt blocks
                     warn_mask warn_value cfo cfo_tol``; ``cfo_tol < 0`` skips the CFO check
+slips.txt           one line per expected record: ``ins del slip_tol frac_tol f0 f1 f2 f3``, the
+                    expected SLIP_INS and SLIP_DEL with their tolerance and the expected
+                    FRAC_TIMING per chain (2^-12 sample, compared modulo one sample) with its
+                    tolerance; a tolerance below 0 skips that check
 frames.txt          one line per transmitted frame: ``first_beat last_cef_beat``
 result.txt          written by the testbench: ``key value`` lines of what it measured
 ==================  ==========================================================================
@@ -45,8 +49,20 @@ reset_beat          ADC cycle at which ``rst_n`` is pulled low for ``reset_len``
                     and sample 0 after it is line ``reset_beat + reset_len + 1``
 max_cycles          watchdog limit in clock cycles after the last ADC beat
 seed                seed of the sinks' random ready signals
+slip_edge           1: at least one slip must fall on the first or last beat of a data block
 ==================  ==========================================================================
 
 The first-LLR latency in ``result.txt`` counts cycles from the ADC cycle of
 ``last_cef_beat`` to the first cycle in which the frame's first LLR beat of stream 0 is
 presented (``tvalid`` high), whatever the sink's ``tready``.
+
+The slip monitor in the testbench also compares each record's slip counts with the
+slips that chain 0's resampler reported while that frame was active, and at the end of
+the case it checks the resampler's sample balance: samples written equal samples
+consumed, skipped, dropped and held, and output samples equal consumed samples plus
+insertions minus deletions.
+
+Case entries in ``dv/tests/cases/cases.json`` take a frame's SCO from its CFO through
+the carrier of ``SCO_K`` and draw a fractional delay per chain within a quarter of a
+sample, unless the case or the frame sets ``frac``. A case that needs ``SCO_K = 0`` or
+``frac = 0`` says why in its ``note``.

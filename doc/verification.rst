@@ -54,8 +54,14 @@ The carrier offset rotates the received samples. The sampling-clock offset is ti
 it through the carrier implied by ``SCO_K`` (eq. 23), and the time base is anchored on
 the boundary chip of each frame so that the boundary index is an exact integer.
 Fractional offsets and the SCO are rendered by band-limited interpolation of the chip
-sequence. Cases that write ``SCO_K = 0`` have no SCO, which is what the current RTL
-(integer timing, no resampler) expects.
+sequence. By default every chain gets a fractional delay drawn within a quarter of a
+sample. Cases that write ``SCO_K = 0`` have no SCO, and cases that write ``frac`` fix
+the delay, each with the reason in its ``note``.
+
+The model's receiver corrects timing as the RTL does: the two-stage regression gives
+each chain's fractional offset, and the frame is resampled with the same prefilter and
+cubic B-spline at the SCO that the register formula gives, the coarse value from the
+boundary and the fine one from the CEF.
 
 Every case starts with a noise lead-in, and a transmitter cut or a preemption stops
 the signal while the ADC keeps delivering noise. A case can add a fixed echo to every
@@ -154,6 +160,9 @@ module                 role
 ``agc_axil_bfm``       AXI4-Lite master for ``axil.hex``, read-back, post-reset access
 ``agc_llr_sink``       one per stream, random ``tready``, compares ``llr_s<k>.hex``
 ``agc_status_sink``    random ``tready``, compares ``status.txt``
+``agc_slip_monitor``   watches the status stream and chain 0's resampler, compares the
+                       slip counts and FRAC_TIMING with ``slips.txt`` and the resampler,
+                       checks the resampler's sample balance at the end
 ``agc_tb_pkg``         error log, random generator, case paths
 =====================  ===================================================================
 
@@ -228,6 +237,9 @@ key                          meaning
 ``axil_writes_dropped``      writes abandoned or discarded by a reset
 ``latency_f<n>``             first-LLR latency of frame ``n`` in cycles, -1 if none
 ``latency_max``              largest latency of the run
+``slips``                    slips of chain 0's resampler inside frames
+``slip_mismatches``          records whose slip counts or FRAC_TIMING were wrong
+``slip_edge_hits``           slips on the first or last beat of a data block
 ===========================  ================================================================
 
 Model self-test
@@ -245,7 +257,8 @@ Model self-test
 - the counted rank (64-bin histogram of a 6-bit power index, prefix sum) equals the
   sorted rank on 200 random CIRs;
 - the slip log of the resampler model gives output count = input count + insertions -
-  deletions from -60 to +60 ppm;
+  deletions from -60 to +60 ppm (the cycle-exact resampler model is checked against the
+  RTL in ``dv/unit/derot``);
 - the double-precision receiver decodes clean QPSK, 16-QAM and 64-QAM frames in both
   builds with no bit error and the expected boundary, ``n_t`` and CFO.
 
@@ -301,6 +314,29 @@ requirement or the design review row (``design_review.rst``).
    * - ``sco_qam64_9mhz``
      - -8.9 MHz and -59 ppm at 64-QAM, BER against the model
      - DR-4, SCO
+     - both
+   * - ``sco_plus60_qam64``, ``sco_minus60_qam64``
+     - +60 and -60 ppm (7.2 MHz with the SCO_K of a 120 GHz carrier), 256 blocks of
+       64-QAM, random fractional delay, exact bits, slip counts and FRAC_TIMING
+     - SCO, slips, elastic buffer
+     - both
+   * - ``sco_plus60_qam64_long``, ``sco_minus60_qam64_long``
+     - the same over 4096 blocks, about 126 slips (measuring runs outside CI)
+     - SCO, elastic buffer depth
+     - both
+   * - ``slip_block_boundary``, ``slip_block_boundary_4x4``
+     - 60 ppm QPSK frame whose second insertion falls on the first or last beat of a
+       data block (``slip_edge``), BER against the model
+     - slip on a block boundary
+     - small, large
+   * - ``half_sample_timing``
+     - 0.45 sample on every chain, FRAC_TIMING within 0.1 sample, BER against the
+       model
+     - quadratic-regression timing
+     - both
+   * - ``cfo_ambiguity_sco``
+     - 13.7 MHz with its 91 ppm SCO at the default carrier, exact bits
+     - frequency plan, SCO
      - both
    * - ``cfo_over_limit``
      - 11 MHz, decoded, CFO range warning set
@@ -430,10 +466,8 @@ as well.
 Not covered yet
 ---------------
 
-- fractional timing of half a sample and a slip on a block boundary (the RTL applies
-  integer timing and has no resampler yet),
-- implementation loss with SCO and fractional timing, and BER cases for the large
-  build,
+- implementation loss with SCO and fractional timing against an ideal interpolator,
+  and BER cases for the large build,
 - narrowband interferer, saturated ADC, and a dropout inside the data field,
 - a write in flight when reset is asserted (covered by the register unit test only).
 

@@ -38,6 +38,7 @@ module agc_frame_seq #(
     output wire [                      1:0] est_ref,
     output wire [           NUM_CHAINS-1:0] est_member,
     output wire                             est_stf_start,
+    output wire                             lstf_active,
     output wire [           `AGC_IDX_W-1:0] est_pb,
     input  wire                             per_valid,
     input  wire [                      9:0] per_num,
@@ -684,6 +685,7 @@ module agc_frame_seq #(
   assign est_ref            = start_now ? start_ref_now : ref_reg;
   assign est_member         = member_now;
   assign est_stf_start      = stf_start_reg;
+  assign lstf_active        = (state_reg == ST_LSTF);
   assign est_pb             = pb_reg;
   assign freq_load          = freq_load_reg;
   assign freq               = freq_reg;

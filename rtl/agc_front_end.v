@@ -148,12 +148,10 @@ module agc_front_end #(
   // verilator lint_on UNUSEDSIGNAL
   wire [NC*XBEAT_W-1:0] slot_a_xc;
   wire [NC*XBEAT_W-1:0] slot_b_xc;
-  // verilator lint_off UNUSEDSIGNAL
-  // Inputs of the timing regression, which is not connected yet.
   wire [        NC-1:0] regress_s2_valid;
   wire [    NC*108-1:0] regress_s2_xc3;
   wire                  regress_s2_close;
-  // verilator lint_on UNUSEDSIGNAL
+  wire [    NC*108-1:0] regress_s1_xc3;
 
   genvar gc;
   generate
@@ -163,10 +161,9 @@ module agc_front_end #(
       wire [XBEAT_W-1:0] search_xc;
       wire [ BEAT_W-1:0] search_data;
       wire [ BEAT_W-1:0] derot_data;
-      // verilator lint_off UNUSEDSIGNAL
-      // Report neighbours for the timing regression, which is not connected yet.
       wire [       35:0] det_pk_xc_prev;
       wire [       35:0] det_pk_xc_next;
+      // verilator lint_off UNUSEDSIGNAL
       // Slot B runs in step with slot A, and the delayed input beats are not used.
       wire               slot_b_valid;
       wire [  IDX_W-1:0] slot_b_tag;
@@ -266,6 +263,7 @@ module agc_front_end #(
       );
 
       assign est_data[BEAT_W*gc+:BEAT_W] = derot_data;
+      assign regress_s1_xc3[108*gc+:108] = {det_pk_xc_next, det_pk_xc[36*gc+:36], det_pk_xc_prev};
 
       agc_golay_corr #(
           .MAX_LOG2(SLOT_LOG2)
@@ -376,10 +374,29 @@ module agc_front_end #(
   );
 
   // FRACTIONAL TIMING
-  // The regression unit is not in this build yet, so every chain keeps a zero offset.
-  wire             tr_valid = 1'b0;
-  wire             tr_stage = 1'b0;
-  wire [NC*16-1:0] tr_frac = {(NC * 16) {1'b0}};
+  // Stage 1 takes the detector reports of the L-STF and closes with the boundary loads.
+  wire             tr_valid;
+  wire             tr_stage;
+  wire [NC*16-1:0] tr_frac;
+  wire             lstf_active;
+
+  agc_timing_regress #(
+      .NUM_CHAINS(NC)
+  ) u_timing_regress (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (frame_reserve),
+      .cfg_w     (`AGC_CFG(frame_cfg, `AGC_CW_TIMING0, 15, 0)),
+      .s1_valid  (det_pk_valid & {NC{lstf_active}}),
+      .s1_xc3    (regress_s1_xc3),
+      .s1_close  (est_stf_start),
+      .s2_valid  (regress_s2_valid),
+      .s2_xc3    (regress_s2_xc3),
+      .s2_close  (regress_s2_close),
+      .frac_valid(tr_valid),
+      .frac_stage(tr_stage),
+      .frac      (tr_frac)
+  );
 
   // FRAME SEQUENCER
   agc_frame_seq #(
@@ -419,6 +436,7 @@ module agc_front_end #(
       .est_ref           (est_ref),
       .est_member        (est_member),
       .est_stf_start     (est_stf_start),
+      .lstf_active       (lstf_active),
       .est_pb            (est_pb),
       .per_valid         (per_valid),
       .per_num           (per_num),

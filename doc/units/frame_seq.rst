@@ -122,6 +122,31 @@ message when the estimation stream reaches ``T_end``, or when ``ce_fail`` arrive
 or DATA (the channel estimator reports NO_CEF itself). ``ce_fail`` in any other state
 is ignored.
 
+Fractional timing
+-----------------
+
+The front end connects ``agc_timing_regress`` (``units/timing_regress.rst``) as
+follows:
+
+==================  ==============================================================
+port                source
+==================  ==============================================================
+``clear``           ``frame_reserve``, the cycle after a frame start
+``cfg_w``           TIMING0[15:0] of ``frame_cfg``
+``s1_valid``        every chain's ``pk_valid`` while the state is LSTF
+``s1_xc3``          ``{pk_xc_next, pk_xc, pk_xc_prev}`` of the chain
+``s1_close``        ``est_stf_start``, the cycle after the accepted boundary
+``s2_*``            the CFO and SCO estimator's ``s2_valid``, ``s2_xc3``, ``s2_close``
+==================  ==============================================================
+
+A stage-1 result (``frac_stage`` low) that arrives in STF is loaded into every chain's
+resampler at once and becomes the frame's FRAC_TIMING. A stage-2 result is kept and
+loaded with the fine CFO, as described under STF. The regression unit answers 17
+cycles after the close, so the stage-1 offset reaches the resamplers about 45 cycles
+after the search correlator output the beat holding ``p_b`` (``clean_qam16``), not
+within the 32 cycles of the other boundary loads. The STF's first periods are settling
+time, so nothing captured sees the difference.
+
 Slips
 -----
 

@@ -7,6 +7,7 @@ module agc_front_end_chk #(
     input logic                  rst_n,
     input logic [NUM_CHAINS-1:0] tready,
     input logic                  align_load,
+    input logic                  coarse_rate_load,
     input logic [`AGC_IDX_W-1:0] boundary_idx,
     input logic [`AGC_IDX_W-1:0] search_tag,
     input logic                  frame_active,
@@ -27,6 +28,11 @@ module agc_front_end_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       align_load |-> (search_tag - {boundary_idx[`AGC_IDX_W-1:3], 3'b000}) <= 32'(8 * DEADLINE_CYCLES));
 
+  // the coarse SCO reaches the resamplers one cycle after this
+  a_coarse_rate_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coarse_rate_load |-> (search_tag - {boundary_idx[`AGC_IDX_W-1:3], 3'b000}) <= 32'(8 * (DEADLINE_CYCLES - 1)));
+
   // a missing input beat outside a frame is counted
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -44,6 +50,7 @@ bind agc_front_end agc_front_end_chk #(
     .rst_n           (rst_n),
     .tready          (s_axis_adc_tready),
     .align_load      (align_load),
+    .coarse_rate_load(u_frame_seq.coarse_wait_reg[1] && u_frame_seq.state_reg == 3'd2),
     .boundary_idx    (u_frame_seq.pb_reg),
     .search_tag      (g_chain[0].search_tag),
     .frame_active    (frame_active),

@@ -5,7 +5,7 @@ import agc_golay
 # CONFIGURATION WORD INDICES
 WORD_INDEX = {
     "FRAME0": 0, "FRAME1": 1, "FRAME2": 2, "DET0": 3, "DET1": 4, "SYNC0": 5,
-    "CFO_LIMIT": 6, "SCO_K": 7, "CE0": 8, "IN0": 9, "IN1": 10, "EQ0": 11,
+    "CFO_LIMIT": 6, "SCO_K": 7, "CE0": 8, "IN0": 9, "IN1": 10, "EQ0": 11, "TIMING0": 12,
     "GOLAY_L": 16, "GOLAY_S1": 17, "GOLAY_S2": 18, "GOLAY_S3": 19, "GOLAY_S4": 20,
     "GOLAY_CEF": 21, "GOLAY_MATE": 22, "GOLAY_GI": 23,
 }
@@ -140,6 +140,11 @@ class Config:
         if self.sco_k == 0:
             return float("inf")
         return CHIP_RATE * 16.0 * 2.0 ** 20 / self.sco_k
+
+    @property
+    def timing_weights(self):
+        word = self.words.get("TIMING0", 0)
+        return field(word, 7, 0), field(word, 15, 8)
 
     @property
     def precursor_ratio(self):

@@ -140,12 +140,23 @@ class Detector:
 
 # QUADRATIC REGRESSION TIMING (EQS. 9 TO 19)
 
-def regression_step(y_minus, y_zero, y_plus, w1=0.0, w2=0.0):
-    y_hat = [np.real(v * np.conj(y_zero)) for v in (y_minus, y_zero, y_plus)]
-    denominator = 2.0 * (1.0 - w2) * (y_hat[0] - 2.0 * y_hat[1] + y_hat[2])
-    if denominator == 0.0:
+def regression_fit(reports, weights):
+    """Loop-filtered three-point fit of a list of (y[-1], y[0], y[1]), in samples.
+    The signs follow the regression unit: positive when the peak lies after y[0]."""
+    w1, w2 = weights
+    p_bar = q_bar = None
+    for y_minus, y_zero, y_plus in reports:
+        y_hat = [np.real(v * np.conj(y_zero)) for v in (y_minus, y_zero, y_plus)]
+        p = y_hat[2] - y_hat[0]
+        q = 2.0 * y_hat[1] - y_hat[0] - y_hat[2]
+        if p_bar is None:
+            p_bar, q_bar = p, q
+        else:
+            p_bar += (p - p_bar) * (256 - w1) / 256.0
+            q_bar += (q - q_bar) * (256 - w2) / 256.0
+    if p_bar is None or q_bar <= 0.0:
         return 0.0
-    return float(np.clip(-(1.0 - w1) * (y_hat[0] - y_hat[2]) / denominator, -0.5, 0.5))
+    return float(np.clip(p_bar / (2.0 * q_bar), -0.5, 0.5))
 
 
 def slip_schedule(num_input, sco):
@@ -229,7 +240,7 @@ def symbol_llrs(symbols, noise_var, bits_per_axis):
 
 
 class Receiver:
-    def __init__(self, cfg, num_chains, num_streams, regression=False, phase_gain=None,
+    def __init__(self, cfg, num_chains, num_streams, regression=True, phase_gain=None,
                  use_fine=True, gi_threshold=0.5, schedule=None):
         self.cfg = cfg
         self.schedule = schedule or []
@@ -341,12 +352,11 @@ class Receiver:
         frac = np.zeros(self.num_chains)
         if self.regression:
             for chain in range(self.num_chains):
-                estimate = 0.0
-                for period in range(1, (boundary - main_tones[chain]) // PERIOD):
+                reports = []
+                for period in range((boundary - main_tones[chain]) // PERIOD + 1):
                     index = main_tones[chain] + PERIOD * period
-                    estimate += regression_step(xc[chain, index - 1], xc[chain, index],
-                                                xc[chain, index + 1]) / 4.0
-                frac[chain] = estimate
+                    reports.append((xc[chain, index - 1], xc[chain, index], xc[chain, index + 1]))
+                frac[chain] = regression_fit(reports, cfg.timing_weights)
         result.frac_timing = frac
 
         # CORRECTED STREAM
@@ -364,6 +374,9 @@ class Receiver:
             stream = chain
             xs = agc_golay.correlate(corrected[chain, :cef_offset + n_s], self.golay.stf[stream].astype(float))
             peaks = np.array([xs[n_s * p] for p in range(1, cfg.r_s + 1)])
+            if self.regression:
+                reports = [(xs[n_s * p - 1], xs[n_s * p], xs[n_s * p + 1]) for p in range(4, cfg.r_s - 2)]
+                frac[chain] += regression_fit(reports, cfg.timing_weights)
             segment = corrected[chain, 1:cfg.r_s * n_s + 1]
             mean_power = max(np.mean(np.abs(segment) ** 2), 1e-12)
             stf_power[chain] = np.mean(np.abs(peaks[3:]) ** 2)

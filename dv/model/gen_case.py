@@ -27,6 +27,9 @@ OUT_FIFO_BEATS = 512                  # LLR output FIFO of every stream
 STALL_GUARD = 1024                    # cycles kept clear of the end of an LLR stall
 ADMIT_SETTLE = 4096                   # samples after a frame's end by which its blocks are admitted
 SLIP_TOL = 1                          # the estimated rate and the start of the count move it by one
+FRAC_RANGE = 0.25                     # drawn delays stay clear of half a sample, where the main tone is ambiguous
+FRAC_TOL = 0.1                        # record FRAC_TIMING against the channel's delay, in samples
+FRAC_SALT = 0x5F1C                    # own random stream, so the other draws of a case do not move
 
 FRAME_DEFAULTS = {
     "modulation": None,              # None keeps the configured one
@@ -34,7 +37,7 @@ FRAME_DEFAULTS = {
     "cfo_mhz": 0.0,
     "sco_ppm": None,                 # None follows the CFO through the carrier register
     "delay": 0,                      # extra integer offset before the frame
-    "frac": None,                    # per-chain fractional timing in chips
+    "frac": None,                    # per-chain fractional delay in samples, None draws one
     "snr_db": 40.0,
     "channel": "sparse",
     "precursor": None,
@@ -71,6 +74,8 @@ CASE_DEFAULTS = {
     "reset_len": 0,
     "max_cycles": 20000,
     "check_model": True,
+    "slip_edge": 0,                  # 1: a slip must fall on the first or last beat of a data block
+    "frac": None,                    # fractional delay of every frame that sets none
 }
 
 
@@ -93,6 +98,7 @@ class Stimulus:
         self.build = build
         self.num_chains, self.num_streams = BUILD_SHAPE[build]
         self.rng = np.random.default_rng(self.case["seed"])
+        self.frac_rng = np.random.default_rng([self.case["seed"], FRAC_SALT])
         self.cfg = agc_config.Config()
         for name, value in self.case["config"].items():
             self.apply_setting(self.cfg, name, value)
@@ -136,16 +142,23 @@ class Stimulus:
                 precursor=spec["precursor"], echo=spec["echo"])
         cfo_hz = spec["cfo_mhz"] * 1e6
         sco = None if spec["sco_ppm"] is None else spec["sco_ppm"] * 1e-6
-        return agc_channel.Channel(taps, delay=spec["delay"], frac=spec["frac"], cfo_hz=cfo_hz,
+        return agc_channel.Channel(taps, delay=spec["delay"], frac=self.frame_frac(spec), cfo_hz=cfo_hz,
                                    sco=sco, carrier_hz=cfg.carrier_hz, snr_db=spec["snr_db"],
                                    rms_fraction=self.case["rms_fraction"],
                                    phase=2 * np.pi * self.rng.random())
+
+    def frame_frac(self, spec):
+        """Per-chain fractional delay: as given (one value for every chain, or a list), or
+        drawn uniformly within FRAC_RANGE from the case's own stream for delays."""
+        if spec["frac"] is None:
+            return self.frac_rng.uniform(-FRAC_RANGE, FRAC_RANGE, self.num_chains)
+        return np.resize(np.asarray(spec["frac"], dtype=float), self.num_chains)
 
     # WHOLE STREAM
     def build_stream(self):
         specs = []
         for frame in self.case["frames"]:
-            spec = dict(FRAME_DEFAULTS)
+            spec = dict(FRAME_DEFAULTS, frac=self.case["frac"])
             spec.update(frame)
             specs.append(spec)
         if specs:
@@ -620,7 +633,7 @@ class Stimulus:
                     record["cfo_tol"]))
         with open(os.path.join(out_dir, "slips.txt"), "w") as handle:
             for plan, record in zip(self.planned, records):
-                handle.write("%d %d %d\n" % expected_slips(plan, record))
+                handle.write("%d %d %d %d %d %d %d %d\n" % expected_sync(plan, record))
         with open(os.path.join(out_dir, "frames.txt"), "w") as handle:
             for plan in self.planned:
                 layout, stretch = plan["layout"], 1.0 + plan["channel"].sco
@@ -634,7 +647,7 @@ class Stimulus:
         meta += [("llr_beats_s%d" % k, len(rows)) for k, rows in enumerate(streams)]
         meta += [("records", len(records)), ("exact", exact), ("max_ber_ppm", max_ber_ppm)]
         for key in ("ready_pct", "stall_period", "stall_len", "status_ready_pct", "reset_beat",
-                    "reset_len", "max_cycles", "seed"):
+                    "reset_len", "max_cycles", "seed", "slip_edge"):
             meta.append((key, int(self.case[key])))
         with open(os.path.join(out_dir, "meta.txt"), "w") as handle:
             for key, value in meta:
@@ -646,19 +659,24 @@ class Stimulus:
         return notes, errors, total
 
 
-def expected_slips(plan, record):
-    """Insertions, deletions and tolerance of a frame that ends normally. The resampler
-    runs at the register SCO from the boundary to the end of the data, and its phase starts
-    at zero, so a positive rate slips on its first beat."""
+def expected_sync(plan, record):
+    """Slips and fractional timing of a frame that ends normally: insertions, deletions,
+    their tolerance, the FRAC_TIMING tolerance and four per-chain values (2^-12 sample),
+    which the testbench compares modulo one sample because the main tone can take either
+    neighbour of a delay near half a sample.
+    The resampler runs at the register SCO from the boundary to the end of the data, and
+    its phase starts at zero, so a positive rate slips on its first beat."""
     if record["error"] != agc_rx.ERR_NONE or record["missed"]:
-        return 0, 0, -1
-    cfg, layout = plan["cfg"], plan["layout"]
-    cfo = plan["channel"].cfo_hz / agc_config.CHIP_RATE
-    rate = agc_rx.register_sco(cfo, cfg.sco_k)
+        return (0, 0, -1, -1, 0, 0, 0, 0)
+    cfg, layout, channel = plan["cfg"], plan["layout"], plan["channel"]
+    rate = agc_rx.register_sco(channel.cfo_hz / agc_config.CHIP_RATE, cfg.sco_k)
     drift = rate * (layout.end - layout.boundary)
     if drift > 0:
-        return int(np.floor(drift)) + 1, 0, SLIP_TOL
-    return 0, int(np.floor(-drift)), SLIP_TOL
+        slips = (int(np.floor(drift)) + 1, 0)
+    else:
+        slips = (0, int(np.floor(-drift)))
+    frac = [int(round(value * 4096)) for value in channel.frac] + [0] * (4 - channel.num_chains)
+    return slips + (SLIP_TOL, int(round(FRAC_TOL * 4096))) + tuple(frac)
 
 
 def pack_bits(bits):

@@ -130,8 +130,9 @@ def test_slips():
 
 def test_clean(build):
     for modulation, cfo_mhz, delay in (("qpsk", 7.1, 2), ("qam16", -8.6, 5), ("qam64", 3.3, 1)):
+        # integer timing, as in the cases that keep the interpolator at phase 0
         case = {"name": "selftest", "seed": 500 + delay, "builds": [build],
-                "config": {"SCO_K": 0},
+                "config": {"SCO_K": 0}, "frac": 0,
                 "frames": [{"modulation": modulation, "n_b": 4, "cfo_mhz": cfo_mhz, "delay": delay}]}
         stimulus = gen_case.Stimulus(case, build)
         stimulus.build_stream()

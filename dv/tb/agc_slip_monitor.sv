@@ -1,7 +1,9 @@
 `timescale 1ns / 1ps
 `include "agc_defs.vh"
 
-module agc_slip_monitor (
+module agc_slip_monitor #(
+    parameter int NUM_CHAINS = 2
+) (
     input logic        clk,
     input logic        in_reset,
     input logic        enable,
@@ -15,6 +17,9 @@ module agc_slip_monitor (
     input logic        frame_active,
     input logic [31:0] frame_num,
     input logic        est_valid,
+    input logic [31:0] est_tag,
+    input logic [31:0] data_idx,
+    input logic [12:0] data_blocks,
     input logic        est_ins,
     input logic        est_del,
     input logic        buf_restart,
@@ -33,28 +38,40 @@ module agc_slip_monitor (
 );
   import agc_tb_pkg::*;
 
-  // EXPECTED SLIPS
-  // slips.txt: per record, insertions, deletions and the tolerance (-1: not checked)
+  // EXPECTED SLIPS AND FRACTIONAL TIMING
+  // slips.txt: per record, insertions, deletions, their tolerance, the FRAC_TIMING
+  // tolerance (-1: not checked) and FRAC_TIMING of chains 0 to 3
   int expected_ins[$];
   int expected_del[$];
   int expected_tol[$];
+  int expected_frac_tol[$];
+  int expected_frac[$][4];
 
   initial begin
     int fd;
-    int ins, del, tol;
+    int ins, del, tol, frac_tol;
+    int frac[4];
     fd = $fopen(case_path("slips.txt"), "r");
     if (fd == 0) $fatal(1, "cannot open %s", case_path("slips.txt"));
-    while ($fscanf(fd, "%d %d %d", ins, del, tol) == 3) begin
+    while ($fscanf(fd, "%d %d %d %d %d %d %d %d", ins, del, tol, frac_tol, frac[0], frac[1], frac[2],
+                   frac[3]) == 8) begin
       expected_ins.push_back(ins);
       expected_del.push_back(del);
       expected_tol.push_back(tol);
+      expected_frac_tol.push_back(frac_tol);
+      expected_frac.push_back(frac);
     end
     $fclose(fd);
   end
 
   // SLIPS PER FRAME, AS THE RESAMPLER REPORTS THEM
+  // A slip on beat 0 or 63 of a data block (counted from T_data) is an edge slip.
   int counted_ins[longint];
   int counted_del[longint];
+  int edge_slips;
+  logic [31:0] data_offset;
+
+  assign data_offset = est_tag - data_idx;
 
   always @(posedge clk) begin
     if (in_reset) begin
@@ -65,6 +82,11 @@ module agc_slip_monitor (
       counted_ins[frame_num] = (counted_ins.exists(frame_num) ? counted_ins[frame_num] : 0) + est_ins;
       counted_del[frame_num] = (counted_del.exists(frame_num) ? counted_del[frame_num] : 0) + est_del;
       slips <= slips + 1;
+      if (data_offset < {10'd0, data_blocks, 9'd0} && (data_offset[8:3] == 6'd0 || data_offset[8:3] == 6'd63)) begin
+        edge_slips <= edge_slips + 1;
+      end
+      $display("[%0t] slip %s at chip %0d, block %0d beat %0d", $time, est_ins ? "insertion" : "deletion",
+               est_tag, $signed(data_offset) >>> 9, data_offset[8:3]);
     end
   end
 
@@ -122,9 +144,20 @@ module agc_slip_monitor (
         diff = {diff, $sformatf(" record %0d/%0d, model %0d/%0d tol %0d", seen_ins, seen_del,
                                 expected_ins[records], expected_del[records], expected_tol[records])};
     end
+    // FRAC_TIMING, modulo one sample
+    if (records < expected_frac_tol.size() && expected_frac_tol[records] >= 0) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        int seen_frac = int'($signed(record[256+16*c+:16]));
+        int error = (seen_frac - expected_frac[records][c]) & 4095;
+        if (error >= 2048) error -= 4096;
+        if (error > expected_frac_tol[records] || -error > expected_frac_tol[records])
+          diff = {diff, $sformatf(" chain %0d fractional timing %0d, channel %0d tol %0d", c, seen_frac,
+                                  expected_frac[records][c], expected_frac_tol[records])};
+      end
+    end
     if (diff != "") begin
       mismatches++;
-      tb_error("slips", $sformatf("record %0d insertions/deletions:%s", records, diff));
+      tb_error("slips", $sformatf("record %0d:%s", records, diff));
     end
   endtask
 
@@ -148,6 +181,7 @@ module agc_slip_monitor (
   initial begin
     records    = 0;
     mismatches = 0;
+    edge_slips = 0;
   end
 
 endmodule

@@ -31,6 +31,7 @@ module tb_top #(
   int     meta_stall_period    = 0;
   int     meta_stall_len       = 0;
   int     meta_status_ready    = 100;
+  int     meta_slip_edge       = 0;
   int     meta_reset_beat      = -1;
   int     meta_reset_len       = 0;
   int     meta_max_cycles      = 100000;
@@ -271,7 +272,9 @@ module tb_top #(
   int     slip_mismatches;
   longint slip_count;
 
-  agc_slip_monitor slip_monitor (
+  agc_slip_monitor #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) slip_monitor (
       .clk         (clk),
       .in_reset    (in_reset),
       .enable      (enable),
@@ -283,6 +286,9 @@ module tb_top #(
       .frame_active(dut.u_front_end.frame_active),
       .frame_num   (dut.u_front_end.u_frame_seq.frame_num_reg),
       .est_valid   (dut.u_front_end.derot_valid[0]),
+      .est_tag     (dut.u_front_end.derot_tag[31:0]),
+      .data_idx    (dut.u_front_end.u_frame_seq.data_idx_reg),
+      .data_blocks (dut.u_front_end.u_frame_seq.cfg_nb),
       .est_ins     (dut.u_front_end.derot_ins[0]),
       .est_del     (dut.u_front_end.derot_del[0]),
       .buf_restart (dut.u_front_end.g_chain[0].u_derot_resamp.u_buffer.restart_now),
@@ -332,6 +338,7 @@ module tb_top #(
         "stall_period":     meta_stall_period = value;
         "stall_len":        meta_stall_len    = value;
         "status_ready_pct": meta_status_ready = value;
+        "slip_edge":        meta_slip_edge    = value;
         "reset_beat":       meta_reset_beat   = value;
         "reset_len":        meta_reset_len    = value;
         "max_cycles":       meta_max_cycles   = value;
@@ -518,6 +525,8 @@ module tb_top #(
     if (slip_records != status_records)
       tb_error("end", $sformatf("slip monitor saw %0d records, the status sink %0d", slip_records, status_records));
     slip_monitor.check_balance();
+    if (meta_slip_edge != 0 && slip_monitor.edge_slips == 0)
+      tb_error("end", "no slip fell on the first or last beat of a data block");
     if (!adc_done)
       tb_error("end", $sformatf("ADC stopped at line %0d of %0d", adc_line, meta_beats));
     ber_ppm = bits_total == 0 ? 0.0 : 1.0e6 * real'(errors_total) / real'(bits_total);
@@ -574,6 +583,7 @@ module tb_top #(
     $fdisplay(fd, "record_mismatches %0d", status_mismatches);
     $fdisplay(fd, "slips %0d", slip_count);
     $fdisplay(fd, "slip_mismatches %0d", slip_mismatches);
+    $fdisplay(fd, "slip_edge_hits %0d", slip_monitor.edge_slips);
     $fdisplay(fd, "axil_writes %0d", axil_writes_done);
     $fdisplay(fd, "axil_reads %0d", axil_reads_done);
     $fdisplay(fd, "axil_writes_dropped %0d", axil_writes_dropped);

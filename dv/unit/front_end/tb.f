@@ -13,6 +13,8 @@ rtl/agc_derot_resamp.v
 rtl/agc_detector.v
 rtl/agc_cordic.v
 rtl/agc_cfo_sco_est.v
+rtl/agc_timing_regress_fit.v
+rtl/agc_timing_regress.v
 rtl/agc_frame_seq.v
 rtl/agc_front_end.v
 dv/checkers/agc_input_cond_chk.sv

@@ -30,7 +30,9 @@ build.
 - Power-normalized threshold detection with the 64-point window scan, main-tone
   choice and a periodicity check; preemption by a new preamble after a longer check.
 - Boundary detection by sign inversion, stream-combined coarse and fine CFO through a
-  pipelined CORDIC, SCO reported from the CFO.
+  pipelined CORDIC, SCO from the CFO.
+- Two-stage quadratic-regression timing per chain, applied with the SCO by a cubic
+  B-spline Farrow resampler with an elastic buffer and sample slips.
 - CEF channel estimation with prefix and postfix (exact zero-correlation window),
   power-ratio precursor search and joint ISI-free timing.
 - 512-point eight-lane FFT engines, 2x2 MMSE weights per subcarrier, GI-based phase
@@ -70,7 +72,7 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 
 | figure | small build | large build | target | make target |
 | --- | --- | --- | --- | --- |
-| first LLR after the last CEF sample (clean cases, worst) | 288 cycles | 580 cycles | 300 / 700 | `make test` |
+| first LLR after the last CEF sample (clean cases, worst) | 296 cycles | 588 cycles | 300 / 700 | `make test` |
 | input beats lost, `tready` low outside reset (every top-level case) | 0 | 0 | 0 | `make test` |
 | 64-QAM, 64 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make test` |
 | 64-QAM, 4096 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make measure` |
@@ -92,10 +94,21 @@ noise samples were measured on the reference model, not on the RTL.
 
 Every failing test, missed target and feature not yet built:
 
-- The sampling-clock offset is estimated and reported but not corrected: the Farrow
-  resampler and sample slips are not built, so `sco_qam16_9mhz` and `sco_qam64_9mhz`
-  fail (listed in `dv/tests/known_issues.txt`) and long frames need a small SCO.
-- Quadratic-regression timing is not built; the record's fractional timing is zero.
+- The cubic B-spline resampler cannot keep 16-QAM and 64-QAM frames error free once
+  the SCO has moved its phase by more than about a tenth of a sample after the CEF.
+  At one sample per chip its response near half the chip rate depends on the phase,
+  and the channel is estimated at the CEF phase only. `sco_qam16_9mhz` (2.7 % bit
+  errors), `sco_plus60_qam64` and `sco_minus60_qam64` fail, and `sco_qam64_9mhz` passes
+  only against the model's own 12 % BER (`dv/tests/known_issues.txt`). A fixed
+  fractional offset hurts the same way, because the interpolator's tails fall outside
+  the 64-tap CIR. Most 16-QAM and 64-QAM cases therefore keep `SCO_K = 0` and no
+  fractional delay, with the reason in their `note`. A much longer interpolator or a
+  per-block delay correction after the forward FFT would be needed, and neither has been
+  tried in the RTL.
+- The stage-1 fractional timing reaches the resamplers about 45 cycles after the
+  boundary beat left the search correlator, not within the 32-cycle load deadline,
+  because the regression answers 17 cycles after its close. The STF's settling periods
+  absorb it.
 - `N_L = 32` and lengths of 256 for `N_S` and `N_C` are not supported by the front end.
 - Every unit meets 220 MHz at the slow corner in synthesis (`make synth-unit`), the
   4x4 weight cell with only 3 ps in the layout estimate. The whole top runs out of
