@@ -150,10 +150,10 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 1063
    * - ``synth-unit``
      - ``agc_derot_resamp``
-     - 29,336
-     - 2,712
-     - 1766
-     - 1857
+     - 77,002
+     - 8,786
+     - 770
+     - 56
    * - ``synth-unit``
      - ``agc_regs``
      - 22,305

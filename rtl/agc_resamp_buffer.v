@@ -69,10 +69,11 @@ module agc_resamp_buffer (
   wire skip_now = !restart_now && skip_pending_reg && (fill_reg >= LANES[FILL_W-1:0]);
   wire emit_now = !restart_now && !skip_now && (fill_reg >= NEED[FILL_W-1:0]);
 
-  wire signed [STEP_W-1:0] rate_step = {{(STEP_W - 27) {rate_reg[23]}}, rate_reg, 3'b000};
-  wire signed [STEP_W-1:0] mu_step = $signed({2'b00, mu_reg}) - rate_step;
-  wire ins_now = mu_step[STEP_W-1];
-  wire del_now = !mu_step[STEP_W-1] && mu_step[MU_W];
+  // The phase step of the next emit is formed a cycle ahead from the next phase and
+  // rate, so the slip decision starts at a register.
+  reg signed [STEP_W-1:0] mu_step_reg;
+  wire ins_now = mu_step_reg[STEP_W-1];
+  wire del_now = !mu_step_reg[STEP_W-1] && mu_step_reg[MU_W];
   wire [FILL_W-1:0] take = ins_now ? 6'd7 : (del_now ? 6'd9 : 6'd8);
   wire [2:0] delta = align_reg - base_reg[2:0] - 3'd2;
   wire [FILL_W-1:0] shift = emit_now ? take : (skip_now ? {3'd0, delta} : {FILL_W{1'b0}});
@@ -168,8 +169,21 @@ module agc_resamp_buffer (
           if (emit_now) chip_reg <= chip_reg + 32'd8;
           if (skip_now) chip_reg <= base_reg + {29'd0, delta} + 32'd2;
         end
-        if (emit_now) mu_reg <= mu_step[MU_W-1:0];
+        if (emit_now) mu_reg <= mu_step_reg[MU_W-1:0];
       end
+    end
+  end
+
+  // NEXT PHASE STEP
+  wire [MU_W-1:0] mu_next = restart_now ? {MU_W{1'b0}} : (emit_now ? mu_step_reg[MU_W-1:0] : mu_reg);
+  wire signed [23:0] rate_next = rate_load ? rate : rate_reg;
+  wire signed [STEP_W-1:0] rate_step = {{(STEP_W - 27) {rate_next[23]}}, rate_next, 3'b000};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mu_step_reg <= {STEP_W{1'b0}};
+    end else begin
+      mu_step_reg <= $signed({2'b00, mu_next}) - rate_step;
     end
   end
 
