@@ -142,10 +142,9 @@ port                source
 A stage-1 result (``frac_stage`` low) that arrives in STF is loaded into every chain's
 resampler at once and becomes the frame's FRAC_TIMING. A stage-2 result is kept and
 loaded with the fine CFO, as described under STF. The regression unit answers 17
-cycles after the close, so the stage-1 offset reaches the resamplers about 45 cycles
-after the search correlator output the beat holding ``p_b`` (``clean_qam16``), not
-within the 32 cycles of the other boundary loads. The STF's first periods are settling
-time, so nothing captured sees the difference.
+cycles after the close, so the stage-1 offset misses the 32-cycle deadline of the other
+boundary loads, and only the coarse SCO is asserted against it. The STF's first periods
+are settling time, so nothing captured sees the difference.
 
 Slips
 -----

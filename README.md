@@ -99,16 +99,15 @@ Every failing test, missed target and feature not yet built:
   At one sample per chip its response near half the chip rate depends on the phase,
   and the channel is estimated at the CEF phase only. `sco_qam16_9mhz` (2.7 % bit
   errors), `sco_plus60_qam64` and `sco_minus60_qam64` fail, and `sco_qam64_9mhz` passes
-  only against the model's own 12 % BER (`dv/tests/known_issues.txt`). A fixed
+  only against the model's own 12 % BER (`make test`, `dv/tests/known_issues.txt`). A fixed
   fractional offset hurts the same way, because the interpolator's tails fall outside
   the 64-tap CIR. Most 16-QAM and 64-QAM cases therefore keep `SCO_K = 0` and no
   fractional delay, with the reason in their `note`. A much longer interpolator or a
   per-block delay correction after the forward FFT would be needed, and neither has been
   tried in the RTL.
-- The stage-1 fractional timing reaches the resamplers about 45 cycles after the
-  boundary beat left the search correlator, not within the 32-cycle load deadline,
-  because the regression answers 17 cycles after its close. The STF's settling periods
-  absorb it.
+- The stage-1 fractional timing misses the 32-cycle load deadline that the other
+  boundary loads meet, because the regression answers 17 cycles after its close, which
+  follows the boundary. The STF's settling periods absorb it.
 - `N_L = 32` and lengths of 256 for `N_S` and `N_C` are not supported by the front end.
 - Every unit meets 220 MHz at the slow corner in synthesis (`make synth-unit`), the
   4x4 weight cell with only 3 ps in the layout estimate. The whole top runs out of
