@@ -21,8 +21,18 @@ module agc_frame_seq_chk (
     input logic                  slot_a_load,
     input logic                  slot_a_cef,
     input logic                  slot_b_load,
-    input logic                  fine_late
+    input logic                  fine_late,
+    input logic                  rate_load,
+    input logic                  frac_load,
+    input logic                  phase_clear,
+    input logic [           2:0] state,
+    input logic                  ev_slip,
+    input logic                  est_valid,
+    input logic                  est_ins,
+    input logic                  est_del
 );
+
+  localparam logic [2:0] ST_STF = 3'd2;
 
   logic started;
   logic ctx_sent;
@@ -76,6 +86,22 @@ module agc_frame_seq_chk (
   // the fine CFO is ready before the CEF reaches the derotator
   assert property (@(posedge clk) disable iff (!rst_n) !fine_late);
 
+  // resampler rates and offsets change only at a frame start or in the STF
+  a_rate_load_when :
+  assert property (@(posedge clk) disable iff (!rst_n) rate_load |-> phase_clear || $past(
+      state
+  ) == ST_STF);
+  a_frac_load_when :
+  assert property (@(posedge clk) disable iff (!rst_n) frac_load |-> phase_clear || $past(
+      state
+  ) == ST_STF);
+
+  // a slip event follows every slip of chain 0 inside a frame, and nothing else
+  a_slip_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_slip == $past(
+      frame_active && est_valid && (est_ins || est_del)
+  ));
+
 endmodule
 
 bind agc_frame_seq agc_frame_seq_chk u_agc_frame_seq_chk (
@@ -99,5 +125,13 @@ bind agc_frame_seq agc_frame_seq_chk u_agc_frame_seq_chk (
     .slot_a_load       (slot_a_load),
     .slot_a_cef        (slot_a_cef),
     .slot_b_load       (slot_b_load),
-    .fine_late         (fine_late)
+    .fine_late         (fine_late),
+    .rate_load         (rate_load),
+    .frac_load         (frac_load),
+    .phase_clear       (phase_clear),
+    .state             (state_reg),
+    .ev_slip           (ev_slip),
+    .est_valid         (est_valid),
+    .est_ins           (est_ins),
+    .est_del           (est_del)
 );
