@@ -40,7 +40,7 @@ it realigns at the boundary, the counter is set to the sample index of the first
 sample it keeps, so at that point the chip index ``k`` and the sample index ``n`` of
 the same sample agree. After that, chip ``k`` is read at input sample position
 
-``n(k) = k + I(k) - D(k) + mu(k) + frac(c)``
+``n(k) = k - I(k) + D(k) + mu(k) + frac(c)``
 
 where ``I`` and ``D`` count the insertions and deletions since the realignment, ``mu``
 is the Farrow phase and ``frac(c)`` the chain's fractional offset. The relation holds to
@@ -52,8 +52,9 @@ sample indices. The two differ by at most the slips of one frame (126 at 60 ppm 
 4096 blocks), so a comparison of a sample index with a chip time, such as the
 preemption window, is off by that much at most.
 
-Before the first realignment after a restart, the chip counter starts at the tag of
-the first buffered beat plus 2, so the chip index leads the sample index by 2.
+A restart of the resampler (frame start) sets the chip counter the same way, to the
+sample index of its first output sample, so the relation also holds before the
+realignment.
 
 A correlation output ``X[n]`` is indexed by the last input sample of its window:
 
