@@ -21,6 +21,10 @@ status.txt          one line per expected record: ``frame error det_mask boundar
 fields.txt          one line per expected record with the remaining fields (below)
 counters.txt        expected event counters, IRQ_STATUS and STATUS at the end of the case
                     (below)
+slips.txt           one line per expected record: ``ins del slip_tol frac_tol f0 f1 f2 f3``, the
+                    expected SLIP_INS and SLIP_DEL with their tolerance and the expected
+                    FRAC_TIMING per chain (2^-12 sample, compared modulo one sample) with its
+                    tolerance; a tolerance below 0 skips that check
 frames.txt          one line per transmitted frame: ``first_beat last_cef_beat``
 gain.txt            with ``check_gain``, one line per possible gain request: ``line chain step
                     certain``, where ``line`` is the ADC line of the window's last beat and
@@ -61,6 +65,7 @@ min_writes_dropped  the mid-run reset must abandon at least this many AXI4-Lite 
 reset_in_record     1: the mid-run reset must fall after the first and before the last beat
                     of a status record
 measure             1: compare nothing and log the records (measuring run)
+slip_edge           1: at least one slip must fall on the first or last beat of a data block
 ==================  ==========================================================================
 
 The first-LLR latency in ``result.txt`` counts cycles from the ADC cycle of
@@ -74,8 +79,7 @@ Line ``n`` of ``fields.txt`` belongs to line ``n`` of ``status.txt`` and holds 2
 numbers in this order. A negative tolerance or flag skips the field, which the
 generator does for fields the frame never reached.
 
-==================================  ===================================================
-numbers                             meaning
+==================================  ============================================numbers                             meaning
 ==================================  ===================================================
 ``start_low start_high``            range of ``START_IDX``
 ``stf_mask``                        expected ``STF_MASK``, -1 to skip
@@ -102,3 +106,14 @@ counter, IRQ_STATUS and STATUS once all output has drained and checks
 the testbench adds its own count of the cycles out of reset in which a chain was not
 valid, up to the AR handshake of that read, and lowers ``low`` by 8 cycles for the path
 from the port to the counter.
+=======
+The slip monitor in the testbench also compares each record's slip counts with the
+slips that chain 0's resampler reported while that frame was active, and at the end of
+the case it checks the resampler's sample balance: samples written equal samples
+consumed, skipped, dropped and held, and output samples equal consumed samples plus
+insertions minus deletions.
+
+Case entries in ``dv/tests/cases/cases.json`` take a frame's SCO from its CFO through
+the carrier of ``SCO_K`` and draw a fractional delay per chain within a quarter of a
+sample, unless the case or the frame sets ``frac``. A case that needs ``SCO_K = 0`` or
+``frac = 0`` says why in its ``note``.

@@ -11,6 +11,8 @@
 `define AGC_SAMPLE_W       24                // {Q, I}
 `define AGC_BEAT_W         192               // 8 samples, lane 0 lowest
 `define AGC_IDX_W          32                // sample index, modulo 2^32
+`define AGC_RESAMP_GW      14                // prefiltered I or Q in the elastic buffer
+`define AGC_RESAMP_BEAT_W  224               // 8 prefiltered samples, lane 0 lowest
 
 // CORRELATOR OUTPUT
 `define AGC_XW             20                // XA or XB, I or Q, exact
@@ -93,6 +95,7 @@
 `define AGC_REC_MISSED_GI      407:400
 `define AGC_REC_SLIP_INS       415:408
 `define AGC_REC_SLIP_DEL       423:416
+`define AGC_SLIP_TABLE_W       128           // {SLIP_DEL, SLIP_INS} of the last 8 frames, by frame number
 
 // FRAME CONTEXT: record fields, then the back end's configuration snapshot
 `define AGC_CTX_W          592

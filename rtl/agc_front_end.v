@@ -44,6 +44,7 @@ module agc_front_end #(
     output wire                                  ev_missed_det,
     output wire                                  ev_slip,
     output wire                                  ev_dropped_cycle,
+    output wire [         `AGC_SLIP_TABLE_W-1:0] fe_slip_table,
     output wire [                NUM_CHAINS-1:0] ev_clip,
     output wire [                NUM_CHAINS-1:0] ev_dropout
 );
@@ -108,6 +109,10 @@ module agc_front_end #(
   wire                  phase_clear;
   wire                  align_load;
   wire [           2:0] align_phase;
+  wire                  rate_load;
+  wire [          23:0] rate;
+  wire                  frac_load;
+  wire [     NC*16-1:0] frac;
   wire                  slot_a_load;
   wire                  slot_a_cef;
   wire                  slot_b_load;
@@ -131,18 +136,22 @@ module agc_front_end #(
   wire [        NC-1:0] derot_valid;
   wire [  NC*IDX_W-1:0] derot_tag;
   // verilator lint_off UNUSEDSIGNAL
+  // Every chain slips with chain 0, so its flags stand for all.
+  wire [        NC-1:0] derot_ins;
+  wire [        NC-1:0] derot_del;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [        NC-1:0] derot_overflow;
+  // verilator lint_off UNUSEDSIGNAL
   // Every chain's slots see the same valid pattern and tags, so chain 0 stands for all.
   wire [        NC-1:0] slot_a_valid;
   wire [  NC*IDX_W-1:0] slot_a_tag;
   // verilator lint_on UNUSEDSIGNAL
   wire [NC*XBEAT_W-1:0] slot_a_xc;
   wire [NC*XBEAT_W-1:0] slot_b_xc;
-  // verilator lint_off UNUSEDSIGNAL
-  // Inputs of the timing regression, which is not connected yet.
   wire [        NC-1:0] regress_s2_valid;
   wire [    NC*108-1:0] regress_s2_xc3;
   wire                  regress_s2_close;
-  // verilator lint_on UNUSEDSIGNAL
+  wire [    NC*108-1:0] regress_s1_xc3;
 
   genvar gc;
   generate
@@ -152,10 +161,9 @@ module agc_front_end #(
       wire [XBEAT_W-1:0] search_xc;
       wire [ BEAT_W-1:0] search_data;
       wire [ BEAT_W-1:0] derot_data;
-      // verilator lint_off UNUSEDSIGNAL
-      // Report neighbours for the timing regression, which is not connected yet.
       wire [       35:0] det_pk_xc_prev;
       wire [       35:0] det_pk_xc_next;
+      // verilator lint_off UNUSEDSIGNAL
       // Slot B runs in step with slot A, and the delayed input beats are not used.
       wire               slot_b_valid;
       wire [  IDX_W-1:0] slot_b_tag;
@@ -242,12 +250,20 @@ module agc_front_end #(
           .phase_clear(phase_clear),
           .align_load (align_load),
           .align_phase(align_phase),
+          .rate_load  (rate_load),
+          .rate       (rate),
+          .frac_load  (frac_load),
+          .frac       (frac[16*gc+:16]),
           .m_valid    (derot_valid[gc]),
           .m_tag      (derot_tag[IDX_W*gc+:IDX_W]),
-          .m_data     (derot_data)
+          .m_data     (derot_data),
+          .m_ins      (derot_ins[gc]),
+          .m_del      (derot_del[gc]),
+          .overflow   (derot_overflow[gc])
       );
 
       assign est_data[BEAT_W*gc+:BEAT_W] = derot_data;
+      assign regress_s1_xc3[108*gc+:108] = {det_pk_xc_next, det_pk_xc[36*gc+:36], det_pk_xc_prev};
 
       agc_golay_corr #(
           .MAX_LOG2(SLOT_LOG2)
@@ -357,6 +373,31 @@ module agc_front_end #(
       .s2_close     (regress_s2_close)
   );
 
+  // FRACTIONAL TIMING
+  // Stage 1 takes the detector reports of the L-STF and closes with the boundary loads.
+  wire             tr_valid;
+  wire             tr_stage;
+  wire [NC*16-1:0] tr_frac;
+  wire             lstf_active;
+
+  agc_timing_regress #(
+      .NUM_CHAINS(NC)
+  ) u_timing_regress (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (frame_reserve),
+      .cfg_w     (`AGC_CFG(frame_cfg, `AGC_CW_TIMING0, 15, 0)),
+      .s1_valid  (det_pk_valid & {NC{lstf_active}}),
+      .s1_xc3    (regress_s1_xc3),
+      .s1_close  (est_stf_start),
+      .s2_valid  (regress_s2_valid),
+      .s2_xc3    (regress_s2_xc3),
+      .s2_close  (regress_s2_close),
+      .frac_valid(tr_valid),
+      .frac_stage(tr_stage),
+      .frac      (tr_frac)
+  );
+
   // FRAME SEQUENCER
   agc_frame_seq #(
       .NUM_CHAINS (NC),
@@ -377,6 +418,9 @@ module agc_front_end #(
       .cond_tag          (cond_tag[0+:IDX_W]),
       .est_valid         (derot_valid[0]),
       .est_tag           (derot_tag[0+:IDX_W]),
+      .est_ins           (derot_ins[0]),
+      .est_del           (derot_del[0]),
+      .est_overflow      (|derot_overflow),
       .det_ver           (det_ver),
       .det_pk_valid      (det_pk_valid),
       .det_pk_idx        (det_pk_idx),
@@ -392,6 +436,7 @@ module agc_front_end #(
       .est_ref           (est_ref),
       .est_member        (est_member),
       .est_stf_start     (est_stf_start),
+      .lstf_active       (lstf_active),
       .est_pb            (est_pb),
       .per_valid         (per_valid),
       .per_num           (per_num),
@@ -406,11 +451,18 @@ module agc_front_end #(
       .fine_range        (fine_range),
       .sco               (sco),
       .stf_pass          (stf_pass),
+      .tr_valid          (tr_valid),
+      .tr_stage          (tr_stage),
+      .tr_frac           (tr_frac),
       .freq_load         (freq_load),
       .freq              (freq),
       .phase_clear       (phase_clear),
       .align_load        (align_load),
       .align_phase       (align_phase),
+      .rate_load         (rate_load),
+      .rate              (rate),
+      .frac_load         (frac_load),
+      .frac              (frac),
       .slot_a_load       (slot_a_load),
       .slot_a_cef        (slot_a_cef),
       .slot_b_load       (slot_b_load),
@@ -426,7 +478,9 @@ module agc_front_end #(
       .fine_late         (fine_late),
       .ev_preempt        (ev_preempt),
       .ev_missed_det     (ev_missed_det),
-      .ev_dropped_cycle  (ev_dropped_cycle)
+      .ev_slip           (ev_slip),
+      .ev_dropped_cycle  (ev_dropped_cycle),
+      .slip_table        (fe_slip_table)
   );
 
   // OUTPUTS
@@ -436,6 +490,5 @@ module agc_front_end #(
   assign est_valid         = derot_valid[0];
   assign est_tag           = derot_tag[0+:IDX_W];
   assign ev_false_start    = |det_false_start;
-  assign ev_slip           = 1'b0;
 
 endmodule

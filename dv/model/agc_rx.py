@@ -1,9 +1,9 @@
 import numpy as np
 
-import agc_channel
 import agc_golay
+import agc_resamp
 import agc_tx
-from agc_config import CHIP_RATE
+from agc_config import CFO_UNIT, CHIP_RATE, SCO_UNIT
 
 ERR_NONE = 0
 ERR_NO_BOUNDARY = 1
@@ -192,12 +192,23 @@ class Detector:
 
 # QUADRATIC REGRESSION TIMING (EQS. 9 TO 19)
 
-def regression_step(y_minus, y_zero, y_plus, w1=0.0, w2=0.0):
-    y_hat = [np.real(v * np.conj(y_zero)) for v in (y_minus, y_zero, y_plus)]
-    denominator = 2.0 * (1.0 - w2) * (y_hat[0] - 2.0 * y_hat[1] + y_hat[2])
-    if denominator == 0.0:
+def regression_fit(reports, weights):
+    """Loop-filtered three-point fit of a list of (y[-1], y[0], y[1]), in samples.
+    The signs follow the regression unit: positive when the peak lies after y[0]."""
+    w1, w2 = weights
+    p_bar = q_bar = None
+    for y_minus, y_zero, y_plus in reports:
+        y_hat = [np.real(v * np.conj(y_zero)) for v in (y_minus, y_zero, y_plus)]
+        p = y_hat[2] - y_hat[0]
+        q = 2.0 * y_hat[1] - y_hat[0] - y_hat[2]
+        if p_bar is None:
+            p_bar, q_bar = p, q
+        else:
+            p_bar += (p - p_bar) * (256 - w1) / 256.0
+            q_bar += (q - q_bar) * (256 - w2) / 256.0
+    if p_bar is None or q_bar <= 0.0:
         return 0.0
-    return float(np.clip(-(1.0 - w1) * (y_hat[0] - y_hat[2]) / denominator, -0.5, 0.5))
+    return float(np.clip(p_bar / (2.0 * q_bar), -0.5, 0.5))
 
 
 def slip_schedule(num_input, sco):
@@ -222,7 +233,14 @@ def slip_schedule(num_input, sco):
 
 
 def interpolate(samples, positions):
-    return agc_channel.sample_at(samples, positions)
+    return agc_resamp.spline_sample_at(samples, positions)
+
+
+def register_sco(cfo, sco_k):
+    """SCO as the estimator computes it from a CFO in cycle per chip, in sample per sample."""
+    units = int(round(cfo / CFO_UNIT))
+    value = (units * sco_k) >> 20
+    return max(-32768, min(32767, value)) * SCO_UNIT
 
 
 # CHANNEL ESTIMATION HELPERS
@@ -274,7 +292,7 @@ def symbol_llrs(symbols, noise_var, bits_per_axis):
 
 
 class Receiver:
-    def __init__(self, cfg, num_chains, num_streams, regression=False, phase_gain=None,
+    def __init__(self, cfg, num_chains, num_streams, regression=True, phase_gain=None,
                  use_fine=True, gi_threshold=0.5, schedule=None):
         self.cfg = cfg
         self.schedule = schedule or []
@@ -400,12 +418,11 @@ class Receiver:
         frac = np.zeros(self.num_chains)
         if self.regression:
             for chain in range(self.num_chains):
-                estimate = 0.0
-                for period in range(1, (boundary - main_tones[chain]) // PERIOD):
+                reports = []
+                for period in range((boundary - main_tones[chain]) // PERIOD + 1):
                     index = main_tones[chain] + PERIOD * period
-                    estimate += regression_step(xc[chain, index - 1], xc[chain, index],
-                                                xc[chain, index + 1]) / 4.0
-                frac[chain] = estimate
+                    reports.append((xc[chain, index - 1], xc[chain, index], xc[chain, index + 1]))
+                frac[chain] = regression_fit(reports, cfg.timing_weights)
         result.frac_timing = frac
 
         # CORRECTED STREAM
@@ -423,6 +440,9 @@ class Receiver:
             stream = chain
             xs = agc_golay.correlate(corrected[chain, :cef_offset + n_s], self.golay.stf[stream].astype(float))
             peaks = np.array([xs[n_s * p] for p in range(1, cfg.r_s + 1)])
+            if self.regression:
+                reports = [(xs[n_s * p - 1], xs[n_s * p], xs[n_s * p + 1]) for p in range(4, cfg.r_s - 2)]
+                frac[chain] += regression_fit(reports, cfg.timing_weights)
             segment = corrected[chain, 1:cfg.r_s * n_s + 1]
             mean_power = max(np.mean(np.abs(segment) ** 2), 1e-12)
             stf_power[chain] = np.mean(np.abs(peaks[3:]) ** 2)
@@ -506,12 +526,12 @@ class Receiver:
         """Derotated, resampled copy of the frame in transmitter chip time, index 0 at
         the boundary chip."""
         offsets = np.arange(frame_len + 2 * 256)
-        sco_coarse = coarse * CHIP_RATE / self.cfg.carrier_hz
-        sco_fine = fine * CHIP_RATE / self.cfg.carrier_hz
-        positions = boundary + offsets / (1.0 + sco_coarse)
-        at_cef = boundary + cef_offset / (1.0 + sco_coarse)
+        sco_coarse = register_sco(coarse, self.cfg.sco_k)
+        sco_fine = register_sco(fine, self.cfg.sco_k)
+        positions = boundary + offsets * (1.0 - sco_coarse)
+        at_cef = boundary + cef_offset * (1.0 - sco_coarse)
         late = offsets > cef_offset
-        positions[late] = at_cef + (offsets[late] - cef_offset) / (1.0 + sco_fine)
+        positions[late] = at_cef + (offsets[late] - cef_offset) * (1.0 - sco_fine)
         phase = 2.0 * np.pi * coarse * positions
         phase[late] = 2.0 * np.pi * (coarse * at_cef + fine * (positions[late] - at_cef))
         out = np.zeros((self.num_chains, len(offsets)), dtype=complex)

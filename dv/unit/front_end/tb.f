@@ -5,10 +5,17 @@ rtl/agc_golay_stage.v
 rtl/agc_golay_corr.v
 rtl/agc_sincos_rom.v
 rtl/agc_nco.v
+rtl/agc_ram_1r1w.v
+rtl/agc_resamp_prefilter.v
+rtl/agc_resamp_fifo.v
+rtl/agc_resamp_buffer.v
+rtl/agc_resamp_farrow.v
 rtl/agc_derot_resamp.v
 rtl/agc_detector.v
 rtl/agc_cordic.v
 rtl/agc_cfo_sco_est.v
+rtl/agc_timing_regress_fit.v
+rtl/agc_timing_regress.v
 rtl/agc_frame_seq.v
 rtl/agc_front_end.v
 dv/checkers/agc_input_cond_chk.sv
