@@ -880,7 +880,11 @@ class Stimulus:
 
             # BOUNDARY ON
             row["tone_tol"] = 0
+            # The regression fit is biased toward zero, so the reference is the model's own
+            # estimate where it has one and the channel's delay otherwise
             fractions = np.asarray(channel.frac, dtype=float)
+            if plan.get("model") is not None and plan["model"].frac_timing is not None:
+                fractions = np.asarray(plan["model"].frac_timing, dtype=float)
             wrapped = (fractions + 0.5) % 1.0 - 0.5
             row["frac"][:self.num_chains] = [int(round(value * 4096)) for value in wrapped]
             if np.all(0.5 - np.abs(wrapped) > frac_tol / 4096.0):
