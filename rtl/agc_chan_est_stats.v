@@ -52,6 +52,7 @@ module agc_chan_est_stats #(
   localparam SLICE_W = 14;
   localparam PART_W = SLICE_W + 25;
   localparam PRODUCT_W = NOISE_W + 25;
+  localparam SCALED_W = 40;
   localparam NVAR_W = `AGC_NVAR_W;
   localparam HEAD_BEATS = 5;
   localparam HEAD_LANES = HEAD_BEATS * LANES;
@@ -59,12 +60,25 @@ module agc_chan_est_stats #(
   localparam [1:0] KIND_REREAD = 2'd1;
 
   reg cut_known;
+  reg [15:0] pre_ratio_reg;
+  reg [15:0] spread_ratio_reg;
+  reg [6:0] cir_len_reg;
   wire [8:0] cef_len = 9'd1 << cef_log2;
   wire [8:0] lag_mask = cef_len - 9'd1;
   wire signed [LAG_W-1:0] first_lag = -$signed({4'd0, pre_lags});
   wire signed [LAG_W-1:0] window_end = $signed({1'b0, cef_len}) - $signed({4'd0, pre_lags});
   wire signed [LAG_W-1:0] early_limit = early_known ? $signed(early_end) : window_end;
-  wire signed [LAG_W-1:0] cut_end = $signed(cut_start) + $signed({3'd0, cir_len});
+  wire signed [LAG_W-1:0] cut_end = $signed(cut_start) + $signed({3'd0, cir_len_reg});
+
+  // SETTINGS REGISTER
+  // The ratios and the cut length are copied at the port, because their products and the
+  // cut compare cannot also carry the input delay. They are loaded at arm, long before the
+  // first tap arrives.
+  always @(posedge clk) begin
+    pre_ratio_reg <= pre_ratio;
+    spread_ratio_reg <= spread_ratio;
+    cir_len_reg <= cir_len;
+  end
 
   // STAGE F: POWERS AND LANE LAGS
   reg [NC*NS*LANES*POW_W-1:0] power;
@@ -131,20 +145,23 @@ module agc_chan_est_stats #(
   // HEAD REGISTER
   // The five beats up to the one holding lag 0 keep the scaled precursor powers of the
   // diagonal CIRs, because the main tap that they are compared with arrives last.
-  reg         [NS*HEAD_LANES*POW_W-1:0] head_scaled;
-  reg         [   HEAD_BEATS*LAG_W-1:0] head_lag0;
-  reg         [         HEAD_BEATS-1:0] head_ok;
-  reg                                   head_frozen;
-  reg         [           NS*POW_W-1:0] main_power;
-  reg                                   main_new;
-  reg         [     NS*LANES*POW_W-1:0] scaled;
-  reg         [                   47:0] scaled_full;
-  reg         [                   39:0] scaled_ceil;
-  wire signed [              LAG_W-1:0] f_lag0 = f_lag[LAG_W-1:0];
-  wire                                  holds_main = (f_lag0 <= 0) && (f_lag0 > -10'sd8);
-  wire        [                    2:0] main_lane = 3'd0 - f_lag0[2:0];
-  reg         [           NS*POW_W-1:0] main_pick;
-  integer                               s;
+  // A scaled power is kept as the product over 256 plus a sticky bit for the bits below,
+  // and the compare with {main_power, 0} stands in for the round-up and saturation. This
+  // keeps the product stage to the multiply alone. Powers are at most 2^31, so the product
+  // fits 47 bits and the old saturation never acted.
+  reg         [NS*HEAD_LANES*SCALED_W-1:0] head_scaled;
+  reg         [      HEAD_BEATS*LAG_W-1:0] head_lag0;
+  reg         [            HEAD_BEATS-1:0] head_ok;
+  reg                                      head_frozen;
+  reg         [              NS*POW_W-1:0] main_power;
+  reg                                      main_new;
+  reg         [     NS*LANES*SCALED_W-1:0] scaled;
+  reg         [                      46:0] scaled_full;
+  wire signed [                 LAG_W-1:0] f_lag0 = f_lag[LAG_W-1:0];
+  wire                                     holds_main = (f_lag0 <= 0) && (f_lag0 > -10'sd8);
+  wire        [                       2:0] main_lane = 3'd0 - f_lag0[2:0];
+  reg         [              NS*POW_W-1:0] main_pick;
+  integer                                  s;
 
   always @* begin
     for (s = 0; s < NS; s = s + 1) begin
@@ -155,10 +172,8 @@ module agc_chan_est_stats #(
   always @* begin
     for (s = 0; s < NS; s = s + 1) begin
       for (j = 0; j < LANES; j = j + 1) begin
-        scaled_full = f_power[((s*NS+s)*LANES+j)*POW_W+:POW_W] * pre_ratio;
-        scaled_ceil = scaled_full[47:8] + {39'd0, |scaled_full[7:0]};
-        scaled[(s*LANES+j)*POW_W+:POW_W] = (|scaled_ceil[39:32]) ? {POW_W{1'b1}} :
-            scaled_ceil[POW_W-1:0];
+        scaled_full = f_power[((s*NS+s)*LANES+j)*POW_W+:POW_W] * pre_ratio_reg;
+        scaled[(s*LANES+j)*SCALED_W+:SCALED_W] = {scaled_full[46:8], |scaled_full[7:0]};
       end
     end
   end
@@ -184,9 +199,9 @@ module agc_chan_est_stats #(
     if (f_stream && !head_frozen) begin
       head_lag0 <= {f_lag0, head_lag0[HEAD_BEATS*LAG_W-1:LAG_W]};
       for (s = 0; s < NS; s = s + 1) begin
-        head_scaled[s*HEAD_LANES*POW_W+:HEAD_LANES*POW_W] <= {
-          scaled[s*LANES*POW_W+:LANES*POW_W],
-          head_scaled[s*HEAD_LANES*POW_W+LANES*POW_W+:(HEAD_BEATS-1)*LANES*POW_W]
+        head_scaled[s*HEAD_LANES*SCALED_W+:HEAD_LANES*SCALED_W] <= {
+          scaled[s*LANES*SCALED_W+:LANES*SCALED_W],
+          head_scaled[s*HEAD_LANES*SCALED_W+LANES*SCALED_W+:(HEAD_BEATS-1)*LANES*SCALED_W]
         };
         main_power[s*POW_W+:POW_W] <= main_pick[s*POW_W+:POW_W];
       end
@@ -196,7 +211,7 @@ module agc_chan_est_stats #(
   // PRECURSOR FLAGS AND PRIORITY
   reg        [NS*LAG_W-1:0] first_precursor;
   reg signed [   LAG_W-1:0] entry_lag;
-  reg        [   POW_W-1:0] entry_power;
+  reg        [SCALED_W-1:0] entry_power;
   integer                   entry;
 
   always @* begin
@@ -204,9 +219,9 @@ module agc_chan_est_stats #(
       first_precursor[s*LAG_W+:LAG_W] = {LAG_W{1'b0}};
       for (entry = HEAD_LANES - 1; entry >= 0; entry = entry - 1) begin
         entry_lag   = $signed(head_lag0[(entry>>3)*LAG_W+:LAG_W]) + $signed({7'd0, entry[2:0]});
-        entry_power = head_scaled[(s*HEAD_LANES+entry)*POW_W+:POW_W];
+        entry_power = head_scaled[(s*HEAD_LANES+entry)*SCALED_W+:SCALED_W];
         if (head_ok[entry>>3] && entry_lag >= first_lag && entry_lag < 0 &&
-            entry_power > main_power[s*POW_W+:POW_W]) begin
+            entry_power > {7'd0, main_power[s*POW_W+:POW_W], 1'b0}) begin
           first_precursor[s*LAG_W+:LAG_W] = entry_lag;
         end
       end
@@ -216,7 +231,9 @@ module agc_chan_est_stats #(
   reg [NS*LAG_W-1:0] precursor_reg;
   reg                precursor_new;
   reg [   NC*40-1:0] spread_floor;
-  reg [   NC*48-1:0] spread_full;
+  reg [   NC*32-1:0] spread_low;
+  reg [   NC*32-1:0] spread_high;
+  reg [        47:0] spread_full;
   reg [        47:0] main_scaled;
   reg                below_floor;
 
@@ -240,17 +257,30 @@ module agc_chan_est_stats #(
     end
   end
 
-  always @* begin
-    for (s = 0; s < NC; s = s + 1) begin
-      spread_full[s*48+:48] = main_power[s*POW_W+:POW_W] * spread_ratio;
+  always @(posedge clk) begin
+    if (main_new) begin
+      precursor_reg <= first_precursor;
+    end
+  end
+
+  // SPREAD FLOOR
+  // The 32 x 16 product is formed as two halves in the main_new cycle and summed in the
+  // precursor_new cycle. The floor is first compared in the cycle after cut_known is set,
+  // so the extra stage costs no latency.
+  always @(posedge clk) begin
+    if (main_new) begin
+      for (s = 0; s < NC; s = s + 1) begin
+        spread_low[s*32+:32]  <= main_power[s*POW_W+:16] * spread_ratio_reg;
+        spread_high[s*32+:32] <= main_power[s*POW_W+16+:16] * spread_ratio_reg;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (main_new) begin
-      precursor_reg <= first_precursor;
+    if (precursor_new) begin
       for (s = 0; s < NC; s = s + 1) begin
-        spread_floor[s*40+:40] <= spread_full[s*48+8+:40];
+        spread_full = {spread_high[s*32+:32], 16'd0} + {16'd0, spread_low[s*32+:32]};
+        spread_floor[s*40+:40] <= spread_full[47:8];
       end
     end
   end
@@ -394,12 +424,17 @@ module agc_chan_est_stats #(
   // NOISE VARIANCE
   // The three stages below run every cycle. The output reads start with noise_done and
   // take four cycles to the first beat, so nvar is settled by then. The rounding half is
-  // added with the partial products so that the last stage holds only the shift.
+  // registered from the frame setting and added with the partial products, so that the
+  // last stage holds only the shift.
   reg     [ NC*3*PART_W-1:0] partial;
   reg     [NC*PRODUCT_W-1:0] product;
   reg     [   PRODUCT_W-1:0] rounded;
-  wire    [   PRODUCT_W-1:0] round_half = {{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (nvar_shift - 5'd1);
+  reg     [   PRODUCT_W-1:0] round_half;
   integer                    k;
+
+  always @(posedge clk) begin
+    round_half <= {{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (nvar_shift - 5'd1);
+  end
 
   always @(posedge clk) begin
     for (c = 0; c < NC; c = c + 1) begin
