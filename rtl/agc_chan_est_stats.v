@@ -233,7 +233,7 @@ module agc_chan_est_stats #(
   reg [   NC*40-1:0] spread_floor;
   reg [   NC*32-1:0] spread_low;
   reg [   NC*32-1:0] spread_high;
-  reg [        47:0] spread_full;
+  reg [   NC*48-1:0] spread_sum;
   reg [        47:0] main_scaled;
   reg                below_floor;
 
@@ -265,8 +265,8 @@ module agc_chan_est_stats #(
 
   // SPREAD FLOOR
   // The 32 x 16 product is formed as two halves in the main_new cycle and summed in the
-  // precursor_new cycle. The floor is first compared in the cycle after cut_known is set,
-  // so the extra stage costs no latency.
+  // precursor_new cycle. The floor is loaded on the same edge as cut_known and is first
+  // compared once cut_known is high, so the extra stage costs no latency.
   always @(posedge clk) begin
     if (main_new) begin
       for (s = 0; s < NC; s = s + 1) begin
@@ -276,11 +276,16 @@ module agc_chan_est_stats #(
     end
   end
 
+  always @* begin
+    for (s = 0; s < NC; s = s + 1) begin
+      spread_sum[s*48+:48] = {spread_high[s*32+:32], 16'd0} + {16'd0, spread_low[s*32+:32]};
+    end
+  end
+
   always @(posedge clk) begin
     if (precursor_new) begin
       for (s = 0; s < NC; s = s + 1) begin
-        spread_full = {spread_high[s*32+:32], 16'd0} + {16'd0, spread_low[s*32+:32]};
-        spread_floor[s*40+:40] <= spread_full[47:8];
+        spread_floor[s*40+:40] <= spread_sum[s*48+8+:40];
       end
     end
   end
