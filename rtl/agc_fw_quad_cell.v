@@ -483,29 +483,24 @@ module agc_fw_quad_cell (
   end
 
   // STAGE E2, SUMS AND ALIGNMENT
+  // Both terms are shifted here, where Qa is a plain register and the Pa W2 sums leave
+  // time to spare, so the subtraction in U has its stage to itself.
   reg signed [WIDE-1:0] pw37[0:15];
   reg signed [WIDE-1:0] qa37[0:15];
   reg signed [E_W-1:0] e_u37_reg;
-  reg [E_W-1:0] sh_q37_reg;
-  reg [E_W-1:0] sh_pw37_reg;
+  wire q_leads = (e_q36_reg >= e_pw36_reg);
+  wire [E_W-1:0] sh_q36 = q_leads ? {E_W{1'b0}} : e_pw36_reg - e_q36_reg;
+  wire [E_W-1:0] sh_pw36 = q_leads ? e_q36_reg - e_pw36_reg : {E_W{1'b0}};
 
   always @(posedge clk) begin
     for (index = 0; index < 8; index = index + 1) begin
-      pw37[2*index]   <= pw_re[index*WIDE+:WIDE];
-      pw37[2*index+1] <= pw_im[index*WIDE+:WIDE];
+      pw37[2*index]   <= shift_down(pw_re[index*WIDE+:WIDE], sh_pw36);
+      pw37[2*index+1] <= shift_down(pw_im[index*WIDE+:WIDE], sh_pw36);
     end
     for (index = 0; index < 16; index = index + 1) begin
-      qa37[index] <= widen(qa36_values[index*M_W+:M_W]) <<< QA_GUARD;
+      qa37[index] <= shift_down(widen(qa36_values[index*M_W+:M_W]) <<< QA_GUARD, sh_q36);
     end
-    if (e_q36_reg >= e_pw36_reg) begin
-      e_u37_reg   <= e_q36_reg;
-      sh_q37_reg  <= {E_W{1'b0}};
-      sh_pw37_reg <= e_q36_reg - e_pw36_reg;
-    end else begin
-      e_u37_reg   <= e_pw36_reg;
-      sh_q37_reg  <= e_pw36_reg - e_q36_reg;
-      sh_pw37_reg <= {E_W{1'b0}};
-    end
+    e_u37_reg <= q_leads ? e_q36_reg : e_pw36_reg;
   end
 
   // STAGE E3, U = Qa - Pa W2
@@ -514,8 +509,7 @@ module agc_fw_quad_cell (
 
   always @(posedge clk) begin
     for (index = 0; index < 16; index = index + 1) begin
-      u38_values[index*WIDE+:WIDE] <= shift_down(qa37[index], sh_q37_reg) -
-          shift_down(pw37[index], sh_pw37_reg);
+      u38_values[index*WIDE+:WIDE] <= qa37[index] - pw37[index];
     end
     e_u38_reg <= e_u37_reg;
   end
