@@ -264,10 +264,28 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 393
    * - ``synth-unit``
      - ``agc_chan_est``
-     - 110,288
-     - 18,576
-     - 102
-     - 21
+     - 111,542
+     - 19,400
+     - 586
+     - 66
+   * - ``synth-unit``
+     - ``agc_chan_est`` ``NUM_CHAINS=4 NUM_STREAMS=4``
+     - 307,402
+     - 46,558
+     - 232
+     - 20
+   * - ``synth-unit``
+     - ``agc_chan_est_stats``
+     - 56,196
+     - 5,840
+     - 273
+     - 81
+   * - ``synth-unit``
+     - ``agc_chan_est_stats`` ``NUM_CHAINS=4 NUM_STREAMS=4``
+     - 148,830
+     - 13,524
+     - 430
+     - 308
    * - ``synth-unit``
      - ``agc_denoise``
      - 74,729
@@ -300,10 +318,10 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 343
    * - ``synth-unit``
      - ``agc_fw_quad_cell`` (large build's 4x4 cell)
-     - 614,821
-     - 94,617
-     - 206
-     - 3
+     - 614,805
+     - 95,055
+     - 302
+     - 58
    * - ``synth-unit``
      - ``agc_eq_demap``
      - 472,858
@@ -331,7 +349,9 @@ rows of ``agc_golay_corr`` with ``MAX_LOG2=8``, ``agc_fft512``, ``agc_cir_fft`` 
 ``agc_ifft512`` were rerun after the long delay lines moved into RAM wrappers and the
 CIR engines were pruned. The rows of ``agc_front_end``, ``agc_fft_weights`` and
 ``agc_eq_demap``, which contain those engines, predate both changes, so the whole-top
-figures below are the current ones for them.
+figures below are the current ones for them. The rows of ``agc_chan_est``,
+``agc_chan_est_stats`` and ``agc_fw_quad_cell`` were rerun after the changes described
+under Failing paths.
 
 Whole top
 ~~~~~~~~~
@@ -365,41 +385,42 @@ has not been timed as one netlist.
      - peak memory
    * - ``synth BUILD=small``
      - whole top
-     - 2,457,505
-     - 428,005
-     - 365,228
-     - -35
-     - 98
-     - 7.8 GB
+     - 2,458,793
+     - 428,893
+     - 365,548
+     - -70
+     - 172
+     - 8.0 GB
    * - ``synth BUILD=large``
      - ``agc_fft_weights``
-     - 2,635,800
-     - 420,218
-     - 392,854
-     - -29
-     - 3
-     - 8.2 GB
+     - 2,637,085
+     - 421,094
+     - 393,201
+     - 213
+     - 175
+     - 7.3 GB
    * - ``synth BUILD=large``
      - rest of the top
-     - 2,622,263
-     - 478,170
-     - 384,000
-     - 77
-     - 40
-     - 9.7 GB
+     - 2,623,833
+     - 479,810
+     - 384,493
+     - 142
+     - 95
+     - 9.4 GB
    * - ``synth BUILD=large``
      - sum of both runs
-     - 5,258,063
-     - 898,388
-     - 776,854
-     - -29
-     - 3
+     - 5,260,918
+     - 900,904
+     - 777,694
+     - 142
+     - 95
      - --
 
 The cells, flops and area of a large build are the sum of its two runs. RAM macros
-are not in the area. The small run took 11 minutes and each large run under 4 minutes,
-on a machine shared with other jobs. In the back end of the large build the timer
-misses by 29 ps in the 4x4 cells (see Failing paths).
+are not in the area. The small run took about 6 minutes and each large run about 4
+minutes, on a machine shared with other jobs. The large build meets the clock in both
+runs. The small top misses the timer by 70 ps in the CORDIC of the front end (see
+Failing paths).
 
 A flat run of the small top had run out of memory after 7.5 minutes at 14.4 GB.
 
@@ -412,26 +433,40 @@ multiply of both FFT engines, the weight cells and the equalizer. The timing
 regression first missed by 252 ps in its 18x18 fit products and by 165 ps from the
 weight port through the filter multiply. Its products are now split into two 18x9
 halves, and the filter gains are registered. Every unit in the
-table now meets 4545 ps in the timer. The 4x4 cell keeps only 3 ps in the
-layout estimate (a 50-bit variable shift and subtract).
-The clock stays at 4545 ps.
+table now meets 4545 ps in the timer and in the estimate. The clock stays at 4545 ps.
 
 The inverse engine with its long delay lines in RAM first missed the estimate by 12 ps
 on a path from the RAM output through the halving butterfly back into the RAM input.
 Registering the write data of those lines closed it (602 ps).
 
-In the whole small top the timer misses by 35 ps (149 ps in total) on paths of the
-channel estimator, from ``pre_ratio_reg`` to ``u_stats.head_scaled``. There
-``agc_chan_est_stats`` forms the 32 x 16 product of a precursor power and the
-pre-ratio, rounds it up and saturates it in one stage, which is more than the one
-16 x 16 product that a stage is meant to hold. Alone the unit met the timer with
-102 ps, and the estimate of the whole top leaves 98 ps, so the layout may still close
-it. Splitting the product over two stages would close it in synthesis.
+Before the changes below, the whole small top missed the timer by 254 ps on the
+precursor scaling of the channel estimator (``pre_ratio_reg`` to
+``u_stats.head_scaled``). ``agc_chan_est_stats`` formed the 32 x 16 product of a
+precursor power and the pre-ratio, rounded it up and saturated it in one stage. The
+head register now holds the product over 256 with a sticky bit, and comparing that
+with twice the main-tap power gives the same flags, so the stage holds the multiply
+alone. The ratios, the cut length and the rounding half of the noise variance are
+registered at the port of the statistics block, and the delay-spread product is
+formed in two halves over two cycles, ahead of its first use. Flags, results and
+latencies are unchanged. Alone the statistics block went from -364 ps to 273 ps in the
+timer (its worst path had run from the spread ratio port into the spread floor), and
+in the whole small top the channel estimator now keeps 104 ps.
 
-In the back end of the large build the timer misses by 29 ps on two endpoints of the
-4x4 cells (``sh_q37_reg`` to ``u38_values`` in ``agc_fw_quad_cell``), the variable
-shift and subtract that alone kept only 3 ps in the estimate. The estimate of that run
-still leaves 3 ps.
+The whole small top still misses the timer by 70 ps (412 ps in total) on ten endpoints
+in the CORDIC of the CFO and SCO estimator, from ``down_reg`` of stages 5 and 7 to the
+``x``, ``y``, ``x_down`` and ``y_down`` registers of the next stage. ``down_reg`` drives 73
+loads ahead of the stage adders. The front end's netlist is the same as before the
+change above, so these endpoints failed then as well, behind the channel estimator's
+paths. The layout estimate of the small top leaves 172 ps.
+
+In the back end of the large build the timer missed by 29 ps, and the estimate kept
+3 ps, on the variable shift and subtract of the 4x4 cells (``sh_q37_reg`` to
+``u38_values`` in ``agc_fw_quad_cell``). Both alignment shifts of ``U = Qa - Pa W2`` now
+sit in the stage before, where ``Qa`` is a plain register and the ``Pa W2`` sums leave
+time, so the stage of ``U`` holds only the 50-bit subtraction. Values and latency are
+unchanged. The back end's run now meets the timer with 213 ps and the estimate with
+175 ps. Its worst path in the timer is the alignment of ``R'`` in ``agc_fw_quad_schur``
+(``sh_r1_reg`` to ``r16_values``), which has the same form.
 
 Not yet run
 -----------

@@ -200,10 +200,20 @@ which is why ``N_C`` must be at least 32.
 The last segment produces every final value once, in lag order. We round and square
 these values as they pass. The precursor lags and the main tap of the diagonal CIRs are
 kept in a five-beat register, which is frozen at the beat that holds lag 0. Flags and a
-priority encoder then give ``n_r``, and one cycle later ``n_t``. Lags that pass after
+priority encoder then give ``n_r``, and one cycle later ``n_t``. The register keeps each
+scaled precursor power as twice ``floor(P r_p / 256)`` plus a sticky bit, set when the
+remainder is not zero, and the flag compares this with ``2 P_m``. That is the precursor
+rule exactly, and the product stage holds only the 32 x 16 multiply. The delay-spread
+floor ``r_d P_m / 256`` is formed in two halves, in the cycles that give ``n_r`` and
+``n_t``, and is ready together with ``n_t``. Lags that pass after
 ``n_t`` is known are sorted into cut and noise on the fly. The lags before that point
 (about 40 with the defaults) are read back from the RAM when the capture ends. The cut
 is then read from the RAM one word a cycle and rotated to start at ``n_t``.
+
+The statistics block registers ``r_p``, ``r_d``, ``L_CIR`` and the rounding half of the
+noise variance at its port, because the products and the cut compare behind them
+cannot also carry the port delay. These settings are loaded when a capture is armed,
+long before the first tap arrives.
 
 Verification
 ------------
@@ -232,16 +242,19 @@ error descriptor while idle, late capture       pass-through, ``NO_CEF``
 descriptor inside an aborted capture's window   next frame clean, no ``NO_CEF``
 ==============================================  ===========================================
 
-Both builds pass, with the latencies given above. A synthesis estimate at the slow
-corner, with the RAMs as black boxes, meets the 220 MHz clock in both builds.
+Both builds pass, with the latencies given above. Synthesis of the unit at the slow
+corner, with the RAMs as black boxes, meets the 220 MHz clock in both builds, in the
+timer and in the layout estimate (``make synth-unit UNIT=agc_chan_est``, with
+``PARAMS='NUM_CHAINS=4 NUM_STREAMS=4'`` for the large build).
 
-=======  ========  =========  ==================================================
-build    cells     registers  slack at 4545 ps and worst path
-=======  ========  =========  ==================================================
-small    110,288   18,576     102 ps, precursor scaling into the head register
-large    299,070   39,766     1 ps, slot tag to the lane control of the add stage
-=======  ========  =========  ==================================================
+=======  ========  =========  =========  ==========  ===========================================
+build    cells     registers  WNS timer  WNS layout  worst path
+                                         estimate
+=======  ========  =========  =========  ==========  ===========================================
+small    111,542   19,400     586 ps     66 ps       precursor scaling into the head register
+large    307,402   46,558     232 ps     20 ps       slot tag into the add stage (timer),
+                                                     precursor scaling (estimate)
+=======  ========  =========  =========  ==========  ===========================================
 
-The large row predates the slot input register, which takes the tag path off the port
-in both builds. The noise variance adds its rounding half in the product stage, so its
-last stage holds only the shift and the saturation.
+The noise variance adds its rounding half in the product stage, so its last stage
+holds only the shift and the saturation.

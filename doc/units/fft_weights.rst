@@ -193,7 +193,8 @@ streams 0 and 1 (``H1``) and streams 2 and 3 (``H2``), the cell computes:
 - ``W1 = (Qa - Pa W2) / det(A)``, the rows of streams 0 and 1
 
 Both reciprocals come from ``agc_recip``. The terms of a difference are aligned to the
-larger exponent before they are subtracted. ``Qa`` first gets 20 guard bits to keep the
+larger exponent before they are subtracted. For ``U = Qa - Pa W2`` both shifts sit in the
+stage that sums ``Pa W2``, so the subtraction has a stage of its own. ``Qa`` first gets 20 guard bits to keep the
 precision of the cancellation in ``W1``. The two row pairs are then aligned to one
 exponent ``e_W``, rounded to the 18-bit ``W_m`` of the W memory and given the apply
 shift ``s = e_G + k - 15 - e_W``, clamped to ``0 .. 63``. The bias is

@@ -87,8 +87,8 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | line and branch coverage, top-level cases and four unit tests | 99.7 % lines, 98.2 % branches (top-level cases alone 86.9 %, 97.7 %) | not run | 90 % | `make coverage` |
 | formal proofs (FIFO order, status record reservation) | 2 proved by k-induction | | all proved | `make formal` |
 | synthesis, per unit: worst setup slack at the slow corner | every unit positive, see `doc/implementation.rst` | | 220 MHz | `make synth-unit` |
-| synthesis, whole top: cells, flops, area | 2,457,505 cells, 428,005 flops, 365,228 um^2 | 5,258,063 cells, 898,388 flops, 776,854 um^2 (two runs) | | `make synth` |
-| synthesis, whole top: worst setup slack at the slow corner (timer, layout estimate) | -35 ps, +98 ps | -29 ps, +3 ps (worst of two runs) | 220 MHz | `make synth` |
+| synthesis, whole top: cells, flops, area | 2,458,793 cells, 428,893 flops, 365,548 um^2 | 5,260,918 cells, 900,904 flops, 777,694 um^2 (two runs) | | `make synth` |
+| synthesis, whole top: worst setup slack at the slow corner (timer, layout estimate) | -70 ps, +172 ps | +142 ps, +95 ps (worst of two runs) | 220 MHz | `make synth` |
 
 Before the pruned CIR transform the first LLR came 288 cycles (small) and 580 cycles
 (large) after the last CEF sample. The BER figures come from a few hundred bit errors
@@ -105,17 +105,16 @@ Every failing test, missed target and feature not yet built:
   fail (listed in `dv/tests/known_issues.txt`) and long frames need a small SCO.
 - Quadratic-regression timing is not built; the record's fractional timing is zero.
 - `N_L = 32` and lengths of 256 for `N_S` and `N_C` are not supported by the front end.
-- Every unit meets 220 MHz at the slow corner in synthesis (`make synth-unit`), the
-  4x4 weight cell with only 3 ps in the layout estimate. In the whole small top
-  (`make synth BUILD=small`) the timer misses by 35 ps on the pre-ratio product of the
-  channel estimator, which the layout estimate meets with 98 ps (see
-  `doc/implementation.rst`). The large top does not fit one synthesis run under the
-  14 GB limit, so its back end is synthesized apart and the figures are summed over
-  two runs. The paths between the back end and the rest are not timed end to end,
-  because the stitched netlist also ran out of memory in the timer. In the large back
-  end the timer misses by 29 ps in the 4x4 cells (3 ps left in the estimate). Layout
-  (beyond one unit), RAM macro binding, equivalence checking and gate-level
-  simulation have not been run.
+- Every unit meets 220 MHz at the slow corner in synthesis (`make synth-unit`). In the
+  whole small top (`make synth BUILD=small`) the timer misses by 70 ps in the CORDIC of
+  the CFO and SCO estimator, where the select between two rotations drives 73 loads. The
+  layout estimate meets the clock with 172 ps (see `doc/implementation.rst`). The
+  large top does not fit one synthesis run under the 14 GB limit, so its back end is
+  synthesized apart and the figures are summed over two runs. Both runs meet the
+  clock, but the paths between the back end and the rest are not timed end to end,
+  because the stitched netlist also ran out of memory in the timer. Layout (beyond one
+  unit), RAM macro binding, equivalence checking and gate-level simulation have not
+  been run.
 - The line coverage target is met only with the unit tests counted. The top-level
   cases alone reach 86.9 % of lines (`make coverage`, small build), because most rows
   of the constant tables are read only by the table unit test. No test reaches the
