@@ -240,6 +240,8 @@ error descriptor queued behind a capture        order of the two bursts
 ``N_C = 64``                                    short window, other vector words
 error descriptor while idle, late capture       pass-through, ``NO_CEF``
 descriptor inside an aborted capture's window   next frame clean, no ``NO_CEF``
+``P r_p = 256 P_m + 64`` at lag -3              lag -3 flagged (``r_p = 3281``)
+``P r_p = 256 P_m - 192`` at lag -3             lag -3 not flagged (``r_p = 4513``)
 ==============================================  ===========================================
 
 Both builds pass, with the latencies given above. Synthesis of the unit at the slow

@@ -166,7 +166,8 @@ class Build:
     # CHANNEL AND CORRELATIONS
     def frame(self, cef_log2=7, pre_lags=16, cir_len=64, large=False, channel=None,
               sigma=0.0, stf_scale=0.0, abort_at=None, extra_error_at=None, late=False,
-              check_invariant=False, golay_words=None, desc_at=None, abort_after_last=None):
+              check_invariant=False, golay_words=None, desc_at=None, abort_after_last=None,
+              pre_ratio=None):
         nc, ns = self.nc, self.ns
         large = large and ns > 2
         cfg = list(self.defaults)
@@ -174,6 +175,8 @@ class Build:
         cfg[2] = (cfg[2] & ~((0x7F << 16) | (0x3F << 24))) | (cir_len << 16) | (pre_lags << 24)
         if golay_words:
             cfg[WORD_INDEX["GOLAY_CEF"]], cfg[WORD_INDEX["GOLAY_MATE"]] = golay_words
+        if pre_ratio is not None:
+            cfg[WORD_INDEX["CE0"]] = (cfg[WORD_INDEX["CE0"]] & ~0xFFFF) | pre_ratio
         n = 1 << cef_log2
         ga_a, gb_a = golay(cfg[WORD_INDEX["GOLAY_CEF"]], cef_log2)
         ga_b, gb_b = golay(cfg[WORD_INDEX["GOLAY_MATE"]], cef_log2)
@@ -522,6 +525,16 @@ def build(name, chains, streams, out_dir):
     # Clean frame after all of the above
     channel = sparse_channel(rng, chains, streams, [(0, 0, -1, complex(150, 0))])
     bench.frame(channel=channel, large=large, sigma=4.0)
+    bench.gap()
+
+    # Precursor power just above and just below the flag threshold. With a main tap of 200,
+    # (39 + 40j) 3281 and (30 + 37j) 4513 put P_ss(-3) r_p at 256 P_m + 64 and 256 P_m - 192,
+    # so only the bits dropped by the division by 256 decide.
+    for pre_ratio, gain in ((3281, complex(39, 40)), (4513, complex(30, 37))):
+        channel = sparse_channel(rng, chains, streams, [(1, 1, -3, gain)])
+        channel[1][1][0] = complex(200, 0)
+        bench.frame(channel=channel, large=large, pre_ratio=pre_ratio, check_invariant=True)
+        bench.gap()
     bench.gap(40)
     bench.write(out_dir)
 
