@@ -308,10 +308,7 @@ class Receiver:
     # WHOLE STREAM
     def run(self, samples, valid_length=None, max_frames=None, start=PERIOD):
         samples = np.asarray(samples)
-        self.valid_length = samples.shape[1] if valid_length is None else valid_length
-        xc, xc_power, pngc = search_metrics(samples, self.golay.l_stf)
-        power = np.abs(samples) ** 2
-        self.detectors = [Detector(self.cfg, xc_power[c], pngc[c], power[c]) for c in range(self.num_chains)]
+        xc = self.search(samples, valid_length)
         frames = []
         found = self.verify_all(start)
         while found is not None and (max_frames is None or len(frames) < max_frames):
@@ -332,6 +329,14 @@ class Receiver:
             else:
                 found = self.verify_all(result.end)
         return frames
+
+    def search(self, samples, valid_length=None):
+        """Search correlation and one detector per chain, as run() and frame() use them."""
+        self.valid_length = samples.shape[1] if valid_length is None else valid_length
+        xc, xc_power, pngc = search_metrics(samples, self.golay.l_stf)
+        power = np.abs(samples) ** 2
+        self.detectors = [Detector(self.cfg, xc_power[c], pngc[c], power[c]) for c in range(self.num_chains)]
+        return xc
 
     def verify_all(self, position, periods=None):
         found = [d.verify_from(position, periods) for d in self.detectors]

@@ -797,13 +797,12 @@ class Stimulus:
     def model_frame(self, plan, regression=False):
         """The model receiver on one frame, started at the frame's true main tone."""
         cfg = plan["cfg"]
-        self.search_correlation(cfg)
-        receiver = agc_rx.Receiver(self.cfg, self.num_chains, self.num_streams, regression=regression,
+        receiver = agc_rx.Receiver(cfg, self.num_chains, self.num_streams, regression=regression,
                                    schedule=self.schedule)
-        receiver.valid_length = self.samples.shape[1]
+        xc = receiver.search(self.samples)
         start = self.start_index(plan)
         n_m = start - agc_rx.PERIOD * cfg.k_v
-        return receiver.frame(self.samples, self.search[1], [(n_m, start)] * self.num_chains)
+        return receiver.frame(self.samples, xc, [(n_m, start)] * self.num_chains)
 
     def restart_start(self, plan, first_line):
         """Start index of a frame whose L-STF goes on after a reset, from the model's
