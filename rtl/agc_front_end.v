@@ -380,6 +380,39 @@ module agc_front_end #(
   wire [NC*16-1:0] tr_frac;
   wire             lstf_active;
 
+  // STAGE-1 REPORT HOLD
+  // The boundary is found only after the reference report of the first STF period, so each
+  // report is held until the chain's next one. At the close a held report is passed on only
+  // if it lies less than half a period after the boundary, which keeps STF reports out.
+  localparam [IDX_W-1:0] HALF_PERIOD = 32;  // L-STF period of 64 samples
+
+  reg  [      NC-1:0] s1_held_reg;
+  reg  [  NC*108-1:0] s1_xc3_reg;
+  reg  [NC*IDX_W-1:0] s1_idx_reg;
+  wire [      NC-1:0] s1_valid;
+
+  generate
+    for (gc = 0; gc < NC; gc = gc + 1) begin : g_s1_hold
+      wire [IDX_W-1:0] after_boundary = s1_idx_reg[IDX_W*gc+:IDX_W] - est_pb;
+      wire             in_lstf = after_boundary[IDX_W-1] || (after_boundary < HALF_PERIOD);
+      wire             replaced = det_pk_valid[gc] && lstf_active;
+
+      assign s1_valid[gc] = s1_held_reg[gc] && (replaced || (est_stf_start && in_lstf));
+
+      always @(posedge clk) begin
+        if (!rst_n || frame_reserve || est_stf_start) begin
+          s1_held_reg[gc] <= 1'b0;
+        end else if (replaced) begin
+          s1_held_reg[gc] <= 1'b1;
+        end
+        if (replaced) begin
+          s1_xc3_reg[108*gc+:108]     <= regress_s1_xc3[108*gc+:108];
+          s1_idx_reg[IDX_W*gc+:IDX_W] <= det_pk_idx[IDX_W*gc+:IDX_W];
+        end
+      end
+    end
+  endgenerate
+
   agc_timing_regress #(
       .NUM_CHAINS(NC)
   ) u_timing_regress (
@@ -387,8 +420,8 @@ module agc_front_end #(
       .rst_n     (rst_n),
       .clear     (frame_reserve),
       .cfg_w     (`AGC_CFG(frame_cfg, `AGC_CW_TIMING0, 15, 0)),
-      .s1_valid  (det_pk_valid & {NC{lstf_active}}),
-      .s1_xc3    (regress_s1_xc3),
+      .s1_valid  (s1_valid),
+      .s1_xc3    (s1_xc3_reg),
       .s1_close  (est_stf_start),
       .s2_valid  (regress_s2_valid),
       .s2_xc3    (regress_s2_xc3),

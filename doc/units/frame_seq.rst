@@ -133,11 +133,17 @@ port                source
 ==================  ==============================================================
 ``clear``           ``frame_reserve``, the cycle after a frame start
 ``cfg_w``           TIMING0[15:0] of ``frame_cfg``
-``s1_valid``        every chain's ``pk_valid`` while the state is LSTF
-``s1_xc3``          ``{pk_xc_next, pk_xc, pk_xc_prev}`` of the chain
+``s1_valid``        every chain's ``pk_valid`` while the state is LSTF, one report late
+``s1_xc3``          ``{pk_xc_next, pk_xc, pk_xc_prev}`` of the chain, held
 ``s1_close``        ``est_stf_start``, the cycle after the accepted boundary
 ``s2_*``            the CFO and SCO estimator's ``s2_valid``, ``s2_xc3``, ``s2_close``
 ==================  ==============================================================
+
+The boundary test arrives after the reference report of the first STF period, and
+that report must not reach stage 1. The front end therefore holds each chain's latest
+report and passes it on when the chain's next report arrives. At ``s1_close`` the held
+report is passed on only if its index lies less than half a period (32 samples) after
+``p_b``, and then the hold is emptied.
 
 A stage-1 result (``frac_stage`` low) that arrives in STF is loaded into every chain's
 resampler at once and becomes the frame's FRAC_TIMING. A stage-2 result is kept and

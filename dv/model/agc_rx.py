@@ -424,7 +424,7 @@ class Receiver:
         if self.regression:
             for chain in range(self.num_chains):
                 reports = []
-                for period in range((boundary - main_tones[chain]) // PERIOD + 1):
+                for period in range((boundary + PERIOD // 2 - main_tones[chain]) // PERIOD + 1):
                     index = main_tones[chain] + PERIOD * period
                     reports.append((xc[chain, index - 1], xc[chain, index], xc[chain, index + 1]))
                 frac[chain] = regression_fit(reports, cfg.timing_weights)
