@@ -161,8 +161,8 @@ field                 bits         meaning
 ``MAIN_TONE``         255:192      chain ``c`` at ``[192+16c+15:192+16c]``, signed offset in
                                    samples of the chain's main tone from ``START_IDX``
 ``FRAC_TIMING``       319:256      chain ``c`` at ``[256+16c+15:256+16c]``, signed fractional
-                                   timing applied by the chain's resampler from the CEF on,
-                                   2^-12 sample
+                                   offset in force in the chain's resampler when the frame
+                                   left the STF or ended, 2^-12 sample
 ``SNR``               383:320      stream ``s`` at ``[320+16s+15:320+16s]``, signed dB in Q8.8,
                                    0 when no block was delivered
 ``BLOCKS``            396:384      data blocks whose LLRs were delivered
@@ -175,6 +175,12 @@ field                 bits         meaning
 
 Bits 399:397 and 447:424 are zero, as are the fields of chains and streams that the
 build does not have. Fields that an aborted frame never reached are not defined.
+
+``FRAC_TIMING``, ``SLIP_INS`` and ``SLIP_DEL`` are defined for every frame that found
+its boundary, aborted or not. A completed frame holds the sum of both regression stages.
+A frame that aborts in the STF with STREAM_COUNT ends before the stage-2 load, so it
+holds the stage-1 offset. A frame that ends in the L-STF holds 0 and has no slips,
+because its resampler runs at zero rate.
 
 Error codes
 ~~~~~~~~~~~
@@ -365,7 +371,9 @@ k       name                counts
 2..9    ABORTED ``e``       records with error code ``e = k - 1`` (1 to 8)
 10      FALSE_START         detection candidates released by the periodicity check
 11      PREEMPT             preemptions by a new preamble
-12      SLIP                resampler slips of either direction inside frames
+12      SLIP                resampler slips of either direction while a frame is active,
+                            aborted frames included (the sum of every record's
+                            ``SLIP_INS`` and ``SLIP_DEL`` below saturation)
 13      MISSED_DET          verified detections that found no free record slot or terminator
                             beat
 14      DROPPED_CYCLE       input cycles dropped because a chain was not valid

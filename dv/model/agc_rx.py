@@ -428,7 +428,7 @@ class Receiver:
                     index = main_tones[chain] + PERIOD * period
                     reports.append((xc[chain, index - 1], xc[chain, index], xc[chain, index + 1]))
                 frac[chain] = regression_fit(reports, cfg.timing_weights)
-        result.frac_timing = frac
+        result.frac_timing = frac.copy()
 
         # CORRECTED STREAM
         layout = agc_tx.FrameLayout(cfg, self.num_streams)
@@ -458,10 +458,12 @@ class Receiver:
                 stf_product += np.conj(peaks[p - 1]) * peaks[p]
         fine = coarse + np.angle(stf_product) / (2.0 * np.pi * n_s)
         result.cfo_fine = fine
+        # A stream-count abort comes before the stage-2 load, so stage 1 stays in force
         if result.stf_mask != (1 << self.num_chains) - 1:
             result.error = ERR_STREAM_COUNT
             result.end = boundary + cef_offset
             return result
+        result.frac_timing = frac.copy()
         if self.use_fine:
             corrected, positions = self.correct(samples, boundary, coarse, fine, cef_offset,
                                                 frame_len, frac)

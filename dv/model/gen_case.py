@@ -904,7 +904,21 @@ class Stimulus:
                 row["stf_mask"] = 0 if row["coarse_tol"] >= 0 else -1
             if "stf_mask" in spec["expect"]:
                 row["stf_mask"] = spec["expect"]["stf_mask"]
+
+            # Slips from the boundary to where the frame ended
+            end = record["decided"]
+            if record["error"] == agc_rx.ERR_STREAM_COUNT:
+                end = self.field_times(plan)["stf_check"]
+            if cfg.sco_k:
+                slips = agc_rx.slip_schedule(max(int(end - plan["boundary"]), 0), channel.sco)
+                row.update(slip_ins=slips["insertions"], slip_del=slips["deletions"], slip_tol=SLIP_TOL)
+            else:
+                row["slip_tol"] = 0
+
+            # Another abort in the STF may come before or after the stage-2 load
             if stage == "stf":
+                if record["error"] != agc_rx.ERR_STREAM_COUNT:
+                    row["frac_tol"] = -1
                 rows.append(row)
                 continue
 
@@ -913,14 +927,6 @@ class Stimulus:
             if record["cfo_tol"] >= 0:
                 row["sco"] = (record["cfo"] * cfg.sco_k) >> 20
                 row["sco_tol"] = (record["cfo_tol"] * cfg.sco_k + (1 << 20) - 1) >> 20
-
-            # Slips from the boundary to where the frame ended
-            if cfg.sco_k:
-                span = int(record["decided"] - plan["boundary"])
-                slips = agc_rx.slip_schedule(max(span, 0), channel.sco)
-                row.update(slip_ins=slips["insertions"], slip_del=slips["deletions"], slip_tol=1)
-            else:
-                row["slip_tol"] = 0
 
             # SNR and missed GIs over the delivered blocks
             blocks = record["blocks"]
