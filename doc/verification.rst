@@ -162,13 +162,18 @@ never from the RTL.
   either threshold may go either way. A frame that starts on a preemption starts at the
   preempting candidate, the peak ``K_P - 1`` periods after the new preamble's first, or
   the first such peak after the lock was lost.
-- Every chain's main path has the same delay, so every ``MAIN_TONE`` entry is 0. We take
-  ``FRAC_TIMING`` as the delay of the chain's main path after its integer main tone,
-  which is the channel's fractional offset wrapped to half a sample (0 in every case so
-  far).
-- ``CFO_COARSE`` is the true CFO wrapped to the 64-chip range. When it wraps, the STF
-  peaks cancel and ``STF_MASK`` is 0. Otherwise ``STF_MASK`` has every stream but the
-  silent ones.
+- Every chain's main path has the same delay, so every ``MAIN_TONE`` entry is 0.
+- ``FRAC_TIMING`` is the model receiver's own estimate on the same samples, wrapped to
+  half a sample, because the three-point fit is biased toward zero. A frame that aborts
+  with STREAM_COUNT is compared with the model's stage-1 value. Another abort in the STF
+  may fall before or after the stage-2 load, so it is not compared. The slip monitor
+  also compares every completed frame with the channel's delay within 0.1 sample.
+- ``CFO_COARSE`` is the model receiver's coarse estimate. A fractional delay and the SCO
+  both bias the L-STF autocorrelation of the search path, which is not interpolated, and
+  the RTL shares the bias. In ``cfo_ambiguity_sco`` (13.7 MHz, 91 ppm) the model lies 114
+  below the true CFO, 29 below it without the SCO and 2 below it with neither. When the
+  true CFO wraps, the STF peaks cancel and ``STF_MASK`` is 0. Otherwise ``STF_MASK`` has
+  every stream but the silent ones.
 - ``SCO`` is ``(CFO x SCO_K) >> 20`` of the expected CFO, within the CFO tolerance
   scaled the same way, and it must also follow exactly from the record's own
   ``CFO_FINE`` by that rule.
@@ -176,13 +181,17 @@ never from the RTL.
   over the delivered blocks only. When its own search misses the frame, it is started
   at the true main tone. A GI counts as missed below half the expected gain, and GIs
   within 10 % of that threshold may go either way.
-- The slips of a frame follow the model's slip schedule from the boundary to the end
-  of the frame, within one slip each way. With ``SCO_K = 0`` there is none.
+- The slips of a frame follow the model's slip schedule from the boundary to where the
+  frame ended, within one slip each way. A frame that aborts with STREAM_COUNT ends at
+  its STF check. A frame that ends in the L-STF and every frame with ``SCO_K = 0`` have
+  none.
 - The counters follow from the records. ``STARTED`` counts them, ``COMPLETED`` and
   ``ABORTED e`` count them by error code, ``PREEMPT`` counts code 6 and ``MISSED_DET``
-  counts the frames marked ``missed``. ``WARN`` lies between the records with a certain
-  warning and those with any possible one, and it must also equal the records with a
-  warning seen on the port, as must the error-code counters.
+  counts the frames marked ``missed``. ``SLIP`` is the sum of the expected slips of
+  every record, aborted ones included, within the sum of their tolerances. ``WARN``
+  lies between the records with a certain warning and those with any possible one, and
+  it must also equal the records with a warning seen on the port, as must the
+  error-code counters.
 - Clip and dropout events are counted by the input conditioner's rules on the ADC
   samples from the first processed beat after the last reset. A dropout event comes
   about 65 beats into every quiet stretch, so the noise lead-in and the tail of most
@@ -212,6 +221,21 @@ SNR      CFO_COARSE, 2^-24       FRAC_TIMING,        SNR spread (8 blocks)
 20 dB    58 (rms 14.3)           69 (rms 0.0042)     0.25 dB
 15 dB    101 (rms 25.1)          118 (rms 0.0072)    0.26 dB
 =======  ======================  ==================  ======================
+
+``CFO_COARSE`` is compared with the model's own estimate, so the spread that matters is
+the one around the model's mean, with the SCO tied to the CFO as in the top-level cases
+(``agc_stats.py --what spread --sco``, with ``--cfo-mhz 13.7`` for the last column). It
+stays within a quarter of the tolerance at 40 dB. At 30 dB and 13.7 MHz it is 6.6, just
+above a quarter of 22, and no case runs there.
+
+=======  ================  ==================  =====================
+SNR      3 MHz, no SCO     3 MHz, 20 ppm       13.7 MHz, 91 ppm
+=======  ================  ==================  =====================
+40 dB    1.7               1.6                 2.4
+30 dB    5.5               5.5                 6.6
+20 dB    17.2              17.2                20.7
+15 dB    31.1              30.8                35.6
+=======  ================  ==================  =====================
 
 The SNR spread of an 8-block frame is 0.26 dB at every SNR we measured, and it grows
 with the square root of ``8 / N`` for ``N`` delivered blocks. The upper bound is the

@@ -97,10 +97,12 @@ def false_starts(samples_count, seed=5, build="small"):
     return starts, released, recurred
 
 
-def record_spread(snr_db, seeds, build="small", channel_seed=4000):
-    """Spread of the record estimates over noise seeds on one channel, bits and CFO."""
-    case = {"name": "spread", "seed": channel_seed, "builds": [build], "config": {"SCO_K": 0},
-            "frames": [{"modulation": "qam16", "n_b": 8, "cfo_mhz": 3.0, "snr_db": snr_db}]}
+def record_spread(snr_db, seeds, build="small", channel_seed=4000, sco=False, cfo_mhz=3.0):
+    """Spread of the record estimates over noise seeds on one channel, bits and CFO. With
+    sco, the SCO follows the CFO through the default SCO_K."""
+    config = {} if sco else {"SCO_K": 0}
+    case = {"name": "spread", "seed": channel_seed, "builds": [build], "config": config,
+            "frames": [{"modulation": "qam16", "n_b": 8, "cfo_mhz": cfo_mhz, "snr_db": snr_db}]}
     real_add_noise = agc_channel.add_noise
     coarse, fine, snr, frac = [], [], [], []
     for seed in range(seeds):
@@ -120,6 +122,8 @@ def record_spread(snr_db, seeds, build="small", channel_seed=4000):
         frac.append(result.frac_timing - plan["channel"].frac)
     snr = np.array(snr)
     return {"coarse_rms": float(np.sqrt(np.mean(np.square(coarse)))),
+            "coarse_std": float(np.std(coarse)),
+            "frac_std": float(np.max(np.std(np.asarray(frac), axis=0))),
             "fine_rms": float(np.sqrt(np.mean(np.square(fine)))),
             "snr_std": float(np.max(np.std(snr, axis=0))),
             "snr_mean": float(np.mean(snr)),
@@ -134,6 +138,8 @@ def main():
     parser.add_argument("--trials", type=int, default=200)
     parser.add_argument("--samples", type=float, default=1e7)
     parser.add_argument("--seeds", type=int, default=16)
+    parser.add_argument("--sco", action="store_true", help="SCO from the CFO, as in the top-level cases")
+    parser.add_argument("--cfo-mhz", type=float, default=3.0)
     args = parser.parse_args()
     if args.what == "ber":
         for modulation, snrs in (("qam16", np.arange(16.0, 20.01, 0.5)),
@@ -146,11 +152,12 @@ def main():
         print("%s detection at -5 dB per chain: %s" % (args.build, " ".join("%.4f" % r for r in rate)))
     elif args.what == "spread":
         for snr_db in (40.0, 30.0, 25.0, 20.0, 15.0):
-            spread = record_spread(snr_db, args.seeds, args.build)
-            print("%s %.1f dB: coarse rms %.1f, fine rms %.1f (2^-24 cycle per chip), SNR %.2f dB std "
-                  "%.3f dB, frac rms %.4f sample" % (args.build, snr_db, spread["coarse_rms"],
-                                                     spread["fine_rms"], spread["snr_mean"],
-                                                     spread["snr_std"], spread["frac_rms"]), flush=True)
+            spread = record_spread(snr_db, args.seeds, args.build, sco=args.sco, cfo_mhz=args.cfo_mhz)
+            print("%s %.1f dB: coarse rms %.1f std %.1f, fine rms %.1f (2^-24 cycle per chip), SNR %.2f dB "
+                  "std %.3f dB, frac rms %.4f std %.4f sample" % (
+                      args.build, snr_db, spread["coarse_rms"], spread["coarse_std"], spread["fine_rms"],
+                      spread["snr_mean"], spread["snr_std"], spread["frac_rms"], spread["frac_std"]),
+                  flush=True)
     else:
         starts, released, recurred = false_starts(int(args.samples), build=args.build)
         print("%s false starts %d in %d noise samples per chain, %d candidates released, %d of them "

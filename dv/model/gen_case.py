@@ -891,8 +891,9 @@ class Stimulus:
             cycles = channel.cfo_hz / agc_config.CHIP_RATE
             alias = (cycles + 1.0 / 128.0) % (1.0 / 64.0) - 1.0 / 128.0
             row["coarse"] = int(round(alias / agc_config.CFO_UNIT))
-            # A tone biases the L-STF autocorrelation, so the reference is the model's estimate
-            if any(item["kind"] == "tone" for item in self.case["impair"]) and plan.get("model") is not None:
+            # A tone, a fractional delay and the SCO all bias the L-STF autocorrelation, so the
+            # reference is the model's estimate where it has one
+            if plan.get("model") is not None:
                 row["coarse"] = int(round(plan["model"].cfo_coarse / agc_config.CFO_UNIT))
             if 1.0 / 128.0 - abs(alias) > coarse_tol * agc_config.CFO_UNIT:
                 row["coarse_tol"] = coarse_tol
