@@ -79,7 +79,8 @@ Line ``n`` of ``fields.txt`` belongs to line ``n`` of ``status.txt`` and holds 2
 numbers in this order. A negative tolerance or flag skips the field, which the
 generator does for fields the frame never reached.
 
-==================================  ============================================numbers                             meaning
+==================================  ===================================================
+numbers                             meaning
 ==================================  ===================================================
 ``start_low start_high``            range of ``START_IDX``
 ``stf_mask``                        expected ``STF_MASK``, -1 to skip
@@ -90,8 +91,8 @@ generator does for fields the frame never reached.
                                     tolerance, and 1 when ``SCO`` must equal
                                     ``sat16((CFO_FINE * SCO_K) >> 20)`` of the same
                                     record
-``snr_check snr_low0..3             1 to check ``SNR``, with the lowest and highest
-snr_high0..3``                      Q8.8 value per stream
+``snr_check snr_low0..3``           1 to check ``SNR``, with the lowest and highest
+``snr_high0..3``                    Q8.8 value per stream
 ``missed_low missed_high``          range of ``MISSED_GI``
 ``slip_ins slip_del slip_tol``      ``SLIP_INS`` and ``SLIP_DEL`` and their tolerance
 ==================================  ===================================================
@@ -106,7 +107,7 @@ counter, IRQ_STATUS and STATUS once all output has drained and checks
 the testbench adds its own count of the cycles out of reset in which a chain was not
 valid, up to the AR handshake of that read, and lowers ``low`` by 8 cycles for the path
 from the port to the counter.
-=======
+
 The slip monitor in the testbench also compares each record's slip counts with the
 slips that chain 0's resampler reported while that frame was active, and at the end of
 the case it checks the resampler's sample balance: samples written equal samples
