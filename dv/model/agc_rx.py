@@ -371,11 +371,14 @@ class Receiver:
         length = samples.shape[1]
 
         # L-STF PERIODS AND BOUNDARY (EQS. 20, 22)
+        # A chain can count its first hit a period later than the reference, so its tone is
+        # taken modulo the period. It joins if it verifies before the L-STF timeout.
         main_tones = []
+        timeout = start + PERIOD * (cfg.r_l + cfg.r_x)
         for chain in range(self.num_chains):
             tone, when = found[chain]
-            if tone is not None and abs(tone - n_m) <= PERIOD // 2:
-                main_tones.append(tone)
+            if tone is not None and when is not None and when <= timeout:
+                main_tones.append(n_m + (tone - n_m + PERIOD // 2) % PERIOD - PERIOD // 2)
                 result.det_mask |= 1 << chain
             else:
                 main_tones.append(n_m)
