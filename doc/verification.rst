@@ -501,10 +501,14 @@ of cycles at random, or stalled for up to 128 of every 1024 cycles, and the stat
 is ready in 88 to 100 % of cycles. A case with a cut or a preemption compares its hard
 decisions statistically. Gain requests are checked as in the bad-input cases.
 
-Every draw also takes an SCO within +-60 ppm and a fractional timing per chain, but
-renders them only when ``RESAMPLER`` in ``agc_random.py`` is set, because the RTL has no
-resampler yet. Until then the random cases write ``SCO_K = 0``. Setting the switch
-changes no other draw of a seed.
+Every draw also takes an SCO within +-60 ppm and a fractional delay per chain. With
+``RESAMPLER`` set in ``agc_random.py``, as it now is, a QPSK frame takes the drawn delay
+scaled into a quarter of a sample, and a case of QPSK frames only keeps the default
+``SCO_K``, so its SCO follows the CFO as in the directed cases. The drawn SCO only keeps
+the random stream in step, because the receiver takes its SCO from the CFO. 16-QAM and
+64-QAM frames keep the case writer's own delay, and a case with one of them writes
+``SCO_K = 0``, because with an SCO they decode with errors in the model and the RTL
+alike (``sco_qam16_9mhz``). The switch changes no other draw of a seed.
 
 A draw that the case writer refuses (an abort too close to a block end) moves to the
 next draw of the same seed. The expanded case is written to ``case.json`` in the case
@@ -772,7 +776,7 @@ Not covered yet
 - clipping that starts before a frame and lasts into it, because whether the clipped
   L-STF verifies before the first saturation event is not fixed,
 - gain requests and counters across a reset (the reset cases check neither),
-- random cases with SCO and fractional timing, until ``RESAMPLER`` is set.
+- random cases with an SCO in 16-QAM and 64-QAM frames.
 
 Coverage and formal
 -------------------

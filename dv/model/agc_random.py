@@ -5,14 +5,16 @@ import sys
 
 import numpy as np
 
-# Set when the resampler and fractional timing are in the RTL. Until then the SCO and the
-# fractional timing are still drawn, so every seed keeps its frames, but rendered as zero.
-RESAMPLER = False
+# With RESAMPLER a case of QPSK frames only has the SCO of its CFO, and QPSK frames take
+# the drawn fractional delay. Without it both are still drawn, so every seed keeps its
+# frames, and the case writes SCO_K = 0.
+RESAMPLER = True
 
 MODULATIONS = ("qpsk", "qam16", "qam64")
 SNR_RANGE = {"qpsk": (18.0, 40.0), "qam16": (26.0, 40.0), "qam64": (32.0, 40.0)}
 CFO_MAX_MHZ = 8.8                     # inside the default 9 MHz limit by more than its margin
 SCO_MAX_PPM = 60.0
+FRAC_RANGE = 0.25                     # clear of half a sample, where the main tone is ambiguous
 READY_MIN_PCT = 88                    # 12.5 % guard-interval fraction, rounded up
 ATTEMPTS = 50
 # The final GI counts as missed below half its correlation gain, so a cut keeps at most
@@ -31,10 +33,15 @@ def draw_frame(rng, index, max_blocks):
         "snr_db": round(float(rng.uniform(low, high)), 1),
         "gap": int(rng.choice([64, 200, 600, 1200, 3000])) if index else 1200,
     }
-    sco_ppm = round(float(rng.uniform(-SCO_MAX_PPM, SCO_MAX_PPM)), 2)
-    frac = [round(float(value), 3) for value in rng.uniform(0.0, 1.0, 4)]
-    if RESAMPLER:
-        frame["sco_ppm"] = sco_ppm
+    # The SCO draw is kept for the random stream only. The receiver takes its SCO from the
+    # CFO, so a frame's SCO must follow its CFO through SCO_K.
+    rng.uniform(-SCO_MAX_PPM, SCO_MAX_PPM)
+    frac = [round(float(FRAC_RANGE * (2.0 * value - 1.0)), 3) for value in rng.uniform(0.0, 1.0, 4)]
+
+    # Only QPSK takes the drawn delay and the SCO. 16-QAM and 64-QAM decode with errors
+    # under an SCO, because the cubic B-spline's response near half the chip rate moves
+    # with the Farrow phase, and they keep the case writer's own delay.
+    if RESAMPLER and modulation == "qpsk":
         frame["frac"] = frac
     ending = rng.random()
     if ending < 0.07:
@@ -71,7 +78,7 @@ def draw_case(entry, attempt=0):
     case["seed"] = seed * 1000 + attempt
     case["frames"] = frames
     config = dict(entry.get("config", {}))
-    if not RESAMPLER:
+    if not RESAMPLER or any(frame["modulation"] != "qpsk" for frame in frames):
         config["SCO_K"] = 0
     case["config"] = config
     case["ready_pct"] = int(rng.integers(READY_MIN_PCT, 101))
