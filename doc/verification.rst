@@ -502,13 +502,19 @@ is ready in 88 to 100 % of cycles. A case with a cut or a preemption compares it
 decisions statistically. Gain requests are checked as in the bad-input cases.
 
 Every draw also takes an SCO within +-60 ppm and a fractional delay per chain. With
-``RESAMPLER`` set in ``agc_random.py``, as it now is, a QPSK frame takes the drawn delay
-scaled into a quarter of a sample, and a case of QPSK frames only keeps the default
-``SCO_K``, so its SCO follows the CFO as in the directed cases. The drawn SCO only keeps
-the random stream in step, because the receiver takes its SCO from the CFO. 16-QAM and
-64-QAM frames keep the case writer's own delay, and a case with one of them writes
-``SCO_K = 0``, because with an SCO they decode with errors in the model and the RTL
-alike (``sco_qam16_9mhz``). The switch changes no other draw of a seed.
+``RESAMPLER`` set in ``agc_random.py``, a QPSK frame takes the drawn delay scaled into a
+quarter of a sample, and a case of QPSK frames only keeps the default ``SCO_K``, so its
+SCO follows the CFO as in the directed cases. The drawn SCO only keeps the random stream
+in step, because the receiver takes its SCO from the CFO. 16-QAM and 64-QAM frames keep
+the case writer's own delay, and a case with one of them writes ``SCO_K = 0``, because
+with an SCO they decode with errors in the model and the RTL alike
+(``sco_qam16_9mhz``). The switch changes no other draw of a seed.
+
+The switch is clear for now. With it set, ``random_1`` to ``random_3`` pass in the small
+build, but ``random_2`` fails in the large build with two hard-decision errors on
+stream 2 where the model makes none. That draw is kept as the directed case
+``random_2_sco``. Without the switch every random case writes ``SCO_K = 0`` and every
+frame gets the case writer's own delay within a quarter of a sample.
 
 A draw that the case writer refuses (an abort too close to a block end) moves to the
 next draw of the same seed. The expanded case is written to ``case.json`` in the case
@@ -570,6 +576,10 @@ requirement or the design review row (``design_review.rst``).
    * - ``cfo_ambiguity_sco``
      - 13.7 MHz with its 91 ppm SCO at the default carrier, exact bits
      - frequency plan, SCO
+     - both
+   * - ``random_2_sco``
+     - ``random_2`` as drawn with ``RESAMPLER`` set, exact bits, record and slips
+     - SCO, quadratic-regression timing
      - both
    * - ``cfo_over_limit``
      - 11 MHz, decoded, CFO range warning set
@@ -776,7 +786,7 @@ Not covered yet
 - clipping that starts before a frame and lasts into it, because whether the clipped
   L-STF verifies before the first saturation event is not fixed,
 - gain requests and counters across a reset (the reset cases check neither),
-- random cases with an SCO in 16-QAM and 64-QAM frames.
+- random cases with an SCO, until ``RESAMPLER`` is set.
 
 Coverage and formal
 -------------------
