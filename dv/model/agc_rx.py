@@ -308,10 +308,7 @@ class Receiver:
     # WHOLE STREAM
     def run(self, samples, valid_length=None, max_frames=None, start=PERIOD):
         samples = np.asarray(samples)
-        self.valid_length = samples.shape[1] if valid_length is None else valid_length
-        xc, xc_power, pngc = search_metrics(samples, self.golay.l_stf)
-        power = np.abs(samples) ** 2
-        self.detectors = [Detector(self.cfg, xc_power[c], pngc[c], power[c]) for c in range(self.num_chains)]
+        xc = self.search(samples, valid_length)
         frames = []
         found = self.verify_all(start)
         while found is not None and (max_frames is None or len(frames) < max_frames):
@@ -332,6 +329,14 @@ class Receiver:
             else:
                 found = self.verify_all(result.end)
         return frames
+
+    def search(self, samples, valid_length=None):
+        """Search correlation and one detector per chain, as run() and frame() use them."""
+        self.valid_length = samples.shape[1] if valid_length is None else valid_length
+        xc, xc_power, pngc = search_metrics(samples, self.golay.l_stf)
+        power = np.abs(samples) ** 2
+        self.detectors = [Detector(self.cfg, xc_power[c], pngc[c], power[c]) for c in range(self.num_chains)]
+        return xc
 
     def verify_all(self, position, periods=None):
         found = [d.verify_from(position, periods) for d in self.detectors]
@@ -366,11 +371,14 @@ class Receiver:
         length = samples.shape[1]
 
         # L-STF PERIODS AND BOUNDARY (EQS. 20, 22)
+        # A chain can count its first hit a period later than the reference, so its tone is
+        # taken modulo the period. It joins if it verifies before the L-STF timeout.
         main_tones = []
+        timeout = start + PERIOD * (cfg.r_l + cfg.r_x)
         for chain in range(self.num_chains):
             tone, when = found[chain]
-            if tone is not None and abs(tone - n_m) <= PERIOD // 2:
-                main_tones.append(tone)
+            if tone is not None and when is not None and when <= timeout:
+                main_tones.append(n_m + (tone - n_m + PERIOD // 2) % PERIOD - PERIOD // 2)
                 result.det_mask |= 1 << chain
             else:
                 main_tones.append(n_m)
@@ -419,11 +427,11 @@ class Receiver:
         if self.regression:
             for chain in range(self.num_chains):
                 reports = []
-                for period in range((boundary - main_tones[chain]) // PERIOD + 1):
+                for period in range((boundary + PERIOD // 2 - main_tones[chain]) // PERIOD + 1):
                     index = main_tones[chain] + PERIOD * period
                     reports.append((xc[chain, index - 1], xc[chain, index], xc[chain, index + 1]))
                 frac[chain] = regression_fit(reports, cfg.timing_weights)
-        result.frac_timing = frac
+        result.frac_timing = frac.copy()
 
         # CORRECTED STREAM
         layout = agc_tx.FrameLayout(cfg, self.num_streams)
@@ -453,10 +461,12 @@ class Receiver:
                 stf_product += np.conj(peaks[p - 1]) * peaks[p]
         fine = coarse + np.angle(stf_product) / (2.0 * np.pi * n_s)
         result.cfo_fine = fine
+        # A stream-count abort comes before the stage-2 load, so stage 1 stays in force
         if result.stf_mask != (1 << self.num_chains) - 1:
             result.error = ERR_STREAM_COUNT
             result.end = boundary + cef_offset
             return result
+        result.frac_timing = frac.copy()
         if self.use_fine:
             corrected, positions = self.correct(samples, boundary, coarse, fine, cef_offset,
                                                 frame_len, frac)

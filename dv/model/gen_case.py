@@ -797,13 +797,12 @@ class Stimulus:
     def model_frame(self, plan, regression=False):
         """The model receiver on one frame, started at the frame's true main tone."""
         cfg = plan["cfg"]
-        self.search_correlation(cfg)
-        receiver = agc_rx.Receiver(self.cfg, self.num_chains, self.num_streams, regression=regression,
+        receiver = agc_rx.Receiver(cfg, self.num_chains, self.num_streams, regression=regression,
                                    schedule=self.schedule)
-        receiver.valid_length = self.samples.shape[1]
+        xc = receiver.search(self.samples)
         start = self.start_index(plan)
         n_m = start - agc_rx.PERIOD * cfg.k_v
-        return receiver.frame(self.samples, self.search[1], [(n_m, start)] * self.num_chains)
+        return receiver.frame(self.samples, xc, [(n_m, start)] * self.num_chains)
 
     def restart_start(self, plan, first_line):
         """Start index of a frame whose L-STF goes on after a reset, from the model's
@@ -892,8 +891,9 @@ class Stimulus:
             cycles = channel.cfo_hz / agc_config.CHIP_RATE
             alias = (cycles + 1.0 / 128.0) % (1.0 / 64.0) - 1.0 / 128.0
             row["coarse"] = int(round(alias / agc_config.CFO_UNIT))
-            # A tone biases the L-STF autocorrelation, so the reference is the model's estimate
-            if any(item["kind"] == "tone" for item in self.case["impair"]) and plan.get("model") is not None:
+            # A tone, a fractional delay and the SCO all bias the L-STF autocorrelation, so the
+            # reference is the model's estimate where it has one
+            if plan.get("model") is not None:
                 row["coarse"] = int(round(plan["model"].cfo_coarse / agc_config.CFO_UNIT))
             if 1.0 / 128.0 - abs(alias) > coarse_tol * agc_config.CFO_UNIT:
                 row["coarse_tol"] = coarse_tol
@@ -905,7 +905,21 @@ class Stimulus:
                 row["stf_mask"] = 0 if row["coarse_tol"] >= 0 else -1
             if "stf_mask" in spec["expect"]:
                 row["stf_mask"] = spec["expect"]["stf_mask"]
+
+            # Slips from the boundary to where the frame ended
+            end = record["decided"]
+            if record["error"] == agc_rx.ERR_STREAM_COUNT:
+                end = self.field_times(plan)["stf_check"]
+            if cfg.sco_k:
+                slips = agc_rx.slip_schedule(max(int(end - plan["boundary"]), 0), channel.sco)
+                row.update(slip_ins=slips["insertions"], slip_del=slips["deletions"], slip_tol=SLIP_TOL)
+            else:
+                row["slip_tol"] = 0
+
+            # Another abort in the STF may come before or after the stage-2 load
             if stage == "stf":
+                if record["error"] != agc_rx.ERR_STREAM_COUNT:
+                    row["frac_tol"] = -1
                 rows.append(row)
                 continue
 
@@ -914,14 +928,6 @@ class Stimulus:
             if record["cfo_tol"] >= 0:
                 row["sco"] = (record["cfo"] * cfg.sco_k) >> 20
                 row["sco_tol"] = (record["cfo_tol"] * cfg.sco_k + (1 << 20) - 1) >> 20
-
-            # Slips from the boundary to where the frame ended
-            if cfg.sco_k:
-                span = int(record["decided"] - plan["boundary"])
-                slips = agc_rx.slip_schedule(max(span, 0), channel.sco)
-                row.update(slip_ins=slips["insertions"], slip_del=slips["deletions"], slip_tol=1)
-            else:
-                row["slip_tol"] = 0
 
             # SNR and missed GIs over the delivered blocks
             blocks = record["blocks"]
