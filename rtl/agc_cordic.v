@@ -68,7 +68,16 @@ module agc_cordic #(
   reg signed [IW-1:0] x_down_reg[1:STAGES-1];  // second rotation negative
   reg signed [IW-1:0] y_down_reg[1:STAGES-1];
   reg [ANGLE_W-1:0] z_down_reg[1:STAGES-1];
-  reg [STAGES-1:1] down_reg;
+
+  // The pick and the sign of the picked y are kept as one copy per datapath. A single
+  // pick register drove 73 loads in the top and missed the clock, so the copies must not
+  // be merged back.
+  (* keep *) reg [STAGES-2:1] pick_x_reg;  // take the negative candidate
+  (* keep *) reg [STAGES-2:1] pick_y_reg;
+  (* keep *) reg [STAGES-1:1] pick_z_reg;
+  (* keep *) reg [STAGES-2:1] sign_x_reg;  // sign of the picked y
+  (* keep *) reg [STAGES-2:1] sign_y_reg;
+  (* keep *) reg [STAGES-1:1] sign_z_reg;
 
   // HALF-PLANE FOLD AND FIRST ROTATION
   wire fold = x_in[IW-1];
@@ -99,47 +108,73 @@ module agc_cordic #(
       wire signed [     IW-1:0] x_now;
       wire signed [     IW-1:0] y_now;
       wire        [ANGLE_W-1:0] z_now;
+      wire                      x_sign;
+      wire                      y_sign;
+      wire                      z_sign;
       reg signed  [     IW-1:0] x_mid;
       reg signed  [     IW-1:0] y_mid;
       reg         [ANGLE_W-1:0] z_mid;
+      wire signed [     IW-1:0] y_up;
+      wire signed [     IW-1:0] y_down;
 
       if (stage == 1) begin : g_single
-        assign x_now = x_reg[0];
-        assign y_now = y_reg[0];
-        assign z_now = z_reg[0];
+        assign x_now  = x_reg[0];
+        assign y_now  = y_reg[0];
+        assign z_now  = z_reg[0];
+        assign x_sign = y_reg[0][IW-1];
+        assign y_sign = y_reg[0][IW-1];
+        assign z_sign = y_reg[0][IW-1];
       end else begin : g_pick
-        assign x_now = down_reg[stage-1] ? x_down_reg[stage-1] : x_reg[stage-1];
-        assign y_now = down_reg[stage-1] ? y_down_reg[stage-1] : y_reg[stage-1];
-        assign z_now = down_reg[stage-1] ? z_down_reg[stage-1] : z_reg[stage-1];
+        assign x_now  = pick_x_reg[stage-1] ? x_down_reg[stage-1] : x_reg[stage-1];
+        assign y_now  = pick_y_reg[stage-1] ? y_down_reg[stage-1] : y_reg[stage-1];
+        assign z_now  = pick_z_reg[stage-1] ? z_down_reg[stage-1] : z_reg[stage-1];
+        assign x_sign = sign_x_reg[stage-1];
+        assign y_sign = sign_y_reg[stage-1];
+        assign z_sign = sign_z_reg[stage-1];
       end
 
       always @(*) begin
-        if (!y_now[IW-1]) begin
-          x_mid = x_now + (y_now >>> FIRST);
-          y_mid = y_now - (x_now >>> FIRST);
-          z_mid = z_now + arctan(FIRST);
-        end else begin
-          x_mid = x_now - (y_now >>> FIRST);
-          y_mid = y_now + (x_now >>> FIRST);
-          z_mid = z_now - arctan(FIRST);
-        end
+        if (!x_sign) x_mid = x_now + (y_now >>> FIRST);
+        else x_mid = x_now - (y_now >>> FIRST);
+
+        if (!y_sign) y_mid = y_now - (x_now >>> FIRST);
+        else y_mid = y_now + (x_now >>> FIRST);
+
+        if (!z_sign) z_mid = z_now + arctan(FIRST);
+        else z_mid = z_now - arctan(FIRST);
       end
+
+      // The sign of the picked y is formed here from both candidate signs, so the next
+      // stage reads its first direction straight from a register.
+      assign y_up   = y_mid - (x_mid >>> SECOND);
+      assign y_down = y_mid + (x_mid >>> SECOND);
 
       always @(posedge clk) begin
         x_reg[stage]      <= x_mid + (y_mid >>> SECOND);
-        y_reg[stage]      <= y_mid - (x_mid >>> SECOND);
+        y_reg[stage]      <= y_up;
         z_reg[stage]      <= z_mid + arctan(SECOND);
         x_down_reg[stage] <= x_mid - (y_mid >>> SECOND);
-        y_down_reg[stage] <= y_mid + (x_mid >>> SECOND);
+        y_down_reg[stage] <= y_down;
         z_down_reg[stage] <= z_mid - arctan(SECOND);
-        down_reg[stage]   <= y_mid[IW-1];
+        pick_z_reg[stage] <= y_mid[IW-1];
+        sign_z_reg[stage] <= y_mid[IW-1] ? y_down[IW-1] : y_up[IW-1];
+      end
+
+      // The last rotation only turns the angle, so it needs the z copies alone.
+      if (stage < STAGES - 1) begin : g_copies
+        always @(posedge clk) begin
+          pick_x_reg[stage] <= y_mid[IW-1];
+          pick_y_reg[stage] <= y_mid[IW-1];
+          sign_x_reg[stage] <= y_mid[IW-1] ? y_down[IW-1] : y_up[IW-1];
+          sign_y_reg[stage] <= y_mid[IW-1] ? y_down[IW-1] : y_up[IW-1];
+        end
       end
     end
   endgenerate
 
   // LAST ROTATION
-  wire last_down = down_reg[STAGES-1] ? y_down_reg[STAGES-1][IW-1] : y_reg[STAGES-1][IW-1];
-  wire [ANGLE_W-1:0] z_last = down_reg[STAGES-1] ? z_down_reg[STAGES-1] : z_reg[STAGES-1];
+  wire last_down = sign_z_reg[STAGES-1];
+  wire [ANGLE_W-1:0] z_last = pick_z_reg[STAGES-1] ? z_down_reg[STAGES-1] : z_reg[STAGES-1];
 
   always @(posedge clk) begin
     if (!last_down) begin
