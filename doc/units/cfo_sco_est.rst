@@ -144,6 +144,14 @@ one operation per cycle. The first stage holds the half-plane fold and the first
 iteration, the nine middle stages two iterations each and the last stage the 20th
 iteration, which only changes the angle. A middle stage registers both outcomes of its
 second iteration and the next stage picks one by the registered sign. Inputs are
-20-bit signed and six guard bits are carried. Its unit test
-(``dv/unit/cordic``) checks 2010 vectors, axes and the fold included, against
+20-bit signed and six guard bits are carried.
+
+The pick is held in one register per datapath (x, y and z), and so is the sign of
+the picked y, which the stage before forms from the signs of both candidates. A stage
+therefore starts its first iteration from flops that each drive about 28 loads. With
+a single pick register and the sign muxed behind it, that register drove 73 loads and
+missed the clock in the whole small top. The copies carry the ``keep`` attribute to
+stop synthesis from merging them again.
+
+The unit test (``dv/unit/cordic``) checks 2010 vectors, axes and the fold included, against
 ``atan2`` within 16 units of 2^-24 cycle and the fixed latency.
