@@ -11,7 +11,8 @@ module agc_cfo_sco_est #(
     input  wire [             `AGC_IDX_W-1:0] start_idx,
     input  wire [                        1:0] ref_chain,
     input  wire [             NUM_CHAINS-1:0] member,
-    input  wire [                        2:0] cfg_ks,
+    input  wire                               short_lstf,
+    input  wire [                        3:0] cfg_ks,
     input  wire [                        7:0] cfg_rs,
     input  wire [                       23:0] cfg_sco_k,
     input  wire [                       23:0] cfg_cfo_limit,
@@ -108,6 +109,12 @@ module agc_cfo_sco_est #(
     end
   endfunction
 
+  // L-STF PERIOD
+  // Report indices are taken relative to the start, half a period early, so the period
+  // number and the offset from the reference are plain bit fields.
+  wire [             IDX_W-1:0] half_period = short_lstf ? 32'd16 : 32'd32;
+  wire [                   2:0] lag_log2 = short_lstf ? 3'd5 : 3'd6;
+
   // PERIOD COMBINE TRIGGER
   reg  [      COMBINE_WAIT-1:0] trig_pipe_reg;
   reg  [COMBINE_WAIT*PER_W-1:0] trig_per_pipe_reg;
@@ -115,7 +122,8 @@ module agc_cfo_sco_est #(
   wire [             IDX_W-1:0] ref_idx = pk_idx[IDX_W*ref_chain+:IDX_W];
   // verilator lint_off UNUSEDSIGNAL
   // Only the period number is needed from the offset of the reference report.
-  wire [             IDX_W-1:0] ref_rel = ref_idx - start_idx + 32'd32;
+  wire [             IDX_W-1:0] ref_rel = ref_idx - start_idx + half_period;
+  wire [             PER_W-1:0] ref_per = short_lstf ? ref_rel[5+:PER_W] : ref_rel[6+:PER_W];
   // verilator lint_on UNUSEDSIGNAL
   reg                           ref_event;
 
@@ -132,7 +140,7 @@ module agc_cfo_sco_est #(
   always @(posedge clk) begin
     if (!rst_n || clear) trig_pipe_reg <= {COMBINE_WAIT{1'b0}};
     else trig_pipe_reg <= {trig_pipe_reg[COMBINE_WAIT-2:0], ref_event};
-    trig_per_pipe_reg <= {trig_per_pipe_reg[0+:(COMBINE_WAIT-1)*PER_W], ref_rel[6+:PER_W]};
+    trig_per_pipe_reg <= {trig_per_pipe_reg[0+:(COMBINE_WAIT-1)*PER_W], ref_per};
     trig_idx_pipe_reg <= {trig_idx_pipe_reg[0+:(COMBINE_WAIT-1)*IDX_W], ref_idx};
   end
 
@@ -167,8 +175,11 @@ module agc_cfo_sco_est #(
       wire signed [     15:0] cur_q = pk_xc[36*gc+18+2+:16];
       // verilator lint_off UNUSEDSIGNAL
       // Period parity and offset only; the period number comes from the reference chain.
-      wire        [IDX_W-1:0] rel = pk_idx[IDX_W*gc+:IDX_W] - start_idx + 32'd32;
+      wire        [IDX_W-1:0] rel = pk_idx[IDX_W*gc+:IDX_W] - start_idx + half_period;
       // verilator lint_on UNUSEDSIGNAL
+      wire        [      5:0] rel_low = short_lstf ? {1'b0, rel[4:0]} : rel[5:0];
+      wire        [      5:0] rel_off = rel_low - (short_lstf ? 6'd16 : 6'd32);
+      wire                    rel_par = short_lstf ? rel[5] : rel[6];
       reg                     have_prev_reg;
       reg signed  [     15:0] prev_i_reg;
       reg signed  [     15:0] prev_q_reg;
@@ -179,8 +190,8 @@ module agc_cfo_sco_est #(
       reg signed  [     31:0] p_iq_reg;
       reg signed  [     31:0] p_qi_reg;
       reg         [      1:0] hold_valid_reg;
-      reg signed  [ AC_W-1:0] hold_re_reg                                        [0:1];
-      reg signed  [ AC_W-1:0] hold_im_reg                                        [0:1];
+      reg signed  [ AC_W-1:0] hold_re_reg                                             [0:1];
+      reg signed  [ AC_W-1:0] hold_im_reg                                             [0:1];
       reg         [      5:0] off_reg;
 
       always @(posedge clk) begin
@@ -192,7 +203,7 @@ module agc_cfo_sco_est #(
           prod_valid_reg <= 1'b0;
           if (coarse_en && member[gc] && pk_valid[gc]) begin
             have_prev_reg  <= 1'b1;
-            off_reg        <= rel[5:0] - 6'd32;
+            off_reg        <= rel_off;
             prod_valid_reg <= have_prev_reg;
           end
         end
@@ -203,7 +214,7 @@ module agc_cfo_sco_est #(
         if (pk_valid[gc]) begin
           prev_i_reg   <= cur_i;
           prev_q_reg   <= cur_q;
-          prod_par_reg <= rel[6];
+          prod_par_reg <= rel_par;
           p_ii_reg     <= prev_i_reg * cur_i;
           p_qq_reg     <= prev_q_reg * cur_q;
           p_iq_reg     <= prev_i_reg * cur_q;
@@ -535,12 +546,12 @@ module agc_cfo_sco_est #(
   reg        [         NC*32-1:0] rhs_lo_reg;  // threshold times power bits 15:0
   reg        [     NC*FPWR_W-1:0] rhs_hi_reg;  // threshold times the bits above
   reg        [              15:0] stf_th_reg;
-  reg        [               2:0] ks_reg;
+  reg        [               3:0] ks_reg;
   reg        [              23:0] sco_k_reg;
   reg        [            NC-1:0] pass_reg;
   reg        [         NC*32-1:0] power_reg;
-  wire       [               4:0] pow_shift = {1'b0, ks_reg, 1'b0} - 5'd3;
-  wire       [               4:0] lhs_shift = 5'd18 - {1'b0, ks_reg, 1'b0};
+  wire       [               4:0] pow_shift = {ks_reg, 1'b0} - 5'd3;
+  wire       [               4:0] lhs_shift = 5'd18 - {ks_reg, 1'b0};
 
   // The threshold, K_S and the SCO constant hold for the whole frame, so they are
   // registered here to keep the products and the total off the input port's budget.
@@ -651,7 +662,7 @@ module agc_cfo_sco_est #(
   wire               coarse_ready = angle_valid && !angle_fine && angle_per == bnd_per_reg;
   wire               coarse_early = angle_seen_reg && angle_per_reg == bnd_per_reg;
   wire [ANGLE_W-1:0] coarse_angle = coarse_ready ? angle : angle_reg;
-  wire [ANGLE_W-1:0] coarse_new = $signed(coarse_angle) >>> 6;
+  wire [ANGLE_W-1:0] coarse_new = $signed(coarse_angle) >>> lag_log2;
   wire [ANGLE_W-1:0] residual = $signed(angle) >>> ks_reg;
   wire [ANGLE_W-1:0] total_new = coarse_reg + residual;
   wire [ANGLE_W-1:0] coarse_mag = coarse_new[ANGLE_W-1] ? -coarse_new : coarse_new;

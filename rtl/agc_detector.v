@@ -9,6 +9,7 @@ module agc_detector (
     input  wire [            15:0] cfg_ptm_floor,
     input  wire [             3:0] cfg_kv,
     input  wire [             5:0] cfg_kp,
+    input  wire                    short_lstf,
     input  wire                    flush,
     input  wire                    c_valid,
     input  wire [  `AGC_IDX_W-1:0] c_tag,
@@ -49,7 +50,7 @@ module agc_detector (
   localparam HALF = 15;  // split point of the threshold products
   localparam THR_W = TH_W + PWR_W;
   localparam THPM_W = TH_W + HALF + 2 * HALF;
-  localparam CMP_W = P_W + 10;
+  localparam CMP_W = P_W + 11;
   localparam CNT_W = 6;
   localparam CNT_MAX = 63;
   localparam SETTLE_BEATS = 25;  // 24 input beats and the input register
@@ -63,6 +64,12 @@ module agc_detector (
   localparam [1:0] ST_LOCK = 2'd3;
 
   integer lane;
+
+  // L-STF PERIOD
+  // At N_L = 32 phase bit 5 is held at 0, so only counters 0 to 31 are used.
+  wire [5:0] phase_mask = {!short_lstf, 5'h1F};
+  wire [5:0] far_distance = short_lstf ? 6'd29 : 6'd61;
+  wire [3:0] scan_beats = short_lstf ? 4'd4 : 4'd8;
 
   function [AW-1:0] sat18;
     input [XW-1:0] value;
@@ -316,6 +323,16 @@ module agc_detector (
   reg [      LANES-1:0] low6_reg;
   reg [      LANES-1:0] ver6_reg;
   reg [     THPM_W-1:0] ptm_thr6_reg;
+  reg [LANES*CMP_W-1:0] p_scaled5;
+
+  // P is doubled at N_L = 32. Noise then gives the same metric at both lengths, so the
+  // default thresholds keep their false-start rate.
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (short_lstf) p_scaled5[CMP_W*lane+:CMP_W] = {p5_reg[P_W*lane+:P_W], 11'd0};
+      else p_scaled5[CMP_W*lane+:CMP_W] = {1'b0, p5_reg[P_W*lane+:P_W], 10'd0};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) valid6_reg <= 1'b0;
@@ -332,8 +349,8 @@ module agc_detector (
       ptm_thr6_reg <= {ptm_a5_reg, {(2 * HALF) {1'b0}}} +
           {{HALF{1'b0}}, ptm_b5_reg, {HALF{1'b0}}} + {{(2 * HALF) {1'b0}}, ptm_c5_reg};
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        low6_reg[lane] <= {p5_reg[P_W*lane+:P_W], 10'd0} > {{(CMP_W - THR_W) {1'b0}}, low_thr5_reg};
-        ver6_reg[lane] <= {p5_reg[P_W*lane+:P_W], 10'd0} > {{(CMP_W - THR_W) {1'b0}}, ver_thr5_reg};
+        low6_reg[lane] <= p_scaled5[CMP_W*lane+:CMP_W] > {{(CMP_W - THR_W) {1'b0}}, low_thr5_reg};
+        ver6_reg[lane] <= p_scaled5[CMP_W*lane+:CMP_W] > {{(CMP_W - THR_W) {1'b0}}, ver_thr5_reg};
       end
     end
   end
@@ -371,7 +388,7 @@ module agc_detector (
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         low7_reg[lane] <= low6_reg[lane] && settled;
         peak7_reg[lane] <= ver6_reg[lane] && settled &&
-            ({{(THPM_W - CMP_W) {1'b0}}, p6_reg[P_W*lane+:P_W], 10'd0} > ptm_thr6_reg);
+            ({{(THPM_W - CMP_W + 1) {1'b0}}, p6_reg[P_W*lane+:P_W], 10'd0} > ptm_thr6_reg);
       end
     end
   end
@@ -402,6 +419,7 @@ module agc_detector (
   reg  [      MAG_W-1:0] mag_right;
   reg  [      CNT_W-1:0] count_old;
   reg  [            5:0] distance;
+  reg  [            5:0] count_index;
   reg  [            3:0] after_report;
   reg                    reach9_reg;
   reg  [            2:0] reach_lane9_reg;
@@ -410,16 +428,17 @@ module agc_detector (
   always @(*) begin
     peak_ext = {peak7_reg[0], peak8_reg, peak_last_reg};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      hit8[lane] = peak_ext[lane] || peak_ext[lane+1] || peak_ext[lane+2];
-      count_old  = count_reg[{tag8_reg[5:3], lane[2:0]}];
+      hit8[lane]  = peak_ext[lane] || peak_ext[lane+1] || peak_ext[lane+2];
+      count_index = {tag8_reg[5:3], lane[2:0]} & phase_mask;
+      count_old   = count_reg[count_index];
       if (!hit8[lane]) count_new8[CNT_W*lane+:CNT_W] = {CNT_W{1'b0}};
       else if (count_old == CNT_MAX[CNT_W-1:0]) count_new8[CNT_W*lane+:CNT_W] = count_old;
       else count_new8[CNT_W*lane+:CNT_W] = count_old + 1'b1;
-      distance = {tag8_reg[5:3], lane[2:0]} - phase_reg;
+      distance = ({tag8_reg[5:3], lane[2:0]} - phase_reg) & phase_mask;
       after_report = {1'b1, lane[2:0]} - {1'b0, reach_lane9_reg};
       reach8[lane] = (cfg_kp != {CNT_W{1'b0}}) && (count_new8[CNT_W*lane+:CNT_W] >= cfg_kp) &&
           !(state_reg == ST_LOCK && hold &&
-            (distance <= 6'd3 || distance >= 6'd61)) &&
+            (distance <= 6'd3 || distance >= far_distance)) &&
           !(reach9_reg && after_report <= SPREAD[3:0]);
 
       // neighbour with the largest correlation power, -1, 0 or +1
@@ -473,7 +492,7 @@ module agc_detector (
       if (valid8_reg) begin
         peak_last_reg <= peak8_reg[LANES-1];
         for (lane = 0; lane < LANES; lane = lane + 1)
-        count_reg[{tag8_reg[5:3], lane[2:0]}] <= count_new8[CNT_W*lane+:CNT_W];
+        count_reg[{tag8_reg[5:3], lane[2:0]}&phase_mask] <= count_new8[CNT_W*lane+:CNT_W];
       end
     end
   end
@@ -564,8 +583,8 @@ module agc_detector (
 
   wire [(LANES+2)*XA_W-1:0] xa_window = {xa_next9_reg, xa9_reg, xa_prev9_reg};
   wire [3:0] next_lane = {1'b0, phase_reg[2:0]} + 4'd2;
-  wire [5:0] beat_phase = {tag9_reg[5:3], max_lane9_reg} - {5'd0, max_back9_reg};
-  wire row_match = valid9_reg && (tag9_reg[5:3] == phase_reg[5:3]);
+  wire [5:0] beat_phase = ({tag9_reg[5:3], max_lane9_reg} - {5'd0, max_back9_reg}) & phase_mask;
+  wire row_match = valid9_reg && ((tag9_reg[5:3] & phase_mask[5:3]) == phase_reg[5:3]);
   wire [CNT_W-1:0] count_at = count9_reg[CNT_W*phase_reg[2:0]+:CNT_W];
   wire [1:0] offset_at = offset9_reg[2*phase_reg[2:0]+:2];
   wire [CNT_W-1:0] verify_count = {2'b00, cfg_kv} + 1'b1;
@@ -607,7 +626,7 @@ module agc_detector (
       if (valid9_reg && reach9_reg && !flush) begin
         pre_valid_reg  <= 1'b1;
         pre_idx_reg    <= pre_position;
-        take_phase_reg <= pre_position[5:0];
+        take_phase_reg <= pre_position[5:0] & phase_mask;
       end
 
       // period best for a re-arm
@@ -628,7 +647,7 @@ module agc_detector (
             if (max_any9_reg) begin
               scan_max_reg   <= max_p9_reg;
               scan_phase_reg <= beat_phase;
-              scan_left_reg  <= 4'd8;
+              scan_left_reg  <= scan_beats;
               rescan_reg     <= 1'b0;
               state_reg      <= ST_SCAN;
             end
@@ -662,7 +681,7 @@ module agc_detector (
                 state_reg      <= ST_SCAN;
                 scan_max_reg   <= max_any9_reg ? max_p9_reg : {P_W{1'b0}};
                 scan_phase_reg <= max_any9_reg ? beat_phase : phase_reg;
-                scan_left_reg  <= 4'd8;
+                scan_left_reg  <= scan_beats;
                 rescan_reg     <= 1'b1;
               end else if (count_at >= verify_count) begin
                 state_reg      <= ST_LOCK;

@@ -101,8 +101,9 @@ module agc_frame_seq #(
 
   // FRAME CONFIGURATION FIELDS
   reg     [CFG_W-1:0] cfg_reg;
-  wire    [      2:0] cfg_ks = `AGC_CFG(cfg_reg, `AGC_CW_FRAME0, 6, 4);
-  wire    [      2:0] cfg_kc = `AGC_CFG(cfg_reg, `AGC_CW_FRAME0, 10, 8);
+  wire    [      3:0] cfg_kl = `AGC_CFG(cfg_reg, `AGC_CW_FRAME0, 3, 0);
+  wire    [      3:0] cfg_ks = `AGC_CFG(cfg_reg, `AGC_CW_FRAME0, 7, 4);
+  wire    [      3:0] cfg_kc = `AGC_CFG(cfg_reg, `AGC_CW_FRAME0, 11, 8);
   wire    [      1:0] cfg_mod = `AGC_CFG(cfg_reg, `AGC_CW_FRAME0, 13, 12);
   wire    [      7:0] cfg_rl = `AGC_CFG(cfg_reg, `AGC_CW_FRAME1, 7, 0);
   wire    [      7:0] cfg_rs = `AGC_CFG(cfg_reg, `AGC_CW_FRAME1, 15, 8);
@@ -183,8 +184,9 @@ module agc_frame_seq #(
   wire quiet_over = quiet_reg && reached(cond_valid, cond_tag, quiet_idx_reg + 32'd256);
   wire [7:0] act_rl = `AGC_CFG(cfg_active, `AGC_CW_FRAME1, 7, 0);
   wire [7:0] act_rs = `AGC_CFG(cfg_active, `AGC_CW_FRAME1, 15, 8);
-  wire [2:0] act_ks = `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 6, 4);
-  wire [IDX_W-1:0] preamble_len = ({24'd0, act_rl} << 6) + ({24'd0, act_rs} << act_ks) + 32'd128;
+  wire [3:0] act_kl = `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 3, 0);
+  wire [3:0] act_ks = `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 7, 4);
+  wire [IDX_W-1:0] preamble_len = ({24'd0, act_rl} << act_kl) + ({24'd0, act_rs} << act_ks) + 32'd128;
 
   wire slots_free = run && rec_slot_free && term_slot_free;
   wire ver_new = ver_any && !ver_quiet;
@@ -236,8 +238,10 @@ module agc_frame_seq #(
   reg [3:0] hit_hist_reg;
   // verilator lint_off UNUSEDSIGNAL
   // Only the period parity pair is kept, as in the estimator's period count.
-  wire [7:0] ref_rel = det_pk_idx[IDX_W*ref_reg+:8] - start_reg[7:0] + 8'd32;
+  wire short_lstf = (cfg_kl == 4'd5);
+  wire [7:0] ref_rel = det_pk_idx[IDX_W*ref_reg+:8] - start_reg[7:0] + (short_lstf ? 8'd16 : 8'd32);
   // verilator lint_on UNUSEDSIGNAL
+  wire [1:0] ref_per = short_lstf ? ref_rel[6:5] : ref_rel[7:6];
   wire per_hit = hit_hist_reg[per_num[1:0]];
 
   // The frame's own STF can correlate with S_L every 64 chips, so a candidate must have
@@ -587,7 +591,7 @@ module agc_frame_seq #(
       if (state_reg == ST_LSTF && ref_report) lost_reg <= !ref_hit;
       if (ref_report) lost_tested_reg <= 1'b0;
       else if (per_valid) lost_tested_reg <= 1'b1;
-      if (state_reg == ST_LSTF && ref_report) hit_hist_reg[ref_rel[7:6]] <= ref_hit;
+      if (state_reg == ST_LSTF && ref_report) hit_hist_reg[ref_per] <= ref_hit;
 
       // A sign change in a period without the reference peak is not the boundary.
       if (state_reg == ST_LSTF && per_valid && per_bnd && per_hit) bnd_seen_reg <= 1'b1;

@@ -69,9 +69,9 @@ module agc_front_end #(
 
   // SEARCH VECTOR LOAD
   wire [31:0] golay_l = `AGC_CFG(cfg_active, `AGC_CW_GOLAY_L, 31, 0);
-  wire [2:0] kl_active = `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 2, 0);
+  wire [3:0] kl_active = `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 3, 0);
   reg [31:0] search_word_reg;
-  reg [2:0] search_log2_reg;
+  reg [3:0] search_log2_reg;
   reg search_loaded_reg;
   reg search_load_reg;
   wire [NC-1:0] det_busy;
@@ -83,7 +83,7 @@ module agc_front_end #(
   always @(posedge clk) begin
     if (!rst_n) begin
       search_word_reg   <= 32'd0;
-      search_log2_reg   <= 3'd0;
+      search_log2_reg   <= 4'd0;
       search_loaded_reg <= 1'b0;
       search_load_reg   <= 1'b0;
     end else begin
@@ -97,9 +97,13 @@ module agc_front_end #(
     end
   end
 
+  // The detector and the estimator take the L-STF period of the loaded search vector,
+  // because every report they share comes from that correlator.
+  wire                  short_lstf = (search_log2_reg == 4'd5);
+
   // FRAME CONFIGURATION FOR THE SLOTS
-  wire [           2:0] ks_frame = `AGC_CFG(frame_cfg, `AGC_CW_FRAME0, 6, 4);
-  wire [           2:0] kc_frame = `AGC_CFG(frame_cfg, `AGC_CW_FRAME0, 10, 8);
+  wire [           3:0] ks_frame = `AGC_CFG(frame_cfg, `AGC_CW_FRAME0, 7, 4);
+  wire [           3:0] kc_frame = `AGC_CFG(frame_cfg, `AGC_CW_FRAME0, 11, 8);
   wire [          31:0] golay_cef = `AGC_CFG(frame_cfg, `AGC_CW_GOLAY_CEF, 31, 0);
   wire [          31:0] golay_mate = `AGC_CFG(frame_cfg, `AGC_CW_GOLAY_MATE, 31, 0);
 
@@ -201,7 +205,7 @@ module agc_front_end #(
           .rst_n    (rst_n),
           .load     (search_load_reg),
           .load_word(search_word_reg),
-          .load_log2({1'b0, search_log2_reg}),
+          .load_log2(search_log2_reg),
           .s_valid  (cond_valid[gc]),
           .s_tag    (cond_tag[IDX_W*gc+:IDX_W]),
           .s_data   (cond_data[BEAT_W*gc+:BEAT_W]),
@@ -219,6 +223,7 @@ module agc_front_end #(
           .cfg_ptm_floor (`AGC_CFG(cfg_active, `AGC_CW_DET1, 31, 16)),
           .cfg_kv        (`AGC_CFG(cfg_active, `AGC_CW_DET1, 3, 0)),
           .cfg_kp        (`AGC_CFG(cfg_active, `AGC_CW_DET1, 9, 4)),
+          .short_lstf    (short_lstf),
           .flush         (search_load_reg),
           .c_valid       (search_valid),
           .c_tag         (search_tag),
@@ -274,7 +279,7 @@ module agc_front_end #(
           .rst_n    (rst_n),
           .load     (slot_a_load),
           .load_word(slot_a_cef ? golay_cef : stf_word),
-          .load_log2({1'b0, slot_a_cef ? kc_frame : ks_frame}),
+          .load_log2(slot_a_cef ? kc_frame : ks_frame),
           .s_valid  (derot_valid[gc]),
           .s_tag    (derot_tag[IDX_W*gc+:IDX_W]),
           .s_data   (derot_data),
@@ -291,7 +296,7 @@ module agc_front_end #(
           .rst_n    (rst_n),
           .load     (slot_b_load),
           .load_word(golay_mate),
-          .load_log2({1'b0, kc_frame}),
+          .load_log2(kc_frame),
           .s_valid  (derot_valid[gc]),
           .s_tag    (derot_tag[IDX_W*gc+:IDX_W]),
           .s_data   (derot_data),
@@ -342,6 +347,7 @@ module agc_front_end #(
       .start_idx    (est_start_idx),
       .ref_chain    (est_ref),
       .member       (est_member),
+      .short_lstf   (short_lstf),
       .cfg_ks       (ks_frame),
       .cfg_rs       (`AGC_CFG(frame_cfg, `AGC_CW_FRAME1, 15, 8)),
       .cfg_sco_k    (`AGC_CFG(frame_cfg, `AGC_CW_SCO_K, 23, 0)),

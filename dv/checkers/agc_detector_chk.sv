@@ -4,6 +4,7 @@ module agc_detector_chk (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  flush,
+    input logic                  short_lstf,
     input logic                  c_valid,
     input logic [`AGC_IDX_W-1:0] c_tag,
     input logic                  hold,
@@ -32,9 +33,19 @@ module agc_detector_chk (
 
   // a verification is always a report of a hit at the candidate phase
   assert property (@(posedge clk) disable iff (!rst_n) ver_valid |-> pk_valid && pk_hit);
-  assert property (@(posedge clk) disable iff (!rst_n) pk_valid |-> pk_idx[5:0] == $past(
-      phase_reg
+  assert property (@(posedge clk) disable iff (!rst_n) pk_valid |-> pk_idx[4:0] == $past(
+      phase_reg[4:0]
   ));
+  assert property (@(posedge clk) disable iff (!rst_n) pk_valid && !short_lstf |-> pk_idx[5] == $past(
+      phase_reg[5]
+  ));
+
+  // at N_L = 32 only the phases below 32 are used
+  assert property (@(posedge clk) disable iff (!rst_n) short_lstf && $past(
+      short_lstf
+  ) && !$past(
+      flush
+  ) && state_reg[1] |-> !phase_reg[5]);
 
   // a checked candidate keeps its phase unless it fails, and is scanned again only on a low count
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -96,6 +107,7 @@ bind agc_detector agc_detector_chk u_agc_detector_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .flush         (flush),
+    .short_lstf    (short_lstf),
     .c_valid       (c_valid),
     .c_tag         (c_tag),
     .hold          (hold),

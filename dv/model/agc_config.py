@@ -56,15 +56,15 @@ class Config:
     # FRAME FIELDS
     @property
     def n_l(self):
-        return 1 << field(self.words["FRAME0"], 2, 0)
+        return 1 << field(self.words["FRAME0"], 3, 0)
 
     @property
     def n_s(self):
-        return 1 << field(self.words["FRAME0"], 6, 4)
+        return 1 << field(self.words["FRAME0"], 7, 4)
 
     @property
     def n_c(self):
-        return 1 << field(self.words["FRAME0"], 10, 8)
+        return 1 << field(self.words["FRAME0"], 11, 8)
 
     @property
     def modulation(self):

@@ -21,9 +21,9 @@ WARN_TRUNCATED = 2
 WARN_CHAIN_MISSING = 3
 WARN_GI_ERROR = 4
 
-SCAN_LEN = 64
 LLR_PER_BEAT = 64
-PERIOD = 64
+PERIOD = 64                             # default L-STF period, N_L
+POWER_WINDOW = 64                       # input power window of eq. 5 at every N_L
 
 
 class FrameResult:
@@ -60,24 +60,27 @@ class FrameResult:
 # SEARCH PATH
 
 def search_metrics(samples, seq):
-    """P-NGC of eq. 5 and the raw correlation, per chain."""
+    """P-NGC of eq. 5 and the raw correlation, per chain. At N_L = 32 the metric is
+    doubled, so noise gives the same values as at N_L = 64."""
     xc = np.array([agc_golay.correlate(chain.astype(complex), seq) for chain in samples])
     power = np.abs(samples) ** 2
     window = np.cumsum(power, axis=1)
-    window[:, PERIOD:] = window[:, PERIOD:] - window[:, :-PERIOD]
-    mean_power = np.maximum(window / PERIOD, 1e-12)
+    window[:, POWER_WINDOW:] = window[:, POWER_WINDOW:] - window[:, :-POWER_WINDOW]
+    mean_power = np.maximum(window / POWER_WINDOW, 1e-12)
     xc_power = np.abs(xc) ** 2
     pair = xc_power.copy()
     pair[:, 1:] += xc_power[:, :-1]
-    return xc, xc_power, pair / mean_power
+    gain = PERIOD / len(seq)
+    return xc, xc_power, gain * pair / mean_power
 
 
 class Detector:
-    """Per-chain threshold crossing, 64-point window scan, main-tone choice and
+    """Per-chain threshold crossing, window scan over one period, main-tone choice and
     periodicity check (eqs. 6 to 8)."""
 
     def __init__(self, cfg, xc_power, pngc):
         self.cfg = cfg
+        self.period = cfg.n_l
         self.xc_power = xc_power
         self.pair_power = xc_power.copy()
         self.pair_power[1:] += xc_power[:-1]
@@ -90,7 +93,7 @@ class Detector:
         if len(above) == 0:
             return None
         n_c = position + int(above[0])
-        stop = min(self.length, n_c + SCAN_LEN)
+        stop = min(self.length, n_c + self.period)
         n_f = n_c + int(np.argmax(self.pngc[n_c:stop]))
         if n_f > 0 and self.xc_power[n_f - 1] > self.xc_power[n_f]:
             return n_f - 1
@@ -98,16 +101,17 @@ class Detector:
 
     def period_ok(self, centre):
         lo, hi = centre - 1, centre + 2
-        if hi + PERIOD // 2 > self.length or lo - PERIOD // 2 < 0:
+        half = self.period // 2
+        if hi + half > self.length or lo - half < 0:
             return False, centre
         peak = lo + int(np.argmax(self.xc_power[lo:hi]))
-        window = self.pair_power[centre - PERIOD // 2:centre + PERIOD // 2]
+        window = self.pair_power[centre - half:centre + half]
         ratio = self.pair_power[peak] / max(np.mean(window), 1e-12)
         return (self.pngc[peak] > self.cfg.verify_threshold and ratio > self.cfg.peak_to_mean), peak
 
     def best_in_period(self, centre):
-        lo = max(0, centre - PERIOD // 2)
-        hi = min(self.length, centre + PERIOD // 2)
+        lo = max(0, centre - self.period // 2)
+        hi = min(self.length, centre + self.period // 2)
         best = lo + int(np.argmax(self.pngc[lo:hi]))
         return best if self.pngc[best] > self.cfg.low_threshold else None
 
@@ -118,15 +122,15 @@ class Detector:
         while n_m is not None:
             failed = None
             for period in range(1, periods + 1):
-                ok, _ = self.period_ok(n_m + PERIOD * period)
+                ok, _ = self.period_ok(n_m + self.period * period)
                 if not ok:
                     failed = period
                     break
             if failed is None:
-                return n_m, n_m + PERIOD * periods
+                return n_m, n_m + self.period * periods
             self.false_starts += 1
-            centre = n_m + PERIOD * failed
-            if centre + PERIOD >= self.length:
+            centre = n_m + self.period * failed
+            if centre + self.period >= self.length:
                 return None, None
             retry = self.best_in_period(centre)
             if retry is not None and retry > n_m:
@@ -134,7 +138,7 @@ class Detector:
                 if self.xc_power[n_m - 1] > self.xc_power[n_m]:
                     n_m -= 1
             else:
-                n_m = self.candidate(centre + PERIOD // 2)
+                n_m = self.candidate(centre + self.period // 2)
         return None, None
 
 
@@ -263,7 +267,7 @@ class Receiver:
                 following = self.verify_all(cef_start, self.cfg.k_p - 1)
             if following is not None and min(t for _, t in following if t is not None) < result.end:
                 self.preempt(result, min(t for _, t in following if t is not None))
-                found = [(n_m, None if n_m is None else n_m + PERIOD * self.cfg.k_v)
+                found = [(n_m, None if n_m is None else n_m + self.cfg.n_l * self.cfg.k_v)
                          for n_m, _ in following]
             else:
                 found = self.verify_all(result.end)
@@ -296,6 +300,7 @@ class Receiver:
             if begin <= n_m:
                 self.cfg = scheduled
         cfg = self.cfg
+        period = cfg.n_l
         self.golay = cfg.golay_set()
         result.start = start
         result.main_tone = n_m
@@ -305,34 +310,34 @@ class Receiver:
         main_tones = []
         for chain in range(self.num_chains):
             tone, when = found[chain]
-            if tone is not None and abs(tone - n_m) <= PERIOD // 2:
+            if tone is not None and abs(tone - n_m) <= period // 2:
                 main_tones.append(tone)
                 result.det_mask |= 1 << chain
             else:
                 main_tones.append(n_m)
         accumulated = 0.0 + 0.0j
         boundary = None
-        for period in range(1, cfg.r_l + cfg.r_x + 1):
+        for number in range(1, cfg.r_l + cfg.r_x + 1):
             product = 0.0 + 0.0j
             for chain in range(self.num_chains):
                 if not result.det_mask >> chain & 1:
                     continue
-                index = main_tones[chain] + PERIOD * period
+                index = main_tones[chain] + period * number
                 if index >= length:
                     break
-                product += np.conj(xc[chain, index - PERIOD]) * xc[chain, index]
-            if period > 1 and np.real(product * np.conj(accumulated)) < 0:
-                boundary = n_m + PERIOD * period
+                product += np.conj(xc[chain, index - period]) * xc[chain, index]
+            if number > 1 and np.real(product * np.conj(accumulated)) < 0:
+                boundary = n_m + period * number
                 break
             accumulated += product
         if boundary is None:
             result.error = ERR_NO_BOUNDARY
-            result.end = n_m + PERIOD * (cfg.r_l + cfg.r_x + 1)
+            result.end = n_m + period * (cfg.r_l + cfg.r_x + 1)
             return result
         if result.det_mask != (1 << self.num_chains) - 1:
             result.warn(WARN_CHAIN_MISSING)
         result.boundary = boundary
-        coarse = np.angle(accumulated) / (2.0 * np.pi * PERIOD)
+        coarse = np.angle(accumulated) / (2.0 * np.pi * period)
         result.cfo_coarse = coarse
         if abs(coarse) > cfg.cfo_limit:
             result.warn(WARN_CFO_RANGE)
@@ -342,8 +347,8 @@ class Receiver:
         if self.regression:
             for chain in range(self.num_chains):
                 estimate = 0.0
-                for period in range(1, (boundary - main_tones[chain]) // PERIOD):
-                    index = main_tones[chain] + PERIOD * period
+                for number in range(1, (boundary - main_tones[chain]) // period):
+                    index = main_tones[chain] + period * number
                     estimate += regression_step(xc[chain, index - 1], xc[chain, index],
                                                 xc[chain, index + 1]) / 4.0
                 frac[chain] = estimate

@@ -259,7 +259,7 @@ class Stimulus:
                 record["warn_mask"] &= ~(1 << agc_rx.WARN_CFO_RANGE)
             elif abs(cfo_cycles) > cfg.cfo_limit:
                 record["warn_value"] |= 1 << agc_rx.WARN_CFO_RANGE
-            if abs(abs(cfo_cycles) - 1.0 / 128.0) < margin:
+            if abs(abs(cfo_cycles) - 0.5 / cfg.n_l) < margin:
                 record["cfo_tol"] = -1
             if spec["snr_db"] < 30.0:
                 record["cfo_tol"] = 4 * CFO_TOL_DEFAULT if record["cfo_tol"] >= 0 else -1
@@ -291,7 +291,7 @@ class Stimulus:
             if plan["preempt"] is not None:
                 record.update(error=agc_rx.ERR_PREEMPTED, blocks=self.blocks_before(plan))
                 record["warn_mask"] &= early
-                decided = plan["preempt"] + cfg.n_l - 1 + agc_rx.PERIOD * (cfg.k_p - 1)
+                decided = plan["preempt"] + cfg.n_l - 1 + cfg.n_l * (cfg.k_p - 1)
             self.apply_dropout(plan, record, times, decided, early)
             for key, value in spec.get("expect", {}).items():
                 record[key] = value
@@ -365,7 +365,7 @@ class Stimulus:
             return plan["boundary"] + (chip - layout.boundary) / stretch
 
         cef = rx(layout.cef)
-        return {"start": plan["first"] + cfg.n_l - 1 + agc_rx.PERIOD * cfg.k_v,
+        return {"start": plan["first"] + cfg.n_l - 1 + cfg.n_l * cfg.k_v,
                 "stf_check": plan["boundary"] + (cfg.r_s - 3) * cfg.n_s,
                 "cef": cef,
                 "cef_check": cef + layout.cef_len - cfg.w_p - 2 + CE_FAIL_DELAY,
@@ -377,19 +377,19 @@ class Stimulus:
         with INPUT when the silence after it becomes a dropout first, or with PREEMPTED
         when an overlapping preamble recurs K_P times after the lock was lost."""
         cfg, spec = plan["cfg"], plan["spec"]
-        periods = spec["cut"]["chips"] // agc_rx.PERIOD
+        periods = spec["cut"]["chips"] // cfg.n_l
         if periods < cfg.k_v + 2 and not spec["missed"]:
             raise ValueError("L-STF of %d periods may or may not verify" % periods)
         peak = plan["first"] + cfg.n_l - 1
-        start = peak + agc_rx.PERIOD * cfg.k_v
-        lock_lost = peak + agc_rx.PERIOD * periods
-        causes = [(start + agc_rx.PERIOD * (cfg.r_l + cfg.r_x), agc_rx.ERR_NO_BOUNDARY)]
+        start = peak + cfg.n_l * cfg.k_v
+        lock_lost = peak + cfg.n_l * periods
+        causes = [(start + cfg.n_l * (cfg.r_l + cfg.r_x), agc_rx.ERR_NO_BOUNDARY)]
         if index + 1 < len(self.planned):
             following = self.planned[index + 1]
             if following["spec"]["start_after"] is not None:
-                report = following["first"] + cfg.n_l - 1 + agc_rx.PERIOD * (cfg.k_p - 1)
+                report = following["first"] + cfg.n_l - 1 + cfg.n_l * (cfg.k_p - 1)
                 while report <= lock_lost:
-                    report += agc_rx.PERIOD
+                    report += cfg.n_l
                 causes.append((report, agc_rx.ERR_PREEMPTED))
         dropout = self.first_dropout(lock_lost, causes[0][0])
         if dropout is not None:
@@ -477,7 +477,7 @@ class Stimulus:
         times. The report latency is a few beats, so no window may end near that point."""
         layout, cfg, stretch = plan["layout"], plan["cfg"], 1.0 + plan["channel"].sco
         n_t = self.expected_nt(plan["channel"], cfg)
-        abort_rx = plan["preempt"] + cfg.n_l - 1 + agc_rx.PERIOD * (cfg.k_p - 1)
+        abort_rx = plan["preempt"] + cfg.n_l - 1 + cfg.n_l * (cfg.k_p - 1)
         complete = 0
         for block in range(cfg.n_b):
             last_chip = layout.block_start(block) + agc_tx.BLOCK_LEN + agc_tx.GI_LEN + n_t - 1

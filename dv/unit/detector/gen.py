@@ -10,6 +10,7 @@ import numpy as np
 
 LANES = 8
 GOLAY_L = 0x12015303
+GOLAY_L32 = 0x12002303               # S_L of 32 chips
 LOG2_L = 6
 PERIOD = 64
 K_V = 4
@@ -30,9 +31,13 @@ def golay_a(word, log2):
     return a
 
 
-def lstf(extra_after=None):
+def search_word(log2):
+    return GOLAY_L32 if log2 == 5 else GOLAY_L
+
+
+def lstf(extra_after=None, log2=LOG2_L):
     """R_L copies of S_L, then -S_L, optionally with one chip repeated after a period."""
-    seq = golay_a(GOLAY_L, LOG2_L)
+    seq = golay_a(search_word(log2), log2)
     parts = []
     for period in range(R_L):
         parts.append(seq)
@@ -42,20 +47,21 @@ def lstf(extra_after=None):
     return np.concatenate(parts)
 
 
-def search_xa(samples):
+def search_xa(samples, log2=LOG2_L):
     """XA of the search correlator for every sample, I and Q saturated to 18 bits."""
     q = np.clip(np.round(samples), -2048, 2047)
-    seq = golay_a(GOLAY_L, LOG2_L)
+    seq = golay_a(search_word(log2), log2)
+    length = len(seq)
     xa = np.zeros(len(q), dtype=complex)
-    for n in range(PERIOD - 1, len(q)):
-        xa[n] = np.dot(seq, q[n - PERIOD + 1:n + 1])
+    for n in range(length - 1, len(q)):
+        xa[n] = np.dot(seq, q[n - length + 1:n + 1])
     limit = 1 << 17
     return (np.clip(xa.real, -limit, limit - 1).astype(np.int64),
             np.clip(xa.imag, -limit, limit - 1).astype(np.int64))
 
 
-def write_xa(path, samples):
-    real, imag = search_xa(samples)
+def write_xa(path, samples, log2=LOG2_L):
+    real, imag = search_xa(samples, log2)
     with open(path, "w") as handle:
         for i, q in zip(real, imag):
             handle.write("%09x\n" % (((int(q) & 0x3FFFF) << 18) | (int(i) & 0x3FFFF)))
@@ -130,12 +136,46 @@ def main():
     rx[start:start + len(field)] += field
     first_peak = start + PERIOD - 1
     cases.append(("L-STF at -5 dB", rx, 2, first_peak + K_V * PERIOD - 1, first_peak + 12 * PERIOD + 1))
+    cases = [case + (LOG2_L,) for case in cases]
+
+    # N_L = 32: noise, a spike before the preamble, a one-sample step and a weak L-STF. At
+    # 0 dB the metric is that of N_L = 64 at -5 dB, since the correlation gain is halved.
+    period = 32
+    rx = noise(rng, total, 60.0)
+    cases.append(("noise, N_L = 32", rx, 0, 0, 0, 5))
+
+    rx = noise(rng, total, 20.0)
+    spike = 3011
+    rx[spike] += 1900.0
+    start = spike + 24
+    field = 300.0 * lstf(log2=5)
+    rx[start:start + len(field)] += field
+    first_peak = start + period - 1
+    cases.append(("spike then preamble, N_L = 32", rx, 1, first_peak + K_V * period,
+                  first_peak + K_V * period, 5))
+
+    rx = noise(rng, total, 20.0)
+    start = 1503
+    field = 300.0 * lstf(extra_after=1, log2=5)
+    rx[start:start + len(field)] += field
+    first_peak = start + period - 1
+    cases.append(("one-sample step, N_L = 32", rx, 1, first_peak + K_V * period,
+                  first_peak + K_V * period, 5))
+
+    sigma = signal
+    rx = noise(rng, total, sigma)
+    start = 2406
+    field = signal * lstf(log2=5) * np.exp(2j * np.pi * (1e6 / 1.76e9) * np.arange(len(lstf(log2=5))))
+    rx[start:start + len(field)] += field
+    first_peak = start + period - 1
+    cases.append(("L-STF at 0 dB, N_L = 32", rx, 2, first_peak + K_V * period - 1,
+                  first_peak + 12 * period + 1, 5))
 
     with open(os.path.join(out, "cases.hex"), "w") as handle:
-        for index, (name, rx, mode, low, high) in enumerate(cases):
+        for index, (name, rx, mode, low, high, log2) in enumerate(cases):
             write_beats(os.path.join(out, "case%d.hex" % index), rx)
-            write_xa(os.path.join(out, "xa%d.hex" % index), rx)
-            handle.write("%04x%02x%08x%08x\n" % (beats, mode, low, high))
+            write_xa(os.path.join(out, "xa%d.hex" % index), rx, log2)
+            handle.write("%01x%04x%02x%08x%08x\n" % (log2, beats, mode, low, high))
             print("case %d: %s, mode %d, %d..%d" % (index, name, mode, low, high))
 
 

@@ -3,20 +3,22 @@
 
 module tb_detector;
 
-  localparam int CASES = 7;
+  localparam int CASES = 11;
   localparam int MAX_BEATS = 2048;
   localparam int K_REPORTS = 20;  // locked reports of an L-STF of 32 periods
   localparam int WATCHDOG = 20000;
   localparam logic [31:0] DET0 = `AGC_DEF_DET0;
   localparam logic [31:0] DET1 = `AGC_DEF_DET1;
   localparam logic [31:0] GOLAY_L = `AGC_DEF_GOLAY_L;
+  localparam logic [31:0] GOLAY_L32 = 32'h1200_2303;  // S_L of 32 chips
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
 
   // VECTORS
-  logic [            87:0] case_mem       [      CASES];
+  logic [            91:0] case_mem       [      CASES];
+  logic [             3:0] case_log2 = 4'd6;
   logic [           191:0] beat_mem       [  MAX_BEATS];
   logic [            35:0] xa_mem         [8*MAX_BEATS];
 
@@ -48,8 +50,8 @@ module tb_detector;
       .clk      (clk),
       .rst_n    (rst_n),
       .load     (load),
-      .load_word(GOLAY_L),
-      .load_log2(4'd6),
+      .load_word(case_log2 == 4'd5 ? GOLAY_L32 : GOLAY_L),
+      .load_log2(case_log2),
       .s_valid  (s_valid),
       .s_tag    (s_tag),
       .s_data   (s_data),
@@ -67,6 +69,7 @@ module tb_detector;
       .cfg_ptm_floor (DET1[31:16]),
       .cfg_kv        (DET1[3:0]),
       .cfg_kp        (DET1[9:4]),
+      .short_lstf    (case_log2 == 4'd5),
       .flush         (load),
       .c_valid       (c_valid),
       .c_tag         (c_tag),
@@ -130,6 +133,7 @@ module tb_detector;
     int low;
     int high;
     int offset;
+    int period;
     string name;
     {beats, mode, low, high} = {
       int'(case_mem[index][87:72]),
@@ -137,6 +141,8 @@ module tb_detector;
       int'(case_mem[index][63:32]),
       int'(case_mem[index][31:0])
     };
+    case_log2 = case_mem[index][91:88];
+    period = 1 << case_log2;
     name = $sformatf("%s/case%0d.hex", dir, index);
     $readmemh(name, beat_mem);
     $readmemh($sformatf("%s/xa%0d.hex", dir, index), xa_mem);
@@ -178,9 +184,9 @@ module tb_detector;
         end
       end
       default: begin
-        offset = (first_idx - (low + 1)) & 63;
+        offset = (first_idx - (low + 1)) & (period - 1);
         if (verified == 0 || first_idx < low || first_idx > high ||
-            !(offset == 0 || offset == 1 || offset == 63)) begin
+            !(offset == 0 || offset == 1 || offset == period - 1)) begin
           errors++;
           $error("case %0d: verified %0d times at %0d, expected %0d..%0d within one sample", index,
                  verified, first_idx, low, high);
@@ -191,8 +197,8 @@ module tb_detector;
       errors++;
       $error("case %0d: %0d reports, at least %0d expected", index, reports, K_REPORTS);
     end
-    $display("case %0d: %0d verifications (first at %0d), %0d false starts, %0d preemption reports",
-             index, verified, first_idx, false_starts, pre_count);
+    $display("case %0d (N_L = %0d): %0d verifications (first at %0d), %0d false starts, %0d preemption reports",
+             index, period, verified, first_idx, false_starts, pre_count);
     $display("case %0d: %0d reports with XA and neighbours checked", index, reports);
   endtask
 
