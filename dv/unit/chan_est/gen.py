@@ -170,7 +170,7 @@ class Build:
         nc, ns = self.nc, self.ns
         large = large and ns > 2
         cfg = list(self.defaults)
-        cfg[0] = (cfg[0] & ~(0x7 << 8)) | (cef_log2 << 8)
+        cfg[0] = (cfg[0] & ~(0xF << 8)) | (cef_log2 << 8)
         cfg[2] = (cfg[2] & ~((0x7F << 16) | (0x3F << 24))) | (cir_len << 16) | (pre_lags << 24)
         if golay_words:
             cfg[WORD_INDEX["GOLAY_CEF"]], cfg[WORD_INDEX["GOLAY_MATE"]] = golay_words
@@ -484,6 +484,14 @@ def build(name, chains, streams, out_dir):
     short_delays = sum(exponent << (3 * stage) for stage, exponent in enumerate([1, 3, 0, 5, 2, 4]))
     bench.frame(channel=channel, large=large, cef_log2=6, pre_lags=8, cir_len=24, sigma=10.0,
                 check_invariant=True, golay_words=(0x12000000 | short_delays, 0x13000000 | short_delays))
+    bench.gap()
+
+    # Longer CEF, with a tap at lag 150 that a window of 128 lags would fold onto lag 22
+    channel = sparse_channel(rng, chains, streams, [(0, 0, -6, complex(90, 0)),
+                                                    (1, 0, 150, complex(40, -30))])
+    long_delays = sum(exponent << (3 * stage) for stage, exponent in enumerate([1, 3, 0, 5, 2, 6, 4, 7]))
+    bench.frame(channel=channel, large=large, cef_log2=8, sigma=10.0, check_invariant=True,
+                golay_words=(0x32000000 | long_delays, 0x33000000 | long_delays))
     bench.gap()
 
     # Error descriptor while idle, then a capture armed too late
