@@ -149,6 +149,18 @@
 `define AGC_CW_GOLAY_MATE  22
 `define AGC_CW_GOLAY_GI    23
 
+// FRAME FIELD RANGES, clamped on the copy to the active set
+`define AGC_KL_MIN         4'd5              // N_L 32 to 64
+`define AGC_KL_MAX         4'd6
+`define AGC_KS_MIN         4'd7              // N_S and N_C 128 to 256
+`define AGC_KS_MAX         4'd8
+`define AGC_RL_MIN         8'd8
+`define AGC_RS_MIN         8'd14
+`define AGC_NB_MAX         13'd4096
+`define AGC_LCIR_MAX       7'd64
+`define AGC_WP_MAX         6'd32
+`define AGC_MOD_MAX        2'd2
+
 // EVENT COUNTERS
 `define AGC_CNT_NUM        24
 `define AGC_CNT_STARTED    0

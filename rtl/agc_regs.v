@@ -201,8 +201,54 @@ module agc_regs #(
     end
   end
 
+  // FRAME FIELD RANGES
+  // A frame field outside its range is clamped on the copy to the active set, so a frame
+  // never runs with a length or count that the front end does not support. The pending
+  // word keeps the value that was written.
+  function [3:0] clamp_log2;
+    input [3:0] value;
+    input [3:0] low;
+    input [3:0] high;
+    begin
+      if (value < low) clamp_log2 = low;
+      else if (value > high) clamp_log2 = high;
+      else clamp_log2 = value;
+    end
+  endfunction
+
+  function [31:0] clamp_word;
+    input integer index;
+    input [31:0] value;
+    reg [31:0] word;
+    begin
+      word = value;
+      case (index)
+        `AGC_CW_FRAME0: begin
+          word[3:0]   = clamp_log2(value[3:0], `AGC_KL_MIN, `AGC_KL_MAX);
+          word[7:4]   = clamp_log2(value[7:4], `AGC_KS_MIN, `AGC_KS_MAX);
+          word[11:8]  = clamp_log2(value[11:8], `AGC_KS_MIN, `AGC_KS_MAX);
+          word[13:12] = (value[13:12] > `AGC_MOD_MAX) ? `AGC_MOD_MAX : value[13:12];
+        end
+        `AGC_CW_FRAME1: begin
+          if (value[7:0] < `AGC_RL_MIN) word[7:0] = `AGC_RL_MIN;
+          if (value[15:8] < `AGC_RS_MIN) word[15:8] = `AGC_RS_MIN;
+        end
+        `AGC_CW_FRAME2: begin
+          if (value[12:0] == 13'd0) word[12:0] = 13'd1;
+          else if (value[12:0] > `AGC_NB_MAX) word[12:0] = `AGC_NB_MAX;
+          if (value[22:16] == 7'd0) word[22:16] = 7'd1;
+          else if (value[22:16] > `AGC_LCIR_MAX) word[22:16] = `AGC_LCIR_MAX;
+          if (value[29:24] > `AGC_WP_MAX) word[29:24] = `AGC_WP_MAX;
+        end
+        default: ;
+      endcase
+      clamp_word = word;
+    end
+  endfunction
+
   // CONFIGURATION SETS
   wire [`AGC_CFG_W-1:0] cfg_pending;
+  wire [`AGC_CFG_W-1:0] cfg_copy_value;
   wire [`AGC_CFG_W-1:0] cfg_active_set;
 
   genvar k;
@@ -213,6 +259,7 @@ module agc_regs #(
         reg  [31:0] pending_reg;
         reg  [31:0] active_reg;
         wire        word_write = wr_valid & (wr_word == WORD);
+        wire [31:0] copy_value = clamp_word(k, pending_reg);
 
         always @(posedge clk) begin
           if (!rst_n) begin
@@ -223,15 +270,17 @@ module agc_regs #(
               pending_reg <= (pending_reg & ~wr_mask) | (wr_data & wr_mask);
             end
             if (cfg_copy) begin
-              active_reg <= pending_reg;
+              active_reg <= copy_value;
             end
           end
         end
 
         assign cfg_pending[32*k+:32]    = pending_reg;
+        assign cfg_copy_value[32*k+:32] = copy_value;
         assign cfg_active_set[32*k+:32] = active_reg;
       end else begin : g_none
         assign cfg_pending[32*k+:32]    = 32'd0;
+        assign cfg_copy_value[32*k+:32] = 32'd0;
         assign cfg_active_set[32*k+:32] = 32'd0;
       end
     end
@@ -362,7 +411,7 @@ module agc_regs #(
   wire cfg_hit = cfg_offset < NCFG_WORDS;
   wire cnt_hit = cnt_offset < NCNT_WORDS;
   wire act_hit = act_offset < NCFG_WORDS;
-  wire cfg_differs = |(cfg_pending ^ cfg_active_set);
+  wire cfg_differs = |(cfg_copy_value ^ cfg_active_set);
 
   wire [31:0] ctrl_value = {29'd0, 2'b00, run_reg};
   wire [31:0] status_value = {

@@ -129,6 +129,19 @@ module agc_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cfg_apply |=> !cfg_apply);
   a_active_on_apply :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(cfg_active) |-> cfg_apply);
+  a_frame_lengths :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 3, 0) inside {4'd5, 4'd6} &&
+      `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 7, 4) inside {4'd7, 4'd8} &&
+      `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 11, 8) inside {4'd7, 4'd8} &&
+      `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 13, 12) != 2'd3);
+  a_frame_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      `AGC_CFG(cfg_active, `AGC_CW_FRAME1, 7, 0) >= 8'd8 &&
+      `AGC_CFG(cfg_active, `AGC_CW_FRAME1, 15, 8) >= 8'd14 &&
+      `AGC_CFG(cfg_active, `AGC_CW_FRAME2, 12, 0) inside {[13'd1 : 13'd4096]} &&
+      `AGC_CFG(cfg_active, `AGC_CW_FRAME2, 22, 16) inside {[7'd1 : 7'd64]} &&
+      `AGC_CFG(cfg_active, `AGC_CW_FRAME2, 29, 24) <= 6'd32);
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
 

@@ -17,6 +17,15 @@ CTRL_RUN = 1 << 0
 CTRL_APPLY = 1 << 1
 
 MODULATIONS = {"qpsk": 0, "qam16": 1, "qam64": 2}
+
+# FRAME FIELD RANGES: word, high bit, low bit, least and largest value. The registers clamp
+# a field outside its range when the set is copied to the active set.
+FIELD_RANGES = [
+    ("FRAME0", 3, 0, 5, 6), ("FRAME0", 7, 4, 7, 8), ("FRAME0", 11, 8, 7, 8),
+    ("FRAME0", 13, 12, 0, 2),
+    ("FRAME1", 7, 0, 8, 255), ("FRAME1", 15, 8, 14, 255),
+    ("FRAME2", 12, 0, 1, 4096), ("FRAME2", 22, 16, 1, 64), ("FRAME2", 29, 24, 0, 32),
+]
 BITS_PER_AXIS = {0: 1, 1: 2, 2: 3}
 
 CHIP_RATE = 1.76e9
@@ -37,6 +46,14 @@ def set_field(word, high, low, value):
     return (word & ~mask) | ((int(value) << low) & mask)
 
 
+def active_word(name, word):
+    """The word as the active set holds it after a copy."""
+    for range_name, high, low, least, largest in FIELD_RANGES:
+        if range_name == name:
+            word = set_field(word, high, low, min(max(field(word, high, low), least), largest))
+    return word
+
+
 class Config:
     """Decoded view of one configuration set."""
 
@@ -49,6 +66,9 @@ class Config:
     def copy(self):
         return copy.deepcopy(self)
 
+    def active(self, name):
+        return active_word(name, self.words[name])
+
     def changed_words(self):
         return {name: value for name, value in self.words.items()
                 if self.defaults.get(name) != value}
@@ -56,19 +76,19 @@ class Config:
     # FRAME FIELDS
     @property
     def n_l(self):
-        return 1 << field(self.words["FRAME0"], 3, 0)
+        return 1 << field(self.active("FRAME0"), 3, 0)
 
     @property
     def n_s(self):
-        return 1 << field(self.words["FRAME0"], 7, 4)
+        return 1 << field(self.active("FRAME0"), 7, 4)
 
     @property
     def n_c(self):
-        return 1 << field(self.words["FRAME0"], 11, 8)
+        return 1 << field(self.active("FRAME0"), 11, 8)
 
     @property
     def modulation(self):
-        return field(self.words["FRAME0"], 13, 12)
+        return field(self.active("FRAME0"), 13, 12)
 
     @property
     def bits_per_axis(self):
@@ -76,27 +96,27 @@ class Config:
 
     @property
     def r_l(self):
-        return field(self.words["FRAME1"], 7, 0)
+        return field(self.active("FRAME1"), 7, 0)
 
     @property
     def r_s(self):
-        return field(self.words["FRAME1"], 15, 8)
+        return field(self.active("FRAME1"), 15, 8)
 
     @property
     def r_x(self):
-        return field(self.words["FRAME1"], 23, 16)
+        return field(self.active("FRAME1"), 23, 16)
 
     @property
     def n_b(self):
-        return field(self.words["FRAME2"], 12, 0)
+        return field(self.active("FRAME2"), 12, 0)
 
     @property
     def l_cir(self):
-        return field(self.words["FRAME2"], 22, 16)
+        return field(self.active("FRAME2"), 22, 16)
 
     @property
     def w_p(self):
-        return field(self.words["FRAME2"], 29, 24)
+        return field(self.active("FRAME2"), 29, 24)
 
     # DETECTION AND SYNCHRONIZATION
     @property

@@ -208,6 +208,36 @@ module tb_regs #(
     endcase
   endfunction
 
+  // Frame fields outside their range reach the active set clamped to the nearest bound
+  function automatic logic [31:0] clamp_field(input logic [31:0] value, input int low,
+                                              input int width, input int min, input int max);
+    logic [31:0] mask;
+    int field;
+    mask  = ((32'd1 << width) - 1) << low;
+    field = int'((value & mask) >> low);
+    if (field < min) field = min;
+    if (field > max) field = max;
+    return (value & ~mask) | ((32'(field) << low) & mask);
+  endfunction
+
+  function automatic logic [31:0] active_value(input int k, input logic [31:0] value);
+    case (k)
+      0: begin
+        value = clamp_field(value, 0, 4, 5, 6);
+        value = clamp_field(value, 4, 4, 7, 8);
+        value = clamp_field(value, 8, 4, 7, 8);
+        return clamp_field(value, 12, 2, 0, 2);
+      end
+      1: return clamp_field(clamp_field(value, 0, 8, 8, 255), 8, 8, 14, 255);
+      2: begin
+        value = clamp_field(value, 0, 13, 1, 4096);
+        value = clamp_field(value, 16, 7, 1, 64);
+        return clamp_field(value, 24, 6, 0, 32);
+      end
+      default: return value;
+    endcase
+  endfunction
+
   function automatic bit cfg_word_exists(input int k);
     return (k >= 0) && (k < CFG_WORDS) && !((k >= 13) && (k <= 15));
   endfunction
@@ -249,7 +279,8 @@ module tb_regs #(
     logic differs;
     word = int'(addr[11:2]);
     differs = 1'b0;
-    for (int k = 0; k < CFG_WORDS; k++) if (m_pending[k] !== m_active[k]) differs = 1'b1;
+    for (int k = 0; k < CFG_WORDS; k++)
+    if (active_value(k, m_pending[k]) !== m_active[k]) differs = 1'b1;
     if (word == W_ID) return ID_EXPECTED;
     if (word == W_CTRL) return {31'd0, m_run};
     if (word == W_STATUS)
@@ -394,7 +425,7 @@ module tb_regs #(
         if ((word >= W_CFG) && (word < W_CFG + CFG_WORDS) && cfg_word_exists(word - W_CFG))
           m_pending[word-W_CFG] = (m_pending[word-W_CFG] & ~mask) | (c_data & mask);
       end
-      if (copy) for (int k = 0; k < CFG_WORDS; k++) m_active[k] = m_pending[k];
+      if (copy) for (int k = 0; k < CFG_WORDS; k++) m_active[k] = active_value(k, m_pending[k]);
       m_apply = copy;
 
       err = rec_data[`AGC_REC_ERROR];
@@ -780,6 +811,45 @@ module tb_regs #(
     $display("PASS-CHECK APPLY and RUN done");
   endtask
 
+  // Out-of-range frame fields are clamped at APPLY, the pending word keeps what was written
+  task automatic range_case(input int k, input logic [31:0] written, input logic [31:0] active,
+                            input string what);
+    axil_write(A_CFG + 12'(4 * k), written);
+    ctrl_write(CTRL_APPLY);
+    expect_read(A_CFG + 12'(4 * k), written, {what, ", pending"});
+    expect_read(A_ACT + 12'(4 * k), active, {what, ", active"});
+    if (cfg_active[32*k+:32] !== active) fail({what, ": cfg_active"});
+    expect_read(A_STATUS, {16'd0, 8'd0, 5'd0, 1'b0, frame_active, 1'b0}, {what, ", STATUS"});
+  endtask
+
+  task automatic test_ranges();
+    for (int k = 0; k < 3; k++) axil_write(A_CFG + 12'(4 * k), cfg_default(k));
+    ctrl_write(CTRL_APPLY);
+
+    range_case(0, 32'h0000_3000, 32'h0000_2775, "FRAME0 all low, modulation 3");
+    range_case(0, 32'hFFFF_FFFF, 32'hFFFF_E886, "FRAME0 all high");
+    range_case(0, 32'h0000_1885, 32'h0000_1885, "FRAME0 N_L 32, N_S and N_C 256");
+    range_case(0, 32'h0000_0776, 32'h0000_0776, "FRAME0 defaults, QPSK");
+    range_case(1, 32'h1234_0D07, 32'h1234_0E08, "FRAME1 R_L 7, R_S 13");
+    range_case(1, 32'h00FF_0000, 32'h00FF_0E08, "FRAME1 R_L and R_S 0");
+    range_case(1, 32'hFFFF_FFFF, 32'hFFFF_FFFF, "FRAME1 all high");
+    range_case(2, 32'h0000_0000, 32'h0001_0001, "FRAME2 all zero");
+    range_case(2, 32'hFFFF_FFFF, 32'hE0C0_F000, "FRAME2 all high");
+    range_case(2, 32'h2040_1000, 32'h2040_1000, "FRAME2 upper bounds");
+    range_case(2, 32'h2141_1001, 32'h2040_1000, "FRAME2 one above the bounds");
+
+    // A pending value that clamps to the active one is not a pending change
+    range_case(0, 32'h0000_3000, 32'h0000_2775, "FRAME0 low again");
+    axil_write(A_CFG, 32'h0000_2663);
+    expect_read(A_STATUS, {16'd0, 8'd0, 5'd0, 1'b0, frame_active, 1'b0}, "clamped pending same");
+    axil_write(A_CFG, 32'h0000_2776);
+    expect_read(A_STATUS, {16'd0, 8'd0, 5'd0, 1'b1, frame_active, 1'b0}, "in-range pending");
+
+    for (int k = 0; k < 3; k++) axil_write(A_CFG + 12'(4 * k), cfg_default(k));
+    ctrl_write(CTRL_APPLY);
+    $display("PASS-CHECK frame field ranges done");
+  endtask
+
   task automatic test_counters();
     logic [31:0] value;
     events_on  = 1'b1;
@@ -1077,6 +1147,7 @@ module tb_regs #(
         test_access();
         test_wstrb();
         test_apply_run();
+        test_ranges();
         test_counters();
         test_fifo();
         test_irq();
