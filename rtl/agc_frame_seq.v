@@ -23,6 +23,7 @@ module agc_frame_seq #(
     input  wire                             est_ins,
     input  wire                             est_del,
     input  wire                             est_overflow,
+    input  wire                             short_lstf,
     input  wire [           NUM_CHAINS-1:0] det_ver,
     input  wire [           NUM_CHAINS-1:0] det_pk_valid,
     input  wire [NUM_CHAINS*`AGC_IDX_W-1:0] det_pk_idx,
@@ -101,7 +102,6 @@ module agc_frame_seq #(
 
   // FRAME CONFIGURATION FIELDS
   reg     [CFG_W-1:0] cfg_reg;
-  wire    [      3:0] cfg_kl = `AGC_CFG(cfg_reg, `AGC_CW_FRAME0, 3, 0);
   wire    [      3:0] cfg_ks = `AGC_CFG(cfg_reg, `AGC_CW_FRAME0, 7, 4);
   wire    [      3:0] cfg_kc = `AGC_CFG(cfg_reg, `AGC_CW_FRAME0, 11, 8);
   wire    [      1:0] cfg_mod = `AGC_CFG(cfg_reg, `AGC_CW_FRAME0, 13, 12);
@@ -238,7 +238,6 @@ module agc_frame_seq #(
   reg [3:0] hit_hist_reg;
   // verilator lint_off UNUSEDSIGNAL
   // Only the period parity pair is kept, as in the estimator's period count.
-  wire short_lstf = (cfg_kl == 4'd5);
   wire [7:0] ref_rel = det_pk_idx[IDX_W*ref_reg+:8] - start_reg[7:0] + (short_lstf ? 8'd16 : 8'd32);
   // verilator lint_on UNUSEDSIGNAL
   wire [1:0] ref_per = short_lstf ? ref_rel[6:5] : ref_rel[7:6];

@@ -97,8 +97,8 @@ module agc_front_end #(
     end
   end
 
-  // The detector and the estimator take the L-STF period of the loaded search vector,
-  // because every report they share comes from that correlator.
+  // The detector, the estimator and the sequencer take the L-STF period of the loaded
+  // search vector, because every report they share comes from that correlator.
   wire                  short_lstf = (search_log2_reg == 4'd5);
 
   // FRAME CONFIGURATION FOR THE SLOTS
@@ -410,6 +410,7 @@ module agc_front_end #(
       .est_ins           (derot_ins[0]),
       .est_del           (derot_del[0]),
       .est_overflow      (|derot_overflow),
+      .short_lstf        (short_lstf),
       .det_ver           (det_ver),
       .det_pk_valid      (det_pk_valid),
       .det_pk_idx        (det_pk_idx),
