@@ -12,16 +12,18 @@ Fields
 
 Lengths are in chips. ``N_L = 2^K_L``, ``N_S = 2^K_S`` and ``N_C = 2^K_C`` come from
 configuration word FRAME0, the repetition counts from FRAME1 and ``N_B`` from FRAME2.
+``N_L`` is 32 or 64, and ``N_S`` and ``N_C`` are 128 or 256, in any combination. The
+block layout does not depend on them.
 
-=========  ==================================================  =======================
-field      content                                             default length
-=========  ==================================================  =======================
-L-STF      ``R_L`` copies of ``S_L``, then one ``-S_L``           33 x 64 = 2112
-STF        stream ``s`` sends ``R_S`` copies of its ``S_s``        14 x 128 = 1792
-CEF        prefix, U, V, postfix per stream (below)            10 x 128 = 1280
+=========  ====================================================  ================
+field      content                                               default length
+=========  ====================================================  ================
+L-STF      ``R_L`` copies of ``S_L``, then one ``-S_L``          33 x 64 = 2112
+STF        stream ``s`` sends ``R_S`` copies of its ``S_s``      14 x 128 = 1792
+CEF        prefix, U, V, postfix per stream (below)              10 x 128 = 1280
 CEF large  the CEF twice, second copy inverted for streams 3, 4  2560
-data       ``N_B`` blocks of GI and 448 symbols, then one GI      512 N_B + 64
-=========  ==================================================  =======================
+data       ``N_B`` blocks of GI and 448 symbols, then one GI     512 N_B + 64
+=========  ====================================================  ================
 
 ``S_L`` is Ga of the L-STF word, ``S_s`` is Ga of word S1 to S4, and the GI is Ga of
 the GI word (``N = 64``). Every stream sends the same L-STF and the same GIs.
@@ -43,8 +45,13 @@ sidelobes do not cancel, which the prefix and postfix make harmless), and U, V o
 mate are periodic zero-cross-correlation partners of U, V. In the large build the whole
 10 ``N_C`` sequence is sent twice; streams 3 and 4 send copy 2 negated.
 
-The default vector words in ``rtl/agc_cfg_defaults.vh`` satisfy all of this; the
-reference model checks them.
+The default vector words in ``rtl/agc_cfg_defaults.vh`` satisfy all of this at the
+default lengths, and the reference model checks them. A word used at length ``N`` must
+have delays that are a permutation of ``1 .. N/2`` over its first ``log2 N`` stages.
+The defaults of S1 to S4, CEF and mate use stages 0 to 6 only, so for 256 chips stage 7
+needs the delay 128 (exponent 7), and the default ``S_L`` word has no valid 32-chip
+form. The top-level cases at other lengths (``dv/tests/cases/cases.json``) carry such
+words.
 
 Data symbols are Gray-mapped QPSK, 16-QAM or 64-QAM with unit average energy. For
 ``m`` bits per axis the first bit of the axis is the sign (0 positive) and the rest

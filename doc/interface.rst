@@ -282,7 +282,7 @@ bits     field             reset  meaning
 =======  ================  =====  =============================================================
 0        RUN               0      copy of CTRL.RUN
 1        FRAME_ACTIVE      0      a frame is in progress in the front end
-2        CFG_PENDING       0      the pending set differs from the active set
+2        CFG_PENDING       0      a copy would change the active set
 11:8     REC_LEVEL         0      records in the FIFO, not yet sent to the end (0 to 8)
 15:12    REC_RESERVED      0      reserved slots not yet filled (0 to 8)
 =======  ================  =====  =============================================================
@@ -309,7 +309,8 @@ Configuration words
 Pending word ``k`` is at 0x040 + 4k and is read/write. Active word ``k`` is at
 0x200 + 4k and is read only. Both sets reset to the values below. Words 13 to 15 do
 not exist, read 0 and ignore writes. Fixed-point fields are unsigned unless marked.
-The field ranges are in ``spec.rst``.
+The field ranges are in ``spec.rst``, and the frame fields are clamped to them on the
+copy to the active set (see Configuration sets).
 
 ====  ============  ============  ==========================================================
 k     name          reset         fields
@@ -410,6 +411,30 @@ back end fields included. A frame that starts in or after the cycle of the
 ``cfg_apply`` pulse uses the new set. The search correlators load a new ``S_L`` only
 while no detection candidate is pending.
 
+The frame fields of words 0 to 2 are clamped on the copy, so the active set never holds
+a value outside the ranges of ``spec.rst``. A field below its range takes the value
+in the column below, a field above it the value in the column above (the ends of the
+range), and every other bit is copied as written. The pending word keeps the value that software wrote, while the active word
+reads back the clamped value.
+
+==========  ============  =====  =====
+field       bits          below  above
+==========  ============  =====  =====
+``K_L``     FRAME0 3:0    5      6
+``K_S``     FRAME0 7:4    7      8
+``K_C``     FRAME0 11:8   7      8
+modulation  FRAME0 13:12         2
+``R_L``     FRAME1 7:0    8
+``R_S``     FRAME1 15:8   14
+``N_B``     FRAME2 12:0   1      4096
+``L_CIR``   FRAME2 22:16  1      64
+``W_P``     FRAME2 29:24         32
+==========  ============  =====  =====
+
+CFG_PENDING compares the clamped pending set with the active set. A pending word that
+clamps to the active value is therefore no pending change, and CFG_PENDING is 0 after
+every copy.
+
 RUN must be set for a frame to start. Clearing RUN stops new frames and aborts a frame
 in progress with ``STOPPED``. That frame still ends with its terminator beat on every
 stream and its record. Clearing RUN copies nothing.
@@ -445,6 +470,8 @@ What happens when requests meet
 case                                  outcome
 ====================================  ======================================================
 APPLY and RUN rising in one write     one copy and one ``cfg_apply`` pulse
+APPLY with a frame field out of       the field is clamped in the active set, the
+range                                 pending word keeps the written value
 RUN written 1 while already 1         no copy
 APPLY during a frame                  the frame keeps its snapshot, and frames that start
                                       from the ``cfg_apply`` cycle on use the new set

@@ -78,15 +78,15 @@ Configuration ranges
 --------------------
 
 The configuration words are listed in ``interface.rst``. The frame fields take these
-values; others give undefined behaviour. The field formats leave room for ``N_L = 32``
-and for ``N_S`` and ``N_C`` of 256, which the front end does not support yet.
+values. A field outside its range is clamped to the nearest end of the range when the
+pending set is copied to the active set, as ``interface.rst`` describes.
 
 ==================  ============  =========  ============================================
 field               range         default    note
 ==================  ============  =========  ============================================
-``N_L``             64            64         the coarse CFO lag, 64 gives +-13.75 MHz
-``N_S``             128           128
-``N_C``             128           128
+``N_L``             32, 64        64         the coarse CFO lag, see the frequency plan
+``N_S``             128, 256      128
+``N_C``             128, 256      128        CIR window of ``N_C`` lags
 ``R_L``             8 to 255      32         copies before the inverted one
 ``R_S``             14 to 255     14         three settle, eight fine peaks, three close
 ``R_X``             0 to 255      4          extra periods before the no-boundary abort
@@ -102,7 +102,16 @@ Frequency plan
 The 64-chip coarse estimator is unambiguous to +-1.76 GHz / (2 x 64) = +-13.75 MHz.
 A +-60 ppm offset at a 150 GHz carrier is 9 MHz, which is the default CFO limit. A
 larger estimate sets the CFO range warning and the frame continues, so carriers above
-about 229 GHz (where 60 ppm reaches 13.75 MHz) are outside the supported range.
+about 229 GHz (where 60 ppm reaches 13.75 MHz) are outside the supported range at the
+default length.
+
+With ``N_L = 32`` the coarse lag halves and the range doubles to +-27.5 MHz, which
+covers +-60 ppm up to about 458 GHz. The fine step over ``N_S`` chips is unambiguous
+to +-6.875 MHz around the coarse estimate at ``N_S = 128`` and +-3.44 MHz at 256, both
+far above the error of the coarse estimate at the operating SNR. The shorter L-STF
+period halves the correlation gain of the search path. An L-STF at 0 dB then gives the
+detector the mean metric that one at -5 dB gives at ``N_L = 64``, so the detection
+target at -5 dB applies to the default length (see ``units/detector.rst``).
 
 Errors
 ------

@@ -3,13 +3,15 @@ CFO and SCO estimator
 
 ``agc_cfo_sco_est`` is shared by all chains. During the L-STF it sums the peak
 autocorrelation of every verified chain, runs the boundary test of eq. 20 on the
-stream-combined sum and turns that sum into the coarse CFO (eq. 22 with lag 64).
+stream-combined sum and turns that sum into the coarse CFO (eq. 22 with lag ``N_L``).
 During the STF it captures slot A at each chain's STF main tone, forms the fine CFO over
 lag ``N_S`` and the STF peak powers, and checks the stream count. SCO follows from the
 CFO by eq. 23 with the register constant. One pipelined CORDIC serves both steps.
 
-The front end supports ``N_L = 64`` only (FRAME0[2:0] = 6), because the detector's
-period and the coarse lag are both 64 samples. ``R_S`` must be at least 14.
+``N_L`` is 64 or 32 and ``N_S`` is 128 or 256. ``short_lstf`` marks ``N_L = 32``. It
+comes from the search correlator load, like the detector's period, so the reports and
+their period count always agree. ``R_S`` must be at least 14, which the registers
+enforce.
 
 L-STF peak autocorrelation
 --------------------------
@@ -20,16 +22,17 @@ the reference chain and the member mask. For a report of a member chain with ind
 
 .. code-block:: text
 
-   r      = (n - s + 32) mod 2^32
-   l      = r >> 6                        period number
-   off    = (r mod 64) - 32               offset from the reference, -32 .. 31
+   h      = N_L / 2
+   r      = (n - s + h) mod 2^32
+   l      = r >> K_L                      period number
+   off    = (r mod N_L) - h               offset from the reference, -h .. h - 1
    x      = (XA_I >> 2) + j (XA_Q >> 2)   16-bit parts, arithmetic shift
    AC(c)  = conj(x_previous) x            exact, from the chain's second report on
 
 The chain's offset of its latest report is kept for the record and the STF. Seven
 cycles after the reference chain's report of period ``l``, the AC of every chain that
 has one for period ``l`` is summed into ``AC_l``. Chain reports are kept by period
-parity, which covers offsets of ``+-32`` samples.
+parity, which covers offsets of ``+-h`` samples.
 
 Boundary test
 -------------
@@ -54,7 +57,7 @@ chain's report index of that period, and
 
 .. code-block:: text
 
-   coarse = angle(Sn_l) >> 6        signed 24-bit, 2^-24 cycle per chip
+   coarse = angle(Sn_l) >> K_L      signed 24-bit, 2^-24 cycle per chip
    coarse_range = |coarse| > CFO_LIMIT[23:0]
 
 The angle is ``atan2`` in 2^-24 cycle modulo 2^24 (a full turn). ``bnd_valid`` comes
@@ -88,7 +91,9 @@ Stage-2 timing reports
 Each capture is also sent to the timing regression as ``s2_xc3``, which holds
 ``XA[q_k - 1]``, ``XA[q_k]`` and ``XA[q_k + 1]`` of slot A in the layout of the
 regression's ``s1_xc3``. Every part is shifted right by one (arithmetic) and saturated
-to 18 bits. With ``N_S = 128`` a 12-bit input never reaches the saturation. A neighbour of a capture on
+to 18 bits. A part of ``XA`` is at most ``1024 N_S`` (a 10-bit ADC word less its DC
+estimate), so the halved value can reach the saturation only at ``N_S = 256``, with
+input at full scale and a large DC offset. A neighbour of a capture on
 lane 0 or 7 lies in the previous or the next valid slot beat. Every capture is
 therefore sent, with ``s2_valid`` of its chain, in the cycle after the next valid
 slot beat. ``s2_close`` is a one-cycle pulse in the cycle after the eighth report of

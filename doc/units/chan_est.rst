@@ -45,7 +45,8 @@ symbol        field                meaning
 ``r_c``       SYNC0 [31:16]        CEF power ratio, UQ8.8
 ============  ===================  ===================================================
 
-The configuration must satisfy ``N_C >= 32`` and ``W_P + L_CIR <= N_C``. The first CEF
+The unit works for ``N_C`` from 32 to 256 and needs ``W_P + L_CIR <= N_C``, which the
+register ranges (``N_C`` of 128 or 256) always give. The first CEF
 chip ``T`` (``AGC_CTX_CEF_IDX``) must be congruent to the slot tags modulo 8, which the
 front end guarantees by putting the CEF on a beat boundary.
 
@@ -154,9 +155,10 @@ bit above.
 
 The first CIR beat leaves 20 cycles after the slot beat that holds the last captured
 sample, with the default ``W_P = 16`` and a slot stream without bubbles. The unit test
-measured 19 to 22 cycles over its settings (``W_P`` from 8 to 32, ``N_C`` of 64 and 128),
-with and without bubbles, and it fails above 24. These figures hold while ``n_t`` is
-known before the capture ends, which is the case for ``N_C >= 64``.
+measured 19 to 22 cycles over its settings (``W_P`` from 8 to 32, ``N_C`` of 64, 128
+and 256), with and without bubbles, and it fails above 24. These figures hold while
+``n_t`` is known before the capture ends, which is the case for ``N_C >= 64``. A longer
+CEF lengthens the capture, not the time from its last sample to the CIR.
 
 Errors and aborts
 -----------------
@@ -225,6 +227,8 @@ abort in mid-capture                            ``PREEMPTED`` beat, next frame c
 error descriptor queued behind a capture        order of the two bursts
 ``W_P = 32``, precursor at -32, ``L_CIR = 8``   cut ending before lag 0
 ``N_C = 64``                                    short window, other vector words
+``N_C = 256``, tap at lag 150                   long window, other vector words, the tap
+                                                goes into the noise average
 error descriptor while idle, late capture       pass-through, ``NO_CEF``
 ==============================================  ===========================================
 

@@ -5,9 +5,13 @@ There is one detector per chain. It sits on the chain's search correlator, which
 loaded with ``S_L`` (``N_L = 2^K_L`` chips) and runs in every cycle, in and out of
 frames. The detector finds L-STF candidates with the power-normalized Golay
 correlation of eqs. 5 to 8 of the first reference document, verifies that the peak
-recurs every 64 samples, and then reports the locked peak once per period to the
+recurs every ``N_L`` samples, and then reports the locked peak once per period to the
 sequencer and the CFO estimator. Eight samples are handled per cycle and nothing is
 divided.
+
+``N_L`` is 64 or 32. The front end sets ``short_lstf`` when the search correlator holds
+a vector of 32 chips, so the period changes only with a correlator load, which flushes
+the detector.
 
 Detection metric
 ----------------
@@ -20,6 +24,7 @@ exact for 12-bit input and ``N_L <= 64``, and forms
 
    M[n]    = XA_I[n]^2 + XA_Q[n]^2
    P[n]    = M[n] + M[n-1]                       (numerator of eq. 5)
+   P'[n]   = P[n] at N_L = 64,  2 P[n] at N_L = 32
    E[b]    = sum over the 8 samples of beat b of r_I^2 + r_Q^2
    W[b]    = E[b] + E[b-1] + ... + E[b-7]         (64-sample power)
    S[b]    = sum of P[n] over the same 64 samples
@@ -32,8 +37,8 @@ comparison is exact integer arithmetic:
 
 .. code-block:: text
 
-   low[n]  = P[n] * 1024 > DET0[15:0]  * W[b]     (eq. 6, low threshold)
-   ver[n]  = P[n] * 1024 > DET0[31:16] * W[b]     (verify threshold)
+   low[n]  = P'[n] * 1024 > DET0[15:0]  * W[b]    (eq. 6, low threshold)
+   ver[n]  = P'[n] * 1024 > DET0[31:16] * W[b]    (verify threshold)
    ptm[n]  = P[n] * 1024 > DET1[31:16] * S[b]     (peak-to-mean floor)
    peak[n] = ver[n] and ptm[n]
 
@@ -41,18 +46,25 @@ comparison is exact integer arithmetic:
 ``P * 1024 > floor * S`` is ``P / mean(P) > floor / 16``. A constant tone has a
 peak-to-mean ratio near 1, so it never gives ``peak``.
 
+The correlation of noise has a power of ``N_L`` times the input power, so ``P`` of
+noise halves at ``N_L = 32``. Doubling it there gives noise the same metric at both
+lengths, and the default thresholds keep their false-start rate. The windows ``W`` and
+``S`` stay at 64 samples, which is two whole periods at ``N_L = 32`` and gives the same
+mean.
+
 Recurrence counters
 -------------------
 
-A counter ``C[phi]`` (6 bits, saturating at 63) is kept for each of the 64 phases
-``phi = n mod 64``. With ``hit[n] = peak[n-1] or peak[n] or peak[n+1]``, the counter of
-``n mod 64`` is updated once per period when sample ``n`` is processed:
+A counter ``C[phi]`` (6 bits, saturating at 63) is kept for each phase
+``phi = n mod N_L``. There are 64 counters, and at ``N_L = 32`` only the lower 32 are
+used. With ``hit[n] = peak[n-1] or peak[n] or peak[n+1]``, the counter of
+``n mod N_L`` is updated once per period when sample ``n`` is processed:
 
 .. code-block:: text
 
-   C[n mod 64] = hit[n] ? min(C + 1, 63) : 0
+   C[n mod N_L] = hit[n] ? min(C + 1, 63) : 0
 
-``C[n mod 64]`` is then the number of consecutive periods, ending at ``n``, in which a
+``C[n mod N_L]`` is then the number of consecutive periods, ending at ``n``, in which a
 peak was found within one sample of ``n``. The counters run without a break, whatever
 the detector state, so a preamble that starts while another candidate is being checked
 is counted from its first period.
@@ -70,15 +82,15 @@ state      behaviour
 =========  ================================================================
 SEARCH     waits for the first sample with ``low`` (``n_c``, eq. 6)
 SCAN       keeps the largest ``P`` among samples with ``low`` from the crossing
-           beat to the end of the eighth beat after it (65 to 72 samples,
-           eq. 7), giving ``n_f``
+           beat to the end of the ``N_L / 8``-th beat after it (``N_L + 1``
+           to ``N_L + 8`` samples, eq. 7), giving ``n_f``
 CAND       candidate main tone ``n_m``, checked once per period
-LOCK       verified, reports the peak at ``n_m + 64 l`` every period
+LOCK       verified, reports the peak at ``n_m + N_L l`` every period
 =========  ================================================================
 
 At the end of the scan the main tone is ``n_m = n_f - 1`` if ``M[n_f - 1] > M[n_f]``
 and ``n_m = n_f`` otherwise (eq. 8). The candidate is held as its phase
-``n_m mod 64``.
+``n_m mod N_L``.
 
 In CAND, every update of the candidate's counter is a check:
 
@@ -90,19 +102,19 @@ In CAND, every update of the candidate's counter is a check:
   2 with a larger neighbour means that a noise peak one period before the L-STF was
   followed by the first L-STF peak one sample away. Either way the candidate was set on
   noise next to the L-STF, and it can lie one sample from the peak or, at a CFO near the
-  64-chip ambiguity limit, on a sidelobe four samples before it that recurs above the
+  coarse ambiguity limit, on a sidelobe four samples before it that recurs above the
   verify threshold. A re-arm after a failed check counts as a new candidate;
 - otherwise, if the counter is at least ``K_V + 1`` (``K_V`` = DET1[3:0]), the candidate is
   verified, which means the main tone and ``K_V`` recurrences, and the state is LOCK;
 - if the counter is 0, the candidate fails and the detector re-arms on the best peak of
-  the current period, which is the largest ``P`` with ``low`` in the eight beats ending
-  with the failing check's beat. ``ev_false_start`` is pulsed if the candidate had
+  the current period, which is the largest ``P`` with ``low`` in the ``N_L / 8`` beats
+  ending with the failing check's beat. ``ev_false_start`` is pulsed if the candidate had
   recurred at least once (a check saw a counter of 2 or more). The eq. 8
   choice is applied to it and it becomes the new candidate, whose counter already
-  holds every period it has recurred. If no sample of those eight beats had ``low``,
+  holds every period it has recurred. If no sample of those beats had ``low``,
   the state is SEARCH.
 
-Because the re-armed candidate lies in the eight beats ending with the check, its next
+Because the re-armed candidate lies in the period ending with the check, its next
 update comes in a later beat and no check is lost. A candidate is moved only by a
 failed check or at a first check with a count of at most 2, so a one-sample step of
 the peak later in the L-STF leaves its phase as it was. The scan spans more than a
@@ -165,43 +177,46 @@ newest beat, 4 cycles after the correlator presented it.
 Ports
 -----
 
-=================  =====  ==================================================
-port               width  meaning
-=================  =====  ==================================================
-``cfg_low_th``     16     DET0[15:0]
-``cfg_ver_th``     16     DET0[31:16]
-``cfg_ptm_floor``  16     DET1[31:16]
-``cfg_kv``         4      DET1[3:0]
-``cfg_kp``         6      DET1[9:4]
-``flush``          1      restart after a search correlator load
-``c_*``            -      search correlator output (valid, tag, xc, data)
-``hold``           1      stay in LOCK
-``drop``           1      back to SEARCH
-``take``           1      lock on the pending preemption candidate
-``busy``           1      state is not SEARCH
-``pwr``            30     ``W[b]`` of the newest beat
-``ver_valid``      1      verification (with a report)
-``pk_valid``       1      report of the locked phase
-``pk_idx``         32     sample index of the report
-``pk_xc``          36     ``{Q, I}`` of ``XA``, 18 bits each
-``pk_xc_prev``     36     ``XA`` at ``pk_idx - 1``, same format
-``pk_xc_next``     36     ``XA`` at ``pk_idx + 1``, same format
-``pk_hit``         1      the counter of the report is not 0
-``pre_valid``      1      a counter of at least ``K_P`` was updated
-``pre_idx``        32     preemption candidate
-``ev_false_start`` 1      a candidate that had recurred failed
-=================  =====  ==================================================
+==================  =====  ==================================================
+port                width  meaning
+==================  =====  ==================================================
+``cfg_low_th``      16     DET0[15:0]
+``cfg_ver_th``      16     DET0[31:16]
+``cfg_ptm_floor``   16     DET1[31:16]
+``cfg_kv``          4      DET1[3:0]
+``cfg_kp``          6      DET1[9:4]
+``short_lstf``      1      ``N_L = 32``, from the search correlator load
+``flush``           1      restart after a search correlator load
+``c_*``             -      search correlator output (valid, tag, xc, data)
+``hold``            1      stay in LOCK
+``drop``            1      back to SEARCH
+``take``            1      lock on the pending preemption candidate
+``busy``            1      state is not SEARCH
+``pwr``             30     ``W[b]`` of the newest beat
+``ver_valid``       1      verification (with a report)
+``pk_valid``        1      report of the locked phase
+``pk_idx``          32     sample index of the report
+``pk_xc``           36     ``{Q, I}`` of ``XA``, 18 bits each
+``pk_xc_prev``      36     ``XA`` at ``pk_idx - 1``, same format
+``pk_xc_next``      36     ``XA`` at ``pk_idx + 1``, same format
+``pk_hit``          1      the counter of the report is not 0
+``pre_valid``       1      a counter of at least ``K_P`` was updated
+``pre_idx``         32     preemption candidate
+``ev_false_start``  1      a candidate that had recurred failed
+==================  =====  ==================================================
 
 Thresholds
 ----------
 
 The defaults are a low threshold of 256 and a verify threshold of 512 (P-NGC), a
 peak-to-mean floor of 4 (DET1 = ``0x0040_0104``), ``K_V = 4`` and ``K_P = 16``. On
-noise only ``P`` over its mean power is about twice the correlator gain of 64, so the low threshold crosses
-often and the verify threshold rarely. A clean L-STF gives about 4096, and -5 dB about
-1000. At -5 dB the peak-to-mean ratio of a period is about 8, so a floor of 8 misses
-frames and the default is 4. The constant-tone bound is ``2 N_L`` (the Golay pair is
-flat in sum), which is below the verify threshold.
+noise only ``P'`` over its mean power is about 128 at both lengths, so the low
+threshold crosses often and the verify threshold rarely. A clean L-STF gives about
+4096 at ``N_L = 64`` and 2048 at ``N_L = 32``. An L-STF at -5 dB gives about 1000 at
+``N_L = 64``, and one at 0 dB about the same at ``N_L = 32``. At -5 dB the
+peak-to-mean ratio of a period is about 8, so a floor of 8 misses frames and the
+default is 4. A constant tone gives at most 128 at both lengths (``2 N_L`` before the
+doubling, because the Golay pair is flat in sum), which is below the verify threshold.
 
 Verification
 ------------
@@ -210,9 +225,10 @@ The unit test (``dv/unit/detector``) runs the search correlator and the detector
 vectors from ``gen.py``. It checks that noise and a constant tone give no verification
 and no preemption report, that a candidate made by a noise spike is released and a
 preamble starting 40 samples after the spike verifies at its first peak plus
-``64 K_V``, that a one-sample step in the L-STF still verifies at the same index, and
+``N_L K_V``, that a one-sample step in the L-STF still verifies at the same index, and
 that an L-STF at -5 dB verifies on a recurrence of its first peak within one sample.
-Two more L-STF cases put the locked peak on lane 0 and on lane 7 of a beat. On every
-report the testbench compares ``pk_xc``, ``pk_xc_prev`` and ``pk_xc_next`` with the
-saturated ``XA`` that ``gen.py`` computes from the same input samples, and a case that
-verifies must give at least 20 reports.
+Two more L-STF cases put the locked peak on lane 0 and on lane 7 of a beat. At
+``N_L = 32`` the test repeats the noise, spike, one-sample step and weak L-STF cases,
+the last at 0 dB. On every report the testbench compares ``pk_xc``, ``pk_xc_prev`` and
+``pk_xc_next`` with the saturated ``XA`` that ``gen.py`` computes from the same input
+samples, and a case that verifies must give at least 20 reports.

@@ -47,8 +47,8 @@ phase every 64 chips, well enough for a detector to verify it. After a missed st
 the end of a frame we therefore open a quiet window, in which a verification is
 dropped (its chain gets ``drop`` and re-arms) and counts as nothing:
 
-- after a missed start at index ``v``, up to ``v + 64 R_L + R_S N_S + 128``,
-- after a frame that ends in LSTF, up to ``s + 64 R_L + R_S N_S + 128``,
+- after a missed start at index ``v``, up to ``v + N_L R_L + R_S N_S + 128``,
+- after a frame that ends in LSTF, up to ``s + N_L R_L + R_S N_S + 128``,
 - after a frame that ends in STF, CEF or DATA, up to ``T + 64``.
 
 The window closes when the conditioned stream passes its end plus 256 samples, which
@@ -67,7 +67,8 @@ next reference report, so without the wait an echo's L-STF peaks (up to 96 chips
 behind the main path) would preempt a frame whose boundary is on its way.
 
 The estimator reports a boundary for every period whose test is negative. We keep the
-reference chain's ``pk_hit`` of the last four periods and take a boundary only if its
+reference chain's ``pk_hit`` of the last four periods, numbered as in the estimator
+(``short_lstf`` gives the same ``N_L``), and take a boundary only if its
 period had the reference peak, because a period without the peak (the lock lost, or
 the STF behind an L-STF with no inverted period) gives a test of random sign. When an
 accepted boundary arrives (``bnd_valid``, index ``p_b``) the sequencer, in the next

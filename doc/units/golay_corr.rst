@@ -5,8 +5,9 @@ Golay correlator
 pair at once. It is the efficient Golay correlator of the first reference document: a
 chain of delay-adder stages that mirrors the generator recursion, so a length ``N``
 pair costs ``2 log2(N)`` adds per sample instead of ``2N``. Each chain has three
-instances: the search correlator (``MAX_LOG2 = 6``) and estimation slots A and B
-(``MAX_LOG2 = 8``). All eight lanes of a beat are processed every cycle.
+instances: the search correlator (``MAX_LOG2 = 6``, loaded with ``N_L`` of 32 or 64)
+and estimation slots A and B (``MAX_LOG2 = 8``, loaded with ``N_S`` or ``N_C`` of 128
+or 256). All eight lanes of a beat are processed every cycle.
 
 Matched filter recursion
 ------------------------
@@ -61,17 +62,17 @@ port            width   description
 Numbers for verification
 ------------------------
 
-=================================  =================================================
-item                               value
-=================================  =================================================
-latency, ``s_valid`` to ``m_valid``  9 cycles for every ``MAX_LOG2``
-throughput                         one beat per cycle, no stall
-output format                      20-bit two's complement, exact (no rounding,
-                                   no saturation)
-valid output after a load          from the ``2^K``-th valid sample after the load
-                                   on, that is once ``n - n_0 >= 2^K - 1`` where
-                                   ``n_0`` is the first sample after the load
-=================================  =================================================
+=====================================  =================================================
+item                                   value
+=====================================  =================================================
+latency, ``s_valid`` to ``m_valid``    9 cycles for every ``MAX_LOG2``
+throughput                             one beat per cycle, no stall
+output format                          20-bit two's complement, exact (no rounding,
+                                       no saturation)
+valid output after a load              from the ``2^K``-th valid sample after the load
+                                       on, that is once ``n - n_0 >= 2^K - 1`` where
+                                       ``n_0`` is the first sample after the load
+=====================================  =================================================
 
 With 12-bit input the exact result always fits in 20 bits. A Golay sequence has chips
 of both signs, and the most negative input is -2048, so ``|XA| <= 2048 N - 1``.
