@@ -50,8 +50,14 @@ def test_pairs():
 
 # CEF INVARIANT ON NOISELESS INPUT
 
-def noiseless_cef(num_streams, taps):
-    cfg = agc_config.Config()
+# WORDS FOR THE OTHER LENGTHS
+LONG_WORDS = {"FRAME0": 0x1885, "GOLAY_L": 0x12002303, "GOLAY_S1": 0x34EE9CA0,
+              "GOLAY_S2": 0x49F160CD, "GOLAY_S3": 0x26F59832, "GOLAY_S4": 0x13EA0A5E,
+              "GOLAY_CEF": 0x32F32A19, "GOLAY_MATE": 0x33F32A19}
+
+
+def noiseless_cef(num_streams, taps, words=None):
+    cfg = agc_config.Config(words)
     rng = np.random.default_rng(7)
     chips, _, layout = agc_tx.build_frame(cfg, num_streams, rng)
     golay = cfg.golay_set()
@@ -88,11 +94,29 @@ def noiseless_cef(num_streams, taps):
 def test_cef():
     single = [(0, 1)]
     spread = [(-16, 2), (0, 5), (9, -3), (40, 1)]
+    late = [(-20, 1), (0, 4), (150, 2)]
     for build, streams in (("small", 2), ("large", 4)):
         for label, taps in (("single path", single), ("precursor and echoes", spread)):
             failures = noiseless_cef(streams, taps)
             check("CEF N delta and zero mate terms, %s build, %s" % (build, label),
                   not failures, "; ".join(failures[:3]))
+        failures = noiseless_cef(streams, late, LONG_WORDS)
+        check("CEF N delta and zero mate terms, %s build, N_C = 256, echo at lag 150" % build,
+              not failures, "; ".join(failures[:3]))
+
+
+# FRAME FIELD RANGES
+
+def test_ranges():
+    cases = (("FRAME0", 0x00003000, 0x00002775), ("FRAME0", 0xFFFFFFFF, 0xFFFFE886),
+             ("FRAME0", 0x00001885, 0x00001885), ("FRAME1", 0x12340D07, 0x12340E08),
+             ("FRAME2", 0x00000000, 0x00010001), ("FRAME2", 0xFFFFFFFF, 0xE0C0F000),
+             ("FRAME2", 0x21411001, 0x20401000), ("DET0", 0x00000000, 0x00000000))
+    wrong = ["%s %08x gave %08x" % (name, written, agc_config.active_word(name, written))
+             for name, written, active in cases if agc_config.active_word(name, written) != active]
+    check("frame fields clamped to their ranges", not wrong, "; ".join(wrong))
+    cfg = agc_config.Config({"FRAME0": 0x3009})
+    check("clamped lengths used by the model", (cfg.n_l, cfg.n_s, cfg.n_c, cfg.modulation) == (64, 128, 128, 2))
 
 
 # COUNTED RANK
@@ -142,13 +166,35 @@ def test_clean(build):
               "%d errors in %d bits %s" % (errors, total, "; ".join(notes)))
 
 
+def test_lengths(build):
+    frames = (("N_L = 32 at 20.3 MHz", dict(LONG_WORDS, FRAME0=0x1775), 20.3),
+              ("N_S = N_C = 256", dict(LONG_WORDS, FRAME0=0x1886, GOLAY_L=0x12015303), -6.1),
+              ("N_L = 32, N_S = 256, N_C = 128", dict(LONG_WORDS, FRAME0=0x1785), 4.4))
+    for label, words, cfo_mhz in frames:
+        config = {name: "0x%08X" % value for name, value in words.items()}
+        config["SCO_K"] = 0
+        config["CFO_LIMIT"] = "0x3A2E9"
+        case = {"name": "selftest", "seed": 600, "builds": [build], "config": config,
+                "frames": [{"n_b": 4, "cfo_mhz": cfo_mhz, "delay": 3}]}
+        stimulus = gen_case.Stimulus(case, build)
+        stimulus.build_stream()
+        records = stimulus.expect()
+        notes, errors, total = stimulus.run_model(records)
+        check("clean frame decodes, %s build, %s" % (build, label),
+              errors == 0 and total > 0 and not notes,
+              "%d errors in %d bits %s" % (errors, total, "; ".join(notes)))
+
+
 def main():
     test_pairs()
     test_cef()
+    test_ranges()
     test_counted_rank()
     test_slips()
     test_clean("small")
     test_clean("large")
+    test_lengths("small")
+    test_lengths("large")
     passed = sum(RESULTS)
     failed = len(RESULTS) - passed
     print("%d passed, %d failed" % (passed, failed))
