@@ -60,12 +60,20 @@ def cfo_record(cfo_hz):
     return int(round(cfo_hz / agc_config.CHIP_RATE / agc_config.CFO_UNIT))
 
 
+# WORDS FOR THE OTHER LENGTHS
+LSTF32_WORDS = {"FRAME0": 0x00001775, "GOLAY_L": 0x12002303}
+LONG_WORDS = {"FRAME0": 0x00001886, "GOLAY_S1": 0x34EE9CA0, "GOLAY_S2": 0x49F160CD,
+              "GOLAY_S3": 0x26F59832, "GOLAY_S4": 0x13EA0A5E,
+              "GOLAY_CEF": 0x32F32A19, "GOLAY_MATE": 0x33F32A19}
+
+
 class Case:
-    def __init__(self, name, rng, cfg):
+    def __init__(self, name, rng, cfg, words=None):
         self.name = name
         self.rng = rng
-        self.cfg = cfg
-        self.layout = agc_tx.FrameLayout(cfg, NUM_STREAMS)
+        self.words = dict(words or {})
+        self.cfg = agc_config.Config(self.words) if words else cfg
+        self.layout = agc_tx.FrameLayout(self.cfg, NUM_STREAMS)
         self.parts = []
         self.frames = []
         self.missed = 0
@@ -281,6 +289,37 @@ def build_cases(rng):
     case.gap_before(stop_at, 0x2)
     cases.append(case)
 
+    # L-STF of 32 chips at a CFO beyond the 64-chip limit
+    case = Case("clean_lstf32", rng, cfg, LSTF32_WORDS)
+    case.send(case.frame_chips(), first, 19.0e6)
+    case.expect(ERR_NONE, ENDS_WITH_DESCRIPTOR, first, CHECK_ALL, 19.0e6)
+    case.render()
+    cases.append(case)
+
+    # L-STF of 32 chips without the inverted period
+    case = Case("no_boundary_lstf32", rng, cfg, LSTF32_WORDS)
+    case.send(case.frame_chips(invert_last=False), first, cfo_hz)
+    case.expect(ERR_NO_BOUNDARY, ENDS_WITH_DESCRIPTOR, first,
+                CHECK_BOUNDARY | CHECK_CEF | CHECK_DATA | CHECK_STF | CHECK_DET, stf=0,
+                before_boundary=True)
+    case.render()
+    cases.append(case)
+
+    # STF and CEF of 256 chips
+    case = Case("clean_256", rng, cfg, LONG_WORDS)
+    case.send(case.frame_chips(), first, -cfo_hz)
+    case.expect(ERR_NONE, ENDS_WITH_DESCRIPTOR, first, CHECK_ALL, -cfo_hz)
+    case.render()
+    cases.append(case)
+
+    # stream 2 missing in an STF of 256 chips
+    case = Case("stream_count_256", rng, cfg, LONG_WORDS)
+    case.send(case.frame_chips(missing_stf=(1,)), first, cfo_hz)
+    case.expect(ERR_STREAM_COUNT, ENDS_WITH_DESCRIPTOR, first,
+                CHECK_BOUNDARY | CHECK_CEF | CHECK_DATA | CHECK_STF | CHECK_DET | CHECK_ALIGN, stf=1)
+    case.render()
+    cases.append(case)
+
     # ce_fail and RUN low in the same CEF cycle: the frame ends without a message
     case = Case("ce_fail_stopped", rng, cfg)
     case.send(case.frame_chips(), first, cfo_hz)
@@ -305,8 +344,10 @@ def main():
             lines = case.lines()
             with open(os.path.join(out, "case%d.hex" % index), "w") as handle:
                 handle.writelines(lines)
-            expect.write("%d %d %d %d\n" % (len(lines), len(case.frames), case.missed,
-                                            case.preempts))
+            expect.write("%d %d %d %d %d\n" % (len(lines), len(case.frames), case.missed,
+                                               case.preempts, len(case.words)))
+            for name, value in case.words.items():
+                expect.write("%d %08x\n" % (agc_config.WORD_INDEX[name], value))
             for frame in case.frames:
                 expect.write(" ".join(str(value) for value in frame) + "\n")
             print("case %d: %s, %d cycles, %d frames" % (index, case.name, len(lines),

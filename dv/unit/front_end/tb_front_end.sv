@@ -33,30 +33,31 @@ module tb_front_end;
   always #5 clk = ~clk;
 
   // CONFIGURATION FROM THE DEFAULT WORDS
+  logic [`AGC_CFG_W-1:0] cfg_default;
   logic [`AGC_CFG_W-1:0] cfg_active;
 
   always_comb begin
-    cfg_active = '0;
-    `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 31, 0) = `AGC_DEF_FRAME0;
-    `AGC_CFG(cfg_active, `AGC_CW_FRAME1, 31, 0) = `AGC_DEF_FRAME1;
-    `AGC_CFG(cfg_active, `AGC_CW_FRAME2, 31, 0) = `AGC_DEF_FRAME2;
-    `AGC_CFG(cfg_active, `AGC_CW_DET0, 31, 0) = `AGC_DEF_DET0;
-    `AGC_CFG(cfg_active, `AGC_CW_DET1, 31, 0) = `AGC_DEF_DET1;
-    `AGC_CFG(cfg_active, `AGC_CW_SYNC0, 31, 0) = `AGC_DEF_SYNC0;
-    `AGC_CFG(cfg_active, `AGC_CW_CFO_LIMIT, 31, 0) = `AGC_DEF_CFO_LIMIT;
-    `AGC_CFG(cfg_active, `AGC_CW_SCO_K, 31, 0) = `AGC_DEF_SCO_K;
-    `AGC_CFG(cfg_active, `AGC_CW_CE0, 31, 0) = `AGC_DEF_CE0;
-    `AGC_CFG(cfg_active, `AGC_CW_IN0, 31, 0) = `AGC_DEF_IN0;
-    `AGC_CFG(cfg_active, `AGC_CW_IN1, 31, 0) = `AGC_DEF_IN1;
-    `AGC_CFG(cfg_active, `AGC_CW_EQ0, 31, 0) = `AGC_DEF_EQ0;
-    `AGC_CFG(cfg_active, `AGC_CW_GOLAY_L, 31, 0) = `AGC_DEF_GOLAY_L;
-    `AGC_CFG(cfg_active, `AGC_CW_GOLAY_S1, 31, 0) = `AGC_DEF_GOLAY_S1;
-    `AGC_CFG(cfg_active, `AGC_CW_GOLAY_S2, 31, 0) = `AGC_DEF_GOLAY_S2;
-    `AGC_CFG(cfg_active, `AGC_CW_GOLAY_S3, 31, 0) = `AGC_DEF_GOLAY_S3;
-    `AGC_CFG(cfg_active, `AGC_CW_GOLAY_S4, 31, 0) = `AGC_DEF_GOLAY_S4;
-    `AGC_CFG(cfg_active, `AGC_CW_GOLAY_CEF, 31, 0) = `AGC_DEF_GOLAY_CEF;
-    `AGC_CFG(cfg_active, `AGC_CW_GOLAY_MATE, 31, 0) = `AGC_DEF_GOLAY_MATE;
-    `AGC_CFG(cfg_active, `AGC_CW_GOLAY_GI, 31, 0) = `AGC_DEF_GOLAY_GI;
+    cfg_default = '0;
+    `AGC_CFG(cfg_default, `AGC_CW_FRAME0, 31, 0) = `AGC_DEF_FRAME0;
+    `AGC_CFG(cfg_default, `AGC_CW_FRAME1, 31, 0) = `AGC_DEF_FRAME1;
+    `AGC_CFG(cfg_default, `AGC_CW_FRAME2, 31, 0) = `AGC_DEF_FRAME2;
+    `AGC_CFG(cfg_default, `AGC_CW_DET0, 31, 0) = `AGC_DEF_DET0;
+    `AGC_CFG(cfg_default, `AGC_CW_DET1, 31, 0) = `AGC_DEF_DET1;
+    `AGC_CFG(cfg_default, `AGC_CW_SYNC0, 31, 0) = `AGC_DEF_SYNC0;
+    `AGC_CFG(cfg_default, `AGC_CW_CFO_LIMIT, 31, 0) = `AGC_DEF_CFO_LIMIT;
+    `AGC_CFG(cfg_default, `AGC_CW_SCO_K, 31, 0) = `AGC_DEF_SCO_K;
+    `AGC_CFG(cfg_default, `AGC_CW_CE0, 31, 0) = `AGC_DEF_CE0;
+    `AGC_CFG(cfg_default, `AGC_CW_IN0, 31, 0) = `AGC_DEF_IN0;
+    `AGC_CFG(cfg_default, `AGC_CW_IN1, 31, 0) = `AGC_DEF_IN1;
+    `AGC_CFG(cfg_default, `AGC_CW_EQ0, 31, 0) = `AGC_DEF_EQ0;
+    `AGC_CFG(cfg_default, `AGC_CW_GOLAY_L, 31, 0) = `AGC_DEF_GOLAY_L;
+    `AGC_CFG(cfg_default, `AGC_CW_GOLAY_S1, 31, 0) = `AGC_DEF_GOLAY_S1;
+    `AGC_CFG(cfg_default, `AGC_CW_GOLAY_S2, 31, 0) = `AGC_DEF_GOLAY_S2;
+    `AGC_CFG(cfg_default, `AGC_CW_GOLAY_S3, 31, 0) = `AGC_DEF_GOLAY_S3;
+    `AGC_CFG(cfg_default, `AGC_CW_GOLAY_S4, 31, 0) = `AGC_DEF_GOLAY_S4;
+    `AGC_CFG(cfg_default, `AGC_CW_GOLAY_CEF, 31, 0) = `AGC_DEF_GOLAY_CEF;
+    `AGC_CFG(cfg_default, `AGC_CW_GOLAY_MATE, 31, 0) = `AGC_DEF_GOLAY_MATE;
+    `AGC_CFG(cfg_default, `AGC_CW_GOLAY_GI, 31, 0) = `AGC_DEF_GOLAY_GI;
   end
 
   // DUT
@@ -389,6 +390,9 @@ module tb_front_end;
     int lines;
     int missed_want;
     int preempts_want;
+    int words;
+    int word;
+    logic [31:0] value;
     int code;
     if (!$value$plusargs("vec_dir=%s", dir)) dir = "build/fe/vec";
     verbose           = $test$plusargs("verbose");
@@ -402,14 +406,25 @@ module tb_front_end;
     eq_gi_abort_frame = '0;
     monitor_on        = 1'b0;
     expected_count    = 0;
+    cfg_active        = cfg_default;
     file              = $fopen({dir, "/expect.txt"}, "r");
     if (file == 0) begin
       $error("cannot open %s/expect.txt", dir);
       $finish;
     end
+    // let the default words settle before the first case copies them
+    #1;
     code = $fscanf(file, "%d", cases);
     for (int index = 0; index < cases; index++) begin
-      code = $fscanf(file, "%d %d %d %d", lines, expected_count, missed_want, preempts_want);
+      code = $fscanf(file, "%d %d %d %d %d", lines, expected_count, missed_want, preempts_want,
+                     words);
+
+      // configuration words that differ from the defaults, in force from the case's reset on
+      cfg_active = cfg_default;
+      for (int k = 0; k < words; k++) begin
+        code = $fscanf(file, "%d %h", word, value);
+        cfg_active[32*word+:32] = value;
+      end
       for (int frame = 0; frame < expected_count; frame++) begin
         code = $fscanf(
             file,
