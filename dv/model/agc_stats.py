@@ -13,6 +13,7 @@ import agc_rx  # noqa: E402
 import gen_case  # noqa: E402
 
 TARGET_BER = 1.96e-4
+LSTF32_WORDS = {"FRAME0": "0x1775", "GOLAY_L": "0x12002303"}
 
 
 def frame_ber(modulation, snr_db, seed, build="small", n_b=64, cfo_mhz=3.0):
@@ -47,12 +48,14 @@ def target_snr(curve):
     return float(np.interp(np.log10(TARGET_BER), logs[order], snrs[order]))
 
 
-def detection_rate(snr_db, trials, build="small"):
+def detection_rate(snr_db, trials, build="small", words=None):
     num_chains, num_streams = gen_case.BUILD_SHAPE[build]
-    cfg = agc_config.Config()
+    words = words or {}
+    cfg = agc_config.Config({name: int(value, 0) for name, value in words.items()})
     hits = np.zeros(num_chains)
     for trial in range(trials):
-        case = {"name": "det", "seed": 3000 + trial, "builds": [build], "config": {"SCO_K": 0},
+        case = {"name": "det", "seed": 3000 + trial, "builds": [build],
+                "config": dict(words, SCO_K=0),
                 "frames": [{"modulation": "qpsk", "n_b": 1, "snr_db": snr_db,
                             "cfo_mhz": float(np.random.default_rng(trial).uniform(-9, 9))}]}
         stimulus = gen_case.Stimulus(case, build)
@@ -70,9 +73,9 @@ def detection_rate(snr_db, trials, build="small"):
     return hits / trials
 
 
-def false_starts(samples_count, seed=5, build="small"):
+def false_starts(samples_count, seed=5, build="small", words=None):
     num_chains, _ = gen_case.BUILD_SHAPE[build]
-    cfg = agc_config.Config()
+    cfg = agc_config.Config({name: int(value, 0) for name, value in (words or {}).items()})
     rng = np.random.default_rng(seed)
     chunk = 1 << 20
     starts = released = 0
@@ -90,7 +93,7 @@ def false_starts(samples_count, seed=5, build="small"):
                 if n_m is None:
                     break
                 starts += 1
-                position = n_m + agc_rx.PERIOD * (cfg.r_l + cfg.r_x + 2)
+                position = n_m + cfg.n_l * (cfg.r_l + cfg.r_x + 2)
             released += detector.false_starts
         done += length
     return starts, released
@@ -103,7 +106,11 @@ def main():
     parser.add_argument("--frames", type=int, default=4)
     parser.add_argument("--trials", type=int, default=200)
     parser.add_argument("--samples", type=float, default=1e7)
+    parser.add_argument("--snr", type=float, default=-5.0)
+    parser.add_argument("--lstf32", action="store_true", help="L-STF of 32 chips")
     args = parser.parse_args()
+    words = LSTF32_WORDS if args.lstf32 else None
+    label = args.build + (" N_L 32" if args.lstf32 else "")
     if args.what == "ber":
         for modulation, snrs in (("qam16", np.arange(16.0, 20.01, 0.5)),
                                  ("qam64", np.arange(22.0, 26.51, 0.5))):
@@ -111,12 +118,13 @@ def main():
             snr = target_snr(curve)
             print("%s %s: BER %.2e at %.2f dB" % (args.build, modulation, TARGET_BER, snr))
     elif args.what == "detect":
-        rate = detection_rate(-5.0, args.trials, args.build)
-        print("%s detection at -5 dB per chain: %s" % (args.build, " ".join("%.4f" % r for r in rate)))
+        rate = detection_rate(args.snr, args.trials, args.build, words)
+        print("%s detection at %g dB per chain: %s" % (label, args.snr,
+                                                       " ".join("%.4f" % r for r in rate)))
     else:
-        starts, released = false_starts(int(args.samples), build=args.build)
+        starts, released = false_starts(int(args.samples), build=args.build, words=words)
         print("%s false starts %d in %d noise samples per chain, %d candidates released" % (
-            args.build, starts, int(args.samples), released))
+            label, starts, int(args.samples), released))
     return 0
 
 

@@ -27,8 +27,12 @@ build.
 
 - Golay vectors (delay and weight words) loaded over AXI4-Lite; one delay-adder
   correlator structure for lengths 32 to 256, eight lanes per clock.
-- Power-normalized threshold detection with the 64-point window scan, main-tone
-  choice and a periodicity check; preemption by a new preamble after a longer check.
+- L-STF of 32 or 64 chips, STF and CEF of 128 or 256 chips, in any combination. The
+  32-chip L-STF doubles the coarse CFO range to +-27.5 MHz. Frame fields outside their
+  range are clamped when the configuration is applied.
+- Power-normalized threshold detection with the window scan over one L-STF period,
+  main-tone choice and a periodicity check; preemption by a new preamble after a
+  longer check.
 - Boundary detection by sign inversion, stream-combined coarse and fine CFO through a
   pipelined CORDIC, SCO reported from the CFO.
 - CEF channel estimation with prefix and postfix (exact zero-correlation window),
@@ -70,7 +74,7 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 
 | figure | small build | large build | target | make target |
 | --- | --- | --- | --- | --- |
-| first LLR after the last CEF sample (clean cases, worst) | 288 cycles | 580 cycles | 300 / 700 | `make test` |
+| first LLR after the last CEF sample (every top-level case, worst) | 296 cycles | 588 cycles | 300 / 700 | `make test` |
 | input beats lost, `tready` low outside reset (every top-level case) | 0 | 0 | 0 | `make test` |
 | 64-QAM, 64 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make test` |
 | 64-QAM, 4096 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make measure` |
@@ -96,7 +100,12 @@ Every failing test, missed target and feature not yet built:
   resampler and sample slips are not built, so `sco_qam16_9mhz` and `sco_qam64_9mhz`
   fail (listed in `dv/tests/known_issues.txt`) and long frames need a small SCO.
 - Quadratic-regression timing is not built; the record's fractional timing is zero.
-- `N_L = 32` and lengths of 256 for `N_S` and `N_C` are not supported by the front end.
+- At `N_L = 32` the search correlation has half the gain, so the detection target at
+  -5 dB holds for the default `N_L = 64` only. On the reference model (200 frames per
+  point, `python3 dv/model/agc_stats.py --what detect --lstf32 --snr S`, no make target)
+  a 32-chip L-STF is detected per chain in 40 to 50 % of frames at -5 dB, 99 % at
+  -2 dB and 100 % at 0 dB, against 99 % at -5 dB for 64 chips. The RTL detector is
+  checked at 0 dB by its unit test only.
 - Every unit meets 220 MHz at the slow corner in synthesis (`make synth-unit`), the
   4x4 weight cell with only 3 ps in the layout estimate. The whole top runs out of
   memory in synthesis on the build machine, so it is synthesized unit by unit. Layout
