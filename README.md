@@ -90,7 +90,9 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 
 The BER figures come from a few hundred bit errors each, so they show the order of the
 loss, not a tight bound. Detection at -5 dB (99 %) and the false-start rate per 10^7
-noise samples were measured on the reference model, not on the RTL.
+noise samples were measured on the reference model, not on the RTL. With a 32-chip
+L-STF the model found no false start in 10^7 noise samples per chain
+(`python3 dv/model/agc_stats.py --what false --lstf32`).
 
 ## Known issues
 
