@@ -125,23 +125,38 @@ module agc_regs_chk #(
       m_axis_status_tvalid |-> m_axis_status_tlast == (beat == REC_BEATS - 1));
 
   // CONFIGURATION AND INTERRUPT
+  logic [ 3:0] active_kl;
+  logic [ 3:0] active_ks;
+  logic [ 3:0] active_kc;
+  logic [ 1:0] active_mod;
+  logic [ 7:0] active_rl;
+  logic [ 7:0] active_rs;
+  logic [12:0] active_nb;
+  logic [ 6:0] active_lcir;
+  logic [ 5:0] active_wp;
+
+  assign active_kl   = `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 3, 0);
+  assign active_ks   = `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 7, 4);
+  assign active_kc   = `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 11, 8);
+  assign active_mod  = `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 13, 12);
+  assign active_rl   = `AGC_CFG(cfg_active, `AGC_CW_FRAME1, 7, 0);
+  assign active_rs   = `AGC_CFG(cfg_active, `AGC_CW_FRAME1, 15, 8);
+  assign active_nb   = `AGC_CFG(cfg_active, `AGC_CW_FRAME2, 12, 0);
+  assign active_lcir = `AGC_CFG(cfg_active, `AGC_CW_FRAME2, 22, 16);
+  assign active_wp   = `AGC_CFG(cfg_active, `AGC_CW_FRAME2, 29, 24);
+
   a_apply_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_apply |=> !cfg_apply);
   a_active_on_apply :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(cfg_active) |-> cfg_apply);
   a_frame_lengths :
   assert property (@(posedge clk) disable iff (!rst_n)
-      `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 3, 0) inside {4'd5, 4'd6} &&
-      `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 7, 4) inside {4'd7, 4'd8} &&
-      `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 11, 8) inside {4'd7, 4'd8} &&
-      `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 13, 12) != 2'd3);
+      active_kl inside {4'd5, 4'd6} && active_ks inside {4'd7, 4'd8} &&
+      active_kc inside {4'd7, 4'd8} && active_mod != 2'd3);
   a_frame_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      `AGC_CFG(cfg_active, `AGC_CW_FRAME1, 7, 0) >= 8'd8 &&
-      `AGC_CFG(cfg_active, `AGC_CW_FRAME1, 15, 8) >= 8'd14 &&
-      `AGC_CFG(cfg_active, `AGC_CW_FRAME2, 12, 0) inside {[13'd1 : 13'd4096]} &&
-      `AGC_CFG(cfg_active, `AGC_CW_FRAME2, 22, 16) inside {[7'd1 : 7'd64]} &&
-      `AGC_CFG(cfg_active, `AGC_CW_FRAME2, 29, 24) <= 6'd32);
+      active_rl >= 8'd8 && active_rs >= 8'd14 && active_nb inside {[13'd1 : 13'd4096]} &&
+      active_lcir inside {[7'd1 : 7'd64]} && active_wp <= 6'd32);
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
 

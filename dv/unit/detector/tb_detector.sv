@@ -17,10 +17,10 @@ module tb_detector;
   always #5 clk = ~clk;
 
   // VECTORS
-  logic [            91:0] case_mem       [      CASES];
+  logic [            91:0] case_mem         [      CASES];
   logic [             3:0] case_log2 = 4'd6;
-  logic [           191:0] beat_mem       [  MAX_BEATS];
-  logic [            35:0] xa_mem         [8*MAX_BEATS];
+  logic [           191:0] beat_mem         [  MAX_BEATS];
+  logic [            35:0] xa_mem           [8*MAX_BEATS];
 
   // SEARCH CORRELATOR AND DETECTOR
   logic                    load;
@@ -197,8 +197,9 @@ module tb_detector;
       errors++;
       $error("case %0d: %0d reports, at least %0d expected", index, reports, K_REPORTS);
     end
-    $display("case %0d (N_L = %0d): %0d verifications (first at %0d), %0d false starts, %0d preemption reports",
-             index, period, verified, first_idx, false_starts, pre_count);
+    $display("case %0d (N_L = %0d): %0d verifications (first at %0d), %0d false starts", index,
+             period, verified, first_idx, false_starts);
+    $display("case %0d: %0d preemption reports", index, pre_count);
     $display("case %0d: %0d reports with XA and neighbours checked", index, reports);
   endtask
 

@@ -416,8 +416,8 @@ module tb_front_end;
     #1;
     code = $fscanf(file, "%d", cases);
     for (int index = 0; index < cases; index++) begin
-      code = $fscanf(file, "%d %d %d %d %d", lines, expected_count, missed_want, preempts_want,
-                     words);
+      code =
+          $fscanf(file, "%d %d %d %d %d", lines, expected_count, missed_want, preempts_want, words);
 
       // configuration words that differ from the defaults, in force from the case's reset on
       cfg_active = cfg_default;
