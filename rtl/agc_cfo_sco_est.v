@@ -57,6 +57,7 @@ module agc_cfo_sco_est #(
   localparam S_W = ACS_W + PER_W;  // accumulated over periods
   localparam CIN_W = 20;  // CORDIC input
   localparam COMBINE_WAIT = 7;  // covers chain offsets of +-32 samples
+  localparam SHORT_WAIT = 5;  // +-16 samples at N_L = 32
   localparam CORDIC_LAT = 11;
   localparam STF_PEAKS = 8;
   localparam FPOW_W = 2 * XW + 3;
@@ -132,10 +133,14 @@ module agc_cfo_sco_est #(
     for (chain = 0; chain < NC; chain = chain + 1)
     if (chain[1:0] == ref_chain && pk_valid[chain] && member[chain]) ref_event = coarse_en;
   end
-  wire             combine_now = trig_pipe_reg[COMBINE_WAIT-1];
-  wire [PER_W-1:0] combine_per = trig_per_pipe_reg[(COMBINE_WAIT-1)*PER_W+:PER_W];
-  wire [IDX_W-1:0] combine_idx = trig_idx_pipe_reg[(COMBINE_WAIT-1)*IDX_W+:IDX_W];
-  wire             combine_par = combine_per[0];
+  // At N_L = 32 the coarse angle follows a period test by more cycles, so the combine is
+  // taken two cycles earlier to keep the boundary loads within their 32-cycle deadline.
+  wire combine_now = short_lstf ? trig_pipe_reg[SHORT_WAIT-1] : trig_pipe_reg[COMBINE_WAIT-1];
+  wire [PER_W-1:0] combine_per = short_lstf ? trig_per_pipe_reg[(SHORT_WAIT-1)*PER_W+:PER_W] :
+      trig_per_pipe_reg[(COMBINE_WAIT-1)*PER_W+:PER_W];
+  wire [IDX_W-1:0] combine_idx = short_lstf ? trig_idx_pipe_reg[(SHORT_WAIT-1)*IDX_W+:IDX_W] :
+      trig_idx_pipe_reg[(COMBINE_WAIT-1)*IDX_W+:IDX_W];
+  wire combine_par = combine_per[0];
 
   always @(posedge clk) begin
     if (!rst_n || clear) trig_pipe_reg <= {COMBINE_WAIT{1'b0}};

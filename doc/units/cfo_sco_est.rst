@@ -22,17 +22,17 @@ the reference chain and the member mask. For a report of a member chain with ind
 
 .. code-block:: text
 
-   h      = N_L / 2
-   r      = (n - s + h) mod 2^32
+   half   = N_L / 2
+   r      = (n - s + half) mod 2^32
    l      = r >> K_L                      period number
-   off    = (r mod N_L) - h               offset from the reference, -h .. h - 1
+   off    = (r mod N_L) - half            offset from the reference, -half .. half - 1
    x      = (XA_I >> 2) + j (XA_Q >> 2)   16-bit parts, arithmetic shift
    AC(c)  = conj(x_previous) x            exact, from the chain's second report on
 
 The chain's offset of its latest report is kept for the record and the STF. Seven
-cycles after the reference chain's report of period ``l``, the AC of every chain that
-has one for period ``l`` is summed into ``AC_l``. Chain reports are kept by period
-parity, which covers offsets of ``+-h`` samples.
+cycles after the reference chain's report of period ``l`` (five at ``N_L = 32``), the AC
+of every chain that has one for period ``l`` is summed into ``AC_l``. Chain reports are
+kept by period parity, which covers offsets of ``+-half`` samples.
 
 Boundary test
 -------------
@@ -50,8 +50,11 @@ Boundary test
 Coarse CFO
 ----------
 
-After each period the normalized ``Sn`` of the new sum goes through the CORDIC, so the
-angle of ``S_l`` is ready when period ``l`` is tested. At every boundary found while
+After each period the normalized ``Sn`` of the new sum goes through the CORDIC. At
+``N_L = 64`` the angle of ``S_l`` is ready when period ``l`` is tested. A 32-chip period
+lasts four beats, shorter than the CORDIC, so there the boundary waits for the angle,
+and the shorter combine wait above keeps the boundary loads within 32 cycles of the
+last L-STF chip. At every boundary found while
 ``coarse_en`` is high the estimator reports ``bnd_valid`` with ``p_b``, the reference
 chain's report index of that period, and
 
@@ -61,7 +64,7 @@ chain's report index of that period, and
    coarse_range = |coarse| > CFO_LIMIT[23:0]
 
 The angle is ``atan2`` in 2^-24 cycle modulo 2^24 (a full turn). ``bnd_valid`` comes
-at most 6 cycles after the test. The sequencer decides which boundary is the frame's,
+at most 6 cycles after the test at ``N_L = 64`` and 9 cycles after it at ``N_L = 32``. The sequencer decides which boundary is the frame's,
 so a rejected one (a period without the reference peak) does not stop the search, and
 the coarse outputs always hold the latest report.
 

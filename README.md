@@ -34,7 +34,9 @@ build.
   main-tone choice and a periodicity check; preemption by a new preamble after a
   longer check.
 - Boundary detection by sign inversion, stream-combined coarse and fine CFO through a
-  pipelined CORDIC, SCO reported from the CFO.
+  pipelined CORDIC, SCO from the CFO.
+- Two-stage quadratic-regression timing per chain, applied with the SCO by a cubic
+  B-spline Farrow resampler with an elastic buffer and sample slips.
 - CEF channel estimation with prefix and postfix (exact zero-correlation window),
   power-ratio precursor search and joint ISI-free timing.
 - 512-point eight-lane FFT engines, 2x2 MMSE weights per subcarrier, GI-based phase
@@ -98,10 +100,20 @@ L-STF the model found no false start in 10^7 noise samples per chain
 
 Every failing test, missed target and feature not yet built:
 
-- The sampling-clock offset is estimated and reported but not corrected: the Farrow
-  resampler and sample slips are not built, so `sco_qam16_9mhz` and `sco_qam64_9mhz`
-  fail (listed in `dv/tests/known_issues.txt`) and long frames need a small SCO.
-- Quadratic-regression timing is not built; the record's fractional timing is zero.
+- The cubic B-spline resampler cannot keep 16-QAM and 64-QAM frames error free once
+  the SCO has moved its phase by more than about a tenth of a sample after the CEF.
+  At one sample per chip its response near half the chip rate depends on the phase,
+  and the channel is estimated at the CEF phase only. `sco_qam16_9mhz` (2.7 % bit
+  errors), `sco_plus60_qam64` and `sco_minus60_qam64` fail, and `sco_qam64_9mhz` passes
+  only against the model's own 12 % BER (`make test`, `dv/tests/known_issues.txt`). A fixed
+  fractional offset hurts the same way, because the interpolator's tails fall outside
+  the 64-tap CIR. Most 16-QAM and 64-QAM cases therefore keep `SCO_K = 0` and no
+  fractional delay, with the reason in their `note`. A much longer interpolator or a
+  per-block delay correction after the forward FFT would be needed, and neither has been
+  tried in the RTL.
+- The stage-1 fractional timing misses the 32-cycle load deadline that the other
+  boundary loads meet, because the regression answers 17 cycles after its close, which
+  follows the boundary. The STF's settling periods absorb it.
 - At `N_L = 32` the search correlation has half the gain, so the detection target at
   -5 dB holds for the default `N_L = 64` only. On the reference model (200 frames per
   point, `python3 dv/model/agc_stats.py --what detect --lstf32 --snr S`, no make target)
