@@ -19,6 +19,7 @@ module agc_detector (
     input  wire                    drop,
     input  wire                    take,
     output wire                    busy,
+    output wire                    locked,
     output wire [            29:0] pwr,
     output wire                    ver_valid,
     output wire                    pk_valid,
@@ -720,6 +721,7 @@ module agc_detector (
   end
 
   assign busy           = (state_reg != ST_SEARCH);
+  assign locked         = (state_reg == ST_LOCK);
   assign pwr            = pwr3_reg;
   assign ver_valid      = ver_valid_reg;
   assign pk_valid       = pk_valid_reg;

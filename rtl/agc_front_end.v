@@ -75,11 +75,20 @@ module agc_front_end #(
   reg search_loaded_reg;
   reg search_load_reg;
   wire [NC-1:0] det_busy;
+  wire [NC-1:0] det_locked;
   wire [NC-1:0] det_hold;
+  wire [NC-1:0] det_ver;
   wire          search_stale = !search_loaded_reg || (search_word_reg != golay_l) ||
       (search_log2_reg != kl_active);
 
   // A new S_L waits until no candidate is pending, because a reload empties the correlator.
+  // Between frames it waits only for verified locks, since noise can keep a candidate
+  // pending for as long as it lasts, and a candidate of the old vector is of no use. A
+  // verification in the cycle of the reload is not passed on, because the reload flushes
+  // its detector.
+  wire search_idle = !(|det_busy) && !(|det_hold);
+  wire search_free = !frame_active && !(|det_locked) && !(|det_ver);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       search_word_reg   <= 32'd0;
@@ -88,7 +97,7 @@ module agc_front_end #(
       search_load_reg   <= 1'b0;
     end else begin
       search_load_reg <= 1'b0;
-      if (search_stale && !search_load_reg && !(|det_busy) && !(|det_hold)) begin
+      if (search_stale && !search_load_reg && (search_idle || search_free)) begin
         search_word_reg   <= golay_l;
         search_log2_reg   <= kl_active;
         search_loaded_reg <= 1'b1;
@@ -128,7 +137,6 @@ module agc_front_end #(
   wire [  NC*IDX_W-1:0] cond_tag;
   wire [ NC*BEAT_W-1:0] cond_data;
   wire [        NC-1:0] in_abort;
-  wire [        NC-1:0] det_ver;
   wire [        NC-1:0] det_pk_valid;
   wire [  NC*IDX_W-1:0] det_pk_idx;
   wire [     NC*36-1:0] det_pk_xc;
@@ -230,6 +238,7 @@ module agc_front_end #(
           .drop          (det_drop[gc]),
           .take          (det_take[gc]),
           .busy          (det_busy[gc]),
+          .locked        (det_locked[gc]),
           .pwr           (det_pwr[30*gc+:30]),
           .ver_valid     (det_ver[gc]),
           .pk_valid      (det_pk_valid[gc]),
@@ -428,7 +437,7 @@ module agc_front_end #(
       .est_del           (derot_del[0]),
       .est_overflow      (|derot_overflow),
       .short_lstf        (short_lstf),
-      .det_ver           (det_ver),
+      .det_ver           (det_ver & {NC{!search_load_reg}}),
       .det_pk_valid      (det_pk_valid),
       .det_pk_idx        (det_pk_idx),
       .det_pk_hit        (det_pk_hit),

@@ -14,7 +14,8 @@ module agc_front_end_chk #(
     input logic                  all_valid,
     input logic                  ev_dropped_cycle,
     input logic                  search_load,
-    input logic [NUM_CHAINS-1:0] det_busy
+    input logic [NUM_CHAINS-1:0] det_busy,
+    input logic [NUM_CHAINS-1:0] det_locked
 );
 
   localparam int DEADLINE_CYCLES = 32;
@@ -38,8 +39,16 @@ module agc_front_end_chk #(
       rst_n
   ) && !all_valid && !frame_active |=> ev_dropped_cycle);
 
-  // the search vector is never reloaded under a pending candidate
-  assert property (@(posedge clk) disable iff (!rst_n) search_load |-> $past(det_busy) == '0);
+  // the search vector is reloaded under a pending candidate only between frames, and
+  // never under a verified lock
+  assert property (@(posedge clk) disable iff (!rst_n) search_load |-> $past(
+      det_busy
+  ) == '0 || (!$past(
+      frame_active
+  ) && $past(
+      det_locked
+  ) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) search_load |=> !frame_active);
 
 endmodule
 
@@ -57,5 +66,6 @@ bind agc_front_end agc_front_end_chk #(
     .all_valid       (all_valid),
     .ev_dropped_cycle(ev_dropped_cycle),
     .search_load     (search_load_reg),
-    .det_busy        (det_busy)
+    .det_busy        (det_busy),
+    .det_locked      (det_locked)
 );

@@ -247,6 +247,7 @@ class Receiver:
     def __init__(self, cfg, num_chains, num_streams, regression=True, phase_gain=None,
                  use_fine=True, gi_threshold=0.5, schedule=None):
         self.cfg = cfg
+        self.base_cfg = cfg
         self.schedule = schedule or []
         self.num_chains = num_chains
         self.num_streams = num_streams
@@ -261,12 +262,12 @@ class Receiver:
     def run(self, samples, valid_length=None, max_frames=None, start=PERIOD):
         samples = np.asarray(samples)
         self.valid_length = samples.shape[1] if valid_length is None else valid_length
-        xc, xc_power, pngc = search_metrics(samples, self.golay.l_stf)
-        self.detectors = [Detector(self.cfg, xc_power[c], pngc[c]) for c in range(self.num_chains)]
+        self.samples = samples
+        self.searches = {}
         frames = []
         found = self.verify_all(start)
         while found is not None and (max_frames is None or len(frames) < max_frames):
-            result = self.frame(samples, xc, found)
+            result = self.frame(samples, found)
             frames.append(result)
             if result.end is None:
                 break
@@ -284,11 +285,30 @@ class Receiver:
                 found = self.verify_all(result.end)
         return frames
 
+    def search(self, cfg):
+        """Search correlation and detectors of one configuration."""
+        key = (cfg.words["GOLAY_L"], cfg.n_l, cfg.words["DET0"], cfg.words["DET1"])
+        if key not in self.searches:
+            xc, xc_power, pngc = search_metrics(self.samples, cfg.golay_set().l_stf)
+            detectors = [Detector(cfg, xc_power[c], pngc[c]) for c in range(self.num_chains)]
+            self.searches[key] = (xc, detectors)
+        return self.searches[key]
+
     def verify_all(self, position, periods=None):
-        found = [d.verify_from(position, periods) for d in self.detectors]
-        if all(t is None for _, t in found):
-            return None
-        return found
+        """Searches with the configuration in force at position, then with each scheduled
+        configuration from the point where it takes over, because a new S_L or N_L
+        reloads the search correlator."""
+        segments = [(position, self.base_cfg)]
+        for begin, scheduled in self.schedule:
+            if begin <= position:
+                segments = [(position, scheduled)]
+            else:
+                segments.append((begin, scheduled))
+        for begin, cfg in segments:
+            found = [d.verify_from(begin, periods) for d in self.search(cfg)[1]]
+            if not all(t is None for _, t in found):
+                return found
+        return None
 
     def preempt(self, result, abort_at):
         result.error = ERR_PREEMPTED
@@ -303,7 +323,7 @@ class Receiver:
         result.warnings &= ~(1 << WARN_TRUNCATED)
 
     # ONE FRAME
-    def frame(self, samples, xc, found):
+    def frame(self, samples, found):
         result = FrameResult()
         first = int(np.argmin([t if t is not None else np.inf for _, t in found]))
         n_m, start = found[first]
@@ -313,6 +333,7 @@ class Receiver:
         cfg = self.cfg
         period = cfg.n_l
         self.golay = cfg.golay_set()
+        xc = self.search(cfg)[0]
         result.start = start
         result.main_tone = n_m
         length = samples.shape[1]
