@@ -408,8 +408,12 @@ is never used, and ``STATUS.CFG_PENDING`` shows whether a copy is outstanding.
 
 Each frame takes a snapshot of the active set when it starts and keeps it to its end,
 back end fields included. A frame that starts in or after the cycle of the
-``cfg_apply`` pulse uses the new set. The search correlators load a new ``S_L`` only
-while no detection candidate is pending.
+``cfg_apply`` pulse uses the new set. The search correlators load a new ``S_L`` or
+``N_L`` while no detection candidate is pending, or, between frames, as soon as no
+detector holds a verified lock. A candidate found with the old vector is then dropped.
+Noise alone keeps candidates pending much of the time, so without the second rule the
+new vector could miss the next preamble. The load flushes the detectors, which report
+nothing for the next 24 input beats.
 
 The frame fields of words 0 to 2 are clamped on the copy, so the active set never holds
 a value outside the ranges of ``spec.rst``. A field below its range takes the value

@@ -192,6 +192,7 @@ port                width  meaning
 ``drop``            1      back to SEARCH
 ``take``            1      lock on the pending preemption candidate
 ``busy``            1      state is not SEARCH
+``locked``          1      state is LOCK
 ``pwr``             30     ``W[b]`` of the newest beat
 ``ver_valid``       1      verification (with a report)
 ``pk_valid``        1      report of the locked phase
