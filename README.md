@@ -120,6 +120,12 @@ Every failing test, missed target and feature not yet built:
   a 32-chip L-STF is detected per chain in 40 to 50 % of frames at -5 dB, 99 % at
   -2 dB and 100 % at 0 dB, against 99 % at -5 dB for 64 chips. The RTL detector is
   checked at 0 dB by its unit test only.
+- The top-level cases at the other lengths keep `SCO_K = 0` and no fractional delay,
+  for the resampler issue above, so the lengths are not tested together with SCO
+  correction and fractional timing.
+- A new `S_L` or `N_L` applied during a frame is loaded in that frame only while every
+  detector is idle, and otherwise when the frame ends. A preamble of the new format
+  that arrives during the frame may then fail to preempt it.
 - Every unit meets 220 MHz at the slow corner in synthesis (`make synth-unit`), the
   4x4 weight cell with only 3 ps in the layout estimate. The whole top runs out of
   memory in synthesis on the build machine, so it is synthesized unit by unit. Layout
@@ -140,4 +146,5 @@ Every failing test, missed target and feature not yet built:
   simulation; the fields that the record carries are known.
 - The reference model's detector lacks the RTL's rescan of a candidate beside the peak,
   so on some channels it finds no frame where the RTL does (the expected values come
-  from the transmit timing, not from the model's receiver).
+  from the transmit timing, not from the model's receiver). Frame 0 of `lstf32_qam16`
+  in the large build is one of them.
