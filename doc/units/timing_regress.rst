@@ -137,7 +137,8 @@ Both stages have this latency, well inside the 24 cycles that the load deadlines
 allow.
 
 Reports of one chain and stage must be at least four cycles apart, which the one
-report per period of the front end always gives. The weights are registered before
+report per period of the front end always gives. A 32-chip L-STF period is exactly four
+beats, so at ``N_L = 32`` stage 1 runs at that limit. The weights are registered before
 use, so ``cfg_w`` must be steady from the cycle before the first report of a frame,
 which the frame's configuration snapshot gives. ``s1_valid`` and ``s2_valid`` of one
 chain must not be high in the same cycle, and neither may ``s1_close`` and
