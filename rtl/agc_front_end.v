@@ -69,26 +69,35 @@ module agc_front_end #(
 
   // SEARCH VECTOR LOAD
   wire [31:0] golay_l = `AGC_CFG(cfg_active, `AGC_CW_GOLAY_L, 31, 0);
-  wire [2:0] kl_active = `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 2, 0);
+  wire [3:0] kl_active = `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 3, 0);
   reg [31:0] search_word_reg;
-  reg [2:0] search_log2_reg;
+  reg [3:0] search_log2_reg;
   reg search_loaded_reg;
   reg search_load_reg;
   wire [NC-1:0] det_busy;
+  wire [NC-1:0] det_locked;
   wire [NC-1:0] det_hold;
+  wire [NC-1:0] det_ver;
   wire          search_stale = !search_loaded_reg || (search_word_reg != golay_l) ||
       (search_log2_reg != kl_active);
 
   // A new S_L waits until no candidate is pending, because a reload empties the correlator.
+  // Between frames it waits only for verified locks, since noise can keep a candidate
+  // pending for as long as it lasts, and a candidate of the old vector is of no use. A
+  // verification in the cycle of the reload is not passed on, because the reload flushes
+  // its detector.
+  wire search_idle = !(|det_busy) && !(|det_hold);
+  wire search_free = !frame_active && !(|det_locked) && !(|det_ver);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       search_word_reg   <= 32'd0;
-      search_log2_reg   <= 3'd0;
+      search_log2_reg   <= 4'd0;
       search_loaded_reg <= 1'b0;
       search_load_reg   <= 1'b0;
     end else begin
       search_load_reg <= 1'b0;
-      if (search_stale && !search_load_reg && !(|det_busy) && !(|det_hold)) begin
+      if (search_stale && !search_load_reg && (search_idle || search_free)) begin
         search_word_reg   <= golay_l;
         search_log2_reg   <= kl_active;
         search_loaded_reg <= 1'b1;
@@ -97,9 +106,13 @@ module agc_front_end #(
     end
   end
 
+  // The detector, the estimator and the sequencer take the L-STF period of the loaded
+  // search vector, because every report they share comes from that correlator.
+  wire                  short_lstf = (search_log2_reg == 4'd5);
+
   // FRAME CONFIGURATION FOR THE SLOTS
-  wire [           2:0] ks_frame = `AGC_CFG(frame_cfg, `AGC_CW_FRAME0, 6, 4);
-  wire [           2:0] kc_frame = `AGC_CFG(frame_cfg, `AGC_CW_FRAME0, 10, 8);
+  wire [           3:0] ks_frame = `AGC_CFG(frame_cfg, `AGC_CW_FRAME0, 7, 4);
+  wire [           3:0] kc_frame = `AGC_CFG(frame_cfg, `AGC_CW_FRAME0, 11, 8);
   wire [          31:0] golay_cef = `AGC_CFG(frame_cfg, `AGC_CW_GOLAY_CEF, 31, 0);
   wire [          31:0] golay_mate = `AGC_CFG(frame_cfg, `AGC_CW_GOLAY_MATE, 31, 0);
 
@@ -124,7 +137,6 @@ module agc_front_end #(
   wire [  NC*IDX_W-1:0] cond_tag;
   wire [ NC*BEAT_W-1:0] cond_data;
   wire [        NC-1:0] in_abort;
-  wire [        NC-1:0] det_ver;
   wire [        NC-1:0] det_pk_valid;
   wire [  NC*IDX_W-1:0] det_pk_idx;
   wire [     NC*36-1:0] det_pk_xc;
@@ -198,7 +210,7 @@ module agc_front_end #(
           .rst_n    (rst_n),
           .load     (search_load_reg),
           .load_word(search_word_reg),
-          .load_log2({1'b0, search_log2_reg}),
+          .load_log2(search_log2_reg),
           .s_valid  (cond_valid[gc]),
           .s_tag    (cond_tag[IDX_W*gc+:IDX_W]),
           .s_data   (cond_data[BEAT_W*gc+:BEAT_W]),
@@ -216,6 +228,7 @@ module agc_front_end #(
           .cfg_ptm_floor (`AGC_CFG(cfg_active, `AGC_CW_DET1, 31, 16)),
           .cfg_kv        (`AGC_CFG(cfg_active, `AGC_CW_DET1, 3, 0)),
           .cfg_kp        (`AGC_CFG(cfg_active, `AGC_CW_DET1, 9, 4)),
+          .short_lstf    (short_lstf),
           .flush         (search_load_reg),
           .c_valid       (search_valid),
           .c_tag         (search_tag),
@@ -225,6 +238,7 @@ module agc_front_end #(
           .drop          (det_drop[gc]),
           .take          (det_take[gc]),
           .busy          (det_busy[gc]),
+          .locked        (det_locked[gc]),
           .pwr           (det_pwr[30*gc+:30]),
           .ver_valid     (det_ver[gc]),
           .pk_valid      (det_pk_valid[gc]),
@@ -272,7 +286,7 @@ module agc_front_end #(
           .rst_n    (rst_n),
           .load     (slot_a_load),
           .load_word(slot_a_cef ? golay_cef : stf_word),
-          .load_log2({1'b0, slot_a_cef ? kc_frame : ks_frame}),
+          .load_log2(slot_a_cef ? kc_frame : ks_frame),
           .s_valid  (derot_valid[gc]),
           .s_tag    (derot_tag[IDX_W*gc+:IDX_W]),
           .s_data   (derot_data),
@@ -289,7 +303,7 @@ module agc_front_end #(
           .rst_n    (rst_n),
           .load     (slot_b_load),
           .load_word(golay_mate),
-          .load_log2({1'b0, kc_frame}),
+          .load_log2(kc_frame),
           .s_valid  (derot_valid[gc]),
           .s_tag    (derot_tag[IDX_W*gc+:IDX_W]),
           .s_data   (derot_data),
@@ -340,6 +354,7 @@ module agc_front_end #(
       .start_idx    (est_start_idx),
       .ref_chain    (est_ref),
       .member       (est_member),
+      .short_lstf   (short_lstf),
       .cfg_ks       (ks_frame),
       .cfg_rs       (`AGC_CFG(frame_cfg, `AGC_CW_FRAME1, 15, 8)),
       .cfg_sco_k    (`AGC_CFG(frame_cfg, `AGC_CW_SCO_K, 23, 0)),
@@ -421,7 +436,8 @@ module agc_front_end #(
       .est_ins           (derot_ins[0]),
       .est_del           (derot_del[0]),
       .est_overflow      (|derot_overflow),
-      .det_ver           (det_ver),
+      .short_lstf        (short_lstf),
+      .det_ver           (det_ver & {NC{!search_load_reg}}),
       .det_pk_valid      (det_pk_valid),
       .det_pk_idx        (det_pk_idx),
       .det_pk_hit        (det_pk_hit),

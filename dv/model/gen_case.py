@@ -413,7 +413,7 @@ class Stimulus:
                 record["warn_mask"] &= ~(1 << agc_rx.WARN_CFO_RANGE)
             elif abs(cfo_cycles) > cfg.cfo_limit:
                 record["warn_value"] |= 1 << agc_rx.WARN_CFO_RANGE
-            if abs(abs(cfo_cycles) - 1.0 / 128.0) < margin:
+            if abs(abs(cfo_cycles) - 0.5 / cfg.n_l) < margin:
                 record["cfo_tol"] = -1
             if spec["snr_db"] < 30.0:
                 record["cfo_tol"] = 4 * CFO_TOL_DEFAULT if record["cfo_tol"] >= 0 else -1
@@ -445,7 +445,7 @@ class Stimulus:
             if plan["preempt"] is not None:
                 record.update(error=agc_rx.ERR_PREEMPTED, blocks=self.blocks_before(plan))
                 record["warn_mask"] &= early
-                decided = plan["preempt"] + cfg.n_l - 1 + agc_rx.PERIOD * (cfg.k_p - 1)
+                decided = plan["preempt"] + cfg.n_l - 1 + cfg.n_l * (cfg.k_p - 1)
             self.apply_dropout(plan, record, times, decided, early)
             record["decided"] = decided
             for key, value in spec.get("expect", {}).items():
@@ -520,7 +520,7 @@ class Stimulus:
             return plan["boundary"] + (chip - layout.boundary) / stretch
 
         cef = rx(layout.cef)
-        return {"start": plan["first"] + cfg.n_l - 1 + agc_rx.PERIOD * cfg.k_v,
+        return {"start": plan["first"] + cfg.n_l - 1 + cfg.n_l * cfg.k_v,
                 "stf_check": plan["boundary"] + (cfg.r_s - 3) * cfg.n_s,
                 "cef": cef,
                 "cef_check": cef + layout.cef_len - cfg.w_p - 2 + CE_FAIL_DELAY,
@@ -532,19 +532,19 @@ class Stimulus:
         with INPUT when the silence after it becomes a dropout first, or with PREEMPTED
         when an overlapping preamble recurs K_P times after the lock was lost."""
         cfg, spec = plan["cfg"], plan["spec"]
-        periods = spec["cut"]["chips"] // agc_rx.PERIOD
+        periods = spec["cut"]["chips"] // cfg.n_l
         if periods < cfg.k_v + 2 and not spec["missed"]:
             raise ValueError("L-STF of %d periods may or may not verify" % periods)
         peak = plan["first"] + cfg.n_l - 1
-        start = peak + agc_rx.PERIOD * cfg.k_v
-        lock_lost = peak + agc_rx.PERIOD * periods
-        causes = [(start + agc_rx.PERIOD * (cfg.r_l + cfg.r_x), agc_rx.ERR_NO_BOUNDARY)]
+        start = peak + cfg.n_l * cfg.k_v
+        lock_lost = peak + cfg.n_l * periods
+        causes = [(start + cfg.n_l * (cfg.r_l + cfg.r_x), agc_rx.ERR_NO_BOUNDARY)]
         if index + 1 < len(self.planned):
             following = self.planned[index + 1]
             if following["spec"]["start_after"] is not None:
-                report = following["first"] + cfg.n_l - 1 + agc_rx.PERIOD * (cfg.k_p - 1)
+                report = following["first"] + cfg.n_l - 1 + cfg.n_l * (cfg.k_p - 1)
                 while report <= lock_lost:
-                    report += agc_rx.PERIOD
+                    report += cfg.n_l
                 causes.append((report, agc_rx.ERR_PREEMPTED))
         dropout = self.first_dropout(lock_lost, causes[0][0])
         if dropout is not None:
@@ -653,7 +653,7 @@ class Stimulus:
         times. The report latency is a few beats, so no window may end near that point."""
         layout, cfg, stretch = plan["layout"], plan["cfg"], 1.0 + plan["channel"].sco
         n_t = self.expected_nt(plan["channel"], cfg)
-        abort_rx = plan["preempt"] + cfg.n_l - 1 + agc_rx.PERIOD * (cfg.k_p - 1)
+        abort_rx = plan["preempt"] + cfg.n_l - 1 + cfg.n_l * (cfg.k_p - 1)
         complete = 0
         for block in range(cfg.n_b):
             last_chip = layout.block_start(block) + agc_tx.BLOCK_LEN + agc_tx.GI_LEN + n_t - 1
@@ -797,13 +797,14 @@ class Stimulus:
     def model_frame(self, plan, regression=False):
         """The model receiver on one frame, started at the frame's true main tone."""
         cfg = plan["cfg"]
-        self.search_correlation(cfg)
         receiver = agc_rx.Receiver(self.cfg, self.num_chains, self.num_streams, regression=regression,
                                    schedule=self.schedule)
         receiver.valid_length = self.samples.shape[1]
+        receiver.samples = self.samples
+        receiver.searches = {}
         start = self.start_index(plan)
-        n_m = start - agc_rx.PERIOD * cfg.k_v
-        return receiver.frame(self.samples, self.search[1], [(n_m, start)] * self.num_chains)
+        n_m = start - cfg.n_l * cfg.k_v
+        return receiver.frame(self.samples, [(n_m, start)] * self.num_chains)
 
     def restart_start(self, plan, first_line):
         """Start index of a frame whose L-STF goes on after a reset, from the model's
