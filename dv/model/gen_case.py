@@ -690,7 +690,7 @@ class Stimulus:
         for plan in self.planned:
             if plan["spec"]["cut"] is not None and plan["spec"]["cut"]["field"] == "lstf":
                 again = agc_rx.Receiver(self.cfg, self.num_chains, self.num_streams, schedule=self.schedule)
-                results += again.run(self.samples, start=plan["first"] + plan["stop_chip"] + agc_rx.PERIOD)
+                results += again.run(self.samples, start=plan["first"] + plan["stop_chip"] + plan["cfg"].n_l)
         # The model searches with one S_L, so a frame sent with a rewritten one is searched for again
         for plan in self.planned:
             if plan["cfg"].words["GOLAY_L"] != self.cfg.words["GOLAY_L"]:
@@ -769,14 +769,15 @@ class Stimulus:
         xc = self.search_correlation(cfg)
         verify = agc_config.field(cfg.words["DET0"], 31, 16)
         floor = agc_config.field(cfg.words["DET1"], 31, 16)
-        first_peak = self.start_index(plan) - agc_rx.PERIOD * cfg.k_v
+        first_peak = self.start_index(plan) - cfg.n_l * cfg.k_v
+        gain = agc_rx.PERIOD // cfg.n_l
         certain = possible = 0
         for chain in range(self.num_chains):
             samples = self.samples[chain].astype(complex)
             power = np.abs(xc[chain]) ** 2
             runs = [0, 0]
             for period in range(1, cfg.k_v + 1):
-                centre = first_peak - agc_rx.PERIOD * period
+                centre = first_peak - cfg.n_l * period
                 if LANES * ((centre - 1) // LANES - 7) < 1:
                     break
                 ratio = 0.0
@@ -785,7 +786,8 @@ class Stimulus:
                     energy = np.sum(np.abs(samples[window]) ** 2)
                     pair = np.sum(power[window] + power[window.start - 1:window.stop - 1])
                     value = (power[n] + power[n - 1]) * 1024
-                    ratio = max(ratio, min(value / max(verify * energy, 1e-9), value / max(floor * pair, 1e-9)))
+                    ratio = max(ratio, min(gain * value / max(verify * energy, 1e-9),
+                                           value / max(floor * pair, 1e-9)))
                 if ratio > 1.0 + HIT_MARGIN and runs[0] == period - 1:
                     runs[0] = period
                 if ratio > 1.0 - HIT_MARGIN and runs[1] == period - 1:
@@ -820,7 +822,7 @@ class Stimulus:
         if "restart_start" in plan:
             return plan["restart_start"]
         layout, cfg, stretch = plan["layout"], plan["cfg"], 1.0 + plan["channel"].sco
-        verified = cfg.n_l - 1 + agc_rx.PERIOD * cfg.k_v
+        verified = cfg.n_l - 1 + cfg.n_l * cfg.k_v
         return int(round(plan["boundary"] - (layout.boundary - verified) / stretch))
 
     @staticmethod
@@ -863,7 +865,7 @@ class Stimulus:
             stage = self.stage(plan, record)
             certain, possible = self.early_periods(plan)
             start = self.start_index(plan) - offset
-            row = {"start_low": start - agc_rx.PERIOD * possible, "start_high": start - agc_rx.PERIOD * certain,
+            row = {"start_low": start - cfg.n_l * possible, "start_high": start - cfg.n_l * certain,
                    "stf_mask": -1, "tone_tol": -1, "frac": [0] * 4, "frac_tol": -1, "coarse": 0,
                    "coarse_tol": -1, "sco_k": cfg.sco_k, "sco": 0, "sco_tol": -1, "sco_rel": 0,
                    "snr_check": 0, "snr_low": [0] * 4, "snr_high": [0] * 4, "missed_low": -1,
@@ -891,17 +893,18 @@ class Stimulus:
             if np.all(0.5 - np.abs(wrapped) > frac_tol / 4096.0):
                 row["frac_tol"] = frac_tol
             cycles = channel.cfo_hz / agc_config.CHIP_RATE
-            alias = (cycles + 1.0 / 128.0) % (1.0 / 64.0) - 1.0 / 128.0
+            half_range = 0.5 / cfg.n_l
+            alias = (cycles + half_range) % (2.0 * half_range) - half_range
             row["coarse"] = int(round(alias / agc_config.CFO_UNIT))
             # A tone biases the L-STF autocorrelation, so the reference is the model's estimate
             if any(item["kind"] == "tone" for item in self.case["impair"]) and plan.get("model") is not None:
                 row["coarse"] = int(round(plan["model"].cfo_coarse / agc_config.CFO_UNIT))
-            if 1.0 / 128.0 - abs(alias) > coarse_tol * agc_config.CFO_UNIT:
+            if half_range - abs(alias) > coarse_tol * agc_config.CFO_UNIT:
                 row["coarse_tol"] = coarse_tol
             row["stf_mask"] = ((1 << self.num_streams) - 1) & ~sum(1 << s for s in spec["missing_stf"])
 
-            # A coarse CFO that aliased by 1/64 cycle per chip turns twice over an STF period,
-            # so every STF peak is lost
+            # A coarse CFO that aliased by 1/N_L cycle per chip turns at least twice over an
+            # STF period, so every STF peak is lost
             if abs(alias - cycles) > 1.0 / 256.0:
                 row["stf_mask"] = 0 if row["coarse_tol"] >= 0 else -1
             if "stf_mask" in spec["expect"]:
@@ -1064,7 +1067,7 @@ class Stimulus:
         kept_plans, kept = [], []
         for plan, record in zip(self.planned, records):
             # An L-STF that goes on long enough after the reset is found again
-            periods_left = (plan["boundary"] - LANES * first_line) // agc_rx.PERIOD
+            periods_left = (plan["boundary"] - LANES * first_line) // plan["cfg"].n_l
             restarted = plan["first"] < LANES * first_line and periods_left >= plan["cfg"].k_v + 8
             if restarted:
                 plan["restart_start"] = self.restart_start(plan, first_line)
