@@ -62,7 +62,18 @@ port            width   description
 Numbers for verification
 ------------------------
 
-===================================  ==========================================
+===================================  =================================================
+item                                 value
+===================================  =================================================
+latency, ``s_valid`` to ``m_valid``  9 cycles for every ``MAX_LOG2``
+throughput                           one beat per cycle, no stall
+output format                        20-bit two's complement, exact (no rounding,
+                                     no saturation)
+valid output after a load            from the ``2^K``-th valid sample after the load
+                                     on, that is once ``n - n_0 >= 2^K - 1`` where
+                                     ``n_0`` is the first sample after the load
+===================================  =================================================
+
 With 12-bit input the exact result always fits in 20 bits. A Golay sequence has chips
 of both signs, and the most negative input is -2048, so ``|XA| <= 2048 N - 1``.
 
