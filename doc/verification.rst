@@ -166,9 +166,9 @@ never from the RTL.
   ``FRAC_TIMING`` as the delay of the chain's main path after its integer main tone,
   which is the channel's fractional offset wrapped to half a sample (0 in every case so
   far).
-- ``CFO_COARSE`` is the true CFO wrapped to the 64-chip range. When it wraps, the STF
-  peaks cancel and ``STF_MASK`` is 0. Otherwise ``STF_MASK`` has every stream but the
-  silent ones.
+- ``CFO_COARSE`` is the true CFO wrapped to the range of ``N_L`` (half a cycle per
+  period). When it wraps, the STF peaks cancel and ``STF_MASK`` is 0. Otherwise
+  ``STF_MASK`` has every stream but the silent ones.
 - ``SCO`` is ``(CFO x SCO_K) >> 20`` of the expected CFO, within the CFO tolerance
   scaled the same way, and it must also follow exactly from the record's own
   ``CFO_FINE`` by that rule.
@@ -542,6 +542,34 @@ requirement or the design review row (``design_review.rst``).
    * - ``cfo_ambiguity_sco``
      - 13.7 MHz with its 91 ppm SCO at the default carrier, exact bits
      - frequency plan, SCO
+     - both
+   * - ``lstf32_qam16``
+     - 32-chip L-STF: 16-QAM at -6.2 MHz, then QPSK at 19.5 MHz, which lies outside
+       the 64-chip range, exact bits and records
+     - ``N_L = 32``, coarse CFO range
+     - both
+   * - ``stf_cef256``
+     - 256-chip STF and CEF: 16-QAM at 5.3 MHz, then 64-QAM at -7.9 MHz, exact bits
+     - ``N_S = N_C = 256``
+     - both
+   * - ``mixed_lengths``
+     - 32-chip L-STF, 256-chip STF and 128-chip CEF, one 16-QAM frame, exact bits
+     - lengths in combination
+     - both
+   * - ``range_clamped``
+     - FRAME0 to FRAME2 written with fields out of range (``K_L = 9``, ``K_S = 10``,
+       modulation 3, ``R_S = 10``, ``N_B = 0``), decoded with the clamped values
+     - range clamping at APPLY
+     - both
+   * - ``preempt_lstf32``
+     - QPSK frame with a 32-chip L-STF preempted in data block 3 by a second frame,
+       BER against the model
+     - preemption at ``N_L = 32``
+     - both
+   * - ``length_change``
+     - three frames with every length and ``S_L`` rewritten between them (64, 32 and
+       64 chips of L-STF), exact bits
+     - search vector reload between frames
      - both
    * - ``cfo_over_limit``
      - 11 MHz, decoded, CFO range warning set
