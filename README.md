@@ -111,7 +111,7 @@ rate. The random LLR and status backpressure rows hold only from the commit that
 the sinks' generators at the first clock edge. Before it, both sinks were ready in every
 cycle whatever the case asked for.
 With a 32-chip L-STF the model found no false start in 10^7 noise samples per chain
-(`python3 dv/model/agc_stats.py --what false --lstf32`, no make target).
+(small build, `python3 dv/model/agc_stats.py --what false --lstf32`, no make target).
 
 ## Known issues
 
@@ -132,11 +132,11 @@ Every failing test, missed target and feature not yet built:
   boundary loads meet, because the regression answers 17 cycles after its close, which
   follows the boundary. The STF's settling periods absorb it.
 - At `N_L = 32` the search correlation has half the gain, so the detection target at
-  -5 dB holds for the default `N_L = 64` only. On the reference model (200 frames per
-  point, `python3 dv/model/agc_stats.py --what detect --lstf32 --snr S`, no make target)
-  a 32-chip L-STF is detected per chain in 40 to 50 % of frames at -5 dB, 99 % at
-  -2 dB and 100 % at 0 dB, against 99 % at -5 dB for 64 chips. The RTL detector is
-  checked at 0 dB by its unit test only.
+  -5 dB applies to the default `N_L = 64` only. On the reference model (small build,
+  200 frames per point, `python3 dv/model/agc_stats.py --what detect --lstf32 --snr S`,
+  no make target) a 32-chip L-STF is detected on the two chains in 31 and 42 % of
+  frames at -5 dB, 96 and 98 % at -2 dB and in every frame at 0 dB. The RTL detector
+  is checked at 0 dB by its unit test only.
 - The top-level cases at the other lengths keep `SCO_K = 0` and no fractional delay,
   for the resampler issue above, so the lengths are not tested together with SCO
   correction and fractional timing.
