@@ -168,7 +168,7 @@ never from the RTL.
   with STREAM_COUNT is compared with the model's stage-1 value. Another abort in the STF
   may fall before or after the stage-2 load, so it is not compared. The slip monitor
   also compares every completed frame with the channel's delay within 0.1 sample.
-- ``CFO_COARSE`` is the model receiver's coarse estimate. A fractional delay and the SCO
+- ``CFO_COARSE`` is the model receiver's coarse estimate, whose range follows ``N_L``. A fractional delay and the SCO
   both bias the L-STF autocorrelation of the search path, which is not interpolated, and
   the RTL shares the bias. In ``cfo_ambiguity_sco`` (13.7 MHz, 91 ppm) the model lies 114
   below the true CFO, 29 below it without the SCO and 2 below it with neither. When the
@@ -580,6 +580,34 @@ requirement or the design review row (``design_review.rst``).
    * - ``random_2_sco``
      - ``random_2`` as drawn with ``RESAMPLER`` set, exact bits, record and slips
      - SCO, quadratic-regression timing
+     - both
+   * - ``lstf32_qam16``
+     - 32-chip L-STF: 16-QAM at -6.2 MHz, then QPSK at 19.5 MHz, which lies outside
+       the 64-chip range, exact bits and records
+     - ``N_L = 32``, coarse CFO range
+     - both
+   * - ``stf_cef256``
+     - 256-chip STF and CEF: 16-QAM at 5.3 MHz, then 64-QAM at -7.9 MHz, exact bits
+     - ``N_S = N_C = 256``
+     - both
+   * - ``mixed_lengths``
+     - 32-chip L-STF, 256-chip STF and 128-chip CEF, one 16-QAM frame, exact bits
+     - lengths in combination
+     - both
+   * - ``range_clamped``
+     - FRAME0 to FRAME2 written with fields out of range (``K_L = 9``, ``K_S = 10``,
+       modulation 3, ``R_S = 10``, ``N_B = 0``), decoded with the clamped values
+     - range clamping at APPLY
+     - both
+   * - ``preempt_lstf32``
+     - QPSK frame with a 32-chip L-STF preempted in data block 3 by a second frame,
+       BER against the model
+     - preemption at ``N_L = 32``
+     - both
+   * - ``length_change``
+     - three frames with every length and ``S_L`` rewritten between them (64, 32 and
+       64 chips of L-STF), exact bits
+     - search vector reload between frames
      - both
    * - ``cfo_over_limit``
      - 11 MHz, decoded, CFO range warning set

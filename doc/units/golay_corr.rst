@@ -5,8 +5,9 @@ Golay correlator
 pair at once. It is the efficient Golay correlator of the first reference document: a
 chain of delay-adder stages that mirrors the generator recursion, so a length ``N``
 pair costs ``2 log2(N)`` adds per sample instead of ``2N``. Each chain has three
-instances: the search correlator (``MAX_LOG2 = 6``) and estimation slots A and B
-(``MAX_LOG2 = 8``). All eight lanes of a beat are processed every cycle.
+instances: the search correlator (``MAX_LOG2 = 6``, loaded with ``N_L`` of 32 or 64)
+and estimation slots A and B (``MAX_LOG2 = 8``, loaded with ``N_S`` or ``N_C`` of 128
+or 256). All eight lanes of a beat are processed every cycle.
 
 Matched filter recursion
 ------------------------

@@ -21,9 +21,9 @@ WARN_TRUNCATED = 2
 WARN_CHAIN_MISSING = 3
 WARN_GI_ERROR = 4
 
-SCAN_LEN = 64
 LLR_PER_BEAT = 64
-PERIOD = 64
+PERIOD = 64                             # default L-STF period, N_L
+POWER_WINDOW = 64                       # input power window of eq. 5 at every N_L
 
 
 class FrameResult:
@@ -62,27 +62,31 @@ class FrameResult:
 # SEARCH PATH
 
 def search_metrics(samples, seq):
-    """P-NGC of eq. 5 and the raw correlation, per chain."""
+    """P-NGC of eq. 5 and the raw correlation, per chain. At N_L = 32 the metric is
+    doubled, so noise gives the same values as at N_L = 64."""
     xc = np.array([agc_golay.correlate(chain.astype(complex), seq) for chain in samples])
     power = np.abs(samples) ** 2
     window = np.cumsum(power, axis=1)
-    window[:, PERIOD:] = window[:, PERIOD:] - window[:, :-PERIOD]
-    mean_power = np.maximum(window / PERIOD, 1e-12)
+    window[:, POWER_WINDOW:] = window[:, POWER_WINDOW:] - window[:, :-POWER_WINDOW]
+    mean_power = np.maximum(window / POWER_WINDOW, 1e-12)
     xc_power = np.abs(xc) ** 2
     pair = xc_power.copy()
     pair[:, 1:] += xc_power[:, :-1]
-    return xc, xc_power, pair / mean_power
+    gain = PERIOD / len(seq)
+    return xc, xc_power, gain * pair / mean_power
 
 
 class Detector:
     """Per-chain detector of the detector note: beat-wide power windows, recurrence
-    counters per phase, the 64-point scan with the main-tone choice (eqs. 6 to 8), the
-    rescan of a first check that lands beside the peak, and re-arming after a failed check."""
+    counters per phase of N_L, the scan over a period with the main-tone choice (eqs. 6
+    to 8), the rescan of a first check that lands beside the peak, and re-arming after a
+    failed check."""
 
     SETTLE = 24 * 8                    # samples after a flush with low and peak forced off
 
     def __init__(self, cfg, xc_power, pngc, sample_power):
         self.cfg = cfg
+        self.period = cfg.n_l
         self.xc_power = np.asarray(xc_power, dtype=float)
         self.pair_power = self.xc_power.copy()
         self.pair_power[1:] += self.xc_power[:-1]
@@ -107,21 +111,23 @@ class Detector:
         mean_sum[8:] -= pair_sum[:-8]
         beat_of = np.arange(length) // 8
         scaled = self.pair_power * 1024.0
+        doubled = scaled * (PERIOD // self.period)
         words = self.cfg.words
         low_th = words["DET0"] & 0xFFFF
         ver_th = (words["DET0"] >> 16) & 0xFFFF
         floor = (words["DET1"] >> 16) & 0xFFFF
-        self.low = scaled > low_th * window[beat_of]
-        peak = (scaled > ver_th * window[beat_of]) & (scaled > floor * mean_sum[beat_of])
+        self.low = doubled > low_th * window[beat_of]
+        peak = (doubled > ver_th * window[beat_of]) & (scaled > floor * mean_sum[beat_of])
         self.low[:self.SETTLE] = False
         peak[:self.SETTLE] = False
         hit = peak.copy()
         hit[1:] |= peak[:-1]
         hit[:-1] |= peak[1:]
         count = np.zeros(length, dtype=np.int64)
-        for first in range(0, length, PERIOD):
-            last = min(length, first + PERIOD)
-            before = count[first - PERIOD:last - PERIOD] if first >= PERIOD else 0
+        period = self.period
+        for first in range(0, length, period):
+            last = min(length, first + period)
+            before = count[first - period:last - period] if first >= period else 0
             count[first:last] = np.where(hit[first:last], np.minimum(before + 1, 63), 0)
         self.count = count
 
@@ -140,8 +146,9 @@ class Detector:
         return self.main_tone(int(index))
 
     def scan(self, beat):
-        """Scan from a beat to the end of the eighth beat after it (eq. 7)."""
-        return self.best(8 * beat, 8 * beat + 72), 8 * beat + 71
+        """Scan from a beat to the end of the N_L / 8-th beat after it (eq. 7)."""
+        stop = 8 * beat + self.period + 8
+        return self.best(8 * beat, stop), stop - 1
 
     def beside_peak(self, check):
         """First-check count of 2 with a larger neighbour of the checked sample."""
@@ -163,7 +170,7 @@ class Detector:
 
             # CANDIDATE
             while n_m is not None:
-                check = n_m + PERIOD * ((after - n_m) // PERIOD + 1)
+                check = n_m + self.period * ((after - n_m) // self.period + 1)
                 if check >= self.length:
                     return None, None
                 count = int(self.count[check])
@@ -180,7 +187,7 @@ class Detector:
                     if recurred:
                         self.recurred_failures += 1
                     beat = check // 8
-                    n_m = self.best(8 * (beat - 7), 8 * beat + 8)
+                    n_m = self.best(8 * (beat + 1) - self.period, 8 * beat + 8)
                     after = 8 * beat + 7
                     first_check, rescanned, recurred = True, False, False
                     continue
@@ -295,6 +302,7 @@ class Receiver:
     def __init__(self, cfg, num_chains, num_streams, regression=True, phase_gain=None,
                  use_fine=True, gi_threshold=0.5, schedule=None):
         self.cfg = cfg
+        self.base_cfg = cfg
         self.schedule = schedule or []
         self.num_chains = num_chains
         self.num_streams = num_streams
@@ -308,11 +316,13 @@ class Receiver:
     # WHOLE STREAM
     def run(self, samples, valid_length=None, max_frames=None, start=PERIOD):
         samples = np.asarray(samples)
-        xc = self.search(samples, valid_length)
+        self.valid_length = samples.shape[1] if valid_length is None else valid_length
+        self.samples = samples
+        self.searches = {}
         frames = []
         found = self.verify_all(start)
         while found is not None and (max_frames is None or len(frames) < max_frames):
-            result = self.frame(samples, xc, found)
+            result = self.frame(samples, found)
             frames.append(result)
             if result.end is None:
                 break
@@ -324,25 +334,37 @@ class Receiver:
                 following = self.verify_all(cef_start, self.cfg.k_p - 1)
             if following is not None and min(t for _, t in following if t is not None) < result.end:
                 self.preempt(result, min(t for _, t in following if t is not None))
-                found = [(n_m, None if n_m is None else n_m + PERIOD * self.cfg.k_v)
+                found = [(n_m, None if n_m is None else n_m + self.cfg.n_l * self.cfg.k_v)
                          for n_m, _ in following]
             else:
                 found = self.verify_all(result.end)
         return frames
 
-    def search(self, samples, valid_length=None):
-        """Search correlation and one detector per chain, as run() and frame() use them."""
-        self.valid_length = samples.shape[1] if valid_length is None else valid_length
-        xc, xc_power, pngc = search_metrics(samples, self.golay.l_stf)
-        power = np.abs(samples) ** 2
-        self.detectors = [Detector(self.cfg, xc_power[c], pngc[c], power[c]) for c in range(self.num_chains)]
-        return xc
+    def search(self, cfg):
+        """Search correlation and detectors of one configuration."""
+        key = (cfg.words["GOLAY_L"], cfg.n_l, cfg.words["DET0"], cfg.words["DET1"])
+        if key not in self.searches:
+            xc, xc_power, pngc = search_metrics(self.samples, cfg.golay_set().l_stf)
+            power = np.abs(self.samples) ** 2
+            detectors = [Detector(cfg, xc_power[c], pngc[c], power[c]) for c in range(self.num_chains)]
+            self.searches[key] = (xc, detectors)
+        return self.searches[key]
 
     def verify_all(self, position, periods=None):
-        found = [d.verify_from(position, periods) for d in self.detectors]
-        if all(t is None for _, t in found):
-            return None
-        return found
+        """Searches with the configuration in force at position, then with each scheduled
+        configuration from the point where it takes over, because a new S_L or N_L
+        reloads the search correlator."""
+        segments = [(position, self.base_cfg)]
+        for begin, scheduled in self.schedule:
+            if begin <= position:
+                segments = [(position, scheduled)]
+            else:
+                segments.append((begin, scheduled))
+        for begin, cfg in segments:
+            found = [d.verify_from(begin, periods) for d in self.search(cfg)[1]]
+            if not all(t is None for _, t in found):
+                return found
+        return None
 
     def preempt(self, result, abort_at):
         result.error = ERR_PREEMPTED
@@ -357,7 +379,7 @@ class Receiver:
         result.warnings &= ~(1 << WARN_TRUNCATED)
 
     # ONE FRAME
-    def frame(self, samples, xc, found):
+    def frame(self, samples, found):
         result = FrameResult()
         first = int(np.argmin([t if t is not None else np.inf for _, t in found]))
         n_m, start = found[first]
@@ -365,7 +387,9 @@ class Receiver:
             if begin <= n_m:
                 self.cfg = scheduled
         cfg = self.cfg
+        period = cfg.n_l
         self.golay = cfg.golay_set()
+        xc = self.search(cfg)[0]
         result.start = start
         result.main_tone = n_m
         length = samples.shape[1]
@@ -374,50 +398,51 @@ class Receiver:
         # A chain can count its first hit a period later than the reference, so its tone is
         # taken modulo the period. It joins if it verifies before the L-STF timeout.
         main_tones = []
-        timeout = start + PERIOD * (cfg.r_l + cfg.r_x)
+        timeout = start + period * (cfg.r_l + cfg.r_x)
         for chain in range(self.num_chains):
             tone, when = found[chain]
             if tone is not None and when is not None and when <= timeout:
-                main_tones.append(n_m + (tone - n_m + PERIOD // 2) % PERIOD - PERIOD // 2)
+                main_tones.append(n_m + (tone - n_m + period // 2) % period - period // 2)
                 result.det_mask |= 1 << chain
             else:
                 main_tones.append(n_m)
         accumulated = 0.0 + 0.0j
         boundary = None
         # Periods are counted from the start index, which lies K_V periods after the main tone
-        last_period = (start - n_m) // PERIOD + cfg.r_l + cfg.r_x
+        detectors = self.search(cfg)[1]
+        last_number = (start - n_m) // period + cfg.r_l + cfg.r_x
         terms = 0
-        for period in range(1, last_period + 1):
+        for number in range(1, last_number + 1):
             product = 0.0 + 0.0j
             added = 0
             for chain in range(self.num_chains):
                 if not result.det_mask >> chain & 1:
                     continue
-                index = main_tones[chain] + PERIOD * period
+                index = main_tones[chain] + period * number
                 if index >= length:
                     break
                 # A chain reports from its verification on, and its AC needs two reports
-                if found[chain][1] is None or index - PERIOD < found[chain][1]:
+                if found[chain][1] is None or index - period < found[chain][1]:
                     continue
-                product += np.conj(xc[chain, index - PERIOD]) * xc[chain, index]
+                product += np.conj(xc[chain, index - period]) * xc[chain, index]
                 added += 1
             # A boundary counts only where the reference chain had its peak, because a period
             # without it gives a test of random sign. A rejected one leaves the search running.
-            reference = main_tones[first] + PERIOD * period
-            peak_seen = reference < length and self.detectors[first].count[reference] > 0
+            reference = main_tones[first] + period * number
+            peak_seen = reference < length and detectors[first].count[reference] > 0
             if terms and added and np.real(product * np.conj(accumulated)) < 0 and peak_seen:
-                boundary = n_m + PERIOD * period
+                boundary = n_m + period * number
                 break
             accumulated += product
             terms += added
         if boundary is None:
             result.error = ERR_NO_BOUNDARY
-            result.end = n_m + PERIOD * (last_period + 1)
+            result.end = n_m + period * (last_number + 1)
             return result
         if result.det_mask != (1 << self.num_chains) - 1:
             result.warn(WARN_CHAIN_MISSING)
         result.boundary = boundary
-        coarse = np.angle(accumulated) / (2.0 * np.pi * PERIOD)
+        coarse = np.angle(accumulated) / (2.0 * np.pi * period)
         result.cfo_coarse = coarse
         if abs(coarse) > cfg.cfo_limit:
             result.warn(WARN_CFO_RANGE)
@@ -427,8 +452,8 @@ class Receiver:
         if self.regression:
             for chain in range(self.num_chains):
                 reports = []
-                for period in range((boundary + PERIOD // 2 - main_tones[chain]) // PERIOD + 1):
-                    index = main_tones[chain] + PERIOD * period
+                for number in range((boundary + period // 2 - main_tones[chain]) // period + 1):
+                    index = main_tones[chain] + period * number
                     reports.append((xc[chain, index - 1], xc[chain, index], xc[chain, index + 1]))
                 frac[chain] = regression_fit(reports, cfg.timing_weights)
         result.frac_timing = frac.copy()

@@ -27,8 +27,12 @@ build.
 
 - Golay vectors (delay and weight words) loaded over AXI4-Lite; one delay-adder
   correlator structure for lengths 32 to 256, eight lanes per clock.
-- Power-normalized threshold detection with the 64-point window scan, main-tone
-  choice and a periodicity check; preemption by a new preamble after a longer check.
+- L-STF of 32 or 64 chips, STF and CEF of 128 or 256 chips, in any combination. The
+  32-chip L-STF doubles the coarse CFO range to +-27.5 MHz. Frame fields outside their
+  range are clamped when the configuration is applied.
+- Power-normalized threshold detection with the window scan over one L-STF period,
+  main-tone choice and a periodicity check; preemption by a new preamble after a
+  longer check.
 - Boundary detection by sign inversion, stream-combined coarse and fine CFO through a
   pipelined CORDIC, SCO from the CFO.
 - Two-stage quadratic-regression timing per chain, applied with the SCO by a cubic
@@ -106,6 +110,8 @@ loss, not a tight bound. Detection and false starts are measured on the RTL as
 rate. The random LLR and status backpressure rows hold only from the commit that seeds
 the sinks' generators at the first clock edge. Before it, both sinks were ready in every
 cycle whatever the case asked for.
+With a 32-chip L-STF the model found no false start in 10^7 noise samples per chain
+(small build, `python3 dv/model/agc_stats.py --what false --lstf32`, no make target).
 
 ## Known issues
 
@@ -125,7 +131,29 @@ Every failing test, missed target and feature not yet built:
 - The stage-1 fractional timing misses the 32-cycle load deadline that the other
   boundary loads meet, because the regression answers 17 cycles after its close, which
   follows the boundary. The STF's settling periods absorb it.
-- `N_L = 32` and lengths of 256 for `N_S` and `N_C` are not supported by the front end.
+- At `N_L = 32` the search correlation has half the gain, so the detection target at
+  -5 dB applies to the default `N_L = 64` only. On the reference model (small build,
+  200 frames per point, `python3 dv/model/agc_stats.py --what detect --lstf32 --snr S`,
+  no make target) a 32-chip L-STF is detected on the two chains in 31 and 42 % of
+  frames at -5 dB, 96 and 98 % at -2 dB and in every frame at 0 dB. The RTL detector
+  is checked at 0 dB by its unit test only.
+- The top-level cases at the other lengths keep `SCO_K = 0` and no fractional delay,
+  for the resampler issue above, so the lengths are not tested together with SCO
+  correction and fractional timing.
+- A new `S_L` or `N_L` applied during a frame is loaded in that frame only while every
+  detector is idle, and otherwise when the frame ends. A preamble of the new format
+  that arrives during the frame may then fail to preempt it.
+- Stage 1 of the timing regression takes the detector's reports until the STF start
+  closes it, which is one report after the boundary at `N_L = 64` and four at
+  `N_L = 32`. The model stops at the boundary, as the timing regression note
+  describes. At `N_L = 32` the reports from the STF move `FRAC_TIMING` by up to 71
+  units of 2^-12 sample, so `lstf32_qam16`, `length_change`, `preempt_lstf32` (both
+  builds) and `mixed_lengths` (small build) fail and are listed in
+  `dv/tests/known_issues.txt`. With four more reports in stage 1 the model gives the
+  RTL's values exactly.
+- At `N_L = 32` the coarse CFO of a preempting frame is 30 to 58 units of 2^-24 cycle
+  per chip from the true CFO (`preempt_lstf32`), and the model's own estimate is 36
+  units off. The record tolerance of 22 units was set for `N_L = 64`.
 - Every unit meets 220 MHz at the slow corner in synthesis (`make synth-unit`). In the
   whole small top (`make synth BUILD=small`) the timer misses by 70 ps in the CORDIC of
   the CFO and SCO estimator, where the select between two rotations drives 73 loads. The
