@@ -78,7 +78,8 @@ A case can impair the stream (``impair``) with a tone, a gain step or an ADC dro
 each placed at an absolute sample or at a field of a frame. A tone is given by its ISR
 (``spec.rst``). When it is present from the first sample, the ADC scale is set for
 signal, tone and noise together, as the gain control would have settled. A gain step
-scales signal and noise until the next step, so a large one clips the ADC. A dropout
+scales signal and noise until the next step, so a large one clips the ADC. It applies to
+every chain unless it lists its own (``chains``), which can fade one chain. A dropout
 sets the ADC samples to zero.
 Writes between frames go 64 beats before the next frame, followed by CTRL with RUN and
 APPLY. A case can
@@ -412,7 +413,7 @@ The model's detector follows the detector note: beat-wide power windows, one
 recurrence counter per phase, the scan with the main-tone choice, the rescan at a first
 check and the re-arm after a failed check. Its sample power is that of the raw ADC
 samples, without DC removal. As in the sequencer note, the receiver takes a boundary
-only in a period where the reference chain had its peak, counts the ``R_L + R_X``
+only in a period where a member chain had its peak, counts the ``R_L + R_X``
 periods of the boundary search from the start index, and sums a chain's
 autocorrelation only from its second report after it verified.
 

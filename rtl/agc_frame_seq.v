@@ -99,6 +99,7 @@ module agc_frame_seq #(
   localparam [2:0] ST_DATA = 3'd4;
 
   integer             chain;
+  integer             period;
 
   // FRAME CONFIGURATION FIELDS
   reg     [CFG_W-1:0] cfg_reg;
@@ -233,13 +234,28 @@ module agc_frame_seq #(
     end
   end
 
-  // REFERENCE HITS BY PERIOD
-  reg [3:0] hit_hist_reg;
+  // MEMBER HITS BY PERIOD
+  // Each member keeps the hits of its last four periods, numbered like the estimator's.
+  reg [4*NC-1:0] hit_hist_reg;
+  reg [4*NC-1:0] hit_hist_next;
+  reg            per_hit;
   // verilator lint_off UNUSEDSIGNAL
-  // Only the period parity pair is kept, as in the estimator's period count.
-  wire [7:0] ref_rel = det_pk_idx[IDX_W*ref_reg+:8] - start_reg[7:0] + 8'd32;
+  reg [     7:0] chain_rel;  // only the period bits are used
   // verilator lint_on UNUSEDSIGNAL
-  wire per_hit = hit_hist_reg[per_num[1:0]];
+
+  always @(*) begin
+    hit_hist_next = hit_hist_reg;
+    per_hit       = 1'b0;
+    for (chain = 0; chain < NC; chain = chain + 1) begin
+      chain_rel = det_pk_idx[IDX_W*chain+:8] - start_reg[7:0] + 8'd32;
+      for (period = 0; period < 4; period = period + 1) begin
+        if (det_pk_valid[chain] && member_now[chain] && chain_rel[7:6] == period[1:0])
+          hit_hist_next[4*chain+period] = det_pk_hit[chain];
+        if (member_reg[chain] && per_num[1:0] == period[1:0] && hit_hist_reg[4*chain+period])
+          per_hit = 1'b1;
+      end
+    end
+  end
 
   // The frame's own STF can correlate with S_L every 64 chips, so a candidate must have
   // recurred at least one period past the STF.
@@ -477,7 +493,7 @@ module agc_frame_seq #(
       lost_reg          <= 1'b0;
       lost_tested_reg   <= 1'b0;
       bnd_seen_reg      <= 1'b0;
-      hit_hist_reg      <= 4'd0;
+      hit_hist_reg      <= {(4 * NC) {1'b0}};
       pb_reg            <= {IDX_W{1'b0}};
       cef_idx_reg       <= {IDX_W{1'b0}};
       data_idx_reg      <= {IDX_W{1'b0}};
@@ -548,7 +564,7 @@ module agc_frame_seq #(
         ref_reg           <= start_ref_now;
         lost_reg          <= 1'b0;
         bnd_seen_reg      <= 1'b0;
-        hit_hist_reg      <= 4'd0;
+        hit_hist_reg      <= {(4 * NC) {1'b0}};
         pb_reg            <= {IDX_W{1'b0}};
         cef_idx_reg       <= {IDX_W{1'b0}};
         data_idx_reg      <= {IDX_W{1'b0}};
@@ -588,9 +604,9 @@ module agc_frame_seq #(
       if (state_reg == ST_LSTF && ref_report) lost_reg <= !ref_hit;
       if (ref_report) lost_tested_reg <= 1'b0;
       else if (per_valid) lost_tested_reg <= 1'b1;
-      if (state_reg == ST_LSTF && ref_report) hit_hist_reg[ref_rel[7:6]] <= ref_hit;
+      if (state_reg == ST_LSTF) hit_hist_reg <= hit_hist_next;
 
-      // A sign change in a period without the reference peak is not the boundary.
+      // A sign change in a period where no member had its peak is not the boundary.
       if (state_reg == ST_LSTF && per_valid && per_bnd && per_hit) bnd_seen_reg <= 1'b1;
       if (boundary_now && bnd_seen_reg && !abort_now) begin
         state_reg                         <= ST_STF;

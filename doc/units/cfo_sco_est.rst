@@ -59,7 +59,8 @@ chain's report index of that period, and
 
 The angle is ``atan2`` in 2^-24 cycle modulo 2^24 (a full turn). ``bnd_valid`` comes
 at most 6 cycles after the test. The sequencer decides which boundary is the frame's,
-so a rejected one (a period without the reference peak) does not stop the search, and
+so a rejected one (a period where no member chain had its peak) does not stop the
+search, and
 the coarse outputs always hold the latest report.
 
 STF captures

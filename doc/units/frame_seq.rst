@@ -67,11 +67,19 @@ next reference report, so without the wait an echo's L-STF peaks (up to 96 chips
 behind the main path) would preempt a frame whose boundary is on its way.
 
 The estimator reports a boundary for every period whose test is negative. We keep the
-reference chain's ``pk_hit`` of the last four periods and take a boundary only if its
-period had the reference peak, because a period without the peak (the lock lost, or
-the STF behind an L-STF with no inverted period) gives a test of random sign. When an
-accepted boundary arrives (``bnd_valid``, index ``p_b``) the sequencer, in the next
-cycle:
+``pk_hit`` of every member chain for its last four periods, numbered from the start
+index as in the estimator, and take a boundary only if at least one member had its peak
+in that period. A period where no member has its peak (every lock lost, or the STF
+behind an L-STF with no inverted period) gives a test of random sign. At -5 dB the
+reference chain can miss its peak in the inverted period while another member sees it,
+so the reference peak alone is not required.
+
+A member without its peak in the accepted period is treated as in any other period.
+Its report still carries the locked phase, so its AC enters the sum, its offset
+``off(c)`` is kept and its report goes to the timing regression. ``p_b`` is the
+reference chain's report index of the period, with or without the reference peak.
+When an accepted boundary arrives (``bnd_valid``, index ``p_b``) the sequencer, in the
+next cycle:
 
 - pulses ``freq_load`` with the coarse CFO and ``align_load`` with
   ``align_phase = (p_b + 1) mod 8``,

@@ -393,10 +393,14 @@ class Receiver:
                     continue
                 product += np.conj(xc[chain, index - PERIOD]) * xc[chain, index]
                 added += 1
-            # A boundary counts only where the reference chain had its peak, because a period
-            # without it gives a test of random sign. A rejected one leaves the search running.
-            reference = main_tones[first] + PERIOD * period
-            peak_seen = reference < length and self.detectors[first].count[reference] > 0
+            # A boundary counts only where a member chain had its peak, because a period
+            # without any gives a test of random sign. A rejected one leaves the search running.
+            peak_seen = False
+            for chain in range(self.num_chains):
+                index = main_tones[chain] + PERIOD * period
+                if (result.det_mask >> chain & 1 and found[chain][1] is not None
+                        and found[chain][1] <= index < length and self.detectors[chain].count[index] > 0):
+                    peak_seen = True
             if terms and added and np.real(product * np.conj(accumulated)) < 0 and peak_seen:
                 boundary = n_m + PERIOD * period
                 break

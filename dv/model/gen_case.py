@@ -276,7 +276,7 @@ class Stimulus:
             signal, scale, profile, zeroed = self.impairments(signal, planned, reference, scale, total)
         received = agc_channel.add_noise(signal, noise_var, self.rng)
         if self.case["impair"]:
-            received = received * profile[None, :]
+            received = received * profile
         self.samples = agc_channel.adc(received, scale)
         if self.case["impair"]:
             for first, count in zeroed:
@@ -301,7 +301,8 @@ class Stimulus:
         as the gain control would have settled on it."""
         signal = signal.copy()
         scale = np.array(scale, dtype=float)
-        steps, zeroed = [], []
+        steps = [[] for _ in range(self.num_chains)]
+        zeroed = []
         for item in self.case["impair"]:
             first = self.where_sample(item.get("at", 0), planned)
             if item["kind"] == "tone":
@@ -314,14 +315,16 @@ class Stimulus:
                         scale[chain] = level / np.sqrt(reference.signal_power(chain) + power
                                                        + reference.noise_var)
             elif item["kind"] == "gain":
-                steps.append((first, float(item["db"])))
-                if "until" in item:
-                    steps.append((self.where_sample(item["until"], planned), 0.0))
+                for chain in item.get("chains", range(self.num_chains)):
+                    steps[chain].append((first, float(item["db"])))
+                    if "until" in item:
+                        steps[chain].append((self.where_sample(item["until"], planned), 0.0))
             elif item["kind"] == "dropout":
                 zeroed.append((first, int(item["samples"])))
             else:
                 raise ValueError("unknown impairment %s" % item["kind"])
-        return signal, scale, agc_impair.gain_profile(total, steps), zeroed
+        profile = np.array([agc_impair.gain_profile(total, chain_steps) for chain_steps in steps])
+        return signal, scale, profile, zeroed
 
     def activity(self, records):
         """State of frame_active at a sample, from the frames that start."""
