@@ -102,6 +102,7 @@ def write_case(stimulus, out_dir, max_cycles):
     for stream in range(stimulus.num_streams):
         open(os.path.join(out_dir, "llr_s%d.hex" % stream), "w").close()
     open(os.path.join(out_dir, "status.txt"), "w").close()
+    open(os.path.join(out_dir, "slips.txt"), "w").close()
     beats = stimulus.samples.shape[1] // LANES
     meta = [("nc", stimulus.num_chains), ("ns", stimulus.num_streams), ("beats", beats),
             ("axil_writes", len(stimulus.writes)), ("records", 0), ("exact", 0), ("max_ber_ppm", 0),
