@@ -450,13 +450,13 @@ Detection and false starts on the RTL
 ``make measure`` runs ``agc_measure.py``, which writes its case folders to
 ``build/<build>/measure/`` and runs the testbench in its measuring mode.
 
-- Detection: 300 QPSK frames of one block at -5 dB SNR, 3000 noise samples apart, each
+- Detection: 600 QPSK frames of one block at -5 dB SNR, 3000 noise samples apart, each
   with a CFO drawn from -9 to +9 MHz and an integer delay of 0 to 7 samples. A frame is
   detected when a record carries its boundary within two samples. The rate per chain
   comes from ``DET_MASK`` and the rate per stream from ``STF_MASK`` of those records.
   The reported rate is the lowest over frames and streams, with its one-sided 95 %
-  Clopper-Pearson lower bound. With no miss in 300 frames that bound is 99.0 %. The run
-  fails below 99 %.
+  Clopper-Pearson lower bound. With no miss in 600 frames that bound is 99.5 %, and
+  with three misses 98.7 %. The run fails below 99 %.
 - False starts: 3x10^7 noise samples per chain, in six runs of 5x10^6 that each start
   from reset. ``STARTED`` (frames started on noise) and ``FALSE_START`` (recurring
   candidates released) are read over AXI4-Lite at the end of every run and added up.

@@ -221,7 +221,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="small", choices=sorted(gen_case.BUILD_SHAPE))
     parser.add_argument("--what", choices=["detect", "false"], required=True)
-    parser.add_argument("--frames", type=int, default=300)
+    parser.add_argument("--frames", type=int, default=600)
     parser.add_argument("--samples", type=float, default=3e7)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sim-template", required=True)

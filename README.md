@@ -87,8 +87,8 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | noise-only input, 10^6 samples | no frame started | no frame started | at most 1 false start per 10^7 | `make test` |
 | noise-only input, 3x10^7 samples per chain: frames started (`STARTED`) | 0 (95 % bound 1.0 per 10^7) | 0 (95 % bound 1.0 per 10^7) | at most 1 per 10^7 | `make measure` |
 | the same: recurring candidates released (`FALSE_START`) | 66 | 144 | | `make measure` |
-| detection at -5 dB SNR, 300 QPSK frames: boundary and STF peak found, worst stream | 283 of 300, 94.3 % (95 % bound 91.6 %) | 288 of 300, 96.0 % (95 % bound 93.6 %) | at least 99 % per stream | `make measure` |
-| the same: frame started inside its L-STF | 300 of 300 | 300 of 300 | | `make measure` |
+| detection at -5 dB SNR, 600 QPSK frames: boundary and STF peak found, worst stream | 590 of 600, 98.3 % (95 % bound 97.2 %) | 596 of 600, 99.3 % (95 % bound 98.5 %) | at least 99 % per stream | `make measure` |
+| the same: frame started inside its L-STF | 600 of 600 | 600 of 600 | | `make measure` |
 | bad input: tones, clipping, dropout, level steps, Golay rewrite, resets (16 cases) | 15 pass, `tone_mid_frame_m10` listed | 15 pass, `tone_mid_frame_m10` listed | clean abort or flagged record | `make test` |
 | seeded random regression, 3 seeds in CI | all pass | all pass | all pass | `make test` |
 | seeded random regression, 20 long seeds | 19 pass, `random_long_104` listed | all pass | all pass | `make measure` |
@@ -100,7 +100,9 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | synthesis, whole top: worst setup slack at the slow corner (timer, layout estimate) | -35 ps, +98 ps | -29 ps, +3 ps (worst of two runs) | 220 MHz | `make synth` |
 
 Before the pruned CIR transform the first LLR came 288 cycles (small) and 580 cycles
-(large) after the last CEF sample. The BER figures come from a few hundred bit errors each, so they show the order of the
+(large) after the last CEF sample. While the sequencer took a boundary only in a period
+with the reference chain's peak, 283 (small) and 288 (large) of the first 300 detection
+frames were found, against 296 and 298 now. The BER figures come from a few hundred bit errors each, so they show the order of the
 loss, not a tight bound. Detection and false starts are measured on the RTL as
 `doc/verification.rst` describes, with a one-sided 95 % confidence bound beside each
 rate. The random LLR and status backpressure rows hold only from the commit that seeds
@@ -166,11 +168,12 @@ Every failing test, missed target and feature not yet built:
   range (the counter also exactly against the records seen on the port).
 - In the large build `irq_clear_collision` meets the clear-and-set collision once. A
   change of the back-end timing can leave it without one, and the case then fails.
-- Detection at -5 dB misses the 99 % target in both builds (`make measure`). Every
-  frame starts at the right index, but 17 of 300 (small) and 12 of 300 (large) end with
-  `NO_BOUNDARY`, because the inverted L-STF period had no reference peak and the
-  sequencer rejects a boundary in such a period (`doc/units/frame_seq.rst`). The model,
-  which follows that rule, loses the same 17 frames and one more in the small build.
+- Detection at -5 dB misses the 99 % target in the small build (`make measure`, 590 of
+  600 on the worst stream). Every frame starts at the right index, but 7 end with
+  `NO_BOUNDARY` (in one of them only the reference chain had joined), 2 with
+  `STREAM_COUNT` and one more fails the STF check on stream 1. The large build reaches
+  99.3 %, but its 95 % bound of 98.5 % does not show the target. The model has not been
+  run on the measuring frames since the boundary rule changed.
 - `random_long_104` (and its directed copy) fails in the small build on one bit in the
   last block of a frame whose final GI is cut after 14 chips. That block's phase comes
   from a missed GI, which the model's BER limit does not allow for.
