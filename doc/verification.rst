@@ -78,7 +78,8 @@ A case can impair the stream (``impair``) with a tone, a gain step or an ADC dro
 each placed at an absolute sample or at a field of a frame. A tone is given by its ISR
 (``spec.rst``). When it is present from the first sample, the ADC scale is set for
 signal, tone and noise together, as the gain control would have settled. A gain step
-scales signal and noise until the next step, so a large one clips the ADC. A dropout
+scales signal and noise until the next step, so a large one clips the ADC. It applies to
+every chain unless it lists its own (``chains``), which can fade one chain. A dropout
 sets the ADC samples to zero.
 Writes between frames go 64 beats before the next frame, followed by CTRL with RUN and
 APPLY. A case can
@@ -436,7 +437,7 @@ The model's detector follows the detector note: beat-wide power windows, one
 recurrence counter per phase, the scan with the main-tone choice, the rescan at a first
 check and the re-arm after a failed check. Its sample power is that of the raw ADC
 samples, without DC removal. As in the sequencer note, the receiver takes a boundary
-only in a period where the reference chain had its peak, counts the ``R_L + R_X``
+only in a period where a member chain had its peak, counts the ``R_L + R_X``
 periods of the boundary search from the start index, and sums a chain's
 autocorrelation only from its second report after it verified.
 
@@ -473,13 +474,13 @@ Detection and false starts on the RTL
 ``make measure`` runs ``agc_measure.py``, which writes its case folders to
 ``build/<build>/measure/`` and runs the testbench in its measuring mode.
 
-- Detection: 300 QPSK frames of one block at -5 dB SNR, 3000 noise samples apart, each
+- Detection: 600 QPSK frames of one block at -5 dB SNR, 3000 noise samples apart, each
   with a CFO drawn from -9 to +9 MHz and an integer delay of 0 to 7 samples. A frame is
   detected when a record carries its boundary within two samples. The rate per chain
   comes from ``DET_MASK`` and the rate per stream from ``STF_MASK`` of those records.
   The reported rate is the lowest over frames and streams, with its one-sided 95 %
-  Clopper-Pearson lower bound. With no miss in 300 frames that bound is 99.0 %. The run
-  fails below 99 %.
+  Clopper-Pearson lower bound. With no miss in 600 frames that bound is 99.5 %, and
+  with three misses 98.7 %. The run fails below 99 %.
 - False starts: 3x10^7 noise samples per chain, in six runs of 5x10^6 that each start
   from reset. ``STARTED`` (frames started on noise) and ``FALSE_START`` (recurring
   candidates released) are read over AXI4-Lite at the end of every run and added up.

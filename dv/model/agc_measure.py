@@ -102,6 +102,7 @@ def write_case(stimulus, out_dir, max_cycles):
     for stream in range(stimulus.num_streams):
         open(os.path.join(out_dir, "llr_s%d.hex" % stream), "w").close()
     open(os.path.join(out_dir, "status.txt"), "w").close()
+    open(os.path.join(out_dir, "slips.txt"), "w").close()
     beats = stimulus.samples.shape[1] // LANES
     meta = [("nc", stimulus.num_chains), ("ns", stimulus.num_streams), ("beats", beats),
             ("axil_writes", len(stimulus.writes)), ("records", 0), ("exact", 0), ("max_ber_ppm", 0),
@@ -220,7 +221,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="small", choices=sorted(gen_case.BUILD_SHAPE))
     parser.add_argument("--what", choices=["detect", "false"], required=True)
-    parser.add_argument("--frames", type=int, default=300)
+    parser.add_argument("--frames", type=int, default=600)
     parser.add_argument("--samples", type=float, default=3e7)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sim-template", required=True)
