@@ -228,10 +228,10 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 819
    * - ``synth-unit``
      - ``agc_cfo_sco_est``
-     - 33,002
-     - 4,905
-     - 243
-     - 447
+     - 33,136
+     - 4,944
+     - 152
+     - 371
    * - ``synth-unit``
      - ``agc_timing_regress``
      - 18,981
@@ -246,10 +246,22 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 349
    * - ``synth-unit``
      - ``agc_cordic``
-     - 5,967
-     - 1,294
-     - 394
-     - 532
+     - 6,034
+     - 1,335
+     - 650
+     - 799
+   * - ``synth-unit``
+     - ``agc_eq_cordic``
+     - 2,780
+     - 401
+     - 1202
+     - 1242
+   * - ``synth-unit``
+     - ``agc_eq_cordic`` ``VECTORING=0``
+     - 2,808
+     - 437
+     - 1256
+     - 1321
    * - ``synth-unit``
      - ``agc_frame_seq``
      - 6,284
@@ -351,7 +363,9 @@ CIR engines were pruned. The rows of ``agc_front_end``, ``agc_fft_weights`` and
 ``agc_eq_demap``, which contain those engines, predate both changes, so the whole-top
 figures below are the current ones for them. The rows of ``agc_chan_est``,
 ``agc_chan_est_stats`` and ``agc_fw_quad_cell`` were rerun after the changes described
-under Failing paths.
+under Failing paths, and so were the rows of ``agc_cordic`` and ``agc_cfo_sco_est``
+after the CORDIC change. The two rows of ``agc_eq_cordic`` (the equalizer's own CORDIC,
+vectoring and rotating) were added then.
 
 Whole top
 ~~~~~~~~~
@@ -385,12 +399,12 @@ has not been timed as one netlist.
      - peak memory
    * - ``synth BUILD=small``
      - whole top
-     - 2,458,793
-     - 428,893
-     - 365,548
-     - -70
-     - 172
-     - 8.0 GB
+     - 2,576,538
+     - 445,831
+     - 383,353
+     - -50
+     - 204
+     - 8.7 GB
    * - ``synth BUILD=large``
      - ``agc_fft_weights``
      - 2,637,085
@@ -419,8 +433,9 @@ has not been timed as one netlist.
 The cells, flops and area of a large build are the sum of its two runs. RAM macros
 are not in the area. The small run took about 6 minutes and each large run about 4
 minutes, on a machine shared with other jobs. The large build meets the clock in both
-runs. The small top misses the timer by 70 ps in the CORDIC of the front end (see
-Failing paths).
+runs, but its figures predate the CORDIC change and the latest changes to the front
+end. The small top misses the timer by 50 ps in the divider of the timing regression
+(see Failing paths).
 
 A flat run of the small top had run out of memory after 7.5 minutes at 14.4 GB.
 
@@ -452,12 +467,55 @@ latencies are unchanged. Alone the statistics block went from -364 ps to 273 ps 
 timer (its worst path had run from the spread ratio port into the spread floor), and
 in the whole small top the channel estimator now keeps 104 ps.
 
-The whole small top still misses the timer by 70 ps (412 ps in total) on ten endpoints
-in the CORDIC of the CFO and SCO estimator, from ``down_reg`` of stages 5 and 7 to the
-``x``, ``y``, ``x_down`` and ``y_down`` registers of the next stage. ``down_reg`` drives 73
-loads ahead of the stage adders. The front end's netlist is the same as before the
-change above, so these endpoints failed then as well, behind the channel estimator's
-paths. The layout estimate of the small top leaves 172 ps.
+A later run of the whole small top missed the timer by 70 ps (412 ps in total) on ten
+endpoints in the CORDIC of the CFO and SCO estimator, from ``down_reg`` of stages 5
+and 7 to the ``x``, ``y``, ``x_down`` and ``y_down`` registers of the next stage. That
+register picked the candidate of the stage before and, through the sign of the picked
+``y``, the direction of the first rotation, so it drove 73 loads ahead of two 28-bit
+adders. The CORDIC now keeps the pick and the sign of the picked ``y`` in one register
+per datapath, and the sign is formed in the stage before (see
+``doc/units/cfo_sco_est.rst``). Angles and latency are unchanged. Alone the CORDIC went
+from 394 ps to 650 ps in the timer.
+
+By the time of the change, other changes to the front end had moved those paths to
+307 ps in the whole small top, and the divider of the timing regression had become the
+worst path. We ran ``make synth BUILD=small`` on the tree just before the CORDIC change
+and on the tree with it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - before
+     - after
+   * - worst CORDIC path in the timer (ps)
+     - 307
+     - 621
+   * - worst path of the equalizer's CORDIC in the timer (ps)
+     - 810
+     - 790
+   * - WNS timer (ps)
+     - -26
+     - -50
+   * - failing endpoints in the timer
+     - 40
+     - 60
+   * - WNS estimate (ps)
+     - 214
+     - 204
+
+The two CORDIC rows come from the same runs with a list of the 3,000 worst endpoints
+added to the synthesis reports, because ``timing.rpt`` shows only the ten worst. The
+equalizer's CORDIC has no pick register and keeps 790 ps in the top, so it was left as
+it is.
+
+Every failing endpoint of the small top is now in the restoring divider of the timing
+regression, from ``div_num_reg[0]`` to ``div_num_reg[1]`` in ``agc_timing_regress_fit``
+of one chain. Each stage of the divider chains three trial subtractions, each followed
+by the select of the remainder. Before the change the worst of these endpoints was in
+chain 0 at -26 ps, and after it in chain 1 at -50 ps. The front end is synthesized as
+one kept module, so the change to the CORDIC moved the mapping of the divider as well.
+The layout estimate of the small top leaves 204 ps.
 
 In the back end of the large build the timer missed by 29 ps, and the estimate kept
 3 ps, on the variable shift and subtract of the 4x4 cells (``sh_q37_reg`` to

@@ -96,8 +96,8 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | line and branch coverage, top-level cases and four unit tests | 99.7 % lines, 98.2 % branches (top-level cases alone 86.9 %, 97.7 %) | not run | 90 % | `make coverage` |
 | formal proofs (FIFO order, status record reservation) | 2 proved by k-induction | | all proved | `make formal` |
 | synthesis, per unit: worst setup slack at the slow corner | every unit positive, see `doc/implementation.rst` | | 220 MHz | `make synth-unit` |
-| synthesis, whole top: cells, flops, area | 2,458,793 cells, 428,893 flops, 365,548 um^2 | 5,260,918 cells, 900,904 flops, 777,694 um^2 (two runs) | | `make synth` |
-| synthesis, whole top: worst setup slack at the slow corner (timer, layout estimate) | -70 ps, +172 ps | +142 ps, +95 ps (worst of two runs) | 220 MHz | `make synth` |
+| synthesis, whole top: cells, flops, area | 2,576,538 cells, 445,831 flops, 383,353 um^2 | 5,260,918 cells, 900,904 flops, 777,694 um^2 (two runs) | | `make synth` |
+| synthesis, whole top: worst setup slack at the slow corner (timer, layout estimate) | -50 ps, +204 ps | +142 ps, +95 ps (worst of two runs) | 220 MHz | `make synth` |
 
 Before the pruned CIR transform the first LLR came 288 cycles (small) and 580 cycles
 (large) after the last CEF sample. The BER figures come from a few hundred bit errors each, so they show the order of the
@@ -127,9 +127,9 @@ Every failing test, missed target and feature not yet built:
   follows the boundary. The STF's settling periods absorb it.
 - `N_L = 32` and lengths of 256 for `N_S` and `N_C` are not supported by the front end.
 - Every unit meets 220 MHz at the slow corner in synthesis (`make synth-unit`). In the
-  whole small top (`make synth BUILD=small`) the timer misses by 70 ps in the CORDIC of
-  the CFO and SCO estimator, where the select between two rotations drives 73 loads. The
-  layout estimate meets the clock with 172 ps (see `doc/implementation.rst`). The
+  whole small top (`make synth BUILD=small`) the timer misses by 50 ps on 60 endpoints in
+  the restoring divider of the timing regression. The layout estimate meets the clock with
+  204 ps (see `doc/implementation.rst`). The
   large top does not fit one synthesis run under the 14 GB limit, so its back end is
   synthesized apart and the figures are summed over two runs. Both runs meet the
   clock, but the paths between the back end and the rest are not timed end to end,
