@@ -55,7 +55,7 @@ First review
        STF periods, fine estimate closed three periods before the CEF.
      - ``clean_qam64`` (8.3 MHz) and ``cfo_over_limit`` (11 MHz) with exact hard
        decisions; coarse-load deadline assertion in the front-end checker.
-       ``sco_qam64_9mhz`` fails (listed) because SCO is not corrected yet
+       ``sco_qam64_9mhz`` passes only against the model's own bit errors (R3-1)
    * - DR-5
      - Without a prefix and postfix the U estimate at precursor lags reads the STF
        tail, so the N delta invariant fails; copy 2 of the large CEF follows copy 1
@@ -150,3 +150,66 @@ First review
      - A frame starts only if it can also reserve one terminator beat in every output
        FIFO; reserved beats are excluded from the admission room.
      - ``terminator_reservation``
+
+Findings from integration
+-------------------------
+
+The resampler, the timing regression, the correlation lengths and the record checks
+were reviewed the same way once they ran at the top level. These rows are cases that
+failed there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R3-1
+     - 16-QAM frame at 8.9 MHz with its 59 ppm SCO. The cubic B-spline at one sample
+       per chip has a response near half the chip rate that depends on the Farrow
+       phase, and the channel is estimated at the CEF phase only. Once the phase has
+       moved by about a tenth of a sample the weights no longer fit, and the model
+       and the RTL both decode with about 3 % bit errors.
+     - high
+     - None yet. A per-block delay correction after the forward FFT, with the
+       interpolator phase held at its CEF value and slips moved to block
+       boundaries, is the candidate.
+     - ``sco_qam16_9mhz``, ``sco_plus60_qam64``, ``sco_minus60_qam64`` (listed as
+       known issues)
+   * - R3-2
+     - QPSK at -5 dB: the reference chain misses its peak in the inverted L-STF
+       period while another member sees it, and the frame ends with NO_BOUNDARY.
+       Detection was 94.3 % (small) against 99 %.
+     - high
+     - A boundary is accepted in a period where any member chain had its peak.
+       Detection is now 98.3 % (small) and 99.3 % (large) over 600 frames, so the
+       small build still misses the target.
+     - ``faded_reference_boundary``; detection run of ``make measure``
+   * - R3-3
+     - The stage-1 fractional timing reaches the resamplers about 45 cycles after the
+       last L-STF chip, past the 32-cycle load deadline, because the regression
+       closes at the boundary and answers 17 cycles later.
+     - medium
+     - None yet. Closing stage 1 after every reference report and loading the
+       boundary period's result as it arrives meets the deadline with no cycle to
+       spare, and is not merged because it changes which reports stage 1 takes.
+     - none (listed as a known issue)
+   * - R3-4
+     - An L-STF cut after 640 chips and a second preamble at another phase 195 chips
+       later (or 195 chips into the first): the first frame ends NO_BOUNDARY instead
+       of PREEMPTED and the second frame never starts.
+     - high
+     - None yet.
+     - ``lstf_restart_gap``, ``lstf_restart_overlap`` (listed as known issues)
+   * - R3-5
+     - Stage 1 of the timing regression took the first STF report as well, so its
+       result differed from the model's.
+     - medium
+     - Each chain's report is held until its next one, and at the close the held
+       report is passed on only if it lies less than half a period after the
+       boundary.
+     - ``missing_stream``, ``cfo_ambiguity_sco`` (record ``FRAC_TIMING`` against
+       the model)

@@ -16,7 +16,7 @@ module chan_est_bench #(
   localparam int SLOT_W = NC * 2 * `AGC_XBEAT_W;
   localparam int TAPS_W = NC * NS * 8 * `AGC_CIR_TAP_W;
   localparam int NVAR_W = NC * `AGC_NVAR_W;
-  localparam int MAX_BEATS = 8192;
+  localparam int MAX_BEATS = 16384;
   localparam int MAX_DESC = 64;
   localparam int MAX_BURSTS = 64;
   localparam int MAX_TAP_LINES = 1024;
@@ -55,6 +55,10 @@ module chan_est_bench #(
     $readmemh({dir, "/", NAME, "_exp_taps.hex"}, exp_taps_mem);
     beat_count  = int'(count_mem[0]);
     burst_count = int'(count_mem[2]);
+    if (beat_count > MAX_BEATS || int'(count_mem[1]) > MAX_DESC || burst_count > MAX_BURSTS ||
+        int'(count_mem[3]) > MAX_TAP_LINES)
+      $fatal(1, "%s vectors exceed the testbench memories (%0d beats, %0d descriptors, %0d bursts, %0d tap lines)",
+             NAME, beat_count, int'(count_mem[1]), burst_count, int'(count_mem[3]));
   end
 
   // DUT
