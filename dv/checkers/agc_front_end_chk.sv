@@ -3,19 +3,28 @@
 module agc_front_end_chk #(
     parameter int NUM_CHAINS = 2
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [NUM_CHAINS-1:0] tready,
-    input logic                  align_load,
-    input logic                  coarse_rate_load,
-    input logic [`AGC_IDX_W-1:0] boundary_idx,
-    input logic [`AGC_IDX_W-1:0] search_tag,
-    input logic                  frame_active,
-    input logic                  all_valid,
-    input logic                  ev_dropped_cycle,
-    input logic                  search_load,
-    input logic [NUM_CHAINS-1:0] det_busy,
-    input logic [NUM_CHAINS-1:0] det_locked
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [           NUM_CHAINS-1:0] tready,
+    input logic                             align_load,
+    input logic                             coarse_rate_load,
+    input logic [           `AGC_IDX_W-1:0] boundary_idx,
+    input logic [           `AGC_IDX_W-1:0] search_tag,
+    input logic                             frame_active,
+    input logic                             all_valid,
+    input logic                             ev_dropped_cycle,
+    input logic                             search_load,
+    input logic [           NUM_CHAINS-1:0] det_busy,
+    input logic [           NUM_CHAINS-1:0] det_locked,
+    input logic                             short_lstf,
+    input logic                             frame_reserve,
+    input logic                             s1_close,
+    input logic [           `AGC_IDX_W-1:0] s1_pb,
+    input logic [           NUM_CHAINS-1:0] s1_valid,
+    input logic [NUM_CHAINS*`AGC_IDX_W-1:0] s1_idx,
+    input logic [           NUM_CHAINS-1:0] s1_out,
+    input logic [           NUM_CHAINS-1:0] s1_held,
+    input logic [NUM_CHAINS*`AGC_IDX_W-1:0] s1_held_idx
 );
 
   localparam int DEADLINE_CYCLES = 32;
@@ -50,6 +59,50 @@ module agc_front_end_chk #(
   ) == '0));
   assert property (@(posedge clk) disable iff (!rst_n) search_load |=> !frame_active);
 
+  // STAGE-1 REPORTS
+  // The last report each chain passed to the regression is kept, and at the close it must
+  // lie less than N_L/2 after p_b. Reports arrive in index order, so the last one bounds all.
+  logic [NUM_CHAINS-1:0] s1_seen;
+  logic [NUM_CHAINS*`AGC_IDX_W-1:0] s1_last;
+  logic [NUM_CHAINS-1:0] s1_late;
+  logic [NUM_CHAINS-1:0] s1_held_in;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_reserve) begin
+      s1_seen <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (s1_valid[c]) begin
+          s1_seen[c] <= 1'b1;
+          s1_last[c*`AGC_IDX_W+:`AGC_IDX_W] <= s1_idx[c*`AGC_IDX_W+:`AGC_IDX_W];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      logic [`AGC_IDX_W-1:0] last;
+      logic signed [`AGC_IDX_W-1:0] after;
+      last = s1_valid[c] ? s1_idx[c*`AGC_IDX_W+:`AGC_IDX_W] : s1_last[c*`AGC_IDX_W+:`AGC_IDX_W];
+      after = $signed(last - s1_pb);
+      s1_late[c] = (s1_valid[c] || s1_seen[c]) && (after >= (short_lstf ? 16 : 32));
+      after = $signed(s1_held_idx[c*`AGC_IDX_W+:`AGC_IDX_W] - s1_pb);
+      s1_held_in[c] = s1_held[c] && (after < (short_lstf ? 16 : 32));
+    end
+  end
+
+  a_stage1_report_in_lstf :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_close |-> s1_late == '0);
+
+  // the delayed report and the held one never reach the regression in the same cycle
+  a_stage1_single_report :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_close |-> (s1_out & s1_held_in) == '0);
+
+  // no stage-1 report follows the close
+  a_stage1_after_close :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_close |=> s1_valid == '0);
+
 endmodule
 
 bind agc_front_end agc_front_end_chk #(
@@ -67,5 +120,14 @@ bind agc_front_end agc_front_end_chk #(
     .ev_dropped_cycle(ev_dropped_cycle),
     .search_load     (search_load_reg),
     .det_busy        (det_busy),
-    .det_locked      (det_locked)
+    .det_locked      (det_locked),
+    .short_lstf      (short_lstf),
+    .frame_reserve   (frame_reserve),
+    .s1_close        (est_stf_start),
+    .s1_pb           (est_pb),
+    .s1_valid        (s1_valid),
+    .s1_idx          (s1_idx),
+    .s1_out          (s1_out_reg),
+    .s1_held         (s1_held_reg),
+    .s1_held_idx     (s1_held_idx_reg)
 );
