@@ -141,17 +141,23 @@ port                source
 ==================  ==============================================================
 ``clear``           ``frame_reserve``, the cycle after a frame start
 ``cfg_w``           TIMING0[15:0] of ``frame_cfg``
-``s1_valid``        every chain's ``pk_valid`` while the state is LSTF, one report late
+``s1_valid``        every chain's ``pk_valid`` in LSTF up to ``p_b + N_L/2``, held
 ``s1_xc3``          ``{pk_xc_next, pk_xc, pk_xc_prev}`` of the chain, held
 ``s1_close``        ``est_stf_start``, the cycle after the accepted boundary
 ``s2_*``            the CFO and SCO estimator's ``s2_valid``, ``s2_xc3``, ``s2_close``
 ==================  ==============================================================
 
-The boundary test arrives after the reference report of the first STF period, and
-that report must not reach stage 1. The front end therefore holds each chain's latest
-report and passes it on when the chain's next report arrives. At ``s1_close`` the held
-report is passed on only if its index lies less than half a period (32 samples) after
-``p_b``, and then the hold is emptied.
+Stage 1 must take each chain's reports up to ``p_b + N_L/2`` and none after. The
+boundary is accepted only after the reference report of a later STF period (about four
+periods late at ``N_L = 32``), so the front end holds each chain's latest report until
+the chain's next one arrives and passes it on a cycle later. The estimator's boundary
+index is valid from the cycle after its period test first finds a sign change in the
+L-STF. From then on a report is passed on only if its index lies less than ``N_L/2``
+samples (16 or 32) after that index, and the others are dropped. At ``s1_close`` the
+held report is tested against ``p_b`` in the same way, and the hold is emptied.
+
+The front end checker asserts at every close that no chain passed a report lying
+``N_L/2`` or more after ``p_b``.
 
 A stage-1 result (``frac_stage`` low) that arrives in STF is loaded into every chain's
 resampler at once and becomes the frame's FRAC_TIMING. A stage-2 result is kept and

@@ -10,8 +10,10 @@ resampler have applied the stage-1 result. Each chain has its own datapath and
 divider, so both builds have the same latency.
 
 The detector's ``pk_xc_prev``, ``pk_xc`` and ``pk_xc_next`` give ``s1_xc3`` with
-``pk_valid``. The CFO and SCO estimator gives ``s2_valid``, ``s2_xc3`` and
-``s2_close`` directly (see ``cfo_sco_est.rst``).
+``pk_valid``. The front end passes only the reports of the L-STF periods up to the
+boundary, including one that lies less than half a period after ``p_b``, which is how
+the model counts them (see ``frame_seq.rst``). The CFO and SCO estimator gives
+``s2_valid``, ``s2_xc3`` and ``s2_close`` directly (see ``cfo_sco_est.rst``).
 
 Fit of one report
 -----------------

@@ -145,14 +145,10 @@ Every failing test, missed target and feature not yet built:
 - A new `S_L` or `N_L` applied during a frame is loaded in that frame only while every
   detector is idle, and otherwise when the frame ends. A preamble of the new format
   that arrives during the frame may then fail to preempt it.
-- Stage 1 of the timing regression takes the detector's reports until the STF start
-  closes it, which is one report after the boundary at `N_L = 64` and four at
-  `N_L = 32`. The model stops at the boundary, as the timing regression note
-  describes. At `N_L = 32` the reports from the STF move `FRAC_TIMING` by up to 71
-  units of 2^-12 sample, so `lstf32_qam16`, `length_change`, `preempt_lstf32` (both
-  builds) and `mixed_lengths` (small build) fail and are listed in
-  `dv/tests/known_issues.txt`. With four more reports in stage 1 the model gives the
-  RTL's values exactly.
+- Stage 1 of the timing regression drops every report lying `N_L/2` or more after the
+  boundary index of the first sign change in the L-STF. If the sequencer rejects that
+  sign change because no member had its peak in the period, the reports dropped until
+  the next one are lost to the fit. No test case produces such a period.
 - At `N_L = 32` the coarse CFO of a preempting frame is 30 to 58 units of 2^-24 cycle
   per chip from the true CFO (`preempt_lstf32`), and the model's own estimate is 36
   units off. The record tolerance of 22 units was set for `N_L = 64`.
