@@ -438,9 +438,11 @@ module agc_front_end #(
       wire out_pass = s1_out_reg[gc] && out_in_lstf;
 
       assign s1_valid[gc] = out_pass || (s1_held_reg[gc] && est_stf_start && held_in_lstf);
-      assign s1_xc3[108*gc+:108] = out_pass ? s1_out_xc3_reg[108*gc+:108] :
+      // Select the data on the delayed report alone to keep the index test off the wide mux.
+      // A delayed and a held report never pass in the same cycle.
+      assign s1_xc3[108*gc+:108] = s1_out_reg[gc] ? s1_out_xc3_reg[108*gc+:108] :
           s1_held_xc3_reg[108*gc+:108];
-      assign s1_idx[IDX_W*gc+:IDX_W] = out_pass ? s1_out_idx_reg[IDX_W*gc+:IDX_W] :
+      assign s1_idx[IDX_W*gc+:IDX_W] = s1_out_reg[gc] ? s1_out_idx_reg[IDX_W*gc+:IDX_W] :
           s1_held_idx_reg[IDX_W*gc+:IDX_W];
 
       always @(posedge clk) begin
