@@ -47,6 +47,25 @@ def gain_step(power_sum, cfg):
     return max(-16, min(15, (3 * delta + 2) >> 2))
 
 
+def beat_power(chain_samples, dc_shift):
+    """Raw I and Q per beat and the beat power after the conditioner's DC removal."""
+    beats = len(chain_samples) // LANES
+    raw_i = np.asarray(chain_samples.real[:beats * LANES], dtype=np.int64).reshape(beats, LANES)
+    raw_q = np.asarray(chain_samples.imag[:beats * LANES], dtype=np.int64).reshape(beats, LANES)
+    sum_i = raw_i.sum(axis=1).tolist()
+    sum_q = raw_q.sum(axis=1).tolist()
+    dc_i = np.zeros(beats, dtype=np.int64)
+    dc_q = np.zeros(beats, dtype=np.int64)
+    acc_i = acc_q = 0
+    for beat in range(beats):
+        dc_i[beat] = (acc_i + (1 << 15)) >> 16
+        dc_q[beat] = (acc_q + (1 << 15)) >> 16
+        acc_i += (sum_i[beat] * (1 << 13) - acc_i) >> dc_shift
+        acc_q += (sum_q[beat] * (1 << 13) - acc_q) >> dc_shift
+    power = np.sum((raw_i - dc_i[:, None]) ** 2 + (raw_q - dc_q[:, None]) ** 2, axis=1)
+    return raw_i, raw_q, power
+
+
 class Conditioner:
     """Beat-exact input conditioner of one chain: DC removal, beat power, clips, windows."""
 
@@ -61,21 +80,8 @@ class Conditioner:
         self.drop_count = (words_in1 >> 16) & 0xFF
         self.hold = (words_in1 >> 24) & 0x1F
 
-        beats = len(chain_samples) // LANES
-        self.beats = beats
-        raw_i = np.asarray(chain_samples.real[:beats * LANES], dtype=np.int64).reshape(beats, LANES)
-        raw_q = np.asarray(chain_samples.imag[:beats * LANES], dtype=np.int64).reshape(beats, LANES)
-        sum_i = raw_i.sum(axis=1).tolist()
-        sum_q = raw_q.sum(axis=1).tolist()
-        dc_i = np.zeros(beats, dtype=np.int64)
-        dc_q = np.zeros(beats, dtype=np.int64)
-        acc_i = acc_q = 0
-        for beat in range(beats):
-            dc_i[beat] = (acc_i + (1 << 15)) >> 16
-            dc_q[beat] = (acc_q + (1 << 15)) >> 16
-            acc_i += (sum_i[beat] * (1 << 13) - acc_i) >> self.dc_shift
-            acc_q += (sum_q[beat] * (1 << 13) - acc_q) >> self.dc_shift
-        self.power = np.sum((raw_i - dc_i[:, None]) ** 2 + (raw_q - dc_q[:, None]) ** 2, axis=1)
+        raw_i, raw_q, self.power = beat_power(chain_samples, self.dc_shift)
+        self.beats = len(self.power)
         clipped = (np.abs(raw_i) >= self.clip_level) | (np.abs(raw_q) >= self.clip_level)
         self.clips = clipped.sum(axis=1)
 

@@ -567,20 +567,7 @@ class Stimulus:
         run_limit = cfg.dropout_count + 1
         events = set()
         for chain in self.samples:
-            beats = len(chain) // LANES
-            raw_i = np.asarray(chain.real[:beats * LANES], dtype=np.int64).reshape(beats, LANES)
-            raw_q = np.asarray(chain.imag[:beats * LANES], dtype=np.int64).reshape(beats, LANES)
-            sum_i = raw_i.sum(axis=1).tolist()
-            sum_q = raw_q.sum(axis=1).tolist()
-            dc_i = np.zeros(beats, dtype=np.int64)
-            dc_q = np.zeros(beats, dtype=np.int64)
-            acc_i = acc_q = 0
-            for beat in range(beats):
-                dc_i[beat] = (acc_i + (1 << 15)) >> 16
-                dc_q[beat] = (acc_q + (1 << 15)) >> 16
-                acc_i += (sum_i[beat] * (1 << 13) - acc_i) >> cfg.dc_shift
-                acc_q += (sum_q[beat] * (1 << 13) - acc_q) >> cfg.dc_shift
-            power = np.sum((raw_i - dc_i[:, None]) ** 2 + (raw_q - dc_q[:, None]) ** 2, axis=1)
+            _, _, power = agc_impair.beat_power(chain, cfg.dc_shift)
             run = 0
             for beat, low in enumerate((power < level).tolist()):
                 run = run + 1 if low else 0
