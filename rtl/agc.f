@@ -10,7 +10,6 @@ rtl/agc_golay_corr.v
 rtl/agc_sincos_rom.v
 rtl/agc_nco.v
 rtl/agc_resamp_prefilter.v
-rtl/agc_resamp_fifo.v
 rtl/agc_resamp_buffer.v
 rtl/agc_resamp_farrow.v
 rtl/agc_derot_resamp.v

@@ -25,6 +25,7 @@ module agc_fifo #(
       ) u_fifo (
           .clk    (clk),
           .rst_n  (rst_n),
+          .flush  (1'b0),
           .s_valid(s_valid),
           .s_ready(s_ready),
           .s_data (s_data),

@@ -1,10 +1,11 @@
-// First-word fall-through FIFO behind the one-read one-write RAM wrapper.
+// First-word fall-through FIFO behind the one-read one-write RAM wrapper, with a flush.
 module agc_fifo_ram #(
     parameter DATA_W     = 384,
     parameter DEPTH_LOG2 = 8
 ) (
     input  wire                clk,
     input  wire                rst_n,
+    input  wire                flush,
     input  wire                s_valid,
     output wire                s_ready,
     input  wire [  DATA_W-1:0] s_data,
@@ -27,15 +28,15 @@ module agc_fifo_ram #(
   reg  [DATA_W-1:0] skid_data_reg;
   wire [DATA_W-1:0] ram_rd_data;
 
-  wire              push = s_valid && s_ready;
-  wire              pop = out_valid_reg && m_ready;
+  wire              push = s_valid && s_ready && !flush;
+  wire              pop = out_valid_reg && m_ready && !flush;
   wire              ram_empty = (wr_ptr_reg == rd_ptr_reg);
   wire              out_kept = out_valid_reg && !pop;
 
   // A read is issued only if its data will find a free output register, so the
   // output stage never holds more than two entries.
   wire [       1:0] stage_fill = {1'b0, out_kept} + {1'b0, skid_valid_reg} + {1'b0, rd_pending_reg};
-  wire              issue = !ram_empty && (stage_fill < 2'd2);
+  wire              issue = !ram_empty && (stage_fill < 2'd2) && !flush;
 
   assign s_ready = (count_reg != DEPTH[CW-1:0]);
   assign m_valid = out_valid_reg;
@@ -58,7 +59,7 @@ module agc_fifo_ram #(
 
   // POINTERS AND COUNT
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       wr_ptr_reg     <= {CW{1'b0}};
       rd_ptr_reg     <= {CW{1'b0}};
       count_reg      <= {CW{1'b0}};
@@ -81,7 +82,7 @@ module agc_fifo_ram #(
 
   // OUTPUT STAGE
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       out_valid_reg  <= 1'b0;
       skid_valid_reg <= 1'b0;
     end else if (!out_kept) begin

@@ -86,7 +86,7 @@ module agc_resamp_buffer (
   wire push = s_valid && !restart_now && (fifo_busy || !room);
   wire [GBEAT_W-1:0] source = fifo_busy ? fifo_m_data : s_data;
 
-  agc_resamp_fifo #(
+  agc_fifo_ram #(
       .DATA_W    (GBEAT_W),
       .DEPTH_LOG2(FIFO_LOG2)
   ) u_fifo (

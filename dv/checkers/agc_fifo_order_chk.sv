@@ -8,6 +8,7 @@ module agc_fifo_order_chk #(
 ) (
     input logic                clk,
     input logic                rst_n,
+    input logic                flush,
     input logic                s_valid,
     input logic                s_ready,
     input logic [  DATA_W-1:0] s_data,
@@ -28,7 +29,7 @@ module agc_fifo_order_chk #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       model.delete();
     end else begin
       if (m_valid && m_ready && model.size() != 0) begin
@@ -119,6 +120,7 @@ bind agc_fifo_flop agc_fifo_order_chk #(
 ) u_agc_fifo_order_chk (
     .clk    (clk),
     .rst_n  (rst_n),
+    .flush  (1'b0),
     .s_valid(s_valid),
     .s_ready(s_ready),
     .s_data (s_data),
@@ -135,6 +137,7 @@ bind agc_fifo_ram agc_fifo_order_chk #(
 ) u_agc_fifo_order_chk (
     .clk    (clk),
     .rst_n  (rst_n),
+    .flush  (flush),
     .s_valid(s_valid),
     .s_ready(s_ready),
     .s_data (s_data),

@@ -3,7 +3,7 @@ rtl/agc_ram_1r1w.v
 rtl/agc_sincos_rom.v
 rtl/agc_nco.v
 rtl/agc_resamp_prefilter.v
-rtl/agc_resamp_fifo.v
+rtl/agc_fifo_ram.v
 rtl/agc_resamp_buffer.v
 rtl/agc_resamp_farrow.v
 rtl/agc_derot_resamp.v

@@ -124,6 +124,12 @@ module tb_derot;
     end
   end
 
+  task automatic check_quiet(input string when);
+    if (m_valid !== 1'b0 || overflow !== 1'b0) begin
+      report($sformatf("valid %b overflow %b %s, expected 0 0", m_valid, overflow, when));
+    end
+  endtask
+
   // STIMULUS
   initial begin
     int cycles;
@@ -150,8 +156,17 @@ module tb_derot;
     expected_beats = int'(count_mem[1]);
     tag = count_mem[2];
 
-    repeat (5) @(posedge clk);
+    // RESET WINDOW
+    // Outputs must be low from the second reset edge through the first cycle after reset.
+    repeat (2) @(posedge clk);
+    for (int edge_count = 2; edge_count < 5; edge_count++) begin
+      @(negedge clk);
+      check_quiet("in reset");
+      @(posedge clk);
+    end
     rst_n <= 1'b1;
+    @(negedge clk);
+    check_quiet("in the first cycle after reset");
     @(posedge clk);
 
     for (int cycle = 0; cycle < cycles; cycle++) begin
