@@ -43,7 +43,11 @@ the same sample agree. After that, chip ``k`` is read at input sample position
 ``n(k) = k - I(k) + D(k) + mu(k) + frac(c)``
 
 where ``I`` and ``D`` count the insertions and deletions since the realignment, ``mu``
-is the Farrow phase and ``frac(c)`` the chain's fractional offset. The relation holds to
+is the Farrow phase and ``frac(c)`` the chain's fractional offset. From the first CEF
+chip on, ``mu`` is held and a slip falls between two chips inside a beat, at a data
+block's window boundary, so ``I`` and ``D`` step at that chip. The position that the
+SCO asks for is then ``n(k) + r(k)``, with ``r`` the residual delay that the resampler
+reports on ``est_drift``. The relation holds to
 within ``7 rho`` samples inside a beat (``units/derot_resamp.rst``). The estimation
 stream, the slot correlators, the channel estimator, the block buffer and the field
 times ``T``, ``T_data`` and ``T_end`` use chip indices. The search correlators, the
@@ -113,6 +117,10 @@ puts the STF, the CEF and every data block on beat boundaries. Tags step by exac
 from beat to beat across slips. A beat may be a bubble (``est_valid`` low), which
 happens after a deletion and in the cycle of the realignment, so every unit on this
 stream and on the slot stream advances on valid beats only.
+
+``est_drift`` (16 bits, chain 0's ``m_drift``) rides with every beat: the signed residual
+delay ``r`` in 2^-14 sample, 0 before the CEF. The block buffer writer takes one value
+per data block from it.
 
 Slot stream (agc_front_end to agc_chan_est)
 -------------------------------------------

@@ -62,10 +62,14 @@ sequence. By default every chain gets a fractional delay drawn within a quarter 
 sample. Cases that write ``SCO_K = 0`` have no SCO, and cases that write ``frac`` fix
 the delay, each with the reason in its ``note``.
 
-The model's receiver corrects timing as the RTL does: the two-stage regression gives
-each chain's fractional offset, and the frame is resampled with the same prefilter and
-cubic B-spline at the SCO that the register formula gives, the coarse value from the
-boundary and the fine one from the CEF.
+The model's receiver corrects timing as the specification says: the two-stage
+regression gives each chain's fractional offset, and the frame is resampled with the
+same prefilter and cubic B-spline at the SCO that the register formula gives. The
+coarse SCO and the stage-1 offset act from chip ``p_b + 513``, the fine SCO and the
+stage-2 offset from the first CEF chip. From there the interpolator phase is held, a
+chip is inserted or deleted at a block window boundary (from block 2 on) once the
+residual delay reaches half a sample, and each block's equalized bins are rotated by
+its residual delay before the inverse transform.
 
 Every case starts with a noise lead-in, and a transmitter cut or a preemption stops
 the signal while the ADC keeps delivering noise. A case can add a fixed echo to every

@@ -37,7 +37,10 @@ With error code 0 it arms the writer with ``T_data`` (``AGC_CTX_DATA_IDX``) and
 ``N_B``. The writer starts at the first ``est`` beat whose tag is at or past
 ``T_data`` (modular compare) and writes ``64 N_B + 8`` beats, which include the final
 GI. Block ``b`` counts as written once ``64 (b + 1) + 8`` beats are in, so its window
-with any ``n_t`` in ``-32 .. 0`` is complete. The writer does not stall; a beat that
+with any ``n_t`` in ``-32 .. 0`` is complete. The writer also keeps each block's residual delay
+``d_b``, the ``est_drift`` of the frame's beat ``40 + 64 b`` (tag ``T_data + 320 + 512 b``),
+which lies within 32 chips of the middle of block ``b``'s window. It travels with the
+block to the delay correction. The writer does not stall; a beat that
 finds the buffer full ends the frame's writing (see Overflow).
 
 The block buffer holds ``64 x 4`` beats (small build) or ``64 x 8`` beats (large build)
@@ -161,6 +164,28 @@ A W memory word holds, per lane, ``W_m`` (stream ``s``, chain ``c`` at entry
 ``2s + c``) and ``s``. The apply array computes
 ``X_s = sat18((sum_c W_m[s][c] Y_q[c] + 2^(s-1)) >> s)``.
 
+Delay correction
+~~~~~~~~~~~~~~~~
+
+The resampler holds its phase from the CEF on, so block ``b`` is read ``d_b`` samples
+(2^-14 sample, signed 16 bits) ahead of where the channel estimate refers
+(``units/derot_resamp.rst``). A delay is a linear phase across the bins, so the apply
+array's output is rotated per bin and stream before the inverse transform. For beat
+``q``, lane ``j`` the subcarrier is ``k = bitrev9(8 q + j)``, taken signed
+(``k_s = k - 512`` for ``k >= 256``), and
+
+.. code-block:: text
+
+   p  = ((k_s d_b) >> 13) mod 1024
+   theta = 2 pi (p + 0.5) / 1024
+   X' = sat18((X_I cos - X_Q sin + 2^14) >> 15) + j sat18((X_Q cos + X_I sin + 2^14) >> 15)
+
+which multiplies ``X`` by ``exp(+j 2 pi k_s d_b 2^-14 / 512)`` to within half a phase
+step. Cosine and sine come from the quarter-wave table of the NCO, with the same
+quadrant rules (``units/derot_resamp.rst``). The phase is the same for every stream of
+a lane, so one phase per lane serves all streams. With ``d_b = 0`` the rotation is by
+``pi / 1024`` on every bin, a common phase that the GI tracking removes.
+
 The bias uses ``(W H)_ss = (A H')_ss / (2^4 det)``, taken to UQ2.16 per subcarrier,
 summed over the 512 subcarriers and divided by 512. ``eqb_beta_inv`` is its reciprocal
 in UQ2.14 (saturated at 0xFFFF when ``beta`` is below 1/4). It is updated once per
@@ -183,7 +208,7 @@ mantissas with one shared exponent. A block normalization (``agc_fw_block_norm``
 cycles) finds the leading one of the group and rounds it to 22-bit mantissas. It
 shifts first and then adds the rounding bit to the short result, which gives the same
 mantissas as rounding the full value. With
-``G = H'^H H' + v 2^-2k I`` split into 2x2 blocks ``A``, ``B``, ``D`` and ``H'`` into
+``G = H'^H H' + v 2^-2k I`` split into 2x2 blocks ``A``, ``B``, ``r`` and ``H'`` into
 streams 0 and 1 (``H1``) and streams 2 and 3 (``H2``), the cell computes:
 
 - ``det(A)``, ``Pa = adj(A) B`` and ``Qa = adj(A) H1^H``

@@ -94,7 +94,10 @@ These loads come at most 32 cycles after the search correlator output the beat t
 holds ``p_b``, which the front-end checker asserts. The estimator's SCO follows its CFO
 by two cycles, so the coarse SCO is loaded as the resampler rate two cycles after the
 other boundary loads. The stage-1 fractional timing is loaded into every chain's
-resampler when the regression unit reports it in the STF.
+resampler when the regression unit reports it in the STF. Both are staged loads
+(``load_at``) for the chip ``p_b + 513``, 64 beats into the STF, so they take effect
+exactly there whatever the resampler's backlog. The read point is still well before that
+chip when they arrive, which the front-end checker asserts.
 
 If a period test at period ``R_L + R_X`` or later gives no accepted boundary, the frame
 aborts with NO_BOUNDARY. Periods are counted from the start index, so this is
@@ -112,11 +115,21 @@ samples ahead of ``T``. If the estimate is late, it is loaded when it arrives an
 checker flags it.
 
 The fine SCO (two cycles behind ``fine_valid``) and the stage-2 fractional timing are
-loaded into the resamplers in the same cycle as the fine CFO. The resampler's read point
-then lies at least two beats before ``T`` and at most its buffer depth (256 samples)
-before it, so the new rate and offset apply from a point in the last three STF periods,
-which nothing captures. A stage-2 result that arrives after that point is not loaded.
-The offset in force is the record's FRAC_TIMING.
+loaded into the resamplers in the same cycle as the fine CFO, together with
+``hold_load``, all staged for the chip ``T``. The resampler's read point then lies at
+least two beats before ``T``, so the fine rate, the stage-2 offset and held mode take
+effect exactly at the first CEF chip. The hold starts with
+
+.. code-block:: text
+
+   hold_drift = rho_f (L_CEF / 2),    L_CEF = 10 N_C (20 N_C when NUM_STREAMS > 2)
+
+so that the residual delay ``r`` passes zero in the middle of the CEF, where the channel
+estimate refers. ``rho_f`` is the fine SCO sign-extended from 16 bits, and the product
+is exact in 30 bits. A stage-2 result that arrives after the fine load is not loaded. The
+offset in force is the record's FRAC_TIMING. If the fine load itself is late, the
+staged loads take effect at the first emit after they arrive, and the checker flags
+the frame as it does today.
 
 When the estimation stream reaches the beat at ``T``, the sequencer loads slot A with
 the CEF word and slot B with the mate word (length ``N_C``), sends the descriptor
@@ -124,6 +137,20 @@ the CEF word and slot B with the mate word (length ``N_C``), sends the descripto
 
 CEF and data
 ------------
+
+The channel estimator reports each frame's ``n_t`` on ``ce_nt_valid`` and ``ce_nt``
+after the CEF. The sequencer then pulses ``grid_load`` with
+
+.. code-block:: text
+
+   grid_chip = T_data + 64 + 1024 + n_t
+
+the start of block 2's FFT window, so the first slip can come between the windows of
+blocks 1 and 2. From the CEF middle to the last chip before it ``|r|`` grows by at most
+``(L_CEF / 2 + 1088) |rho|``, which is 0.45 sample for the largest SCO that the 16-bit
+field holds (2^-13) and 0.22 sample at 60 ppm, so no slip is due before the grid. The report arrives well before the
+resampler reads ``grid_chip - 8``, which the front-end checker asserts. A frame whose
+channel estimate fails gets no grid and never slips in held mode.
 
 The state is DATA from the estimation beat at ``T_data``. The frame ends without a
 message when the estimation stream reaches ``T_end``, or when ``ce_fail`` arrives in CEF
