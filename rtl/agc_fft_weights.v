@@ -14,6 +14,9 @@ module agc_fft_weights #(
     input wire                              est_valid,
     input wire [            `AGC_IDX_W-1:0] est_tag,
     input wire [NUM_CHAINS*`AGC_BEAT_W-1:0] est_data,
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [                      15:0] est_drift,
+    // verilator lint_on UNUSEDSIGNAL
     input wire                              fe_data_abort,
     input wire [            `AGC_ERR_W-1:0] fe_data_abort_code,
 

@@ -29,12 +29,15 @@ module agc_front_end #(
     output wire                                  fe_ce_abort,
     output wire [                `AGC_ERR_W-1:0] fe_ce_abort_code,
     input  wire                                  ce_fail,
+    input  wire                                  ce_ctx_valid,
+    input  wire [                `AGC_CTX_W-1:0] ce_ctx,
     output wire                                  slot_valid,
     output wire [                `AGC_IDX_W-1:0] slot_tag,
     output wire [ NUM_CHAINS*2*`AGC_XBEAT_W-1:0] slot_xc,
     output wire                                  est_valid,
     output wire [                `AGC_IDX_W-1:0] est_tag,
     output wire [    NUM_CHAINS*`AGC_BEAT_W-1:0] est_data,
+    output wire [                           15:0] est_drift,
     output wire                                  fe_data_abort,
     output wire [                `AGC_ERR_W-1:0] fe_data_abort_code,
     input  wire                                  eq_gi_abort,
@@ -569,6 +572,13 @@ module agc_front_end #(
       .ev_dropped_cycle  (ev_dropped_cycle),
       .slip_table        (fe_slip_table)
   );
+
+  // RESIDUAL DELAY AND GRID
+  // verilator lint_off UNUSEDSIGNAL
+  // The channel estimator's n_t sets the slip grid once the held mode is built.
+  wire ce_grid_unused = ce_ctx_valid ^ (^ce_ctx);
+  // verilator lint_on UNUSEDSIGNAL
+  assign est_drift = 16'd0;
 
   // OUTPUTS
   assign s_axis_adc_tready = {NC{tready_reg}};

@@ -88,6 +88,7 @@ module agc_top #(
   wire                              est_valid;
   wire [            `AGC_IDX_W-1:0] est_tag;
   wire [        NC*`AGC_BEAT_W-1:0] est_data;
+  wire [                      15:0] est_drift;
   wire                              fe_data_abort;
   wire [            `AGC_ERR_W-1:0] fe_data_abort_code;
   wire                              eq_gi_abort;
@@ -209,12 +210,15 @@ module agc_top #(
       .fe_ce_abort       (fe_ce_abort),
       .fe_ce_abort_code  (fe_ce_abort_code),
       .ce_fail           (ce_fail),
+      .ce_ctx_valid      (raw_valid && raw_first),
+      .ce_ctx            (raw_ctx),
       .slot_valid        (slot_valid),
       .slot_tag          (slot_tag),
       .slot_xc           (slot_xc),
       .est_valid         (est_valid),
       .est_tag           (est_tag),
       .est_data          (est_data),
+      .est_drift         (est_drift),
       .fe_data_abort     (fe_data_abort),
       .fe_data_abort_code(fe_data_abort_code),
       .eq_gi_abort       (eq_gi_abort),
@@ -288,6 +292,7 @@ module agc_top #(
       .est_valid         (est_valid),
       .est_tag           (est_tag),
       .est_data          (est_data),
+      .est_drift         (est_drift),
       .fe_data_abort     (fe_data_abort),
       .fe_data_abort_code(fe_data_abort_code),
       .cir_valid         (cir_valid),
