@@ -134,7 +134,8 @@ module agc_frame_seq #(
   reg  [      1:0] ref_reg;
   reg  [   NC-1:0] member_reg;
   reg              lost_reg;
-  reg              lost_tested_reg;  // a period test came after the latest reference report
+  reg              lost_tested_reg;  // the test awaited by the lost mark has come
+  reg  [      1:0] lost_per_reg;  // period of the report that set the mark
   reg              bnd_seen_reg;
   reg  [IDX_W-1:0] pb_reg;
   reg  [IDX_W-1:0] cef_idx_reg;
@@ -245,13 +246,16 @@ module agc_frame_seq #(
   reg [     7:0] chain_rel;  // only the period bits are used
   // verilator lint_on UNUSEDSIGNAL
   reg [     1:0] chain_per;
+  reg [     1:0] ref_per;
 
   always @(*) begin
     hit_hist_next = hit_hist_reg;
     per_hit       = 1'b0;
+    ref_per       = 2'd0;
     for (chain = 0; chain < NC; chain = chain + 1) begin
       chain_rel = det_pk_idx[IDX_W*chain+:8] - start_reg[7:0] + (short_lstf ? 8'd16 : 8'd32);
       chain_per = short_lstf ? chain_rel[6:5] : chain_rel[7:6];
+      if (chain[1:0] == ref_reg) ref_per = chain_per;
       for (period = 0; period < 4; period = period + 1) begin
         if (det_pk_valid[chain] && member_now[chain] && chain_per == period[1:0])
           hit_hist_next[4*chain+period] = det_pk_hit[chain];
@@ -260,6 +264,9 @@ module agc_frame_seq #(
       end
     end
   end
+
+  // LOST REFERENCE LOCK
+  wire [1:0] lost_wait = per_num[1:0] - lost_per_reg;  // 2 is the test before the awaited one
 
   // The frame's own STF can correlate with S_L every 64 chips, so a candidate must have
   // recurred at least one period past the STF.
@@ -496,6 +503,7 @@ module agc_frame_seq #(
       member_reg        <= {NC{1'b0}};
       lost_reg          <= 1'b0;
       lost_tested_reg   <= 1'b0;
+      lost_per_reg      <= 2'd0;
       bnd_seen_reg      <= 1'b0;
       hit_hist_reg      <= {(4 * NC) {1'b0}};
       pb_reg            <= {IDX_W{1'b0}};
@@ -602,12 +610,17 @@ module agc_frame_seq #(
       member_reg <= member_now;
 
       // L-STF
-      // The reference peak also ends after the inverted period, whose test arrives after the
-      // next report. A miss therefore counts only from the next period test, and only if that
-      // test found no boundary, so an echo's L-STF tail cannot preempt the frame.
+      // The reference peak also ends after the inverted period, whose test arrives one or two
+      // reports later. A miss therefore counts only from the test of the period before the
+      // first missing report, and only if no boundary was found by then, so an echo's L-STF
+      // tail cannot preempt the frame. Further misses keep the mark and its test.
       if (state_reg == ST_LSTF && ref_report) lost_reg <= !ref_hit;
-      if (ref_report) lost_tested_reg <= 1'b0;
-      else if (per_valid) lost_tested_reg <= 1'b1;
+      if (ref_report && (ref_hit || !lost_reg)) begin
+        lost_tested_reg <= 1'b0;
+        lost_per_reg    <= ref_per;
+      end else if (per_valid && lost_wait != 2'd2) begin
+        lost_tested_reg <= 1'b1;
+      end
       if (state_reg == ST_LSTF) hit_hist_reg <= hit_hist_next;
 
       // A sign change in a period where no member had its peak is not the boundary.

@@ -60,11 +60,18 @@ L-STF
 
 Chains that verify in LSTF join the member mask (det mask). Members hold their lock
 (``hold``). A reference report with ``pk_hit`` low marks the lock as lost, and one with
-``pk_hit`` high clears the mark. The mark counts for preemption only after the next
-period test (``per_valid``) and only while no boundary has been seen. The reference
-peak also ends after the inverted period, and that period's test arrives after the
-next reference report, so without the wait an echo's L-STF peaks (up to 96 chips
-behind the main path) would preempt a frame whose boundary is on its way.
+``pk_hit`` high clears the mark. Further reports without the peak leave the mark as it
+is. The mark counts for preemption once the period test (``per_valid``) of the period
+before the marking report has arrived, and only while no boundary has been seen. The
+reference peak also ends after the inverted period, and that period's test arrives
+after the next reference report (at ``N_L = 32`` with the report after that), so
+without the wait an echo's L-STF peaks (up to 96 chips behind the main path) would
+preempt a frame whose boundary is on its way.
+
+The wait is decided by the period number of the test (``per_num``), not by the order of
+tests and reports. A preemption candidate a few samples after the locked phase can be
+reported in every period between the reference report and the next test, so a wait
+that started again at every report would not let it through.
 
 The estimator reports a boundary for every period whose test is negative. We keep the
 ``pk_hit`` of every member chain for its last four periods, numbered from the start
