@@ -284,31 +284,41 @@ at the end, ``ev_missed_det`` and ``ev_preempt``, and ``est_tag mod 8 = (p_b + 1
 from 512 samples after the boundary to the end of the frame.
 
 The bound checker asserts that no bit of a descriptor is unknown while
-``fe_ctx_valid`` is high. The unit test runs four-state, so this holds for every case
-below, the restart in ``preempt_lstf`` included. The top-level tests start the design
-two-state from a random state and cannot show unknown bits.
+``fe_ctx_valid`` is high. The unit test runs four-state, but registers without a reset
+keep their contents from one case to the next, so only the first case starts from
+unknown values. That case is ``preempt_lstf_near``, which covers a frame started after
+power-up, its PREEMPTED descriptor and the restarted frame up to its CEF descriptor.
+The top-level tests start the design two-state from a random state and cannot show
+unknown bits.
 
-=================  ============================================================
-case               stimulus and expected result
-=================  ============================================================
-clean              one frame, code 0, exact indices
-no_boundary        the last L-STF period not inverted, NO_BOUNDARY descriptor
-stream_count       stream 2 absent in the STF, STREAM_COUNT, STF mask 01
-input              saturated burst in block 2, ``fe_data_abort`` INPUT
-truncated_gap      chain 2 invalid for one cycle in the CEF, ``fe_ce_abort``
-                   TRUNCATED
-truncated_gi       ``eq_gi_abort`` for frame 5 (ignored), then for frame 0 in the
-                   data, ``fe_data_abort`` TRUNCATED
-stopped            ``run`` low in the STF, STOPPED descriptor
-ce_fail            ``ce_fail`` in the CEF, no abort message
-preempt_data       a second frame in block 3, ``fe_data_abort`` PREEMPTED, then
-                   the second frame with exact indices
-preempt_lstf       the first L-STF stops after 14 periods and a frame starts 37
-                   chips later, PREEMPTED descriptor, then the restarted frame
-missed             ``rec_slot_free`` low, one ``ev_missed_det``, no frame
-two_causes         a gap and ``run`` low in one STF cycle, TRUNCATED descriptor
-ce_fail_stopped    ``ce_fail`` and ``run`` low in one CEF cycle, no abort message
-=================  ============================================================
+====================  ============================================================
+case                  stimulus and expected result
+====================  ============================================================
+clean                 one frame, code 0, exact indices
+no_boundary           the last L-STF period not inverted, NO_BOUNDARY descriptor
+stream_count          stream 2 absent in the STF, STREAM_COUNT, STF mask 01
+input                 saturated burst in block 2, ``fe_data_abort`` INPUT
+truncated_gap         chain 2 invalid for one cycle in the CEF, ``fe_ce_abort``
+                      TRUNCATED
+truncated_gi          ``eq_gi_abort`` for frame 5 (ignored), then for frame 0 in the
+                      data, ``fe_data_abort`` TRUNCATED
+stopped               ``run`` low in the STF, STOPPED descriptor
+ce_fail               ``ce_fail`` in the CEF, no abort message
+preempt_data          a second frame in block 3, ``fe_data_abort`` PREEMPTED, then
+                      the second frame with exact indices
+preempt_lstf          the first L-STF stops after 14 periods and a frame starts 37
+                      chips later, PREEMPTED descriptor, then the restarted frame
+preempt_lstf_near     the first L-STF stops after 10 periods and a frame starts 199
+                      chips later, 7 chips after the locked phase, PREEMPTED
+                      descriptor, then the restarted frame (run first)
+preempt_lstf_overlap  as ``preempt_lstf_near`` with the second frame starting 199
+                      chips into the first L-STF
+restart_stopped       as ``preempt_lstf_near``, then ``run`` low in the restarted
+                      frame's L-STF, STOPPED descriptor of the restarted frame
+missed                ``rec_slot_free`` low, one ``ev_missed_det``, no frame
+two_causes            a gap and ``run`` low in one STF cycle, TRUNCATED descriptor
+ce_fail_stopped       ``ce_fail`` and ``run`` low in one CEF cycle, no abort message
+====================  ============================================================
 
 Other events
 ------------

@@ -330,6 +330,53 @@ def build_cases(rng):
     case.clear_bits(fail_at, RUN, hold=True)
     cases.append(case)
 
+    # L-STF stops after 10 periods, and a preamble seven chips after its phase starts 199
+    # chips later. Its reports come one beat after the reference report, before the test.
+    case = Case("preempt_lstf_near", rng, cfg)
+    stop = 10 * cfg.n_l
+    second = first + stop + 199
+    case.send(case.frame_chips(), first, cfo_hz, stop=stop)
+    case.send(case.frame_chips(), second, -2.0e6)
+    case.expect(ERR_PREEMPTED, ENDS_WITH_DESCRIPTOR, first,
+                CHECK_BOUNDARY | CHECK_CEF | CHECK_DATA | CHECK_STF | CHECK_DET, stf=0,
+                before_boundary=True)
+    case.expect(ERR_NONE, ENDS_WITH_DESCRIPTOR, second, CHECK_ALL & ~CHECK_DET, -2.0e6)
+    case.preempts = 1
+    case.render()
+    cases.append(case)
+
+    # the same second preamble starting inside the first L-STF
+    case = Case("preempt_lstf_overlap", rng, cfg)
+    second = first + 199
+    case.send(case.frame_chips(), first, cfo_hz, stop=stop)
+    case.send(case.frame_chips(), second, -2.0e6)
+    case.expect(ERR_PREEMPTED, ENDS_WITH_DESCRIPTOR, first,
+                CHECK_BOUNDARY | CHECK_CEF | CHECK_DATA | CHECK_STF | CHECK_DET, stf=0,
+                before_boundary=True)
+    case.expect(ERR_NONE, ENDS_WITH_DESCRIPTOR, second, CHECK_ALL & ~CHECK_DET, -2.0e6)
+    case.preempts = 1
+    case.render()
+    cases.append(case)
+
+    # RUN low in the L-STF of a restarted frame: its own descriptor comes from an abort
+    case = Case("restart_stopped", rng, cfg)
+    second = first + stop + 199
+    case.send(case.frame_chips(), first, cfo_hz, stop=stop)
+    case.send(case.frame_chips(), second, -2.0e6)
+    case.expect(ERR_PREEMPTED, ENDS_WITH_DESCRIPTOR, first,
+                CHECK_BOUNDARY | CHECK_CEF | CHECK_DATA | CHECK_STF | CHECK_DET, stf=0,
+                before_boundary=True)
+    case.expect(ERR_STOPPED, ENDS_WITH_DESCRIPTOR, second,
+                CHECK_BOUNDARY | CHECK_CEF | CHECK_DATA | CHECK_STF, stf=0, before_boundary=True)
+    case.preempts = 1
+    case.render()
+    case.clear_bits(second + cfg.n_l * (cfg.k_p + 4), RUN, hold=True)
+    cases.append(case)
+
+    # Only the first case starts from unknown register contents, so a restart runs first.
+    # The random draws keep the order above.
+    first_case = [case.name for case in cases].index("preempt_lstf_near")
+    cases.insert(0, cases.pop(first_case))
     return cases
 
 

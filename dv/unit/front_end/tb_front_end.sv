@@ -258,6 +258,15 @@ module tb_front_end;
   task automatic run_case(input int index, input string dir, input int lines, input int missed_want,
                           input int preempts_want);
     logic [CTRL_W-1:0] control;
+    int handle;
+
+    // a missing script is only a warning of the memory load
+    handle = $fopen($sformatf("%s/case%0d.hex", dir, index), "r");
+    if (handle == 0) begin
+      fail(index, "cannot open the cycle script");
+      return;
+    end
+    $fclose(handle);
     $readmemh($sformatf("%s/case%0d.hex", dir, index), line_mem);
 
     // reset between cases
@@ -415,14 +424,24 @@ module tb_front_end;
     // let the default words settle before the first case copies them
     #1;
     code = $fscanf(file, "%d", cases);
+    if (code != 1) begin
+      errors++;
+      $error("no case count in %s/expect.txt", dir);
+      cases = 0;
+    end
     for (int index = 0; index < cases; index++) begin
       code =
           $fscanf(file, "%d %d %d %d %d", lines, expected_count, missed_want, preempts_want, words);
+      if (code != 5) begin
+        fail(index, "expect.txt ends before the case");
+        break;
+      end
 
       // configuration words that differ from the defaults, in force from the case's reset on
       cfg_active = cfg_default;
       for (int k = 0; k < words; k++) begin
         code = $fscanf(file, "%d %h", word, value);
+        if (code != 2) fail(index, "unreadable configuration word");
         cfg_active[32*word+:32] = value;
       end
       for (int frame = 0; frame < expected_count; frame++) begin
@@ -440,6 +459,7 @@ module tb_front_end;
             expected[frame].cfo_tol,
             expected[frame].flags
         );
+        if (code != 10) fail(index, $sformatf("unreadable expectation of frame %0d", frame));
       end
       run_case(index, dir, lines, missed_want, preempts_want);
     end
