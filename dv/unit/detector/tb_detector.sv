@@ -127,6 +127,18 @@ module tb_detector;
   // CASES
   int errors = 0;
 
+  // A missing vector file is only a warning of the memory load, so it is counted here.
+  task automatic need_file(input string name);
+    int handle;
+    handle = $fopen(name, "r");
+    if (handle == 0) begin
+      errors++;
+      $error("cannot open %s", name);
+    end else begin
+      $fclose(handle);
+    end
+  endtask
+
   task automatic run_case(input int index, input string dir);
     int beats;
     int mode;
@@ -144,6 +156,8 @@ module tb_detector;
     case_log2 = case_mem[index][91:88];
     period = 1 << case_log2;
     name = $sformatf("%s/case%0d.hex", dir, index);
+    need_file(name);
+    need_file($sformatf("%s/xa%0d.hex", dir, index));
     $readmemh(name, beat_mem);
     $readmemh($sformatf("%s/xa%0d.hex", dir, index), xa_mem);
     rst_n   <= 1'b0;
@@ -206,6 +220,7 @@ module tb_detector;
   initial begin
     string dir;
     if (!$value$plusargs("vec_dir=%s", dir)) dir = "build/h2/unit/detector";
+    need_file({dir, "/cases.hex"});
     $readmemh({dir, "/cases.hex"}, case_mem);
     load    = 1'b0;
     s_valid = 1'b0;
