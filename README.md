@@ -119,7 +119,7 @@ Every failing test, missed target and feature not yet built, one line each:
 - Detection at -5 dB is 98.3 % on the worst stream of the small build (`make measure`), below 99 %, because 7 of 600 frames still end with `NO_BOUNDARY`; the cause is not found.
 - The stage-1 fractional timing reaches the resamplers about 45 cycles after the last L-STF chip, past the 32-cycle load deadline, because the regression closes at the boundary and answers 17 cycles later.
 - Stage 1 stops taking reports at the estimator's first sign change in the L-STF; if the sequencer rejects that change (no member peak in its period), the reports up to the accepted boundary are lost to the fit. No case produces this yet.
-- `lstf_restart_gap` and `lstf_restart_overlap`: a second preamble during a cut L-STF leaves the first frame at `NO_BOUNDARY` instead of `PREEMPTED`, and the second frame is lost.
+- `lstf_restart_gap`: the first frame is preempted and the second decoded, but the case takes the second frame's coarse CFO from the model's late detection of it (one period of autocorrelation, after the model's own first frame timed out) instead of from its restarted search, so the RTL's -19055 misses -18900 by more than the tolerance of 22 (small build).
 - `cfo_ambiguity_sco`: `FRAC_TIMING` is about 37 units below the model because the RTL's coarse SCO takes effect 225 samples after the boundary and the model's at it; the specification does not yet say where the rate starts.
 - `random_2_sco` (large): two bit errors in QPSK with SCO and a fractional delay where the model has none; cause not found.
 - `random_long_104` (small): one bit error in a last block whose final GI is cut, whose phase comes from a missed GI that the model's BER limit does not allow for.
@@ -137,7 +137,7 @@ Every failing test, missed target and feature not yet built, one line each:
 - The line coverage target is met only with four unit tests counted; the top-level cases alone reach 86.9 %.
 - Coverage and formal proofs are make targets outside CI.
 - Mutant M28 is waived (a reset value read only when it cannot differ); M20 and M24 are proved equivalent in every run.
-- Unknown descriptor bits after an L-STF restart were once seen in four-state simulation and are not reproduced; the checker asserts every descriptor bit is known, but the top-level tests start two-state.
+- Unknown descriptor bits after an L-STF restart were once seen in four-state simulation and are not reproduced. No descriptor field was found that can be sent before it is written, and the front-end unit test starts four-state with a restart case, but the top-level tests start two-state.
 - `FALSE_START` is checked against an upper bound only, and `GI_ERROR` in most records only within a range.
 - The large build's `irq_clear_collision` meets the clear-and-set collision once, so a back-end timing change can leave it without one.
 - Gain requests are compared only in the bad-input and random cases and never across a reset.
