@@ -271,5 +271,6 @@ Tests
 with noise, a small phase drift and ``beta``, through both inverse FFTs, with random
 sink backpressure and stall bursts. It covers a token with an error code after two
 blocks, a frame with no blocks, a missed final GI, ``K_G`` missed GIs in a row with
-the discarded remainder, the ``GI_ERROR`` warning and every record field. Record SNRs
-are compared within 16 LSB (0.06 dB).
+the discarded remainder, the ``GI_ERROR`` warning, a tone from block 1 strong enough
+to saturate its bins, and every record field. Record SNRs are compared within 16 LSB
+(0.06 dB).

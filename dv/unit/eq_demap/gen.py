@@ -83,7 +83,7 @@ def make_ctx(frame, mod, scale, kg, pg, ratio, error=0, warn=0):
 
 class Frame:
     def __init__(self, frame, mod, blocks, snr_db, rng, scale=16, kg=4, pg=1, ratio=1024,
-                 pred_var=None, missed=(), code=None, code_after=None):
+                 pred_var=None, missed=(), code=None, code_after=None, tone=None):
         self.frame, self.mod, self.blocks, self.rng = frame, mod, blocks, rng
         self.var = 10 ** (-snr_db / 10)
         self.pred = self.var if pred_var is None else pred_var
@@ -91,6 +91,7 @@ class Frame:
         self.missed = set(missed)
         self.code = code
         self.code_after = code_after
+        self.tone = tone                        # power, frequency in bins, first block
 
 
 def run_stream_model(frame, bins_q, beta_q, gi):
@@ -150,6 +151,7 @@ def main():
         Frame(107, 1, 5, 20.0, rng, kg=2, missed={1, 2}, code=ERR_TRUNCATED),
         Frame(108, 0, 2, 10.0, rng, pred_var=0.01, ratio=512),
         Frame(109, 1, 2, 20.0, rng, pg=3),
+        Frame(110, 0, 4, 30.0, rng, tone=(0.3, 25.25, 1)),
     ]
 
     events, bins_lines = [], []
@@ -171,6 +173,8 @@ def main():
                 noise = np.sqrt(f.var / 2) * (rng.standard_normal(512) + 1j * rng.standard_normal(512))
                 n = np.arange(512) + 512 * b
                 rx = (x + noise) * np.exp(1j * (phase0[s] + drift[s] * n))
+                if f.tone is not None and b >= f.tone[2]:
+                    rx = rx + np.sqrt(f.tone[0]) * np.exp(2j * np.pi * f.tone[1] * n / 512)
                 spec = np.fft.fft(1024 * beta * rx)
                 qi = np.clip(np.round(spec.real), -(1 << 17), (1 << 17) - 1)
                 qq = np.clip(np.round(spec.imag), -(1 << 17), (1 << 17) - 1)
