@@ -230,7 +230,7 @@ exceeds the variance predicted at block 0 times the GI ratio, exactly when
 ``GI_RATIO`` in UQ8.8.
 
 The SNR and ``GI_ERROR`` are measured on the bins as they arrive. The DC that the input
-conditioner learns from the L-STF and leaves in the data lowers the SNR, and a tone
+conditioner learns from the preamble and leaves in the data lowers the SNR, and a tone
 that saturates bins in the apply array raises it, because the clipped part of the tone
 never reaches the GI. A reference for the record must include both steps.
 
