@@ -229,6 +229,11 @@ exceeds the variance predicted at block 0 times the GI ratio, exactly when
 ``4 E_s > N * (beta_inv_s - 2^14) * GI_RATIO`` with ``beta_inv_s`` of block 0 and
 ``GI_RATIO`` in UQ8.8.
 
+The SNR and ``GI_ERROR`` are measured on the bins as they arrive. The DC that the input
+conditioner learns from the preamble and leaves in the data lowers the SNR, and a tone
+that saturates bins in the apply array raises it, because the clipped part of the tone
+never reaches the GI. A reference for the record must include both steps.
+
 Latency
 -------
 
@@ -271,5 +276,6 @@ Tests
 with noise, a small phase drift and ``beta``, through both inverse FFTs, with random
 sink backpressure and stall bursts. It covers a token with an error code after two
 blocks, a frame with no blocks, a missed final GI, ``K_G`` missed GIs in a row with
-the discarded remainder, the ``GI_ERROR`` warning and every record field. Record SNRs
-are compared within 16 LSB (0.06 dB).
+the discarded remainder, the ``GI_ERROR`` warning, a tone from block 1 strong enough
+to saturate its bins, and every record field. Record SNRs are compared within 16 LSB
+(0.06 dB).
