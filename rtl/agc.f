@@ -54,6 +54,7 @@ rtl/agc_eq_output.v
 rtl/agc_eq_record.v
 rtl/agc_eq_demap.v
 rtl/agc_fw_apply.v
+rtl/agc_fw_delay_rot.v
 rtl/agc_fw_buffer.v
 rtl/agc_fw_cir.v
 rtl/agc_fw_control.v

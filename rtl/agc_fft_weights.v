@@ -14,9 +14,7 @@ module agc_fft_weights #(
     input wire                              est_valid,
     input wire [            `AGC_IDX_W-1:0] est_tag,
     input wire [NUM_CHAINS*`AGC_BEAT_W-1:0] est_data,
-    // verilator lint_off UNUSEDSIGNAL
     input wire [                      15:0] est_drift,
-    // verilator lint_on UNUSEDSIGNAL
     input wire                              fe_data_abort,
     input wire [            `AGC_ERR_W-1:0] fe_data_abort_code,
 
@@ -56,8 +54,9 @@ module agc_fft_weights #(
   localparam W_W = LANES * W_LANE_W;
   localparam BUF_LAT = 3;
   localparam FFT_LAT = 85;
-  localparam APPLY_LAT = 5;
-  localparam TERM_LAT = BUF_LAT + FFT_LAT + APPLY_LAT;
+  localparam APPLY_LAT = 4;
+  localparam ROT_LAT = 2;
+  localparam TERM_LAT = BUF_LAT + FFT_LAT + APPLY_LAT + ROT_LAT;
   // Block 0 waits until its last W memory word and 1/beta are in place (two rounds and
   // 256 cycles of the 4x4 engine in the large build). In the small build the weights
   // are written well before block 0 reads them, so block 0 may follow the feed at once.
@@ -70,6 +69,7 @@ module agc_fft_weights #(
   wire                   blk_rd_start;
   wire [      PTR_W-1:0] blk_rd_beat;
   wire [            2:0] blk_rd_rot;
+  wire [           15:0] blk_rd_drift;
   wire                   tap_wr_en;
   wire [            3:0] tap_wr_addr;
   wire                   feed_valid;
@@ -95,6 +95,7 @@ module agc_fft_weights #(
       .fe_ctx            (fe_ctx),
       .est_valid         (est_valid),
       .est_tag           (est_tag),
+      .est_drift         (est_drift),
       .fe_data_abort     (fe_data_abort),
       .fe_data_abort_code(fe_data_abort_code),
       .cir_valid         (cir_valid),
@@ -110,6 +111,7 @@ module agc_fft_weights #(
       .blk_rd_start      (blk_rd_start),
       .blk_rd_beat       (blk_rd_beat),
       .blk_rd_rot        (blk_rd_rot),
+      .blk_rd_drift      (blk_rd_drift),
       .tap_wr_en         (tap_wr_en),
       .tap_wr_addr       (tap_wr_addr),
       .feed_valid        (feed_valid),
@@ -243,6 +245,11 @@ module agc_fft_weights #(
   );
 
   // APPLY
+  wire                         apply_valid;
+  wire                         apply_first;
+  wire                         apply_last;
+  wire [NS*8*`AGC_BIN_C_W-1:0] apply_bins;
+
   agc_fw_apply #(
       .NUM_CHAINS (NC),
       .NUM_STREAMS(NS)
@@ -255,10 +262,31 @@ module agc_fft_weights #(
       .w_rd_en  (w_rd_en),
       .w_rd_addr(w_rd_addr),
       .w_rd_data(w_rd_data),
-      .eqb_valid(eqb_valid),
-      .eqb_first(eqb_first),
-      .eqb_last (eqb_last),
-      .eqb_bins (eqb_bins)
+      .eqb_valid(apply_valid),
+      .eqb_first(apply_first),
+      .eqb_last (apply_last),
+      .eqb_bins (apply_bins)
+  );
+
+  // DELAY CORRECTION
+  agc_fw_delay_rot #(
+      .NUM_STREAMS(NS),
+      .LEAD       (APPLY_LAT)
+  ) u_delay_rot (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .drift_valid(blk_rd_start),
+      .drift      (blk_rd_drift),
+      .ahead_valid(y_valid[0]),
+      .ahead_first(y_first[0]),
+      .s_valid    (apply_valid),
+      .s_first    (apply_first),
+      .s_last     (apply_last),
+      .s_bins     (apply_bins),
+      .m_valid    (eqb_valid),
+      .m_first    (eqb_first),
+      .m_last     (eqb_last),
+      .m_bins     (eqb_bins)
   );
 
   // TERMINATOR DELAY

@@ -36,7 +36,7 @@ module agc_fw_apply #(
   localparam ACC_W = TERM_W + $clog2(NC) + 1;
   localparam [31:0] MAX_SHIFT_WIDE = ACC_W - 2;
   localparam [5:0] MAX_SHIFT = MAX_SHIFT_WIDE[5:0];
-  localparam LAT = 5;
+  localparam LAT = 4;
   localparam signed [ACC_W-1:0] OUT_MAX = (1 <<< (BIN_W - 1)) - 1;
   localparam signed [ACC_W-1:0] OUT_MIN = -(1 <<< (BIN_W - 1));
 
@@ -85,12 +85,10 @@ module agc_fw_apply #(
       wire [5:0] lane_shift = w_rd_data[lane*LANE_W+MATRIX_W+:6];
       reg  [5:0] shift2_reg;
       reg  [5:0] shift3_reg;
-      reg  [5:0] shift4_reg;
 
       always @(posedge clk) begin
         shift2_reg <= (lane_shift > MAX_SHIFT) ? MAX_SHIFT : lane_shift;
         shift3_reg <= shift2_reg;
-        shift4_reg <= shift3_reg;
       end
 
       for (stream = 0; stream < NS; stream = stream + 1) begin : g_stream
@@ -98,8 +96,6 @@ module agc_fw_apply #(
         reg signed [PROD_W-1:0] ii_reg[0:NC-1];
         reg signed [PROD_W-1:0] ri_reg[0:NC-1];
         reg signed [PROD_W-1:0] ir_reg[0:NC-1];
-        reg signed [TERM_W-1:0] re_reg[0:NC-1];
-        reg signed [TERM_W-1:0] im_reg[0:NC-1];
         reg signed [ACC_W-1:0] re_sum;
         reg signed [ACC_W-1:0] im_sum;
         reg signed [ACC_W-1:0] re_acc_reg;
@@ -131,24 +127,18 @@ module agc_fw_apply #(
           end
         end
 
-        // COMPLEX TERMS
-        always @(posedge clk) begin
-          for (chain = 0; chain < NC; chain = chain + 1) begin
-            re_reg[chain] <= {rr_reg[chain][PROD_W-1], rr_reg[chain]} -
-                {ii_reg[chain][PROD_W-1], ii_reg[chain]};
-            im_reg[chain] <= {ri_reg[chain][PROD_W-1], ri_reg[chain]} +
-                {ir_reg[chain][PROD_W-1], ir_reg[chain]};
-          end
-        end
-
-        // SUM OVER CHAINS
+        // COMPLEX TERMS SUMMED OVER CHAINS
+        // The products go into one sum with the rounding constant, which synthesis builds
+        // as a single carry-save tree, so the terms need no stage of their own.
         always @(*) begin
-          re_sum = (shift3_reg == 6'd0) ? {ACC_W{1'b0}} :
-              ({{(ACC_W - 1) {1'b0}}, 1'b1} <<< (shift3_reg - 1'b1));
+          re_sum = (shift2_reg == 6'd0) ? {ACC_W{1'b0}} :
+              ({{(ACC_W - 1) {1'b0}}, 1'b1} <<< (shift2_reg - 1'b1));
           im_sum = re_sum;
           for (chain = 0; chain < NC; chain = chain + 1) begin
-            re_sum = re_sum + {{(ACC_W - TERM_W) {re_reg[chain][TERM_W-1]}}, re_reg[chain]};
-            im_sum = im_sum + {{(ACC_W - TERM_W) {im_reg[chain][TERM_W-1]}}, im_reg[chain]};
+            re_sum = re_sum + {{(ACC_W - PROD_W) {rr_reg[chain][PROD_W-1]}}, rr_reg[chain]} -
+                {{(ACC_W - PROD_W) {ii_reg[chain][PROD_W-1]}}, ii_reg[chain]};
+            im_sum = im_sum + {{(ACC_W - PROD_W) {ri_reg[chain][PROD_W-1]}}, ri_reg[chain]} +
+                {{(ACC_W - PROD_W) {ir_reg[chain][PROD_W-1]}}, ir_reg[chain]};
           end
         end
 
@@ -158,8 +148,8 @@ module agc_fw_apply #(
         end
 
         // SHIFT AND SATURATE
-        wire signed [ACC_W-1:0] re_out = re_acc_reg >>> shift4_reg;
-        wire signed [ACC_W-1:0] im_out = im_acc_reg >>> shift4_reg;
+        wire signed [ACC_W-1:0] re_out = re_acc_reg >>> shift3_reg;
+        wire signed [ACC_W-1:0] im_out = im_acc_reg >>> shift3_reg;
         localparam BASE = (stream * LANES + lane) * `AGC_BIN_C_W;
 
         always @(posedge clk) begin

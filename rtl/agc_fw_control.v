@@ -18,6 +18,7 @@ module agc_fw_control #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire                  est_valid,
     input wire [`AGC_IDX_W-1:0] est_tag,
+    input wire [          15:0] est_drift,
     input wire                  fe_data_abort,
     input wire [`AGC_ERR_W-1:0] fe_data_abort_code,
 
@@ -39,6 +40,7 @@ module agc_fw_control #(
     output reg                            blk_rd_start,
     output reg  [$clog2(64*BUF_BLOCKS):0] blk_rd_beat,
     output reg  [                    2:0] blk_rd_rot,
+    output reg  [                   15:0] blk_rd_drift,
 
     // Tap buffer and CIR transforms
     output wire                   tap_wr_en,
@@ -65,6 +67,7 @@ module agc_fw_control #(
   localparam PTR_W = $clog2(BUF_BEATS) + 1;
   localparam SLOTS_LOG2 = 3;
   localparam SLOTS = 1 << SLOTS_LOG2;
+  localparam SEQ_W = $clog2(BUF_BLOCKS);
   localparam NB_W = 13;
   localparam COUNT_W = NB_W + 6;
   localparam NVAR_SUM_W = `AGC_NVAR_W + 2;
@@ -87,6 +90,7 @@ module agc_fw_control #(
   reg [PTR_W-1:0] tab_base[0:SLOTS-1];
   reg [NB_W-1:0] tab_blocks[0:SLOTS-1];
   reg [`AGC_ERR_W-1:0] tab_code[0:SLOTS-1];
+  reg [SEQ_W-1:0] tab_seq[0:SLOTS-1];  // block sequence number of the frame's block 0
   reg [SLOTS-1:0] tab_ended;
   reg [SLOTS-1:0] tab_overflow;
   reg [SLOTS_LOG2-1:0] alloc_ptr_reg;
@@ -157,6 +161,31 @@ module agc_fw_control #(
     end
   end
 
+  // RESIDUAL DELAY PER BLOCK
+  // Blocks are numbered in the order they are completed, over all frames, and a block's
+  // delay sits at its number modulo the buffer depth. The delay is taken at beat 40 of a
+  // block, when the blocks before it are complete, so a block that is never completed
+  // leaves its entry to the next frame's block. An entry is overwritten only by a block
+  // that is a whole buffer later, which the overflow check keeps out until it is issued.
+  reg [SEQ_W-1:0] wr_seq_reg;
+  reg [15:0] drift_mem[0:BUF_BLOCKS-1];
+
+  wire drift_take = wr_commit && (wr_count_reg[5:0] == 6'd40);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_seq_reg <= {SEQ_W{1'b0}};
+    end else if (wr_block_done) begin
+      wr_seq_reg <= wr_seq_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drift_take) begin
+      drift_mem[wr_seq_reg] <= est_drift;
+    end
+  end
+
   // TABLE ENTRIES
   genvar slot;
   generate
@@ -172,6 +201,7 @@ module agc_fw_control #(
           tab_code[slot]     <= `AGC_ERR_NONE;
         end else if (alloc_hit) begin
           tab_base[slot]     <= wr_ptr_reg;
+          tab_seq[slot]      <= wr_seq_reg;
           tab_ended[slot]    <= (fe_error != `AGC_ERR_NONE);
           tab_overflow[slot] <= 1'b0;
           tab_blocks[slot]   <= {NB_W{1'b0}};
@@ -337,6 +367,7 @@ module agc_fw_control #(
   wire head_ended = tab_ended[read_ptr_reg];
   wire head_overflow = tab_overflow[read_ptr_reg];
   wire [`AGC_ERR_W-1:0] head_code = tab_code[read_ptr_reg];
+  wire [SEQ_W-1:0] head_seq = tab_seq[read_ptr_reg] + block_reg[SEQ_W-1:0];
   wire reader_free = (busy_reg == 7'd0);
   wire token_ready;
   wire admit_ok = (eq_room_beats >= {4'd0, head_llr_beats});
@@ -435,6 +466,7 @@ module agc_fw_control #(
             blk_rd_start    <= 1'b1;
             blk_rd_beat     <= window_beat;
             blk_rd_rot      <= head_nt[2:0];
+            blk_rd_drift    <= drift_mem[head_seq];
             busy_reg        <= 7'd63;
             block_reg       <= block_reg + 1'b1;
           end else if (reader_free && !feed_active_reg &&

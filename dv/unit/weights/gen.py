@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Writes an estimation stream, CIR bursts, descriptors and NumPy MMSE bins for the
 weight testbench, one folder per build (small 2x2, large 4x4)."""
+import math
 import os
 import sys
 
@@ -29,6 +30,22 @@ FRAMES = [
          abort=(900 + 148, 4)),
 ]
 MOD_QAM16 = 1
+
+# Residual delay of each block in 2^-14 sample (0, about +-0.3 and +-0.55 sample). The
+# writer takes it from the frame's beat 40 + 64 b, and every other beat carries a value at
+# least SPREAD away, so a delay taken from another beat is seen.
+DRIFT_ONE = 1 << 14
+BLOCK_DRIFT = {1: [0, 4931, -9013], 3: [9007, -4919, 2311, -1207]}
+SPREAD = DRIFT_ONE // 10
+DRIFT_BEAT = 40
+
+# Error of the quarter-wave table of the rotation, T / 2^15 against sin and cos
+TABLE_ERROR = max(
+    abs(round(32767 * math.sin(math.pi / 2 * (k + 0.5) / 256)) / 32768 -
+        math.sin(math.pi / 2 * (k + 0.5) / 256)) for k in range(256))
+# The rotation angle is 2 pi (p + 0.5) / 1024 with p the floor of the exact phase in
+# steps, so it is off by at most half a step.
+PHASE_ERROR = 2 * math.sin(math.pi / 2048)
 
 
 def field(ctx, hi, lo, value):
@@ -68,9 +85,44 @@ def hexline(word, bits):
     return f"{word:0{(bits + 3) // 4}x}"
 
 
+def quantize(values):
+    """Rounds to integers and saturates to 18 bits."""
+    top = (1 << (BIN_W - 1)) - 1
+    values = np.round(values.real) + 1j * np.round(values.imag)
+    return np.clip(values.real, -top - 1, top) + 1j * np.clip(values.imag, -top - 1, top)
+
+
+def signed_bins():
+    k = np.arange(N)
+    return np.where(k >= N // 2, k - N, k)
+
+
+def make_drift(rng):
+    """Per-beat est_drift with each block's delay on the beat the writer samples."""
+    sampled = {}
+    for frame in FRAMES:
+        if frame["data_beat"] is None:
+            continue
+        for block, value in enumerate(BLOCK_DRIFT[frame["num"]]):
+            sampled[frame["data_beat"] + DRIFT_BEAT + 64 * block] = value
+    values = sorted(set(sampled.values()))
+    drift = np.zeros(BEATS, dtype=np.int64)
+    for beat in range(BEATS):
+        if beat in sampled:
+            drift[beat] = sampled[beat]
+            continue
+        while True:
+            value = int(rng.integers(-10000, 10001))
+            if min(abs(value - v) for v in values) >= SPREAD:
+                break
+        drift[beat] = value
+    return drift
+
+
 def write_build(out_dir, NC, NS):
     os.makedirs(out_dir, exist_ok=True)
     rng = np.random.default_rng(7 if NC == 2 else 11)
+    drift = make_drift(np.random.default_rng(5))
 
     def tag_of_beat(beat):
         return (TAG_BASE + 8 * beat) % (1 << 32)
@@ -144,12 +196,14 @@ def write_build(out_dir, NC, NS):
                 for chain in range(NC):
                     window[chain] = samples[chain, begin:begin + N]
                 y_freq = np.fft.fft(window, axis=1)
-                x = np.einsum("ksc,ck->sk", weights, y_freq) * 2 ** 10
-                x = np.round(x.real) + 1j * np.round(x.imag)
-                top = (1 << (BIN_W - 1)) - 1
-                x = np.clip(x.real, -top - 1, top) + 1j * np.clip(x.imag, -top - 1, top)
+                x_exact = np.einsum("ksc,ck->sk", weights, y_freq) * 2 ** 10
+                # The delay correction multiplies bin k by exp(+j 2 pi k_s d_b 2^-14 / 512).
+                delay = BLOCK_DRIFT[frame["num"]][block]
+                rotation = np.exp(2j * np.pi * signed_bins() * delay / DRIFT_ONE / N)
+                x = quantize(x_exact)
                 # One forward LSB (4 ADC LSB of DFT) on each chain, through the weights,
-                # plus 2^-9 of the block peak and 8 LSB.
+                # plus 2^-9 of the block peak and 8 LSB. These terms bound the magnitude
+                # of the complex error, which the rotation keeps.
                 peak = np.max(np.abs(np.concatenate([x.real.ravel(), x.imag.ravel()])))
                 tol = 8 + peak / 512 + 2 ** 12 * np.sum(np.abs(weights), axis=2).T  # [s, k]
                 if NC == 4:
@@ -157,6 +211,13 @@ def write_build(out_dir, NC, NS):
                     # carries an error of up to 2^-12 of the largest entry.
                     largest = np.max(np.abs(weights), axis=(1, 2))  # [k]
                     tol = tol + 2 ** 10 * 2.0 ** -12 * largest * np.sum(np.abs(y_freq), axis=0)
+                # Rotation of the apply output X (within sqrt(2) tol of the exact bin):
+                # half a phase step gives |X| 2 sin(pi / 2048), the table T / 2^15 gives
+                # (|X_I| + |X_Q|) TABLE_ERROR <= sqrt(2) |X| TABLE_ERROR on each part, and
+                # the rotation rounds once more (1 LSB with the reference's own rounding).
+                magnitude = np.abs(x_exact) + np.sqrt(2) * tol
+                tol = tol + magnitude * (PHASE_ERROR + np.sqrt(2) * TABLE_ERROR) + 1
+                x = quantize(x_exact * rotation)
                 for beat in range(64):
                     word = 0
                     for stream in range(NS):
@@ -197,6 +258,8 @@ def write_build(out_dir, NC, NS):
         est_lines.append(hexline(word, NC * 192))
     with open(os.path.join(out_dir, "est.hex"), "w") as handle:
         handle.write("\n".join(est_lines) + "\n")
+    with open(os.path.join(out_dir, "drift.hex"), "w") as handle:
+        handle.write("\n".join(f"{int(value) & 0xFFFF:04x}" for value in drift) + "\n")
     with open(os.path.join(out_dir, "cir.hex"), "w") as handle:
         handle.write("\n".join(cir_lines) + "\n")
     with open(os.path.join(out_dir, "tolerance.hex"), "w") as handle:

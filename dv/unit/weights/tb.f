@@ -13,6 +13,7 @@ rtl/agc_fft512.v
 rtl/agc_cir_fft.v
 rtl/agc_recip_seed_rom.v
 rtl/agc_recip.v
+rtl/agc_sincos_rom.v
 rtl/agc_fw_control.v
 rtl/agc_fw_buffer.v
 rtl/agc_fw_cir.v
@@ -27,8 +28,10 @@ rtl/agc_fw_quad_cell.v
 rtl/agc_fw_beta_inv.v
 rtl/agc_fw_weights.v
 rtl/agc_fw_apply.v
+rtl/agc_fw_delay_rot.v
 rtl/agc_fft_weights.v
 dv/checkers/agc_fft_chk.sv
 dv/checkers/agc_fft_weights_chk.sv
+dv/checkers/agc_fw_delay_rot_chk.sv
 dv/unit/weights/tb_weights_case.sv
 dv/unit/weights/tb_weights.sv
