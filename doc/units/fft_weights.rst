@@ -23,6 +23,8 @@ Sub-modules:
   and bias), ``agc_fw_cdot`` (sums of complex products), ``agc_fw_block_norm`` and
   ``agc_fw_delay``
 - ``agc_fw_apply``: ``X = W Y`` per subcarrier and stream
+- ``agc_fw_delay_rot``: delay correction, the rotation of every bin by its block's
+  residual delay
 
 Ports are those of ``u_fft_weights`` in ``agc_top``.
 
@@ -42,6 +44,17 @@ with any ``n_t`` in ``-32 .. 0`` is complete. The writer also keeps each block's
 which lies within 32 chips of the middle of block ``b``'s window. It travels with the
 block to the delay correction. The writer does not stall; a beat that
 finds the buffer full ends the frame's writing (see Overflow).
+
+The delays are kept in a table of one 16-bit entry per buffered block (4 or 8). Blocks
+are numbered in the order in which they are completed, over all frames, and block
+``b``'s delay is written to the entry of its number modulo the table size at beat
+``40 + 64 b``. At that beat the blocks before it are complete, so its number is the
+count of completed blocks. A block that is never completed (the writing ends between its beat 40
+and its last beat) leaves its entry to the next block written. Each frame table entry
+keeps the number of the frame's block 0, and the sequencer reads the entry of block
+``b`` when it issues it. An entry is overwritten only at beat 40 of a block a whole
+table later, which cannot be written while the earlier block waits for its issue,
+because the buffer would then hold more than its depth.
 
 The block buffer holds ``64 x 4`` beats (small build) or ``64 x 8`` beats (large build)
 of all chains. Even beats sit in one ``agc_ram_1r1w`` bank and odd beats in another.
@@ -186,6 +199,19 @@ quadrant rules (``units/derot_resamp.rst``). The phase is the same for every str
 a lane, so one phase per lane serves all streams. With ``d_b = 0`` the rotation is by
 ``pi / 1024`` on every bin, a common phase that the GI tracking removes.
 
+``agc_fw_delay_rot`` takes ``d_b`` with the block's issue into a queue of two entries,
+because a block reaches the apply array 88 cycles after its issue and the next block
+can be issued 64 cycles after it. The phase is computed while the beat is in the apply
+array. Two cycles after the beat enters the apply array, the lane products
+``k_s d_b`` (9 x 16 bits) are formed and ``p`` is registered. The table is read in the
+next cycle, so cosine and sine are registered when the apply output arrives. The
+rotation takes two stages. The first forms the two products of each part and adds them
+with the rounding constant, and the second shifts and saturates.
+
+To keep the added latency at one cycle, the apply array adds the complex terms of all
+chains and its rounding constant in a single stage. Its stages are the W memory read,
+the products, the sum and the shift with ``sat18``.
+
 The bias uses ``(W H)_ss = (A H')_ss / (2^4 det)``, taken to UQ2.16 per subcarrier,
 summed over the 512 subcarriers and divided by 512. ``eqb_beta_inv`` is its reciprocal
 in UQ2.14 (saturated at 0xFFFF when ``beta`` is below 1/4). It is updated once per
@@ -244,8 +270,9 @@ step                                                  small   large
 ====================================================  ======  ======
 block issue to window beat into the forward FFT       3       3
 forward FFT, first beat in to first beat out          85      85
-apply (W memory read, products, sums, shift)          5       5
-block issue to first ``eqb`` beat                     93      93
+apply (W memory read, products, sum, shift)           4       4
+delay correction (rotation, saturation)               2       2
+block issue to first ``eqb`` beat                     94      94
 CIR feed start to first H beat                        26      26
 CIR feed start to first H beat of round 1             --      90
 H memory read and lane select                         --      3
@@ -253,10 +280,10 @@ weight cell and write register                        20      51
 CIR feed start to first W memory write                46      147
 CIR feed start to last W memory write                 109     399
 CIR feed start to block 0 issue                       1       256
-CIR feed start to first ``eqb`` beat                  94      349
+CIR feed start to first ``eqb`` beat                  95      350
 ====================================================  ======  ======
 
-A terminator leaves 93 cycles after it is issued, which is at least 64 cycles after the
+A terminator leaves 94 cycles after it is issued, which is at least 64 cycles after the
 frame's last block was issued, so it follows that block's last beat.
 
 Special cases
@@ -294,21 +321,33 @@ first frame), three descriptors and CIR bursts made by NumPy:
 The same frames run in both builds at once, one DUT each, from the ``small`` and
 ``large`` folders that ``gen.py`` writes.
 
+``est_drift`` carries the residual delays 0, 0.301 and -0.550 sample on the sampled
+beats of frame 1's blocks and 0.550 and -0.300 sample on those of frame 3. Every other
+beat carries a random value at least 0.1 sample away from all of them, so a delay
+taken from another beat, from another block or with the wrong sign of ``k`` fails the
+test. The five blocks also wrap the delay table of the small build.
+
 NumPy computes the exact MMSE from the same taps and samples (``sigma^2`` as the
-rounded-down chain mean) and the bins ``2^10 W Y``. The tolerance per bin is
-``8 + peak / 512 + 2^12 sum_c |W[s][c]|``, where the last term is one LSB of each
-chain's forward bin carried through the weights, which dominates in faded
-subcarriers. The large build adds ``2^-2 max|W| sum_c |Y[c]|`` (``2^10`` times
+rounded-down chain mean) and the bins ``2^10 W Y exp(+j 2 pi k_s d_b 2^-14 / 512)``.
+The tolerance per bin is ``8 + peak / 512 + 2^12 sum_c |W[s][c]|``, where the last term
+is one LSB of each chain's forward bin carried through the weights, which dominates in
+faded subcarriers. The large build adds ``2^-2 max|W| sum_c |Y[c]|`` (``2^10`` times
 ``2^-12`` of the largest weight on every chain's bin), because its 16 weights of a
 subcarrier share one exponent. Every entry therefore carries a few LSB of the largest
 entry (``2^-17``), and the ``2^-12`` leaves room for the rounding of ``G`` in
-ill-conditioned subcarriers. The test also checks flags, contexts, ``eqb_frame_last``, terminator
-order and codes, admission beats and ``1/beta`` within 16 LSB.
+ill-conditioned subcarriers. These terms bound the magnitude of the complex error,
+which the rotation keeps. The rotation adds
+``|X| (2 sin(pi / 2048) + sqrt(2) e_T) + 1``, with ``|X|`` the exact bin plus
+``sqrt(2)`` times the tolerance above. The first
+term is half a phase step, ``e_T`` (4.4e-5) is the largest error of ``T / 2^15``
+against the sine, which enters once from each of ``X_I`` and ``X_Q``, and the last is
+the rounding of the rotation. The test also checks flags, contexts, ``eqb_frame_last``,
+terminator order and codes, admission beats and ``1/beta`` within 16 LSB.
 
 ==========================  ===============================  ===============================
-result (seed 1)             small                            large
+``make unit-weights``       small                            large
 ==========================  ===============================  ===============================
-worst bin error             293 LSB, 0.59 of its tolerance   793 LSB, 0.58 of its tolerance
+worst bin error             259 LSB, 0.60 of its tolerance   752 LSB, 0.56 of its tolerance
 worst ``1/beta`` error      1 LSB                            0 LSB
 ==========================  ===============================  ===============================
 
@@ -316,3 +355,8 @@ worst ``1/beta`` error      1 LSB                            0 LSB
 64-beat blocks, admission only with room and at most one block per 64 cycles, no
 frame table, descriptor or token queue overflow, block buffer occupancy below its
 depth, and ``1/beta`` ready at block 0's last beat.
+
+``dv/checkers/agc_fw_delay_rot_chk.sv`` asserts that the delay correction's output
+beats, first and last flags follow its input by exactly 2 cycles, that the phase of
+every beat starts 2 cycles ahead of its bins, and that the delay queue neither
+overflows nor is read empty.
