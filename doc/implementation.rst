@@ -335,6 +335,30 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 302
      - 58
    * - ``synth-unit``
+     - ``agc_fw_apply``
+     - 87,784
+     - 7,122
+     - -217
+     - 8
+   * - ``synth-unit``
+     - ``agc_fw_apply`` ``NUM_CHAINS=4 NUM_STREAMS=4``
+     - 321,531
+     - 23,410
+     - -44
+     - 139
+   * - ``synth-unit``
+     - ``agc_fw_delay_rot``
+     - 41,302
+     - 1,619
+     - 797
+     - 984
+   * - ``synth-unit``
+     - ``agc_fw_delay_rot`` ``NUM_STREAMS=4``
+     - 70,174
+     - 2,835
+     - 793
+     - 982
+   * - ``synth-unit``
      - ``agc_eq_demap``
      - 472,858
      - 89,040
@@ -366,6 +390,17 @@ figures below are the current ones for them. The rows of ``agc_chan_est``,
 under Failing paths, and so were the rows of ``agc_cordic`` and ``agc_cfo_sco_est``
 after the CORDIC change. The two rows of ``agc_eq_cordic`` (the equalizer's own CORDIC,
 vectoring and rotating) were added then.
+
+The delay correction ``agc_fw_delay_rot`` was added to the back end later, with a
+row per build, and the apply array ``agc_fw_apply`` lost a stage at the same time (see
+``doc/units/fft_weights.rst``). The worst path of the delay correction in both runs
+starts at the bins input, with the 30 % input budget, and ends after the two products
+and the sum of the rotation. The apply array misses in the timer in both runs. Its ten
+worst paths all run from the registered forward bins, which drive every stream's
+products, through one 18 x 18 product into its register. That stage is unchanged, and
+it also missed before (by 293 ps in the small build). The estimate, which buffers the
+wide nets, meets it. The row of ``agc_fft_weights`` and the whole-top figures below
+contain neither change yet.
 
 Whole top
 ~~~~~~~~~
