@@ -27,7 +27,8 @@ FRAMES = [
     dict(num=1, ctx_beat=40, data_beat=200, cir_beat=210, nb=3, error=0, nt=-5, abort=None),
     dict(num=2, ctx_beat=700, data_beat=None, cir_beat=720, nb=2, error=3, nt=0, abort=None),
     dict(num=3, ctx_beat=850, data_beat=900, cir_beat=905, nb=4, error=0, nt=-16,
-         abort=(900 + 148, 4)),
+         abort=(900 + 180, 4)),
+    dict(num=4, ctx_beat=1110, data_beat=1150, cir_beat=1160, nb=2, error=0, nt=-9, abort=None),
 ]
 MOD_QAM16 = 1
 
@@ -35,7 +36,7 @@ MOD_QAM16 = 1
 # writer takes it from the frame's beat 40 + 64 b, and every other beat carries a value at
 # least SPREAD away, so a delay taken from another beat is seen.
 DRIFT_ONE = 1 << 14
-BLOCK_DRIFT = {1: [0, 4931, -9013], 3: [9007, -4919, 2311, -1207]}
+BLOCK_DRIFT = {1: [0, 4931, -9013], 3: [9007, -4919, 2311, -1207], 4: [-6977, 7411]}
 SPREAD = DRIFT_ONE // 10
 DRIFT_BEAT = 40
 

@@ -13,8 +13,8 @@ module tb_weights_case #(
 );
 
   localparam BEATS = 1400;
-  localparam FRAMES = 3;
-  localparam BLOCKS = 5;  // 3 from frame 1 and 2 from frame 3
+  localparam FRAMES = 4;
+  localparam BLOCKS = 7;  // 3 from frame 1, 2 from frame 3 and 2 from frame 4
   localparam BIN_BEATS = 64 * BLOCKS;
   localparam STALL_END = 420;  // admission held off until this beat
 
@@ -170,7 +170,8 @@ module tb_weights_case #(
   );
 
   // EXPECTED SEQUENCE: frame 1 blocks 0..2, its terminator, frame 2 terminator, frame 3
-  // blocks 0 and 1, its terminator with the abort code
+  // blocks 0 and 1, its terminator with the abort code, frame 4 blocks 0 and 1, its
+  // terminator
   integer errors = 0;
   integer bin_beat = 0;
   integer terms = 0;
@@ -178,20 +179,32 @@ module tb_weights_case #(
   integer worst = 0;
   integer worst_ratio = 0;
   integer beta_worst = 0;
-  reg [31:0] expect_frame[0:2];
-  reg [7:0] expect_code[0:2];
-  integer expect_blocks[0:2];
+  reg [31:0] expect_frame[0:FRAMES-1];
+  reg [7:0] expect_code[0:FRAMES-1];
+  integer expect_blocks[0:FRAMES-1];
+  integer expect_nb[0:FRAMES-1];
+  integer first_block[0:FRAMES-1];
 
   initial begin
     expect_frame[0]  = 1;
     expect_frame[1]  = 2;
     expect_frame[2]  = 3;
+    expect_frame[3]  = 4;
     expect_code[0]   = 0;
     expect_code[1]   = 3;
     expect_code[2]   = 4;
+    expect_code[3]   = 0;
     expect_blocks[0] = 3;
     expect_blocks[1] = 0;
     expect_blocks[2] = 2;
+    expect_blocks[3] = 2;
+    expect_nb[0]     = 3;
+    expect_nb[1]     = 2;
+    expect_nb[2]     = 4;
+    expect_nb[3]     = 2;
+    first_block[0]   = 0;
+    for (int frame = 1; frame < FRAMES; frame++)
+      first_block[frame] = first_block[frame-1] + expect_blocks[frame-1];
   end
 
   // Each bin has its own tolerance from the vectors, because the rounding of the forward
@@ -227,7 +240,9 @@ module tb_weights_case #(
         errors = errors + 1;
       end else begin
         block = bin_beat / 64;
-        frame_index = (block < 3) ? 0 : 2;
+        frame_index = 0;
+        for (int frame = 0; frame < FRAMES; frame++)
+          if (expect_blocks[frame] > 0 && block >= first_block[frame]) frame_index = frame;
         if (eqb_first !== (bin_beat % 64 == 0) || eqb_last !== (bin_beat % 64 == 63)) begin
           $error("FAIL: %s beat %0d flags first %b last %b", NAME, bin_beat, eqb_first, eqb_last);
           errors = errors + 1;
@@ -237,12 +252,12 @@ module tb_weights_case #(
             $error("FAIL: %s block %0d carries frame %0d", NAME, block, eqb_ctx[31:0]);
             errors = errors + 1;
           end
-          if (eqb_frame_last !== (block == 2)) begin
+          if (eqb_frame_last !== (block - first_block[frame_index] == expect_nb[frame_index] - 1)) begin
             $error("FAIL: %s block %0d frame_last %b", NAME, block, eqb_frame_last);
             errors = errors + 1;
           end
         end
-        if (eqb_last && (block == 0 || block == 3)) begin
+        if (eqb_last && block == first_block[frame_index]) begin
           for (stream = 0; stream < NS; stream = stream + 1) begin
             beta_got = eqb_beta_inv[16*stream+:16];
             beta_want = beta_mem[frame_index][16*stream+:16];
@@ -274,7 +289,7 @@ module tb_weights_case #(
       bin_beat = bin_beat + 1;
     end
     if (term_valid) begin
-      if (terms >= 3) begin
+      if (terms >= FRAMES) begin
         $error("FAIL: %s extra terminator", NAME);
         errors = errors + 1;
       end else begin
@@ -283,7 +298,7 @@ module tb_weights_case #(
                  term_ctx[`AGC_REC_ERROR]);
           errors = errors + 1;
         end
-        if (bin_beat != 64 * (expect_blocks[0] + ((terms >= 2) ? expect_blocks[2] : 0))) begin
+        if (bin_beat != 64 * (first_block[terms] + expect_blocks[terms])) begin
           $error("FAIL: %s terminator %0d after %0d bin beats", NAME, terms, bin_beat);
           errors = errors + 1;
         end
@@ -298,7 +313,7 @@ module tb_weights_case #(
     passed = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    wait (terms == 3 && bin_beat == BIN_BEATS);
+    wait (terms == FRAMES && bin_beat == BIN_BEATS);
     repeat (200) @(posedge clk);
     if (admits != BLOCKS) begin
       $error("FAIL: %s %0d blocks admitted", NAME, admits);
