@@ -312,20 +312,24 @@ Verification
 ------------
 
 ``dv/unit/weights`` drives a synthetic estimation stream (tags wrap through 2^32 in the
-first frame), three descriptors and CIR bursts made by NumPy:
+first frame), four descriptors and CIR bursts made by NumPy:
 
 - frame 1: 16-QAM, ``N_B`` 3, ``n_t = -5``, admission held off for its first blocks
 - frame 2: error code 3 (terminator only)
-- frame 3: ``N_B`` 4, ``n_t = -16``, data abort (code 4) after two complete blocks
+- frame 3: ``N_B`` 4, ``n_t = -16``, data abort (code 4) after two complete blocks and
+  beat 40 of the third
+- frame 4: ``N_B`` 2, ``n_t = -9``
 
 The same frames run in both builds at once, one DUT each, from the ``small`` and
 ``large`` folders that ``gen.py`` writes.
 
 ``est_drift`` carries the residual delays 0, 0.301 and -0.550 sample on the sampled
-beats of frame 1's blocks and 0.550 and -0.300 sample on those of frame 3. Every other
-beat carries a random value at least 0.1 sample away from all of them, so a delay
-taken from another beat, from another block or with the wrong sign of ``k`` fails the
-test. The five blocks also wrap the delay table of the small build.
+beats of frame 1's blocks, 0.550 and -0.300 sample on those of frame 3 and -0.426 and
+0.452 sample on those of frame 4. Frame 3's third block, which is cut off, leaves 0.141
+sample in the table entry that frame 4's block 0 takes. Every other beat carries a
+random value at least 0.1 sample away from all of them, so a delay taken from another
+beat, from another block or with the wrong sign of ``k`` fails the test. The blocks
+also wrap the delay table of the small build.
 
 NumPy computes the exact MMSE from the same taps and samples (``sigma^2`` as the
 rounded-down chain mean) and the bins ``2^10 W Y exp(+j 2 pi k_s d_b 2^-14 / 512)``.
@@ -348,7 +352,7 @@ terminator order and codes, admission beats and ``1/beta`` within 16 LSB.
 ``make unit-weights``       small                            large
 ==========================  ===============================  ===============================
 worst bin error             259 LSB, 0.60 of its tolerance   752 LSB, 0.56 of its tolerance
-worst ``1/beta`` error      1 LSB                            0 LSB
+worst ``1/beta`` error      1 LSB                            1 LSB
 ==========================  ===============================  ===============================
 
 ``dv/checkers/agc_fft_weights_chk.sv`` asserts: no bins and terminator in one cycle,
