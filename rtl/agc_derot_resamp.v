@@ -16,11 +16,18 @@ module agc_derot_resamp (
     input  wire [           23:0] rate,
     input  wire                   frac_load,
     input  wire [           15:0] frac,
+    input  wire                   hold_load,
+    input  wire [           29:0] hold_drift,
+    input  wire                   load_at,
+    input  wire [ `AGC_IDX_W-1:0] load_chip,
+    input  wire                   grid_load,
+    input  wire [ `AGC_IDX_W-1:0] grid_chip,
     output wire                   m_valid,
     output wire [ `AGC_IDX_W-1:0] m_tag,
     output wire [`AGC_BEAT_W-1:0] m_data,
     output wire                   m_ins,
     output wire                   m_del,
+    output wire [           15:0] m_drift,
     output wire                   overflow
 );
 
@@ -244,11 +251,14 @@ module agc_derot_resamp (
   // ELASTIC BUFFER
   wire                           emit_valid;
   wire [              IDX_W-1:0] emit_tag;
-  wire [13*2*`AGC_RESAMP_GW-1:0] emit_window;
+  wire [14*2*`AGC_RESAMP_GW-1:0] emit_window;
   wire [                    1:0] emit_offset;
   wire [                   11:0] emit_mu;
   wire                           emit_ins;
   wire                           emit_del;
+  wire                           emit_shift;
+  wire [                    2:0] emit_lane;
+  wire [                   15:0] emit_drift;
 
   agc_resamp_buffer u_buffer (
       .clk        (clk),
@@ -261,6 +271,12 @@ module agc_derot_resamp (
       .rate       (rate),
       .frac_load  (frac_load),
       .frac       (frac),
+      .hold_load  (hold_load),
+      .hold_drift (hold_drift),
+      .load_at    (load_at),
+      .load_chip  (load_chip),
+      .grid_load  (grid_load),
+      .grid_chip  (grid_chip),
       .align_load (align_load),
       .align_phase(align_phase),
       .emit_valid (emit_valid),
@@ -270,6 +286,9 @@ module agc_derot_resamp (
       .emit_mu    (emit_mu),
       .emit_ins   (emit_ins),
       .emit_del   (emit_del),
+      .emit_shift (emit_shift),
+      .emit_lane  (emit_lane),
+      .emit_drift (emit_drift),
       .overflow   (overflow)
   );
 
@@ -284,11 +303,15 @@ module agc_derot_resamp (
       .s_mu    (emit_mu),
       .s_ins   (emit_ins),
       .s_del   (emit_del),
+      .s_shift (emit_shift),
+      .s_lane  (emit_lane),
+      .s_drift (emit_drift),
       .m_valid (m_valid),
       .m_tag   (m_tag),
       .m_data  (m_data),
       .m_ins   (m_ins),
-      .m_del   (m_del)
+      .m_del   (m_del),
+      .m_drift (m_drift)
   );
 
 endmodule

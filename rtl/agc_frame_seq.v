@@ -66,6 +66,15 @@ module agc_frame_seq #(
     output wire [                     23:0] rate,
     output wire                             frac_load,
     output wire [        NUM_CHAINS*16-1:0] frac,
+    output wire                             hold_load,
+    output wire [                     29:0] hold_drift,
+    output wire                             load_at,
+    output wire [           `AGC_IDX_W-1:0] load_chip,
+    output wire                             grid_load,
+    output wire [           `AGC_IDX_W-1:0] grid_chip,
+    input  wire                             ce_nt_valid,
+    input  wire [                     31:0] ce_nt_frame,
+    input  wire [                      7:0] ce_nt,
     output wire                             slot_a_load,
     output wire                             slot_a_cef,
     output wire                             slot_b_load,
@@ -312,7 +321,12 @@ module agc_frame_seq #(
 
   // RESAMPLER CONTROL
   // The estimator's SCO follows its CFO by two cycles, so the coarse rate is loaded two
-  // cycles after the boundary and the fine rate waits for its own copy.
+  // cycles after the boundary and the fine rate waits for its own copy. The loads of the
+  // STF and of the fine step are staged for the chips p_b + 513 and T, and the fine rate
+  // carries the hold.
+  localparam [IDX_W-1:0] STF_LOAD_OFFSET = 513;
+  localparam [IDX_W-1:0] GRID_OFFSET = 1088;  // T_data + 64 + 1024 is block 2's window
+
   wire bnd_take = boundary_now && bnd_seen_reg && !abort_now;
   wire                      fine_load_now = (state_reg == ST_STF && fine_due && !fine_done_reg &&
       fine_ready_reg) || (fine_wait_reg && fine_valid);
@@ -329,7 +343,23 @@ module agc_frame_seq #(
   reg [23:0] rate_reg;
   reg frac_load_reg;
   reg [NC*16-1:0] frac_reg;
+  reg hold_load_reg;
+  reg [29:0] hold_drift_reg;
+  reg load_at_reg;
+  reg [IDX_W-1:0] load_chip_reg;
+  reg grid_load_reg;
+  reg [IDX_W-1:0] grid_chip_reg;
   wire fine_rate_now = (fine_load_now || fine_rate_due_reg) && fine_sco_ready_reg;
+
+  // r at the first CEF chip: the fine SCO times half the CEF, 5 N_C (10 N_C in the large CEF)
+  wire [29:0] fine_rho = {{14{fine_rate_reg[15]}}, fine_rate_reg[15:0]};
+  wire [29:0] fine_rho_5 = (fine_rho << 2) + fine_rho;
+  wire [29:0] hold_drift_now = (fine_rho_5 << cfg_kc) << LARGE_CEF;
+
+  // n_t of the frame in progress sets the slip grid
+  wire grid_now = ce_nt_valid && (ce_nt_frame == frame_num_reg) &&
+      (state_reg == ST_CEF || state_reg == ST_DATA);
+  wire [IDX_W-1:0] nt_offset = {{(IDX_W - 8) {ce_nt[7]}}, ce_nt};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -345,40 +375,41 @@ module agc_frame_seq #(
       rate_reg            <= 24'd0;
       frac_load_reg       <= 1'b0;
       frac_reg            <= {(NC * 16) {1'b0}};
+      hold_load_reg       <= 1'b0;
+      hold_drift_reg      <= 30'd0;
+      load_at_reg         <= 1'b0;
+      load_chip_reg       <= {IDX_W{1'b0}};
+      grid_load_reg       <= 1'b0;
+      grid_chip_reg       <= {IDX_W{1'b0}};
     end else begin
       rate_load_reg     <= 1'b0;
       frac_load_reg     <= 1'b0;
+      hold_load_reg     <= 1'b0;
+      load_at_reg       <= 1'b0;
+      grid_load_reg     <= 1'b0;
       coarse_wait_reg   <= {coarse_wait_reg[0], bnd_take};
       fine_sco_wait_reg <= {fine_sco_wait_reg[0], state_reg == ST_STF && fine_valid};
-
-      // frame start: no SCO, no offset
-      if (start_now) begin
-        rate_load_reg       <= 1'b1;
-        rate_reg            <= 24'd0;
-        frac_load_reg       <= 1'b1;
-        frac_reg            <= {(NC * 16) {1'b0}};
-        frac_total_reg      <= {(NC * 16) {1'b0}};
-        fine_sco_ready_reg  <= 1'b0;
-        fine_rate_due_reg   <= 1'b0;
-        frac_fine_ready_reg <= 1'b0;
-      end
 
       // coarse SCO and stage-1 timing in the STF
       if (state_reg == ST_STF && coarse_wait_reg[1]) begin
         rate_load_reg <= 1'b1;
         rate_reg      <= sco_rate;
+        load_at_reg   <= 1'b1;
+        load_chip_reg <= pb_reg + STF_LOAD_OFFSET;
       end
       if (state_reg == ST_STF && tr_valid && !tr_stage) begin
         frac_load_reg  <= 1'b1;
         frac_reg       <= tr_frac;
         frac_total_reg <= tr_frac;
+        load_at_reg    <= 1'b1;
+        load_chip_reg  <= pb_reg + STF_LOAD_OFFSET;
       end
       if (state_reg == ST_STF && tr_valid && tr_stage) begin
         frac_fine_ready_reg <= 1'b1;
         frac_fine_reg       <= tr_frac;
       end
 
-      // fine SCO and stage-2 timing with the fine CFO
+      // fine SCO, stage-2 timing and the hold with the fine CFO
       if (fine_sco_wait_reg[1]) begin
         fine_sco_ready_reg <= 1'b1;
         fine_rate_reg      <= sco_rate;
@@ -388,11 +419,37 @@ module agc_frame_seq #(
         fine_rate_due_reg <= 1'b0;
         rate_load_reg     <= 1'b1;
         rate_reg          <= fine_rate_reg;
+        hold_load_reg     <= 1'b1;
+        hold_drift_reg    <= hold_drift_now;
+        load_at_reg       <= 1'b1;
+        load_chip_reg     <= cef_idx_reg;
       end
       if (fine_load_now && frac_fine_ready_reg) begin
         frac_load_reg  <= 1'b1;
         frac_reg       <= frac_fine_reg;
         frac_total_reg <= frac_fine_reg;
+        load_at_reg    <= 1'b1;
+        load_chip_reg  <= cef_idx_reg;
+      end
+
+      // slip grid from the channel estimator's n_t
+      if (grid_now) begin
+        grid_load_reg <= 1'b1;
+        grid_chip_reg <= data_idx_reg + GRID_OFFSET + nt_offset;
+      end
+
+      // frame start: no SCO, no offset, loaded at once
+      if (start_now) begin
+        rate_load_reg       <= 1'b1;
+        rate_reg            <= 24'd0;
+        frac_load_reg       <= 1'b1;
+        frac_reg            <= {(NC * 16) {1'b0}};
+        frac_total_reg      <= {(NC * 16) {1'b0}};
+        hold_load_reg       <= 1'b0;
+        load_at_reg         <= 1'b0;
+        fine_sco_ready_reg  <= 1'b0;
+        fine_rate_due_reg   <= 1'b0;
+        frac_fine_ready_reg <= 1'b0;
       end
     end
   end
@@ -731,5 +788,11 @@ module agc_frame_seq #(
   assign rate               = rate_reg;
   assign frac_load          = frac_load_reg;
   assign frac               = frac_reg;
+  assign hold_load          = hold_load_reg;
+  assign hold_drift         = hold_drift_reg;
+  assign load_at            = load_at_reg;
+  assign load_chip          = load_chip_reg;
+  assign grid_load          = grid_load_reg;
+  assign grid_chip          = grid_chip_reg;
 
 endmodule

@@ -30,14 +30,17 @@ module agc_front_end #(
     output wire [                `AGC_ERR_W-1:0] fe_ce_abort_code,
     input  wire                                  ce_fail,
     input  wire                                  ce_ctx_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the frame number and n_t of the estimator's descriptor are used.
     input  wire [                `AGC_CTX_W-1:0] ce_ctx,
+    // verilator lint_on UNUSEDSIGNAL
     output wire                                  slot_valid,
     output wire [                `AGC_IDX_W-1:0] slot_tag,
     output wire [ NUM_CHAINS*2*`AGC_XBEAT_W-1:0] slot_xc,
     output wire                                  est_valid,
     output wire [                `AGC_IDX_W-1:0] est_tag,
     output wire [    NUM_CHAINS*`AGC_BEAT_W-1:0] est_data,
-    output wire [                           15:0] est_drift,
+    output wire [                          15:0] est_drift,
     output wire                                  fe_data_abort,
     output wire [                `AGC_ERR_W-1:0] fe_data_abort_code,
     input  wire                                  eq_gi_abort,
@@ -129,6 +132,12 @@ module agc_front_end #(
   wire [          23:0] rate;
   wire                  frac_load;
   wire [     NC*16-1:0] frac;
+  wire                  hold_load;
+  wire [          29:0] hold_drift;
+  wire                  load_at;
+  wire [     IDX_W-1:0] load_chip;
+  wire                  grid_load;
+  wire [     IDX_W-1:0] grid_chip;
   wire                  slot_a_load;
   wire                  slot_a_cef;
   wire                  slot_b_load;
@@ -154,6 +163,7 @@ module agc_front_end #(
   // Every chain slips with chain 0, so its flags stand for all.
   wire [        NC-1:0] derot_ins;
   wire [        NC-1:0] derot_del;
+  wire [     NC*16-1:0] derot_drift;
   // verilator lint_on UNUSEDSIGNAL
   wire [        NC-1:0] derot_overflow;
   // verilator lint_off UNUSEDSIGNAL
@@ -271,11 +281,18 @@ module agc_front_end #(
           .rate       (rate),
           .frac_load  (frac_load),
           .frac       (frac[16*gc+:16]),
+          .hold_load  (hold_load),
+          .hold_drift (hold_drift),
+          .load_at    (load_at),
+          .load_chip  (load_chip),
+          .grid_load  (grid_load),
+          .grid_chip  (grid_chip),
           .m_valid    (derot_valid[gc]),
           .m_tag      (derot_tag[IDX_W*gc+:IDX_W]),
           .m_data     (derot_data),
           .m_ins      (derot_ins[gc]),
           .m_del      (derot_del[gc]),
+          .m_drift    (derot_drift[16*gc+:16]),
           .overflow   (derot_overflow[gc])
       );
 
@@ -553,6 +570,15 @@ module agc_front_end #(
       .rate              (rate),
       .frac_load         (frac_load),
       .frac              (frac),
+      .hold_load         (hold_load),
+      .hold_drift        (hold_drift),
+      .load_at           (load_at),
+      .load_chip         (load_chip),
+      .grid_load         (grid_load),
+      .grid_chip         (grid_chip),
+      .ce_nt_valid       (ce_ctx_valid),
+      .ce_nt_frame       (ce_ctx[`AGC_REC_FRAME_NUM]),
+      .ce_nt             (ce_ctx[`AGC_REC_NT]),
       .slot_a_load       (slot_a_load),
       .slot_a_cef        (slot_a_cef),
       .slot_b_load       (slot_b_load),
@@ -573,19 +599,13 @@ module agc_front_end #(
       .slip_table        (fe_slip_table)
   );
 
-  // RESIDUAL DELAY AND GRID
-  // verilator lint_off UNUSEDSIGNAL
-  // The channel estimator's n_t sets the slip grid once the held mode is built.
-  wire ce_grid_unused = ce_ctx_valid ^ (^ce_ctx);
-  // verilator lint_on UNUSEDSIGNAL
-  assign est_drift = 16'd0;
-
   // OUTPUTS
   assign s_axis_adc_tready = {NC{tready_reg}};
   assign slot_valid        = slot_a_valid[0];
   assign slot_tag          = slot_a_tag[0+:IDX_W];
   assign est_valid         = derot_valid[0];
   assign est_tag           = derot_tag[0+:IDX_W];
+  assign est_drift         = derot_drift[0+:16];
   assign ev_false_start    = |det_false_start;
 
 endmodule

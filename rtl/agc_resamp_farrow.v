@@ -6,16 +6,20 @@ module agc_resamp_farrow (
     input  wire                           rst_n,
     input  wire                           s_valid,
     input  wire [         `AGC_IDX_W-1:0] s_tag,
-    input  wire [13*2*`AGC_RESAMP_GW-1:0] s_window,
+    input  wire [14*2*`AGC_RESAMP_GW-1:0] s_window,
     input  wire [                    1:0] s_offset,
     input  wire [                   11:0] s_mu,
     input  wire                           s_ins,
     input  wire                           s_del,
+    input  wire                           s_shift,
+    input  wire [                    2:0] s_lane,
+    input  wire [                   15:0] s_drift,
     output reg                            m_valid,
     output reg  [         `AGC_IDX_W-1:0] m_tag,
     output reg  [        `AGC_BEAT_W-1:0] m_data,
     output reg                            m_ins,
-    output reg                            m_del
+    output reg                            m_del,
+    output reg  [                   15:0] m_drift
 );
 
   localparam LANES = `AGC_LANES;
@@ -31,6 +35,7 @@ module agc_resamp_farrow (
   localparam OUT_SHIFT = 3;  // g carries three fraction bits
   localparam STAGES = 4;
   localparam LANE_DW = 2 * 4 * DW;
+  localparam DRIFT_W = 16;
   localparam signed [EW-1:0] OUT_MAX = (1 <<< (SW - 1 + OUT_SHIFT)) - 1;
   localparam signed [EW-1:0] OUT_MIN = -(1 <<< (SW - 1 + OUT_SHIFT));
 
@@ -39,6 +44,7 @@ module agc_resamp_farrow (
   reg [STAGES*IDX_W-1:0] tag_pipe_reg;
   reg [STAGES-1:0] ins_pipe_reg;
   reg [STAGES-1:0] del_pipe_reg;
+  reg [STAGES*DRIFT_W-1:0] drift_pipe_reg;
   // verilator lint_off UNUSEDSIGNAL
   // The phase is not needed in the output stage.
   reg [STAGES*MU_W-1:0] mu_pipe_reg;
@@ -56,7 +62,8 @@ module agc_resamp_farrow (
     tag_pipe_reg <= {tag_pipe_reg[(STAGES-1)*IDX_W-1:0], s_tag};
     ins_pipe_reg <= {ins_pipe_reg[STAGES-2:0], s_ins};
     del_pipe_reg <= {del_pipe_reg[STAGES-2:0], s_del};
-    mu_pipe_reg  <= {mu_pipe_reg[(STAGES-1)*MU_W-1:0], s_mu};
+    drift_pipe_reg <= {drift_pipe_reg[(STAGES-1)*DRIFT_W-1:0], s_drift};
+    mu_pipe_reg <= {mu_pipe_reg[(STAGES-1)*MU_W-1:0], s_mu};
   end
 
   wire signed [MU_W:0] mu_1 = {1'b0, mu_pipe_reg[0+:MU_W]};
@@ -77,31 +84,61 @@ module agc_resamp_farrow (
         localparam S2 = (lane * 2 + part) * 3 * EW;
         localparam S3 = (lane * 2 + part) * 2 * EW;
 
-        // taps at window entries lane + offset + 1 .. lane + offset + 4
-        reg signed [GW-1:0] tap_a;
-        reg signed [GW-1:0] tap_b;
-        reg signed [GW-1:0] tap_c;
-        reg signed [GW-1:0] tap_d;
+        // taps at window entries lane + k + 1 .. lane + k + 4, with k moved by one after the
+        // slip lane of a held slip beat
+        localparam FIRST_M2 = (lane > 0) ? lane - 1 : 0;
+        localparam FIRST_M1 = lane;
+        localparam FIRST_0 = lane + 1;
+        localparam FIRST_P1 = lane + 2;
+        localparam FIRST_P2 = lane + 3;
+
+        localparam [2:0] LANE_INDEX = lane;
+        wire late;
+
+        if (lane == 0) begin : g_first
+          assign late = 1'b0;
+        end else begin : g_later
+          assign late = s_shift && (s_lane < LANE_INDEX);
+        end
+
+        wire signed [   2:0] lane_turn = late ? (s_ins ? -3'sd1 : 3'sd1) : 3'sd0;
+        wire signed [   2:0] lane_offset = $signed({s_offset[1], s_offset}) + lane_turn;
+        reg signed  [GW-1:0] tap_a;
+        reg signed  [GW-1:0] tap_b;
+        reg signed  [GW-1:0] tap_c;
+        reg signed  [GW-1:0] tap_d;
 
         always @(*) begin
-          case (s_offset)
-            2'b11: begin
-              tap_a = s_window[(lane+0)*GS+part*GW+:GW];
-              tap_b = s_window[(lane+1)*GS+part*GW+:GW];
-              tap_c = s_window[(lane+2)*GS+part*GW+:GW];
-              tap_d = s_window[(lane+3)*GS+part*GW+:GW];
+          case (lane_offset)
+            -3'sd2: begin
+              tap_a = s_window[(FIRST_M2+0)*GS+part*GW+:GW];
+              tap_b = s_window[(FIRST_M2+1)*GS+part*GW+:GW];
+              tap_c = s_window[(FIRST_M2+2)*GS+part*GW+:GW];
+              tap_d = s_window[(FIRST_M2+3)*GS+part*GW+:GW];
             end
-            2'b01: begin
-              tap_a = s_window[(lane+2)*GS+part*GW+:GW];
-              tap_b = s_window[(lane+3)*GS+part*GW+:GW];
-              tap_c = s_window[(lane+4)*GS+part*GW+:GW];
-              tap_d = s_window[(lane+5)*GS+part*GW+:GW];
+            -3'sd1: begin
+              tap_a = s_window[(FIRST_M1+0)*GS+part*GW+:GW];
+              tap_b = s_window[(FIRST_M1+1)*GS+part*GW+:GW];
+              tap_c = s_window[(FIRST_M1+2)*GS+part*GW+:GW];
+              tap_d = s_window[(FIRST_M1+3)*GS+part*GW+:GW];
+            end
+            3'sd1: begin
+              tap_a = s_window[(FIRST_P1+0)*GS+part*GW+:GW];
+              tap_b = s_window[(FIRST_P1+1)*GS+part*GW+:GW];
+              tap_c = s_window[(FIRST_P1+2)*GS+part*GW+:GW];
+              tap_d = s_window[(FIRST_P1+3)*GS+part*GW+:GW];
+            end
+            3'sd2: begin
+              tap_a = s_window[(FIRST_P2+0)*GS+part*GW+:GW];
+              tap_b = s_window[(FIRST_P2+1)*GS+part*GW+:GW];
+              tap_c = s_window[(FIRST_P2+2)*GS+part*GW+:GW];
+              tap_d = s_window[(FIRST_P2+3)*GS+part*GW+:GW];
             end
             default: begin
-              tap_a = s_window[(lane+1)*GS+part*GW+:GW];
-              tap_b = s_window[(lane+2)*GS+part*GW+:GW];
-              tap_c = s_window[(lane+3)*GS+part*GW+:GW];
-              tap_d = s_window[(lane+4)*GS+part*GW+:GW];
+              tap_a = s_window[(FIRST_0+0)*GS+part*GW+:GW];
+              tap_b = s_window[(FIRST_0+1)*GS+part*GW+:GW];
+              tap_c = s_window[(FIRST_0+2)*GS+part*GW+:GW];
+              tap_d = s_window[(FIRST_0+3)*GS+part*GW+:GW];
             end
           endcase
         end
@@ -182,6 +219,7 @@ module agc_resamp_farrow (
     m_tag   = tag_pipe_reg[(STAGES-1)*IDX_W+:IDX_W];
     m_ins   = ins_pipe_reg[STAGES-1];
     m_del   = del_pipe_reg[STAGES-1];
+    m_drift = drift_pipe_reg[(STAGES-1)*DRIFT_W+:DRIFT_W];
   end
 
 endmodule

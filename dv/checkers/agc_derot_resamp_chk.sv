@@ -19,11 +19,25 @@ module agc_derot_resamp_chk (
     input logic                  ins,
     input logic                  del,
     input logic [           5:0] fill,
-    input logic [           5:0] fifo_count
+    input logic [           5:0] fifo_count,
+    input logic                  rate_load,
+    input logic                  frac_load,
+    input logic                  hold_load,
+    input logic                  load_at,
+    input logic [`AGC_IDX_W-1:0] load_chip,
+    input logic                  grid_load,
+    input logic [`AGC_IDX_W-1:0] grid_chip,
+    input logic [`AGC_IDX_W-1:0] chip,
+    input logic                  held,
+    input logic                  emit_held,
+    input logic                  due,
+    input logic [          27:0] mu,
+    input logic [          15:0] emit_drift
 );
 
   localparam int LANES = `AGC_LANES;
   localparam int NEED = 13;
+  localparam int NEED_HELD = 14;
   localparam int WINDOW = 32;
   localparam int FARROW_LATENCY = 4;
 
@@ -88,6 +102,78 @@ module agc_derot_resamp_chk (
 
   a_drop_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) buf_dropped |-> buf_push && fifo_count == 32);
+
+  // HELD MODE
+  // The checker keeps its own copy of the grid and of the staged chip, with the loads of a
+  // cycle taken after its restart or emit.
+  logic grid_set;
+  logic [31:0] grid;
+  logic staged;
+  logic [31:0] staged_chip;
+  logic restart;
+  logic [31:0] grid_ahead;
+  logic [31:0] grid_reached;
+  logic [31:0] staged_reached;
+  logic slip_beat;
+  logic staged_due;
+
+  assign restart = buf_valid && buf_restart;
+  assign grid_ahead = grid - 32'd1 - chip;
+  assign grid_reached = chip - (grid - 32'd8);
+  assign slip_beat = grid_set && !grid_reached[31] && grid_ahead[8:0] < 9'd8;
+  assign staged_reached = chip - staged_chip;
+  assign staged_due = staged && !staged_reached[31];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grid_set <= 1'b0;
+      staged   <= 1'b0;
+    end else begin
+      if (restart) grid_set <= 1'b0;
+      if (grid_load) begin
+        grid_set <= 1'b1;
+        grid     <= grid_chip;
+      end
+      if (restart || (emit && due)) staged <= 1'b0;
+      if (load_at && (rate_load || frac_load || hold_load)) begin
+        staged      <= 1'b1;
+        staged_chip <= load_chip;
+      end
+    end
+  end
+
+  // staged loads act at the first emit at or after their chip, and at no other
+  a_staged_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> due == staged_due);
+
+  // a held emit slips only on the beat that holds the last chip before a grid point
+  a_held_slip_on_grid :
+  assert property (@(posedge clk) disable iff (!rst_n) emit && emit_held && (ins || del) |-> slip_beat);
+
+  a_held_needs_window :
+  assert property (@(posedge clk) disable iff (!rst_n) emit && emit_held |-> fill >= NEED_HELD);
+
+  // the Farrow phase stands still from the entry beat until the next restart
+  a_held_phase_constant :
+  assert property (@(posedge clk) disable iff (!rst_n) (held || (emit && emit_held)) && !restart |=>
+      mu == $past(
+      mu
+  ));
+
+  a_free_no_drift :
+  assert property (@(posedge clk) disable iff (!rst_n) emit && !emit_held |-> emit_drift == 16'd0);
+
+  a_restart_leaves_held :
+  assert property (@(posedge clk) disable iff (!rst_n) restart && !(hold_load && !load_at) |=> !held);
+
+  c_held_insertion :
+  cover property (@(posedge clk) disable iff (!rst_n) emit && emit_held && ins);
+
+  c_held_deletion :
+  cover property (@(posedge clk) disable iff (!rst_n) emit && emit_held && del);
+
+  c_staged_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) emit && due && emit_held && !held);
 
   // INPUT CONTRACT
   logic        have_input;
@@ -162,5 +248,18 @@ bind agc_derot_resamp agc_derot_resamp_chk u_agc_derot_resamp_chk (
     .ins        (u_buffer.ins_now),
     .del        (u_buffer.del_now),
     .fill       (u_buffer.fill_reg),
-    .fifo_count (u_buffer.fifo_count)
+    .fifo_count (u_buffer.fifo_count),
+    .rate_load  (rate_load),
+    .frac_load  (frac_load),
+    .hold_load  (hold_load),
+    .load_at    (load_at),
+    .load_chip  (load_chip),
+    .grid_load  (grid_load),
+    .grid_chip  (grid_chip),
+    .chip       (u_buffer.chip_reg),
+    .held       (u_buffer.held_reg),
+    .emit_held  (u_buffer.emit_held_reg),
+    .due        (u_buffer.due_reg),
+    .mu         (u_buffer.mu_reg),
+    .emit_drift (u_buffer.emit_drift)
 );

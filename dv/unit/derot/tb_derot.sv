@@ -14,8 +14,8 @@ module tb_derot;
 
   // VECTORS
   logic  [           31:0] count_mem   [         3];
-  logic  [          267:0] stim_mem    [MAX_CYCLES];
-  logic  [          227:0] expect_mem  [MAX_CYCLES];
+  logic  [          361:0] stim_mem    [MAX_CYCLES];
+  logic  [          243:0] expect_mem  [MAX_CYCLES];
   string                   vec_dir;
 
   // DUT
@@ -31,11 +31,18 @@ module tb_derot;
   logic  [           23:0] rate;
   logic                    frac_load;
   logic  [           15:0] frac;
+  logic                    hold_load;
+  logic  [           29:0] hold_drift;
+  logic                    load_at;
+  logic  [ `AGC_IDX_W-1:0] load_chip;
+  logic                    grid_load;
+  logic  [ `AGC_IDX_W-1:0] grid_chip;
   logic                    m_valid;
   logic  [ `AGC_IDX_W-1:0] m_tag;
   logic  [`AGC_BEAT_W-1:0] m_data;
   logic                    m_ins;
   logic                    m_del;
+  logic  [           15:0] m_drift;
   logic                    overflow;
 
   agc_derot_resamp dut (
@@ -53,21 +60,29 @@ module tb_derot;
       .rate       (rate),
       .frac_load  (frac_load),
       .frac       (frac),
+      .hold_load  (hold_load),
+      .hold_drift (hold_drift),
+      .load_at    (load_at),
+      .load_chip  (load_chip),
+      .grid_load  (grid_load),
+      .grid_chip  (grid_chip),
       .m_valid    (m_valid),
       .m_tag      (m_tag),
       .m_data     (m_data),
       .m_ins      (m_ins),
       .m_del      (m_del),
+      .m_drift    (m_drift),
       .overflow   (overflow)
   );
 
   // SCOREBOARD
   // Every cycle from the first stimulus on is compared with the model: output valid,
-  // slip flags, tag, data and the overflow pulse.
+  // slip flags, tag, residual delay, data and the overflow pulse.
   int errors = 0;
   int expected_beats;
   int output_beats = 0;
   int slips = 0;
+  int held_beats = 0;
   int overflows = 0;
   int checked_cycles = 0;
   bit checking = 1'b0;
@@ -80,7 +95,7 @@ module tb_derot;
   endtask
 
   always @(posedge clk) begin
-    logic [227:0] expected;
+    logic [243:0] expected;
     if (checking) begin
       expected = expect_mem[checked_cycles];
       if (m_valid !== expected[226] || overflow !== expected[227]) begin
@@ -93,16 +108,19 @@ module tb_derot;
                expected[227]
                ));
       end else if (m_valid) begin
-        if (m_tag !== expected[223:192] || m_ins !== expected[225] || m_del !== expected[224]) begin
+        if (m_tag !== expected[223:192] || m_ins !== expected[225] || m_del !== expected[224] ||
+            m_drift !== expected[243:228]) begin
           report($sformatf(
-                 "cycle %0d: tag %h ins %b del %b, expected %h %b %b",
+                 "cycle %0d: tag %h ins %b del %b drift %h, expected %h %b %b %h",
                  checked_cycles,
                  m_tag,
                  m_ins,
                  m_del,
+                 m_drift,
                  expected[223:192],
                  expected[225],
-                 expected[224]
+                 expected[224],
+                 expected[243:228]
                  ));
         end
         for (int lane = 0; lane < LANES; lane++) begin
@@ -119,6 +137,7 @@ module tb_derot;
       end
       if (m_valid === 1'b1) output_beats++;
       if (m_valid === 1'b1 && (m_ins || m_del)) slips++;
+      if (m_valid === 1'b1 && m_drift !== 16'd0) held_beats++;
       if (overflow === 1'b1) overflows++;
       checked_cycles++;
     end
@@ -146,6 +165,12 @@ module tb_derot;
     rate = '0;
     frac_load = 1'b0;
     frac = '0;
+    hold_load = 1'b0;
+    hold_drift = '0;
+    load_at = 1'b0;
+    load_chip = '0;
+    grid_load = 1'b0;
+    grid_chip = '0;
     if (!$value$plusargs("vec_dir=%s", vec_dir)) begin
       vec_dir = "build/small/tests/derot";
     end
@@ -170,7 +195,7 @@ module tb_derot;
     @(posedge clk);
 
     for (int cycle = 0; cycle < cycles; cycle++) begin
-      logic [267:0] stim;
+      logic [361:0] stim;
       stim = stim_mem[cycle];
       s_valid     <= stim[259];
       freq_load   <= stim[260];
@@ -178,6 +203,12 @@ module tb_derot;
       align_load  <= stim[262];
       rate_load   <= stim[263];
       frac_load   <= stim[264];
+      hold_load   <= stim[265];
+      load_at     <= stim[266];
+      grid_load   <= stim[267];
+      hold_drift  <= stim[297:268];
+      load_chip   <= stim[329:298];
+      grid_chip   <= stim[361:330];
       align_phase <= stim[258:256];
       frac        <= stim[255:240];
       rate        <= stim[239:216];
@@ -197,6 +228,9 @@ module tb_derot;
     align_load  <= 1'b0;
     rate_load   <= 1'b0;
     frac_load   <= 1'b0;
+    hold_load   <= 1'b0;
+    load_at     <= 1'b0;
+    grid_load   <= 1'b0;
     repeat (4) @(posedge clk);
 
     if (checked_cycles != cycles) begin
@@ -205,8 +239,9 @@ module tb_derot;
     if (output_beats != expected_beats) begin
       report($sformatf("%0d output beats, expected %0d", output_beats, expected_beats));
     end
-    $display("derot: %0d cycles, %0d beats, %0d slips, %0d overflows", checked_cycles,
-             output_beats, slips, overflows);
+    $display(
+        "derot: %0d cycles, %0d beats, %0d slips, %0d beats with a residual delay, %0d overflows",
+        checked_cycles, output_beats, slips, held_beats, overflows);
     if (errors == 0) begin
       $display("PASS derot");
     end else begin
