@@ -175,7 +175,7 @@ class Buffer:
             shift = take if emit else (delta if skip else 0)
             if emit:
                 phase = (self.mu >> (MU_BITS - 12)) + self.frac
-                emitted = (self.chip, interpolate_beat(self.window, phase >> 12, phase & 4095), ins, dele)
+                emitted = (self.chip, interpolate_beat(self.window, phase >> 12, phase & 4095), ins, dele, 0)
                 self.chip = (self.chip + LANES) & 0xFFFFFFFF
                 self.mu = step & (MU_ONE - 1)
                 self.stats["consumed"] += take

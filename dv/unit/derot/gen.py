@@ -11,6 +11,8 @@ LANES = 8
 PPM_60 = 16106                     # 60e-6 in 2^-28 sample per sample
 FAST_RATE = (1 << 23) - 1          # a slip about every four beats
 BLOCK_BEATS = 64
+FLAGS = ("valid", "freq_load", "phase_clear", "align_load", "rate_load", "frac_load",
+         "hold_load", "load_at", "grid_load")
 
 
 def to_hex(value, bits):
@@ -34,6 +36,58 @@ def segments(rng):
         ("random loads", 2500, 0.9, {"random": True}),
     ]
     return plan
+
+
+def pack_stim(row):
+    data = 0
+    for lane in range(LANES):
+        data |= (int(row["data_i"][lane]) & 0xFFF) << (24 * lane)
+        data |= (int(row["data_q"][lane]) & 0xFFF) << (24 * lane + 12)
+    flags = 0
+    for bit, name in enumerate(FLAGS):
+        flags |= int(bool(row.get(name, False))) << bit
+    word = data
+    word |= (row.get("freq", 0) & 0xFFFFFF) << 192
+    word |= (row.get("rate", 0) & 0xFFFFFF) << 216
+    word |= (row.get("frac", 0) & 0xFFFF) << 240
+    word |= (row.get("align_phase", 0) & 7) << 256
+    word |= flags << 259
+    held = row.get("hold_drift", 0) & 0x3FFFFFFF
+    held |= (row.get("load_chip", 0) & 0xFFFFFFFF) << 30
+    held |= (row.get("grid_chip", 0) & 0xFFFFFFFF) << 62
+    return to_hex(word, 268), to_hex(held, 94)
+
+
+def pack_expect(row):
+    line = int(row["overflow"]) << 227
+    drift = 0
+    if "tag" in row:
+        value = 0
+        for lane, (sample_i, sample_q) in enumerate(row["beat"]):
+            value |= (sample_i & 0xFFF) << (24 * lane)
+            value |= (sample_q & 0xFFF) << (24 * lane + 12)
+        line |= 1 << 226 | int(row["ins"]) << 225 | int(row["dele"]) << 224 | (row["tag"] & 0xFFFFFFFF) << 192 | value
+        drift = row["drift"]
+    return to_hex(line, 228), to_hex(drift, 16)
+
+
+def write_vectors(out_dir, stim, expect, tag_base, beats):
+    # One line per cycle in every file except count.hex (cycles, output beats, first tag).
+    # stim.hex keeps its 268-bit layout: data [191:0], freq [215:192], rate [239:216],
+    # frac [255:240], align_phase [258:256], flags from bit 259 in the order of FLAGS, the
+    # held-mode flags in the three top bits. stim_held.hex adds hold_drift [29:0],
+    # load_chip [61:30] and grid_chip [93:62]. expect.hex keeps its 228-bit layout and
+    # expect_drift.hex adds m_drift, written as 0 in cycles without an output beat.
+    os.makedirs(out_dir, exist_ok=True)
+    stim_lines = [pack_stim(row) for row in stim]
+    expect_lines = [pack_expect(row) for row in expect]
+    files = {"stim.hex": [line[0] for line in stim_lines], "stim_held.hex": [line[1] for line in stim_lines],
+             "expect.hex": [line[0] for line in expect_lines],
+             "expect_drift.hex": [line[1] for line in expect_lines],
+             "count.hex": [to_hex(len(stim), 32), to_hex(beats, 32), to_hex(tag_base, 32)]}
+    for name, lines in files.items():
+        with open(os.path.join(out_dir, name), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
 
 
 def main():
@@ -86,39 +140,22 @@ def main():
                 counts["bubbles"] += 1
             previous_valid = valid
 
-            data = 0
-            for lane in range(LANES):
-                data |= (int(data_i[lane]) & 0xFFF) << (24 * lane)
-                data |= (int(data_q[lane]) & 0xFFF) << (24 * lane + 12)
-            flags = (int(valid) | int(controls.get("freq_load", False)) << 1 |
-                     int(controls.get("phase_clear", False)) << 2 | int(controls.get("align_load", False)) << 3 |
-                     int(controls.get("rate_load", False)) << 4 | int(controls.get("frac_load", False)) << 5)
-            word = data
-            word |= (controls.get("freq", 0) & 0xFFFFFF) << 192
-            word |= (controls.get("rate", 0) & 0xFFFFFF) << 216
-            word |= (controls.get("frac", 0) & 0xFFFF) << 240
-            word |= (controls.get("align_phase", 0) & 7) << 256
-            word |= flags << 259
-            stim.append(to_hex(word, 268))
+            stim.append(dict(controls, valid=valid, data_i=data_i, data_q=data_q))
 
             samples = [(int(data_i[lane]), int(data_q[lane])) for lane in range(LANES)]
             out, overflow = unit.step(valid, tag, samples, controls)
             if controls.get("align_load"):
                 origin = None
-            line = int(overflow) << 227
+            row = {"overflow": overflow}
             if out is not None:
-                out_tag, beat, ins, dele = out
+                out_tag, beat, ins, dele, drift = out
                 if origin is None:
                     origin = out_tag
                 position = ((out_tag - origin) >> 3) % BLOCK_BEATS
                 if ins or dele:
                     counts["slip_first"] += int(position == 0)
                     counts["slip_last"] += int(position == BLOCK_BEATS - 1)
-                value = 0
-                for lane in range(LANES):
-                    value |= (beat[lane][0] & 0xFFF) << (24 * lane)
-                    value |= (beat[lane][1] & 0xFFF) << (24 * lane + 12)
-                line |= 1 << 226 | int(ins) << 225 | int(dele) << 224 | (out_tag & 0xFFFFFFFF) << 192 | value
+                row.update(tag=out_tag, beat=beat, ins=ins, dele=dele, drift=drift)
                 counts["beats"] += 1
                 counts["ins"] += int(ins)
                 counts["del"] += int(dele)
@@ -126,7 +163,7 @@ def main():
             occupancy = unit.buffer.occupancy()
             counts["full"] += int(occupancy >= 256)
             counts["empty"] += int(0 < occupancy < agc_resamp.NEED)
-            expect.append(to_hex(line, 228))
+            expect.append(row)
             if valid:
                 tag = (tag + LANES) & 0xFFFFFFFF
 
@@ -136,13 +173,7 @@ def main():
         print("FAIL derot vectors do not reach: " + ", ".join(missing))
         return 1
 
-    os.makedirs(out_dir, exist_ok=True)
-    with open(os.path.join(out_dir, "stim.hex"), "w") as handle:
-        handle.write("\n".join(stim) + "\n")
-    with open(os.path.join(out_dir, "expect.hex"), "w") as handle:
-        handle.write("\n".join(expect) + "\n")
-    with open(os.path.join(out_dir, "count.hex"), "w") as handle:
-        handle.write("{}\n{}\n{}\n".format(to_hex(len(stim), 32), to_hex(counts["beats"], 32), to_hex(tag_base, 32)))
+    write_vectors(out_dir, stim, expect, tag_base, counts["beats"])
     return 0
 
 
