@@ -15,17 +15,27 @@ FARROW_DELAY = 4                   # emit decision to the output beat
 PREFILTER_TAPS = (9457, -2531, 669, -157)
 WINDOW = 32
 NEED = 13
+NEED_HELD = 14                     # a deletion on a slip beat reads one entry further
 ROOM = WINDOW - LANES
 FIFO_DEPTH = 32
 MU_BITS = 28
 MU_ONE = 1 << MU_BITS
 FRAC_MIN = -4096
 FRAC_MAX = 4095
+DRIFT_BITS = 30
+DRIFT_OUT_SHIFT = 14               # m_drift is r in 2^-14 sample
+HALF_SAMPLE = 1 << (MU_BITS - 1)
+GRID_SPACING = 512
+CHIP_MASK = 0xFFFFFFFF
 
 
 def wrap(value, bits):
     value &= (1 << bits) - 1
     return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def at_or_after(chip, mark):
+    return ((chip - mark) & CHIP_MASK) < (1 << 31)
 
 
 # NCO
@@ -88,12 +98,12 @@ def farrow(taps, mu):
     return saturate(e0 >> 3)
 
 
-def interpolate_beat(window, offset, mu):
-    """Output beat from the 13 oldest window entries, the integer offset (-1, 0, 1)
-    and the phase."""
+def interpolate_beat(window, offset, mu, last=LANES - 1, slip=0):
+    """Output beat from the oldest window entries, the integer offset (-1, 0, 1) and the
+    phase. Lanes after lane last read with the offset moved by slip (held-mode slip beat)."""
     beat = []
     for lane in range(LANES):
-        first = lane + offset + 1
+        first = lane + offset + 1 + (slip if lane > last else 0)
         beat.append(tuple(farrow([window[first + k][part] for k in range(4)], mu) for part in range(2)))
     return beat
 
@@ -147,9 +157,61 @@ class Buffer:
         self.base = 0
         self.chip = 0
         self.mu = 0
+        self.held = False
+        self.drift = 0
+        self.grid = None
+        self.staged = {}
+        self.staged_chip = 0
         self.fifo = BeatFifo()
         self.overflow = False
+        self.event = None
         self.stats = {"written": 0, "consumed": 0, "skipped": 0, "ins": 0, "del": 0, "dropped": 0}
+
+    def slip_lane(self, chip):
+        """Last lane before the grid point if the beat at chip is a slip beat, else None."""
+        if self.grid is None or not at_or_after(chip, self.grid - LANES):
+            return None
+        last = (self.grid - 1 - chip) % GRID_SPACING
+        return last if last < LANES else None
+
+    def emit_beat(self, due):
+        """Phase step, slip decision and interpolation of one emit. Returns the output beat
+        and the take."""
+        rate = self.staged.get("rate", self.rate) if due else self.rate
+        frac = self.staged.get("frac", self.frac) if due else self.frac
+        entry = due and "hold" in self.staged
+        held = self.held or entry
+        mu_used = self.mu
+        phase = (self.mu >> (MU_BITS - 12)) + frac
+        offset, mu = phase >> 12, phase & 4095
+        last, slip = LANES - 1, 0
+        if held:
+            drift = self.staged["hold"] if entry else self.drift
+            step = wrap(drift - LANES * rate, DRIFT_BITS)
+            split = self.slip_lane(self.chip)
+            ins = split is not None and step < -HALF_SAMPLE
+            dele = split is not None and step >= HALF_SAMPLE
+            if ins or dele:
+                last, slip = split, (1 if dele else -1)
+            self.drift = wrap(step + MU_ONE if ins else (step - MU_ONE if dele else step), DRIFT_BITS)
+            output_drift = drift >> DRIFT_OUT_SHIFT
+        else:
+            step = self.mu - LANES * rate
+            ins, dele = step < 0, step >= MU_ONE
+            self.mu = step & (MU_ONE - 1)
+            output_drift = 0
+            split = None
+        self.event = {"held": held, "entry": entry, "due": due, "staged": dict(self.staged) if due else {},
+                      "chip": self.chip, "staged_chip": self.staged_chip, "mu": mu_used, "frac": frac,
+                      "offset": offset, "split": split, "ins": ins, "del": dele, "step": step,
+                      "fill": len(self.window)}
+        emitted = (self.chip, interpolate_beat(self.window, offset, mu, last, slip), ins, dele, output_drift)
+        if due:
+            self.rate, self.frac = rate, frac
+            self.held = held
+            self.staged = {}
+        self.chip = (self.chip + LANES) & CHIP_MASK
+        return emitted, 7 if ins else (9 if dele else 8)
 
     def step(self, beat, controls):
         """beat is None or (tag, restart, samples). Returns the emitted beat or None."""
@@ -157,33 +219,35 @@ class Buffer:
         fifo = self.fifo
         restart = beat is not None and beat[1]
         fill = len(self.window)
+        due = bool(self.staged) and at_or_after(self.chip, self.staged_chip)
+        need = NEED_HELD if self.held or (due and "hold" in self.staged) else NEED
         skip = not restart and self.skip_pending and fill >= LANES
-        emit = not restart and not skip and fill >= NEED
+        emit = not restart and not skip and fill >= need
         overflow = False
+        self.event = None
         if restart:
             fifo.step(None, False, True)
             self.window = list(beat[2])
             self.base = beat[0]
-            self.chip = (beat[0] + 2) & 0xFFFFFFFF
+            self.chip = (beat[0] + 2) & CHIP_MASK
             self.mu = 0
+            self.held = False
+            self.drift = 0
+            self.grid = None
+            self.staged = {}
             self.stats["written"] += LANES
         else:
-            step = self.mu - 8 * self.rate
-            ins, dele = step < 0, step >= MU_ONE
-            take = 7 if ins else (9 if dele else 8)
+            take = 0
+            if emit:
+                emitted, take = self.emit_beat(due)
+                self.stats["consumed"] += take
+                self.stats["ins"] += int(emitted[2])
+                self.stats["del"] += int(emitted[3])
             delta = (self.align - self.base - 2) & 7
             shift = take if emit else (delta if skip else 0)
-            if emit:
-                phase = (self.mu >> (MU_BITS - 12)) + self.frac
-                emitted = (self.chip, interpolate_beat(self.window, phase >> 12, phase & 4095), ins, dele, 0)
-                self.chip = (self.chip + LANES) & 0xFFFFFFFF
-                self.mu = step & (MU_ONE - 1)
-                self.stats["consumed"] += take
-                self.stats["ins"] += int(ins)
-                self.stats["del"] += int(dele)
             if skip:
                 self.stats["skipped"] += delta
-                self.chip = (self.base + delta + 2) & 0xFFFFFFFF
+                self.chip = (self.base + delta + 2) & CHIP_MASK
                 self.skip_pending = False
             kept = self.window[shift:]
             room = len(kept) <= ROOM
@@ -197,9 +261,9 @@ class Buffer:
                 self.stats["dropped"] += LANES
             if take_input and fill == 0:
                 self.base = beat[0]
-                self.chip = (beat[0] + 2) & 0xFFFFFFFF
+                self.chip = (beat[0] + 2) & CHIP_MASK
             else:
-                self.base = (self.base + shift) & 0xFFFFFFFF
+                self.base = (self.base + shift) & CHIP_MASK
             if take_fifo:
                 kept += list(fifo.head[2])
             elif take_input:
@@ -209,11 +273,26 @@ class Buffer:
             self.window = kept
             fifo.step(push, take_fifo, False)
 
-        # control registers
+        # control registers, staged ones only with load_at
+        staging = controls.get("load_at", False)
+        loads = {}
         if controls.get("rate_load"):
-            self.rate = wrap(controls["rate"], 24)
+            loads["rate"] = wrap(controls["rate"], 24)
         if controls.get("frac_load"):
-            self.frac = max(FRAC_MIN, min(FRAC_MAX, wrap(controls["frac"], 16)))
+            loads["frac"] = max(FRAC_MIN, min(FRAC_MAX, wrap(controls["frac"], 16)))
+        if controls.get("hold_load"):
+            loads["hold"] = wrap(controls.get("hold_drift", 0), DRIFT_BITS)
+        if staging and loads:
+            self.staged.update(loads)
+            self.staged_chip = controls.get("load_chip", 0) & CHIP_MASK
+        elif loads:
+            self.rate = loads.get("rate", self.rate)
+            self.frac = loads.get("frac", self.frac)
+            if "hold" in loads:
+                self.held = True
+                self.drift = loads["hold"]
+        if controls.get("grid_load"):
+            self.grid = controls.get("grid_chip", 0) & CHIP_MASK
         if controls.get("align_load"):
             self.align = controls["align_phase"] & 7
             self.skip_pending = True
@@ -239,6 +318,11 @@ class DerotResamp:
         self.current_data = [(0, 0)] * LANES
         self.buffer = Buffer()
         self.overflow_pipe = False
+
+    def restart_arriving(self):
+        """True when the beat that reaches the buffer in the next cycle is a restart."""
+        beat = self.pre_out[0]
+        return beat is not None and beat[1]
 
     def step(self, valid, tag, data, controls):
         # NCO, controls apply to the beat of this cycle

@@ -8,6 +8,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import agc_config  # noqa: E402
 import agc_golay  # noqa: E402
+import agc_resamp  # noqa: E402
 import agc_rx  # noqa: E402
 import agc_tx  # noqa: E402
 import gen_case  # noqa: E402
@@ -150,6 +151,112 @@ def test_slips():
     check("resampler output count equals input count plus insertions minus deletions", ok)
 
 
+# RESAMPLER BEATS WORKED BY HAND
+# The window is a ramp g[i] = 8 i (I) and -8 i (Q). The spline reproduces a ramp, so lane j
+# reading b = g[n] at phase m gives I = (48 n + 4 + floor(48 m / 4096)) >> 3, and with m =
+# 2048 that is I = 6 n + 3 and Q = -6 n - 3.
+
+def ramp_window(length):
+    return [(8 * index, -8 * index) for index in range(length)]
+
+
+def ramp_beat(centres, fraction):
+    return [((48 * n + 4 + ((48 * fraction) >> 12)) >> 3, (-48 * n + 4 + ((-48 * fraction) >> 12)) >> 3)
+            for n in centres]
+
+
+def resamp_buffer(window, chip, mu=0, frac=0):
+    buffer = agc_resamp.Buffer()
+    buffer.window = ramp_window(window)
+    buffer.chip, buffer.base = chip, chip - 2
+    buffer.mu, buffer.frac = mu, frac
+    return buffer
+
+
+def test_resamp_beats():
+    half = 1 << 27
+    failures = []
+
+    def expect(label, got, wanted):
+        if got != wanted:
+            failures.append("%s: %s, expected %s" % (label, got, wanted))
+
+    # free-mode deletion with k = 1, m = 256
+    buffer = resamp_buffer(16, 0x40, mu=0xF000000, frac=512)
+    buffer.rate = -(1 << 23)
+    out = buffer.step(None, {})
+    expect("free deletion", out, (0x40, ramp_beat([j + 3 for j in range(8)], 256), False, True, 0))
+    expect("free deletion take and phase", (len(buffer.window), buffer.mu), (7, 0x3000000))
+
+    # staged hold and rate, entry beat on a grid point with M = 3, t = 2^27 exactly
+    buffer = resamp_buffer(0, 0x100, mu=0x8000000)
+    buffer.step(None, {"hold_load": True, "hold_drift": half + 8000, "rate_load": True, "rate": 1000,
+                       "load_at": True, "load_chip": 0x100, "grid_load": True, "grid_chip": 0x104})
+    expect("staged loads wait", (buffer.held, buffer.rate, buffer.grid), (False, 0, 0x104))
+    buffer.window = ramp_window(20)
+    out = buffer.step(None, {})
+    lanes = [j + 2 if j <= 3 else j + 3 for j in range(8)]
+    expect("entry beat deletes at t = 2^27", out, (0x100, ramp_beat(lanes, 2048), False, True, 8192))
+    expect("entry beat take, r and held phase", (len(buffer.window), buffer.drift, buffer.mu, buffer.rate),
+           (11, -half, 0x8000000, 1000))
+
+    # held mode needs 14 entries
+    out = buffer.step(None, {})
+    buffer.window = ramp_window(13)
+    out_13 = buffer.step(None, {})
+    expect("held bubbles at fill 11 and 13", (out, out_13), (None, None))
+
+    # beat off the grid, r only steps
+    buffer.window = ramp_window(16)
+    out = buffer.step(None, {"grid_load": True, "grid_chip": 0x118})
+    expect("held beat off the grid", out, (0x108, ramp_beat([j + 2 for j in range(8)], 2048), False, False, -8192))
+    expect("r steps off the grid", buffer.drift, -half - 8000)
+
+    # insertion at M = 7 keeps every lane
+    buffer.window = ramp_window(16)
+    out = buffer.step(None, {})
+    expect("insertion at M = 7", out, (0x110, ramp_beat([j + 2 for j in range(8)], 2048), True, False, -8193))
+    expect("insertion take and r", (len(buffer.window), buffer.drift), (9, half - 16000))
+
+    # t = -2^27 does not insert
+    buffer = resamp_buffer(0, 0x200, mu=0x8000000)
+    buffer.step(None, {"hold_load": True, "hold_drift": -half + 8000, "rate_load": True, "rate": 1000,
+                       "grid_load": True, "grid_chip": 0x201})
+    buffer.window = ramp_window(16)
+    out = buffer.step(None, {})
+    expect("no insertion at t = -2^27", out[2:], (False, False, -8192))
+
+    # insertion at M = 0 moves lanes 1 to 7 back by one, k = -1 from frac
+    buffer = resamp_buffer(0, 0x300, mu=0x8000000, frac=-3072)
+    buffer.step(None, {"hold_load": True, "hold_drift": -half - 1, "grid_load": True, "grid_chip": 0x301})
+    buffer.window = ramp_window(16)
+    out = buffer.step(None, {})
+    lanes = [j + 1 if j == 0 else j for j in range(8)]
+    expect("insertion at M = 0", out, (0x300, ramp_beat(lanes, 3072), True, False, (-half - 1) >> 14))
+
+    # a staged load whose chip has passed acts at the next emit, a later one replaces the chip
+    buffer = resamp_buffer(0, 0x400)
+    buffer.step(None, {"rate_load": True, "rate": 5, "load_at": True, "load_chip": 0x300})
+    buffer.step(None, {"frac_load": True, "frac": 6000, "load_at": True, "load_chip": 0x410})
+    for chip in (0x400, 0x408, 0x410):
+        buffer.window = ramp_window(16)
+        buffer.step(None, {})
+        expect("rate and frac before chip %x" % chip, (buffer.rate, buffer.frac),
+               (5, 4095) if chip == 0x410 else (0, 0))
+    expect("joined loads at chip 0x410", buffer.event["staged"], {"rate": 5, "frac": 4095})
+
+    # restart leaves held mode and drops the grid and the staged loads
+    buffer = resamp_buffer(16, 0x500)
+    buffer.step(None, {"hold_load": True, "hold_drift": 12345, "grid_load": True, "grid_chip": 0x520})
+    buffer.step(None, {"rate_load": True, "rate": 7, "load_at": True, "load_chip": 0x600})
+    buffer.step((0x800, True, ramp_window(8)), {})
+    expect("restart state", (buffer.held, buffer.grid, buffer.staged, buffer.chip, buffer.mu),
+           (False, None, {}, 0x802, 0))
+
+    check("resampler beats worked by hand (free deletion, held entry, slips at M = 0, 3, 7, staged loads, "
+          "restart)", not failures, "; ".join(failures))
+
+
 # DETECTOR RESCAN
 
 def test_rescan():
@@ -231,6 +338,7 @@ def main():
     test_ranges()
     test_counted_rank()
     test_slips()
+    test_resamp_beats()
     test_rescan()
     test_clean("small")
     test_clean("large")
