@@ -8,6 +8,17 @@ module agc_front_end_chk #(
     input logic [           NUM_CHAINS-1:0] tready,
     input logic                             align_load,
     input logic                             coarse_rate_load,
+    input logic                             staged_load,
+    input logic [           `AGC_IDX_W-1:0] load_chip,
+    input logic                             grid_load,
+    input logic [           `AGC_IDX_W-1:0] grid_chip,
+    input logic                             resamp_restart,
+    input logic                             resamp_emit,
+    input logic                             resamp_due,
+    input logic                             resamp_held,
+    input logic [           `AGC_IDX_W-1:0] resamp_chip,
+    input logic [           `AGC_IDX_W-1:0] stage_chip,
+    input logic [                     29:0] resamp_drift,
     input logic [           `AGC_IDX_W-1:0] boundary_idx,
     input logic [           `AGC_IDX_W-1:0] search_tag,
     input logic                             frame_active,
@@ -42,6 +53,62 @@ module agc_front_end_chk #(
   a_coarse_rate_deadline :
   assert property (@(posedge clk) disable iff (!rst_n)
       coarse_rate_load |-> (search_tag - {boundary_idx[`AGC_IDX_W-1:3], 3'b000}) <= 32'(8 * (DEADLINE_CYCLES - 1)));
+
+  // STAGED LOADS, GRID AND RESIDUAL DELAY OF CHAIN 0
+  // Every chain's resampler gets the same controls, so chain 0 stands for all.
+  localparam int DRIFT_LIMIT = 161061274;  // 0.6 sample in 2^-28
+
+  logic                         grid_set;
+  logic        [`AGC_IDX_W-1:0] grid;
+  logic                         grid_passed;
+  logic        [`AGC_IDX_W-1:0] grid_reached;
+  logic        [`AGC_IDX_W-1:0] grid_ahead;
+  logic                         slip_beat;
+  logic signed [          29:0] drift;
+
+  assign grid_reached = resamp_chip - (grid - 32'd8);
+  assign grid_ahead = grid - 32'd1 - resamp_chip;
+  assign slip_beat = grid_set && !grid_reached[`AGC_IDX_W-1] && grid_ahead[8:0] < 9'd8;
+  assign drift = $signed(resamp_drift);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || resamp_restart) begin
+      grid_set    <= 1'b0;
+      grid_passed <= 1'b0;
+    end else begin
+      if (grid_load) begin
+        grid_set <= 1'b1;
+        grid     <= grid_chip;
+      end
+      if (resamp_emit && resamp_held && slip_beat) grid_passed <= 1'b1;
+    end
+  end
+
+  // a staged load (p_b + 513 in the STF, T with the fine step) arrives while the read
+  // point is still before its chip
+  a_staged_load_early :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_load |-> $signed(
+      load_chip - resamp_chip
+  ) > 0);
+
+  // and acts exactly at that chip
+  a_staged_load_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resamp_emit && resamp_due |-> resamp_chip == stage_chip);
+
+  // the grid is set before the resampler reads the first beat that can slip
+  a_grid_early :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_load |-> $signed(
+      (grid_chip - 32'd8) - resamp_chip
+  ) > 0);
+
+  // once a grid point has passed, every held beat stays within 0.6 sample of the SCO
+  a_drift_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resamp_emit && resamp_held && grid_passed |-> drift < DRIFT_LIMIT && drift > -DRIFT_LIMIT);
+
+  c_grid_slip :
+  cover property (@(posedge clk) disable iff (!rst_n) resamp_emit && resamp_held && slip_beat);
 
   // a missing input beat outside a frame is counted
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -113,6 +180,17 @@ bind agc_front_end agc_front_end_chk #(
     .tready          (s_axis_adc_tready),
     .align_load      (align_load),
     .coarse_rate_load(u_frame_seq.coarse_wait_reg[1] && u_frame_seq.state_reg == 3'd2),
+    .staged_load     (load_at && (rate_load || frac_load || hold_load)),
+    .load_chip       (load_chip),
+    .grid_load       (grid_load),
+    .grid_chip       (grid_chip),
+    .resamp_restart  (g_chain[0].u_derot_resamp.u_buffer.restart_now),
+    .resamp_emit     (g_chain[0].u_derot_resamp.u_buffer.emit_now),
+    .resamp_due      (g_chain[0].u_derot_resamp.u_buffer.due_reg),
+    .resamp_held     (g_chain[0].u_derot_resamp.u_buffer.emit_held_reg),
+    .resamp_chip     (g_chain[0].u_derot_resamp.u_buffer.chip_reg),
+    .stage_chip      (g_chain[0].u_derot_resamp.u_buffer.stage_chip_reg),
+    .resamp_drift    (g_chain[0].u_derot_resamp.u_buffer.drift_beat),
     .boundary_idx    (u_frame_seq.pb_reg),
     .search_tag      (g_chain[0].search_tag),
     .frame_active    (frame_active),

@@ -14,8 +14,10 @@ module tb_derot;
 
   // VECTORS
   logic  [           31:0] count_mem   [         3];
-  logic  [          361:0] stim_mem    [MAX_CYCLES];
-  logic  [          243:0] expect_mem  [MAX_CYCLES];
+  logic  [          267:0] stim_mem    [MAX_CYCLES];
+  logic  [           93:0] held_mem    [MAX_CYCLES];
+  logic  [          227:0] expect_mem  [MAX_CYCLES];
+  logic  [           15:0] drift_mem   [MAX_CYCLES];
   string                   vec_dir;
 
   // DUT
@@ -95,9 +97,11 @@ module tb_derot;
   endtask
 
   always @(posedge clk) begin
-    logic [243:0] expected;
+    logic [227:0] expected;
+    logic [ 15:0] expected_drift;
     if (checking) begin
       expected = expect_mem[checked_cycles];
+      expected_drift = drift_mem[checked_cycles];
       if (m_valid !== expected[226] || overflow !== expected[227]) begin
         report($sformatf(
                "cycle %0d: valid %b overflow %b, expected %b %b",
@@ -109,7 +113,7 @@ module tb_derot;
                ));
       end else if (m_valid) begin
         if (m_tag !== expected[223:192] || m_ins !== expected[225] || m_del !== expected[224] ||
-            m_drift !== expected[243:228]) begin
+            m_drift !== expected_drift) begin
           report($sformatf(
                  "cycle %0d: tag %h ins %b del %b drift %h, expected %h %b %b %h",
                  checked_cycles,
@@ -120,7 +124,7 @@ module tb_derot;
                  expected[223:192],
                  expected[225],
                  expected[224],
-                 expected[243:228]
+                 expected_drift
                  ));
         end
         for (int lane = 0; lane < LANES; lane++) begin
@@ -176,7 +180,9 @@ module tb_derot;
     end
     $readmemh({vec_dir, "/count.hex"}, count_mem);
     $readmemh({vec_dir, "/stim.hex"}, stim_mem);
+    $readmemh({vec_dir, "/stim_held.hex"}, held_mem);
     $readmemh({vec_dir, "/expect.hex"}, expect_mem);
+    $readmemh({vec_dir, "/expect_drift.hex"}, drift_mem);
     cycles = int'(count_mem[0]);
     expected_beats = int'(count_mem[1]);
     tag = count_mem[2];
@@ -195,8 +201,10 @@ module tb_derot;
     @(posedge clk);
 
     for (int cycle = 0; cycle < cycles; cycle++) begin
-      logic [361:0] stim;
+      logic [267:0] stim;
+      logic [ 93:0] held;
       stim = stim_mem[cycle];
+      held = held_mem[cycle];
       s_valid     <= stim[259];
       freq_load   <= stim[260];
       phase_clear <= stim[261];
@@ -206,9 +214,9 @@ module tb_derot;
       hold_load   <= stim[265];
       load_at     <= stim[266];
       grid_load   <= stim[267];
-      hold_drift  <= stim[297:268];
-      load_chip   <= stim[329:298];
-      grid_chip   <= stim[361:330];
+      hold_drift  <= held[29:0];
+      load_chip   <= held[61:30];
+      grid_chip   <= held[93:62];
       align_phase <= stim[258:256];
       frac        <= stim[255:240];
       rate        <= stim[239:216];
