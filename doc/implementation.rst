@@ -204,10 +204,10 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 1063
    * - ``synth-unit``
      - ``agc_derot_resamp``
-     - 77,002
-     - 8,786
-     - 770
-     - 56
+     - 80,490
+     - 9,030
+     - 422
+     - 362
    * - ``synth-unit``
      - ``agc_regs``
      - 22,305
