@@ -162,6 +162,7 @@ class Buffer:
         self.grid = None
         self.staged = {}
         self.staged_chip = 0
+        self.entering = False
         self.fifo = BeatFifo()
         self.overflow = False
         self.event = None
@@ -181,6 +182,8 @@ class Buffer:
         frac = self.staged.get("frac", self.frac) if due else self.frac
         entry = due and "hold" in self.staged
         held = self.held or entry
+        first = entry or self.entering
+        self.entering = False
         mu_used = self.mu
         phase = (self.mu >> (MU_BITS - 12)) + frac
         offset, mu = phase >> 12, phase & 4095
@@ -201,7 +204,7 @@ class Buffer:
             self.mu = step & (MU_ONE - 1)
             output_drift = 0
             split = None
-        self.event = {"held": held, "entry": entry, "due": due, "staged": dict(self.staged) if due else {},
+        self.event = {"held": held, "entry": first, "due": due, "staged": dict(self.staged) if due else {},
                       "chip": self.chip, "staged_chip": self.staged_chip, "mu": mu_used, "frac": frac,
                       "offset": offset, "split": split, "ins": ins, "del": dele, "step": step,
                       "fill": len(self.window)}
@@ -214,7 +217,8 @@ class Buffer:
         return emitted, 7 if ins else (9 if dele else 8)
 
     def step(self, beat, controls):
-        """beat is None or (tag, restart, samples). Returns the emitted beat or None."""
+        """beat is None or (tag, restart, samples). Returns the emitted beat (chip, samples,
+        insertion, deletion, drift) or None."""
         emitted = None
         fifo = self.fifo
         restart = beat is not None and beat[1]
@@ -235,6 +239,7 @@ class Buffer:
             self.drift = 0
             self.grid = None
             self.staged = {}
+            self.entering = False
             self.stats["written"] += LANES
         else:
             take = 0
@@ -290,6 +295,7 @@ class Buffer:
             self.frac = loads.get("frac", self.frac)
             if "hold" in loads:
                 self.held = True
+                self.entering = True
                 self.drift = loads["hold"]
         if controls.get("grid_load"):
             self.grid = controls.get("grid_chip", 0) & CHIP_MASK
