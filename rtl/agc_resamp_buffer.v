@@ -83,7 +83,7 @@ module agc_resamp_buffer (
   reg [IDX_W-1:0] chip_reg;  // chip index of the next output beat
   reg [MU_W-1:0] mu_reg;
 
-  // NEXT EMIT, FORMED A CYCLE AHEAD
+  // NEXT EMIT STATE
   // Everything the emit decision needs is registered in the cycle before, from the next
   // state, so the slip decision and the take start at registers.
   reg due_reg;  // the staged loads act at this emit
@@ -204,7 +204,7 @@ module agc_resamp_buffer (
   wire [STEP_W-1:0] stage_drift_next = hold_staged_in ? hold_drift : stage_drift_reg;
   wire [IDX_W-1:0] stage_chip_next = stage_in ? load_chip : stage_chip_reg;
 
-  // slip of a held emit: r moves by one sample against the read position
+  // a held slip moves r by one sample
   wire [1:0] drift_turn = ins_now ? 2'b01 : (del_now ? 2'b11 : 2'b00);
   wire [STEP_W-1:0] drift_after = {step_reg[STEP_W-1:MU_W] + drift_turn, step_reg[MU_W-1:0]};
 
