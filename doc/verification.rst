@@ -65,8 +65,9 @@ the delay, each with the reason in its ``note``.
 The model's receiver corrects timing as the specification says: the two-stage
 regression gives each chain's fractional offset, and the frame is resampled with the
 same prefilter and cubic B-spline at the SCO that the register formula gives. The
-coarse SCO and the stage-1 offset act from chip ``p_b + 513``, the fine SCO and the
-stage-2 offset from the first CEF chip. From there the interpolator phase is held, a
+stage-1 offset acts from the boundary (the RTL loads it within the first STF periods,
+which nothing captures), the coarse SCO from chip ``p_b + 513``, and the fine SCO and
+the stage-2 offset from the first CEF chip. From there the interpolator phase is held, a
 chip is inserted or deleted at a block window boundary (from block 2 on) once the
 residual delay reaches half a sample, and each block's equalized bins are rotated by
 its residual delay before the inverse transform.

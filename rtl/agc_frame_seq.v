@@ -328,8 +328,8 @@ module agc_frame_seq #(
 
   // RESAMPLER CONTROL
   // The estimator's SCO follows its CFO by two cycles, so the coarse rate is loaded two
-  // cycles after the boundary and the fine rate waits for its own copy. The loads of the
-  // STF and of the fine step are staged for the chips p_b + 513 and T, and the fine rate
+  // cycles after the boundary and the fine rate waits for its own copy. The coarse rate is
+  // staged for the chip p_b + 513, the loads of the fine step for T, and the fine rate
   // carries the hold.
   localparam [IDX_W-1:0] STF_LOAD_OFFSET = 513;
   localparam [IDX_W-1:0] GRID_OFFSET = 1088;  // T_data + 64 + 1024 is block 2's window
@@ -357,6 +357,12 @@ module agc_frame_seq #(
   reg grid_load_reg;
   reg [IDX_W-1:0] grid_chip_reg;
   wire fine_rate_now = (fine_load_now || fine_rate_due_reg) && fine_sco_ready_reg;
+
+  // The stage-1 offset is an immediate load, so a coarse rate due in the same cycle waits
+  // one cycle rather than stage the offset with it.
+  reg coarse_due_reg;
+  wire coarse_now = (state_reg == ST_STF) && (coarse_wait_reg[1] || coarse_due_reg);
+  wire stage1_now = (state_reg == ST_STF) && tr_valid && !tr_stage;
 
   // r at the first CEF chip: the fine SCO times half the CEF, 5 N_C (10 N_C in the large CEF)
   wire [29:0] fine_rho = {{14{fine_rate_reg[15]}}, fine_rate_reg[15:0]};
@@ -386,6 +392,7 @@ module agc_frame_seq #(
       hold_drift_reg      <= 30'd0;
       load_at_reg         <= 1'b0;
       load_chip_reg       <= {IDX_W{1'b0}};
+      coarse_due_reg      <= 1'b0;
       grid_load_reg       <= 1'b0;
       grid_chip_reg       <= {IDX_W{1'b0}};
     end else begin
@@ -398,18 +405,17 @@ module agc_frame_seq #(
       fine_sco_wait_reg <= {fine_sco_wait_reg[0], state_reg == ST_STF && fine_valid};
 
       // coarse SCO and stage-1 timing in the STF
-      if (state_reg == ST_STF && coarse_wait_reg[1]) begin
+      if (coarse_now) coarse_due_reg <= stage1_now;
+      if (coarse_now && !stage1_now) begin
         rate_load_reg <= 1'b1;
         rate_reg      <= sco_rate;
         load_at_reg   <= 1'b1;
         load_chip_reg <= pb_reg + STF_LOAD_OFFSET;
       end
-      if (state_reg == ST_STF && tr_valid && !tr_stage) begin
+      if (stage1_now) begin
         frac_load_reg  <= 1'b1;
         frac_reg       <= tr_frac;
         frac_total_reg <= tr_frac;
-        load_at_reg    <= 1'b1;
-        load_chip_reg  <= pb_reg + STF_LOAD_OFFSET;
       end
       if (state_reg == ST_STF && tr_valid && tr_stage) begin
         frac_fine_ready_reg <= 1'b1;
@@ -454,6 +460,7 @@ module agc_frame_seq #(
         frac_total_reg      <= {(NC * 16) {1'b0}};
         hold_load_reg       <= 1'b0;
         load_at_reg         <= 1'b0;
+        coarse_due_reg      <= 1'b0;
         fine_sco_ready_reg  <= 1'b0;
         fine_rate_due_reg   <= 1'b0;
         frac_fine_ready_reg <= 1'b0;

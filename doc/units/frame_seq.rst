@@ -100,11 +100,15 @@ next cycle:
 These loads come at most 32 cycles after the search correlator output the beat that
 holds ``p_b``, which the front-end checker asserts. The estimator's SCO follows its CFO
 by two cycles, so the coarse SCO is loaded as the resampler rate two cycles after the
-other boundary loads. The stage-1 fractional timing is loaded into every chain's
-resampler when the regression unit reports it in the STF. Both are staged loads
-(``load_at``) for the chip ``p_b + 513``, 64 beats into the STF, so they take effect
-exactly there whatever the resampler's backlog. The read point is still well before that
-chip when they arrive, which the front-end checker asserts.
+other boundary loads, as a staged load (``load_at``) for the chip ``p_b + 513``, 64
+beats into the STF. It therefore takes effect exactly there whatever the resampler's
+backlog, and the read point is still before that chip when it arrives. The stage-1
+fractional timing is loaded into every chain's resampler at once when the regression
+unit reports it in the STF, and acts from the read point of that cycle. That point lies
+before ``p_b + 369``, so the offset is in force for every stage-2 capture and every
+fine-CFO period, which begin after three STF periods (``p_b + 385`` at ``N_S = 128``).
+The front-end checker asserts both. A coarse rate that falls in the cycle of the
+stage-1 load waits one cycle.
 
 If a period test at period ``R_L + R_X`` or later gives no accepted boundary, the frame
 aborts with NO_BOUNDARY. Periods are counted from the start index, so this is

@@ -9,6 +9,7 @@ module agc_front_end_chk #(
     input logic                             align_load,
     input logic                             coarse_rate_load,
     input logic                             staged_load,
+    input logic                             stage1_load,
     input logic [           `AGC_IDX_W-1:0] load_chip,
     input logic                             grid_load,
     input logic [           `AGC_IDX_W-1:0] grid_chip,
@@ -84,7 +85,7 @@ module agc_front_end_chk #(
     end
   end
 
-  // a staged load (p_b + 513 in the STF, T with the fine step) arrives while the read
+  // a staged load (the coarse rate at p_b + 513, the fine step at T) arrives while the read
   // point is still before its chip
   a_staged_load_early :
   assert property (@(posedge clk) disable iff (!rst_n) staged_load |-> $signed(
@@ -95,6 +96,13 @@ module agc_front_end_chk #(
   a_staged_load_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
       resamp_emit && resamp_due |-> resamp_chip == stage_chip);
+
+  // the stage-1 offset acts at once, before the first stage-2 capture at N_S = 128
+  // (p_b + 385) with two beats of Farrow taps to spare
+  a_stage1_before_captures :
+  assert property (@(posedge clk) disable iff (!rst_n) stage1_load |-> $signed(
+      (boundary_idx + 32'd369) - resamp_chip
+  ) > 0);
 
   // the grid is set before the resampler reads the first beat that can slip
   a_grid_early :
@@ -181,6 +189,7 @@ bind agc_front_end agc_front_end_chk #(
     .align_load      (align_load),
     .coarse_rate_load(u_frame_seq.coarse_wait_reg[1] && u_frame_seq.state_reg == 3'd2),
     .staged_load     (load_at && (rate_load || frac_load || hold_load)),
+    .stage1_load     (frac_load && !load_at && u_frame_seq.state_reg == 3'd2),
     .load_chip       (load_chip),
     .grid_load       (grid_load),
     .grid_chip       (grid_chip),
