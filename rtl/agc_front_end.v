@@ -389,82 +389,13 @@ module agc_front_end #(
   );
 
   // FRACTIONAL TIMING
-  // Stage 1 takes the detector reports of the L-STF and closes with the boundary loads.
+  // Stage 1 takes every detector report of the L-STF and divides after each one. The close
+  // with the boundary loads picks each chain's result of the reports up to p_b + N_L/2.
   wire             tr_valid;
   wire             tr_stage;
   wire [NC*16-1:0] tr_frac;
   wire             lstf_active;
-
-  // STAGE-1 REPORT HOLD
-  // Each report is held until the chain's next one and passed on a cycle later, once it is
-  // known to lie less than half a period after the boundary. The estimator's boundary index
-  // is valid from the cycle after its period test found the sign change, which at N_L = 32
-  // comes several periods before the sequencer declares the boundary. At the close the held
-  // report is tested against p_b in the same way.
-  localparam [IDX_W-1:0] HALF_PERIOD_LONG = 32;
-  localparam [IDX_W-1:0] HALF_PERIOD_SHORT = 16;
-
-  wire [   IDX_W-1:0] half_period = short_lstf ? HALF_PERIOD_SHORT : HALF_PERIOD_LONG;
-
-  reg                 bnd_known_reg;
-  reg  [      NC-1:0] s1_held_reg;
-  reg  [  NC*108-1:0] s1_held_xc3_reg;
-  reg  [NC*IDX_W-1:0] s1_held_idx_reg;
-  reg  [      NC-1:0] s1_out_reg;
-  reg  [  NC*108-1:0] s1_out_xc3_reg;
-  reg  [NC*IDX_W-1:0] s1_out_idx_reg;
-  wire [      NC-1:0] s1_valid;
-  wire [  NC*108-1:0] s1_xc3;
-  // verilator lint_off UNUSEDSIGNAL
-  // Observed by the bound checker only.
-  wire [NC*IDX_W-1:0] s1_idx;
-  // verilator lint_on UNUSEDSIGNAL
-
-  always @(posedge clk) begin
-    if (!rst_n || frame_reserve || est_stf_start) begin
-      bnd_known_reg <= 1'b0;
-    end else if (lstf_active && per_valid && per_bnd) begin
-      bnd_known_reg <= 1'b1;
-    end
-  end
-
-  generate
-    for (gc = 0; gc < NC; gc = gc + 1) begin : g_s1_hold
-      wire [IDX_W-1:0] out_after = s1_out_idx_reg[IDX_W*gc+:IDX_W] - bnd_idx;
-      wire [IDX_W-1:0] held_after = s1_held_idx_reg[IDX_W*gc+:IDX_W] - est_pb;
-      wire out_in_lstf = !bnd_known_reg || out_after[IDX_W-1] || (out_after < half_period);
-      wire held_in_lstf = held_after[IDX_W-1] || (held_after < half_period);
-      wire replaced = det_pk_valid[gc] && lstf_active;
-      wire out_pass = s1_out_reg[gc] && out_in_lstf;
-
-      assign s1_valid[gc] = out_pass || (s1_held_reg[gc] && est_stf_start && held_in_lstf);
-      // Select the data on the delayed report alone to keep the index test off the wide mux.
-      // A delayed and a held report never pass in the same cycle.
-      assign s1_xc3[108*gc+:108] = s1_out_reg[gc] ? s1_out_xc3_reg[108*gc+:108] :
-          s1_held_xc3_reg[108*gc+:108];
-      assign s1_idx[IDX_W*gc+:IDX_W] = s1_out_reg[gc] ? s1_out_idx_reg[IDX_W*gc+:IDX_W] :
-          s1_held_idx_reg[IDX_W*gc+:IDX_W];
-
-      always @(posedge clk) begin
-        if (!rst_n || frame_reserve || est_stf_start) begin
-          s1_held_reg[gc] <= 1'b0;
-        end else if (replaced) begin
-          s1_held_reg[gc] <= 1'b1;
-        end
-        if (!rst_n || frame_reserve) begin
-          s1_out_reg[gc] <= 1'b0;
-        end else begin
-          s1_out_reg[gc] <= replaced && s1_held_reg[gc];
-        end
-        if (replaced) begin
-          s1_held_xc3_reg[108*gc+:108]     <= regress_s1_xc3[108*gc+:108];
-          s1_held_idx_reg[IDX_W*gc+:IDX_W] <= det_pk_idx[IDX_W*gc+:IDX_W];
-          s1_out_xc3_reg[108*gc+:108]      <= s1_held_xc3_reg[108*gc+:108];
-          s1_out_idx_reg[IDX_W*gc+:IDX_W]  <= s1_held_idx_reg[IDX_W*gc+:IDX_W];
-        end
-      end
-    end
-  endgenerate
+  wire [   NC-1:0] s1_valid = det_pk_valid & {NC{lstf_active}};
 
   agc_timing_regress #(
       .NUM_CHAINS(NC)
@@ -473,9 +404,12 @@ module agc_front_end #(
       .rst_n     (rst_n),
       .clear     (frame_reserve),
       .cfg_w     (`AGC_CFG(frame_cfg, `AGC_CW_TIMING0, 15, 0)),
+      .short_lstf(short_lstf),
       .s1_valid  (s1_valid),
-      .s1_xc3    (s1_xc3),
+      .s1_idx    (det_pk_idx),
+      .s1_xc3    (regress_s1_xc3),
       .s1_close  (est_stf_start),
+      .s1_pb     (est_pb),
       .s2_valid  (regress_s2_valid),
       .s2_xc3    (regress_s2_xc3),
       .s2_close  (regress_s2_close),

@@ -11,9 +11,8 @@ module agc_timing_regress_fit (
     input  wire       [  `AGC_TR_XC3_W-1:0] s1_xc3,
     input  wire                             s2_valid,
     input  wire       [  `AGC_TR_XC3_W-1:0] s2_xc3,
-    input  wire                             read,        // divide the states of read_stage
-    input  wire                             read_stage,
-    output reg signed [`AGC_TR_STAGE_W-1:0] value        // nine cycles after read
+    input  wire                             read_stage,  // stage whose states are divided
+    output reg signed [`AGC_TR_STAGE_W-1:0] value        // seven cycles after read_stage
 );
 
   localparam XC_W = `AGC_TR_XC_W;
@@ -28,9 +27,9 @@ module agc_timing_regress_fit (
   localparam MAG_W = TERM_W - 1;
   localparam NORM_W = 20;
   localparam LEAD_W = 6;
-  localparam QUOT_W = `AGC_TR_FRAC_BITS + 1;
+  localparam QUOT_W = `AGC_TR_FRAC_BITS;
   localparam STEPS_PER_STAGE = 3;
-  localparam DIV_STAGES = 5;
+  localparam DIV_STAGES = 4;
   localparam [`AGC_TR_STAGE_W-1:0] LIMIT = 1 << (`AGC_TR_FRAC_BITS - 1);
 
   // INPUT SELECT
@@ -246,32 +245,29 @@ module agc_timing_regress_fit (
     end
   end
 
-  // DIVIDER: MAGNITUDE AND SIGN
+  // DIVIDER: SIGN, CLAMP AND LEADING ONE
+  // The clamp compares the signed slope with the curvature, so the magnitude is not on its
+  // path. A curvature of zero or less gives no peak, whatever the clamp says.
   wire signed [TERM_W-1:0] read_slope = slope_state_reg[read_stage];
   wire signed [TERM_W-1:0] read_curve = curve_state_reg[read_stage];
+  wire signed [  TERM_W:0] slope_above = {read_slope[TERM_W-1], read_slope} -
+      {read_curve[TERM_W-1], read_curve};
+  wire signed [  TERM_W:0] slope_below = {read_slope[TERM_W-1], read_slope} +
+      {read_curve[TERM_W-1], read_curve};
+  wire                     read_clamp = read_slope[TERM_W-1] ?
+      (slope_below[TERM_W] || slope_below == {(TERM_W + 1) {1'b0}}) : !slope_above[TERM_W];
+  // The top bit is set only by a slope of -2^39, which is clamped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TERM_W-1:0] read_magnitude = read_slope[TERM_W-1] ? -read_slope : read_slope;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg                      abs_negative_reg;
-  reg                      abs_no_peak_reg;
-  reg         [TERM_W-1:0] abs_slope_reg;
-  reg         [ MAG_W-1:0] abs_curve_reg;
-
-  always @(posedge clk) begin
-    if (read) begin
-      abs_negative_reg <= read_slope[TERM_W-1];
-      abs_no_peak_reg  <= read_curve[TERM_W-1] | (read_curve == {TERM_W{1'b0}});
-      abs_slope_reg    <= read_slope[TERM_W-1] ? -read_slope : read_slope;
-      abs_curve_reg    <= read_curve[MAG_W-1:0];
-    end
-  end
-
-  // DIVIDER: LEADING ONE AND CLAMP
-  reg     [LEAD_W-1:0] lead;
-  integer              bit_index;
+  reg [LEAD_W-1:0] lead;
+  integer bit_index;
 
   always @(*) begin
     lead = {LEAD_W{1'b0}};
     for (bit_index = 0; bit_index < MAG_W; bit_index = bit_index + 1) begin
-      if (abs_curve_reg[bit_index]) begin
+      if (read_curve[bit_index]) begin
         lead = bit_index[LEAD_W-1:0];
       end
     end
@@ -285,11 +281,11 @@ module agc_timing_regress_fit (
   reg [LEAD_W-1:0] lead_shift_reg;
 
   always @(posedge clk) begin
-    lead_negative_reg <= abs_negative_reg;
-    lead_no_peak_reg  <= abs_no_peak_reg;
-    lead_clamp_reg    <= abs_slope_reg >= {1'b0, abs_curve_reg};
-    lead_slope_reg    <= abs_slope_reg[MAG_W-1:0];
-    lead_curve_reg    <= abs_curve_reg;
+    lead_negative_reg <= read_slope[TERM_W-1];
+    lead_no_peak_reg  <= read_curve[TERM_W-1] | (read_curve == {TERM_W{1'b0}});
+    lead_clamp_reg    <= read_clamp;
+    lead_slope_reg    <= read_magnitude[MAG_W-1:0];
+    lead_curve_reg    <= read_curve[MAG_W-1:0];
     lead_shift_reg    <= (MAG_W - 1) - lead;
   end
 
@@ -317,8 +313,9 @@ module agc_timing_regress_fit (
   end
 
   // DIVIDER: RESTORING STEPS
-  // Step k tests the remainder against the divisor, the remainder being doubled first
-  // on every step but the one of quotient bit 12.
+  // The quotient bit of weight 2^12 is set only when truncation makes p equal to q. The
+  // steps then give 4095 instead of 4096, which rounds to the same 2048, so that step is
+  // left out and every step doubles the remainder first.
   genvar stage;
   generate
     for (stage = 0; stage < DIV_STAGES; stage = stage + 1) begin : g_div
@@ -326,22 +323,16 @@ module agc_timing_regress_fit (
       reg     [  NORM_W:0] trial;
       reg     [QUOT_W-1:0] quotient;
       integer              step;
-      integer              bit_pos;
 
       always @(*) begin
         remainder = {1'b0, div_num_reg[stage]};
         quotient  = div_quot_reg[stage];
         for (step = 0; step < STEPS_PER_STAGE; step = step + 1) begin
-          bit_pos = QUOT_W - 1 - (stage * STEPS_PER_STAGE + step);
-          if (bit_pos >= 0) begin
-            if (bit_pos != QUOT_W - 1) begin
-              remainder = {remainder[NORM_W-1:0], 1'b0};
-            end
-            trial = remainder - {1'b0, div_den_reg[stage]};
-            if (!trial[NORM_W]) begin
-              remainder         = trial;
-              quotient[bit_pos] = 1'b1;
-            end
+          remainder = {remainder[NORM_W-1:0], 1'b0};
+          trial     = remainder - {1'b0, div_den_reg[stage]};
+          if (!trial[NORM_W]) begin
+            remainder = trial;
+            quotient[QUOT_W-1-stage*STEPS_PER_STAGE-step] = 1'b1;
           end
         end
       end
@@ -358,8 +349,8 @@ module agc_timing_regress_fit (
   endgenerate
 
   // ROUND, CLAMP AND SIGN
-  wire [QUOT_W-2:0] quotient_half = div_quot_reg[DIV_STAGES][QUOT_W-1:1];
-  wire [QUOT_W-2:0] rounded = quotient_half + {{(QUOT_W - 2) {1'b0}}, div_quot_reg[DIV_STAGES][0]};
+  wire [QUOT_W-1:0] quotient_half = {1'b0, div_quot_reg[DIV_STAGES][QUOT_W-1:1]};
+  wire [QUOT_W-1:0] rounded = quotient_half + {{(QUOT_W - 1) {1'b0}}, div_quot_reg[DIV_STAGES][0]};
   wire [`AGC_TR_STAGE_W-1:0] magnitude = div_clamp_reg[DIV_STAGES] ? LIMIT : {1'b0, rounded};
 
   always @(posedge clk) begin

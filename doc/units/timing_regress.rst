@@ -10,10 +10,11 @@ resampler have applied the stage-1 result. Each chain has its own datapath and
 divider, so both builds have the same latency.
 
 The detector's ``pk_xc_prev``, ``pk_xc`` and ``pk_xc_next`` give ``s1_xc3`` with
-``pk_valid``. The front end passes only the reports of the L-STF periods up to the
-boundary, including one that lies less than half a period after ``p_b``, which is how
-the model counts them (see ``frame_seq.rst``). The CFO and SCO estimator gives
-``s2_valid``, ``s2_xc3`` and ``s2_close`` directly (see ``cfo_sco_est.rst``).
+``pk_valid`` and ``pk_idx``. The front end passes every report of the L-STF, and the
+unit itself keeps to the reports up to the boundary, including one that lies less than
+half a period after ``p_b``, which is how the model counts them (see ``frame_seq.rst``).
+The CFO and SCO estimator gives ``s2_valid``, ``s2_xc3`` and ``s2_close`` directly (see
+``cfo_sco_est.rst``).
 
 Fit of one report
 -----------------
@@ -65,8 +66,9 @@ Eq. 9 moves the sampling point of every iteration by the estimates so far. The s
 path is not interpolated, so in stage 1 every L-STF period sees the peak at the same
 fractional position relative to the locked main tone. The periods are therefore
 repeated measurements of one offset, and the loop filters average them instead of
-steering a sampling point. The division is done once, when ``s1_close`` arrives at
-the boundary, and gives the stage-1 value ``F1``.
+steering a sampling point. The stage-1 value ``F1`` of a chain is the division of its
+filter states after its newest report lying less than ``N_L/2`` after ``p_b``, as
+described under Stage-1 pick.
 
 The derotator and resampler apply ``F1`` from the STF on, which is the one step of
 eq. 9 that moves the sampling point. Stage 2 then measures the residual on slot A
@@ -83,10 +85,28 @@ the sum is only right when the STF reaching slot A has been resampled by ``F1``.
 long as the resampler does not interpolate, stage 2 sees the whole offset again and
 ``F1 + F2`` counts it about twice.
 
+Stage-1 pick
+------------
+
+The boundary is known only some periods after its own reports, about four at
+``N_L = 32``, so stage 1 is divided speculatively. Every stage-1 report is divided as
+soon as it is in the filter states, and each chain keeps the results of its last eight
+reports with their indices. At ``s1_close`` each chain picks, in the same cycle, the
+result of its newest report whose index lies less than ``N_L/2`` after ``s1_pb``
+(modular difference, so every earlier report counts). The later reports have changed
+the filter states but not the picked result. A chain without such a report gives 0.
+
+Reports of one chain arrive in index order, so the reports inside the window are the
+oldest ones of the history. When the picked report is still in the divider, the
+result waits for it. ``frac_valid`` comes in the cycle after the close at the
+earliest. The close, and any report in its cycle or after it, ends stage 1 until the
+next ``clear``.
+
 Division
 --------
 
-When a stage closes, each chain divides its own ``Pf`` by ``2 Qf``:
+Each chain divides its own ``Pf`` by ``2 Qf``, once per stage-1 report and at
+``s2_close`` for stage 2:
 
 .. code-block:: text
 
@@ -100,9 +120,12 @@ When a stage closes, each chain divides its own ``Pf`` by ``2 Qf``:
      F  = ((u + 1) >> 1) with the sign of Pf        2^-12 sample, 0 .. 2048
 
 ``q`` lies in ``[2^19, 2^20)``, so the quotient keeps at least 19 significant bits
-before rounding. The division is an exact 13-step restoring division on these 20-bit
-values, and no divide operator is used. A peak exactly half a sample late gives
-``yh[0] = yh[1]``, so ``|P| = Q`` and ``F = 2048``.
+before rounding. The division is an exact restoring division on these 20-bit values,
+and no divide operator is used. Since ``|Pf| < Qf`` gives ``p <= q``, the quotient bit
+of weight 2^12 is set only when truncation makes ``p = q``. The divider therefore runs
+only the 12 steps of the lower bits (three per cycle). For ``p = q`` these give 4095
+instead of 4096, which rounds to the same ``F = 2048``. A peak exactly half a sample
+late gives ``yh[0] = yh[1]``, so ``|P| = Q`` and ``F = 2048``.
 
 Each stage value lies in ``[-2048, 2048]`` (half a sample), and the total in
 ``[-4096, 4096]``. An out-of-range fit gives these results:
@@ -110,7 +133,7 @@ Each stage value lies in ``[-2048, 2048]`` (half a sample), and the total in
 - a curvature of the wrong sign or zero (``Qf <= 0``), as from a flat peak, a chain
   with no signal or a stage closed without any report, gives 0 for that stage;
 - a vertex at or beyond half a sample gives ``+-2048`` for that stage;
-- a stage-2 close without a stage-1 close since ``clear`` adds ``F2`` to 0.
+- a stage-2 close without a stage-1 result since ``clear`` adds ``F2`` to 0.
 
 Formats
 -------
@@ -119,6 +142,7 @@ Formats
 value             format                  note
 ================  ======================  ==========================================
 ``I[k], Q[k]``    signed 18 bits          ``XA`` parts, stage 2 from slot A ``>> 1``
+report index      32 bits                 ``pk_idx``, kept with each stage-1 result
 ``yh[k]``         signed 37 bits          exact
 ``P``, ``Q``      signed 40 bits          exact
 ``Pf``, ``Qf``    signed 40 bits          filter states, one pair per stage and chain
@@ -133,23 +157,39 @@ Timing
 ------
 
 A report presented in cycle ``t`` is in the filter states from cycle ``t + 7``. A
-close in cycle ``t`` reads the states in cycle ``t + 7``, so it includes every report
-up to and including its own cycle, and ``frac_valid`` is high in cycle ``t + 17``.
-Both stages have this latency, well inside the 24 cycles that the load deadlines
-allow.
+stage-1 report's result leaves the divider in cycle ``t + 14``. A close in cycle ``c``
+gives ``frac_valid`` in these cycles:
+
+=========  =====================================================================
+stage      ``frac_valid``
+=========  =====================================================================
+1          ``max(c + 1, t + 15)``, ``t`` the latest cycle of a picked report
+2          ``c + 15``, with every stage-2 report up to and including cycle ``c``
+=========  =====================================================================
+
+Stage 1 thus answers in the cycle after the close unless a picked report came less
+than 14 cycles before it. The boundary load deadline is met either way, as shown in
+``frame_seq.rst``.
 
 Reports of one chain and stage must be at least four cycles apart, which the one
 report per period of the front end always gives. A 32-chip L-STF period is exactly four
-beats, so at ``N_L = 32`` stage 1 runs at that limit. The weights are registered before
-use, so ``cfg_w`` must be steady from the cycle before the first report of a frame,
-which the frame's configuration snapshot gives. ``s1_valid`` and ``s2_valid`` of one
-chain must not be high in the same cycle, and neither may ``s1_close`` and
-``s2_close``. If they are, stage 2 is taken and the stage-1 input is dropped.
+beats, so at ``N_L = 32`` stage 1 runs at that limit, and at most four stage-1 reports
+of a chain are in the divider at once. The weights are registered before use, so
+``cfg_w`` must be steady from the cycle before the first report of a frame, which the
+frame's configuration snapshot gives. The inputs must also keep to these rules:
 
-``clear`` zeroes every filter state, ``F1`` and ``frac``, and marks every stage as not
-yet reported. Reports in flight or in the cycle of ``clear`` are dropped. A ``clear``
-in the cycle of a close or in the 16 cycles after it cancels that close, so a
-preempted frame's result never reaches the next frame.
+- ``s1_valid`` and ``s2_valid`` of one chain are never high in the same cycle, and
+  neither are ``s1_close`` and ``s2_close``. If they are, stage 2 is taken and the
+  stage-1 input is dropped;
+- no ``s1_valid`` comes in the cycle of ``s2_close``, where it would be dropped too;
+- ``s2_close`` comes only after the stage-1 result of an earlier ``s1_close``;
+- a chain has at most seven reports newer than the one it must pick when the close
+  comes, so that one is still in the history.
+
+``clear`` zeroes every filter state, the history, ``F1`` and ``frac``, and marks every
+stage as not yet reported. Reports in flight or in the cycle of ``clear`` are dropped.
+A ``clear`` in the cycle of a close or in any cycle before its result cancels that
+close, so a preempted frame's result never reaches the next frame.
 
 Ports
 -----
@@ -159,11 +199,14 @@ port                width         dir   meaning
 ==================  ============  ====  ==================================================
 ``clear``           1             in    frame start, filters and results to zero
 ``cfg_w``           16            in    ``W1`` [7:0] and ``W2`` [15:8], UQ0.8
+``short_lstf``      1             in    ``N_L = 32``, window of 16 samples, else 32
 ``s1_valid``        NC            in    stage-1 report of chain ``c``
+``s1_idx``          32 NC         in    report index of chain ``c`` at ``[32c+31:32c]``
 ``s1_xc3``          108 NC        in    chain ``c`` at ``[108c+107:108c]``:
                                         ``{XA[n+1], XA[n], XA[n-1]}``, each ``{Q, I}``
                                         of 18 bits
-``s1_close``        1             in    boundary found, divide stage 1
+``s1_close``        1             in    boundary accepted, pick the stage-1 results
+``s1_pb``           32            in    ``p_b``, read with ``s1_close``
 ``s2_valid``        NC            in    stage-2 capture of chain ``c`` (slot A)
 ``s2_xc3``          108 NC        in    same layout as ``s1_xc3``
 ``s2_close``        1             in    last stage-2 period done, divide stage 2
@@ -210,22 +253,36 @@ Verification
 ------------
 
 The model is ``dv/model/agc_regress.py``. The unit test ``dv/unit/timing_regress``
-runs a cycle script from ``gen.py``, which drives the model report by report, and
-compares the cycle, stage and value of every ``frac_valid`` with it exactly. One run
-drives a 4-chain and a 2-chain instance from the same script. The cases are:
+runs a cycle script from ``gen.py``, which drives the model report by report, keeps the
+model's stage-1 value after every report and picks among them at the close by the rule
+above. The test compares the cycle, stage and value of every ``frac_valid`` with it
+exactly. One run drives a 4-chain and a 2-chain instance from the same script, each
+with its own result cycles. The cases are:
 
 - a peak exactly half a sample late and half a sample early, in both stages;
 - peaks at the ends of the fit range and beyond it, which must clamp;
 - a flat peak, a convex fit and a stage closed without reports, which give 0;
-- a report in the same cycle as its close;
-- a ``clear`` in the cycle of a close and 5, 16 and 17 cycles after it;
+- a report in the same cycle as its close, left out in stage 1 and taken in stage 2;
+- a ``clear`` in the cycle of a close, in the next cycle, in the last cycle before the
+  result and in the result's cycle;
 - full-scale inputs with weights of 0, 255 and two unequal values;
+- at ``N_L = 64`` and 32, chains lying ``N_L/2 - 1`` and ``-N_L/2`` samples from
+  ``p_b`` (in) and ``N_L/2`` (out), with reports before and after the close and
+  indices that wrap past 2^32;
+- a picked report with seven newer ones, the last in the close's cycle;
+- closes zero to two cycles after the boundary period's reports, which wait for the
+  divider;
 - 24 frames of both stages on a single-path channel at -5 to 30 dB, with random
-  delays, weights, report offsets, close delays and missing chains.
+  ``N_L``, delays, weights, report offsets, sample offsets, boundary periods, close
+  times and missing chains.
 
-``make unit-timing_regress`` checks 61 results (30 of stage 2) in 9992 cycles.
+``make unit-timing_regress`` checks 67 results (30 of stage 2) in 9155 cycles, and 27
+of the stage-1 results wait for the divider.
 
-The checker ``agc_timing_regress_chk`` is bound in the test. It asserts exactly one
-``frac_valid`` 17 cycles after every close that no ``clear`` cancelled, none
-otherwise, every stage value within ``+-2048`` and every total within ``+-4096``, and
-the input rules above.
+The checker ``agc_timing_regress_chk`` is bound in the test and in the front end. It
+asserts that every stage-2 close that no ``clear`` cancelled gives exactly one
+``frac_valid`` 15 cycles later, that the first stage-1 close after a ``clear`` gives
+one result 1 to 14 cycles later, that each chain picked exactly the newest report it
+took lying less than ``N_L/2`` after ``p_b`` (against a log of 32 reports, deeper than
+the history), every stage value within ``+-2048`` and every total within ``+-4096``,
+and the input rules above.

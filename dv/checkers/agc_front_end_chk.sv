@@ -3,28 +3,23 @@
 module agc_front_end_chk #(
     parameter int NUM_CHAINS = 2
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic [           NUM_CHAINS-1:0] tready,
-    input logic                             align_load,
-    input logic                             coarse_rate_load,
-    input logic [           `AGC_IDX_W-1:0] boundary_idx,
-    input logic [           `AGC_IDX_W-1:0] search_tag,
-    input logic                             frame_active,
-    input logic                             all_valid,
-    input logic                             ev_dropped_cycle,
-    input logic                             search_load,
-    input logic [           NUM_CHAINS-1:0] det_busy,
-    input logic [           NUM_CHAINS-1:0] det_locked,
-    input logic                             short_lstf,
-    input logic                             frame_reserve,
-    input logic                             s1_close,
-    input logic [           `AGC_IDX_W-1:0] s1_pb,
-    input logic [           NUM_CHAINS-1:0] s1_valid,
-    input logic [NUM_CHAINS*`AGC_IDX_W-1:0] s1_idx,
-    input logic [           NUM_CHAINS-1:0] s1_out,
-    input logic [           NUM_CHAINS-1:0] s1_held,
-    input logic [NUM_CHAINS*`AGC_IDX_W-1:0] s1_held_idx
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [NUM_CHAINS-1:0] tready,
+    input logic                  align_load,
+    input logic                  coarse_rate_load,
+    input logic [`AGC_IDX_W-1:0] boundary_idx,
+    input logic [`AGC_IDX_W-1:0] search_tag,
+    input logic                  frame_active,
+    input logic                  all_valid,
+    input logic                  ev_dropped_cycle,
+    input logic                  search_load,
+    input logic [NUM_CHAINS-1:0] det_busy,
+    input logic [NUM_CHAINS-1:0] det_locked,
+    input logic                  in_stf,
+    input logic                  frac_load,
+    input logic                  s1_close,
+    input logic [NUM_CHAINS-1:0] s1_valid
 );
 
   localparam int DEADLINE_CYCLES = 32;
@@ -59,49 +54,27 @@ module agc_front_end_chk #(
   ) == '0));
   assert property (@(posedge clk) disable iff (!rst_n) search_load |=> !frame_active);
 
-  // STAGE-1 REPORTS
-  // The last report each chain passed to the regression is kept, and at the close it must
-  // lie less than N_L/2 after p_b. Reports arrive in index order, so the last one bounds all.
-  logic [NUM_CHAINS-1:0] s1_seen;
-  logic [NUM_CHAINS*`AGC_IDX_W-1:0] s1_last;
-  logic [NUM_CHAINS-1:0] s1_late;
-  logic [NUM_CHAINS-1:0] s1_held_in;
+  // STAGE-1 TIMING
+  // The first offset load after the boundary is the stage-1 result. It is due from the
+  // boundary loads until it comes, and while it is due the deadline must not have passed.
+  logic stage1_due;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || frame_reserve) begin
-      s1_seen <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        if (s1_valid[c]) begin
-          s1_seen[c] <= 1'b1;
-          s1_last[c*`AGC_IDX_W+:`AGC_IDX_W] <= s1_idx[c*`AGC_IDX_W+:`AGC_IDX_W];
-        end
-      end
-    end
+    if (!rst_n || !in_stf) stage1_due <= 1'b0;
+    else if (align_load) stage1_due <= 1'b1;
+    else if (frac_load) stage1_due <= 1'b0;
   end
 
-  always_comb begin
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      logic [`AGC_IDX_W-1:0] last;
-      logic signed [`AGC_IDX_W-1:0] after;
-      last = s1_valid[c] ? s1_idx[c*`AGC_IDX_W+:`AGC_IDX_W] : s1_last[c*`AGC_IDX_W+:`AGC_IDX_W];
-      after = $signed(last - s1_pb);
-      s1_late[c] = (s1_valid[c] || s1_seen[c]) && (after >= (short_lstf ? 16 : 32));
-      after = $signed(s1_held_idx[c*`AGC_IDX_W+:`AGC_IDX_W] - s1_pb);
-      s1_held_in[c] = s1_held[c] && (after < (short_lstf ? 16 : 32));
-    end
-  end
-
-  a_stage1_report_in_lstf :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_close |-> s1_late == '0);
-
-  // the delayed report and the held one never reach the regression in the same cycle
-  a_stage1_single_report :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_close |-> (s1_out & s1_held_in) == '0);
+  a_stage1_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage1_due && in_stf |-> (search_tag - {boundary_idx[`AGC_IDX_W-1:3], 3'b000}) <= 32'(8 * DEADLINE_CYCLES));
 
   // no stage-1 report follows the close
   a_stage1_after_close :
   assert property (@(posedge clk) disable iff (!rst_n) s1_close |=> s1_valid == '0);
+
+  c_stage1_load :
+  cover property (@(posedge clk) stage1_due && in_stf && frac_load);
 
 endmodule
 
@@ -121,13 +94,8 @@ bind agc_front_end agc_front_end_chk #(
     .search_load     (search_load_reg),
     .det_busy        (det_busy),
     .det_locked      (det_locked),
-    .short_lstf      (short_lstf),
-    .frame_reserve   (frame_reserve),
+    .in_stf          (u_frame_seq.state_reg == 3'd2),
+    .frac_load       (frac_load),
     .s1_close        (est_stf_start),
-    .s1_pb           (est_pb),
-    .s1_valid        (s1_valid),
-    .s1_idx          (s1_idx),
-    .s1_out          (s1_out_reg),
-    .s1_held         (s1_held_reg),
-    .s1_held_idx     (s1_held_idx_reg)
+    .s1_valid        (s1_valid)
 );

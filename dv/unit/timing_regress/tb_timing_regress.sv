@@ -6,7 +6,10 @@ module tb_timing_regress;
   localparam int SMALL = 2;
   localparam int XC3_W = `AGC_TR_XC3_W;
   localparam int FRAC_W = `AGC_TR_FRAC_W;
-  localparam int LINE_W = 32 + 2 * CHAINS * XC3_W;
+  localparam int IDX_W = `AGC_IDX_W;
+  localparam int IDX_AT = 32 + 2 * CHAINS * XC3_W;
+  localparam int PB_AT = IDX_AT + CHAINS * IDX_W;
+  localparam int LINE_W = PB_AT + IDX_W;
   localparam int MAX_LINES = 65536;
   localparam int MAX_RESULTS = 1024;
   localparam int WATCHDOG = 200000;
@@ -17,15 +20,18 @@ module tb_timing_regress;
 
   // VECTORS
   logic [       LINE_W-1:0] line_mem    [  MAX_LINES];
-  logic [             99:0] expect_mem  [MAX_RESULTS];
+  logic [            131:0] expect_mem  [MAX_RESULTS];
   logic [             31:0] count_mem   [          2];
 
   // STIMULUS
   logic                     clear;
   logic [             15:0] cfg_w;
+  logic                     short_lstf;
   logic [       CHAINS-1:0] s1_valid;
+  logic [ CHAINS*IDX_W-1:0] s1_idx;
   logic [ CHAINS*XC3_W-1:0] s1_xc3;
   logic                     s1_close;
+  logic [        IDX_W-1:0] s1_pb;
   logic [       CHAINS-1:0] s2_valid;
   logic [ CHAINS*XC3_W-1:0] s2_xc3;
   logic                     s2_close;
@@ -45,9 +51,12 @@ module tb_timing_regress;
       .rst_n     (rst_n),
       .clear     (clear),
       .cfg_w     (cfg_w),
+      .short_lstf(short_lstf),
       .s1_valid  (s1_valid),
+      .s1_idx    (s1_idx),
       .s1_xc3    (s1_xc3),
       .s1_close  (s1_close),
+      .s1_pb     (s1_pb),
       .s2_valid  (s2_valid),
       .s2_xc3    (s2_xc3),
       .s2_close  (s2_close),
@@ -63,9 +72,12 @@ module tb_timing_regress;
       .rst_n     (rst_n),
       .clear     (clear),
       .cfg_w     (cfg_w),
+      .short_lstf(short_lstf),
       .s1_valid  (s1_valid[SMALL-1:0]),
+      .s1_idx    (s1_idx[SMALL*IDX_W-1:0]),
       .s1_xc3    (s1_xc3[SMALL*XC3_W-1:0]),
       .s1_close  (s1_close),
+      .s1_pb     (s1_pb),
       .s2_valid  (s2_valid[SMALL-1:0]),
       .s2_xc3    (s2_xc3[SMALL*XC3_W-1:0]),
       .s2_close  (s2_close),
@@ -81,19 +93,22 @@ module tb_timing_regress;
   int small_seen = 0;
   int results;
 
+  // The two sizes have their own result cycles, since stage 1 waits for its own chains.
   task automatic check(input string name, input int index, input int chains, input logic stage,
                        input logic [CHAINS*FRAC_W-1:0] frac);
-    logic [99:0] want;
+    logic [131:0] want;
+    int           when;
     if (index >= results) begin
       errors++;
       $error("%s: result %0d in cycle %0d, only %0d expected", name, index, cycle, results);
       return;
     end
     want = expect_mem[index];
-    if (cycle != int'(want[99:68]) || stage != want[64]) begin
+    when = (chains == CHAINS) ? int'(want[131:100]) : int'(want[99:68]);
+    if (cycle != when || stage != want[64]) begin
       errors++;
       $error("%s: result %0d in cycle %0d stage %0d, expected cycle %0d stage %0d", name, index,
-             cycle, stage, want[99:68], want[64]);
+             cycle, stage, when, want[64]);
     end
     for (int chain = 0; chain < chains; chain++) begin
       if (frac[chain*FRAC_W+:FRAC_W] !== want[chain*FRAC_W+:FRAC_W]) begin
@@ -134,27 +149,33 @@ module tb_timing_regress;
       $finish;
     end
 
-    clear    <= 1'b0;
-    cfg_w    <= '0;
-    s1_valid <= '0;
-    s1_xc3   <= '0;
-    s1_close <= 1'b0;
-    s2_valid <= '0;
-    s2_xc3   <= '0;
-    s2_close <= 1'b0;
+    clear      <= 1'b0;
+    cfg_w      <= '0;
+    short_lstf <= 1'b0;
+    s1_valid   <= '0;
+    s1_idx     <= '0;
+    s1_xc3     <= '0;
+    s1_close   <= 1'b0;
+    s1_pb      <= '0;
+    s2_valid   <= '0;
+    s2_xc3     <= '0;
+    s2_close   <= 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
     // Line k is presented in cycle k, counted from the first cycle after reset.
     for (int line = 0; line < lines; line++) begin
-      cfg_w    <= line_mem[line][15:0];
-      clear    <= line_mem[line][16];
-      s1_close <= line_mem[line][17];
-      s2_close <= line_mem[line][18];
-      s1_valid <= line_mem[line][23:20];
-      s2_valid <= line_mem[line][27:24];
-      s1_xc3   <= line_mem[line][32+:CHAINS*XC3_W];
-      s2_xc3   <= line_mem[line][32+CHAINS*XC3_W+:CHAINS*XC3_W];
+      cfg_w      <= line_mem[line][15:0];
+      clear      <= line_mem[line][16];
+      s1_close   <= line_mem[line][17];
+      s2_close   <= line_mem[line][18];
+      short_lstf <= line_mem[line][19];
+      s1_valid   <= line_mem[line][23:20];
+      s2_valid   <= line_mem[line][27:24];
+      s1_xc3     <= line_mem[line][32+:CHAINS*XC3_W];
+      s2_xc3     <= line_mem[line][32+CHAINS*XC3_W+:CHAINS*XC3_W];
+      s1_idx     <= line_mem[line][IDX_AT+:CHAINS*IDX_W];
+      s1_pb      <= line_mem[line][PB_AT+:IDX_W];
       @(posedge clk);
     end
     clear    <= 1'b0;
