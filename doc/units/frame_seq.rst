@@ -141,30 +141,39 @@ port                source
 ==================  ==============================================================
 ``clear``           ``frame_reserve``, the cycle after a frame start
 ``cfg_w``           TIMING0[15:0] of ``frame_cfg``
-``s1_valid``        every chain's ``pk_valid`` in LSTF up to ``p_b + N_L/2``, held
-``s1_xc3``          ``{pk_xc_next, pk_xc, pk_xc_prev}`` of the chain, held
-``s1_close``        ``est_stf_start``, the cycle after the accepted boundary
+``short_lstf``      ``N_L = 32`` of the loaded search vector
+``s1_valid``        every chain's ``pk_valid`` in LSTF
+``s1_idx``          every chain's ``pk_idx``
+``s1_xc3``          ``{pk_xc_next, pk_xc, pk_xc_prev}`` of the chain
+``s1_close``        ``est_stf_start``, with the boundary loads
+``s1_pb``           ``p_b``
 ``s2_*``            the CFO and SCO estimator's ``s2_valid``, ``s2_xc3``, ``s2_close``
 ==================  ==============================================================
 
 Stage 1 must take each chain's reports up to ``p_b + N_L/2`` and none after. The
 boundary is accepted only after the reference report of a later STF period (about four
-periods late at ``N_L = 32``), so the front end holds each chain's latest report until
-the chain's next one arrives and passes it on a cycle later. The estimator's boundary
-index is valid from the cycle after its period test first finds a sign change in the
-L-STF. From then on a report is passed on only if its index lies less than ``N_L/2``
-samples (16 or 32) after that index, and the others are dropped. At ``s1_close`` the
-held report is tested against ``p_b`` in the same way, and the hold is emptied.
-
-The front end checker asserts at every close that no chain passed a report lying
-``N_L/2`` or more after ``p_b``.
+periods late at ``N_L = 32``), so the regression unit takes every L-STF report, divides
+after each one and keeps each chain's last eight results. At the close it picks each
+chain's result of its newest report lying less than ``N_L/2`` samples (16 or 32) after
+``p_b``. The pick uses the accepted boundary, so a sign change that the sequencer
+rejects earlier in the L-STF costs no report. A member chain reports in every period,
+so by the close it has at most five reports after the picked one at ``N_L = 32`` and
+two at ``N_L = 64``, well inside the history. The unit's checker asserts at every
+stage-1 result that each chain picked exactly this report.
 
 A stage-1 result (``frac_stage`` low) that arrives in STF is loaded into every chain's
-resampler at once and becomes the frame's FRAC_TIMING. A stage-2 result is kept and
-loaded with the fine CFO, as described under STF. The regression unit answers 17
-cycles after the close, so the stage-1 offset misses the 32-cycle deadline of the other
-boundary loads, and only the coarse SCO is asserted against it. The STF's first periods
-are settling time, so nothing captured sees the difference.
+resampler in the next cycle and becomes the frame's FRAC_TIMING. A stage-2 result is
+kept and loaded with the fine CFO, as described under STF.
+
+The stage-1 load comes at most 32 cycles after the search correlator output the beat
+that holds ``p_b``, like the other boundary loads, and the front-end checker asserts
+it for every frame that reaches the STF. Counted from that beat, the close comes with
+the boundary loads, no later than cycle 30 since the coarse SCO follows two cycles
+later, and the unit answers one cycle after it. A picked report lies less than
+``N_L/2`` after ``p_b``, so it leaves the detector at most 15 cycles after the beat, and
+the unit answers at most 15 cycles after the report. Either way the load is in cycle 32 or earlier. In
+the top-level cases it comes in cycle 29 at ``N_L = 64`` and 31 at ``N_L = 32``
+(``make test``).
 
 Slips
 -----

@@ -117,7 +117,6 @@ Every failing test, missed target and feature not yet built, one line each:
 
 - SCO with 16-QAM and 64-QAM: the cubic B-spline's response near half the chip rate moves with the Farrow phase while the channel is estimated at the CEF phase only, so `sco_qam16_9mhz`, `sco_plus60_qam64` and `sco_minus60_qam64` decode with about 3 to 10 % bit errors in the model and the RTL alike, and most 16/64-QAM cases run with `SCO_K = 0` and no fractional delay.
 - Detection at -5 dB is 98.3 % on the worst stream of the small build (`make measure`), below 99 %, because 7 of 600 frames still end with `NO_BOUNDARY`; the cause is not found.
-- The stage-1 fractional timing reaches the resamplers about 45 cycles after the last L-STF chip, past the 32-cycle load deadline, because the regression closes at the boundary and answers 17 cycles later.
 - Stage 1 stops taking reports at the estimator's first sign change in the L-STF; if the sequencer rejects that change (no member peak in its period), the reports up to the accepted boundary are lost to the fit. No case produces this yet.
 - `lstf_restart_gap` and `lstf_restart_overlap`: a second preamble during a cut L-STF leaves the first frame at `NO_BOUNDARY` instead of `PREEMPTED`, and the second frame is lost.
 - `cfo_ambiguity_sco`: `FRAC_TIMING` is about 37 units below the model because the RTL's coarse SCO takes effect 225 samples after the boundary and the model's at it; the specification does not yet say where the rate starts.
