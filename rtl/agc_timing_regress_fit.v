@@ -28,7 +28,9 @@ module agc_timing_regress_fit (
   localparam NORM_W = 20;
   localparam LEAD_W = 6;
   localparam QUOT_W = `AGC_TR_FRAC_BITS;
-  localparam STEPS_PER_STAGE = 3;
+  localparam DIGIT_W = 3;  // quotient bits per divider stage
+  localparam DIGITS = 7;
+  localparam TRIAL_W = NORM_W + 4;
   localparam DIV_STAGES = 4;
   localparam [`AGC_TR_STAGE_W-1:0] LIMIT = 1 << (`AGC_TR_FRAC_BITS - 1);
 
@@ -312,33 +314,59 @@ module agc_timing_regress_fit (
     div_clamp_reg[0]    <= lead_clamp_reg;
   end
 
-  // DIVIDER: RESTORING STEPS
-  // The quotient bit of weight 2^12 is set only when truncation makes p equal to q. The
-  // steps then give 4095 instead of 4096, which rounds to the same 2048, so that step is
-  // left out and every step doubles the remainder first.
+  // DIVIDER: RADIX-8 STEPS
+  // Each stage finds three quotient bits at once. The digit is the largest k with
+  // 8 r >= k q, found by seven subtractions side by side, and it selects the remainder
+  // 8 r - k q. The bits are those of three restoring steps, with one subtraction on the
+  // path instead of three in a chain. The quotient bit of weight 2^12 is set only when
+  // truncation makes p equal to q. The digits then give 4095 instead of 4096, which
+  // rounds to the same 2048, so that bit is left out.
   genvar stage;
+  genvar multiple;
   generate
     for (stage = 0; stage < DIV_STAGES; stage = stage + 1) begin : g_div
-      reg     [  NORM_W:0] remainder;
-      reg     [  NORM_W:0] trial;
+      wire [TRIAL_W-1:0] scaled = {1'b0, div_num_reg[stage], 3'b000};
+      wire [TRIAL_W-1:0] den = {4'b0000, div_den_reg[stage]};
+      wire [TRIAL_W-1:0] trial   [1:DIGITS];
+      wire [ DIGITS:1] reached;  // 8 r >= k q, true for every k up to the digit
+
+      assign trial[1] = scaled - den;
+      assign trial[2] = scaled - (den << 1);
+      assign trial[3] = scaled - (den << 1) - den;
+      assign trial[4] = scaled - (den << 2);
+      assign trial[5] = scaled - (den << 2) - den;
+      assign trial[6] = scaled - (den << 2) - (den << 1);
+      assign trial[7] = scaled - (den << 3) + den;
+
+      for (multiple = 1; multiple <= DIGITS; multiple = multiple + 1) begin : g_multiple
+        assign reached[multiple] = !trial[multiple][TRIAL_W-1];
+      end
+
+      reg     [NORM_W-1:0] remainder;
       reg     [QUOT_W-1:0] quotient;
-      integer              step;
+      integer              digit;
 
       always @(*) begin
-        remainder = {1'b0, div_num_reg[stage]};
-        quotient  = div_quot_reg[stage];
-        for (step = 0; step < STEPS_PER_STAGE; step = step + 1) begin
-          remainder = {remainder[NORM_W-1:0], 1'b0};
-          trial     = remainder - {1'b0, div_den_reg[stage]};
-          if (!trial[NORM_W]) begin
-            remainder = trial;
-            quotient[QUOT_W-1-stage*STEPS_PER_STAGE-step] = 1'b1;
+        remainder = reached[1] ? {NORM_W{1'b0}} : scaled[NORM_W-1:0];
+        for (digit = 1; digit < DIGITS; digit = digit + 1) begin
+          if (reached[digit] && !reached[digit+1]) begin
+            remainder = remainder | trial[digit][NORM_W-1:0];
           end
         end
+        if (reached[DIGITS]) begin
+          remainder = remainder | trial[DIGITS][NORM_W-1:0];
+        end
+        quotient = div_quot_reg[stage];
+        quotient[QUOT_W-1-DIGIT_W*stage-:DIGIT_W] = {
+          reached[4],
+          reached[6] | (reached[2] & !reached[4]),
+          reached[7] | (reached[5] & !reached[6]) | (reached[3] & !reached[4]) |
+              (reached[1] & !reached[2])
+        };
       end
 
       always @(posedge clk) begin
-        div_num_reg[stage+1]      <= remainder[NORM_W-1:0];
+        div_num_reg[stage+1]      <= remainder;
         div_den_reg[stage+1]      <= div_den_reg[stage];
         div_quot_reg[stage+1]     <= quotient;
         div_negative_reg[stage+1] <= div_negative_reg[stage];

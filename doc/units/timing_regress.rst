@@ -122,9 +122,11 @@ Each chain divides its own ``Pf`` by ``2 Qf``, once per stage-1 report and at
 ``q`` lies in ``[2^19, 2^20)``, so the quotient keeps at least 19 significant bits
 before rounding. The division is an exact restoring division on these 20-bit values,
 and no divide operator is used. Since ``|Pf| < Qf`` gives ``p <= q``, the quotient bit
-of weight 2^12 is set only when truncation makes ``p = q``. The divider therefore runs
-only the 12 steps of the lower bits (three per cycle). For ``p = q`` these give 4095
-instead of 4096, which rounds to the same ``F = 2048``. A peak exactly half a sample
+of weight 2^12 is set only when truncation makes ``p = q``. The divider therefore finds
+only the 12 lower bits, three per cycle. Each cycle forms ``8 r - k q`` for
+``k = 1 .. 7`` side by side, and the largest ``k`` that leaves no negative result is the
+next octal digit and selects the new remainder. For ``p = q`` every digit is 7, so
+``u`` is 4095 instead of 4096, which rounds to the same ``F = 2048``. A peak exactly half a sample
 late gives ``yh[0] = yh[1]``, so ``|P| = Q`` and ``F = 2048``.
 
 Each stage value lies in ``[-2048, 2048]`` (half a sample), and the total in
@@ -261,6 +263,7 @@ with its own result cycles. The cases are:
 
 - a peak exactly half a sample late and half a sample early, in both stages;
 - peaks at the ends of the fit range and beyond it, which must clamp;
+- ``|Pf| = Qf - 2`` far above 2^20, where truncation makes ``p = q``;
 - a flat peak, a convex fit and a stage closed without reports, which give 0;
 - a report in the same cycle as its close, left out in stage 1 and taken in stage 2;
 - a ``clear`` in the cycle of a close, in the next cycle, in the last cycle before the
@@ -276,7 +279,7 @@ with its own result cycles. The cases are:
   ``N_L``, delays, weights, report offsets, sample offsets, boundary periods, close
   times and missing chains.
 
-``make unit-timing_regress`` checks 67 results (30 of stage 2) in 9155 cycles, and 27
+``make unit-timing_regress`` checks 69 results (31 of stage 2) in 9264 cycles, and 30
 of the stage-1 results wait for the divider.
 
 The checker ``agc_timing_regress_chk`` is bound in the test and in the front end. It

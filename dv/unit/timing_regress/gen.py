@@ -250,6 +250,22 @@ def half_sample_frame(script, rng):
     script.idle(30)
 
 
+def equal_after_truncation_frame(script, rng):
+    """|Pf| = Qf - 2 with Qf far above 2^20, so the normalized p and q are equal and the
+    divider must still give 2048."""
+    top = XC_MAX
+    reports = {}
+    for chain, (i, q) in enumerate([(-5000, 3), (-5000, 3), (70000, -12345), (70000, -12345)]):
+        late = ((i, q), (top, 1), (top, 0))
+        reports[chain] = [late if chain % 2 == 0 else tuple(reversed(late))]
+    script.cycle(clear=True)
+    script.idle(2)
+    script.lstf(reports, [0, 1, 2, 3], 6)
+    script.idle(20)
+    script.stf(reports, [0, 1, 2, 3], 1)
+    script.idle(20)
+
+
 def same_cycle_close_frame(script, rng):
     """A stage-1 report in the close's cycle is left out, a stage-2 one is taken."""
     script.cycle(clear=True)
@@ -391,6 +407,7 @@ def main():
     script = Script(rng)
     script.idle(3)
     half_sample_frame(script, rng)
+    equal_after_truncation_frame(script, rng)
     same_cycle_close_frame(script, rng)
     cancelled_close_frames(script, rng)
     empty_frames(script, rng)
