@@ -170,9 +170,9 @@ that holds ``p_b``, like the other boundary loads, and the front-end checker ass
 it for every frame that reaches the STF. Counted from that beat, the close comes with
 the boundary loads, no later than cycle 30 since the coarse SCO follows two cycles
 later, and the unit answers one cycle after it. A picked report lies less than
-``N_L/2`` after ``p_b``, so it leaves the detector at most 15 cycles after the beat, and
-the unit answers at most 15 cycles after the report. Either way the load is in cycle 32 or earlier. In
-the top-level cases it comes in cycle 29 at ``N_L = 64`` and 31 at ``N_L = 32``
+``N_L/2`` after ``p_b``, so it leaves the detector at most 15 cycles after the beat,
+and the unit answers at most 15 cycles after the report. Either way the load is in
+cycle 32 or earlier, which the checker confirms in every top-level case of both builds
 (``make test``).
 
 Slips

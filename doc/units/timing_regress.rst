@@ -116,18 +116,19 @@ Each chain divides its own ``Pf`` by ``2 Qf``, once per stage-1 report and at
      h  = position of the highest set bit of Qf
      s  = h - 19
      p  = |Pf| >> s,  q = Qf >> s                   (left shifts by -s when s < 0)
-     u  = floor(p 2^12 / q)                         0 .. 4096, restoring division
+     u  = floor(p 2^12 / q)                         0 .. 4096, exact
      F  = ((u + 1) >> 1) with the sign of Pf        2^-12 sample, 0 .. 2048
 
 ``q`` lies in ``[2^19, 2^20)``, so the quotient keeps at least 19 significant bits
-before rounding. The division is an exact restoring division on these 20-bit values,
-and no divide operator is used. Since ``|Pf| < Qf`` gives ``p <= q``, the quotient bit
-of weight 2^12 is set only when truncation makes ``p = q``. The divider therefore finds
+before rounding. The division is exact, digit by digit on these 20-bit values, and no
+divide operator is used. Since ``|Pf| < Qf`` gives ``p <= q``, the quotient bit of
+weight 2^12 is set only when truncation makes ``p = q``. The divider therefore finds
 only the 12 lower bits, three per cycle. Each cycle forms ``8 r - k q`` for
-``k = 1 .. 7`` side by side, and the largest ``k`` that leaves no negative result is the
-next octal digit and selects the new remainder. For ``p = q`` every digit is 7, so
-``u`` is 4095 instead of 4096, which rounds to the same ``F = 2048``. A peak exactly half a sample
-late gives ``yh[0] = yh[1]``, so ``|P| = Q`` and ``F = 2048``.
+``k = 1 .. 7`` side by side from the remainder ``r``, and the largest ``k`` that leaves
+no negative result is the next octal digit and selects the new remainder. For
+``p = q`` every digit is 7, so ``u`` is 4095 instead of 4096, which rounds to the same
+``F = 2048``. A peak exactly half a sample late gives ``yh[0] = yh[1]``, so
+``|P| = Q`` and ``F = 2048``.
 
 Each stage value lies in ``[-2048, 2048]`` (half a sample), and the total in
 ``[-4096, 4096]``. An out-of-range fit gives these results:
