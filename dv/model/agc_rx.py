@@ -50,6 +50,8 @@ class FrameResult:
         self.snr_db = None
         self.end = None
         self.block_last_sample = []
+        self.block_delay = []
+        self.slips = []                         # (chip after the boundary, +1 insertion or -1 deletion)
         self.last_gi_missed = False
         self.gi_error_ratio = None
         self.gi_error_blocks = np.zeros((0, 0))        # block, stream
@@ -218,25 +220,52 @@ def regression_fit(reports, weights):
     return float(np.clip(p_bar / (2.0 * q_bar), -0.5, 0.5))
 
 
-def slip_schedule(num_input, sco):
-    """Beat-level slips of the resampler: an insertion reads seven input samples for
-    one output beat, a deletion nine."""
-    step = 8
-    drift = 0.0
-    consumed = produced = insertions = deletions = 0
-    while consumed + 9 <= num_input:
-        drift += step * sco / (1.0 + sco)
-        take = step
-        if drift >= 1.0:
-            take, drift = step - 1, drift - 1.0
-            insertions += 1
-        elif drift <= -1.0:
-            take, drift = step + 1, drift + 1.0
-            deletions += 1
-        consumed += take
-        produced += step
-    return {"consumed": consumed, "produced": produced, "insertions": insertions,
-            "deletions": deletions}
+STAGE_CHIP = 513                        # staged coarse SCO and stage-1 offset, chips after p_b
+GRID_LAG = 64 + 2 * agc_tx.BLOCK_LEN    # first slip grid point after T_data, before n_t
+DELAY_CHIP = 320                        # chip of a block's residual delay after its block start
+
+
+def register_units(cfo, sco_k):
+    """Register SCO of a CFO in cycle per chip, in 2^-28 sample per sample."""
+    units = int(round(cfo / CFO_UNIT))
+    return max(-32768, min(32767, (units * sco_k) >> 20))
+
+
+def free_slips(rate_units, beats):
+    """Beats with an insertion (+1) or a deletion (-1) among the first beats of free mode
+    at one register rate, the Farrow phase starting at 0."""
+    mu, one = 0, 1 << 28
+    slips = []
+    for beat in range(beats):
+        step = mu - 8 * rate_units
+        if step < 0:
+            slips.append((beat, 1))
+            step += one
+        elif step >= one:
+            slips.append((beat, -1))
+            step -= one
+        mu = step
+    return slips
+
+
+def held_slips(rate, hold_drift, grid, stop):
+    """Slips of held mode at the grid points below stop, as (point, +1 insertion or -1
+    deletion). grid is the first point in chips after T and rate the SCO in sample per
+    sample. The residual at the last chip before a point decides, and a slip moves it by
+    one sample."""
+    slips = []
+    shift = 0
+    point = grid
+    while point <= stop:
+        residual = hold_drift - rate * (point - 1) + shift
+        if residual < -0.5:
+            slips.append((point, 1))
+            shift += 1
+        elif residual >= 0.5:
+            slips.append((point, -1))
+            shift -= 1
+        point += agc_tx.BLOCK_LEN
+    return slips
 
 
 def interpolate(samples, positions):
@@ -245,9 +274,7 @@ def interpolate(samples, positions):
 
 def register_sco(cfo, sco_k):
     """SCO as the estimator computes it from a CFO in cycle per chip, in sample per sample."""
-    units = int(round(cfo / CFO_UNIT))
-    value = (units * sco_k) >> 20
-    return max(-32768, min(32767, value)) * SCO_UNIT
+    return register_units(cfo, sco_k) * SCO_UNIT
 
 
 # CHANNEL ESTIMATION HELPERS
@@ -298,9 +325,66 @@ def symbol_llrs(symbols, noise_var, bits_per_axis):
     return np.concatenate([llr_i, llr_q], axis=1).reshape(-1)
 
 
+class Timing:
+    """Read positions of one frame in ADC samples, per chip after the boundary. Free mode
+    runs without an SCO up to the staged loads at STAGE_CHIP and at the coarse rate up to
+    T. From T the Farrow phase is held, a residual delay takes the fine rate, and whole
+    samples are slipped at the grid points."""
+
+    def __init__(self, boundary, cef_offset, cef_len, coarse_rate):
+        self.boundary = boundary
+        self.cef_offset = cef_offset
+        self.cef_len = cef_len
+        self.coarse_rate = coarse_rate
+        self.fine_rate = coarse_rate
+        self.held_slips = []
+        beats = (cef_offset - STAGE_CHIP) // 8
+        units = int(round(coarse_rate / SCO_UNIT))
+        self.slips = [(STAGE_CHIP + 8 * beat, kind) for beat, kind in free_slips(units, beats)]
+        self.free_count = len(self.slips)
+
+    def hold(self, fine_rate):
+        self.fine_rate = fine_rate
+        self.hold_drift = fine_rate * self.cef_len / 2
+
+    def free_length(self):
+        """Samples from the boundary to T."""
+        return STAGE_CHIP + (self.cef_offset - STAGE_CHIP) * (1.0 - self.coarse_rate)
+
+    def set_grid(self, grid_offset, stop_offset):
+        """Grid from chip grid_offset after the boundary, slips at points up to stop_offset."""
+        points = held_slips(self.fine_rate, self.hold_drift, grid_offset - self.cef_offset,
+                            stop_offset - self.cef_offset)
+        self.held_slips = [(self.cef_offset + point, kind) for point, kind in points]
+        self.slips = self.slips[:self.free_count] + self.held_slips
+
+    def shifts(self, chips):
+        """Insertions minus deletions of held mode before each chip."""
+        shift = np.zeros(len(chips))
+        for point, kind in self.held_slips:
+            shift[chips >= point] += kind
+        return shift
+
+    def positions(self, length):
+        chips = np.arange(length, dtype=float)
+        stage = np.zeros(length, dtype=np.int64)
+        stage[STAGE_CHIP:] = 1
+        stage[self.cef_offset:] = 2
+        free = np.where(chips < STAGE_CHIP, chips, STAGE_CHIP + (chips - STAGE_CHIP) * (1.0 - self.coarse_rate))
+        held = self.free_length() + chips - self.cef_offset - self.shifts(chips)
+        return self.boundary + np.where(stage == 2, held, free), stage
+
+    def residual(self, length):
+        chips = np.arange(length, dtype=float)
+        if not hasattr(self, "hold_drift"):
+            return np.zeros(length)
+        value = self.hold_drift - self.fine_rate * (chips - self.cef_offset) + self.shifts(chips)
+        return np.where(chips >= self.cef_offset, value, 0.0)
+
+
 class Receiver:
     def __init__(self, cfg, num_chains, num_streams, regression=True, phase_gain=None,
-                 use_fine=True, gi_threshold=0.5, schedule=None):
+                 use_fine=True, gi_threshold=0.5, schedule=None, delay_correction=True):
         self.cfg = cfg
         self.base_cfg = cfg
         self.schedule = schedule or []
@@ -312,6 +396,7 @@ class Receiver:
         self.phase_gain = phase_gain
         self.use_fine = use_fine
         self.gi_threshold = gi_threshold
+        self.delay_correction = delay_correction
 
     # WHOLE STREAM
     def run(self, samples, valid_length=None, max_frames=None, start=PERIOD):
@@ -461,13 +546,14 @@ class Receiver:
                     reports.append((xc[chain, index - 1], xc[chain, index], xc[chain, index + 1]))
                 frac[chain] = regression_fit(reports, cfg.timing_weights)
         result.frac_timing = frac.copy()
+        stage1 = frac.copy()
 
         # CORRECTED STREAM
         layout = agc_tx.FrameLayout(cfg, self.num_streams)
         cef_offset = layout.cef - layout.boundary
         frame_len = layout.end - layout.boundary + agc_tx.GI_LEN
-        corrected, positions = self.correct(samples, boundary, coarse, coarse, cef_offset,
-                                            frame_len, frac)
+        timing = Timing(boundary, cef_offset, layout.cef_len, register_sco(coarse, cfg.sco_k))
+        corrected = self.correct(samples, timing, coarse, coarse, cef_offset + cfg.n_s + 8, frac, frac)
 
         # STF PEAKS AND FINE CFO
         stf_product = 0.0 + 0.0j
@@ -496,9 +582,12 @@ class Receiver:
             result.end = boundary + cef_offset
             return result
         result.frac_timing = frac.copy()
-        if self.use_fine:
-            corrected, positions = self.correct(samples, boundary, coarse, fine, cef_offset,
-                                                frame_len, frac)
+        frac_held = frac.copy() if self.use_fine else stage1
+        fine_used = fine if self.use_fine else coarse
+        timing.hold(register_sco(fine_used, cfg.sco_k))
+        data_offset = layout.data - layout.boundary
+        corrected = self.correct(samples, timing, coarse, fine_used, data_offset + 2 * cfg.n_c, stage1,
+                                 frac_held)
         result.sco = fine * CHIP_RATE / cfg.carrier_hz
 
         # CEF CHANNEL ESTIMATE
@@ -556,28 +645,30 @@ class Receiver:
         result.cir = taps
         result.noise_var = noise_var
 
-        # DATA BLOCKS
+        # DATA BLOCKS FROM THE SLIP GRID ON
+        timing.set_grid(data_offset + GRID_LAG + n_t, layout.end - layout.boundary)
+        result.slips = timing.slips
+        corrected = self.correct(samples, timing, coarse, fine_used, frame_len + 2 * 256, stage1, frac_held)
         self.equalize(result, corrected, layout, taps, noise_var)
         result.end = boundary + layout.end - layout.boundary
         return result
 
-    def correct(self, samples, boundary, coarse, fine, cef_offset, frame_len, frac):
-        """Derotated, resampled copy of the frame in transmitter chip time, index 0 at
-        the boundary chip."""
-        offsets = np.arange(frame_len + 2 * 256)
-        sco_coarse = register_sco(coarse, self.cfg.sco_k)
-        sco_fine = register_sco(fine, self.cfg.sco_k)
-        positions = boundary + offsets * (1.0 - sco_coarse)
-        at_cef = boundary + cef_offset * (1.0 - sco_coarse)
-        late = offsets > cef_offset
-        positions[late] = at_cef + (offsets[late] - cef_offset) * (1.0 - sco_fine)
-        phase = 2.0 * np.pi * coarse * positions
-        phase[late] = 2.0 * np.pi * (coarse * at_cef + fine * (positions[late] - at_cef))
-        out = np.zeros((self.num_chains, len(offsets)), dtype=complex)
+    def correct(self, samples, timing, coarse, fine, length, frac_stage1, frac_held):
+        """Derotated, resampled copy of the first length chips of the frame in transmitter
+        chip time, index 0 at the boundary chip. The NCO runs in ADC time ahead of the
+        interpolator, so the samples are derotated first."""
+        positions, stage = timing.positions(length)
+        n_cef = timing.boundary + timing.free_length()
+        index = np.arange(samples.shape[1], dtype=float)
+        phase = 2.0 * np.pi * np.where(index < n_cef, coarse * index, coarse * n_cef + fine * (index - n_cef))
+        rotation = np.exp(-1j * phase)
+        out = np.zeros((self.num_chains, length), dtype=complex)
         for chain in range(self.num_chains):
-            out[chain] = interpolate(samples[chain].astype(complex), positions + frac[chain])
+            offset = np.choose(stage, [0.0, frac_stage1[chain], frac_held[chain]])
+            out[chain] = interpolate(samples[chain] * rotation, positions + offset)
         self.positions = positions
-        return out * np.exp(-1j * phase), positions
+        self.residual = timing.residual(length)
+        return out
 
     def equalize(self, result, corrected, layout, taps, noise_var):
         cfg = self.cfg
@@ -591,6 +682,7 @@ class Receiver:
         beta = np.real(np.mean(np.einsum("ksc,kct->kst", weights, h), axis=0)).diagonal()
         gi = self.golay.gi.astype(float)
         data_offset = layout.data - layout.boundary
+        signed_bins = np.fft.fftfreq(fft_len, 1.0 / fft_len)
         theta = np.zeros(self.num_streams)
         error_var = (1.0 - beta) / beta
         bits_per_axis = cfg.bits_per_axis
@@ -608,6 +700,10 @@ class Receiver:
             window = corrected[:, start:start + fft_len]
             spectrum = np.fft.fft(window, axis=1).T                     # bin, chain
             estimate = np.einsum("ksc,kc->ks", weights, spectrum)
+            delay = self.residual[data_offset + DELAY_CHIP + fft_len * block]
+            result.block_delay.append(delay)
+            if self.delay_correction:
+                estimate = estimate * np.exp(2j * np.pi * signed_bins * delay / fft_len)[:, None]
             symbols = np.fft.ifft(estimate.T, axis=1) / beta[:, None]
             symbols = symbols * np.exp(-1j * theta)[:, None]
             data = symbols[:, :agc_tx.DATA_LEN]

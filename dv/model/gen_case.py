@@ -29,6 +29,7 @@ OUT_FIFO_BEATS = 512                  # LLR output FIFO of every stream
 STALL_GUARD = 1024                    # cycles kept clear of the end of an LLR stall
 ADMIT_SETTLE = 4096                   # samples after a frame's end by which its blocks are admitted
 SLIP_TOL = 1                          # the estimated rate and the start of the count move it by one
+SLIP_END_GUARD = 64                   # chips before the frame end where a due slip may or may not count
 FRAC_RANGE = 0.25                     # drawn delays stay clear of half a sample, where the main tone is ambiguous
 FRAC_TOL = 0.1                        # record FRAC_TIMING against the channel's delay, in samples
 FRAC_SALT = 0x5F1C                    # own random stream, so the other draws of a case do not move
@@ -109,6 +110,7 @@ CASE_DEFAULTS = {
     "axil_gap": 3,                   # longest random AXI4-Lite delay in cycles
     "min_irq_collisions": 0,         # W1C clears that must meet a record push
     "slip_edge": 0,                  # 1: a slip must fall on the first or last beat of a data block
+    "slip_exact": 0,                 # 1: slip counts without tolerance, refused unless every decision is clear
     "frac": None,                    # fractional delay of every frame that sets none
 }
 REGISTERS = {"IRQ_STATUS": 0x00C, "IRQ_ENABLE": 0x010}
@@ -906,8 +908,8 @@ class Stimulus:
             if record["error"] == agc_rx.ERR_STREAM_COUNT:
                 end = self.field_times(plan)["stf_check"]
             if cfg.sco_k:
-                slips = agc_rx.slip_schedule(max(int(end - plan["boundary"]), 0), channel.sco)
-                row.update(slip_ins=slips["insertions"], slip_del=slips["deletions"], slip_tol=SLIP_TOL)
+                insertions, deletions, tolerance = slip_expectation(plan, record, end, self.case["slip_exact"])
+                row.update(slip_ins=insertions, slip_del=deletions, slip_tol=tolerance)
             else:
                 row["slip_tol"] = 0
 
@@ -1125,7 +1127,7 @@ class Stimulus:
                     handle.write("%d %d %d %d\n" % (beat, chain, step, certain))
         with open(os.path.join(out_dir, "slips.txt"), "w") as handle:
             for plan, record in zip(self.planned, records):
-                handle.write("%d %d %d %d %d %d %d %d\n" % expected_sync(plan, record))
+                handle.write("%d %d %d %d %d %d %d %d\n" % expected_sync(plan, record, self.case["slip_exact"]))
         with open(os.path.join(out_dir, "frames.txt"), "w") as handle:
             for plan in self.planned:
                 layout, stretch = plan["layout"], 1.0 + plan["channel"].sco
@@ -1167,24 +1169,84 @@ class Stimulus:
         return notes, errors, total
 
 
-def expected_sync(plan, record):
+def expected_sync(plan, record, exact=0):
     """Slips and fractional timing of a frame that ends normally: insertions, deletions,
     their tolerance, the FRAC_TIMING tolerance and four per-chain values (2^-12 sample),
     which the testbench compares modulo one sample because the main tone can take either
-    neighbour of a delay near half a sample.
-    The resampler runs at the register SCO from the boundary to the end of the data, and
-    its phase starts at zero, so a positive rate slips on its first beat."""
+    neighbour of a delay near half a sample."""
     if record["error"] != agc_rx.ERR_NONE or record["missed"]:
         return (0, 0, -1, -1, 0, 0, 0, 0)
-    cfg, layout, channel = plan["cfg"], plan["layout"], plan["channel"]
-    rate = agc_rx.register_sco(channel.cfo_hz / agc_config.CHIP_RATE, cfg.sco_k)
-    drift = rate * (layout.end - layout.boundary)
-    if drift > 0:
-        slips = (int(np.floor(drift)) + 1, 0)
+    channel = plan["channel"]
+    if plan["cfg"].sco_k:
+        slips = slip_expectation(plan, record, plan["boundary"] + (plan["layout"].end - plan["layout"].boundary)
+                                 / (1.0 + channel.sco), exact)
     else:
-        slips = (0, int(np.floor(-drift)))
+        slips = (0, 0, SLIP_TOL)
     frac = [int(round(value * 4096)) for value in channel.frac] + [0] * (4 - channel.num_chains)
-    return slips + (SLIP_TOL, int(round(FRAC_TOL * 4096))) + tuple(frac)
+    return slips + (int(round(FRAC_TOL * 4096)),) + tuple(frac)
+
+
+def slip_rates(plan):
+    """Coarse and fine register SCO of a frame, in 2^-28 sample per sample, from the model's
+    estimates where it has them and from the true CFO otherwise."""
+    cfg, channel = plan["cfg"], plan["channel"]
+    cycles = channel.cfo_hz / agc_config.CHIP_RATE
+    half_range = 0.5 / cfg.n_l
+    fine = cycles
+    coarse = (cycles + half_range) % (2.0 * half_range) - half_range
+    model = plan.get("model")
+    if model is not None and model.boundary is not None:
+        coarse, fine = model.cfo_coarse, model.cfo_fine
+    return agc_rx.register_units(coarse, cfg.sco_k), agc_rx.register_units(fine, cfg.sco_k)
+
+
+def slip_counts(plan, n_t, end_chip, coarse_units, fine_units, held_bias=0.0):
+    """Insertions and deletions from the boundary to chip end_chip (after the boundary):
+    free mode from STAGE_CHIP to T at the coarse rate, held mode at the grid points from
+    block 2's window on. held_bias moves the residual of every grid decision."""
+    layout, cfg = plan["layout"], plan["cfg"]
+    cef = layout.cef - layout.boundary
+    beats = max(0, (min(end_chip, cef) - agc_rx.STAGE_CHIP + 7) // 8)
+    slips = agc_rx.free_slips(coarse_units, beats)
+    kinds = [kind for _, kind in slips]
+    held = []
+    if end_chip > cef:
+        rate = fine_units * agc_config.SCO_UNIT
+        grid = layout.data - layout.boundary + agc_rx.GRID_LAG + n_t
+        stop = min(end_chip, layout.end - layout.boundary)
+        held = agc_rx.held_slips(rate, rate * layout.cef_len / 2 + held_bias, grid - cef, stop - cef)
+        kinds += [kind for _, kind in held]
+    return kinds.count(1), kinds.count(-1), [cef + point for point, _ in held]
+
+
+def slip_expectation(plan, record, end_sample, exact=0):
+    """Expected insertions, deletions and their tolerance up to end_sample. With exact the
+    tolerance is 0, and the case is refused unless the counts stay the same for a fine SCO
+    anywhere in the CFO tolerance, the residual moved by the eight chips of a beat and the
+    coarse SCO moved by the coarse tolerance, and no slip is due near the frame end."""
+    channel, layout = plan["channel"], plan["layout"]
+    end_chip = int(np.floor((end_sample - plan["boundary"]) * (1.0 + channel.sco)))
+    if record["error"] == agc_rx.ERR_NO_CEF:
+        end_chip = min(end_chip, layout.cef - layout.boundary)
+    coarse, fine = slip_rates(plan)
+    n_t = record["nt"]
+    insertions, deletions, points = slip_counts(plan, n_t, end_chip, coarse, fine)
+    if not exact:
+        return insertions, deletions, SLIP_TOL
+    cfg = plan["cfg"]
+    cfo_tol = max(record["cfo_tol"], CFO_TOL_DEFAULT, Stimulus.tolerance(plan["spec"]["snr_db"])[0])
+    rate_tol = (cfo_tol * cfg.sco_k + (1 << 20) - 1) >> 20
+    beat = 8 * abs(fine) * agc_config.SCO_UNIT
+    for coarse_step in (-rate_tol, 0, rate_tol):
+        for fine_step in (-rate_tol, 0, rate_tol):
+            for bias in (-beat, beat):
+                counts = slip_counts(plan, n_t, end_chip, coarse + coarse_step, fine + fine_step, bias)[:2]
+                if counts != (insertions, deletions):
+                    raise ValueError("slip counts %s under a rate or residual within tolerance, %s expected"
+                                     % (counts, (insertions, deletions)))
+    if any(point > end_chip - SLIP_END_GUARD for point in points):
+        raise ValueError("a slip is due within %d chips of the frame end" % SLIP_END_GUARD)
+    return insertions, deletions, 0
 
 
 def pack_bits(bits):

@@ -138,16 +138,30 @@ def test_counted_rank():
 # RESAMPLER SLIPS
 
 def test_slips():
-    ok = True
+    """Free-mode slips from a zero phase, and held-mode slips that keep the residual delay
+    within half a sample at every grid point."""
+    wrong = []
+    beats = 4096
     for ppm in (-60.0, -17.5, 0.0, 33.0, 60.0):
-        log = agc_rx.slip_schedule(8 * (4096 * 64 + 1000), ppm * 1e-6)
-        consumed = log["consumed"]
-        produced = log["produced"]
-        if produced != consumed + log["insertions"] - log["deletions"]:
-            ok = False
-        if abs(produced - consumed * (1.0 + ppm * 1e-6)) > 8:
-            ok = False
-    check("resampler output count equals input count plus insertions minus deletions", ok)
+        units = int(round(ppm * 1e-6 / agc_config.SCO_UNIT))
+        kinds = [kind for _, kind in agc_rx.free_slips(units, beats)]
+        drift = 8 * beats * units / 2.0 ** 28
+        expected = (int(np.ceil(drift)), 0) if units > 0 else (0, int(np.floor(-drift)))
+        if (kinds.count(1), kinds.count(-1)) != expected:
+            wrong.append("free %.1f ppm: %d/%d, expected %d/%d" % ((ppm, kinds.count(1), kinds.count(-1)) + expected))
+
+        rate = units * agc_config.SCO_UNIT
+        hold = rate * 640
+        points = agc_rx.held_slips(rate, hold, 1088, 1088 + 512 * 4096)
+        shift = 0
+        for point, kind in points:
+            shift += kind
+        last = 1088 + 512 * 4096
+        residual = hold - rate * (last - 1) + shift
+        if abs(residual) > 0.5 + 512 * abs(rate):
+            wrong.append("held %.1f ppm: residual %.3f after %d slips" % (ppm, residual, len(points)))
+    check("free-mode slips from a zero phase, held-mode residual within half a sample", not wrong,
+          "; ".join(wrong))
 
 
 # DETECTOR RESCAN
