@@ -118,3 +118,8 @@ Case entries in ``dv/tests/cases/cases.json`` take a frame's SCO from its CFO th
 the carrier of ``SCO_K`` and draw a fractional delay per chain within a quarter of a
 sample, unless the case or the frame sets ``frac``. A case that needs ``SCO_K = 0`` or
 ``frac = 0`` says why in its ``note``.
+
+A case entry with ``"slip_exact": 1`` writes a slip tolerance of 0 to ``slips.txt`` and
+``fields.txt``. The generator refuses such a case when a slip decision is close enough
+to its threshold that the RTL's rate or beat-wise residual could move it, or when a slip
+is due within 64 chips of a frame's end (``verification.rst``).

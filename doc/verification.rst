@@ -69,7 +69,29 @@ coarse SCO and the stage-1 offset act from chip ``p_b + 513``, the fine SCO and 
 stage-2 offset from the first CEF chip. From there the interpolator phase is held, a
 chip is inserted or deleted at a block window boundary (from block 2 on) once the
 residual delay reaches half a sample, and each block's equalized bins are rotated by
-its residual delay before the inverse transform.
+its residual delay before the inverse transform. The samples are derotated before they
+are interpolated, as the NCO runs ahead of the Farrow stage.
+
+The model is floating point and does not follow the RTL's integer rules bit for bit:
+
+- its read positions advance by exactly one sample per chip from the held phase, and
+  the free-mode ones by ``1 - rho`` per chip, where the RTL steps the phase once per beat
+  (an error of at most ``7 rho``, 4.2e-4 sample at 60 ppm),
+- it decides a slip on the residual delay at the last chip before a grid point, where
+  the RTL takes the slip beat's residual less one beat step, which belongs to a chip up
+  to eight chips later (4.8e-4 sample at 60 ppm),
+- it rotates a block by its exact residual delay, where the RTL truncates ``d_b`` to
+  2^-14 sample and the angle to a step of ``2 pi / 1024``.
+
+A slip that the two decide differently leaves the blocks after it with a residual of
+about half a sample on one side or the other, and each side is corrected by its own
+rotation, so only the slip count differs, which its tolerance covers. The rounding of
+``d_b`` and of the angle turns a bin by at most 0.004 rad.
+
+With the default ``N_S = 128`` and ``R_S = 14`` the first STF capture of stage 2 ends at
+chip ``p_b + 512``, one chip before the staged loads, so it sees neither the stage-1
+offset nor the coarse SCO. The model reproduces this, and the loop filter gives that
+capture about 13 % of the stage-2 result.
 
 Every case starts with a noise lead-in, and a transmitter cut or a preemption stops
 the signal while the ADC keeps delivering noise. A case can add a fixed echo to every
@@ -186,10 +208,23 @@ never from the RTL.
   over the delivered blocks only. When its own search misses the frame, it is started
   at the true main tone. A GI counts as missed below half the expected gain, and GIs
   within 10 % of that threshold may go either way.
-- The slips of a frame follow the model's slip schedule from the boundary to where the
-  frame ended, within one slip each way. A frame that aborts with STREAM_COUNT ends at
-  its STF check. A frame that ends in the L-STF and every frame with ``SCO_K = 0`` have
-  none.
+- The slips of a frame follow the resampler's rules up to where the frame ended, within
+  one slip each way. In free mode the phase starts at 0 and the coarse register SCO acts
+  from chip ``p_b + 513`` to ``T``, so a positive rate inserts on its first beat. In
+  held mode a slip is due at a grid point ``G + 512 m`` up to ``T_end`` when the residual
+  delay at the chip before it lies below -1/2 (insertion) or at 1/2 or above
+  (deletion). The rates are the register SCO of the model receiver's coarse and fine
+  CFO, or of the true CFO where the model has no frame. A frame that aborts with
+  STREAM_COUNT ends at its STF check, a frame without a channel estimate gets no grid,
+  and a frame that ends in the L-STF and every frame with ``SCO_K = 0`` have none.
+- A case with ``slip_exact`` compares the slip counts without tolerance. The generator
+  refuses it unless the counts stay the same with either rate moved by its CFO
+  tolerance and every residual moved by one beat step, and unless no slip is due within
+  64 chips of the frame end, where the count may or may not include it.
+- Near half a sample the main tone can be either neighbour of the peak. For a frame
+  whose delay lies within 0.01 of half a sample, the generator requires every chain to
+  prefer the model's main tone by more than 10 % in each period from the main tone to
+  the verification, so that the boundary index and ``MAIN_TONE`` are fixed.
 - The counters follow from the records. ``STARTED`` counts them, ``COMPLETED`` and
   ``ABORTED e`` count them by error code, ``PREEMPT`` counts code 6 and ``MISSED_DET``
   counts the frames marked ``missed``. ``SLIP`` is the sum of the expected slips of
@@ -427,15 +462,23 @@ Model self-test
   large build this includes zero leakage from stream 1 into stream 3;
 - the counted rank (64-bin histogram of a 6-bit power index, prefix sum) equals the
   sorted rank on 200 random CIRs;
-- the slip log of the resampler model gives output count = input count + insertions -
-  deletions from -60 to +60 ppm (the cycle-exact resampler model is checked against the
-  RTL in ``dv/unit/derot``);
+- from -60 to +60 ppm, free mode from a zero phase inserts on the first beat of a
+  positive rate and slips once per sample of drift, and held mode keeps the residual
+  delay within half a sample plus one block's drift at every grid point over 4096
+  blocks (the cycle-exact resampler model is checked against the RTL in
+  ``dv/unit/derot``);
 - the double-precision receiver decodes clean QPSK, 16-QAM and 64-QAM frames in both
   builds with no bit error and the expected boundary, ``n_t`` and CFO;
 - the detector's rescan: an ``S_L`` copy one period and one sample ahead of an L-STF,
   found by a scan that a weaker copy started a beat earlier, is first checked with a
   count of 2 beside the L-STF peak, and the candidate moves onto the L-STF phase and
   verifies at its first count of ``K_V + 1``.
+
+``selftest_sco.py`` decodes ``sco_plus60_qam64`` and ``sco_minus60_qam64`` in both
+builds with the model receiver, once with the delay correction and once without. It
+checks that a held-mode slip happens, that the frame decodes without a bit error with
+the correction, and that it decodes with more errors without it. The error-free check
+fails in both builds (see the known issues), and each run prints both error counts.
 
 The model's detector follows the detector note: beat-wide power windows, one
 recurrence counter per phase, the scan with the main-tone choice, the rescan at a first
@@ -517,8 +560,8 @@ with an SCO they decode with errors in the model and the RTL alike
 
 The switch is clear for now. With it set, ``random_1`` to ``random_3`` pass in the small
 build, but ``random_2`` fails in the large build with two hard-decision errors on
-stream 2 where the model makes none. That draw is kept as the directed case
-``random_2_sco``. Without the switch every random case writes ``SCO_K = 0`` and every
+stream 2. With the held phase the model makes three errors of its own on that draw. It
+is kept as the directed case ``random_2_sco``. Without the switch every random case writes ``SCO_K = 0`` and every
 frame gets the case writer's own delay within a quarter of a sample.
 
 A draw that the case writer refuses (an abort too close to a block end) moves to the
@@ -559,6 +602,11 @@ requirement or the design review row (``design_review.rst``).
      - -8.9 MHz and -59 ppm at 64-QAM, BER against the model
      - DR-4, SCO
      - both
+   * - ``selftest_sco``
+     - the model decodes the two 60 ppm 64-QAM cases with the delay correction and
+       with more errors without it
+     - SCO, held phase, delay correction
+     - model
    * - ``sco_plus60_qam64``, ``sco_minus60_qam64``
      - +60 and -60 ppm (7.2 MHz with the SCO_K of a 120 GHz carrier), 256 blocks of
        64-QAM, random fractional delay, exact bits, slip counts and FRAC_TIMING
@@ -573,6 +621,17 @@ requirement or the design review row (``design_review.rst``).
        data block (``slip_edge``), BER against the model
      - slip on a block boundary
      - small, large
+   * - ``slip_grid_boundary``
+     - +60 and -60 ppm QPSK frames with ``n_t = -6``: a free-mode insertion at
+       ``p_b + 513``, then one held-mode slip each on a window start of the grid, slip
+       counts without tolerance (``slip_exact``), exact bits
+     - slip on a block boundary, staged loads, grid from ``n_t``
+     - both
+   * - ``half_sample_sco_qam64``
+     - 64-QAM at +60 and -60 ppm, every chain exactly half a sample late at the boundary
+       chip, main tone checked clear, BER against the model
+     - fractional timing of exactly half a sample
+     - both
    * - ``half_sample_timing``
      - 0.45 sample on every chain, FRAC_TIMING within 0.1 sample, BER against the
        model

@@ -51,6 +51,7 @@ FALSE_START_SLACK = 10
 GI_FOUND = 0.5                        # GI gain against the expected one
 GI_GAIN_MARGIN = 0.1                  # relative band around GI_FOUND where a miss is uncertain
 HIT_MARGIN = 0.1                      # relative band around a detector threshold left uncertain
+HALF_SAMPLE_BAND = 0.01               # delays this close to half a sample get the main-tone check
 WARN_BITS = 0x1F
 COUNTERS = 24
 
@@ -703,6 +704,7 @@ class Stimulus:
                     index, result.boundary, record["boundary"]))
                 record["boundary"] = result.boundary
             plan["model"] = result
+            self.check_half_sample(plan, result)
             for key, value in (("error", result.error), ("boundary", result.boundary),
                                ("nt", result.n_t), ("blocks", result.blocks)):
                 # The model receiver has no input conditioner, so it cannot see a dropout
@@ -726,6 +728,23 @@ class Stimulus:
                 errors += int(np.sum(result.hard[:, :count] != plan["bits"][:, :count]))
                 total += count * self.num_streams
         return notes, errors, total
+
+    def check_half_sample(self, plan, result):
+        """Near half a sample the main tone can be either neighbour of the peak, and the
+        boundary index and MAIN_TONE follow the one a detector locks to. A frame there is
+        accepted only when every chain prefers the model's main tone by more than HIT_MARGIN
+        in each period from the model's main tone to its verification."""
+        wrapped = (np.asarray(plan["channel"].frac, dtype=float) + 0.5) % 1.0 - 0.5
+        if np.all(0.5 - np.abs(wrapped) > HALF_SAMPLE_BAND):
+            return
+        cfg = plan["cfg"]
+        power = np.abs(self.search_correlation(cfg)) ** 2
+        for chain in range(self.num_chains):
+            for peak in range(result.main_tone, result.start + 1, cfg.n_l):
+                other = max(power[chain, peak - 1], power[chain, peak + 1])
+                if power[chain, peak] < (1.0 + HIT_MARGIN) * other:
+                    raise ValueError("chain %d: the main tone at %d is not clear of its neighbour "
+                                     "(%.3f of it)" % (chain, peak, power[chain, peak] / max(other, 1e-12)))
 
     def reference_ber_ppm(self, offset_db):
         """BER of the model on the same frames and channels with the SNR moved by offset_db."""
