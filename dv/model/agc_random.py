@@ -8,7 +8,7 @@ import numpy as np
 # With RESAMPLER a case of QPSK frames only has the SCO of its CFO, and QPSK frames take
 # the drawn fractional delay. Without it both are still drawn, so every seed keeps its
 # frames, and the case writes SCO_K = 0. It stays clear while random_2_sco fails in the
-# 4x4 build.
+# 4x4 build, where the model itself now makes three bit errors on that draw.
 RESAMPLER = False
 
 MODULATIONS = ("qpsk", "qam16", "qam64")
@@ -40,8 +40,9 @@ def draw_frame(rng, index, max_blocks):
     frac = [round(float(FRAC_RANGE * (2.0 * value - 1.0)), 3) for value in rng.uniform(0.0, 1.0, 4)]
 
     # Only QPSK takes the drawn delay and the SCO. 16-QAM and 64-QAM decode with errors
-    # under an SCO, because the cubic B-spline's response near half the chip rate moves
-    # with the Farrow phase, and they keep the case writer's own delay.
+    # whenever the read position lies off the ADC grid, held phase or not, because the
+    # cubic B-spline's error near half the chip rate reaches beyond the 64-tap CIR. They
+    # keep the case writer's own delay.
     if RESAMPLER and modulation == "qpsk":
         frame["frac"] = frac
     ending = rng.random()
