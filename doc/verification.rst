@@ -182,7 +182,8 @@ never from the RTL.
 - The CFO is checked against the fine field of the record in units of 2^-24 cycle per
   chip, with a tolerance of 50 (about 5 kHz) at high SNR and 200 below 30 dB.
 - ``START_IDX`` is the main-path index of the L-STF peak ``K_V`` periods after the first,
-  where the frame verifies. A noise hit at the same phase in the period before the
+  where the frame verifies, on the phase of the model's main tone when that is a
+  neighbour of it (a delay near half a sample). A noise hit at the same phase in the period before the
   L-STF counts towards ``K_V``, so the generator runs the detector's integer hit rule
   (``peak`` within one sample) on the samples of the periods before, and each period
   with a hit on some chain moves the start one period earlier. A hit within 10 % of
@@ -190,8 +191,11 @@ never from the RTL.
   preempting candidate, the peak ``K_P - 1`` periods after the new preamble's first, or
   the first such peak after the lock was lost.
 - Every chain's main path has the same delay, so every ``MAIN_TONE`` entry is 0.
-- ``FRAC_TIMING`` is the model receiver's own estimate on the same samples, wrapped to
-  half a sample, because the three-point fit is biased toward zero. A frame that aborts
+- ``FRAC_TIMING`` is the model receiver's own estimate on the same samples, because the
+  three-point fit is biased toward zero. It is the sum of both stages against the
+  model's main tone, as in the record, so it is not wrapped and can lie just beyond half
+  a sample. Without a model estimate the channel's delay is taken, wrapped to half a
+  sample. A frame that aborts
   with STREAM_COUNT is compared with the model's stage-1 value. Another abort in the STF
   may fall before or after the stage-2 load, so it is not compared. The slip monitor
   also compares every completed frame with the channel's delay within 0.1 sample.

@@ -834,7 +834,15 @@ class Stimulus:
             return plan["restart_start"]
         layout, cfg, stretch = plan["layout"], plan["cfg"], 1.0 + plan["channel"].sco
         verified = cfg.n_l - 1 + cfg.n_l * cfg.k_v
-        return int(round(plan["boundary"] - (layout.boundary - verified) / stretch))
+        start = int(round(plan["boundary"] - (layout.boundary - verified) / stretch))
+
+        # Near half a sample the main tone is the neighbour the model locked to
+        model = plan.get("model")
+        if model is not None and model.start is not None:
+            step = (model.start - start + cfg.n_l // 2) % cfg.n_l - cfg.n_l // 2
+            if abs(step) == 1:
+                start += step
+        return start
 
     @staticmethod
     def tolerance(snr_db):
@@ -896,12 +904,17 @@ class Stimulus:
             row["tone_tol"] = 0
             # The regression fit is biased toward zero, so the reference is the model's own
             # estimate where it has one and the channel's delay otherwise
+            # estimate where it has one and the channel's delay otherwise. The model's value is
+            # the sum of both stages against its own main tone, as the record's is, so it is not
+            # wrapped: near half a sample it can lie just beyond it.
             fractions = np.asarray(channel.frac, dtype=float)
-            if plan.get("model") is not None and plan["model"].frac_timing is not None:
-                fractions = np.asarray(plan["model"].frac_timing, dtype=float)
             wrapped = (fractions + 0.5) % 1.0 - 0.5
+            clear = np.all(0.5 - np.abs(wrapped) > frac_tol / 4096.0)
+            if plan.get("model") is not None and plan["model"].frac_timing is not None:
+                wrapped = np.asarray(plan["model"].frac_timing, dtype=float)
+                clear = True
             row["frac"][:self.num_chains] = [int(round(value * 4096)) for value in wrapped]
-            if np.all(0.5 - np.abs(wrapped) > frac_tol / 4096.0):
+            if clear:
                 row["frac_tol"] = frac_tol
             cycles = channel.cfo_hz / agc_config.CHIP_RATE
             half_range = 0.5 / cfg.n_l
