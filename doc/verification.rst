@@ -882,7 +882,12 @@ Not covered yet
 - clipping that starts before a frame and lasts into it, because whether the clipped
   L-STF verifies before the first saturation event is not fixed,
 - gain requests and counters across a reset (the reset cases check neither),
-- random cases with an SCO, until ``RESAMPLER`` is set.
+- random cases with an SCO, until ``RESAMPLER`` is set,
+- exact hard decisions of 16-QAM and 64-QAM frames with an SCO or a fractional delay,
+  which the model itself decodes with errors (``selftest_sco``). In the model a hold
+  that starts with ``r = 0`` at ``T`` instead of ``rho_f L_CEF / 2`` raises the mean GI
+  SNR of a 32-block 64-QAM frame at 60 ppm with no delay by 1.5 to 2.4 dB in the small
+  build and by 4.5 dB in the large build, but still leaves bit errors.
 
 Coverage and formal
 -------------------
