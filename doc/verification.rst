@@ -884,10 +884,7 @@ Not covered yet
 - gain requests and counters across a reset (the reset cases check neither),
 - random cases with an SCO, until ``RESAMPLER`` is set,
 - exact hard decisions of 16-QAM and 64-QAM frames with an SCO or a fractional delay,
-  which the model itself decodes with errors (``selftest_sco``). In the model a hold
-  that starts with ``r = 0`` at ``T`` instead of ``rho_f L_CEF / 2`` raises the mean GI
-  SNR of a 32-block 64-QAM frame at 60 ppm with no delay by 1.5 to 2.4 dB in the small
-  build and by 4.5 dB in the large build, but still leaves bit errors.
+  which the model itself decodes with errors (``selftest_sco``).
 
 Coverage and formal
 -------------------
