@@ -220,8 +220,9 @@ def regression_fit(reports, weights):
     return float(np.clip(p_bar / (2.0 * q_bar), -0.5, 0.5))
 
 
-STAGE_CHIP = 513                        # staged coarse SCO and stage-1 offset, chips after p_b
+STAGE_CHIP = 513                        # staged coarse SCO, chips after p_b
 GRID_LAG = 64 + 2 * agc_tx.BLOCK_LEN    # first slip grid point after T_data, before n_t
+BIN_BITS = 18                           # apply array output, I and Q
 DELAY_CHIP = 320                        # chip of a block's residual delay after its block start
 
 
@@ -327,7 +328,7 @@ def symbol_llrs(symbols, noise_var, bits_per_axis):
 
 class Timing:
     """Read positions of one frame in ADC samples, per chip after the boundary. Free mode
-    runs without an SCO up to the staged loads at STAGE_CHIP and at the coarse rate up to
+    runs without an SCO up to the staged coarse rate at STAGE_CHIP and at the coarse rate up to
     T. From T the Farrow phase is held, a residual delay takes the fine rate, and whole
     samples are slipped at the grid points."""
 
@@ -368,7 +369,9 @@ class Timing:
     def positions(self, length):
         chips = np.arange(length, dtype=float)
         stage = np.zeros(length, dtype=np.int64)
-        stage[STAGE_CHIP:] = 1
+        # The stage-1 offset is loaded at once and acts long before any STF capture, so
+        # the model takes it from the boundary on.
+        stage[:] = 1
         stage[self.cef_offset:] = 2
         free = np.where(chips < STAGE_CHIP, chips, STAGE_CHIP + (chips - STAGE_CHIP) * (1.0 - self.coarse_rate))
         held = self.free_length() + chips - self.cef_offset - self.shifts(chips)
@@ -700,6 +703,10 @@ class Receiver:
             window = corrected[:, start:start + fft_len]
             spectrum = np.fft.fft(window, axis=1).T                     # bin, chain
             estimate = np.einsum("ksc,kc->ks", weights, spectrum)
+            # The apply array saturates every bin to 18 bits at X = 2^10 W Y
+            limit = float(1 << (BIN_BITS - 1))
+            estimate = (np.clip(estimate.real * 1024.0, -limit, limit - 1.0) +
+                        1j * np.clip(estimate.imag * 1024.0, -limit, limit - 1.0)) / 1024.0
             delay = self.residual[data_offset + DELAY_CHIP + fft_len * block]
             result.block_delay.append(delay)
             if self.delay_correction:

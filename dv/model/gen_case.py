@@ -698,6 +698,12 @@ class Stimulus:
             match = [r for r in results if r.boundary is not None and abs(r.boundary - plan["boundary"]) <= 2]
             if not match:
                 raise ValueError("frame %d: the model finds no frame near boundary %d" % (index, plan["boundary"]))
+            # After an L-STF cut the model's first pass can follow the old frame to its
+            # timeout and then catch the new L-STF late, with a single period of
+            # autocorrelation. The frame sequencer restarts on the new preamble as soon as
+            # the old lock is lost, so the search that started earliest stands for it.
+            if index > 0 and (self.planned[index - 1]["spec"]["cut"] or {}).get("field") == "lstf":
+                match.sort(key=lambda r: r.start if r.start is not None else 1 << 62)
             result = match[0]
             if result.boundary != record["boundary"]:
                 notes.append("frame %d: boundary %d from the model, %d from the transmitter" % (
