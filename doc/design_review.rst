@@ -174,11 +174,12 @@ failed there.
        moved by about a tenth of a sample the weights no longer fit, and the model
        and the RTL both decode with about 3 % bit errors.
      - high
-     - None yet. A per-block delay correction after the forward FFT, with the
-       interpolator phase held at its CEF value and slips moved to block
-       boundaries, is the candidate.
-     - ``sco_qam16_9mhz``, ``sco_plus60_qam64``, ``sco_minus60_qam64`` (listed as
-       known issues)
+     - The phase is now held from the first CEF chip, slips fall between two FFT
+       windows and each block's residual delay is removed as a linear phase after
+       the apply array (R4-1). That removes the part that moved with the SCO, but
+       not the loss itself, which R4-6 traces to the CIR cut and the denoiser.
+     - ``sco_qam64_9mhz`` passes; ``sco_qam16_9mhz``, ``sco_plus60_qam64``,
+       ``sco_minus60_qam64`` stay listed as known issues
    * - R3-2
      - QPSK at -5 dB: the reference chain misses its peak in the inverted L-STF
        period while another member sees it, and the frame ends with NO_BOUNDARY.
@@ -193,23 +194,109 @@ failed there.
        last L-STF chip, past the 32-cycle load deadline, because the regression
        closes at the boundary and answers 17 cycles later.
      - medium
-     - None yet. Closing stage 1 after every reference report and loading the
-       boundary period's result as it arrives meets the deadline with no cycle to
-       spare, and is not merged because it changes which reports stage 1 takes.
-     - none (listed as a known issue)
+     - Stage 1 is divided after every L-STF report, each chain keeps its last eight
+       results, and the close picks the newest one less than half a period after
+       ``p_b``, so the report set is unchanged. The load now comes 29 cycles
+       (``N_L = 64``) and 31 cycles (``N_L = 32``) after the boundary beat.
+     - ``a_stage1_deadline`` in the front-end checker and ``a_stage1_report_set`` in
+       the regression checker, in every top-level case; ``timing_regress`` unit test
    * - R3-4
      - An L-STF cut after 640 chips and a second preamble at another phase 195 chips
        later (or 195 chips into the first): the first frame ends NO_BOUNDARY instead
        of PREEMPTED and the second frame never starts.
      - high
-     - None yet.
-     - ``lstf_restart_gap``, ``lstf_restart_overlap`` (listed as known issues)
+     - The lost-lock mark waited for a period test but was cleared again by every
+       missed reference report, so a preemption report arriving one cycle after the
+       reference report never counted. The mark is now cleared only when it changes,
+       and the awaited test is recognized by its period number.
+     - ``lstf_restart_gap``, ``lstf_restart_overlap``, ``lstf_restart_gap_short``;
+       ``preempt_lstf_near``, ``preempt_lstf_overlap``, ``restart_stopped`` in the
+       front-end unit test
    * - R3-5
      - Stage 1 of the timing regression took the first STF report as well, so its
        result differed from the model's.
      - medium
-     - Each chain's report is held until its next one, and at the close the held
-       report is passed on only if it lies less than half a period after the
-       boundary.
+     - Stage 1 takes exactly the reports less than half a period after the
+       boundary, first through a held report and now through the pick of R3-3.
      - ``missing_stream``, ``cfo_ambiguity_sco`` (record ``FRAC_TIMING`` against
        the model)
+
+Review of the held resampler phase
+----------------------------------
+
+Holding the Farrow phase from the CEF on changed the resampler, the frame sequencer and
+the FFT and weight engine, so the change was worked through the same way before and
+while it was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R4-1
+     - A slip on a beat boundary next to a block: with ``n_t mod 8`` not zero the
+       window boundary lies inside a beat, so the duplicated or dropped sample falls
+       up to seven chips inside an FFT window and breaks its cyclic prefix.
+     - high
+     - The slip happens inside the beat that holds a window's last chip, lanes after
+       it read one sample earlier or later, and the grid comes from the channel
+       estimator's ``n_t``.
+     - ``derot`` unit test (held slips at every lane position, both directions);
+       ``slip_grid_boundary`` with exact slip counts
+   * - R4-2
+     - ``n_t`` is known only after the CEF, so a slip that is due before the grid is
+       loaded would land anywhere.
+     - medium
+     - The first grid point is block 2's window. From the CEF middle to there
+       ``|r|`` stays below 0.45 sample at the largest SCO the field holds.
+     - ``a_grid_early`` and ``a_drift_bound`` in the front-end checker, every
+       top-level case
+   * - R4-3
+     - With the coarse SCO loaded wherever the read point happened to be, the model
+       and the RTL started the rate 225 samples apart and FRAC_TIMING differed at
+       91 ppm.
+     - medium
+     - The coarse SCO is a staged load for chip ``p_b + 513``.
+     - ``cfo_ambiguity_sco`` (small build passes; the large build is listed because
+       the model itself makes bit errors)
+   * - R4-4
+     - The stage-1 offset staged for ``p_b + 513`` too falls inside the first stage-2
+       capture at ``N_S = 128``, which then mixes two offsets.
+     - medium
+     - The stage-1 offset is an immediate load again. It comes before the read point
+       reaches ``p_b + 369``, ahead of every capture.
+     - ``a_stage1_before_captures`` in the front-end checker, every top-level case
+   * - R4-5
+     - A restart, an emit and a load in one cycle: the note left open which comes
+       first.
+     - low
+     - A cycle's loads are taken after its restart or emit, so a load in a restart
+       cycle survives it.
+     - ``derot`` unit test drives loads in restart cycles and in the cycle whose emit
+       takes the staged loads
+   * - R4-6
+     - 64-QAM with a fractional delay, with or without SCO, in the full-band chip
+       stream of the team's channel: the channel and interpolator together have
+       tails of -20 to -40 dB on both sides of the main tap. The CIR cut starts at
+       ``n_t``, which is 0 without a strong precursor, and the denoiser's rank-based
+       noise level counts the dense tails as noise and zeroes them, so the model and
+       the RTL decode with 0.1 to 11 % bit errors.
+     - high
+     - None yet. In a model experiment (not a make target) a cut starting 16 lags
+       before the main tap and no denoising decoded 8 blocks of 64-QAM at 60 ppm with
+       a quarter-sample delay without error, against 564 errors as specified. A fixed
+       precursor margin and a noise level taken outside the cut would be the change.
+     - ``sco_qam16_9mhz``, ``sco_plus60_qam64``, ``sco_minus60_qam64``,
+       ``selftest_sco`` (listed as known issues)
+   * - R4-7
+     - The input conditioner's DC removal keeps learning during a frame and takes in
+       the preamble's mean (the Golay sums are not zero), which leaves about -27 dB of
+       DC in the data of short frames.
+     - high
+     - The DC estimate is held while a frame is active.
+     - ``input_cond`` unit test; ``status_stall_short_frames``,
+       ``cfo_ambiguity_inside`` (record SNR against the model)

@@ -493,6 +493,12 @@ only in a period where a member chain had its peak, counts the ``R_L + R_X``
 periods of the boundary search from the start index, and sums a chain's
 autocorrelation only from its second report after it verified.
 
+The model's equalizer saturates every equalized bin to 18 bits at the apply array's
+scale, as the FFT and weight engine does. After a frame whose L-STF was cut, the model
+searches again from the cut, and of its results near a frame's boundary the one whose
+search started earliest gives the expected record, because the frame sequencer restarts
+on a new preamble as soon as the old lock is lost.
+
 Model-level measurements
 ------------------------
 
