@@ -65,7 +65,7 @@ min_writes_dropped  the mid-run reset must abandon at least this many AXI4-Lite 
 reset_in_record     1: the mid-run reset must fall after the first and before the last beat
                     of a status record
 measure             1: compare nothing and log the records (measuring run)
-slip_edge           1: at least one slip must fall on the first or last beat of a data block
+slip_edge           1: at least one slip must fall in the GI beats (0 to 7) of a data block, where every window boundary lies
 ==================  ==========================================================================
 
 The first-LLR latency in ``result.txt`` counts cycles from the ADC cycle of

@@ -450,7 +450,7 @@ key                          meaning
                              ``irq_collisions`` clears that met a push
 ``slips``                    slips of chain 0's resampler inside frames
 ``slip_mismatches``          records whose slip counts or FRAC_TIMING were wrong
-``slip_edge_hits``           slips on the first or last beat of a data block
+``slip_edge_hits``           slips in the GI beats of a data block
 ===========================  ================================================================
 
 Model self-test
@@ -628,8 +628,8 @@ requirement or the design review row (``design_review.rst``).
      - SCO, elastic buffer depth
      - both
    * - ``slip_block_boundary``, ``slip_block_boundary_4x4``
-     - 60 ppm QPSK frame whose second insertion falls on the first or last beat of a
-       data block (``slip_edge``), BER against the model
+     - 60 ppm QPSK frame with held-mode insertions, each between two FFT windows in the
+       GI beats of a data block (``slip_edge``), BER against the model
      - slip on a block boundary
      - small, large
    * - ``slip_grid_boundary``

@@ -110,7 +110,7 @@ CASE_DEFAULTS = {
     "register_writes": [],           # {"frame": i, "after": chips after its first chip, "reg", "data", "repeat"}
     "axil_gap": 3,                   # longest random AXI4-Lite delay in cycles
     "min_irq_collisions": 0,         # W1C clears that must meet a record push
-    "slip_edge": 0,                  # 1: a slip must fall on the first or last beat of a data block
+    "slip_edge": 0,                  # 1: a slip must fall in the GI beats of a data block
     "slip_exact": 0,                 # 1: slip counts without tolerance, refused unless every decision is clear
     "frac": None,                    # fractional delay of every frame that sets none
 }

@@ -65,7 +65,9 @@ module agc_slip_monitor #(
   end
 
   // SLIPS PER FRAME, AS THE RESAMPLER REPORTS THEM
-  // A slip on beat 0 or 63 of a data block (counted from T_data) is an edge slip.
+  // A slip in the GI beats of a data block (beats 0 to 7 counted from T_data) is an edge
+  // slip. Held-mode slips fall between two FFT windows, and with n_t in -32 .. 0 every
+  // window boundary lies in those beats.
   int counted_ins[longint];
   int counted_del[longint];
   int edge_slips;
@@ -82,7 +84,7 @@ module agc_slip_monitor #(
       counted_ins[frame_num] = (counted_ins.exists(frame_num) ? counted_ins[frame_num] : 0) + est_ins;
       counted_del[frame_num] = (counted_del.exists(frame_num) ? counted_del[frame_num] : 0) + est_del;
       slips <= slips + 1;
-      if (data_offset < {10'd0, data_blocks, 9'd0} && (data_offset[8:3] == 6'd0 || data_offset[8:3] == 6'd63)) begin
+      if (data_offset < {10'd0, data_blocks, 9'd0} && data_offset[8:6] == 3'd0) begin
         edge_slips <= edge_slips + 1;
       end
       $display("[%0t] slip %s at chip %0d, block %0d beat %0d", $time, est_ins ? "insertion" : "deletion",
