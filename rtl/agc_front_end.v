@@ -168,6 +168,10 @@ module agc_front_end #(
   wire                  regress_s2_close;
   wire [    NC*108-1:0] regress_s1_xc3;
 
+  // DC HOLD
+  // A restart after preemption passes one cycle in IDLE, which ev_preempt fills.
+  wire                  dc_hold = frame_active || ev_preempt;
+
   genvar gc;
   generate
     for (gc = 0; gc < NC; gc = gc + 1) begin : g_chain
@@ -195,6 +199,7 @@ module agc_front_end #(
           .all_valid     (all_valid),
           .cfg           (cfg_active),
           .frame_active  (frame_active),
+          .dc_hold       (dc_hold),
           .m_valid       (cond_valid[gc]),
           .m_tag         (cond_tag[IDX_W*gc+:IDX_W]),
           .m_data        (cond_data[BEAT_W*gc+:BEAT_W]),

@@ -11,6 +11,7 @@ module agc_input_cond (
     input  wire [     `AGC_CFG_W-1:0] cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  wire                       frame_active,
+    input  wire                       dc_hold,
     output reg                        m_valid,
     output reg  [     `AGC_IDX_W-1:0] m_tag,
     output reg  [    `AGC_BEAT_W-1:0] m_data,
@@ -131,6 +132,7 @@ module agc_input_cond (
   reg  [     SUM_W-1:0] sum_i_reg;
   reg  [     SUM_W-1:0] sum_q_reg;
   reg  [           3:0] clips_2_reg;
+  reg                   hold_2_reg;  // dc_hold one cycle after the input cycle
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -147,38 +149,62 @@ module agc_input_cond (
       sum_i_reg   <= sum_i;
       sum_q_reg   <= sum_q;
       clips_2_reg <= clips;
+      hold_2_reg  <= dc_hold;
     end
   end
 
-  // STAGE 3: DC ESTIMATE
-  reg signed [DC_W-1:0] dc_i_reg;
-  reg signed [DC_W-1:0] dc_q_reg;
+  // STAGE 3: DC ESTIMATES
+  // The output estimate holds during a frame. The tracking estimate never holds and
+  // feeds only the beat power, so dropout and gain do not depend on the frame.
+  reg signed  [DC_W-1:0] dc_i_reg;
+  reg signed  [DC_W-1:0] dc_q_reg;
+  reg signed  [DC_W-1:0] track_i_reg;
+  reg signed  [DC_W-1:0] track_q_reg;
   wire signed [DC_W-1:0] target_i = {sum_i_reg, {(DC_FRAC - 3) {1'b0}}};
   wire signed [DC_W-1:0] target_q = {sum_q_reg, {(DC_FRAC - 3) {1'b0}}};
-  wire signed [DC_DIFF_W-1:0] error_i = target_i - dc_i_reg;
-  wire signed [DC_DIFF_W-1:0] error_q = target_q - dc_q_reg;
-  // verilator lint_off UNUSEDSIGNAL
-  // The estimate stays within the raw sample range, so the update's top bit
-  // never reaches the sum.
-  wire signed [DC_DIFF_W-1:0] update_i = error_i >>> dc_shift;
-  wire signed [DC_DIFF_W-1:0] update_q = error_q >>> dc_shift;
-  // verilator lint_on UNUSEDSIGNAL
-  wire signed [DC_W-1:0] dc_i_next = dc_i_reg + update_i[DC_W-1:0];
-  wire signed [DC_W-1:0] dc_q_next = dc_q_reg + update_q[DC_W-1:0];
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Rounding drops the fraction bits.
-  wire signed [DC_DIFF_W-1:0] dc_i_rounded = (dc_i_reg + (1 << (DC_FRAC - 1))) >>> DC_FRAC;
-  wire signed [DC_DIFF_W-1:0] dc_q_rounded = (dc_q_reg + (1 << (DC_FRAC - 1))) >>> DC_FRAC;
-  // verilator lint_on UNUSEDSIGNAL
+  function signed [DC_W-1:0] leak;
+    input signed [DC_W-1:0] estimate;
+    input signed [DC_W-1:0] target;
+    input [3:0] shift;
+    reg signed [DC_DIFF_W-1:0] error;
+    // verilator lint_off UNUSEDSIGNAL
+    // The estimate stays within the raw sample range, so the update's top bit
+    // never reaches the sum.
+    reg signed [DC_DIFF_W-1:0] update;
+    // verilator lint_on UNUSEDSIGNAL
+    begin
+      error  = target - estimate;
+      update = error >>> shift;
+      leak   = estimate + update[DC_W-1:0];
+    end
+  endfunction
+
+  function [SW-1:0] offset;
+    input signed [DC_W-1:0] estimate;
+    // verilator lint_off UNUSEDSIGNAL
+    // Rounding drops the fraction bits.
+    reg signed [DC_DIFF_W-1:0] rounded;
+    // verilator lint_on UNUSEDSIGNAL
+    begin
+      rounded = (estimate + (1 << (DC_FRAC - 1))) >>> DC_FRAC;
+      offset  = rounded[SW-1:0];
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dc_i_reg <= {DC_W{1'b0}};
-      dc_q_reg <= {DC_W{1'b0}};
+      dc_i_reg    <= {DC_W{1'b0}};
+      dc_q_reg    <= {DC_W{1'b0}};
+      track_i_reg <= {DC_W{1'b0}};
+      track_q_reg <= {DC_W{1'b0}};
     end else if (valid_2_reg) begin
-      dc_i_reg <= dc_i_next;
-      dc_q_reg <= dc_q_next;
+      if (!hold_2_reg) begin
+        dc_i_reg <= leak(dc_i_reg, target_i, dc_shift);
+        dc_q_reg <= leak(dc_q_reg, target_q, dc_shift);
+      end
+      track_i_reg <= leak(track_i_reg, target_i, dc_shift);
+      track_q_reg <= leak(track_q_reg, target_q, dc_shift);
     end
   end
 
@@ -187,6 +213,8 @@ module agc_input_cond (
   reg [ADC_BEAT_W-1:0] raw_3_reg;
   reg [        SW-1:0] dc_i_3_reg;
   reg [        SW-1:0] dc_q_3_reg;
+  reg [        SW-1:0] track_i_3_reg;
+  reg [        SW-1:0] track_q_3_reg;
   reg [           3:0] clips_3_reg;
 
   always @(posedge clk) begin
@@ -199,16 +227,19 @@ module agc_input_cond (
 
   always @(posedge clk) begin
     if (valid_2_reg) begin
-      tag_3_reg   <= tag_2_reg;
-      raw_3_reg   <= raw_2_reg;
-      dc_i_3_reg  <= dc_i_rounded[SW-1:0];
-      dc_q_3_reg  <= dc_q_rounded[SW-1:0];
-      clips_3_reg <= clips_2_reg;
+      tag_3_reg     <= tag_2_reg;
+      raw_3_reg     <= raw_2_reg;
+      dc_i_3_reg    <= offset(dc_i_reg);
+      dc_q_3_reg    <= offset(dc_q_reg);
+      track_i_3_reg <= offset(track_i_reg);
+      track_q_3_reg <= offset(track_q_reg);
+      clips_3_reg   <= clips_2_reg;
     end
   end
 
   // STAGE 4: CONDITIONED OUTPUT
   reg [BEAT_W-1:0] conditioned;
+  reg [BEAT_W-1:0] tracked;
   reg [    SW-1:0] wide_i;
   reg [    SW-1:0] wide_q;
 
@@ -223,10 +254,13 @@ module agc_input_cond (
       };
       conditioned[lane*SAMPLE_W+:SW] = wide_i - dc_i_3_reg;
       conditioned[lane*SAMPLE_W+SW+:SW] = wide_q - dc_q_3_reg;
+      tracked[lane*SAMPLE_W+:SW] = wide_i - track_i_3_reg;
+      tracked[lane*SAMPLE_W+SW+:SW] = wide_q - track_q_3_reg;
     end
   end
 
-  reg [3:0] clips_4_reg;
+  reg [       3:0] clips_4_reg;
+  reg [BEAT_W-1:0] tracked_4_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -238,9 +272,10 @@ module agc_input_cond (
 
   always @(posedge clk) begin
     if (valid_3_reg) begin
-      m_tag       <= tag_3_reg;
-      m_data      <= conditioned;
-      clips_4_reg <= clips_3_reg;
+      m_tag         <= tag_3_reg;
+      m_data        <= conditioned;
+      tracked_4_reg <= tracked;
+      clips_4_reg   <= clips_3_reg;
     end
   end
 
@@ -260,8 +295,8 @@ module agc_input_cond (
   genvar power_lane;
   generate
     for (power_lane = 0; power_lane < LANES; power_lane = power_lane + 1) begin : g_square
-      wire signed [          SW-1:0] value_i = m_data[power_lane*SAMPLE_W+:SW];
-      wire signed [          SW-1:0] value_q = m_data[power_lane*SAMPLE_W+SW+:SW];
+      wire signed [          SW-1:0] value_i = tracked_4_reg[power_lane*SAMPLE_W+:SW];
+      wire signed [          SW-1:0] value_q = tracked_4_reg[power_lane*SAMPLE_W+SW+:SW];
       wire        [    SQUARE_W-1:0] square_i = value_i * value_i;
       wire        [    SQUARE_W-1:0] square_q = value_q * value_q;
       wire        [LANE_POWER_W-1:0] lane_power = {1'b0, square_i} + {1'b0, square_q};

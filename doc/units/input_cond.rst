@@ -17,6 +17,7 @@ port                 width   description
 ``all_valid``        1       every chain's beat is valid this cycle
 ``cfg``              768     active configuration, words IN0 and IN1 are used
 ``frame_active``     1       a frame is in progress
+``dc_hold``          1       hold the DC estimate
 ``m_valid``          1       conditioned beat valid
 ``m_tag``            32      sample index of lane 0
 ``m_data``           192     eight ``{Q, I}`` samples of 12 bits, ADC LSB
@@ -64,6 +65,22 @@ Shifts are arithmetic (floor). So ``y`` uses the estimate from the beats before
 ``k``. ``D`` stays between the smallest and largest raw value, so ``y`` lies in
 -1023 .. 1023 and needs no saturation. ``S = 0`` removes the previous beat's mean.
 
+A beat leaves ``D`` unchanged when ``dc_hold`` is high in the cycle after its input
+cycle, and ``y`` keeps using the held value. The front end drives ``dc_hold`` with
+``frame_active`` or ``ev_preempt`` of the frame sequencer. Both rise in the cycle after
+the sequencer's decision, so ``D`` is held for the beats whose input cycle is at or
+after the cycle in which a frame starts and before the cycle in which it ends, for
+every kind of end. The idle cycle of a restart after preemption is covered by
+``ev_preempt``, so the hold runs on into the new frame. We hold ``D`` because the
+preamble's Golay sequences have nonzero sums, whose mean a tracking ``D`` would carry
+into the data of short frames at about -27 dB of the signal. Before detection ``D`` has
+seen only a few hundred L-STF samples and has moved by less than 1 % of their mean.
+
+The beat power below is taken with a second estimate ``T`` per I and Q. It follows the
+recursion of ``D`` from the same reset, is never held, and gives the samples
+``z_{k,j} = x_{k,j} - ((T + 2^15) >> 16)``. Dropout and gain requests therefore behave
+the same in and out of a frame, and a stuck ADC is still found during a frame.
+
 Clip and saturation
 -------------------
 
@@ -75,12 +92,13 @@ window.
 Dropout
 -------
 
-The beat power is ``B_k = sum_j (y_I^2 + y_Q^2)`` over the eight conditioned samples.
-A beat is low when ``B_k < 8 V_drop``, that is when its mean power per sample is below
-``V_drop``. A dropout event is raised at the ``(T_drop + 1)``-th low beat in a row,
-once per run. A beat that is not low ends the run.
+The beat power is ``B_k = sum_j (z_I^2 + z_Q^2)`` over the eight samples ``z`` of the
+beat. A beat is low when ``B_k < 8 V_drop``, that is when its mean power per sample is
+below ``V_drop``. A dropout event is raised at the ``(T_drop + 1)``-th low beat in a
+row, once per run. A beat that is not low ends the run.
 
-Because ``D`` follows a stuck ADC, a constant input also ends as a dropout.
+Because ``T`` follows a stuck ADC, a constant input also ends as a dropout, during a
+frame as well.
 
 Windowed power and gain requests
 --------------------------------
@@ -131,6 +149,7 @@ conditioned beat                       4 cycles after its input cycle
 ``gain_req_valid``                     9 cycles after the input cycle of the
                                        window's last beat, ``frame_active``
                                        sampled one cycle before
+``dc_hold``                            sampled 1 cycle after the input cycle
 =====================================  ===========================================
 
 Every stage accepts a beat per cycle, so there is no stall and no loss.
@@ -139,8 +158,12 @@ Verification
 ------------
 
 The unit test (``dv/unit/input_cond``) drives random beats with bubbles through DC
-offsets, clipping bursts, dropouts, power steps and frame periods. A NumPy model
+offsets, clipping bursts, dropouts, power steps and frame periods. Holds of ``D`` are
+driven apart from ``frame_active``, on a large ADC offset, with holds that start and
+end between beats and around bubbles, and on a constant input that must still end as a
+dropout. A NumPy model
 written from this note gives every conditioned beat, event and gain request with its
 expected cycle. The bound checker asserts the tag step, the one-cycle pulses, that
-``in_abort`` only comes with an event and that no gain request is raised during a
-frame.
+``in_abort`` only comes with an event, that no gain request is raised during a
+frame and that the offset subtracted from a beat equals the one of the beat before
+when that beat was held.

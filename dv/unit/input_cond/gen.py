@@ -45,6 +45,7 @@ class Model:
 
     def __init__(self):
         self.dc = [0, 0]
+        self.track = [0, 0]
         self.tag = 0
         self.window_beat = 0
         self.window_power = 0
@@ -53,17 +54,20 @@ class Model:
         self.low_run = 0
         self.holdoff = False
 
-    def beat(self, raw_i, raw_q, cfg):
+    def beat(self, raw_i, raw_q, cfg, hold):
         offsets = [(d + (1 << 15)) >> 16 for d in self.dc]
         out_i = [x - offsets[0] for x in raw_i]
         out_q = [x - offsets[1] for x in raw_q]
+        tracked = [(t + (1 << 15)) >> 16 for t in self.track]
+        power = sum((i - tracked[0]) ** 2 + (q - tracked[1]) ** 2 for i, q in zip(raw_i, raw_q))
         for part, raw in enumerate((raw_i, raw_q)):
             target = sum(raw) << 13
-            self.dc[part] += (target - self.dc[part]) >> cfg.shift
+            if not hold:
+                self.dc[part] += (target - self.dc[part]) >> cfg.shift
+            self.track[part] += (target - self.track[part]) >> cfg.shift
         clips = sum(
             1 for i, q in zip(raw_i, raw_q) if abs(i) >= cfg.clip_level or abs(q) >= cfg.clip_level
         )
-        power = sum(i * i + q * q for i, q in zip(out_i, out_q))
 
         power_total = self.window_power + power
         clips_total = self.window_clips + clips
@@ -108,7 +112,9 @@ def main():
 
     base = Config(shift=4, clip_level=500, clip_count=20, dropout_level=16, window=4,
                   target=1024, dropout_count=10, hold=4)
-    # (beats, rms, dc_i, dc_q, clip burst, frame, config changes)
+    # (beats, rms, dc_i, dc_q, clip burst, frame, config changes, DC hold)
+    # A DC hold is a list of cycle spans [first, last) counted from the segment's first
+    # beat cycle, so holds start and end between beats and around bubbles.
     segments = [
         (200, 30.0, 40, -25, False, False, {}),
         (150, 5.0, 0, 0, False, False, {}),
@@ -126,44 +132,68 @@ def main():
         (100, 1.0, 0, 0, False, False, {"window": 2, "dropout_count": 0, "dropout_level": 255}),
         (120, 45.0, 20, 0, False, False, {"shift": 10, "window": 3, "target": 4095, "hold": 31}),
         (100, 512.0, 0, 0, False, False, {"clip_level": 0, "clip_count": 255, "window": 5}),
+        # holds on a large ADC offset, apart from frame_active
+        (150, 30.0, 300, -200, False, False, {"shift": 4, "window": 4, "hold": 4,
+                                              "clip_level": 500, "clip_count": 20,
+                                              "dropout_level": 16, "dropout_count": 10,
+                                              "target": 1024}),
+        (150, 30.0, 0, 0, False, False, {}, [(0, 1000)]),
+        (150, 30.0, -150, 250, False, True, {}, [(0, 1000)]),
+        (200, 30.0, 40, -60, False, False, {}, [(37, 91), (130, 131), (160, 200)]),
+        (200, 80.0, -200, 100, False, True, {}, [(0, 57), (58, 140), (203, 204)]),
+        # a stuck ADC is a dropout under a hold as well
+        (150, 20.0, 100, -50, False, False, {}),
+        (100, 0.0, 0, 0, False, True, {}, [(0, 1000)]),
+        (100, 0.0, 0, 0, False, False, {}),
+        # the default time constant
+        (300, 40.0, 200, 150, False, False, {"shift": 10}, [(50, 180)]),
     ]
 
-    cycles = []  # (all_valid, frame_active, in0, in1, raw_i, raw_q)
-    beat_cfg = []
+    cycles = []  # (all_valid, frame_active, dc_hold, in0, in1, raw_i, raw_q)
     cfg = base
-    for beats, rms, dc_i, dc_q, burst, frame, changes in segments:
+    for segment in segments:
+        beats, rms, dc_i, dc_q, burst, frame, changes = segment[:7]
+        holds = segment[7] if len(segment) > 7 else []
+
+        def held(cycle):
+            return int(any(first <= cycle < last for first, last in holds))
+
         # idle gap so a configuration change meets an empty pipeline
         in0, in1 = cfg.words()
         for _ in range(TAIL):
-            cycles.append((0, int(frame), in0, in1, [0] * LANES, [0] * LANES))
+            cycles.append((0, int(frame), held(0), in0, in1, [0] * LANES, [0] * LANES))
         if changes:
             fields = dict(vars(cfg))
             fields.update(changes)
             cfg = Config(**fields)
         in0, in1 = cfg.words()
-        cycles.append((0, int(frame), in0, in1, [0] * LANES, [0] * LANES))
+        cycles.append((0, int(frame), held(0), in0, in1, [0] * LANES, [0] * LANES))
         sent = 0
+        step = 0
         while sent < beats:
             valid = rng.random() > 0.2
             raw_i = np.clip(np.round(rng.normal(dc_i, rms, LANES)), -512, 511).astype(int)
             raw_q = np.clip(np.round(rng.normal(dc_q, rms, LANES)), -512, 511).astype(int)
             if burst and (sent // 8) % 4 == 0:
                 raw_i = rng.choice([-512, 511], LANES)
-            cycles.append((int(valid), int(frame), in0, in1, list(raw_i), list(raw_q)))
+            cycles.append((int(valid), int(frame), held(step), in0, in1, list(raw_i), list(raw_q)))
+            step += 1
             if valid:
                 sent += 1
     in0, in1 = cfg.words()
     for _ in range(TAIL):
-        cycles.append((0, 0, in0, in1, [0] * LANES, [0] * LANES))
+        cycles.append((0, 0, 0, in0, in1, [0] * LANES, [0] * LANES))
 
     total = len(cycles)
     frame_at = [c[1] for c in cycles]
+    hold_at = [c[2] for c in cycles]
     expect_event = [[0, 0, 0, 0, 0] for _ in range(total)]
     beats_out = []
     model = Model()
     cfg_now = None
     configs = {}
-    for cycle, (valid, _frame, in0, in1, raw_i, raw_q) in enumerate(cycles):
+    held_beats = 0
+    for cycle, (valid, _frame, _hold, in0, in1, raw_i, raw_q) in enumerate(cycles):
         if not valid:
             continue
         key = (in0, in1)
@@ -173,8 +203,10 @@ def main():
                 in1 & 15, (in1 >> 4) & 0xFFF, (in1 >> 16) & 0xFF, (in1 >> 24) & 0x1F,
             )
         cfg_now = configs[key]
+        hold = bool(hold_at[cycle + 1])
+        held_beats += int(hold)
         tag, out_i, out_q, saturation, dropout, window_sum = model.beat(
-            [int(v) for v in raw_i], [int(v) for v in raw_q], cfg_now
+            [int(v) for v in raw_i], [int(v) for v in raw_q], cfg_now, hold
         )
         data = 0
         for lane in range(LANES):
@@ -193,12 +225,12 @@ def main():
                 expect_event[when][4] = step & 0x1F
 
     stim = []
-    for valid, frame, in0, in1, raw_i, raw_q in cycles:
+    for valid, frame, hold, in0, in1, raw_i, raw_q in cycles:
         data = 0
         for lane in range(LANES):
             data |= (int(raw_i[lane]) & 0x3FF) << (20 * lane)
             data |= (int(raw_q[lane]) & 0x3FF) << (20 * lane + 10)
-        flags = valid | (frame << 1)
+        flags = valid | (frame << 1) | (hold << 2)
         stim.append(to_hex(flags, 4) + to_hex(in1, 32) + to_hex(in0, 32) + to_hex(data, 160))
     events = []
     for clip, drop, abort, request, step in expect_event:
@@ -208,6 +240,7 @@ def main():
     for name, lines in (("stim", stim), ("beats", beats_out), ("events", events)):
         with open(os.path.join(out_dir, name + ".hex"), "w") as handle:
             handle.write("\n".join(lines) + "\n")
+    print("input_cond vectors: %d cycles, %d beats, %d of them held" % (total, len(beats_out), held_beats))
     counts = [total, len(beats_out)] + [sum(e[k] for e in expect_event) for k in range(4)]
     with open(os.path.join(out_dir, "count.hex"), "w") as handle:
         handle.write("\n".join(to_hex(c, 32) for c in counts) + "\n")

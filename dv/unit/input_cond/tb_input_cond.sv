@@ -25,6 +25,7 @@ module tb_input_cond;
   logic                        all_valid;
   logic  [     `AGC_CFG_W-1:0] cfg;
   logic                        frame_active;
+  logic                        dc_hold;
   logic                        m_valid;
   logic  [     `AGC_IDX_W-1:0] m_tag;
   logic  [    `AGC_BEAT_W-1:0] m_data;
@@ -41,6 +42,7 @@ module tb_input_cond;
       .all_valid     (all_valid),
       .cfg           (cfg),
       .frame_active  (frame_active),
+      .dc_hold       (dc_hold),
       .m_valid       (m_valid),
       .m_tag         (m_tag),
       .m_data        (m_data),
@@ -118,6 +120,7 @@ module tb_input_cond;
     all_valid = 1'b0;
     cfg = '0;
     frame_active = 1'b0;
+    dc_hold = 1'b0;
     if (!$value$plusargs("vec_dir=%s", vec_dir)) begin
       vec_dir = "build/h1/input_cond";
     end
@@ -138,6 +141,7 @@ module tb_input_cond;
       cycle <= index;
       all_valid <= stim[224];
       frame_active <= stim[225];
+      dc_hold <= stim[226];
       cfg[32*`AGC_CW_IN1+:32] <= stim[223:192];
       cfg[32*`AGC_CW_IN0+:32] <= stim[191:160];
       s_adc_data <= stim[159:0];
