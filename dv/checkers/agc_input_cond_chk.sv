@@ -1,21 +1,26 @@
 `include "agc_defs.vh"
 
 module agc_input_cond_chk (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  all_valid,
-    input logic                  frame_active,
-    input logic                  m_valid,
-    input logic [`AGC_IDX_W-1:0] m_tag,
-    input logic                  gain_req_valid,
-    input logic [           4:0] gain_req_step,
-    input logic                  in_abort,
-    input logic                  ev_clip,
-    input logic                  ev_dropout
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [`AGC_ADC_BEAT_W-1:0] s_adc_data,
+    input logic                       all_valid,
+    input logic                       frame_active,
+    input logic                       dc_hold,
+    input logic                       m_valid,
+    input logic [     `AGC_IDX_W-1:0] m_tag,
+    input logic [    `AGC_BEAT_W-1:0] m_data,
+    input logic                       gain_req_valid,
+    input logic [                4:0] gain_req_step,
+    input logic                       in_abort,
+    input logic                       ev_clip,
+    input logic                       ev_dropout
 );
 
   localparam int BEAT_LATENCY = 4;
   localparam int LANES = `AGC_LANES;
+  localparam int ADC_W = `AGC_ADC_W;
+  localparam int SW = `AGC_SW;
 
   int          settled;
   logic [31:0] last_tag;
@@ -48,6 +53,49 @@ module agc_input_cond_chk (
   assert property (@(posedge clk) disable iff (!rst_n) settled >= BEAT_LATENCY |-> m_valid == $past(
       all_valid, BEAT_LATENCY
   ));
+
+  // DC HOLD
+  // A held beat must leave the next beat's offset unchanged. The offset is taken from
+  // lane 0 as the raw sample minus the conditioned one.
+  logic [2*ADC_W-1:0] raw_delay[BEAT_LATENCY];
+  logic hold_delay[BEAT_LATENCY-1];
+  logic [2*SW-1:0] last_offset;
+  logic last_held;
+  logic have_offset;
+
+  wire [SW-1:0] raw_i = {
+    {(SW - ADC_W) {raw_delay[BEAT_LATENCY-1][ADC_W-1]}}, raw_delay[BEAT_LATENCY-1][ADC_W-1:0]
+  };
+  wire [SW-1:0] raw_q = {
+    {(SW - ADC_W) {raw_delay[BEAT_LATENCY-1][2*ADC_W-1]}},
+    raw_delay[BEAT_LATENCY-1][2*ADC_W-1:ADC_W]
+  };
+  wire [2*SW-1:0] offset = {raw_q - m_data[2*SW-1:SW], raw_i - m_data[SW-1:0]};
+
+  always @(posedge clk) begin
+    raw_delay[0]  <= s_adc_data[2*ADC_W-1:0];
+    hold_delay[0] <= dc_hold;
+    for (int stage = 1; stage < BEAT_LATENCY; stage++) begin
+      raw_delay[stage] <= raw_delay[stage-1];
+    end
+    for (int stage = 1; stage < BEAT_LATENCY - 1; stage++) begin
+      hold_delay[stage] <= hold_delay[stage-1];
+    end
+    if (!rst_n) begin
+      have_offset <= 1'b0;
+    end else if (m_valid && settled >= BEAT_LATENCY) begin
+      have_offset <= 1'b1;
+      last_offset <= offset;
+      last_held   <= hold_delay[BEAT_LATENCY-2];
+    end
+  end
+
+  a_dc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m_valid && have_offset && last_held) |-> offset == last_offset);
+
+  c_dc_held :
+  cover property (@(posedge clk) disable iff (!rst_n) m_valid && have_offset && last_held);
 
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -90,10 +138,13 @@ endmodule
 bind agc_input_cond agc_input_cond_chk u_agc_input_cond_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .s_adc_data    (s_adc_data),
     .all_valid     (all_valid),
     .frame_active  (frame_active),
+    .dc_hold       (dc_hold),
     .m_valid       (m_valid),
     .m_tag         (m_tag),
+    .m_data        (m_data),
     .gain_req_valid(gain_req_valid),
     .gain_req_step (gain_req_step),
     .in_abort      (in_abort),
