@@ -203,6 +203,7 @@ def main():
                 in1 & 15, (in1 >> 4) & 0xFFF, (in1 >> 16) & 0xFF, (in1 >> 24) & 0x1F,
             )
         cfg_now = configs[key]
+        # dc_hold counts in the cycle after the input cycle
         hold = bool(hold_at[cycle + 1])
         held_beats += int(hold)
         tag, out_i, out_q, saturation, dropout, window_sum = model.beat(
