@@ -126,7 +126,7 @@ Every failing test, missed target and feature not yet built, one line each:
 - `tone_isr_m10_qpsk` (large): the model itself decodes the case with bit errors under the default fractional delay, so the RTL is not run.
 - `tone_mid_frame_m10` (small): record SNR about 1.7 dB above the model's with a -10 dB tone from block 1, because the apply array saturates the tone's bins at 18 bits as specified and the model's equalizer does not. In the large build the model itself decodes the exact case with bit errors, so the RTL is not run.
 - Record SNR at 40 dB is below the model by more than the spread in most cases and passes only through the rounding-noise allowance. Part of the gap was the preamble's DC, which the input conditioner now holds out of the data, and the rest is the rounding noise of the front end, which the allowance is for.
-- The input conditioner's DC estimate is updated only between frames. In a run of short frames with short gaps, much of that input is the next frame's L-STF before its detection, so the estimate can drift toward the L-STF's mean over the run. A few late records of `status_stall_short_frames` and `terminator_reservation` come out lower than with a tracking estimate, still inside their bounds.
+- The input conditioner's held DC estimate keeps what it learned from the L-STF before detection, and in a run of short frames it is updated mostly from such L-STF samples. It can then hold a larger DC at the data than an estimate that keeps tracking through the rest of the preamble, so some records of `status_stall_short_frames`, `terminator_reservation` and `llr_stall_back_to_back` come out lower than before the hold, still inside their bounds. Leaving the samples just before a frame start out of the estimate would need a delayed update, which is not built.
 - The random cases draw no SCO or fractional delay (`RESAMPLER` in `dv/model/agc_random.py` is clear) because one large-build seed fails with them (`random_2_sco`).
 - Detection at `N_L = 32` is not specified at -5 dB: the model detects 31 to 42 % there and 96 to 98 % at -2 dB (`dv/model/agc_stats.py`, no make target).
 - A new `S_L` or `N_L` applied during a frame loads only while every detector is idle or at the frame's end, so a preamble of the new format during that frame may not preempt it.
