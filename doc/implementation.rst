@@ -434,12 +434,12 @@ has not been timed as one netlist.
      - peak memory
    * - ``synth BUILD=small``
      - whole top
-     - 2,576,538
-     - 445,831
-     - 383,353
-     - -50
-     - 204
-     - 8.7 GB
+     - 2,632,802
+     - 446,748
+     - 390,302
+     - 53
+     - 208
+     - not recorded
    * - ``synth BUILD=large``
      - ``agc_fft_weights``
      - 2,637,085
@@ -469,8 +469,11 @@ The cells, flops and area of a large build are the sum of its two runs. RAM macr
 are not in the area. The small run took about 6 minutes and each large run about 4
 minutes, on a machine shared with other jobs. The large build meets the clock in both
 runs, but its figures predate the CORDIC change and the latest changes to the front
-end. The small top misses the timer by 50 ps in the divider of the timing regression
-(see Failing paths).
+end and the back end. The small row was rerun on the tree with the held resampler
+phase, the delay correction, the radix-8 divider of the timing regression and the held
+DC estimate. It meets the timer with 53 ps, on the channel estimator's capture
+accumulator (``slot_tag_reg`` to ``u_acc.a_neg``), and the divider is no longer among
+the worst paths. The peak memory of that run was not recorded (the earlier run took 8.7 GB).
 
 A flat run of the small top had run out of memory after 7.5 minutes at 14.4 GB.
 
@@ -544,13 +547,13 @@ added to the synthesis reports, because ``timing.rpt`` shows only the ten worst.
 equalizer's CORDIC has no pick register and keeps 790 ps in the top, so it was left as
 it is.
 
-Every failing endpoint of the small top is now in the restoring divider of the timing
-regression, from ``div_num_reg[0]`` to ``div_num_reg[1]`` in ``agc_timing_regress_fit``
-of one chain. Each stage of the divider chains three trial subtractions, each followed
-by the select of the remainder. Before the change the worst of these endpoints was in
-chain 0 at -26 ps, and after it in chain 1 at -50 ps. The front end is synthesized as
-one kept module, so the change to the CORDIC moved the mapping of the divider as well.
-The layout estimate of the small top leaves 204 ps.
+Before the radix-8 divider (``doc/units/timing_regress.rst``), every failing endpoint
+of the small top was in the restoring divider of the timing regression, from
+``div_num_reg[0]`` to ``div_num_reg[1]`` in ``agc_timing_regress_fit`` of one chain.
+Each stage of that divider chained three trial subtractions, each followed by the
+select of the remainder, and the worst endpoint missed by 50 ps. The radix-8 stages
+form seven trial subtractions side by side and pick three quotient bits at once, and
+the small top now meets the timer (see Whole top).
 
 In the back end of the large build the timer missed by 29 ps, and the estimate kept
 3 ps, on the variable shift and subtract of the 4x4 cells (``sh_q37_reg`` to

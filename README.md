@@ -36,8 +36,10 @@ frequency domain into 6-bit LLRs per stream. One Verilog-2005 source gives a 2x2
   main-tone choice and a periodicity check; preemption by a new preamble.
 - Boundary detection by sign inversion in any member chain's peak period,
   stream-combined coarse and fine CFO through a pipelined CORDIC, SCO from the CFO.
-- Two-stage quadratic-regression timing per chain, applied with the SCO by a cubic
-  B-spline Farrow resampler with an elastic buffer and counted sample slips.
+- Two-stage quadratic-regression timing per chain, applied by a cubic B-spline Farrow
+  resampler with an elastic buffer and counted sample slips. From the CEF on the
+  interpolator phase is held, slips fall between two FFT windows, and each block's
+  residual delay is removed as a linear phase across its bins.
 - CEF channel estimation with prefix and postfix (exact zero-correlation window),
   power-ratio precursor search, joint ISI-free timing and counted-rank denoising.
 - Eight-lane 512-point FFT engines, a pruned 512-point transform for the 64-tap CIRs,
