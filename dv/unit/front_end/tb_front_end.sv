@@ -84,6 +84,7 @@ module tb_front_end;
   logic                          est_valid;
   logic [        `AGC_IDX_W-1:0] est_tag;
   logic [    NC*`AGC_BEAT_W-1:0] est_data;
+  logic [                   15:0] est_drift;  // no channel estimate here, so no grid
   logic                          fe_data_abort;
   logic [        `AGC_ERR_W-1:0] fe_data_abort_code;
   logic                          eq_gi_abort;
@@ -121,12 +122,15 @@ module tb_front_end;
       .fe_ce_abort       (fe_ce_abort),
       .fe_ce_abort_code  (fe_ce_abort_code),
       .ce_fail           (ce_fail),
+      .ce_ctx_valid      (1'b0),
+      .ce_ctx            ('0),
       .slot_valid        (slot_valid),
       .slot_tag          (slot_tag),
       .slot_xc           (slot_xc),
       .est_valid         (est_valid),
       .est_tag           (est_tag),
       .est_data          (est_data),
+      .est_drift         (est_drift),
       .fe_data_abort     (fe_data_abort),
       .fe_data_abort_code(fe_data_abort_code),
       .eq_gi_abort       (eq_gi_abort),

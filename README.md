@@ -83,27 +83,27 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 
 | figure | small build | large build | target | make target |
 | --- | --- | --- | --- | --- |
-| first LLR after the last CEF sample, worst frame of every top-level case (checked) | 288 cycles | 527 cycles | 300 / 700 | `make test` |
+| first LLR after the last CEF sample, worst frame of every top-level case (checked) | 289 cycles | 528 cycles | 300 / 700 | `make test` |
 | input beats lost, `tready` low outside reset (every top-level case) | 0 | 0 | 0 | `make test` |
 | record fields, event counters, IRQ_STATUS and STATUS against the model | every case but those listed below | every case but those listed below | all match | `make test` |
-| `irq` against the replayed registers in every cycle, clears meeting a record push | match, 1 collision | match, 1 collision | match, at least 1 | `make test` |
+| `irq` against the replayed registers in every cycle, clears meeting a record push | match, 2 collisions | match, 2 collisions | match, at least 1 | `make test` |
 | 64-QAM, 64 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make test` |
 | 64-QAM, 256 blocks, sink stalled 128 of every 1024 cycles | lossless | lossless | lossless | `make test` |
 | 64-QAM, 256 blocks, sink always ready | no gap, no overflow | no gap, no overflow | no gap, no overflow | `make test` |
 | 64-QAM, 4096 blocks, sink ready 87 % of cycles at random | lossless | lossless | lossless | `make measure` |
-| 16-QAM at 20.4 dB: RTL BER against the model's BER 0.5 dB lower | 142 ppm against 324 ppm | not run | RTL not above model | `make test` |
-| 64-QAM at 25.1 dB: RTL BER against the model's BER 0.5 dB lower | 271 ppm against 454 ppm | not run | RTL not above model | `make test` |
+| 16-QAM at 20.4 dB: RTL BER against the model's BER 0.5 dB lower | 218 ppm against 324 ppm | not run | RTL not above model | `make test` |
+| 64-QAM at 25.1 dB: RTL BER against the model's BER 0.5 dB lower | 255 ppm against 451 ppm | not run | RTL not above model | `make test` |
 | noise-only input, 10^6 samples: frames started | 0 | 0 | at most 1 per 10^7 | `make test` |
 | noise-only input, 3x10^7 samples per chain: frames started | 0 (95 % bound 1.0 per 10^7) | 0 (95 % bound 1.0 per 10^7) | at most 1 per 10^7 | `make measure` |
 | detection at -5 dB, 600 QPSK frames, worst stream | 590, 98.3 % (95 % bound 97.2 %) | 596, 99.3 % (95 % bound 98.5 %) | at least 99 % | `make measure` |
-| bad input: tones, clipping, dropout, level steps, Golay rewrite, resets (16 cases) | 15 pass | 14 pass | clean abort or flagged record | `make test` |
+| bad input: tones, clipping, dropout, level steps, Golay rewrite, resets (16 cases) | 16 pass | 14 pass | clean abort or flagged record | `make test` |
 | seeded random regression, 3 seeds | all pass | all pass | all pass | `make test` |
 | seeded random regression, 20 long seeds | 19 pass | 20 pass | all pass | `make measure` |
 | mutants (33 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 30 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
 | line and branch coverage, top-level cases and four unit tests | 99.7 % lines, 98.2 % branches | not run | 90 % | `make coverage` |
 | formal proofs (FIFO order, status record reservation) | 2 proved by k-induction | | all proved | `make formal` |
-| synthesis, whole top: cells, flops, area | 2,576,538 cells, 445,831 flops, 383,353 um^2 | 5,260,918 cells, 900,904 flops, 777,694 um^2 (two runs) | | `make synth` |
-| synthesis, whole top: worst setup slack at the slow corner (timer, layout estimate) | -50 ps, +204 ps | +142 ps, +95 ps | 220 MHz | `make synth` |
+| synthesis, whole top: cells, flops, area | 2,632,802 cells, 446,748 flops, 390,302 um^2 | 5,260,918 cells, 900,904 flops, 777,694 um^2 (two runs) | | `make synth` |
+| synthesis, whole top: worst setup slack at the slow corner (timer, layout estimate) | +53 ps, +208 ps | +142 ps, +95 ps | 220 MHz | `make synth` |
 
 The BER figures come from a few hundred bit errors each, so they show the order of the
 loss, not a tight bound. Detection and false starts are counted on the RTL with a
@@ -117,27 +117,24 @@ build's synthesis before the last CORDIC change.
 
 Every failing test, missed target and feature not yet built, one line each:
 
-- SCO with 16-QAM and 64-QAM: the cubic B-spline's response near half the chip rate moves with the Farrow phase while the channel is estimated at the CEF phase only, so `sco_qam16_9mhz`, `sco_plus60_qam64` and `sco_minus60_qam64` decode with about 3 to 10 % bit errors in the model and the RTL alike, and most 16/64-QAM cases run with `SCO_K = 0` and no fractional delay.
+- 16-QAM and 64-QAM with an SCO or a fractional delay: the held interpolator phase and the per-block delay correction remove the drift, but the model and the RTL still decode `sco_qam16_9mhz`, `sco_plus60_qam64`, `sco_minus60_qam64` and their 4096-block variants with 0.1 to 15 % bit errors (`selftest_sco` shows it in the model alone). In the full-band chip stream the channel and interpolator response of a fractional delay has tails of -20 to -40 dB on both sides of the main tap, the CIR cut starts at `n_t` (0 without a strong precursor) and the denoiser's rank-based noise level zeroes the dense tails (`doc/design_review.rst`, R4-6). Most 16/64-QAM cases therefore keep `SCO_K = 0` and no fractional delay, with the reason in their note.
+- The random cases draw no SCO or fractional delay (`RESAMPLER` in `dv/model/agc_random.py` is clear), because the model itself makes bit errors on a large-build seed with them.
+- `random_2_sco`, `cfo_ambiguity_sco`, `tone_isr_m10_qpsk` and `tone_mid_frame_m10` (large): the model itself decodes the exact case with bit errors in the 4x4 build (SCO or fractional delay as above), so the RTL is not run.
+- `half_sample_sco_qam64` (large): record `N_T` is -1 against the model's 0, because at exactly half a sample the tap before the main tap lies near the precursor ratio; not traced further.
 - Detection at -5 dB is 98.3 % on the worst stream of the small build (`make measure`), below 99 %, because 7 of 600 frames still end with `NO_BOUNDARY`; the cause is not found.
-- Stage 1 stops taking reports at the estimator's first sign change in the L-STF; if the sequencer rejects that change (no member peak in its period), the reports up to the accepted boundary are lost to the fit. No case produces this yet.
-- `lstf_restart_gap`: the first frame is preempted and the second decoded, but the case takes the second frame's coarse CFO from the model's late detection of it (one period of autocorrelation, after the model's own first frame timed out) instead of from its restarted search, so the RTL's -19055 misses -18900 by more than the tolerance of 22 (small build).
-- `cfo_ambiguity_sco`: `FRAC_TIMING` is about 37 units below the model because the RTL's coarse SCO takes effect 225 samples after the boundary and the model's at it; the specification does not yet say where the rate starts.
-- `random_2_sco` (large): two bit errors in QPSK with SCO and a fractional delay where the model has none; cause not found.
 - `random_long_104` (small): one bit error in a last block whose final GI is cut, whose phase comes from a missed GI that the model's BER limit does not allow for.
-- `tone_isr_m10_qpsk` (large): the model itself decodes the case with bit errors under the default fractional delay, so the RTL is not run.
-- `tone_mid_frame_m10` (small): record SNR about 1.7 dB above the model's with a -10 dB tone from block 1, because the apply array saturates the tone's bins at 18 bits as specified and the model's equalizer does not. In the large build the model itself decodes the exact case with bit errors, so the RTL is not run.
 - Record SNR at 40 dB is below the model by more than the spread in most cases and passes only through the rounding-noise allowance. Part of the gap was the preamble's DC, which the input conditioner now holds out of the data, and the rest is the rounding noise of the front end, which the allowance is for.
-- The input conditioner's held DC estimate keeps what it learned from the L-STF before detection, and in a run of short frames it is updated mostly from such L-STF samples. It can then hold a larger DC at the data than an estimate that keeps tracking through the rest of the preamble, so some records of `status_stall_short_frames`, `terminator_reservation` and `llr_stall_back_to_back` come out lower than before the hold, still inside their bounds. Leaving the samples just before a frame start out of the estimate would need a delayed update, which is not built.
-- The random cases draw no SCO or fractional delay (`RESAMPLER` in `dv/model/agc_random.py` is clear) because one large-build seed fails with them (`random_2_sco`).
+- The input conditioner's held DC estimate keeps what it learned from the L-STF before detection, and in a run of short frames it is updated mostly from such L-STF samples. Some records of `status_stall_short_frames`, `terminator_reservation` and `llr_stall_back_to_back` come out 1 to 4 dB lower than before the hold, still inside their bounds. Leaving the samples just before a frame start out of the estimate would need a delayed update, which is not built.
 - Detection at `N_L = 32` is not specified at -5 dB: the model detects 31 to 42 % there and 96 to 98 % at -2 dB (`dv/model/agc_stats.py`, no make target).
 - A new `S_L` or `N_L` applied during a frame loads only while every detector is idle or at the frame's end, so a preamble of the new format during that frame may not preempt it.
-- Small top: the timer misses 220 MHz by 50 ps in the timing regression's restoring divider (three trial subtractions per stage); the layout estimate meets it with 204 ps.
-- Large top: synthesized in two runs (the back end apart) because one run exceeds 14 GB, so paths between the back end and the rest are timed only at each side's port budget.
+- A new preamble within 3 samples of a locked L-STF phase cannot preempt it (the detector's exclusion), and no case covers it.
+- The apply array synthesized alone misses the timer by 217 ps (small) and 44 ps (large) on its 18 x 18 products, as it did before this release; the layout estimate meets it, and the whole small top meets the timer.
+- Large top: synthesized in two runs (the back end apart) because one run exceeds 14 GB, so paths between the back end and the rest are timed only at each side's port budget, and its figures predate the latest front-end and back-end changes.
 - Layout beyond one unit, RAM macro binding, equivalence checking and gate-level simulation have not been run.
-- The line coverage target is met only with four unit tests counted; the top-level cases alone reach 86.9 %.
+- The line coverage target is met only with four unit tests counted.
 - Coverage and formal proofs are make targets outside CI.
 - Mutant M28 is waived (a reset value read only when it cannot differ); M20 and M24 are proved equivalent in every run.
-- Unknown descriptor bits after an L-STF restart were once seen in four-state simulation and are not reproduced. No descriptor field was found that can be sent before it is written, and the front-end unit test starts four-state with a restart case, but the top-level tests start two-state.
+- Unknown descriptor bits after an L-STF restart were once seen in four-state simulation and are not reproduced. A trace of every descriptor field found none that can be sent before it is written, and the front-end unit test starts four-state with restart cases, but the top-level tests start two-state.
 - `FALSE_START` is checked against an upper bound only, and `GI_ERROR` in most records only within a range.
-- The large build's `irq_clear_collision` meets the clear-and-set collision once, so a back-end timing change can leave it without one.
+- `irq_clear_collision` meets the clear-and-set collision twice in each build only through the back end's timing, so a latency change can leave it without one.
 - Gain requests are compared only in the bad-input and random cases and never across a reset.
