@@ -737,9 +737,15 @@ module tb_top #(
     while (!$feof(fd)) begin
       text = "";
       void'($fgets(text, fd));
-      count = $sscanf(text, "%s %d %d %d", key, first, second, third);
+      // The key decides how many numbers follow, because some simulators return -1
+      // rather than the items read when a line ends before the format does.
+      count = $sscanf(text, "%s", key);
       if (count <= 0)
         continue;
+      if (key == "cnt")
+        count = $sscanf(text, "%s %d %d %d", key, first, second, third);
+      else
+        count = $sscanf(text, "%s %d %d", key, first, second);
       lines++;
       if (key == "cnt" && count == 4 && first >= 0 && first < `AGC_CNT_NUM) begin
         low  = second;
