@@ -100,18 +100,19 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | seeded random regression, 3 seeds | all pass | all pass | all pass | `make test` |
 | seeded random regression, 20 long seeds | 19 pass | 20 pass | all pass | `make measure` |
 | mutants (33 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 30 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
-| line and branch coverage, top-level cases and four unit tests | 99.7 % lines, 98.2 % branches | not run | 90 % | `make coverage` |
+| line and branch coverage, top-level cases and four unit tests | 99.6 % lines, 98.3 % branches (top-level cases alone 88.5 %, 97.8 %) | not run | 90 % | `make coverage` |
 | formal proofs (FIFO order, status record reservation) | 2 proved by k-induction | | all proved | `make formal` |
 | synthesis, whole top: cells, flops, area | 2,632,802 cells, 446,748 flops, 390,302 um^2 | 5,260,918 cells, 900,904 flops, 777,694 um^2 (two runs) | | `make synth` |
 | synthesis, whole top: worst setup slack at the slow corner (timer, layout estimate) | +53 ps, +208 ps | +142 ps, +95 ps | 220 MHz | `make synth` |
 
 The BER figures come from a few hundred bit errors each, so they show the order of the
 loss, not a tight bound. Detection and false starts are counted on the RTL with a
-one-sided 95 % bound beside each rate (`doc/verification.rst`). The `make measure`,
-`make coverage` and `make synth` figures were each taken on the tree of the change that
-they measure, before the last merges of this release: coverage before the resampler, the
-timing regression and the other correlation lengths joined the top, and the large
-build's synthesis before the last CORDIC change.
+one-sided 95 % bound beside each rate (`doc/verification.rst`). The `make test`,
+`make coverage` and small-build `make synth` figures come from this release's tree. The
+coverage run counted the default arm of the back end's state decode as uncovered,
+because its exclusion still named an old line, which is corrected since. The
+`make measure` figures and the large build's synthesis were taken on earlier trees,
+before the held resampler phase, and were not rerun.
 
 ## Known issues
 
@@ -131,7 +132,7 @@ Every failing test, missed target and feature not yet built, one line each:
 - The apply array synthesized alone misses the timer by 217 ps (small) and 44 ps (large) on its 18 x 18 products, as it did before this release; the layout estimate meets it, and the whole small top meets the timer.
 - Large top: synthesized in two runs (the back end apart) because one run exceeds 14 GB, so paths between the back end and the rest are timed only at each side's port budget, and its figures predate the latest front-end and back-end changes.
 - Layout beyond one unit, RAM macro binding, equivalence checking and gate-level simulation have not been run.
-- The line coverage target is met only with four unit tests counted.
+- The line coverage target is met only with four unit tests counted; the top-level cases alone reach 88.5 % of lines (`make coverage`).
 - Coverage and formal proofs are make targets outside CI.
 - Mutant M28 is waived (a reset value read only when it cannot differ); M20 and M24 are proved equivalent in every run.
 - Unknown descriptor bits after an L-STF restart were once seen in four-state simulation and are not reproduced. A trace of every descriptor field found none that can be sent before it is written, and the front-end unit test starts four-state with restart cases, but the top-level tests start two-state.
