@@ -923,6 +923,12 @@ branches    1146 of 1173     97.7 %
 
 Most missed lines are rows of constant tables, which Verilator counts as one line each.
 
+The latest run (``make coverage``, small build, every top-level case that is not a known
+issue and four unit tests, after the held resampler phase and the delay correction)
+hits 2882 of 2894 lines (99.6 %) and 1477 of 1503 branches (98.3 %). The top-level cases
+alone hit 88.5 % of lines and 97.8 % of branches. The per-file table below comes from
+an earlier run.
+
 =============================  =====  ========  ====================================
 file                           lines  branches  missed
 =============================  =====  ========  ====================================
