@@ -286,10 +286,14 @@ while it was built.
        noise level counts the dense tails as noise and zeroes them, so the model and
        the RTL decode with 0.1 to 11 % bit errors.
      - high
-     - None yet. In a model experiment (not a make target) a cut starting 16 lags
-       before the main tap and no denoising decoded 8 blocks of 64-QAM at 60 ppm with
-       a quarter-sample delay without error, against 564 errors as specified. A fixed
-       precursor margin and a noise level taken outside the cut would be the change.
+     - None yet. In model experiments (not make targets) a cut starting 16 lags
+       before the main tap and no denoising decoded 8 blocks of 64-QAM with a
+       quarter-sample delay and no SCO without error, against 564 errors as
+       specified. At 60 ppm the same change kept the first seven blocks error free,
+       but blocks whose residual delay passed about a quarter sample still had errors,
+       because the tails then reach past the guard interval. A fixed precursor margin
+       and a noise level taken outside the cut would remove most of the loss, and a
+       shorter residual (slips at a quarter sample) or a longer guard the rest.
      - ``sco_qam16_9mhz``, ``sco_plus60_qam64``, ``sco_minus60_qam64``,
        ``selftest_sco`` (listed as known issues)
    * - R4-7
