@@ -292,8 +292,8 @@ while it was built.
        specified. At 60 ppm the same change kept the first seven blocks error free,
        but blocks whose residual delay passed about a quarter sample still had errors,
        because the tails then reach past the guard interval. A fixed precursor margin
-       and a noise level taken outside the cut would remove most of the loss, and a
-       shorter residual (slips at a quarter sample) or a longer guard the rest.
+       and a noise level taken outside the cut would remove most of the loss. The
+       rest comes from tails that end outside the guard interval.
      - ``sco_qam16_9mhz``, ``sco_plus60_qam64``, ``sco_minus60_qam64``,
        ``selftest_sco`` (listed as known issues)
    * - R4-7
