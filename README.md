@@ -99,7 +99,7 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | bad input: tones, clipping, dropout, level steps, Golay rewrite, resets (16 cases) | 16 pass | 14 pass | clean abort or flagged record | `make test` |
 | seeded random regression, 3 seeds | all pass | all pass | all pass | `make test` |
 | seeded random regression, 20 long seeds | 19 pass | 20 pass | all pass | `make measure` |
-| mutants (33 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 30 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
+| mutants (35 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 32 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
 | line and branch coverage, top-level cases and four unit tests | 99.6 % lines, 98.3 % branches (top-level cases alone 88.5 %, 97.8 %) | not run | 90 % | `make coverage` |
 | formal proofs (FIFO order, status record reservation) | 2 proved by k-induction | | all proved | `make formal` |
 | synthesis, whole top: cells, flops, area | 2,632,802 cells, 446,748 flops, 390,302 um^2 | 5,260,918 cells, 900,904 flops, 777,694 um^2 (two runs) | | `make synth` |
