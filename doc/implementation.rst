@@ -442,34 +442,37 @@ has not been timed as one netlist.
      - not recorded
    * - ``synth BUILD=large``
      - ``agc_fft_weights``
-     - 2,637,085
-     - 421,094
-     - 393,201
+     - 2,694,233
+     - 414,573
+     - 400,496
      - 213
      - 175
-     - 7.3 GB
+     - not recorded
    * - ``synth BUILD=large``
      - rest of the top
-     - 2,623,833
-     - 479,810
-     - 384,493
-     - 142
-     - 95
-     - 9.4 GB
+     - 2,889,300
+     - 516,524
+     - 423,689
+     - 57
+     - 129
+     - not recorded
    * - ``synth BUILD=large``
      - sum of both runs
-     - 5,260,918
-     - 900,904
-     - 777,694
-     - 142
-     - 95
+     - 5,583,533
+     - 931,097
+     - 824,185
+     - 57
+     - 129
      - --
 
 The cells, flops and area of a large build are the sum of its two runs. RAM macros
 are not in the area. The small run took about 6 minutes and each large run about 4
 minutes, on a machine shared with other jobs. The large build meets the clock in both
-runs, but its figures predate the CORDIC change and the latest changes to the front
-end and the back end. The small row was rerun on the tree with the held resampler
+runs. Its worst path in the timer runs in the rest of the top, from the Farrow phase
+``mu_reg`` of a resampler through the tap select into the Farrow's coefficient
+registers (57 ps), and in the back end it is the alignment of ``R'`` in the 4x4 cells
+(213 ps). The earlier runs took 7.3 GB (back end) and 9.4 GB (rest). Both build rows
+were rerun on the tree with the held resampler phase. The small row was rerun on the tree with the held resampler
 phase, the delay correction, the radix-8 divider of the timing regression and the held
 DC estimate. It meets the timer with 53 ps, on the channel estimator's capture
 accumulator (``slot_tag_reg`` to ``u_acc.a_neg``), and the divider is no longer among

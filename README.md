@@ -102,17 +102,17 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | mutants (35 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 32 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
 | line and branch coverage, top-level cases and four unit tests | 99.6 % lines, 98.3 % branches (top-level cases alone 88.5 %, 97.8 %) | not run | 90 % | `make coverage` |
 | formal proofs (FIFO order, status record reservation) | 2 proved by k-induction | | all proved | `make formal` |
-| synthesis, whole top: cells, flops, area | 2,632,802 cells, 446,748 flops, 390,302 um^2 | 5,260,918 cells, 900,904 flops, 777,694 um^2 (two runs) | | `make synth` |
-| synthesis, whole top: worst setup slack at the slow corner (timer, layout estimate) | +53 ps, +208 ps | +142 ps, +95 ps | 220 MHz | `make synth` |
+| synthesis, whole top: cells, flops, area | 2,632,802 cells, 446,748 flops, 390,302 um^2 | 5,583,533 cells, 931,097 flops, 824,185 um^2 (two runs) | | `make synth` |
+| synthesis, whole top: worst setup slack at the slow corner (timer, layout estimate) | +53 ps, +208 ps | +57 ps, +129 ps (worst of two runs) | 220 MHz | `make synth` |
 
 The BER figures come from a few hundred bit errors each, so they show the order of the
 loss, not a tight bound. Detection and false starts are counted on the RTL with a
 one-sided 95 % bound beside each rate (`doc/verification.rst`). The `make test`,
-`make coverage` and small-build `make synth` figures come from this release's tree. The
+`make coverage` and `make synth` figures come from this release's tree. The
 coverage run counted the default arm of the back end's state decode as uncovered,
 because its exclusion still named an old line, which is corrected since. The
-`make measure` figures and the large build's synthesis were taken on earlier trees,
-before the held resampler phase, and were not rerun.
+`make measure` figures were taken on earlier trees, before the held resampler phase,
+and were not rerun.
 
 ## Known issues
 
@@ -129,8 +129,8 @@ Every failing test, missed target and feature not yet built, one line each:
 - Detection at `N_L = 32` is not specified at -5 dB: the model detects 31 to 42 % there and 96 to 98 % at -2 dB (`dv/model/agc_stats.py`, no make target).
 - A new `S_L` or `N_L` applied during a frame loads only while every detector is idle or at the frame's end, so a preamble of the new format during that frame may not preempt it.
 - A new preamble within 3 samples of a locked L-STF phase cannot preempt it (the detector's exclusion), and no case covers it.
-- The apply array synthesized alone misses the timer by 217 ps (small) and 44 ps (large) on its 18 x 18 products, as it did before this release; the layout estimate meets it, and the whole small top meets the timer.
-- Large top: synthesized in two runs (the back end apart) because one run exceeds 14 GB, so paths between the back end and the rest are timed only at each side's port budget, and its figures predate the latest front-end and back-end changes.
+- The apply array synthesized alone misses the timer by 217 ps (small) and 44 ps (large) on its 18 x 18 products, as it did before this release; the layout estimate meets it, and the whole tops meet the timer.
+- Large top: synthesized in two runs (the back end apart) because one run exceeds 14 GB, so paths between the back end and the rest are timed only at each side's port budget.
 - Layout beyond one unit, RAM macro binding, equivalence checking and gate-level simulation have not been run.
 - The line coverage target is met only with four unit tests counted; the top-level cases alone reach 88.5 % of lines (`make coverage`).
 - Coverage and formal proofs are make targets outside CI.
