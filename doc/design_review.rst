@@ -301,6 +301,9 @@ while it was built.
        the preamble's mean (the Golay sums are not zero), which leaves about -27 dB of
        DC in the data of short frames.
      - high
-     - The DC estimate is held while a frame is active.
+     - The DC estimate subtracted from the samples is held while a frame is active,
+       and a tracking copy keeps the beat power for the dropout and gain events. The
+       held estimate still keeps what it learned from the L-STF before detection
+       (listed in the README).
      - ``input_cond`` unit test; ``status_stall_short_frames``,
        ``cfo_ambiguity_inside`` (record SNR against the model)
