@@ -55,7 +55,8 @@ First review
        STF periods, fine estimate closed three periods before the CEF.
      - ``clean_qam64`` (8.3 MHz) and ``cfo_over_limit`` (11 MHz) with exact hard
        decisions; coarse-load deadline assertion in the front-end checker.
-       ``sco_qam64_9mhz`` passes only against the model's own bit errors (R3-1)
+       ``sco_qam64_9mhz`` passes only against the model's own bit errors, 1.8 % (small)
+       and 4.9 % (large) since the held phase (R3-1, R4-6)
    * - DR-5
      - Without a prefix and postfix the U estimate at precursor lags reads the STF
        tail, so the N delta invariant fails; copy 2 of the large CEF follows copy 1
@@ -178,8 +179,9 @@ failed there.
        windows and each block's residual delay is removed as a linear phase after
        the apply array (R4-1). That removes the part that moved with the SCO, but
        not the loss itself, which R4-6 traces to the CIR cut and the denoiser.
-     - ``sco_qam64_9mhz`` passes; ``sco_qam16_9mhz``, ``sco_plus60_qam64``,
-       ``sco_minus60_qam64`` stay listed as known issues
+     - ``sco_qam64_9mhz`` passes only against the model's own bit errors;
+       ``sco_qam16_9mhz``, ``sco_plus60_qam64``, ``sco_minus60_qam64`` stay listed as
+       known issues
    * - R3-2
      - QPSK at -5 dB: the reference chain misses its peak in the inverted L-STF
        period while another member sees it, and the frame ends with NO_BOUNDARY.

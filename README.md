@@ -118,7 +118,7 @@ and were not rerun.
 
 Every failing test, missed target and feature not yet built, one line each:
 
-- 16-QAM and 64-QAM with an SCO or a fractional delay: the held interpolator phase and the per-block delay correction remove the drift, but the model and the RTL still decode `sco_qam16_9mhz`, `sco_plus60_qam64`, `sco_minus60_qam64` and their 4096-block variants with 0.1 to 15 % bit errors (`selftest_sco` shows it in the model alone). In the full-band chip stream the channel and interpolator response of a fractional delay has tails of -20 to -40 dB on both sides of the main tap, the CIR cut starts at `n_t` (0 without a strong precursor) and the denoiser's rank-based noise level zeroes the dense tails (`doc/design_review.rst`, R4-6). Most 16/64-QAM cases therefore keep `SCO_K = 0` and no fractional delay, with the reason in their note.
+- 16-QAM and 64-QAM with an SCO or a fractional delay: the held interpolator phase and the per-block delay correction remove the drift, but the model and the RTL still decode `sco_qam16_9mhz`, `sco_plus60_qam64`, `sco_minus60_qam64` and their 4096-block variants with 0.1 to 15 % bit errors (`selftest_sco` shows it in the model alone), and `sco_qam64_9mhz` passes only because it is compared with the model's own 1.8 % (small) and 4.9 % (large). In the full-band chip stream the channel and interpolator response of a fractional delay has tails of -20 to -40 dB on both sides of the main tap, the CIR cut starts at `n_t` (0 without a strong precursor) and the denoiser's rank-based noise level zeroes the dense tails (`doc/design_review.rst`, R4-6). Most 16/64-QAM cases therefore keep `SCO_K = 0` and no fractional delay, with the reason in their note.
 - The random cases draw no SCO or fractional delay (`RESAMPLER` in `dv/model/agc_random.py` is clear), because the model itself makes bit errors on a large-build seed with them.
 - `random_2_sco`, `cfo_ambiguity_sco`, `tone_isr_m10_qpsk` and `tone_mid_frame_m10` (large): the model itself decodes the exact case with bit errors in the 4x4 build (SCO or fractional delay as above), so the RTL is not run.
 - `half_sample_sco_qam64` (large): record `N_T` is -1 against the model's 0, because at exactly half a sample the tap before the main tap lies near the precursor ratio; not traced further.
