@@ -95,7 +95,7 @@ case's measurements to `build/<build>/tests/<case>/result.txt`.
 | 64-QAM at 25.1 dB: RTL BER against the model's BER 0.5 dB lower | 255 ppm against 451 ppm | not run | RTL not above model | `make test` |
 | noise-only input, 10^6 samples: frames started | 0 | 0 | at most 1 per 10^7 | `make test` |
 | noise-only input, 3x10^7 samples per chain: frames started | 0 (95 % bound 1.0 per 10^7) | 0 (95 % bound 1.0 per 10^7) | at most 1 per 10^7 | `make measure` |
-| detection at -5 dB, 600 QPSK frames, worst stream | 590, 98.3 % (95 % bound 97.2 %) | 596, 99.3 % (95 % bound 98.5 %) | at least 99 % | `make measure` |
+| detection at -5 dB, 600 QPSK frames, worst stream | 591, 98.5 % (95 % bound 97.4 %) | 596, 99.3 % (95 % bound 98.5 %) | at least 99 % | `make measure` |
 | bad input: tones, clipping, dropout, level steps, Golay rewrite, resets (16 cases) | 16 pass | 14 pass | clean abort or flagged record | `make test` |
 | seeded random regression, 3 seeds | all pass | all pass | all pass | `make test` |
 | seeded random regression, 20 long seeds | 19 pass | 20 pass | all pass | `make measure` |
@@ -111,8 +111,9 @@ one-sided 95 % bound beside each rate (`doc/verification.rst`). The `make test`,
 `make coverage` and `make synth` figures come from this release's tree. The
 coverage run counted the default arm of the back end's state decode as uncovered,
 because its exclusion still named an old line, which is corrected since. The
-`make measure` figures were taken on earlier trees, before the held resampler phase,
-and were not rerun.
+detection and false-start runs of `make measure` were rerun on this tree. Its long
+cases (4096-block frames and the 20 long random seeds) were taken on earlier trees,
+before the held resampler phase, and were not rerun.
 
 ## Known issues
 
@@ -122,7 +123,7 @@ Every failing test, missed target and feature not yet built, one line each:
 - The random cases draw no SCO or fractional delay (`RESAMPLER` in `dv/model/agc_random.py` is clear), because the model itself makes bit errors on a large-build seed with them.
 - `random_2_sco`, `cfo_ambiguity_sco`, `tone_isr_m10_qpsk` and `tone_mid_frame_m10` (large): the model itself decodes the exact case with bit errors in the 4x4 build (SCO or fractional delay as above), so the RTL is not run.
 - `half_sample_sco_qam64` (large): record `N_T` is -1 against the model's 0, because at exactly half a sample the tap before the main tap lies near the precursor ratio; not traced further.
-- Detection at -5 dB is 98.3 % on the worst stream of the small build (`make measure`), below 99 %, because 7 of 600 frames still end with `NO_BOUNDARY`; the cause is not found.
+- Detection at -5 dB is 98.5 % on the worst stream of the small build (`make measure`), below 99 %, because 6 of 600 frames still end with `NO_BOUNDARY` and 2 with `STREAM_COUNT`; the cause is not found.
 - `random_long_104` (small): one bit error in a last block whose final GI is cut, whose phase comes from a missed GI that the model's BER limit does not allow for.
 - Record SNR at 40 dB is below the model by more than the spread in most cases and passes only through the rounding-noise allowance. Part of the gap was the preamble's DC, which the input conditioner now holds out of the data, and the rest is the rounding noise of the front end, which the allowance is for.
 - The input conditioner's held DC estimate keeps what it learned from the L-STF before detection, and in a run of short frames it is updated mostly from such L-STF samples. Some records of `status_stall_short_frames`, `terminator_reservation` and `llr_stall_back_to_back` come out 1 to 4 dB lower than before the hold, still inside their bounds. Leaving the samples just before a frame start out of the estimate would need a delayed update, which is not built.
