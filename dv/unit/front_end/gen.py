@@ -330,45 +330,37 @@ def build_cases(rng):
     case.clear_bits(fail_at, RUN, hold=True)
     cases.append(case)
 
-    # L-STF stops after 10 periods, and a preamble seven chips after its phase starts 199
-    # chips later. Its reports come one beat after the reference report, before the test.
-    case = Case("preempt_lstf_near", rng, cfg)
+    # L-STF cut after 10 periods and a second preamble at -2 MHz that preempts it
     stop = 10 * cfg.n_l
-    second = first + stop + 199
-    case.send(case.frame_chips(), first, cfo_hz, stop=stop)
-    case.send(case.frame_chips(), second, -2.0e6)
-    case.expect(ERR_PREEMPTED, ENDS_WITH_DESCRIPTOR, first,
-                CHECK_BOUNDARY | CHECK_CEF | CHECK_DATA | CHECK_STF | CHECK_DET, stf=0,
-                before_boundary=True)
-    case.expect(ERR_NONE, ENDS_WITH_DESCRIPTOR, second, CHECK_ALL & ~CHECK_DET, -2.0e6)
-    case.preempts = 1
+
+    def cut_lstf_case(name, second):
+        case = Case(name, rng, cfg)
+        case.send(case.frame_chips(), first, cfo_hz, stop=stop)
+        case.send(case.frame_chips(), second, -2.0e6)
+        case.expect(ERR_PREEMPTED, ENDS_WITH_DESCRIPTOR, first,
+                    CHECK_BOUNDARY | CHECK_CEF | CHECK_DATA | CHECK_STF | CHECK_DET, stf=0,
+                    before_boundary=True)
+        case.preempts = 1
+        return case
+
+    # the second preamble sits seven chips after the cut one's phase and starts 199 chips
+    # after the cut, so its reports come one beat after the reference report, before the test
+    case = cut_lstf_case("preempt_lstf_near", first + stop + 199)
+    case.expect(ERR_NONE, ENDS_WITH_DESCRIPTOR, first + stop + 199, CHECK_ALL & ~CHECK_DET, -2.0e6)
     case.render()
     cases.append(case)
 
     # the same second preamble starting inside the first L-STF
-    case = Case("preempt_lstf_overlap", rng, cfg)
-    second = first + 199
-    case.send(case.frame_chips(), first, cfo_hz, stop=stop)
-    case.send(case.frame_chips(), second, -2.0e6)
-    case.expect(ERR_PREEMPTED, ENDS_WITH_DESCRIPTOR, first,
-                CHECK_BOUNDARY | CHECK_CEF | CHECK_DATA | CHECK_STF | CHECK_DET, stf=0,
-                before_boundary=True)
-    case.expect(ERR_NONE, ENDS_WITH_DESCRIPTOR, second, CHECK_ALL & ~CHECK_DET, -2.0e6)
-    case.preempts = 1
+    case = cut_lstf_case("preempt_lstf_overlap", first + 199)
+    case.expect(ERR_NONE, ENDS_WITH_DESCRIPTOR, first + 199, CHECK_ALL & ~CHECK_DET, -2.0e6)
     case.render()
     cases.append(case)
 
     # RUN low in the L-STF of a restarted frame: its own descriptor comes from an abort
-    case = Case("restart_stopped", rng, cfg)
     second = first + stop + 199
-    case.send(case.frame_chips(), first, cfo_hz, stop=stop)
-    case.send(case.frame_chips(), second, -2.0e6)
-    case.expect(ERR_PREEMPTED, ENDS_WITH_DESCRIPTOR, first,
-                CHECK_BOUNDARY | CHECK_CEF | CHECK_DATA | CHECK_STF | CHECK_DET, stf=0,
-                before_boundary=True)
+    case = cut_lstf_case("restart_stopped", second)
     case.expect(ERR_STOPPED, ENDS_WITH_DESCRIPTOR, second,
                 CHECK_BOUNDARY | CHECK_CEF | CHECK_DATA | CHECK_STF, stf=0, before_boundary=True)
-    case.preempts = 1
     case.render()
     case.clear_bits(second + cfg.n_l * (cfg.k_p + 4), RUN, hold=True)
     cases.append(case)
