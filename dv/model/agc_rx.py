@@ -368,10 +368,9 @@ class Timing:
 
     def positions(self, length):
         chips = np.arange(length, dtype=float)
-        stage = np.zeros(length, dtype=np.int64)
         # The stage-1 offset is loaded at once and acts long before any STF capture, so
         # the model takes it from the boundary on.
-        stage[:] = 1
+        stage = np.ones(length, dtype=np.int64)
         stage[self.cef_offset:] = 2
         free = np.where(chips < STAGE_CHIP, chips, STAGE_CHIP + (chips - STAGE_CHIP) * (1.0 - self.coarse_rate))
         held = self.free_length() + chips - self.cef_offset - self.shifts(chips)
