@@ -164,7 +164,8 @@ field                 bits         meaning
                                    offset in force in the chain's resampler when the frame
                                    left the STF or ended, 2^-12 sample
 ``SNR``               383:320      stream ``s`` at ``[320+16s+15:320+16s]``, signed dB in Q8.8,
-                                   0 when no block was delivered
+                                   from the GIs of the delivered blocks without a missed
+                                   final GI, 0 when no GI is left
 ``BLOCKS``            396:384      data blocks whose LLRs were delivered
 ``MISSED_GI``         407:400      missed GIs of the delivered blocks, saturating at 255
 ``SLIP_INS``          415:408      resampler insertions (output beats that consumed seven
@@ -175,6 +176,13 @@ field                 bits         meaning
 
 Bits 399:397 and 447:424 are zero, as are the fields of chains and streams that the
 build does not have. Fields that an aborted frame never reached are not defined.
+
+A transmission that stops inside its final GI leaves that GI missed. It counts in
+``MISSED_GI`` and sets the ``TRUNCATED`` warning and TUSER, but ``SNR`` and the
+``GI_ERROR`` warning are taken without it, so they describe the noise of the frame
+and not the cut. A one-block frame cut in its only GI therefore reports an SNR of 0.
+The last block of such a frame is delivered, and its hard decisions near the block
+edges may be wrong, because its FFT window includes the missing chips.
 
 ``FRAC_TIMING``, ``SLIP_INS`` and ``SLIP_DEL`` are defined for every frame that found
 its boundary, aborted or not. A completed frame holds the sum of both regression stages.
@@ -218,7 +226,7 @@ bit  name                set when
 2    ``TRUNCATED``       the final GI was missed, or the frame ended before its last block
 3    ``CHAIN_MISSING``   a chain did not verify before the boundary
 4    ``GI_ERROR``        the mean GI error variance of a stream exceeds the predicted
-                         variance times the GI ratio
+                         variance times the GI ratio, over the GIs of the SNR
 ===  ==================  ===============================================================
 
 Record FIFO

@@ -467,6 +467,7 @@ module agc_eq_demap #(
   wire                  rec_aborted;
   wire                  rec_trunc;
   wire [          12:0] rec_blocks;
+  wire [          12:0] rec_gi_blocks;
   wire [           7:0] rec_missed;
   wire [     NS*37-1:0] rec_err_sum;
   wire [     NS*16-1:0] rec_excess;
@@ -509,6 +510,7 @@ module agc_eq_demap #(
       .rec_aborted      (rec_aborted),
       .rec_trunc        (rec_trunc),
       .rec_blocks       (rec_blocks),
+      .rec_gi_blocks    (rec_gi_blocks),
       .rec_missed       (rec_missed),
       .rec_err_sum      (rec_err_sum),
       .rec_excess       (rec_excess),
@@ -525,6 +527,7 @@ module agc_eq_demap #(
       .aborted  (rec_aborted),
       .trunc    (rec_trunc),
       .blocks   (rec_blocks),
+      .gi_blocks(rec_gi_blocks),
       .missed   (rec_missed),
       .err_sum  (rec_err_sum),
       .excess   (rec_excess),

@@ -46,6 +46,7 @@ module agc_eq_output #(
     output reg                                    rec_aborted,
     output reg                                    rec_trunc,
     output reg  [                           12:0] rec_blocks,
+    output reg  [                           12:0] rec_gi_blocks,
     output reg  [                            7:0] rec_missed,
     output reg  [             NUM_STREAMS*37-1:0] rec_err_sum,
     output reg  [             NUM_STREAMS*16-1:0] rec_excess,
@@ -68,6 +69,7 @@ module agc_eq_output #(
   reg term_pending_reg;
   reg [3:0] run_reg;
   reg [12:0] blocks_reg;
+  reg [12:0] gi_blocks_reg;  // blocks whose trailing GI enters the SNR
   reg [7:0] missed_reg;
   reg [7:0] out_blocks_reg;
   reg [36:0] err_sum_reg[0:NS-1];
@@ -83,6 +85,10 @@ module agc_eq_output #(
   wire       abort_now = keep_block && !blk_frame_last && gi_missed && (blk_kg != 4'd0) && (run_next >= blk_kg);
   wire data_tlast = keep_block && blk_frame_last;
   wire data_tuser = data_tlast && gi_missed;
+
+  // A missed final GI is left out of the SNR and the GI error test, because the
+  // transmission may have ended inside it.
+  wire count_gi = keep_block && !data_tuser;
 
   // TOKENS
   wire tok_code_zero = (tok_rec[`AGC_REC_ERROR] == `AGC_ERR_NONE);
@@ -103,6 +109,7 @@ module agc_eq_output #(
       term_pending_reg <= 1'b0;
       run_reg          <= 4'd0;
       blocks_reg       <= 13'd0;
+      gi_blocks_reg    <= 13'd0;
       missed_reg       <= 8'd0;
       out_blocks_reg   <= 8'd0;
     end else begin
@@ -115,6 +122,9 @@ module agc_eq_output #(
       if (keep_block) begin
         run_reg    <= run_next;
         blocks_reg <= blocks_reg + 13'd1;
+        if (count_gi) begin
+          gi_blocks_reg <= gi_blocks_reg + 13'd1;
+        end
         if (gi_missed && (missed_reg != 8'hff)) begin
           missed_reg <= missed_reg + 8'd1;
         end
@@ -130,13 +140,14 @@ module agc_eq_output #(
         end
       end
       if (tok_take) begin
-        ended_reg   <= 1'b0;
-        discard_reg <= 1'b0;
-        aborted_reg <= 1'b0;
-        trunc_reg   <= 1'b0;
-        run_reg     <= 4'd0;
-        blocks_reg  <= 13'd0;
-        missed_reg  <= 8'd0;
+        ended_reg     <= 1'b0;
+        discard_reg   <= 1'b0;
+        aborted_reg   <= 1'b0;
+        trunc_reg     <= 1'b0;
+        run_reg       <= 4'd0;
+        blocks_reg    <= 13'd0;
+        gi_blocks_reg <= 13'd0;
+        missed_reg    <= 8'd0;
       end
     end
   end
@@ -147,7 +158,7 @@ module agc_eq_output #(
     for (s = 0; s < NS; s = s + 1) begin
       if (!rst_n || tok_take) begin
         err_sum_reg[s] <= 37'd0;
-      end else if (keep_block) begin
+      end else if (count_gi) begin
         err_sum_reg[s] <= err_sum_reg[s] + {13'd0, gi_err_var[24*s+:24]};
       end
     end
@@ -192,6 +203,7 @@ module agc_eq_output #(
       rec_aborted <= aborted_reg;
       rec_trunc   <= trunc_reg || (tok_code_zero && !ended_reg);
       rec_blocks  <= blocks_reg;
+      rec_gi_blocks <= gi_blocks_reg;
       rec_missed  <= missed_reg;
       rec_ratio   <= ratio_reg;
       for (s = 0; s < NS; s = s + 1) begin

@@ -11,6 +11,7 @@ module agc_eq_record #(
     input  wire                      aborted,
     input  wire                      trunc,
     input  wire [              12:0] blocks,
+    input  wire [              12:0] gi_blocks,  // GIs in the SNR and the GI error test
     input  wire [               7:0] missed,
     input  wire [NUM_STREAMS*37-1:0] err_sum,
     input  wire [NUM_STREAMS*16-1:0] excess,     // beta_inv - 2^14 of block 0
@@ -47,7 +48,7 @@ module agc_eq_record #(
     end
     lead_blk = 4'd0;
     for (b = 0; b < 13; b = b + 1) begin
-      if (blocks[b]) begin
+      if (gi_blocks[b]) begin
         lead_blk = b[3:0];
       end
     end
@@ -69,7 +70,7 @@ module agc_eq_record #(
         s1_limit_reg[s]    <= excess[16*s+:16] * ratio;
       end
       s1_lead_blk_reg <= lead_blk;
-      s1_blocks_reg   <= blocks;
+      s1_blocks_reg   <= gi_blocks;
     end
   end
 

@@ -167,6 +167,18 @@ block other than the frame's last completes its ``K_G``-th missed GI in a row
 The trailing GI of the frame's last block is the final GI of the frame. A missed final
 GI never aborts. It finishes the frame with TUSER 1 and the ``TRUNCATED`` warning.
 
+The final GI sets the phase and noise variance of no block, because the next frame
+starts again from ``theta_0 = 0`` and the noise variance of its own block 0. The last
+block is rotated and scaled with the result of the GI before it, like every other
+block. A transmitter that stops inside the final GI leaves it missed, and then its
+error variance measures where the transmission ended rather than the noise, so a
+missed final GI is counted in ``MISSED_GI`` but left out of the SNR and of the
+``GI_ERROR`` test (see Status record). Note that the last block's FFT window holds the
+final GI, so a cut there also leaves the end of the window without the chips that the
+circular channel model expects. The block is still delivered, and its first and last
+symbols can carry hard-decision errors that no GI shows. TUSER 1 on its last beat
+is the only mark of them.
+
 Flow control and reservations
 -----------------------------
 
@@ -221,13 +233,15 @@ field               value
 ``MISSED_GI``       missed GIs of delivered blocks, saturating at 255
 ==================  =====================================================================
 
-With ``N`` delivered blocks and ``E_s`` the sum of ``e`` over their trailing GIs on
-stream ``s``, the SNR is ``10 log10(2^20 N / E_s)`` and is zero when ``N`` is zero. We
+``N`` counts the delivered blocks whose trailing GI enters the SNR, which is every
+delivered block but a last block whose final GI was missed. With ``E_s`` the sum of
+``e`` over those ``N`` GIs on stream ``s``, the SNR is ``10 log10(2^20 N / E_s)`` and is
+zero when ``N`` is zero, as in a one-block frame whose only GI was missed. We
 compute it from a 128-entry table of ``10 log10`` of the mantissa, so it is within
 0.05 dB of the formula. ``GI_ERROR`` is set when on any stream the mean error variance
 exceeds the variance predicted at block 0 times the GI ratio, exactly when
 ``4 E_s > N * (beta_inv_s - 2^14) * GI_RATIO`` with ``beta_inv_s`` of block 0 and
-``GI_RATIO`` in UQ8.8.
+``GI_RATIO`` in UQ8.8. It is never set when ``N`` is zero.
 
 The SNR and ``GI_ERROR`` are measured on the bins as they arrive. The DC that the input
 conditioner learns from the preamble and leaves in the data lowers the SNR, and a tone
@@ -275,7 +289,9 @@ Tests
 ``dv/unit/eq_demap`` drives blocks built from known QPSK, 16-QAM and 64-QAM symbols
 with noise, a small phase drift and ``beta``, through both inverse FFTs, with random
 sink backpressure and stall bursts. It covers a token with an error code after two
-blocks, a frame with no blocks, a missed final GI, ``K_G`` missed GIs in a row with
+blocks, a frame with no blocks, a missed final GI, a 16-QAM final GI cut after 14
+chips, a one-block frame whose only GI is cut after 10 chips (SNR 0), ``K_G`` missed
+GIs in a row with
 the discarded remainder, the ``GI_ERROR`` warning, a tone from block 1 strong enough
 to saturate its bins, and every record field. Record SNRs are compared within 16 LSB
 (0.06 dB).

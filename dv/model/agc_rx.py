@@ -56,6 +56,7 @@ class FrameResult:
         self.gi_error_ratio = None
         self.gi_error_blocks = np.zeros((0, 0))        # block, stream
         self.gi_gain_blocks = np.zeros((0, 0))
+        self.snr_blocks = 0                     # leading blocks whose GI enters the SNR
 
     def warn(self, bit):
         self.warnings |= 1 << bit
@@ -737,15 +738,21 @@ class Receiver:
             if missed_run >= cfg.k_g > 0 and block < cfg.n_b - 1:
                 result.error = ERR_TRUNCATED
                 break
+        # A missed final GI stays out of the SNR and the GI_ERROR rule, because the
+        # transmission may have ended inside it
+        counted = gi_errors
         if result.blocks == cfg.n_b and result.last_gi_missed:
             result.warn(WARN_TRUNCATED)
+            counted = gi_errors[:-1]
+        result.snr_blocks = len(counted)
         if gi_errors:
             result.gi_error_blocks = np.array(gi_errors)
             result.gi_gain_blocks = np.array(gi_gains)
-            result.snr_db = -10.0 * np.log10(np.mean(gi_errors, axis=0))
+        if counted:
+            result.snr_db = -10.0 * np.log10(np.mean(counted, axis=0))
 
             # Mean GI error over the variance predicted from the bias, the GI_ERROR rule
             predicted = np.maximum((1.0 - beta) / beta, 1e-12)
-            result.gi_error_ratio = float(np.max(np.mean(gi_errors, axis=0) / predicted))
+            result.gi_error_ratio = float(np.max(np.mean(counted, axis=0) / predicted))
         result.hard = np.concatenate(hard, axis=1) if hard else np.zeros((self.num_streams, 0), dtype=np.int64)
         result.llr = np.concatenate(llrs, axis=1) if llrs else np.zeros((self.num_streams, 0))

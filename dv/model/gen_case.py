@@ -976,9 +976,13 @@ class Stimulus:
             if len(result.gi_error_blocks) < blocks:
                 raise ValueError("the model delivers %d of the %d blocks of a frame, so its SNR is unknown"
                                  % (len(result.gi_error_blocks), blocks))
-            errors = np.mean(result.gi_error_blocks[:blocks], axis=0)
-            for stream, value in enumerate(errors):
-                row["snr_low"][stream], row["snr_high"][stream] = self.snr_bounds(-10.0 * np.log10(value), blocks)
+            # A missed final GI is not in the SNR, so a one-block frame cut there reports 0
+            counted = min(blocks, result.snr_blocks)
+            if counted:
+                errors = np.mean(result.gi_error_blocks[:counted], axis=0)
+                for stream, value in enumerate(errors):
+                    row["snr_low"][stream], row["snr_high"][stream] = self.snr_bounds(-10.0 * np.log10(value),
+                                                                                      counted)
             row["snr_check"] = 1
             lowest = np.min(result.gi_gain_blocks[:blocks], axis=1)
             row["missed_low"] = min(255, int(np.sum(lowest < GI_FOUND * (1 - GI_GAIN_MARGIN))))

@@ -83,7 +83,7 @@ def make_ctx(frame, mod, scale, kg, pg, ratio, error=0, warn=0):
 
 class Frame:
     def __init__(self, frame, mod, blocks, snr_db, rng, scale=16, kg=4, pg=1, ratio=1024,
-                 pred_var=None, missed=(), code=None, code_after=None, tone=None):
+                 pred_var=None, missed=(), code=None, code_after=None, tone=None, final_gi_chips=None):
         self.frame, self.mod, self.blocks, self.rng = frame, mod, blocks, rng
         self.var = 10 ** (-snr_db / 10)
         self.pred = self.var if pred_var is None else pred_var
@@ -92,6 +92,7 @@ class Frame:
         self.code = code
         self.code_after = code_after
         self.tone = tone                        # power, frequency in bins, first block
+        self.final_gi_chips = final_gi_chips    # transmission ends inside the final GI
 
 
 def run_stream_model(frame, bins_q, beta_q, gi):
@@ -152,6 +153,8 @@ def main():
         Frame(108, 0, 2, 10.0, rng, pred_var=0.01, ratio=512),
         Frame(109, 1, 2, 20.0, rng, pg=3),
         Frame(110, 0, 4, 30.0, rng, tone=(0.3, 25.25, 1)),
+        Frame(111, 1, 3, 30.0, rng, final_gi_chips=14),
+        Frame(112, 0, 1, 25.0, rng, final_gi_chips=10),
     ]
 
     events, bins_lines = [], []
@@ -170,6 +173,8 @@ def main():
                 x = np.concatenate([modulate(bits, m), gi.astype(complex)])
                 if b in f.missed or (f.code_after is not None and b >= f.code_after):
                     x[448:] = 0
+                if f.final_gi_chips is not None and b == f.blocks - 1:
+                    x[448 + f.final_gi_chips:] = 0
                 noise = np.sqrt(f.var / 2) * (rng.standard_normal(512) + 1j * rng.standard_normal(512))
                 n = np.arange(512) + 512 * b
                 rx = (x + noise) * np.exp(1j * (phase0[s] + drift[s] * n))
@@ -197,6 +202,7 @@ def main():
         delivered = 0
         missed_count = 0
         err_sum = [0] * NS
+        counted = 0
         aborted = False
         ended = False
         trunc = False
@@ -207,8 +213,12 @@ def main():
             run = run + 1 if miss else 0
             delivered += 1
             missed_count += int(miss)
+            # A missed final GI stays out of the SNR and the GI error test
+            if not (last and miss):
+                counted += 1
+                for s in range(NS):
+                    err_sum[s] += model[s][b][1]
             for s in range(NS):
-                err_sum[s] += model[s][b][1]
                 llr = model[s][b][0]
                 for beat in range(14 * m):
                     seg = llr[64 * beat:64 * beat + 64]
@@ -246,9 +256,9 @@ def main():
         snr = []
         gi_error = False
         for s in range(NS):
-            if delivered:
-                snr.append(int(np.round(256 * 10 * np.log10(2 ** 20 * delivered / err_sum[s]))) & 0xFFFF)
-                gi_error |= 4 * err_sum[s] > delivered * max(beta_q[s] - 16384, 0) * f.ratio
+            if counted:
+                snr.append(int(np.round(256 * 10 * np.log10(2 ** 20 * counted / err_sum[s]))) & 0xFFFF)
+                gi_error |= 4 * err_sum[s] > counted * max(beta_q[s] - 16384, 0) * f.ratio
             else:
                 snr.append(0)
         warn = (int(trunc) << WARN_TRUNCATED) | (int(gi_error) << WARN_GI_ERROR)
