@@ -589,6 +589,12 @@ default list (``dv/tests/tests.txt``) is what CI runs. Cases marked as measuring
 are too long for it and are run by hand before a release. The covers column names the
 requirement or the design review row (``design_review.rst``).
 
+Top-level cases start the design two-state from a random state. The cases that cut or
+restart a frame in its L-STF, STF or CEF, or preempt it, run a second time from a
+four-state start with every flop unknown (rows of kind ``top-x``, reported as
+``<case>.x``), so that an unknown descriptor or record bit fails the frame sequencer's
+checker or the sinks.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 40 24 14

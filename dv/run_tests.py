@@ -57,20 +57,26 @@ def steps_for(args, name, kind, out_dir):
             plusargs.append(f"+vec_dir={out_dir}")
         steps.append(sim_command(args, f"{unit}/tb.f", f"tb_{name}", seed, [], plusargs, False))
         return steps
-    if kind == "top":
+    if kind in ("top", "top-x"):
+        # A top-x row runs the case again from a four-state start, every flop unknown
         defines = [("AGC_NC", nc), ("AGC_NS", ns)]
         return [
             f"python3 dv/model/gen_case.py --case {name} --build {args.build} --out {out_dir}",
-            sim_command(args, "dv/tb/tb.f", "tb_top", seed, defines, [f"+case_dir={out_dir}"], True),
+            sim_command(args, "dv/tb/tb.f", "tb_top", seed, defines, [f"+case_dir={out_dir}"],
+                        kind == "top"),
         ]
     raise ValueError(f"unknown test kind {kind}")
+
+
+def run_name(row):
+    return row[0] + ".x" if row[1] == "top-x" else row[0]
 
 
 def run_one(args, row):
     name, kind, builds = row[0], row[1], row[2].split(",")
     if args.build not in builds:
         return None
-    out_dir = os.path.join("build", args.build, "tests", name)
+    out_dir = os.path.join("build", args.build, "tests", run_name(row))
     os.makedirs(os.path.join(ROOT, out_dir), exist_ok=True)
     log_path = os.path.join(ROOT, out_dir, "log.txt")
     start = time.time()
@@ -93,7 +99,7 @@ def run_one(args, row):
             text = log.read()
         if not re.search(r"\bPASS\b", text) or re.search(r"\bFAIL\b", text):
             status, reason = "FAIL", "no PASS line, or a FAIL line, in the log"
-    return name, status, reason, time.time() - start, log_path
+    return run_name(row), status, reason, time.time() - start, log_path
 
 
 def main():
