@@ -177,6 +177,13 @@ field                 bits         meaning
 Bits 399:397 and 447:424 are zero, as are the fields of chains and streams that the
 build does not have. Fields that an aborted frame never reached are not defined.
 
+A new preamble whose main path lies one or two samples before the locked L-STF phase
+of a frame, or one after it, does not preempt that frame (``units/detector.rst``). The
+frame goes on with the new L-STF and can end with ``STREAM_COUNT``. Its record
+keeps ``START_IDX`` of the first preamble with ``BOUNDARY_IDX`` of the second, more
+than ``R_L N_L`` samples apart, which a single L-STF never gives, and ``PREEMPT`` does
+not count.
+
 A transmission that stops inside its final GI leaves that GI missed. It counts in
 ``MISSED_GI`` and sets the ``TRUNCATED`` warning and TUSER, but ``SNR`` and the
 ``GI_ERROR`` warning are taken without it, so they describe the noise of the frame

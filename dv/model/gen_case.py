@@ -78,6 +78,7 @@ FRAME_DEFAULTS = {
     "gi_error": False,               # GI_ERROR warning expected, the model must show a wide margin
     "expect": {},                    # record fields fixed by the case
     "undetected": False,             # never verified, so no record and no output
+    "joins": False,                  # L-STF near the locked phase of the frame before, which goes on with it
     "write_at": None,                # where in the previous frame this frame's writes go
 }
 
@@ -433,7 +434,12 @@ class Stimulus:
             early = (1 << agc_rx.WARN_CHAIN_MISSING) | (1 << agc_rx.WARN_CFO_RANGE)
             times = self.field_times(plan)
             decided = times["end"]
-            if cut is not None and cut["field"] == "lstf":
+            following = self.planned[index + 1] if index + 1 < len(self.planned) else None
+            if cut is not None and cut["field"] == "lstf" and following is not None and following["spec"]["joins"]:
+                boundary, decided = self.joined_outcome(plan, following)
+                record.update(boundary=boundary, blocks=0, nt=0, cfo_tol=-1, warn_mask=0, warn_value=0,
+                              model=False, joined=True)
+            elif cut is not None and cut["field"] == "lstf":
                 code, decided = self.lstf_outcome(index, plan)
                 record.update(error=code, boundary=0, blocks=0, nt=0, cfo_tol=-1, warn_mask=0,
                               warn_value=0, model=False)
@@ -559,6 +565,41 @@ class Stimulus:
         if len(causes) > 1 and causes[1][0] - causes[0][0] < ABORT_GUARD:
             raise ValueError("two abort causes within %d samples" % ABORT_GUARD)
         return causes[0][1], causes[0][0]
+
+    def joined_outcome(self, plan, following):
+        """An L-STF cut short and followed by a preamble whose main path lies one or two
+        samples before or one after the locked phase. The new peaks raise only counters
+        that the detector excludes around its lock and keep the lock hit, so nothing
+        preempts. The frame goes on with the new L-STF and takes its boundary at the locked
+        phase, where the STF peaks are missed. Gives the record's boundary and the time the
+        STF check ends the frame."""
+        cfg = plan["cfg"]
+        if plan["spec"]["expect"].get("error") != agc_rx.ERR_STREAM_COUNT:
+            raise ValueError("a frame joined by the next preamble is expected to end with STREAM_COUNT, "
+                             "which it must give in expect")
+        start = self.start_index(plan)
+        offset = (self.start_index(following) - start + cfg.n_l // 2) % cfg.n_l - cfg.n_l // 2
+        if offset not in (-2, -1, 1):
+            raise ValueError("the joining preamble lies %d samples from the locked phase, not 1 or 2 "
+                             "before it or 1 after it" % offset)
+        boundary = following["boundary"] - offset
+        # One L-STF gives at most R_L periods from the start to the boundary, so a longer
+        # span in the record is what shows the joined preamble
+        if boundary - start <= cfg.n_l * cfg.r_l:
+            raise ValueError("the joined boundary lies %d samples after the start, which one L-STF "
+                             "could give" % (boundary - start))
+        return boundary, self.field_times(following)["stf_check"]
+
+    def check_joined(self, index, record, results):
+        """The model follows the first candidate as the sequencer does, so it must end the
+        joined frame at the same boundary with the same code."""
+        match = [r for r in results if r.boundary is not None and abs(r.boundary - record["boundary"]) <= 2]
+        if not match:
+            raise ValueError("frame %d: the model finds no joined frame near boundary %d" % (index, record["boundary"]))
+        if match[0].boundary != record["boundary"] or match[0].error != record["error"]:
+            raise ValueError("frame %d: the model ends the joined frame at boundary %d with code %d, expected "
+                             "%d with code %d" % (index, match[0].boundary, match[0].error, record["boundary"],
+                                                  record["error"]))
 
     def dropout_events(self):
         """Input beats that raise a dropout event on any chain, as sample indices of the
@@ -693,6 +734,8 @@ class Stimulus:
         notes = []
         errors = total = 0
         for index, (plan, record) in enumerate(zip(self.planned, records)):
+            if record.get("joined"):
+                self.check_joined(index, record, results)
             if not record.get("model", True):
                 continue
             match = [r for r in results if r.boundary is not None and abs(r.boundary - plan["boundary"]) <= 2]
@@ -1126,7 +1169,8 @@ class Stimulus:
         records = self.expect()
         self.check_reservations(records)
         started = [index for index, record in enumerate(records)
-                   if not record["missed"] and not self.planned[index]["spec"]["undetected"]]
+                   if not record["missed"] and not self.planned[index]["spec"]["undetected"]
+                   and not self.planned[index]["spec"]["joins"]]
         if self.case["check_model"]:
             self.check_undetected()
         self.planned = [self.planned[index] for index in started]
