@@ -222,6 +222,41 @@ failed there.
        boundary, first through a held report and now through the pick of R3-3.
      - ``missing_stream``, ``cfo_ambiguity_sco`` (record ``FRAC_TIMING`` against
        the model)
+   * - R3-6
+     - A second preamble during an L-STF with its main path one sample before the
+       locked phase. It raises only the counters that the detector excludes around
+       its lock, so nothing preempts, and its peaks keep the lock. The frame takes
+       the new boundary at the locked phase and ends with STREAM_COUNT, and the new
+       preamble starts no frame.
+     - medium
+     - None in the RTL, because the exclusion keeps a frame from preempting itself.
+       The detector note and the interface specify it, and the record shows it by
+       ``BOUNDARY_IDX`` more than ``R_L N_L`` after ``START_IDX``. A new preamble
+       that starts ``K_V + R_X`` periods or more after the old one is lost behind a
+       NO_BOUNDARY record, which no record field or counter tells apart.
+     - ``preempt_near_lock`` and its four-state run
+   * - R3-7
+     - A transmission that stops inside its final GI (``random_long_104``, cut after
+       14 chips): the missed GI's error variance entered the record SNR, so a 35 dB
+       frame of 28 blocks reported about 17 dB. The last block's window holds the cut
+       GI, and its first beat carries a hard-decision error in the model and the RTL
+       alike.
+     - medium
+     - A missed final GI counts in ``MISSED_GI`` and sets TUSER and the truncation
+       warning, but stays out of the SNR and the GI error test. The last block is
+       still delivered with the phase and noise of the GI before it.
+     - ``eq_demap`` unit test, ``final_gi_cut_qam16``, ``truncated_final_gi``
+       (record SNR against the model)
+   * - R3-8
+     - Unknown descriptor bits were once seen after an L-STF restart in four-state
+       simulation, while the top-level cases start two-state from a random state.
+     - medium
+     - The restart, preemption, STF and CEF cut cases run a second time from a
+       four-state start. No unknown bit has been seen in them.
+     - ``<case>.x`` runs of ``lstf_restart``, ``lstf_restart_gap``,
+       ``lstf_restart_overlap``, ``lstf_restart_gap_short``, ``preempt_data``,
+       ``preempt_cef``, ``preempt_lstf32``, ``preempt_near_lock``,
+       ``missing_stream`` and ``truncated_cef``
 
 Review of the held resampler phase
 ----------------------------------
