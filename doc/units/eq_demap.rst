@@ -177,7 +177,7 @@ missed final GI is counted in ``MISSED_GI`` but left out of the SNR and of the
 final GI, so a cut there also leaves the end of the window without the chips that the
 circular channel model expects. The block is still delivered, and its first and last
 symbols can carry hard-decision errors that no GI shows. TUSER 1 on its last beat
-is the only mark of them.
+and the ``TRUNCATED`` warning are the only marks of them.
 
 Flow control and reservations
 -----------------------------
