@@ -164,10 +164,10 @@ taken at the locked phase, off the new main path, where the STF peaks can be mis
 which ends the frame with STREAM_COUNT. The new preamble starts no frame and
 ``PREEMPT`` does not count it. Its only mark is the record. When it starts more than
 ``K_V`` periods after the old preamble, ``BOUNDARY_IDX`` lies more than ``R_L N_L``
-samples after ``START_IDX``, which one L-STF cannot give. A
-preamble that starts ``K_V + R_X`` periods or more after the old one is still going on
-when the frame ends with NO_BOUNDARY, and its own boundary is never found. We keep the
-exclusion, because without it every frame would report its own peak as a candidate.
+samples after ``START_IDX``, which one L-STF cannot give. A preamble that starts
+``K_V + R_X`` periods or more after the old one is still going on when the frame ends with
+NO_BOUNDARY, and its own boundary is never found. We keep the exclusion, because
+without it every frame would report its own peak as a candidate.
 
 Flush and settling
 ------------------
