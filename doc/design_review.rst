@@ -257,6 +257,15 @@ failed there.
        ``lstf_restart_overlap``, ``lstf_restart_gap_short``, ``preempt_data``,
        ``preempt_cef``, ``preempt_lstf32``, ``preempt_near_lock``,
        ``missing_stream`` and ``truncated_cef``
+   * - R3-9
+     - A second preamble during an L-STF with its main path two samples after the
+       locked phase. Its peak raises counters one to four samples past the lock, and
+       only the last of them lies outside the exclusion, so the preemption is reported
+       there and the new frame locks two samples late, misses its STF peaks and
+       aborts with STREAM_COUNT.
+     - medium
+     - None yet, not traced further in the detector.
+     - ``preempt_near_lock_late`` (listed as a known issue)
 
 Review of the held resampler phase
 ----------------------------------
