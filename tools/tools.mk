@@ -20,3 +20,8 @@ PNR_FLOW_VARS     = OPENROAD_EXE=$(shell command -v laypnr)
 
 # Static timing of a stitched netlist by the router's timer; the environment names the inputs.
 TIME_CMD          = laypnr -exit -no_init -no_splash -threads 4 tools/time_top.tcl
+
+# Gate-level simulation: cell models are read as a library, and the netlist runs without
+# delays, so the cells' timing paths and checks are off.
+SIM_LIBRARY       = -v {file}
+SIM_GATE_OPTIONS  = -nospecify
