@@ -66,3 +66,4 @@ clean:
 include syn/syn.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
+include dv/gate/gate.mk

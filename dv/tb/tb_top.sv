@@ -324,9 +324,23 @@ module tb_top #(
   );
 
   // SLIP MONITOR
+  // The monitor reads signals inside the front end, which a netlist of the front end does
+  // not have, so a gate-level run of that unit defines AGC_NO_FRONT_END_PROBES.
   int     slip_records;
   int     slip_mismatches;
   longint slip_count;
+  int     slip_edge_hits;
+
+`ifdef AGC_NO_FRONT_END_PROBES
+  initial begin
+    slip_records    = 0;
+    slip_mismatches = 0;
+    slip_count      = 0;
+    slip_edge_hits  = 0;
+    $display("slip monitor left out, the front end has no internal probes");
+  end
+`else
+  assign slip_edge_hits = slip_monitor.edge_slips;
 
   agc_slip_monitor #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -363,6 +377,7 @@ module tb_top #(
       .mismatches  (slip_mismatches),
       .slips       (slip_count)
   );
+`endif
 
   // META.TXT
   task automatic read_meta();
@@ -828,11 +843,13 @@ module tb_top #(
     end
     if (status_records != meta_records)
       tb_error("end", $sformatf("%0d status records, expected %0d", status_records, meta_records));
+`ifndef AGC_NO_FRONT_END_PROBES
     if (slip_records != status_records)
       tb_error("end", $sformatf("slip monitor saw %0d records, the status sink %0d", slip_records, status_records));
     slip_monitor.check_balance();
-    if (meta_slip_edge != 0 && slip_monitor.edge_slips == 0)
+    if (meta_slip_edge != 0 && slip_edge_hits == 0)
       tb_error("end", "no slip fell on the first or last beat of a data block");
+`endif
     if (!adc_done)
       tb_error("end", $sformatf("ADC stopped at line %0d of %0d", adc_line, meta_beats));
     for (int f = 0; f < frame_count; f++)
@@ -895,7 +912,7 @@ module tb_top #(
     $fdisplay(fd, "record_mismatches %0d", status_mismatches);
     $fdisplay(fd, "slips %0d", slip_count);
     $fdisplay(fd, "slip_mismatches %0d", slip_mismatches);
-    $fdisplay(fd, "slip_edge_hits %0d", slip_monitor.edge_slips);
+    $fdisplay(fd, "slip_edge_hits %0d", slip_edge_hits);
     $fdisplay(fd, "axil_writes %0d", axil_writes_done);
     $fdisplay(fd, "axil_reads %0d", axil_reads_done);
     $fdisplay(fd, "axil_writes_dropped %0d", axil_writes_dropped);
