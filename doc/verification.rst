@@ -1018,3 +1018,105 @@ not a kill. The table was committed before the first run.
 - M28 is waived in ``dv/mutants/waived.txt`` with its reason: its cone reaches an
   output only through ``busy``, which is low in the only cycle where it differs. Its
   proof needs the whole channel estimator and did not finish.
+
+Gate-level simulation
+---------------------
+
+``make gate BUILD=small`` runs one top-level case (``GATE_CASE``, by default
+``clean_qpsk``) on the synthesized netlists with the top-level testbench and the
+expected transactions of ``make test``. The whole top of ``make synth`` needs up to
+14 GB to synthesize, more than a shared machine can give beside other runs, so we take
+the top per unit. Each unit's netlist replaces its RTL in the otherwise RTL top for one
+run. A last run puts all six netlists into one top, where only the wiring of
+``agc_top`` and the multiplexer that inserts the slip counts into a record stay RTL, so
+every flop outside the RAM wrappers is a cell. The RAM wrappers are black boxes in synthesis and
+run as their RTL models in every run.
+
+``dv/gate/run.py`` does the following:
+
+- It generates the case with the model into ``build/<build>/gate/cases/<case>``.
+- It runs the RTL alone first with the same settings, as the reference of every
+  netlist run.
+- It copies each netlist, declaring the parameters that the top passes at the values
+  that synthesis used, so that an instance with other values stops the run.
+- It reads the ASAP7 RVT cell models from ``$(FLOW_HOME)`` as a library, with zero
+  delay and the cells' timing checks off (``SIM_GATE_OPTIONS``).
+- It starts every run four-state with every flop at X, without the random start of
+  ``make test``.
+
+A missing or stale netlist is synthesized first, with ``make synth-unit`` for most
+units. ``agc_fft_weights`` ran out of memory flat under an 8 GB limit, so it is built
+with its engines kept (``agc_fft512``, ``agc_cir_fft``, ``agc_fw_weight_cell``), as in
+the whole-top run. ``agc_eq_demap`` keeps ``agc_ifft512`` so that the FFT checker binds
+to the inverse engines. Keeping a module only stops optimization across its ports.
+
+Checks
+~~~~~~
+
+A run passes only when all of the following hold, and it fails on a mismatch, an
+assertion, an unknown value, a missing netlist, case file or cell model, or a time-out.
+Each run prints one line, and ``make gate`` exits non-zero when any run failed.
+
+- The testbench passes the case as in ``make test``: exact LLR hard decisions, TLAST and
+  TUSER, record fields, event counters, STATUS, IRQ_STATUS and ``irq`` in every cycle.
+- ``result.txt`` equals that of the RTL run line by line, so latencies, counters and
+  interrupt cycles match cycle for cycle.
+- ``agc_known_chk`` is bound to the ports of ``agc_top`` and of each netlist unit. The
+  valid, ready, interrupt, AXI4-Lite response and other control outputs must be known in
+  every cycle from the first edge after reset to the end of the run. TLAST, TUSER, first
+  flags and payload (LLRs, status beats, read data, gain steps) must be known on every
+  valid beat. TLAST and TUSER of the LLR streams are read from the output FIFO's RAM and
+  are X between beats in the RTL as well, so they are checked only with TVALID.
+- The checkers of ``dv/checkers`` that bind to a module left in RTL run as usual. Each
+  unit checker reads internal signals, which a netlist lacks, so the bind to the netlist
+  unit is left out, and the checkers of modules inside a netlist have no instance.
+  ``agc_fft_chk`` binds on ports alone and is bound to the engines kept in the netlists.
+  Every log lists the checkers bound and those left out.
+- The testbench's slip monitor reads signals inside the front end, so the runs with the
+  front-end netlist define ``AGC_NO_FRONT_END_PROBES`` and leave it out. Its three lines
+  of ``result.txt`` are then not compared, and the slip counts are checked only in the
+  status record.
+
+Results
+~~~~~~~
+
+We ran ``make gate BUILD=small`` on ``clean_qpsk`` (one QPSK frame of 8 blocks, 3787
+cycles out of reset, 112 LLR beats per stream, one record) and with
+``GATE_CASE=clean_qam16`` (one 16-QAM frame, 4285 cycles out of reset, 448 LLR beats per
+stream, one record). Every run of both passed. The netlists were synthesized under
+``SYN_MEM_KB=8000000`` with four threads. The simulations ran one at a time on a shared
+machine, so their times vary by up to a factor of two between runs.
+
+======================  =========  =======  ==============  ==========  ===========
+run                     cells      flops    synthesis,      clean_qpsk  clean_qam16
+                                            peak memory
+======================  =========  =======  ==============  ==========  ===========
+RTL alone                                                   12 s        10 s
+``agc_regs``            22,491     5,799    4 s, 0.2 GB     16 s        10 s
+``agc_front_end``       697,411    149,842  139 s, 4.7 GB   47 s        41 s
+``agc_chan_est``        111,542    19,400   19 s, 1.0 GB    15 s        15 s
+``agc_denoise``         74,729     10,892   9 s, 0.5 GB     16 s        11 s
+``agc_fft_weights``     1,264,152  192,571  112 s, 3.8 GB   40 s        40 s
+``agc_eq_demap``        415,929    57,531   81 s, 2.0 GB    24 s        31 s
+all six together        2,586,254  436,035                  102 s       62 s
+======================  =========  =======  ==============  ==========  ===========
+
+With the netlists present, ``make gate`` took 5 min 15 s on ``clean_qpsk`` (270 s of it
+in the simulator) and 4 min 23 s on ``clean_qam16`` (219 s). The rest is the case
+generation and the netlist copies.
+
+We checked that the checks can fail, on copies of the netlists outside the tree. A flop
+of ``agc_denoise`` with its clock tied low left ``m_cir_valid`` at X, which the
+known-check reported from the first cycle after reset. An inverter turned into a buffer
+on one hard-decision bit of ``agc_eq_demap`` failed the LLR comparison on the first
+beat. A missing netlist and a missing cell model file each failed the run before the
+simulator started. The comparison with the RTL run's ``result.txt`` has not been tried
+on a fault of its own, because the testbench failed first on both planted faults.
+
+Not run:
+
+- the large build (``GATE_UNITS_large`` names its units, none was synthesized or run),
+- the whole-top netlist of ``make synth``, whose synthesis needs up to 14 GB,
+- timing, because the cells run with zero delay and no SDF is annotated,
+- any case other than ``clean_qpsk`` and ``clean_qam16``, among them the reset and
+  bad-input cases.

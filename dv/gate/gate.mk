@@ -28,7 +28,7 @@ GATE_NETLISTS = $(foreach unit,$(GATE_UNITS),$(SYN_ROOT)/$(unit)/$(call gate_mod
 gate: $(GATE_NETLISTS)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
 	python3 dv/gate/run.py --build $(BUILD) --case $(GATE_CASE) --out $(GATE_OUT) \
-	  --units rtl $(GATE_UNITS) --together --cells $(GATE_CELLS) \
+	  --units $(GATE_UNITS) --together --cells $(GATE_CELLS) \
 	  --sim-template='$(SIM_TEMPLATE)' --sim-define='$(SIM_DEFINE)' \
 	  --sim-library='$(SIM_LIBRARY)' --sim-gate='$(SIM_GATE_OPTIONS)'
 

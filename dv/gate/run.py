@@ -13,6 +13,7 @@ CONTROL_NAME = re.compile(
     r"(valid|ready|last|first|irq|resp|apply|run|free|reserve|active|abort|fail|admit|tuser)$|^ev_")
 MAX_CONTROL_WIDTH = 8
 TOP_CHECKER = "dv/gate/agc_known_chk.sv"
+SLIP_MONITOR_KEYS = {"slips", "slip_mismatches", "slip_edge_hits"}
 
 
 class GateError(Exception):
@@ -299,7 +300,7 @@ def checker_instances(items, gate_modules):
     return sorted(set(bound)), sorted(set(idle))
 
 
-def run_one(args, name, tags, case_dir):
+def run_one(args, name, tags, case_dir, reference):
     out_dir = os.path.join(ROOT, args.out, args.case, name)
     os.makedirs(out_dir, exist_ok=True)
     log_path = os.path.join(out_dir, "log.txt")
@@ -353,7 +354,28 @@ def run_one(args, name, tags, case_dir):
         if cycles == 0 or unknown != 0:
             return "FAIL", f"known-check of {name}: {cycles} cycles, {unknown} unknown", seconds, log_path
     cycles = checks["agc_top"][0]
-    return "PASS", f"{cycles} cycles out of reset with control outputs known", seconds, log_path
+
+    # A netlist must give the RTL's figures cycle for cycle, except the slip monitor's,
+    # which is left out with the front end.
+    measured = read_result(result_path)
+    if reference is not None:
+        skipped = SLIP_MONITOR_KEYS if "agc_front_end" in modules else set()
+        differ = [key for key in sorted(reference)
+                  if key not in skipped and reference[key] != measured.get(key)]
+        if differ:
+            shown = ", ".join(f"{key} {measured.get(key)} against {reference.get(key)}" for key in differ[:3])
+            return "FAIL", f"result.txt differs from the RTL run: {shown}", seconds, log_path
+    return "PASS", f"{cycles} cycles out of reset, control outputs known", seconds, log_path
+
+
+def read_result(path):
+    values = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 2:
+                values[words[0]] = words[1]
+    return values
 
 
 def main():
@@ -361,7 +383,7 @@ def main():
     parser.add_argument("--build", default="small", choices=sorted(BUILD_SHAPE))
     parser.add_argument("--case", required=True)
     parser.add_argument("--units", nargs="+", required=True,
-                        help="synthesis folder names under --syn-root; rtl runs the RTL alone")
+                        help="synthesis folder names under --syn-root")
     parser.add_argument("--together", action="store_true",
                         help="also run every listed netlist in one top")
     parser.add_argument("--syn-root", default="build/syn")
@@ -385,21 +407,28 @@ def main():
         print(f"FAIL  case {args.case} not generated")
         return 1
 
-    runs = [(tag, [] if tag == "rtl" else [tag]) for tag in args.units]
+    # The RTL runs first with the same settings, as the reference of every netlist run.
+    runs = [("rtl", [])] + [(tag, [tag]) for tag in args.units]
     if args.together:
-        runs.append(("together", [tag for tag in args.units if tag != "rtl"]))
+        runs.append(("together", list(args.units)))
 
     failed = 0
     total = 0.0
+    reference = None
     for name, tags in runs:
-        try:
-            status, reason, seconds, log_path = run_one(args, name, tags, case_dir)
-        except (GateError, OSError) as error:
-            status, reason, seconds, log_path = "FAIL", str(error), 0.0, "-"
+        if name != "rtl" and reference is None:
+            status, reason, seconds, log_path = "FAIL", "no passing RTL run to compare with", 0.0, "-"
+        else:
+            try:
+                status, reason, seconds, log_path = run_one(args, name, tags, case_dir, reference)
+            except (GateError, OSError) as error:
+                status, reason, seconds, log_path = "FAIL", str(error), 0.0, "-"
+        if name == "rtl" and status == "PASS":
+            reference = read_result(os.path.join(ROOT, args.out, args.case, "rtl", "result.txt"))
         total += seconds
         failed += status != "PASS"
-        print(f"{status:5} {name}  {args.case}  {seconds:.1f} s  {reason}  log: {os.path.relpath(log_path, ROOT) if log_path != '-' else '-'}",
-              flush=True)
+        shown_log = os.path.relpath(log_path, ROOT) if log_path != "-" else "-"
+        print(f"{status:5} {name}  {args.case}  {seconds:.1f} s  {reason}  log: {shown_log}", flush=True)
     print(f"{len(runs) - failed} passed, {failed} failed, {total:.0f} s")
     return 1 if failed else 0
 
