@@ -1077,6 +1077,24 @@ Each run prints one line, and ``make gate`` exits non-zero when any run failed.
   of ``result.txt`` are then not compared, and the slip counts are checked only in the
   status record.
 
+The checkers that did not run in each run are listed below. The known-checks ran in
+every run, and ``agc_fft_chk`` ran on the netlist engines wherever they were kept.
+
+====================  ============================================================
+run                   checkers of ``dv/checkers`` not run
+====================  ============================================================
+RTL alone             none
+``agc_regs``          ``agc_regs_chk``, ``agc_status_order_chk``
+``agc_front_end``     ``agc_front_end_chk`` and the checkers of the input
+                      conditioner, correlators, detector, CFO and SCO estimator,
+                      resampler and frame sequencer, and the slip monitor
+``agc_chan_est``      ``agc_chan_est_chk``
+``agc_denoise``       ``agc_denoise_chk``
+``agc_fft_weights``   ``agc_fft_weights_chk``, ``agc_fw_delay_rot_chk``
+``agc_eq_demap``      ``agc_eq_demap_chk``, ``agc_eq_output_chk``
+all six together      every checker but ``agc_fft_chk``
+====================  ============================================================
+
 Results
 ~~~~~~~
 
