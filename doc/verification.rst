@@ -1059,8 +1059,11 @@ Each run prints one line, and ``make gate`` exits non-zero when any run failed.
 
 - The testbench passes the case as in ``make test``: exact LLR hard decisions, TLAST and
   TUSER, record fields, event counters, STATUS, IRQ_STATUS and ``irq`` in every cycle.
-- ``result.txt`` equals that of the RTL run line by line, so latencies, counters and
-  interrupt cycles match cycle for cycle.
+- ``agc_port_trace``, bound to ``agc_top``, writes every output transfer with its cycle
+  to ``trace.txt``: LLR beats with all soft bits, status beats, write responses, read
+  data, gain requests and the edges of ``irq`` and ``s_axis_adc_tready``. The trace and
+  ``result.txt`` must equal those of the RTL run line by line. This also compares the
+  soft LLR bits, which the testbench leaves to the hard decisions.
 - ``agc_known_chk`` is bound to the ports of ``agc_top`` and of each netlist unit. The
   valid, ready, interrupt, AXI4-Lite response and other control outputs must be known in
   every cycle from the first edge after reset to the end of the run. TLAST, TUSER, first
@@ -1127,9 +1130,10 @@ We checked that the checks can fail, on copies of the netlists outside the tree.
 of ``agc_denoise`` with its clock tied low left ``m_cir_valid`` at X, which the
 known-check reported from the first cycle after reset. An inverter turned into a buffer
 on one hard-decision bit of ``agc_eq_demap`` failed the LLR comparison on the first
-beat. A missing netlist and a missing cell model file each failed the run before the
-simulator started. The comparison with the RTL run's ``result.txt`` has not been tried
-on a fault of its own, because the testbench failed first on both planted faults.
+beat. The same change on the least significant bit of an LLR passed the testbench and
+failed the trace comparison at the first beat of stream 0. A missing netlist and a
+missing cell model file each failed the run before the simulator started. The
+comparison of ``result.txt`` alone has not been tried on a fault of its own.
 
 Not run:
 

@@ -13,6 +13,7 @@ CONTROL_NAME = re.compile(
     r"(valid|ready|last|first|irq|resp|apply|run|free|reserve|active|abort|fail|admit|tuser)$|^ev_")
 MAX_CONTROL_WIDTH = 8
 TOP_CHECKER = "dv/gate/agc_known_chk.sv"
+PORT_TRACE = "dv/gate/agc_port_trace.sv"
 SLIP_MONITOR_KEYS = {"slips", "slip_mismatches", "slip_edge_hits"}
 
 
@@ -239,7 +240,7 @@ def file_list(args, out_dir, tags):
     notes = []
     items = prepare_checkers(items, out_dir, gate_modules, ports, params, notes)
 
-    items.append(TOP_CHECKER)
+    items.extend([TOP_CHECKER, PORT_TRACE])
     with open(os.path.join(ROOT, TOP_CHECKER)) as handle:
         checks = re.findall(r'\.NAME \("([^"]+)"\)', handle.read())
     for module in units:
@@ -305,8 +306,10 @@ def run_one(args, name, tags, case_dir, reference):
     os.makedirs(out_dir, exist_ok=True)
     log_path = os.path.join(out_dir, "log.txt")
     result_path = os.path.join(out_dir, "result.txt")
-    if os.path.exists(result_path):
-        os.remove(result_path)
+    trace_path = os.path.join(out_dir, "trace.txt")
+    for path in (result_path, trace_path):
+        if os.path.exists(path):
+            os.remove(path)
     flist, modules, expected_checks, notes = file_list(args, out_dir, tags)
 
     nc, ns = BUILD_SHAPE[args.build]
@@ -314,7 +317,8 @@ def run_one(args, name, tags, case_dir, reference):
     if "agc_front_end" in modules:
         defines.append(("AGC_NO_FRONT_END_PROBES", 1))
     define_text = " ".join(args.sim_define.format(name=n, value=v) for n, v in defines)
-    plusargs = f"+case_dir={case_dir} +result={os.path.relpath(result_path, ROOT)}"
+    plusargs = (f"+case_dir={case_dir} +result={os.path.relpath(result_path, ROOT)} "
+                f"+port_trace={os.path.relpath(trace_path, ROOT)}")
     command = args.sim_template.format(flist=flist, top="tb_top", seed=args.seed,
                                        defines=define_text, plusargs=plusargs)
     command += " " + args.sim_gate
@@ -355,17 +359,32 @@ def run_one(args, name, tags, case_dir, reference):
             return "FAIL", f"known-check of {name}: {cycles} cycles, {unknown} unknown", seconds, log_path
     cycles = checks["agc_top"][0]
 
-    # A netlist must give the RTL's figures cycle for cycle, except the slip monitor's,
-    # which is left out with the front end.
+    if not os.path.exists(trace_path):
+        return "FAIL", "no trace.txt", seconds, log_path
+    with open(trace_path) as handle:
+        trace = handle.read().splitlines()
+    if not trace:
+        return "FAIL", "trace.txt is empty", seconds, log_path
+
+    # A netlist must give the RTL's transfers and figures cycle for cycle, except the
+    # slip monitor's, which is left out with the front end.
     measured = read_result(result_path)
     if reference is not None:
+        reference_result, reference_trace = reference
         skipped = SLIP_MONITOR_KEYS if "agc_front_end" in modules else set()
-        differ = [key for key in sorted(reference)
-                  if key not in skipped and reference[key] != measured.get(key)]
+        differ = [key for key in sorted(reference_result)
+                  if key not in skipped and reference_result[key] != measured.get(key)]
         if differ:
-            shown = ", ".join(f"{key} {measured.get(key)} against {reference.get(key)}" for key in differ[:3])
+            shown = ", ".join(f"{key} {measured.get(key)} against {reference_result.get(key)}"
+                              for key in differ[:3])
             return "FAIL", f"result.txt differs from the RTL run: {shown}", seconds, log_path
-    return "PASS", f"{cycles} cycles out of reset, control outputs known", seconds, log_path
+        if trace != reference_trace:
+            line = next((n for n, (a, b) in enumerate(zip(trace, reference_trace)) if a != b),
+                        min(len(trace), len(reference_trace)))
+            seen = trace[line] if line < len(trace) else "end of trace"
+            return "FAIL", f"trace.txt line {line + 1} differs from the RTL run: {seen}", seconds, log_path
+    return "PASS", f"{cycles} cycles out of reset, control outputs known, {len(trace)} transfers", \
+        seconds, log_path
 
 
 def read_result(path):
@@ -424,7 +443,9 @@ def main():
             except (GateError, OSError) as error:
                 status, reason, seconds, log_path = "FAIL", str(error), 0.0, "-"
         if name == "rtl" and status == "PASS":
-            reference = read_result(os.path.join(ROOT, args.out, args.case, "rtl", "result.txt"))
+            rtl_dir = os.path.join(ROOT, args.out, args.case, "rtl")
+            with open(os.path.join(rtl_dir, "trace.txt")) as handle:
+                reference = (read_result(os.path.join(rtl_dir, "result.txt")), handle.read().splitlines())
         total += seconds
         failed += status != "PASS"
         shown_log = os.path.relpath(log_path, ROOT) if log_path != "-" else "-"
