@@ -1029,8 +1029,8 @@ expected transactions of ``make test``. The whole top of ``make synth`` needs up
 the top per unit. Each unit's netlist replaces its RTL in the otherwise RTL top for one
 run. A last run puts all six netlists into one top, where only the wiring of
 ``agc_top`` and the multiplexer that inserts the slip counts into a record stay RTL, so
-every flop outside the RAM wrappers is a cell. The RAM wrappers are black boxes in synthesis and
-run as their RTL models in every run.
+every flop outside the RAM wrappers is a cell. The RAM wrappers are black boxes in
+synthesis and run as their RTL models in every run.
 
 ``dv/gate/run.py`` does the following:
 
@@ -1102,28 +1102,29 @@ Results
 ~~~~~~~
 
 We ran ``make gate BUILD=small`` on ``clean_qpsk`` (one QPSK frame of 8 blocks, 3787
-cycles out of reset, 112 LLR beats per stream, one record) and with
-``GATE_CASE=clean_qam16`` (one 16-QAM frame, 4285 cycles out of reset, 448 LLR beats per
-stream, one record). Every run of both passed. The netlists were synthesized under
-``SYN_MEM_KB=8000000`` with four threads. The simulations ran one at a time on a shared
-machine, so their times vary by up to a factor of two between runs.
+cycles out of reset, 112 LLR beats per stream, one record, 266 transfers in the trace)
+and with ``GATE_CASE=clean_qam16`` (one 16-QAM frame, 4285 cycles out of reset, 448 LLR
+beats per stream, one record, 936 transfers). Every run of both passed. The netlists
+were synthesized under ``SYN_MEM_KB=8000000`` with four threads. The simulations ran one
+at a time on a shared machine, so their times vary by up to a factor of two between
+runs.
 
 ======================  =========  =======  ==============  ==========  ===========
 run                     cells      flops    synthesis,      clean_qpsk  clean_qam16
                                             peak memory
 ======================  =========  =======  ==============  ==========  ===========
-RTL alone                                                   12 s        10 s
-``agc_regs``            22,491     5,799    4 s, 0.2 GB     16 s        10 s
-``agc_front_end``       697,411    149,842  139 s, 4.7 GB   47 s        41 s
-``agc_chan_est``        111,542    19,400   19 s, 1.0 GB    15 s        15 s
-``agc_denoise``         74,729     10,892   9 s, 0.5 GB     16 s        11 s
-``agc_fft_weights``     1,264,152  192,571  112 s, 3.8 GB   40 s        40 s
-``agc_eq_demap``        415,929    57,531   81 s, 2.0 GB    24 s        31 s
-all six together        2,586,254  436,035                  102 s       62 s
+RTL alone                                                   7 s         9 s
+``agc_regs``            22,491     5,799    4 s, 0.2 GB     12 s        14 s
+``agc_front_end``       697,411    149,842  139 s, 4.7 GB   52 s        54 s
+``agc_chan_est``        111,542    19,400   19 s, 1.0 GB    27 s        16 s
+``agc_denoise``         74,729     10,892   9 s, 0.5 GB     15 s        12 s
+``agc_fft_weights``     1,264,152  192,571  112 s, 3.8 GB   65 s        65 s
+``agc_eq_demap``        415,929    57,531   81 s, 2.0 GB    36 s        26 s
+all six together        2,586,254  436,035                  121 s       74 s
 ======================  =========  =======  ==============  ==========  ===========
 
-With the netlists present, ``make gate`` took 5 min 15 s on ``clean_qpsk`` (270 s of it
-in the simulator) and 4 min 23 s on ``clean_qam16`` (219 s). The rest is the case
+With the netlists present, ``make gate`` took 6 min 23 s on ``clean_qpsk`` (335 s of it
+in the simulator) and 5 min 15 s on ``clean_qam16`` (270 s). The rest is the case
 generation and the netlist copies.
 
 We checked that the checks can fail, on copies of the netlists outside the tree. A flop
