@@ -1127,6 +1127,11 @@ With the netlists present, ``make gate`` took 6 min 23 s on ``clean_qpsk`` (335 
 in the simulator) and 5 min 15 s on ``clean_qam16`` (270 s). The rest is the case
 generation and the netlist copies.
 
+``GATE_CASE=reset_mid_traffic`` and ``GATE_CASE=reset_lstf`` reset the receiver during
+traffic and during an L-STF, so the netlists also leave a reset from a known state with
+a frame in flight. Every run of both passed, with 4874 and 4624 cycles out of reset.
+``make gate`` took 4 min 56 s and 4 min 23 s, and each run took from 8 s to 107 s.
+
 We checked that the checks can fail, on copies of the netlists outside the tree. A flop
 of ``agc_denoise`` with its clock tied low left ``m_cir_valid`` at X, which the
 known-check reported from the first cycle after reset. An inverter turned into a buffer
@@ -1141,5 +1146,4 @@ Not run:
 - the large build (``GATE_UNITS_large`` names its units, none was synthesized or run),
 - the whole-top netlist of ``make synth``, whose synthesis needs up to 14 GB,
 - timing, because the cells run with zero delay and no SDF is annotated,
-- any case other than ``clean_qpsk`` and ``clean_qam16``, among them the reset and
-  bad-input cases.
+- any other case, among them the bad-input cases and the other reset cases.
