@@ -1130,7 +1130,7 @@ generation and the netlist copies.
 ``GATE_CASE=reset_mid_traffic`` and ``GATE_CASE=reset_lstf`` reset the receiver during
 traffic and during an L-STF, so the netlists also leave a reset from a known state with
 a frame in flight. Every run of both passed, with 4874 and 4624 cycles out of reset.
-``make gate`` took 4 min 56 s and 4 min 23 s, and each run took from 8 s to 107 s.
+``make gate`` took 4 min 56 s and 4 min 23 s, and each run took from 6 s to 107 s.
 
 We checked that the checks can fail, on copies of the netlists outside the tree. A flop
 of ``agc_denoise`` with its clock tied low left ``m_cir_valid`` at X, which the
