@@ -1131,6 +1131,8 @@ generation and the netlist copies.
 traffic and during an L-STF, so the netlists also leave a reset from a known state with
 a frame in flight. Every run of both passed, with 4874 and 4624 cycles out of reset.
 ``make gate`` took 4 min 56 s and 4 min 23 s, and each run took from 6 s to 107 s.
+``GATE_CASE=saturate_frame`` (an ADC saturated during a frame, with its flagged record
+and two gain requests) passed every run as well, in 2 min 17 s.
 
 We checked that the checks can fail, on copies of the netlists outside the tree. A flop
 of ``agc_denoise`` with its clock tied low left ``m_cir_valid`` at X, which the
@@ -1146,4 +1148,4 @@ Not run:
 - the large build (``GATE_UNITS_large`` names its units, none was synthesized or run),
 - the whole-top netlist of ``make synth``, whose synthesis needs up to 14 GB,
 - timing, because the cells run with zero delay and no SDF is annotated,
-- any other case, among them the bad-input cases and the other reset cases.
+- any other case, among them the other bad-input and reset cases.
