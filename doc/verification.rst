@@ -1131,8 +1131,8 @@ generation and the netlist copies.
 traffic and during an L-STF, so the netlists also leave a reset from a known state with
 a frame in flight. Every run of both passed, with 4874 and 4624 cycles out of reset.
 ``make gate`` took 4 min 56 s and 4 min 23 s, and each run took from 6 s to 107 s.
-``GATE_CASE=saturate_frame`` (an ADC saturated during a frame, with its flagged record
-and two gain requests) passed every run as well, in 2 min 17 s.
+``GATE_CASE=saturate_frame`` (a 20 dB level step in a frame's data that saturates the
+ADC, with one record and two gain requests) passed every run as well, in 2 min 17 s.
 
 We checked that the checks can fail, on copies of the netlists outside the tree. A flop
 of ``agc_denoise`` with its clock tied low left ``m_cir_valid`` at X, which the
