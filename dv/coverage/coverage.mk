@@ -1,5 +1,5 @@
 # COVERAGE
-COV_JOBS ?= 8
+COV_JOBS ?= $(JOBS)
 
 .PHONY: coverage
 

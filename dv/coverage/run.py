@@ -14,13 +14,14 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 from run_tests import BUILD_SHAPE, known_issues, read_list  # noqa: E402
 
-OUT = "build/cov"
+COV_ROOT = "build/cov"
+OUT = COV_ROOT
+UNIT_OUT = f"{COV_ROOT}/units"
 TARGET = 90.0
 WORST = 10
-
-# Unit tests whose benches also build under Verilator. They reach points that no
-# top-level case reaches cheaply, such as every row of a constant table.
-UNIT_TESTS = ["tables", "regs", "chan_est", "front_end"]
+COVER_FILE = "dv/tb/agc_cover.sv"
+COVER_PREFIX = "cover:"
+UNIT_PREFIX = "coverage:"
 
 
 def run(command, log_path, timeout=None):
@@ -35,16 +36,22 @@ def run(command, log_path, timeout=None):
     return result.returncode
 
 
-def top_cases(build, only):
-    known = known_issues(build)
+def listed_tests(build, wanted_kind):
     names = []
     for row in read_list(os.path.join(ROOT, "dv/tests/tests.txt")):
         name, kind, builds = row[0], row[1], row[2].split(",")
-        if kind == "top" and build in builds and name not in known:
+        if kind == wanted_kind and build in builds:
             names.append(name)
+    return names
+
+
+def top_cases(build, only):
+    known = known_issues(build)
+    names = [name for name in listed_tests(build, "top") if name not in known]
+    left_out = [name for name in listed_tests(build, "top") if name in known]
     if only:
         names = [name for name in names if name in only]
-    return names
+    return names, left_out
 
 
 # BUILD
@@ -73,9 +80,24 @@ def build_model(args):
 
 
 # UNIT TESTS
+# A unit bench does not depend on the build, so its object is shared by both builds and
+# rebuilt only when a file it can read has changed.
+def newest_source(folders):
+    newest = 0.0
+    for folder in folders:
+        for base, _, files in os.walk(os.path.join(ROOT, folder)):
+            for file_name in files:
+                newest = max(newest, os.path.getmtime(os.path.join(base, file_name)))
+    return newest
+
+
 def build_unit(args, name):
-    obj = f"{OUT}/units/{name}/obj"
+    obj = f"{UNIT_OUT}/{name}/obj"
+    binary = os.path.join(ROOT, obj, "Vtb")
     os.makedirs(os.path.join(ROOT, obj), exist_ok=True)
+    sources = newest_source(["rtl", "dv/checkers", f"dv/unit/{name}"])
+    if os.path.exists(binary) and os.path.getmtime(binary) > sources:
+        return 0
     command = [
         "verilator", "--binary", "--timing", "--assert",
         "--coverage-line", "--coverage-user",
@@ -85,14 +107,14 @@ def build_unit(args, name):
         "--top-module", f"tb_{name}", "-f", f"dv/unit/{name}/tb.f",
         "-Mdir", obj, "-o", "Vtb",
     ]
-    return run(command, f"{OUT}/units/{name}/build.log")
+    return run(command, f"{UNIT_OUT}/{name}/build.log")
 
 
 def run_unit(args, name):
     unit_dir = f"{OUT}/units/{name}"
     os.makedirs(os.path.join(ROOT, unit_dir), exist_ok=True)
     start = time.time()
-    if not args.no_build and build_unit(args, name) != 0:
+    if build_unit(args, name) != 0:
         return name, "build failed", time.time() - start
     plusargs = []
     if os.path.exists(os.path.join(ROOT, "dv/unit", name, "gen.py")):
@@ -103,8 +125,9 @@ def run_unit(args, name):
     data = f"{unit_dir}/coverage.dat"
     if os.path.exists(os.path.join(ROOT, data)):
         os.remove(os.path.join(ROOT, data))
-    simulate = [f"{unit_dir}/obj/Vtb"] + plusargs + [
-        "+verilator+rand+reset+2", "+verilator+seed+1", f"+verilator+coverage+file+{data}"]
+    # Unit benches start from zero, as make test runs them without a random initial state.
+    simulate = [f"{UNIT_OUT}/{name}/obj/Vtb"] + plusargs + [
+        "+verilator+rand+reset+0", f"+verilator+coverage+file+{data}"]
     status = run(simulate, f"{unit_dir}/sim.log", args.timeout)
     with open(os.path.join(ROOT, unit_dir, "sim.log")) as log:
         text = log.read()
@@ -118,7 +141,7 @@ def run_unit(args, name):
 
 
 # CASES
-def up_to_date(case_dir):
+def up_to_date(case_dir, build):
     # A folder is reused while it is newer than the model and the case definitions.
     meta = os.path.join(ROOT, case_dir, "meta.txt")
     if not os.path.exists(meta):
@@ -126,25 +149,34 @@ def up_to_date(case_dir):
     sources = [os.path.join(ROOT, "dv/tests/cases/cases.json")]
     model = os.path.join(ROOT, "dv/model")
     sources += [os.path.join(model, name) for name in os.listdir(model) if name.endswith(".py")]
+    with open(meta) as handle:
+        if f"nc {BUILD_SHAPE[build][0]}\n" not in handle.read():
+            return False
     return os.path.getmtime(meta) > max(os.path.getmtime(path) for path in sources)
 
 
 def run_case(args, name):
-    case_dir = f"{OUT}/cases/{name}"
-    os.makedirs(os.path.join(ROOT, case_dir), exist_ok=True)
+    work_dir = f"{OUT}/cases/{name}"
+    os.makedirs(os.path.join(ROOT, work_dir), exist_ok=True)
     start = time.time()
-    generate = ["python3", "dv/model/gen_case.py", "--case", name, "--build", args.build,
-                "--out", case_dir]
-    if not up_to_date(case_dir) and run(generate, f"{case_dir}/gen.log", args.timeout) != 0:
-        return name, "gen failed", time.time() - start
-    data = f"{case_dir}/coverage.dat"
+    # A folder that make test generated from the same model and definitions is read as
+    # it is; the testbench writes its result into the coverage folder.
+    case_dir = f"build/{args.build}/tests/{name}"
+    if not up_to_date(case_dir, args.build):
+        case_dir = work_dir
+        generate = ["python3", "dv/model/gen_case.py", "--case", name, "--build", args.build,
+                    "--out", case_dir]
+        if not up_to_date(case_dir, args.build) and \
+                run(generate, f"{case_dir}/gen.log", args.timeout) != 0:
+            return name, "gen failed", time.time() - start
+    data = f"{work_dir}/coverage.dat"
     if os.path.exists(os.path.join(ROOT, data)):
         os.remove(os.path.join(ROOT, data))
-    simulate = [f"{OUT}/obj/Vtb_top", f"+case_dir={case_dir}",
+    simulate = [f"{OUT}/obj/Vtb_top", f"+case_dir={case_dir}", f"+result={work_dir}/result.txt",
                 "+verilator+rand+reset+2", "+verilator+seed+1",
                 f"+verilator+coverage+file+{data}"]
-    status = run(simulate, f"{case_dir}/sim.log", args.timeout)
-    with open(os.path.join(ROOT, case_dir, "sim.log")) as log:
+    status = run(simulate, f"{work_dir}/sim.log", args.timeout)
+    with open(os.path.join(ROOT, work_dir, "sim.log")) as log:
         text = log.read()
     if status is None:
         verdict = "time-out"
@@ -243,7 +275,51 @@ def summarize(merged):
                f"(target {TARGET:.0f} %)")
     out.append(f"total branches {totals['branch'][0]}/{totals['branch'][1]} {branch_total:.1f} % "
                f"(target {TARGET:.0f} %)")
-    return "\n".join(out) + "\n"
+    return "\n".join(out) + "\n", {"line": line_total, "branch": branch_total}
+
+
+# COVER POINTS
+# Every bin and cover property of the test plan's cover file must be hit over the cases of
+# the build. A point listed in known_issues.txt as "cover:<point>" is reported, not failed.
+def cover_points(merged):
+    points = defaultdict(int)
+    with open(os.path.join(ROOT, merged), encoding="latin-1") as data:
+        for line in data:
+            if not line.startswith("C '"):
+                continue
+            fields, count = parse_point(line.rstrip("\n"))
+            if fields.get("f") != COVER_FILE or fields.get("t") not in ("covergroup", "user"):
+                continue
+            if fields.get("bin_type") in ("default", "ignore", "illegal"):
+                continue
+            name = fields.get("h", "") if fields.get("t") == "covergroup" else fields.get("o", "")
+            points[name] += count
+    return points
+
+
+def cover_summary(points, build):
+    known = known_issues(build)
+    out = ["", f"cover points ({COVER_FILE})"]
+    unhit, known_unhit = [], []
+    for name in sorted(points):
+        count = points[name]
+        note = ""
+        if count == 0 and COVER_PREFIX + name in known:
+            known_unhit.append(name)
+            note = f"  KNOWN [{known[COVER_PREFIX + name]}]"
+        elif count == 0:
+            unhit.append(name)
+            note = "  UNHIT"
+        elif COVER_PREFIX + name in known:
+            note = "  (listed as a known issue, now hit)"
+        out.append(f"  {name:52} {count:>9}{note}")
+    for name in sorted(key[len(COVER_PREFIX):] for key in known if key.startswith(COVER_PREFIX)):
+        if name not in points:
+            out.append(f"  known issue names no cover point: {name}")
+    hit = sum(1 for count in points.values() if count)
+    out.append(f"cover points hit {hit}/{len(points)}, {len(known_unhit)} unhit as known issues, "
+               f"{len(unhit)} unhit")
+    return "\n".join(out) + "\n", unhit
 
 
 def merge(data, merged):
@@ -254,31 +330,35 @@ def merge(data, merged):
 
 
 def main():
+    global OUT
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="small", choices=sorted(BUILD_SHAPE))
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--only", nargs="*")
-    parser.add_argument("--units", nargs="*", default=UNIT_TESTS)
+    parser.add_argument("--units", nargs="*")
     parser.add_argument("--flist", default="dv/tb/tb.f")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--no-build", action="store_true")
     args = parser.parse_args()
+    OUT = f"{COV_ROOT}/{args.build}"
 
     start = time.time()
     os.makedirs(os.path.join(ROOT, OUT, "cases"), exist_ok=True)
     if not args.no_build:
         build_model(args)
 
-    names = top_cases(args.build, args.only)
-    units = args.units
+    names, left_out = top_cases(args.build, args.only)
+    units = listed_tests(args.build, "unit") if args.units is None else args.units
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         unit_jobs = [pool.submit(run_unit, args, name) for name in units]
         results = list(pool.map(lambda name: run_case(args, name), names))
         unit_results = [job.result() for job in unit_jobs]
+    known = known_issues(args.build)
     for name, verdict, seconds in results:
         print(f"{verdict:8} {name}  {seconds:.0f} s")
     for name, verdict, seconds in unit_results:
-        print(f"{verdict:8} unit {name}  {seconds:.0f} s")
+        note = f"  [{known[UNIT_PREFIX + name]}]" if UNIT_PREFIX + name in known else ""
+        print(f"{verdict:8} unit {name}  {seconds:.0f} s{note}")
 
     data = [f"{OUT}/cases/{name}/coverage.dat" for name, _, _ in results
             if os.path.exists(os.path.join(ROOT, OUT, "cases", name, "coverage.dat"))]
@@ -296,20 +376,46 @@ def main():
     run(["verilator_coverage", "--annotate", f"{OUT}/annotated", "--annotate-min", "1", merged],
         f"{OUT}/annotate.log")
 
-    top_totals = summarize(merged_top).splitlines()[-2:]
-    text = summarize(merged)
-    text += "top-level cases alone:\n" + "".join(f"  {line}\n" for line in top_totals)
-    header = f"cases: {len(data)} of {len(names)} ({', '.join(sorted(n for n, _, _ in results))})\n"
+    top_text, top_totals = summarize(merged_top)
+    text, totals = summarize(merged)
+    text += "top-level cases alone:\n" + "".join(f"  {line}\n" for line in top_text.splitlines()[-2:])
+    points = cover_points(merged_top)
+    cover_text, unhit = cover_summary(points, args.build)
+    text += cover_text
+
+    header = f"build {args.build}\n"
+    header += f"cases: {len(data)} of {len(names)} ({', '.join(sorted(n for n, _, _ in results))})\n"
+    if left_out:
+        header += f"cases left out as known issues: {', '.join(left_out)}\n"
     header += f"unit tests: {len(unit_data)} of {len(units)} ({', '.join(units)})\n"
-    failed = [name for name, verdict, _ in results + unit_results if verdict != "PASS"]
+    failed = [name for name, verdict, _ in results if verdict != "PASS"]
+    failed += [name for name, verdict, _ in unit_results
+               if verdict != "PASS" and UNIT_PREFIX + name not in known]
+    known_units = [name for name, verdict, _ in unit_results
+                   if verdict != "PASS" and UNIT_PREFIX + name in known]
+    if known_units:
+        header += f"unit tests failing as known issues, not counted: {', '.join(known_units)}\n"
     if failed:
         header += f"cases or unit tests that did not pass: {', '.join(failed)}\n"
     header += "\n"
+
+    verdicts = []
+    for kind in ("line", "branch"):
+        if totals[kind] < TARGET:
+            verdicts.append(f"{kind}s {totals[kind]:.1f} % below {TARGET:.0f} %")
+    if not points:
+        verdicts.append(f"no cover point of {COVER_FILE} in the data")
+    if unhit:
+        verdicts.append(f"{len(unhit)} cover points never hit")
+    if failed:
+        verdicts.append(f"{len(failed)} cases or unit tests did not pass")
+    text += ("FAIL coverage: " + ", ".join(verdicts) if verdicts else "PASS coverage") + "\n"
+
     with open(os.path.join(ROOT, OUT, "summary.txt"), "w") as summary:
         summary.write(header + text)
     print(f"wall time {time.time() - start:.0f} s, summary in {OUT}/summary.txt")
     print(header + text, end="")
-    return 1 if failed else 0
+    return 1 if verdicts else 0
 
 
 if __name__ == "__main__":
