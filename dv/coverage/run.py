@@ -349,10 +349,12 @@ def main():
 
     names, left_out = top_cases(args.build, args.only)
     units = listed_tests(args.build, "unit") if args.units is None else args.units
+    pool_start = time.time()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         unit_jobs = [pool.submit(run_unit, args, name) for name in units]
         results = list(pool.map(lambda name: run_case(args, name), names))
         unit_results = [job.result() for job in unit_jobs]
+    pool_seconds = time.time() - pool_start
     known = known_issues(args.build)
     for name, verdict, seconds in results:
         print(f"{verdict:8} {name}  {seconds:.0f} s")
@@ -413,7 +415,9 @@ def main():
 
     with open(os.path.join(ROOT, OUT, "summary.txt"), "w") as summary:
         summary.write(header + text)
-    print(f"wall time {time.time() - start:.0f} s, summary in {OUT}/summary.txt")
+    slowest = max(results + unit_results, key=lambda result: result[2])
+    print(f"wall time {time.time() - start:.0f} s, cases and unit tests {pool_seconds:.0f} s on "
+          f"{args.jobs} jobs, longest {slowest[0]} {slowest[2]:.0f} s, summary in {OUT}/summary.txt")
     print(header + text, end="")
     return 1 if verdicts else 0
 
