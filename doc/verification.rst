@@ -858,6 +858,11 @@ requirement or the design review row (``design_review.rst``).
        clean frame
      - reset under traffic, access after reset
      - both
+   * - ``reset_stf``, ``reset_idle``
+     - reset in the STF, and between frames after the first has drained, then the
+       access after reset and a clean frame
+     - reset in every frame phase
+     - both
    * - ``reset_axil_write``
      - reset while an AXI4-Lite write of FRAME0 is in flight (required), then the access
        after reset and a clean frame with the rewritten set
@@ -896,60 +901,149 @@ Not covered yet
 Coverage and formal
 -------------------
 
-Line and branch coverage of the RTL is measured with Verilator on the top-level
-testbench. ``make coverage`` runs ``dv/coverage/run.py``, which builds ``tb_top`` from
-``dv/tb/tb.f`` with line and user coverage, generates every top-level case of the build
-that is not a known issue into ``build/cov/cases/<case>``, runs each one with
-``+verilator+rand+reset+2 +verilator+seed+1`` and merges the data. The summary in
-``build/cov/summary.txt`` lists lines and branches per RTL file and ends with the totals.
-A point counts as hit when any instance of its module hits it. A case folder is reused
-while it is newer than the model and ``cases.json``. The goal is 90 % of lines and
-90 % of branches.
+Line and branch coverage of the RTL is measured with Verilator, once per build
+(``make coverage BUILD=small`` and ``make coverage BUILD=large``). ``dv/coverage/run.py``
+builds ``tb_top`` from ``dv/tb/tb.f`` with line and user coverage, runs every top-level
+case of the build that is not a known issue with ``+verilator+rand+reset+2
++verilator+seed+1``, runs every unit test of ``tests.txt`` and merges the data. The unit
+benches start from a zero state, because ``make test`` runs them without a random
+initial state. Everything goes to ``build/cov/<build>``.
+
+The testbench is built once per build and every case reuses it. A unit bench does not
+depend on the build, so its object in ``build/cov/units`` serves both builds and is
+rebuilt only when a file under ``rtl``, ``dv/checkers`` or its own folder has changed.
+A case folder that ``make test`` wrote (``build/<build>/tests/<case>``) is read as it
+is while it is newer than the model and ``cases.json``, and otherwise the case is
+generated into the coverage folder. ``COV_JOBS`` sets the parallel jobs (``JOBS``, the number of cores, by default).
+
+``make coverage`` fails when any of these holds:
+
+- lines or branches of the RTL, counted over the cases and the unit tests, are below
+  90 %,
+- a case or a unit test does not pass, unless the unit test is listed as
+  ``coverage:<test>`` in ``dv/tests/known_issues.txt``,
+- a cover point (below) is never hit over the cases of the build, unless it is listed
+  there as ``cover:<point>`` with its reason,
+- the data holds no cover point at all.
+
+The summary in ``build/cov/<build>/summary.txt`` lists lines and branches per RTL file,
+the totals, the totals of the top-level cases alone and the hit count of every cover
+point. A line or branch counts as hit when any instance of its module hits it.
 
 A point is excluded only by a line of ``dv/coverage/exclusions.txt`` (file, line, point
-kind, branch arm, reason). The summary names a rule that matches no point, because an
-RTL edit has moved its line. The only rule so far is the read-during-write arm of
-``agc_ram_1r1w``, which returns X by the contract of the register-file macro.
+kind, branch arm, reason). Every rule names code that cannot be reached: the
+read-during-write arm of ``agc_ram_1r1w``, which returns X by the contract of the
+register-file macro, the defaults of two state decodes whose spare codes are never
+loaded, and the defaults of the CORDIC angle function and of three full tables. The
+summary names a rule that matches no point, because an RTL edit has moved its line.
 
-The first run of the small build covered 28 cases and took 5 min 8 s on 8 jobs
-(242 s of it the Verilator build).
+Cover points
+~~~~~~~~~~~~
 
-==========  ===============  =======
-measure     hit              result
-==========  ===============  =======
-lines       2386 of 2752     86.7 %
-branches    1146 of 1173     97.7 %
-==========  ===============  =======
+The test plan's cover points are covergroups and one cover property in
+``dv/tb/agc_cover.sv``, which is bound into ``agc_top``. Each bin must be hit in each
+build, and the hits of all cases of the build are added up.
 
-Most missed lines are rows of constant tables, which Verilator counts as one line each.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
 
-The latest run (``make coverage``, small build, every top-level case that is not a known
-issue and four unit tests, after the held resampler phase and the delay correction)
-hits 2882 of 2894 lines (99.6 %) and 1477 of 1503 branches (98.3 %). The top-level cases
-alone hit 88.5 % of lines and 97.8 % of branches. The per-file table below comes from
-an earlier run.
+   * - point
+     - bins
+     - sampled at
+   * - ``cg_outcome.cp_error``
+     - each error code 0 to 8
+     - every record push
+   * - ``cg_outcome.cp_final_gi_missed``
+     - a completed frame with the truncation warning, whose final GI was missed
+     - every record push
+   * - ``cg_outcome.cp_missed_gi``
+     - a completed frame with ``MISSED_GI`` above 0
+     - every record push
+   * - ``cg_warning.cp_warning``
+     - each of the five warning bits
+     - every record push
+   * - ``c_missed_detection``
+     - a detection with no free record slot
+     - every cycle
+   * - ``cg_modulation.cp_modulation``
+     - QPSK, 16-QAM and 64-QAM
+     - first beat of every equalized block
+   * - ``cg_lengths.cp_lstf``, ``cp_stf``, ``cp_cef``
+     - ``N_L`` of 32 and 64 chips, ``N_S`` and ``N_C`` of 128 and 256 chips
+     - every frame start, from the frame's own set
+   * - ``cg_slip.cp_boundary_slip``
+     - an insertion and a deletion of chain 0 in the GI beats of a data block
+     - every slip in a frame
+   * - ``cg_backpressure.cp_stall``
+     - 128 to 191 cycles (the GI fraction) and 192 or more with ``tready`` low on stream
+       0, in a window where ``tvalid`` was high in at least half the cycles
+     - end of every 1024-cycle window
+   * - ``cg_bad_input.cp_kind``
+     - clip and dropout events while idle and in a frame, gain requests up and down, a
+       released false start, a preemption, APPLY during a frame and a chain not valid
+       during a frame
+     - every event
+   * - ``cg_reset.cp_phase``
+     - reset while idle, in the L-STF, STF, CEF and data, and with the sequencer idle
+       but LLR output waiting (back end)
+     - first edge that samples ``rst_n`` low
+   * - ``cg_reset.cp_record``, ``cp_write``
+     - reset inside a status record, reset with an AXI4-Lite write open
+     - first edge that samples ``rst_n`` low
+   * - ``cg_first_access.cp_write``, ``cp_read``
+     - write and read handshakes in the first cycle after the initial reset and after a
+       mid-run reset
+     - end of the first cycle after reset
 
-=============================  =====  ========  ====================================
-file                           lines  branches  missed
-=============================  =====  ========  ====================================
-``agc_chan_est_recip.v``       1.6 %  none      253 of 257 reciprocal rows, because
-                                                every case has unit-energy diagonal
-                                                taps
-``agc_denoise_gain.v``         52 %   none      31 gain table rows
-``agc_eq_db_table.v``          54 %   none      60 dB table rows
-``agc_regs.v``                 73 %   92 %      reads of CTRL, STATUS and the IRQ
-                                                words, IRQ clear, counter and active
-                                                word reads (the register unit test
-                                                has them)
-``agc_eq_noise.v``             88 %   88 %      variance floor, normalization shift
-                                                limits
-``agc_eq_output.v``            100 %  86 %      saturation of the GI miss run, abort
-                                                with a pending terminator, lowest
-                                                room on abort
-=============================  =====  ========  ====================================
+A tone cannot be told from other input at the ports or in the input conditioner, so
+the tone cases are checked by their own expectations and have no cover point.
 
-Without the three tables the lines reach 99 %. We would rather add cases with weak and
-strong channel gains than exclude the tables.
+Results
+~~~~~~~
+
+Both builds were run on this tree with ``COV_JOBS=3`` on a shared 8-core machine whose
+load average stayed between 17 and 37 throughout, so the times are long.
+
+=========================  =====================  =====================
+measure                    small build            large build
+=========================  =====================  =====================
+top-level cases counted    72 (5 known issues     65 (9 known issues
+                           left out)              left out)
+unit tests counted         14 of 15               14 of 15
+lines                      3016 of 3034, 99.4 %   3019 of 3034, 99.5 %
+branches                   1567 of 1599, 98.0 %   1576 of 1599, 98.6 %
+lines, cases alone         2569 of 2893, 88.8 %   2647 of 2943, 89.9 %
+branches, cases alone      1473 of 1503, 98.0 %   1526 of 1551, 98.4 %
+cover points hit           48 of 52               48 of 52
+testbench compile          394 s                  809 s
+cases and unit tests       156 s (421 s CPU)      388 s (740 s CPU)
+=========================  =====================  =====================
+
+The last two rows were taken with the unit objects and the case folders already in
+place, as they are after ``make test`` and the first build. A fresh run of the small
+build, which compiled the testbench and the 15 unit benches and ran every case, took
+652 s at 3 jobs once the load had fallen to about 12: 197 s for the testbench and
+448 s for the unit benches and cases, of which the weights bench compile alone took
+239 s on one core. It used 1434 s of CPU time. From these figures we expect about
+6 minutes per build on 8 cores. Most of it is the C++ compile of the testbench (twice
+as long in the large build) and, in the first build only, of the unit benches.
+
+The top-level cases alone miss mostly rows of three constant tables (252 reciprocal
+rows, 27 denoiser gain rows and 33 dB rows), which the ``tables`` unit test reaches.
+The ``timing_regress`` unit bench stops at a checker assertion under Verilator, so it
+is not counted (known issue ``coverage:timing_regress``).
+
+Four cover points stay unhit in each build, each listed as a known issue with its
+reason:
+
+- ``STOPPED`` and ``OVERFLOW`` records and a chain not valid during a frame, in both
+  builds, because the case writer cannot yet place a CTRL write inside a frame, stall
+  the sink into a block buffer overflow with a checked outcome, or drop an ADC line,
+- a reset in the sequencer's L-STF state in the small build, whose only case
+  (``reset_lstf_late``) is a known issue there,
+- a reset in the STF in the large build, whose only case (``reset_stf``) is a known
+  issue in both builds.
 
 ``make formal`` runs every ``.sby`` job of ``dv/formal`` with SymbiYosys into
 ``build/formal/<job>`` and prints the number of passed and failed jobs. An undecided
