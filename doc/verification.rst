@@ -716,6 +716,21 @@ requirement or the design review row (``design_review.rst``).
        second is decoded with its own boundary
      - R2-4
      - both
+   * - ``lstf_cut_no_boundary``
+     - an L-STF cut after 10 periods with a dropout level of 0: ``NO_BOUNDARY`` after
+       ``R_L + R_X`` periods, then a clean frame
+     - boundary timeout
+     - both
+   * - ``chain_missing_lstf``
+     - chain 1 faded by 60 dB up to the boundary: ``DET_MASK`` without it,
+       ``CHAIN_MISSING``, exact bits
+     - chain-missing warning
+     - both
+   * - ``delay_spread_cut``
+     - ``L_CIR = 16`` and an echo at +24 chips 6 dB below the main tap:
+       ``DELAY_SPREAD``, BER against the model
+     - delay-spread warning
+     - both
    * - ``strong_echo_lstf``
      - as ``echo_beyond_window`` with the reset value of DET1, so the echo's own L-STF
        peaks recur ``K_P`` times while the main peak stays locked: no preemption, the
@@ -739,6 +754,17 @@ requirement or the design review row (``design_review.rst``).
      - ``N_B = 1``, transmitter stops after two CEF segments: the dropout rule fires
        before the CEF power check, so ``INPUT`` and a terminator
      - DR-8, dropout in a frame
+     - both
+   * - ``cef_missing``
+     - as ``truncated_cef`` with a dropout level of 0, so the CEF power check ends the
+       frame with ``NO_CEF`` and a terminator
+     - CEF missing
+     - both
+   * - ``gi_missed_run``
+     - 8 QPSK blocks cut in block 2 with a dropout level of 0: ``K_G`` missed GIs in a
+       row end the frame with ``TRUNCATED`` after 6 blocks, without the truncation
+       warning
+     - GI tracking abort
      - both
    * - ``echo_beyond_window``
      - ``W_P = 32``, QPSK, an echo at +96 chips 6 dB below the main tap on every
@@ -858,9 +884,10 @@ requirement or the design review row (``design_review.rst``).
        clean frame
      - reset under traffic, access after reset
      - both
-   * - ``reset_stf``, ``reset_idle``
-     - reset in the STF, and between frames after the first has drained, then the
-       access after reset and a clean frame
+   * - ``reset_lstf_late``, ``reset_stf``, ``reset_idle``, ``reset_back_end``
+     - reset in the L-STF after the frame has started, in the STF, between frames
+       after the first has drained, and while a 64-QAM frame's blocks wait in the back
+       end, then the access after reset and a clean frame
      - reset in every frame phase
      - both
    * - ``reset_axil_write``
