@@ -6,4 +6,5 @@ rtl/agc_denoise_thresh.v
 rtl/agc_denoise_cir.v
 rtl/agc_denoise.v
 dv/checkers/agc_denoise_chk.sv
+dv/checkers/agc_denoise_rank_chk.sv
 dv/unit/denoise/tb_denoise.sv

@@ -4,5 +4,6 @@ rtl/agc_regs_axil.v
 rtl/agc_regs_status_fifo.v
 rtl/agc_regs.v
 dv/checkers/agc_regs_chk.sv
+dv/checkers/agc_regs_axil_inv_chk.sv
 dv/checkers/agc_fifo_order_chk.sv
 dv/unit/regs/tb_regs.sv
