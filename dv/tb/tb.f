@@ -4,7 +4,9 @@
 dv/checkers/agc_cfo_sco_est_chk.sv
 dv/checkers/agc_chan_est_chk.sv
 dv/checkers/agc_denoise_chk.sv
+dv/checkers/agc_denoise_rank_chk.sv
 dv/checkers/agc_derot_resamp_chk.sv
+dv/checkers/agc_resamp_buffer_inv_chk.sv
 dv/checkers/agc_detector_chk.sv
 dv/checkers/agc_eq_demap_chk.sv
 dv/checkers/agc_fft_chk.sv
@@ -17,6 +19,7 @@ dv/checkers/agc_front_end_chk.sv
 dv/checkers/agc_golay_corr_chk.sv
 dv/checkers/agc_input_cond_chk.sv
 dv/checkers/agc_regs_chk.sv
+dv/checkers/agc_regs_axil_inv_chk.sv
 dv/tb/agc_tb_pkg.sv
 dv/tb/agc_adc_bfm.sv
 dv/tb/agc_axil_bfm.sv

@@ -8,4 +8,5 @@ rtl/agc_resamp_buffer.v
 rtl/agc_resamp_farrow.v
 rtl/agc_derot_resamp.v
 dv/checkers/agc_derot_resamp_chk.sv
+dv/checkers/agc_resamp_buffer_inv_chk.sv
 dv/unit/derot/tb_derot.sv

@@ -21,6 +21,7 @@ rtl/agc_front_end.v
 dv/checkers/agc_input_cond_chk.sv
 dv/checkers/agc_golay_corr_chk.sv
 dv/checkers/agc_derot_resamp_chk.sv
+dv/checkers/agc_resamp_buffer_inv_chk.sv
 dv/checkers/agc_detector_chk.sv
 dv/checkers/agc_cfo_sco_est_chk.sv
 dv/checkers/agc_frame_seq_chk.sv
