@@ -12,6 +12,7 @@ dv/checkers/agc_eq_demap_chk.sv
 dv/checkers/agc_fft_chk.sv
 dv/checkers/agc_fft_weights_chk.sv
 dv/checkers/agc_fw_delay_rot_chk.sv
+dv/checkers/agc_fw_control_inv_chk.sv
 dv/checkers/agc_fifo_chk.sv
 dv/checkers/agc_fifo_order_chk.sv
 dv/checkers/agc_frame_seq_chk.sv

@@ -33,5 +33,6 @@ rtl/agc_fft_weights.v
 dv/checkers/agc_fft_chk.sv
 dv/checkers/agc_fft_weights_chk.sv
 dv/checkers/agc_fw_delay_rot_chk.sv
+dv/checkers/agc_fw_control_inv_chk.sv
 dv/unit/weights/tb_weights_case.sv
 dv/unit/weights/tb_weights.sv

@@ -1,0 +1,134 @@
+`include "agc_defs.vh"
+
+module agc_fw_control_inv_chk #(
+    parameter BUF_BLOCKS = 4,
+    parameter PTR_W      = 9
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  alloc,
+    input logic [          12:0] fe_nb,
+    input logic                  desc_push,
+    input logic [           7:0] desc_nt,
+    input logic                  release_entry,
+    input logic [           9:0] eq_room_beats,
+    input logic [           1:0] head_mod,
+    input logic                  blk_admit,
+    input logic [           5:0] blk_admit_beats,
+    input logic                  buf_wr_en,
+    input logic [ PTR_W-1:0]     buf_wr_ptr,
+    input logic                  blk_rd_start,
+    input logic [ PTR_W-1:0]     blk_rd_beat,
+    input logic [           2:0] blk_rd_rot
+);
+
+  localparam int BUF_BEATS = 64 * BUF_BLOCKS;
+
+  // FRAMES IN DESCRIPTOR ORDER
+  logic [PTR_W-1:0] bases[$];
+  logic [     12:0] block_counts[$];
+  logic [      7:0] shifts[$];
+  int               issued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bases.delete();
+      block_counts.delete();
+      shifts.delete();
+      issued <= 0;
+    end else begin
+      if (alloc) begin
+        bases.push_back(buf_wr_ptr);
+        block_counts.push_back(fe_nb);
+      end
+      if (desc_push) shifts.push_back(desc_nt);
+      if (blk_admit) issued <= issued + 1;
+      if (release_entry) begin
+        if (bases.size() > 0) void'(bases.pop_front());
+        if (block_counts.size() > 0) void'(block_counts.pop_front());
+        if (shifts.size() > 0) void'(shifts.pop_front());
+        issued <= 0;
+      end
+    end
+  end
+
+  // READER
+  // The block buffer reads beat B + k, and B + k + 1 with a rotation, k cycles after
+  // the cycle that follows blk_rd_start.
+  logic             reading;
+  logic [PTR_W-1:0] read_beat;
+  logic [      6:0] read_left;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reading   <= 1'b0;
+      read_left <= 7'd0;
+    end else if (blk_rd_start) begin
+      reading   <= 1'b1;
+      read_beat <= blk_rd_beat;
+      read_left <= 7'd64;
+    end else if (reading) begin
+      read_beat <= read_beat + 1'b1;
+      read_left <= read_left - 7'd1;
+      reading   <= (read_left != 7'd1);
+    end
+  end
+
+  logic [PTR_W-1:0] expected_beat;
+  logic             frame_known;
+
+  always_comb begin
+    frame_known = (bases.size() > 0) && (shifts.size() > 0) && (block_counts.size() > 0);
+    expected_beat = frame_known ?
+        bases[0] + PTR_W'(64 * issued) + PTR_W'(8) + PTR_W'($signed(shifts[0]) >>> 3) : '0;
+  end
+
+  // BUFFER NEVER OVERFLOWS
+  a_block_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_rd_start |-> PTR_W'(buf_wr_ptr - blk_rd_beat) >= PTR_W'(64 + (blk_rd_rot != 3'd0)));
+  a_block_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_rd_start |-> PTR_W'(buf_wr_ptr - blk_rd_beat) < PTR_W'(BUF_BEATS));
+  a_write_behind_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (buf_wr_en && reading) |-> PTR_W'(buf_wr_ptr - read_beat) < PTR_W'(BUF_BEATS));
+
+  // BLOCKS IN ORDER
+  a_block_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_rd_start |-> frame_known && blk_rd_beat == expected_beat &&
+          blk_rd_rot == shifts[0][2:0] && issued < int'(block_counts[0]));
+
+  // CREDITS
+  a_admit_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_admit |-> $past(eq_room_beats) >= 10'(blk_admit_beats) && blk_rd_start);
+  a_admit_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_admit |-> blk_admit_beats == (($past(head_mod) == `AGC_MOD_QPSK) ? 6'd14 :
+                                        ($past(head_mod) == `AGC_MOD_QAM16) ? 6'd28 : 6'd42));
+
+endmodule
+
+bind agc_fw_control agc_fw_control_inv_chk #(
+    .BUF_BLOCKS(BUF_BLOCKS),
+    .PTR_W     (PTR_W)
+) u_agc_fw_control_inv_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .alloc          (alloc),
+    .fe_nb          (fe_ctx[`AGC_CTX_NB]),
+    .desc_push      (desc_push),
+    .desc_nt        (push_ctx[`AGC_REC_NT]),
+    .release_entry  (release_entry),
+    .eq_room_beats  (eq_room_beats),
+    .head_mod       (head_mod),
+    .blk_admit      (blk_admit),
+    .blk_admit_beats(blk_admit_beats),
+    .buf_wr_en      (buf_wr_en),
+    .buf_wr_ptr     (buf_wr_ptr),
+    .blk_rd_start   (blk_rd_start),
+    .blk_rd_beat    (blk_rd_beat),
+    .blk_rd_rot     (blk_rd_rot)
+);
