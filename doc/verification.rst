@@ -953,25 +953,51 @@ strong channel gains than exclude the tables.
 
 ``make formal`` runs every ``.sby`` job of ``dv/formal`` with SymbiYosys into
 ``build/formal/<job>`` and prints the number of passed and failed jobs. An undecided
-proof counts as failed. Each job reads the RTL and a property module, and each property
-on the ports also runs in simulation as a concurrent assertion.
+proof counts as failed. Each job reads the RTL and a property module, and each proved
+property also runs in simulation as a concurrent assertion of a bound checker. The
+times below are wall-clock times of one run of all six jobs in sequence (58 s) on the
+shared machine.
 
-===============  ============================  ===================  ======================
-job              design, sizes                 method               result
-===============  ============================  ===================  ======================
-``fifo_flop``    ``agc_fifo_flop``, 4 words    k-induction, depth   proved, 1 s
-                 of 4 bits                     8, Yices
-``status_fifo``  ``agc_regs_status_fifo``, 4   k-induction, depth   proved, 4 s
-                 records                       6, Bitwuzla
-===============  ============================  ===================  ======================
+====================  ==================================  =====================  ========
+job                   design, sizes                       method                 result
+====================  ==================================  =====================  ========
+``fifo_flop``         ``agc_fifo_flop``, 4 words of 4     k-induction, depth 8,  proved,
+                      bits                                Yices                  1 s
+``status_fifo``       ``agc_regs_status_fifo``, 4         k-induction, depth 6,  proved,
+                      records                             Bitwuzla               3 s
+``axil``              ``agc_regs_axil`` as built          k-induction, depth 4,  proved,
+                                                          Yices                  2 s
+``denoise_median``    ``agc_denoise_cir``, one burst of   BMC, depth 12 (the     passed,
+                      1 to 4 taps, every index            whole burst), Yices    17 s
+``denoise_noise``     ``agc_denoise_cir``, one burst of   BMC, depth 12 (the     passed,
+                      1 or 2 taps, every index and gain   whole burst), Yices    21 s
+``resamp_buffer``     ``agc_resamp_buffer`` with its      k-induction, depth 2,  proved,
+                      32-beat FIFO, as built              Yices                  14 s
+====================  ==================================  =====================  ========
 
-Both proofs follow one word (record) picked by a free input at its push. Its position
-behind the words already stored is counted down on every pop, and at position zero the
-output must be that word (each 64-bit beat in turn for a record). This proves that
-nothing is lost, duplicated or reordered. Shadow counts prove that the level equals
-pushes minus pops, that the open reservations equal grants minus records, and that
-records plus reservations never exceed the depth. A few further assertions on the
-internal pointers let the induction close at a small depth.
+``dv/formal/notes.rst`` gives each job's assumptions, abstractions and bounds.
+``python3 dv/formal/faults.py`` applies every planted fault of ``dv/formal/faults.tsv``
+to a copy of the RTL (never the product) and runs the job named in its row by BMC.
+A fault counts as caught only by a counterexample. All 21 rows are caught, in about a
+minute with one job at a time.
+
+Four of the rules we set out to prove are not proved. The sample identity through the
+resampler's window and FIFO is in the property module, but its induction step did not
+finish in runs of up to 4 minutes. Block admission by credits, the block buffer's
+reads against its writes and the block order of ``agc_fw_control`` have a property
+module in ``dv/formal/open``, whose induction is not closed. That every started frame
+yields exactly one record and one terminated output per stream, and that every
+sequencer and back-end state leaves within a bound, have no job. The top-level checks
+of record and TLAST counts and the watchdog of 20000 cycles without output cover them
+in simulation only.
+
+The FIFO and status FIFO proofs follow one word (record) picked by a free input at its
+push. Its position behind the words already stored is counted down on every pop, and at
+position zero the output must be that word (each 64-bit beat in turn for a record).
+This proves that nothing is lost, duplicated or reordered. Shadow counts prove that the
+level equals pushes minus pops, that the open reservations equal grants minus records,
+and that records plus reservations never exceed the depth. A few further assertions on
+the internal pointers let the induction close at a small depth.
 
 The status FIFO proof assumes that a record is pushed only against a reservation.
 Without that rule an unreserved push can take a reserved slot, so the register block
@@ -995,6 +1021,37 @@ record order                           ``a_level``, ``a_order``
 The order checkers keep a reference queue and are bound to ``agc_fifo_flop``,
 ``agc_fifo_ram`` and ``agc_regs_status_fifo``. The RAM FIFO counts a word before it
 reaches the output, so ``a_valid_stored`` is off there.
+
+The newer proofs have checkers of their own, bound to every instance of the unit in the
+unit tests that contain it and in the top-level testbench.
+
+=====================================  ==============================================
+proved property                        simulation assertion
+=====================================  ==============================================
+AXI4-Lite ready while nothing open,    ``agc_regs_axil_inv_chk``: ``a_aw_ready``,
+one effect and one response per        ``a_w_ready``, ``a_ar_ready``,
+request at the bus note's cycles,      ``a_write_effect``, ``a_write_payload``,
+payload and read data, held while      ``a_write_response``, ``a_write_count``,
+stalled, quiet in reset                ``a_read_address``, ``a_read_response``,
+                                       ``a_read_data``, ``a_read_count``, ``a_okay``,
+                                       ``a_b_held``, ``a_r_held``, ``a_reset_quiet``
+counted ``k1``, ``N2`` and ``k2``      ``agc_denoise_rank_chk``: ``a_rank1``,
+against the sorted taps                ``a_median1``, ``a_noise_count``, ``a_median2``
+resampler chips against samples,       ``agc_resamp_buffer_inv_chk``:
+take, samples in the window before     ``a_chip_balance``, ``a_sample_balance``,
+an emit (window and FIFO samples in    ``a_take``, ``a_emit_fill``,
+order in simulation only)              ``a_window_samples``, ``a_fifo_samples``
+=====================================  ==============================================
+
+``agc_fw_control_inv_chk`` holds the properties of the open back-end proof in
+simulation: ``a_block_written``, ``a_block_held``, ``a_write_behind_read``,
+``a_block_order``, ``a_admit_credit`` and ``a_admit_beats``.
+
+The denoiser checker sorts the counted taps of every burst (up to 64) and reads the
+ranks off the sorted list, so it covers the bursts longer than the proofs. The
+resampler checker keeps every accepted sample in a queue and compares the window and
+the FIFO head with it in every cycle. A dropped beat never enters the queue, so it
+also holds across an overflow.
 
 Mutants
 -------
