@@ -74,21 +74,29 @@ module agc_resamp_buffer_inv_chk (
   end
 
   // WINDOW AND FIFO AGAINST THE QUEUE
-  logic window_match;
-  logic fifo_match;
+  logic          window_match;
+  logic          fifo_match;
+  logic [GS-1:0] expected;
+  int            place;
 
   always_comb begin
     window_match = (samples.size() == int'(fill) + LANES * int'(fifo_count));
     for (int entry = 0; entry < 32; entry++) begin
       if (entry < int'(fill) && entry < samples.size()) begin
-        if (window[entry*GS+:GS] != samples[entry]) window_match = 1'b0;
+        expected = samples[entry];
+        if (window[entry*GS+:GS] != expected) window_match = 1'b0;
       end
     end
     fifo_match = 1'b1;
     if (fifo_valid) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (int'(fill) + lane >= samples.size() ||
-            fifo_data[lane*GS+:GS] != samples[int'(fill)+lane]) fifo_match = 1'b0;
+        place = int'(fill) + lane;
+        if (place >= samples.size()) begin
+          fifo_match = 1'b0;
+        end else begin
+          expected = samples[place];
+          if (fifo_data[lane*GS+:GS] != expected) fifo_match = 1'b0;
+        end
       end
     end
   end
