@@ -955,8 +955,8 @@ strong channel gains than exclude the tables.
 ``build/formal/<job>`` and prints the number of passed and failed jobs. An undecided
 proof counts as failed. Each job reads the RTL and a property module, and each proved
 property also runs in simulation as a concurrent assertion of a bound checker. The
-times below are wall-clock times of one run of all six jobs in sequence (58 s) on the
-shared machine.
+times below are wall-clock times of one run of all seven jobs in sequence (71 s) on
+the shared machine.
 
 ====================  ==================================  =====================  ========
 job                   design, sizes                       method                 result
@@ -964,22 +964,24 @@ job                   design, sizes                       method                
 ``fifo_flop``         ``agc_fifo_flop``, 4 words of 4     k-induction, depth 8,  proved,
                       bits                                Yices                  1 s
 ``status_fifo``       ``agc_regs_status_fifo``, 4         k-induction, depth 6,  proved,
-                      records                             Bitwuzla               3 s
+                      records                             Bitwuzla               4 s
 ``axil``              ``agc_regs_axil`` as built          k-induction, depth 4,  proved,
-                                                          Yices                  2 s
-``denoise_median``    ``agc_denoise_cir``, one burst of   BMC, depth 12 (the     passed,
-                      1 to 4 taps, every index            whole burst), Yices    17 s
-``denoise_noise``     ``agc_denoise_cir``, one burst of   BMC, depth 12 (the     passed,
-                      1 or 2 taps, every index and gain   whole burst), Yices    21 s
+                                                          Yices                  1 s
+``denoise_median``    ``agc_denoise_cir``, one beat of    BMC, depth 12 (the     passed,
+                      1 to 4 taps, every index            whole burst), Yices    13 s
+``denoise_beats``     ``agc_denoise_cir``, two beats of   BMC, depth 12 (the     passed,
+                      2 to 4 taps, every index            whole burst), Yices    22 s
+``denoise_noise``     ``agc_denoise_cir``, one beat of    BMC, depth 12 (the     passed,
+                      1 or 2 taps, every index and gain   whole burst), Yices    20 s
 ``resamp_buffer``     ``agc_resamp_buffer`` with its      k-induction, depth 2,  proved,
-                      32-beat FIFO, as built              Yices                  14 s
+                      32-beat FIFO, as built              Yices                  10 s
 ====================  ==================================  =====================  ========
 
 ``dv/formal/notes.rst`` gives each job's assumptions, abstractions and bounds.
 ``python3 dv/formal/faults.py`` applies every planted fault of ``dv/formal/faults.tsv``
 to a copy of the RTL (never the product) and runs the job named in its row by BMC.
-A fault counts as caught only by a counterexample. All 21 rows are caught, in about a
-minute with one job at a time.
+A fault counts as caught only by a counterexample. All 22 rows are caught, in 69 s with
+one job at a time.
 
 Four of the rules we set out to prove are not proved. The sample identity through the
 resampler's window and FIFO is in the property module, but its induction step did not

@@ -4,10 +4,12 @@
 module denoise_rank_props #(
     parameter int MAX_LEN = 4,
     parameter bit STAGE1 = 1,
-    parameter bit STAGE2 = 1
+    parameter bit STAGE2 = 1,
+    parameter bit SECOND = 0  // a second beat added to the bank
 ) (
     input logic                    clk,
-    input logic [             3:0] len_in,      // taps of the burst, L_CIR
+    input logic [             3:0] len_in,      // taps of the first beat
+    input logic [             3:0] len2_in,     // taps of the second beat
     input logic [`AGC_LANES*6-1:0] lane_index,  // free power indices
     input logic [            15:0] gain1
 );
@@ -17,9 +19,10 @@ module denoise_rank_props #(
 
   // BURST SCHEDULE
   // One beat in cycle 0 with lanes 0 .. L - 1 counted, as the denoiser sends a burst
-  // of up to eight taps, then the eight solve steps.
+  // of up to eight taps, or a second beat added in cycle 1, then the eight solve steps.
   logic [3:0] phase = 4'd0;
   logic [3:0] len_reg;
+  wire  [3:0] last_beat = SECOND ? 4'd1 : 4'd0;
 
   always_ff @(posedge clk) begin
     if (phase != 4'(PHASE_END)) begin
@@ -27,6 +30,8 @@ module denoise_rank_props #(
     end
     if (phase == 4'd0) begin
       len_reg <= len_in;
+    end else if (phase == 4'd1 && SECOND) begin
+      len_reg <= len_reg + len2_in;
     end
   end
 
@@ -34,19 +39,23 @@ module denoise_rank_props #(
     if (phase == 4'd0) begin
       assume (len_in >= 4'd1 && len_in <= 4'(MAX_LEN));
     end
+    if (SECOND && phase == 4'd1) begin
+      assume (len2_in >= 4'd1 && 5'(len_reg) + 5'(len2_in) <= 5'(MAX_LEN));
+    end
   end
 
-  wire count_en = (phase == 4'd0);
+  wire count_en = (phase <= last_beat);
   wire count_clear = (phase == 4'd0);
+  wire [3:0] beat_len = (phase == 4'd0) ? len_in : len2_in;
   logic [LANES-1:0] lane_ok;
   logic [7:0] step;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_ok[lane] = count_en && (4'(lane) < len_in);
+      lane_ok[lane] = count_en && (4'(lane) < beat_len);
     end
     for (int s = 0; s < 8; s++) begin
-      step[s] = (phase == 4'd1 + 4'(s));
+      step[s] = (phase == last_beat + 4'd1 + 4'(s));
     end
   end
 
@@ -68,12 +77,13 @@ module denoise_rank_props #(
 
   // RECORDED TAPS
   // Lanes that are not counted get 64, above every index, so they sort to the end.
-  logic [LANES-1:0][6:0] tap_index;
+  localparam int TAPS = SECOND ? 2 * LANES : LANES;
+  logic [TAPS-1:0][6:0] tap_index;
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (count_en) begin
-        tap_index[lane] <= lane_ok[lane] ? {1'b0, lane_index[lane*6+:6]} : 7'd64;
+    for (int tap = 0; tap < TAPS; tap++) begin
+      if (count_en && phase == 4'(tap / LANES)) begin
+        tap_index[tap] <= lane_ok[tap%LANES] ? {1'b0, lane_index[(tap%LANES)*6+:6]} : 7'd64;
       end
     end
   end
@@ -84,7 +94,7 @@ module denoise_rank_props #(
   // taps directly, so they share nothing with the bank, its prefix sums or the search.
   function automatic logic [4:0] count_below(input logic [6:0] limit);
     count_below = 5'd0;
-    for (int i = 0; i < LANES; i++) begin
+    for (int i = 0; i < TAPS; i++) begin
       count_below = count_below + 5'(tap_index[i] < limit);
     end
   endfunction
