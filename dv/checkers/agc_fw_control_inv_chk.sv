@@ -19,7 +19,11 @@ module agc_fw_control_inv_chk #(
     input logic [ PTR_W-1:0]     buf_wr_ptr,
     input logic                  blk_rd_start,
     input logic [ PTR_W-1:0]     blk_rd_beat,
-    input logic [           2:0] blk_rd_rot
+    input logic [           2:0] blk_rd_rot,
+    input logic [           1:0] state,
+    input logic                  work_waiting,
+    input logic                  token_room,
+    input logic                  frame_done
 );
 
   localparam int BUF_BEATS = 64 * BUF_BLOCKS;
@@ -109,6 +113,29 @@ module agc_fw_control_inv_chk #(
       blk_admit |-> blk_admit_beats == (($past(head_mod) == `AGC_MOD_QPSK) ? 6'd14 :
                                         ($past(head_mod) == `AGC_MOD_QAM16) ? 6'd28 : 6'd42));
 
+  // PROGRESS
+  // IDLE is left in the cycle after a descriptor reaches the head, TERM in the first
+  // cycle with room in the token queue, and BLOCKS within 64 cycles of its exit rule.
+  localparam logic [1:0] ST_IDLE = 2'd0;
+  localparam logic [1:0] ST_BLOCKS = 2'd1;
+  localparam logic [1:0] ST_TERM = 2'd2;
+
+  int done_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state != ST_BLOCKS || !frame_done) done_wait <= 0;
+    else done_wait <= done_wait + 1;
+  end
+
+  a_idle_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == ST_IDLE && work_waiting) |=> state != ST_IDLE);
+  a_term_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == ST_TERM && token_room) |=> state != ST_TERM);
+  a_blocks_left :
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_BLOCKS |-> done_wait <= 64);
+
 endmodule
 
 bind agc_fw_control agc_fw_control_inv_chk #(
@@ -130,5 +157,9 @@ bind agc_fw_control agc_fw_control_inv_chk #(
     .buf_wr_ptr     (buf_wr_ptr),
     .blk_rd_start   (blk_rd_start),
     .blk_rd_beat    (blk_rd_beat),
-    .blk_rd_rot     (blk_rd_rot)
+    .blk_rd_rot     (blk_rd_rot),
+    .state          (state_reg),
+    .work_waiting   (desc_valid && (tab_count_reg != 4'd0)),
+    .token_room     (token_ready),
+    .frame_done     (head_overflow || (block_reg == head_nb) || (head_ended && !block_avail))
 );
