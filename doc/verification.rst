@@ -955,7 +955,7 @@ strong channel gains than exclude the tables.
 ``build/formal/<job>`` and prints the number of passed and failed jobs. An undecided
 proof counts as failed. Each job reads the RTL and a property module, and each proved
 property also runs in simulation as a concurrent assertion of a bound checker. The
-times below are wall-clock times of one run of all eight jobs in sequence (54 s)
+times below are wall-clock times of one run of all nine jobs in sequence (110 s)
 on the shared machine.
 
 ====================  ==================================  =====================  ========
@@ -968,11 +968,13 @@ job                   design, sizes                       method                
 ``axil``              ``agc_regs_axil`` as built          k-induction, depth 4,  proved,
                                                           Yices                  1 s
 ``denoise_median``    ``agc_denoise_cir``, one beat of    BMC, depth 12 (the     passed,
-                      1 to 4 taps, every index            whole burst), Yices    9 s
+                      1 to 4 taps, every index            whole burst), Yices    13 s
 ``denoise_beats``     ``agc_denoise_cir``, two beats of   BMC, depth 12 (the     passed,
                       2 to 4 taps, every index            whole burst), Yices    19 s
 ``denoise_noise``     ``agc_denoise_cir``, one beat of    BMC, depth 12 (the     passed,
-                      1 or 2 taps, every index and gain   whole burst), Yices    13 s
+                      1 or 2 taps, every index and gain   whole burst), Yices    20 s
+``eq_output``         ``agc_eq_output``, 2 streams,       k-induction, depth 2,  proved,
+                      512-word FIFOs, as built            Yices                  44 s
 ``resamp_buffer``     ``agc_resamp_buffer`` with its      k-induction, depth 2,  proved,
                       32-beat FIFO, as built              Yices                  9 s
 ``fw_progress``       ``agc_fw_control``, 2 buffered      k-induction, depth 2,  proved,
@@ -982,20 +984,24 @@ job                   design, sizes                       method                
 ``dv/formal/notes.rst`` gives each job's assumptions, abstractions and bounds.
 ``python3 dv/formal/faults.py`` applies every planted fault of ``dv/formal/faults.tsv``
 to a copy of the RTL (never the product) and runs the job named in its row by BMC.
-A fault counts as caught only by a counterexample. All 24 rows are caught, in 31 s
+A fault counts as caught only by a counterexample. All 27 rows are caught, in 43 s
 with two jobs at a time.
 
 The back end's progress is proved from the moment each state's exit rule holds: IDLE
 is left in the next cycle, TERM in the first cycle with room in the token queue and
-BLOCKS within 64 cycles. Four of the rules we set out to prove are not proved. The
-sample identity through the resampler's window and FIFO is in the property module,
-but its induction step did not finish in runs of up to 4 minutes. Block admission by
-credits, the block buffer's reads against its writes and the block order of
-``agc_fw_control`` have a property module in ``dv/formal/open``, whose induction is not
-closed. That every started frame yields exactly one record and one terminated output
-per stream, and that every state of the front end's frame sequencer leaves within a
-bound, have no job. The top-level checks of record and TLAST counts and the watchdog of
-20000 cycles without output cover them in simulation only.
+BLOCKS within 64 cycles. ``eq_output`` proves that each token of the back end gives
+one TLAST per stream and one record request and that every word finds room, with the
+frame starts and the tokens as rules on its inputs.
+
+Four of the rules we set out to prove are not proved. The sample identity through the
+resampler's window and FIFO is in the property module, but its induction step did not
+finish in runs of up to 4 minutes. Block admission by credits, the block buffer's reads
+against its writes and the block order of ``agc_fw_control`` have a property module in
+``dv/formal/open``, whose induction is not closed. One record and one terminated output
+per started frame is proved at its two ends only, not through the frame sequencer and
+the back end. No job bounds the states of the front end's frame sequencer. The
+top-level checks of record and TLAST counts and the watchdog of 20000 cycles without
+output cover these in simulation only.
 
 The FIFO and status FIFO proofs follow one word (record) picked by a free input at its
 push. Its position behind the words already stored is counted down on every pop, and at
@@ -1049,6 +1055,8 @@ an emit (window and FIFO samples in    ``a_take``, ``a_emit_fill``,
 order in simulation only)              ``a_window_samples``, ``a_fifo_samples``
 =====================================  ==============================================
 
+``agc_eq_output_inv_chk`` holds the TLAST and record counts per token and the room of
+every write (``a_tlast_per_token``, ``a_record_per_token``, ``a_write_room``).
 ``agc_fw_control_inv_chk`` holds the back end's progress bounds (``a_idle_left``,
 ``a_term_left``, ``a_blocks_left``) and the properties of the open back-end proof
 (``a_block_written``, ``a_block_held``, ``a_write_behind_read``, ``a_block_order``,

@@ -23,4 +23,5 @@ rtl/agc_eq_output.v
 rtl/agc_eq_record.v
 rtl/agc_eq_demap.v
 dv/checkers/agc_eq_demap_chk.sv
+dv/checkers/agc_eq_output_inv_chk.sv
 dv/unit/eq_demap/tb_eq_demap.sv
