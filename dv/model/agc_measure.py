@@ -5,6 +5,7 @@ import os
 import shlex
 import subprocess
 import sys
+from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
 
@@ -133,52 +134,84 @@ def simulate(args, out_dir):
 
 
 # DETECTION AT -5 DB
-def detection(args):
-    out_dir = os.path.join("build", args.build, "measure", "detect_m5db")
+def detection_draws(args):
     rng = np.random.default_rng(args.seed)
-    frames = [{"modulation": "qpsk", "n_b": 1, "snr_db": -5.0, "gap": 3000,
-               "cfo_mhz": round(float(rng.uniform(-9.0, 9.0)), 3), "delay": int(rng.integers(0, 8))}
-              for _ in range(args.frames)]
-    case = {"name": "detect_m5db", "builds": [args.build], "seed": 4000 + args.seed,
+    return [{"modulation": "qpsk", "n_b": 1, "snr_db": -5.0, "gap": 3000,
+             "cfo_mhz": round(float(rng.uniform(-9.0, 9.0)), 3), "delay": int(rng.integers(0, 8))}
+            for _ in range(args.frames)]
+
+
+def detection_part(args, part, frames):
+    """One run of consecutive frames. A frame counts as detected per stream when a record
+    carries its boundary and the stream's STF bit. Frames started inside their L-STF are
+    counted as well, for contrast."""
+    out_dir = os.path.join("build", args.build, "measure", "detect_m5db_%d" % part)
+    case = {"name": "detect_m5db", "builds": [args.build], "seed": 4000 + args.seed + part,
             "config": {"SCO_K": 0}, "frames": frames, "tail": 8192}
     stimulus = gen_case.Stimulus(case, args.build)
     stimulus.build_stream()
     write_case(stimulus, os.path.join(ROOT, out_dir), 20000)
     result = simulate(args, out_dir)
+    os.remove(os.path.join(ROOT, out_dir, "adc.hex"))
+    if "cnt_0" not in result:
+        raise RuntimeError("the frame counter was not read back in %s" % out_dir)
     records = read_records(os.path.join(ROOT, out_dir, "records.txt"))
-
-    # A frame counts as detected per stream when a record carries its boundary and the
-    # stream's STF bit. Frames started inside their L-STF are counted as well, for contrast.
-    started = sum(1 for plan in stimulus.planned
-                  if any(plan["first"] <= record["start"] < plan["boundary"] for record in records))
-    codes = {}
-    found = 0
-    chains = np.zeros(stimulus.num_chains, dtype=int)
-    streams = np.zeros(stimulus.num_streams, dtype=int)
+    tally = {"frames": len(stimulus.planned), "records": len(records), "found": 0, "codes": {},
+             "started": int(result["cnt_0"]), "missed": [],
+             "chains": np.zeros(stimulus.num_chains, dtype=int),
+             "streams": np.zeros(stimulus.num_streams, dtype=int),
+             "in_lstf": sum(1 for plan in stimulus.planned
+                            if any(plan["first"] <= record["start"] < plan["boundary"] for record in records))}
     used = set()
-    for plan in stimulus.planned:
+    full = (1 << stimulus.num_streams) - 1
+    for number, plan in enumerate(stimulus.planned):
+        matched = None
         for index, record in enumerate(records):
             if index not in used and abs(record["boundary"] - plan["boundary"]) <= BOUNDARY_SLACK:
                 used.add(index)
-                found += 1
-                chains += [(record["det_mask"] >> chain) & 1 for chain in range(stimulus.num_chains)]
-                streams += [(record["stf_mask"] >> stream) & 1 for stream in range(stimulus.num_streams)]
+                matched = record
                 break
+        if matched is not None:
+            tally["found"] += 1
+            tally["chains"] += [(matched["det_mask"] >> chain) & 1 for chain in range(stimulus.num_chains)]
+            tally["streams"] += [(matched["stf_mask"] >> stream) & 1 for stream in range(stimulus.num_streams)]
+        if matched is None or matched["stf_mask"] != full:
+            tally["missed"].append(part + number)
     for index, record in enumerate(records):
         if index not in used:
-            codes[record["error"]] = codes.get(record["error"], 0) + 1
-    trials = len(stimulus.planned)
-    lines = ["frames %d" % trials, "records %d" % len(records), "started_in_lstf %d" % started,
-             "frames_found %d" % found,
-             "records_elsewhere %d" % (len(records) - len(used)),
-             "started_counter %s" % result.get("cnt_0", "missing")]
+            tally["codes"][record["error"]] = tally["codes"].get(record["error"], 0) + 1
+    return tally
+
+
+def detection(args):
+    draws = detection_draws(args)
+    parts = list(range(0, len(draws), args.part_frames))
+    # Each run renders its own stream, whose cost grows with the square of its length
+    with ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        tallies = list(pool.map(detection_part, [args] * len(parts), parts,
+                                [draws[first:first + args.part_frames] for first in parts]))
+    trials = sum(tally["frames"] for tally in tallies)
+    found = sum(tally["found"] for tally in tallies)
+    records = sum(tally["records"] for tally in tallies)
+    chains = sum(tally["chains"] for tally in tallies)
+    streams = sum(tally["streams"] for tally in tallies)
+    codes = {}
+    for tally in tallies:
+        for code, count in tally["codes"].items():
+            codes[code] = codes.get(code, 0) + count
+    lines = ["frames %d" % trials, "runs %d" % len(tallies), "records %d" % records,
+             "started_in_lstf %d" % sum(tally["in_lstf"] for tally in tallies),
+             "frames_found %d" % found, "records_elsewhere %d" % (records - found),
+             "started_counter %d" % sum(tally["started"] for tally in tallies)]
     lines += ["records_elsewhere_error%d %d" % (code, count) for code, count in sorted(codes.items())]
     lines += ["detect_chain%d %d" % (chain, count) for chain, count in enumerate(chains)]
     lines += ["stf_stream%d %d" % (stream, count) for stream, count in enumerate(streams)]
+    lines.append("missed_frames %s" % (" ".join(str(frame) for tally in tallies for frame in tally["missed"])
+                                       or "none"))
     worst = int(min(found, streams.min()))
     lines.append("detect_rate %.4f" % (worst / trials))
     lines.append("detect_lower_bound_95 %.4f" % lower_bound(worst, trials))
-    passed = worst / trials >= DETECT_TARGET and "cnt_0" in result
+    passed = worst / trials >= DETECT_TARGET
     return lines, passed
 
 
@@ -221,7 +254,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="small", choices=sorted(gen_case.BUILD_SHAPE))
     parser.add_argument("--what", choices=["detect", "false"], required=True)
-    parser.add_argument("--frames", type=int, default=600)
+    parser.add_argument("--frames", type=int, default=2000)
+    parser.add_argument("--part-frames", type=int, default=100, help="frames per simulation run")
+    parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--samples", type=float, default=3e7)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--sim-template", required=True)
