@@ -65,7 +65,9 @@ module agc_cfo_sco_est #(
   localparam FPWR_W = DPWR_W + 3;
   localparam SHIFT_W = 6;
   localparam ANGLE_W = 24;
-  localparam TEST_W = 2 * CIN_W + 1;
+  localparam REF_W = CIN_W + PER_W + 1;  // normalized sum times the period count
+  localparam TEST_W = CIN_W + REF_W + 1;
+  localparam SQ_W = 2 * CIN_W + 1;
   localparam TR_W = `AGC_TR_XC_W;
   localparam XA_C_W = 2 * XW;
 
@@ -444,6 +446,10 @@ module agc_cfo_sco_est #(
   reg signed [  CIN_W-1:0] test_im_reg;
   reg        [  PER_W-1:0] test_per_reg;
   reg        [  IDX_W-1:0] test_idx_reg;
+  reg        [  PER_W-1:0] sum_count_reg;  // periods in the running sum
+  reg signed [  REF_W-1:0] ref_re_reg;
+  reg signed [  REF_W-1:0] ref_im_reg;
+  reg        [   SQ_W-1:0] sum_sq_reg;
   reg                      dot_valid_reg;
   reg                      per_valid_reg;
   reg signed [ TEST_W-1:0] dot_rr_reg;
@@ -457,6 +463,7 @@ module agc_cfo_sco_est #(
       sum_re_reg      <= {S_W{1'b0}};
       sum_im_reg      <= {S_W{1'b0}};
       sum_any_reg     <= 1'b0;
+      sum_count_reg   <= {PER_W{1'b0}};
       norm_valid_reg  <= 1'b0;
       shift_valid_reg <= 1'b0;
       test_valid_reg  <= 1'b0;
@@ -481,16 +488,17 @@ module agc_cfo_sco_est #(
       norm_valid_reg <= ac_valid_reg;
       norm_per_reg   <= ac_per_reg + 1'b1;
       if (ac_valid_reg) begin
-        sum_re_reg  <= sum_re_reg + ac_re_reg;
-        sum_im_reg  <= sum_im_reg + ac_im_reg;
+        sum_re_reg <= sum_re_reg + ac_re_reg;
+        sum_im_reg <= sum_im_reg + ac_im_reg;
         sum_any_reg <= 1'b1;
+        sum_count_reg <= sum_count_reg + 1'b1;
       end
 
       // stage C: products of the test, shift of the new sum
       dot_valid_reg   <= test_valid_reg && test_armed_reg;
       per_valid_reg   <= test_valid_reg;
-      dot_rr_reg      <= test_re_reg * sum_re_n_reg;
-      dot_ii_reg      <= test_im_reg * sum_im_n_reg;
+      dot_rr_reg      <= test_re_reg * ref_re_reg;
+      dot_ii_reg      <= test_im_reg * ref_im_reg;
       dot_per_reg     <= test_per_reg;
       dot_idx_reg     <= test_idx_reg;
       shift_valid_reg <= norm_valid_reg;
@@ -518,11 +526,30 @@ module agc_cfo_sco_est #(
     cordic_per_reg <= shift_per_reg;
   end
 
-  wire boundary_seen = dot_valid_reg && ($signed(
-      {dot_rr_reg[TEST_W-1], dot_rr_reg}
+  // REFERENCE OF THE MAGNITUDE TEST
+  // Taken in every cycle from the registered sum. The next period's products come at
+  // least two cycles after a new sum, and the count moves only in the cycle that loads
+  // the test, so both are those of the periods before the tested one.
+  wire signed [2*CIN_W-1:0] sum_sq_re = sum_re_n_reg * sum_re_n_reg;
+  wire signed [2*CIN_W-1:0] sum_sq_im = sum_im_n_reg * sum_im_n_reg;
+
+  always @(posedge clk) begin
+    ref_re_reg <= sum_re_n_reg * $signed({1'b0, sum_count_reg});
+    ref_im_reg <= sum_im_n_reg * $signed({1'b0, sum_count_reg});
+    sum_sq_reg <= {1'b0, $unsigned(sum_sq_re)} + {1'b0, $unsigned(sum_sq_im)};
+  end
+
+  // The period's AC counts as inverted when its projection on the running sum is at
+  // least a quarter of the mean AC per period, against the sum: 4 n (An . Sn) <= -|Sn|^2.
+  wire signed [TEST_W+2:0] dot_sum = $signed(
+      {{2{dot_rr_reg[TEST_W-1]}}, dot_rr_reg}
   ) + $signed(
-      {dot_ii_reg[TEST_W-1], dot_ii_reg}
-  ) < 0);
+      {{2{dot_ii_reg[TEST_W-1]}}, dot_ii_reg}
+  );
+  wire signed [TEST_W+2:0] inverted_margin = (dot_sum <<< 2) + $signed(
+      {{(TEST_W + 2 - SQ_W) {1'b0}}, sum_sq_reg}
+  );
+  wire boundary_seen = dot_valid_reg && dot_sum < 0 && inverted_margin <= 0;
 
   // FINE: STREAM-COMBINED SUM AND STREAM CHECK
   reg signed [S_W-1:0] fine_sum_re;

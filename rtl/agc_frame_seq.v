@@ -109,7 +109,6 @@ module agc_frame_seq #(
   localparam [2:0] ST_DATA = 3'd4;
 
   integer             chain;
-  integer             period;
 
   // FRAME CONFIGURATION FIELDS
   reg     [CFG_W-1:0] cfg_reg;
@@ -246,32 +245,19 @@ module agc_frame_seq #(
     end
   end
 
-  // MEMBER HITS BY PERIOD
-  // Each member keeps the hits of its last four periods, numbered like the estimator's.
-  reg [4*NC-1:0] hit_hist_reg;
-  reg [4*NC-1:0] hit_hist_next;
-  reg            per_hit;
+  // REFERENCE PERIOD
+  // Numbered from the start index like the estimator's periods.
   // verilator lint_off UNUSEDSIGNAL
-  reg [     7:0] chain_rel;  // only the period bits are used
+  reg [7:0] ref_rel;  // only the period bits are used
   // verilator lint_on UNUSEDSIGNAL
-  reg [     1:0] chain_per;
-  reg [     1:0] ref_per;
+  reg [1:0] ref_per;
 
   always @(*) begin
-    hit_hist_next = hit_hist_reg;
-    per_hit       = 1'b0;
-    ref_per       = 2'd0;
-    for (chain = 0; chain < NC; chain = chain + 1) begin
-      chain_rel = det_pk_idx[IDX_W*chain+:8] - start_reg[7:0] + (short_lstf ? 8'd16 : 8'd32);
-      chain_per = short_lstf ? chain_rel[6:5] : chain_rel[7:6];
-      if (chain[1:0] == ref_reg) ref_per = chain_per;
-      for (period = 0; period < 4; period = period + 1) begin
-        if (det_pk_valid[chain] && member_now[chain] && chain_per == period[1:0])
-          hit_hist_next[4*chain+period] = det_pk_hit[chain];
-        if (member_reg[chain] && per_num[1:0] == period[1:0] && hit_hist_reg[4*chain+period])
-          per_hit = 1'b1;
-      end
-    end
+    ref_rel = 8'd0;
+    for (chain = 0; chain < NC; chain = chain + 1)
+    if (chain[1:0] == ref_reg)
+      ref_rel = det_pk_idx[IDX_W*chain+:8] - start_reg[7:0] + (short_lstf ? 8'd16 : 8'd32);
+    ref_per = short_lstf ? ref_rel[6:5] : ref_rel[7:6];
   end
 
   // LOST REFERENCE LOCK
@@ -284,7 +270,7 @@ module agc_frame_seq #(
       state_reg == ST_CEF || state_reg == ST_DATA);
 
   // ABORT CAUSES, LOWEST CODE FIRST
-  wire no_boundary_now = (state_reg == ST_LSTF) && per_valid && !(per_bnd && per_hit) && !bnd_seen_reg &&
+  wire no_boundary_now = (state_reg == ST_LSTF) && per_valid && !per_bnd && !bnd_seen_reg &&
       ({1'b0, per_num} >= {3'd0, cfg_rl} + {3'd0, cfg_rx});
   wire stream_count_now = (state_reg == ST_STF) && fine_valid && (stf_pass != {NC{1'b1}});
   wire gi_abort_now = (state_reg == ST_DATA) && eq_gi_abort && (eq_gi_abort_frame == frame_num_reg);
@@ -569,7 +555,6 @@ module agc_frame_seq #(
       lost_tested_reg   <= 1'b0;
       lost_per_reg      <= 2'd0;
       bnd_seen_reg      <= 1'b0;
-      hit_hist_reg      <= {(4 * NC) {1'b0}};
       pb_reg            <= {IDX_W{1'b0}};
       cef_idx_reg       <= {IDX_W{1'b0}};
       data_idx_reg      <= {IDX_W{1'b0}};
@@ -640,7 +625,6 @@ module agc_frame_seq #(
         ref_reg           <= start_ref_now;
         lost_reg          <= 1'b0;
         bnd_seen_reg      <= 1'b0;
-        hit_hist_reg      <= {(4 * NC) {1'b0}};
         pb_reg            <= {IDX_W{1'b0}};
         cef_idx_reg       <= {IDX_W{1'b0}};
         data_idx_reg      <= {IDX_W{1'b0}};
@@ -685,10 +669,9 @@ module agc_frame_seq #(
       end else if (per_valid && lost_wait != 2'd2) begin
         lost_tested_reg <= 1'b1;
       end
-      if (state_reg == ST_LSTF) hit_hist_reg <= hit_hist_next;
 
-      // A sign change in a period where no member had its peak is not the boundary.
-      if (state_reg == ST_LSTF && per_valid && per_bnd && per_hit) bnd_seen_reg <= 1'b1;
+      // boundary
+      if (state_reg == ST_LSTF && per_valid && per_bnd) bnd_seen_reg <= 1'b1;
       if (boundary_now && bnd_seen_reg && !abort_now) begin
         state_reg                         <= ST_STF;
         pb_reg                            <= bnd_idx;

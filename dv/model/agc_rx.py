@@ -496,9 +496,9 @@ class Receiver:
         accumulated = 0.0 + 0.0j
         boundary = None
         # Periods are counted from the start index, which lies K_V periods after the main tone
-        detectors = self.search(cfg)[1]
         last_number = (start - n_m) // period + cfg.r_l + cfg.r_x
         terms = 0
+        periods = 0
         for number in range(1, last_number + 1):
             product = 0.0 + 0.0j
             added = 0
@@ -513,19 +513,16 @@ class Receiver:
                     continue
                 product += np.conj(xc[chain, index - period]) * xc[chain, index]
                 added += 1
-            # A boundary counts only where a member chain had its peak, because a period
-            # without any gives a test of random sign. A rejected one leaves the search running.
-            peak_seen = False
-            for chain in range(self.num_chains):
-                index = main_tones[chain] + period * number
-                if (result.det_mask >> chain & 1 and found[chain][1] is not None
-                        and found[chain][1] <= index < length and detectors[chain].count[index] > 0):
-                    peak_seen = True
-            if terms and added and np.real(product * np.conj(accumulated)) < 0 and peak_seen:
+            # A period without the L-STF gives a small AC of random sign, so the inverted one
+            # must also reach a quarter of the mean AC per period along the running sum.
+            # A rejected one leaves the search running.
+            dot = np.real(product * np.conj(accumulated))
+            if terms and added and dot < 0 and -4.0 * periods * dot >= abs(accumulated) ** 2:
                 boundary = n_m + period * number
                 break
             accumulated += product
             terms += added
+            periods += 1 if added else 0
         if boundary is None:
             result.error = ERR_NO_BOUNDARY
             result.end = n_m + period * (last_number + 1)
@@ -570,9 +567,10 @@ class Receiver:
                 frac[chain] += regression_fit(reports, cfg.timing_weights)
             segment = corrected[chain, 1:cfg.r_s * n_s + 1]
             mean_power = max(np.mean(np.abs(segment) ** 2), 1e-12)
-            stf_power[chain] = np.mean(np.abs(peaks[3:]) ** 2)
-            metric = stf_power[chain] / (n_s * mean_power)
-            if metric > cfg.stf_peak_threshold:
+            stf_power[chain] = np.mean(np.abs(peaks[cfg.r_s - 11:cfg.r_s - 3]) ** 2)
+            # Main-tone power over N_S^2 against the mean input power, SYNC0[15:0] in UQ4.12
+            metric = stf_power[chain] / (n_s * n_s * mean_power)
+            if metric > cfg.stf_peak_threshold / 256.0:
                 result.stf_mask |= 1 << chain
             for p in range(4, cfg.r_s - 3):
                 stf_product += np.conj(peaks[p - 1]) * peaks[p]

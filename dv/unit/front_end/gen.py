@@ -54,6 +54,7 @@ ERR_PREEMPTED = 6
 ERR_STOPPED = 8
 
 CFO_TOL = 50
+MASKING_GAIN = 3.0                # inverted period of boundary_without_peak, 10 dB above the L-STF
 
 
 def cfo_record(cfo_hz):
@@ -363,6 +364,19 @@ def build_cases(rng):
                 CHECK_BOUNDARY | CHECK_CEF | CHECK_DATA | CHECK_STF, stf=0, before_boundary=True)
     case.render()
     case.clear_bits(second + cfg.n_l * (cfg.k_p + 4), RUN, hold=True)
+    cases.append(case)
+
+    # A quadrature sequence orthogonal to S_L added to the inverted period raises its power
+    # tenfold, so no chain has its peak there, while the correlation at the main tone and the
+    # combined AC keep their full size.
+    case = Case("boundary_without_peak", rng, cfg)
+    chips = case.frame_chips()
+    lstf = cfg.golay_set().l_stf.astype(float)
+    masking = lstf * np.where(np.arange(cfg.n_l) % 2 == 0, 1.0, -1.0)
+    chips[:, layout.stf - cfg.n_l:layout.stf] += 1j * MASKING_GAIN * masking
+    case.send(chips, first, cfo_hz)
+    case.expect(ERR_NONE, ENDS_WITH_DESCRIPTOR, first, CHECK_ALL, cfo_hz)
+    case.render()
     cases.append(case)
 
     # Only the first case starts from unknown register contents, so a restart runs first.
