@@ -73,13 +73,12 @@ tests and reports. A preemption candidate a few samples after the locked phase c
 reported in every period between the reference report and the next test, so a wait
 that started again at every report would not let it through.
 
-The estimator reports a boundary for every period whose test is negative. We keep the
-``pk_hit`` of every member chain for its last four periods, numbered from the start
-index as in the estimator (``short_lstf`` gives the same ``N_L``), and take a boundary only if at least one member had its peak
-in that period. A period where no member has its peak (every lock lost, or the STF
-behind an L-STF with no inverted period) gives a test of random sign. At -5 dB the
-reference chain can miss its peak in the inverted period while another member sees it,
-so the reference peak alone is not required.
+The estimator reports a boundary for every period that passes its test, and the
+sequencer takes the first. The test is made on the AC summed over the members and asks
+for an inversion of at least a quarter of the mean AC per period
+(``units/cfo_sco_est.rst``). A period without the L-STF gives a small AC of random sign
+and fails it. No member needs its own peak in the inverted period, because at -5 dB
+every member can miss its peak there while the summed AC still shows the inversion.
 
 A member without its peak in the accepted period is treated as in any other period.
 Its report still carries the locked phase, so its AC enters the sum, its offset
@@ -331,34 +330,37 @@ power-up, its PREEMPTED descriptor and the restarted frame up to its CEF descrip
 The top-level tests start the design two-state from a random state and cannot show
 unknown bits.
 
-====================  ============================================================
-case                  stimulus and expected result
-====================  ============================================================
-clean                 one frame, code 0, exact indices
-no_boundary           the last L-STF period not inverted, NO_BOUNDARY descriptor
-stream_count          stream 2 absent in the STF, STREAM_COUNT, STF mask 01
-input                 saturated burst in block 2, ``fe_data_abort`` INPUT
-truncated_gap         chain 2 invalid for one cycle in the CEF, ``fe_ce_abort``
-                      TRUNCATED
-truncated_gi          ``eq_gi_abort`` for frame 5 (ignored), then for frame 0 in the
-                      data, ``fe_data_abort`` TRUNCATED
-stopped               ``run`` low in the STF, STOPPED descriptor
-ce_fail               ``ce_fail`` in the CEF, no abort message
-preempt_data          a second frame in block 3, ``fe_data_abort`` PREEMPTED, then
-                      the second frame with exact indices
-preempt_lstf          the first L-STF stops after 14 periods and a frame starts 37
-                      chips later, PREEMPTED descriptor, then the restarted frame
-preempt_lstf_near     the first L-STF stops after 10 periods and a frame starts 199
-                      chips later, 7 chips after the locked phase, PREEMPTED
-                      descriptor, then the restarted frame (run first)
-preempt_lstf_overlap  as ``preempt_lstf_near`` with the second frame starting 199
-                      chips into the first L-STF
-restart_stopped       as ``preempt_lstf_near``, then ``run`` low in the restarted
-                      frame's L-STF, STOPPED descriptor of the restarted frame
-missed                ``rec_slot_free`` low, one ``ev_missed_det``, no frame
-two_causes            a gap and ``run`` low in one STF cycle, TRUNCATED descriptor
-ce_fail_stopped       ``ce_fail`` and ``run`` low in one CEF cycle, no abort message
-====================  ============================================================
+======================  ============================================================
+case                    stimulus and expected result
+======================  ============================================================
+clean                   one frame, code 0, exact indices
+no_boundary             the last L-STF period not inverted, NO_BOUNDARY descriptor
+stream_count            stream 2 absent in the STF, STREAM_COUNT, STF mask 01
+input                   saturated burst in block 2, ``fe_data_abort`` INPUT
+truncated_gap           chain 2 invalid for one cycle in the CEF, ``fe_ce_abort``
+                        TRUNCATED
+truncated_gi            ``eq_gi_abort`` for frame 5 (ignored), then for frame 0 in the
+                        data, ``fe_data_abort`` TRUNCATED
+stopped                 ``run`` low in the STF, STOPPED descriptor
+ce_fail                 ``ce_fail`` in the CEF, no abort message
+preempt_data            a second frame in block 3, ``fe_data_abort`` PREEMPTED, then
+                        the second frame with exact indices
+preempt_lstf            the first L-STF stops after 14 periods and a frame starts 37
+                        chips later, PREEMPTED descriptor, then the restarted frame
+preempt_lstf_near       the first L-STF stops after 10 periods and a frame starts 199
+                        chips later, 7 chips after the locked phase, PREEMPTED
+                        descriptor, then the restarted frame (run first)
+preempt_lstf_overlap    as ``preempt_lstf_near`` with the second frame starting 199
+                        chips into the first L-STF
+restart_stopped         as ``preempt_lstf_near``, then ``run`` low in the restarted
+                        frame's L-STF, STOPPED descriptor of the restarted frame
+missed                  ``rec_slot_free`` low, one ``ev_missed_det``, no frame
+two_causes              a gap and ``run`` low in one STF cycle, TRUNCATED descriptor
+ce_fail_stopped         ``ce_fail`` and ``run`` low in one CEF cycle, no abort message
+boundary_without_peak   a quadrature sequence orthogonal to ``S_L`` added to the
+                        inverted period raises its power tenfold, so no chain has its
+                        peak there, code 0, exact indices
+======================  ============================================================
 
 Other events
 ------------
