@@ -36,7 +36,8 @@ measure:
 	status=0; \
 	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --jobs $(JOBS) --list dv/tests/measure.txt \
 	  --timeout 3600 $(MEASURE_SIM) || status=1; \
-	python3 dv/model/agc_measure.py --build $(BUILD) --what detect $(MEASURE_SIM) || status=1; \
+	python3 dv/model/agc_measure.py --build $(BUILD) --what detect --frames 2000 --jobs $(JOBS) \
+	  $(MEASURE_SIM) || status=1; \
 	python3 dv/model/agc_measure.py --build $(BUILD) --what false $(MEASURE_SIM) || status=1; \
 	exit $$status
 
