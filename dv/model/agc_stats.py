@@ -53,6 +53,7 @@ def detection_rate(snr_db, trials, build="small", words=None):
     words = words or {}
     cfg = agc_config.Config({name: int(value, 0) for name, value in words.items()})
     hits = np.zeros(num_chains)
+    streams = np.zeros(num_streams)
     for trial in range(trials):
         case = {"name": "det", "seed": 3000 + trial, "builds": [build],
                 "config": dict(words, SCO_K=0),
@@ -70,7 +71,15 @@ def detection_rate(snr_db, trials, build="small", words=None):
             if n_m is not None and (n_m - (first + cfg.n_l - 1)) % cfg.n_l in (0, 1, cfg.n_l - 1) \
                     and n_m < boundary:
                 hits[chain] += 1
-    return hits / trials
+
+        # Whole receiver, counted like the RTL measurement: the boundary within two samples
+        # and the stream's STF bit
+        receiver = agc_rx.Receiver(cfg, num_chains, num_streams)
+        for result in receiver.run(stimulus.samples):
+            if result.boundary is not None and abs(result.boundary - boundary) <= 2:
+                streams += [(result.stf_mask >> stream) & 1 for stream in range(num_streams)]
+                break
+    return hits / trials, streams / trials
 
 
 def false_starts(samples_count, seed=5, build="small", words=None):
@@ -155,9 +164,10 @@ def main():
             snr = target_snr(curve)
             print("%s %s: BER %.2e at %.2f dB" % (args.build, modulation, TARGET_BER, snr))
     elif args.what == "detect":
-        rate = detection_rate(args.snr, args.trials, args.build, words)
-        print("%s detection at %g dB per chain: %s" % (label, args.snr,
-                                                       " ".join("%.4f" % r for r in rate)))
+        rate, streams = detection_rate(args.snr, args.trials, args.build, words)
+        print("%s detection at %g dB, %d frames: verified per chain %s, boundary and STF per stream %s" % (
+            label, args.snr, args.trials, " ".join("%.4f" % r for r in rate),
+            " ".join("%.4f" % r for r in streams)))
     elif args.what == "spread":
         for snr_db in (40.0, 30.0, 25.0, 20.0, 15.0):
             spread = record_spread(snr_db, args.seeds, args.build, sco=args.sco, cfo_mhz=args.cfo_mhz)
