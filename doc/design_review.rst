@@ -222,6 +222,30 @@ failed there.
        boundary, first through a held report and now through the pick of R3-3.
      - ``missing_stream``, ``cfo_ambiguity_sco`` (record ``FRAC_TIMING`` against
        the model)
+   * - R3-6
+     - QPSK at -5 dB after R3-2, small build, 600 frames: in six frames no member
+       chain has its peak in the inverted L-STF period although the AC summed over
+       the members is clearly inverted, and the frame ends with NO_BOUNDARY. In two
+       more a negative test in a period where a member had its peak is taken 22 and
+       26 periods early. The model of the same rule misses the same frames.
+       Detection was 98.5 %.
+     - high
+     - The boundary test asks the combined AC to point against the running sum with
+       at least a quarter of the mean AC per period, and no member peak is needed.
+       The model takes the right period in 1,996 of 2,000 frames against 1,965.
+       Detection over 2,000 frames is 99.35 % (small) and 99.80 % (large).
+     - ``boundary_without_peak`` in the front-end unit test; detection run of
+       ``make measure``. No top-level case yet, because the stimulus generator has
+       no option that hides the inverted period's peak and keeps its correlation.
+   * - R3-7
+     - QPSK at -5 dB, 2,000 frames: in seven frames of the small build and six of
+       the large build a chain locks one or two samples beside the L-STF peak, where
+       a candidate recurs through the neighbouring peak's ``hit``. Its AC is mostly
+       noise, so the boundary is taken early or an STF capture misses the peak.
+     - medium
+     - None yet. Moving the lock to the largest of the three reported samples would
+       remove it.
+     - detection run of ``make measure`` (listed in the README)
 
 Review of the held resampler phase
 ----------------------------------

@@ -219,6 +219,44 @@ peak-to-mean ratio of a period is about 8, so a floor of 8 misses frames and the
 default is 4. A constant tone gives at most 128 at both lengths (``2 N_L`` before the
 doubling, because the Golay pair is flat in sum), which is below the verify threshold.
 
+Detection rate
+--------------
+
+``make measure`` counts detection at -5 dB on 2,000 QPSK frames per build, with the CFO
+drawn within +-9 MHz, a delay of up to seven samples and the sparse channel of the
+top-level cases. A frame counts for a stream when its record carries the boundary
+within two samples and the stream's STF bit. In the small build 13 frames are missed,
+and each goes back to the verification or the lock:
+
+- 5 frames never start. The L-STF metric at -5 dB is about 1000 against a verify
+  threshold of 512, so single periods fall below it, and neither chain saw ``K_V + 1``
+  consecutive peaks within the L-STF.
+- 7 frames are locked one or two samples beside the L-STF peak. A candidate there
+  recurs through ``hit`` of the neighbouring peak and keeps its phase, because a
+  candidate moves only on a failed check or a first check. Its AC is mostly noise, so
+  four of these frames take a boundary 21 to 27 periods early, and three take it one or
+  two samples off, where an STF capture misses the peak.
+- 1 frame verifies in the last L-STF period, before the boundary test has a sum, and a
+  later STF period is taken.
+
+In the large build every frame starts and takes its boundary within two samples, and
+10 frames fail the STF check of one stream. Six of them have the boundary one or two
+samples off, as in the second group above. In the other four the failing chain's own
+offset was not traced.
+
+Which candidate set each off-peak lock was not traced. Run on the same stimulus, the
+model locks on the peak and detects two of the seven, and over the first 100 frames of
+the run it misses one frame that the RTL detects. The model searches the raw ADC samples
+and the RTL the DC-corrected ones, which can change the candidates taken on noise before
+a frame. We did not trace this further. Moving the lock to the largest of the three
+reported samples over a few periods would address the second group. It is not built.
+
+At ``N_L = 32`` the model reaches 61.5 % per stream at -5 dB and 100 % at -2 dB
+(small build, 200 frames at each SNR, CFO within +-9 MHz, counted as above with the
+whole model receiver, ``dv/model/agc_stats.py --what detect --lstf32``). At -5 dB a
+single chain verifies only 31 to 42 % of the frames there. The 99 % target applies to
+the default L-STF.
+
 Verification
 ------------
 

@@ -309,6 +309,28 @@ reference and the only member, and it is told to ``take`` its candidate. Its fir
 report follows one period after ``pre_idx``, so the new frame's L-STF continues and its
 boundary is found as usual. Without a free slot ``ev_missed_det`` is pulsed instead.
 
+Detection at -5 dB
+------------------
+
+We traced every frame that the small build missed in the 600-frame detection run of
+``make measure`` with the earlier boundary rule, which took a negative test only where
+a member chain had its peak. The RTL and the model ran on the same stimulus. Every frame
+started inside its L-STF, and all nine were lost at the boundary or after it:
+
+- six ended with NO_BOUNDARY, because no member had its peak in the inverted period
+  although the AC summed over the members was clearly inverted,
+- two took a boundary 22 and 26 periods early, on a negative test in a period where a
+  member had its peak, and ended with STREAM_COUNT,
+- one took the boundary one sample early and failed the STF check of stream 1.
+
+The model of that rule missed the same nine frames with the same codes, so the rule
+itself fell short. The boundary test is now made on the magnitude of the combined AC
+(``units/cfo_sco_est.rst``). On the same stimulus the model then finds seven of the
+nine, and over 2,000 model frames it takes the right period in 1,996 against 1,965.
+The two it still misses (the early boundary 26 periods ahead and the STF failure) were
+locked one sample before the peak. These and the other remaining losses go back to the
+detector's verification and lock (``units/detector.rst``).
+
 Verification
 ------------
 
