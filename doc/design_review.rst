@@ -246,6 +246,15 @@ failed there.
      - None yet. Moving the lock to the largest of the three reported samples would
        remove it.
      - detection run of ``make measure`` (listed in the README)
+   * - R3-8
+     - The model's STF check set its threshold against ``N_S`` rather than
+       ``N_S^2`` and averaged eleven peaks, so at ``N_S = 128`` it was 3 dB stricter
+       than the estimator's test over eight captures. Low-SNR frames of the model
+       could fail a check that the RTL passes.
+     - low
+     - The model uses the estimator's eight captures and SYNC0 scale.
+     - ``missing_stream``, ``stf_cef256``; ``stream_count`` and
+       ``stream_count_256`` in the front-end unit test
 
 Review of the held resampler phase
 ----------------------------------
