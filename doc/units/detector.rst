@@ -244,12 +244,14 @@ In the large build every frame starts and takes its boundary within two samples,
 samples off, as in the second group above. In the other four the failing chain's own
 offset was not traced.
 
-Which candidate set each off-peak lock was not traced. Run on the same stimulus, the
-model locks on the peak and detects two of the seven, and over the first 100 frames of
-the run it misses one frame that the RTL detects. The model searches the raw ADC samples
-and the RTL the DC-corrected ones, which can change the candidates taken on noise before
-a frame. We did not trace this further. Moving the lock to the largest of the three
-reported samples over a few periods would address the second group. It is not built.
+Run on the same stimulus, the model misses 14 of the small build's 2,000 frames, 11 of
+them the RTL's own. In four of the five frames that only one of the two misses, that one
+locked a sample or two beside the peak and the other on it. In the fifth the model took
+the right boundary and failed the STF check of stream 0. The model searches the raw
+ADC samples and the RTL the DC-corrected ones, which can change the candidates taken on
+noise before a frame. Which candidate set each off-peak lock was not traced. Moving the
+lock to the largest of the three reported samples over a few periods would address the
+second group. It is not built.
 
 At ``N_L = 32`` the model reaches 61.5 % per stream at -5 dB and 100 % at -2 dB
 (small build, 200 frames at each SNR, CFO within +-9 MHz, counted as above with the
