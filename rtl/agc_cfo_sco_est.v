@@ -65,8 +65,10 @@ module agc_cfo_sco_est #(
   localparam FPWR_W = DPWR_W + 3;
   localparam SHIFT_W = 6;
   localparam ANGLE_W = 24;
-  localparam REF_W = CIN_W + PER_W + 1;  // normalized sum times the period count
-  localparam TEST_W = CIN_W + REF_W + 1;
+  localparam REF_W = CIN_W + PER_W + 3;  // normalized sum times four times the period count
+  localparam PROD_W = CIN_W + REF_W;
+  localparam DROP = 14;  // low product bits left out of the boundary test
+  localparam TEST_W = PROD_W - DROP;
   localparam SQ_W = 2 * CIN_W + 1;
   localparam TR_W = `AGC_TR_XC_W;
   localparam XA_C_W = 2 * XW;
@@ -425,37 +427,42 @@ module agc_cfo_sco_est #(
     end
   end
 
-  reg                      ac_valid_reg;
-  reg signed [    S_W-1:0] ac_re_reg;
-  reg signed [    S_W-1:0] ac_im_reg;
-  reg        [  PER_W-1:0] ac_per_reg;
-  reg        [  IDX_W-1:0] ac_idx_reg;
-  reg signed [    S_W-1:0] sum_re_reg;  // sum of AC over the periods before the newest
-  reg signed [    S_W-1:0] sum_im_reg;
-  reg                      sum_any_reg;
-  reg        [SHIFT_W-1:0] sum_shift_reg;
-  reg signed [  CIN_W-1:0] sum_re_n_reg;
-  reg signed [  CIN_W-1:0] sum_im_n_reg;
-  reg                      norm_valid_reg;
-  reg        [  PER_W-1:0] norm_per_reg;
-  reg                      shift_valid_reg;
-  reg        [  PER_W-1:0] shift_per_reg;
-  reg                      test_valid_reg;
-  reg                      test_armed_reg;
-  reg signed [  CIN_W-1:0] test_re_reg;
-  reg signed [  CIN_W-1:0] test_im_reg;
-  reg        [  PER_W-1:0] test_per_reg;
-  reg        [  IDX_W-1:0] test_idx_reg;
-  reg        [  PER_W-1:0] sum_count_reg;  // periods in the running sum
-  reg signed [  REF_W-1:0] ref_re_reg;
-  reg signed [  REF_W-1:0] ref_im_reg;
-  reg        [   SQ_W-1:0] sum_sq_reg;
-  reg                      dot_valid_reg;
-  reg                      per_valid_reg;
-  reg signed [ TEST_W-1:0] dot_rr_reg;
-  reg signed [ TEST_W-1:0] dot_ii_reg;
-  reg        [  PER_W-1:0] dot_per_reg;
-  reg        [  IDX_W-1:0] dot_idx_reg;
+  reg                         ac_valid_reg;
+  reg signed  [      S_W-1:0] ac_re_reg;
+  reg signed  [      S_W-1:0] ac_im_reg;
+  reg         [    PER_W-1:0] ac_per_reg;
+  reg         [    IDX_W-1:0] ac_idx_reg;
+  reg signed  [      S_W-1:0] sum_re_reg;  // sum of AC over the periods before the newest
+  reg signed  [      S_W-1:0] sum_im_reg;
+  reg                         sum_any_reg;
+  reg         [  SHIFT_W-1:0] sum_shift_reg;
+  reg signed  [    CIN_W-1:0] sum_re_n_reg;
+  reg signed  [    CIN_W-1:0] sum_im_n_reg;
+  reg                         norm_valid_reg;
+  reg         [    PER_W-1:0] norm_per_reg;
+  reg                         shift_valid_reg;
+  reg         [    PER_W-1:0] shift_per_reg;
+  reg                         test_valid_reg;
+  reg                         test_armed_reg;
+  reg signed  [    CIN_W-1:0] test_re_reg;
+  reg signed  [    CIN_W-1:0] test_im_reg;
+  reg         [    PER_W-1:0] test_per_reg;
+  reg         [    IDX_W-1:0] test_idx_reg;
+  reg         [    PER_W-1:0] sum_count_reg;  // periods in the running sum
+  reg signed  [    REF_W-1:0] ref_re_reg;
+  reg signed  [    REF_W-1:0] ref_im_reg;
+  reg         [SQ_W-DROP-1:0] sum_sq_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  // The low DROP bits of the products are below the resolution of the boundary test.
+  wire signed [   PROD_W-1:0] dot_rr_full = test_re_reg * ref_re_reg;
+  wire signed [   PROD_W-1:0] dot_ii_full = test_im_reg * ref_im_reg;
+  // verilator lint_on UNUSEDSIGNAL
+  reg                         dot_valid_reg;
+  reg                         per_valid_reg;
+  reg signed  [   TEST_W-1:0] dot_rr_reg;
+  reg signed  [   TEST_W-1:0] dot_ii_reg;
+  reg         [    PER_W-1:0] dot_per_reg;
+  reg         [    IDX_W-1:0] dot_idx_reg;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -497,8 +504,8 @@ module agc_cfo_sco_est #(
       // stage C: products of the test, shift of the new sum
       dot_valid_reg   <= test_valid_reg && test_armed_reg;
       per_valid_reg   <= test_valid_reg;
-      dot_rr_reg      <= test_re_reg * ref_re_reg;
-      dot_ii_reg      <= test_im_reg * ref_im_reg;
+      dot_rr_reg      <= dot_rr_full[PROD_W-1:DROP];
+      dot_ii_reg      <= dot_ii_full[PROD_W-1:DROP];
       dot_per_reg     <= test_per_reg;
       dot_idx_reg     <= test_idx_reg;
       shift_valid_reg <= norm_valid_reg;
@@ -532,24 +539,29 @@ module agc_cfo_sco_est #(
   // the test, so both are those of the periods before the tested one.
   wire signed [2*CIN_W-1:0] sum_sq_re = sum_re_n_reg * sum_re_n_reg;
   wire signed [2*CIN_W-1:0] sum_sq_im = sum_im_n_reg * sum_im_n_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  // The low DROP bits are below the resolution of the boundary test.
+  wire        [   SQ_W-1:0] sum_sq = {1'b0, $unsigned(sum_sq_re)} + {1'b0, $unsigned(sum_sq_im)};
+  // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
-    ref_re_reg <= sum_re_n_reg * $signed({1'b0, sum_count_reg});
-    ref_im_reg <= sum_im_n_reg * $signed({1'b0, sum_count_reg});
-    sum_sq_reg <= {1'b0, $unsigned(sum_sq_re)} + {1'b0, $unsigned(sum_sq_im)};
+    ref_re_reg <= sum_re_n_reg * $signed({1'b0, sum_count_reg, 2'b00});
+    ref_im_reg <= sum_im_n_reg * $signed({1'b0, sum_count_reg, 2'b00});
+    sum_sq_reg <= sum_sq[SQ_W-1:DROP];
   end
 
-  // The period's AC counts as inverted when its projection on the running sum is at
-  // least a quarter of the mean AC per period, against the sum: 4 n (An . Sn) <= -|Sn|^2.
-  wire signed [TEST_W+2:0] dot_sum = $signed(
+  // The period's AC counts as inverted when 4 n (An . Sn) + |Sn|^2 < 0, which is a
+  // projection against the running sum of at least a quarter of the mean AC per period.
+  // The low bits of the three terms are dropped to keep the sum short on its way to the
+  // sequencer.
+  wire signed [TEST_W+1:0] inverted_margin = $signed(
       {{2{dot_rr_reg[TEST_W-1]}}, dot_rr_reg}
   ) + $signed(
       {{2{dot_ii_reg[TEST_W-1]}}, dot_ii_reg}
+  ) + $signed(
+      {{(TEST_W + 2 - SQ_W + DROP) {1'b0}}, sum_sq_reg}
   );
-  wire signed [TEST_W+2:0] inverted_margin = (dot_sum <<< 2) + $signed(
-      {{(TEST_W + 2 - SQ_W) {1'b0}}, sum_sq_reg}
-  );
-  wire boundary_seen = dot_valid_reg && dot_sum < 0 && inverted_margin <= 0;
+  wire boundary_seen = dot_valid_reg && inverted_margin < 0;
 
   // FINE: STREAM-COMBINED SUM AND STREAM CHECK
   reg signed [S_W-1:0] fine_sum_re;

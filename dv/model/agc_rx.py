@@ -517,7 +517,7 @@ class Receiver:
             # must also reach a quarter of the mean AC per period along the running sum.
             # A rejected one leaves the search running.
             dot = np.real(product * np.conj(accumulated))
-            if terms and added and dot < 0 and -4.0 * periods * dot >= abs(accumulated) ** 2:
+            if terms and added and 4.0 * periods * dot + abs(accumulated) ** 2 < 0:
                 boundary = n_m + period * number
                 break
             accumulated += product
