@@ -46,21 +46,24 @@ Boundary test
    e   = h - 18 if the highest set bit h of b is 19 or more, else 0
    Sn  = sat20(S_l >> e),   An = sat20(AC_l >> e)       (arithmetic shifts)
    d   = An_re Sn_re + An_im Sn_im
-   boundary at l  if  d < 0  and  4 n_l d <= -(Sn_re^2 + Sn_im^2)  and S_l has at least one term
+   boundary at l  if  4 n_l d + Sn_re^2 + Sn_im^2 < 0  and S_l has at least one term
 
 ``n_l`` is the number of periods summed into ``S_l``, counting only periods in which at
-least one chain had an AC. The second condition asks the period's AC to point against
-the running sum with at least a quarter of the mean AC per period (``S_l / n_l``). The
+least one chain had an AC. The test asks the period's AC to point against the running
+sum with at least a quarter of the mean AC per period (``S_l / n_l``). The
 inverted period gives about the mean with the opposite sign, while a period without the
 L-STF (every lock lost, or the STF behind an L-STF without the inverted period) gives a
 small AC of random sign and fails. The test is taken on the sum over the member chains
 only, so no chain needs its own peak in the inverted period.
 
-``n_l Sn`` (31-bit parts) and ``|Sn|^2`` are formed from the registered sum in every
+``4 n_l Sn`` (33-bit parts) and ``|Sn|^2`` are formed from the registered sum in every
 cycle. A new sum is ready at least two cycles before the next period's products, and the
 count moves in the cycle that loads the test, so both belong to the periods before the
 tested one and the test adds no pipeline stage. ``n_l`` stays below 1024 because a frame
-without a boundary ends at period ``R_L + R_X``.
+without a boundary ends at period ``R_L + R_X``. The two products and ``|Sn|^2`` enter the
+sum with their 14 lowest bits dropped (rounded down), which keeps it to 41 bits on its way
+to the sequencer. Once ``S_l`` fills the 20 bits, ``|Sn|^2`` is at least 2^36, so the
+threshold moves by less than 2^-20 of it.
 
 Coarse CFO
 ----------
