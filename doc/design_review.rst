@@ -266,6 +266,39 @@ failed there.
      - medium
      - None yet, not traced further in the detector.
      - ``preempt_near_lock_late`` (listed as a known issue)
+   * - R3-10
+     - QPSK at -5 dB after R3-2, small build, 600 frames: in six frames no member
+       chain has its peak in the inverted L-STF period although the AC summed over
+       the members is clearly inverted, and the frame ends with NO_BOUNDARY. In two
+       more a negative test in a period where a member had its peak is taken 22 and
+       26 periods early. The model of the same rule misses the same frames.
+       Detection was 98.5 %.
+     - high
+     - The boundary test asks the combined AC to point against the running sum with
+       at least a quarter of the mean AC per period, and no member peak is needed.
+       The model takes the right period in 1,996 of 2,000 frames against 1,965.
+       Detection over 2,000 frames is 99.35 % (small) and 99.80 % (large).
+     - ``boundary_without_peak`` in the front-end unit test; detection run of
+       ``make measure``. No top-level case yet, because the stimulus generator has
+       no option that hides the inverted period's peak and keeps its correlation.
+   * - R3-11
+     - QPSK at -5 dB, 2,000 frames: in seven frames of the small build and six of
+       the large build a chain locks one or two samples beside the L-STF peak, where
+       a candidate recurs through the neighbouring peak's ``hit``. Its AC is mostly
+       noise, so the boundary is taken early or an STF capture misses the peak.
+     - medium
+     - None yet. Moving the lock to the largest of the three reported samples would
+       remove it.
+     - detection run of ``make measure`` (listed in the README)
+   * - R3-12
+     - The model's STF check set its threshold against ``N_S`` rather than
+       ``N_S^2`` and averaged eleven peaks, so at ``N_S = 128`` it was 3 dB stricter
+       than the estimator's test over eight captures. Low-SNR frames of the model
+       could fail a check that the RTL passes.
+     - low
+     - The model uses the estimator's eight captures and SYNC0 scale.
+     - ``missing_stream``, ``stf_cef256``; ``stream_count`` and
+       ``stream_count_256`` in the front-end unit test
 
 Review of the held resampler phase
 ----------------------------------
