@@ -119,6 +119,12 @@ the carrier of ``SCO_K`` and draw a fractional delay per chain within a quarter 
 sample, unless the case or the frame sets ``frac``. A case that needs ``SCO_K = 0`` or
 ``frac = 0`` says why in its ``note``.
 
+A frame with ``"mask_boundary": a`` has ``j a`` times ``S_L`` with every other chip negated
+added to its inverted L-STF period on every stream. The sequence is orthogonal to ``S_L``
+at the main tone, so it hides every chain's detector peak there while the combined AC
+stays inverted, and the generator refuses the frame if a chain's peak in that period
+comes within 10 % of its detector threshold.
+
 A case entry with ``"slip_exact": 1`` writes a slip tolerance of 0 to ``slips.txt`` and
 ``fields.txt``. The generator refuses such a case when a slip decision is close enough
 to its threshold that the RTL's rate or beat-wise residual could move it, or when a slip

@@ -80,6 +80,7 @@ FRAME_DEFAULTS = {
     "undetected": False,             # never verified, so no record and no output
     "joins": False,                  # L-STF near the locked phase of the frame before, which goes on with it
     "write_at": None,                # where in the previous frame this frame's writes go
+    "mask_boundary": 0.0,            # quadrature sequence orthogonal to S_L in the inverted period, amplitude
 }
 
 CASE_DEFAULTS = {
@@ -240,6 +241,9 @@ class Stimulus:
             boundary_rx = first + int(round(layout.boundary / stretch))
             chips, bits, _ = agc_tx.build_frame(frame_cfg, self.num_streams, self.rng,
                                                 missing_stf=spec["missing_stf"])
+            if spec["mask_boundary"]:
+                inverted = slice(layout.stf - frame_cfg.n_l, layout.stf)
+                chips[:, inverted] += 1j * spec["mask_boundary"] * boundary_mask(frame_cfg)
             stop_chip = self.cut_chip(spec, layout, frame_cfg)
             preempt = None
             if spec["preempt_at"] is not None:
@@ -754,6 +758,8 @@ class Stimulus:
                 record["boundary"] = result.boundary
             plan["model"] = result
             self.check_half_sample(plan, result)
+            if plan["spec"]["mask_boundary"]:
+                self.check_masked_peaks(plan, result)
             for key, value in (("error", result.error), ("boundary", result.boundary),
                                ("nt", result.n_t), ("blocks", result.blocks)):
                 # The model receiver has no input conditioner, so it cannot see a dropout
@@ -794,6 +800,30 @@ class Stimulus:
                 if power[chain, peak] < (1.0 + HIT_MARGIN) * other:
                     raise ValueError("chain %d: the main tone at %d is not clear of its neighbour "
                                      "(%.3f of it)" % (chain, peak, power[chain, peak] / max(other, 1e-12)))
+
+    def check_masked_peaks(self, plan, result):
+        """Refuses a masked inverted period in which a chain's detector could still see its
+        peak. A hit also marks the two neighbours of a peak, so all three are checked."""
+        cfg = plan["cfg"]
+        xc = self.search_correlation(cfg)
+        verify = agc_config.field(cfg.words["DET0"], 31, 16)
+        floor = agc_config.field(cfg.words["DET1"], 31, 16)
+        gain = agc_rx.PERIOD // cfg.n_l
+        half = cfg.n_l // 2
+        before = result.boundary - cfg.n_l
+        for chain in range(self.num_chains):
+            samples = self.samples[chain].astype(complex)
+            power = np.abs(xc[chain]) ** 2
+            tone = before - half + int(np.argmax(power[before - half:before + half])) + cfg.n_l
+            for n in (tone - 1, tone, tone + 1):
+                window = slice(LANES * (n // LANES - 7), LANES * (n // LANES + 1))
+                energy = np.sum(np.abs(samples[window]) ** 2)
+                pair = np.sum(power[window] + power[window.start - 1:window.stop - 1])
+                value = (power[n] + power[n - 1]) * 1024
+                ratio = min(gain * value / max(verify * energy, 1e-9), value / max(floor * pair, 1e-9))
+                if ratio > 1.0 - HIT_MARGIN:
+                    raise ValueError("chain %d: the masked inverted period still has a peak at %d "
+                                     "(%.2f of the threshold)" % (chain, n, ratio))
 
     def reference_ber_ppm(self, offset_db):
         """BER of the model on the same frames and channels with the SNR moved by offset_db."""
@@ -1253,6 +1283,13 @@ class Stimulus:
             for note in notes:
                 handle.write("note %s\n" % note)
         return notes, errors, total
+
+
+def boundary_mask(cfg):
+    """S_L with every other chip negated. Added in quadrature it raises the period's power
+    and hides the detector peak, while the correlation at the main tone keeps its size."""
+    lstf = cfg.golay_set().l_stf.astype(float)
+    return lstf * np.where(np.arange(cfg.n_l) % 2 == 0, 1.0, -1.0)
 
 
 def expected_sync(plan, record, exact=0):
