@@ -278,9 +278,9 @@ failed there.
        at least a quarter of the mean AC per period, and no member peak is needed.
        The model takes the right period in 1,996 of 2,000 frames against 1,965.
        Detection over 2,000 frames is 99.35 % (small) and 99.80 % (large).
-     - ``boundary_without_peak`` in the front-end unit test; detection run of
-       ``make measure``. No top-level case yet, because the stimulus generator has
-       no option that hides the inverted period's peak and keeps its correlation.
+     - ``boundary_without_peak`` in the front-end unit test and as a top-level case
+       of both builds, which ends with NO_BOUNDARY on the earlier rule; detection run
+       of ``make measure``
    * - R3-11
      - QPSK at -5 dB, 2,000 frames: in seven frames of the small build and six of
        the large build a chain locks one or two samples beside the L-STF peak, where

@@ -727,6 +727,12 @@ checker or the sinks.
        ``R_L + R_X`` periods, then a clean frame
      - boundary timeout
      - both
+   * - ``boundary_without_peak``
+     - a quadrature sequence orthogonal to ``S_L``, 12 dB above the L-STF, in the
+       inverted period of every stream: no chain has its peak there, the boundary is
+       found in that period and the frame is decoded with exact bits
+     - boundary test on the combined AC, R3-10
+     - both
    * - ``chain_missing_lstf``
      - chain 1 faded by 60 dB up to the boundary: ``DET_MASK`` without it,
        ``CHAIN_MISSING``, exact bits
