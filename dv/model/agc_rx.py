@@ -50,6 +50,7 @@ class FrameResult:
         self.snr_db = None
         self.end = None
         self.block_last_sample = []
+        self.boundary_tests = []                # (period index, (4 n d + |S|^2) / |S|^2) of each test
         self.block_delay = []
         self.slips = []                         # (chip after the boundary, +1 insertion or -1 deletion)
         self.last_gi_missed = False
@@ -518,6 +519,9 @@ class Receiver:
             # must also reach a quarter of the mean AC per period along the running sum.
             # A rejected one leaves the search running.
             dot = np.real(product * np.conj(accumulated))
+            if terms and added and abs(accumulated) > 0:
+                result.boundary_tests.append((n_m + period * number,
+                                              4.0 * periods * dot / abs(accumulated) ** 2 + 1.0))
             if terms and added and 4.0 * periods * dot + abs(accumulated) ** 2 < 0:
                 boundary = n_m + period * number
                 break

@@ -51,6 +51,7 @@ FALSE_START_SLACK = 10
 GI_FOUND = 0.5                        # GI gain against the expected one
 GI_GAIN_MARGIN = 0.1                  # relative band around GI_FOUND where a miss is uncertain
 HIT_MARGIN = 0.1                      # relative band around a detector threshold left uncertain
+TEST_MARGIN = 0.1                     # boundary test over |S|^2 this close to 0 is left uncertain
 HALF_SAMPLE_BAND = 0.01               # delays this close to half a sample get the main-tone check
 WARN_BITS = 0x1F
 COUNTERS = 24
@@ -574,19 +575,27 @@ class Stimulus:
         """An L-STF cut short and followed by a preamble whose main path lies one or two
         samples before or one after the locked phase. The new peaks raise only counters
         that the detector excludes around its lock and keep the lock hit, so nothing
-        preempts. The frame goes on with the new L-STF and takes its boundary at the locked
-        phase, where the STF peaks are missed. Gives the record's boundary and the time the
-        STF check ends the frame."""
+        preempts and the frame goes on with the new L-STF. Its boundary test sees the new
+        AC only at the locked phase, off the main path. When that inverted AC reaches a
+        quarter of the mean of the running sum, the boundary is taken at the locked phase
+        and the STF check fails (STREAM_COUNT). Otherwise the frame ends with NO_BOUNDARY
+        at period R_L + R_X. The case gives the code in expect and the model confirms it.
+        Gives the record's boundary and the time the frame ends."""
         cfg = plan["cfg"]
-        if plan["spec"]["expect"].get("error") != agc_rx.ERR_STREAM_COUNT:
-            raise ValueError("a frame joined by the next preamble is expected to end with STREAM_COUNT, "
-                             "which it must give in expect")
+        code = plan["spec"]["expect"].get("error")
+        if code not in (agc_rx.ERR_STREAM_COUNT, agc_rx.ERR_NO_BOUNDARY):
+            raise ValueError("a frame joined by the next preamble is expected to end with STREAM_COUNT "
+                             "or NO_BOUNDARY, which it must give in expect")
         start = self.start_index(plan)
         offset = (self.start_index(following) - start + cfg.n_l // 2) % cfg.n_l - cfg.n_l // 2
         if offset not in (-2, -1, 1):
             raise ValueError("the joining preamble lies %d samples from the locked phase, not 1 or 2 "
                              "before it or 1 after it" % offset)
-        boundary = following["boundary"] - offset
+        plan["joined_inversion"] = following["boundary"] - offset
+        if code == agc_rx.ERR_NO_BOUNDARY:
+            peak = plan["first"] + cfg.n_l - 1
+            return 0, peak + cfg.n_l * (cfg.k_v + cfg.r_l + cfg.r_x)
+        boundary = plan["joined_inversion"]
         # One L-STF gives at most R_L periods from the start to the boundary, so a longer
         # span in the record is what shows the joined preamble
         if boundary - start <= cfg.n_l * cfg.r_l:
@@ -594,16 +603,31 @@ class Stimulus:
                              "could give" % (boundary - start))
         return boundary, self.field_times(following)["stf_check"]
 
-    def check_joined(self, index, record, results):
-        """The model follows the first candidate as the sequencer does, so it must end the
-        joined frame at the same boundary with the same code."""
-        match = [r for r in results if r.boundary is not None and abs(r.boundary - record["boundary"]) <= 2]
+    def check_joined(self, index, plan, record, results):
+        """The sequencer stays on the first candidate, so the model's frame that started on the
+        first preamble must end with the same code and boundary. With NO_BOUNDARY the new
+        inversion must have been tested at the locked phase and rejected, and no test of the
+        frame may lie near its threshold."""
+        start = self.start_index(plan)
+        match = [r for r in results if r.start is not None and abs(r.start - start) <= 2]
         if not match:
-            raise ValueError("frame %d: the model finds no joined frame near boundary %d" % (index, record["boundary"]))
-        if match[0].boundary != record["boundary"] or match[0].error != record["error"]:
+            raise ValueError("frame %d: the model finds no frame started near %d" % (index, start))
+        result = match[0]
+        boundary = 0 if result.boundary is None else result.boundary
+        if boundary != record["boundary"] or result.error != record["error"]:
             raise ValueError("frame %d: the model ends the joined frame at boundary %d with code %d, expected "
-                             "%d with code %d" % (index, match[0].boundary, match[0].error, record["boundary"],
+                             "%d with code %d" % (index, boundary, result.error, record["boundary"],
                                                   record["error"]))
+        if record["error"] != agc_rx.ERR_NO_BOUNDARY:
+            return
+        near = [(where, value) for where, value in result.boundary_tests if abs(value) < TEST_MARGIN]
+        if near:
+            raise ValueError("frame %d: the boundary test at %d is %.3f of |S|^2, too close to its threshold"
+                             % (index, near[0][0], near[0][1]))
+        inversion = [value for where, value in result.boundary_tests if where == plan["joined_inversion"]]
+        if not inversion or inversion[0] >= 1.0:
+            raise ValueError("frame %d: the model does not test an inverted AC at the joined boundary %d"
+                             % (index, plan["joined_inversion"]))
 
     def dropout_events(self):
         """Input beats that raise a dropout event on any chain, as sample indices of the
@@ -739,7 +763,7 @@ class Stimulus:
         errors = total = 0
         for index, (plan, record) in enumerate(zip(self.planned, records)):
             if record.get("joined"):
-                self.check_joined(index, record, results)
+                self.check_joined(index, plan, record, results)
             if not record.get("model", True):
                 continue
             match = [r for r in results if r.boundary is not None and abs(r.boundary - plan["boundary"]) <= 2]
