@@ -225,16 +225,21 @@ failed there.
    * - R3-6
      - A second preamble during an L-STF with its main path one sample before the
        locked phase. It raises only the counters that the detector excludes around
-       its lock, so nothing preempts, and its peaks keep the lock. The frame takes
-       the new boundary at the locked phase and ends with STREAM_COUNT, and the new
-       preamble starts no frame.
+       its lock, so nothing preempts, and its peaks keep the lock. Under the combined
+       boundary test of R3-10 the new inverted period, seen off its main path, stays
+       far below a quarter of the mean AC, so the frame ends with NO_BOUNDARY and the
+       new preamble starts no frame. In the small build a chain then verifies on the
+       last STF period of the new preamble, just past the quiet window, and starts a
+       frame that ends with STREAM_COUNT.
      - medium
      - None in the RTL, because the exclusion keeps a frame from preempting itself.
-       The detector note and the interface specify it, and the record shows it by
-       ``BOUNDARY_IDX`` more than ``R_L N_L`` after ``START_IDX``. A new preamble
-       that starts ``K_V + R_X`` periods or more after the old one is lost behind a
-       NO_BOUNDARY record, which no record field or counter tells apart.
-     - ``preempt_near_lock`` and its four-state run
+       The detector note and the interface specify when the frame ends with
+       NO_BOUNDARY and when it takes the boundary at the locked phase. The
+       NO_BOUNDARY record cannot be told apart from an L-STF cut short. The case
+       writer checks that the model rejects the new inversion clearly. The frame
+       started in the STF is not modelled, so the small build is a known issue.
+     - ``preempt_near_lock`` and its four-state run (small build listed as a known
+       issue)
    * - R3-7
      - A transmission that stops inside its final GI (``random_long_104``, cut after
        14 chips): the missed GI's error variance entered the record SNR, so a 35 dB

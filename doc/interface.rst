@@ -178,12 +178,15 @@ Bits 399:397 and 447:424 are zero, as are the fields of chains and streams that 
 build does not have. Fields that an aborted frame never reached are not defined.
 
 A new preamble whose main path lies one or two samples before the locked L-STF phase
-of a frame, or one after it, does not preempt that frame (``units/detector.rst``). The
-frame goes on with the new L-STF and can end with ``STREAM_COUNT``. Its record
-keeps ``START_IDX`` of the first preamble with ``BOUNDARY_IDX`` of the second, and
-``PREEMPT`` does not count. When the new preamble starts more than ``K_V`` periods
-after the first, the two indices lie more than ``R_L N_L`` samples apart, which a
-single L-STF never gives.
+of a frame, or one after it, does not preempt that frame (``units/detector.rst``), and
+``PREEMPT`` does not count. The frame goes on with the new L-STF, which the boundary
+test sees only off its main path. Such a frame usually ends with ``NO_BOUNDARY``, and
+its record looks like that of an L-STF cut short. Only when the new inverted period
+passes the boundary test at the locked phase does the record keep ``START_IDX`` of the
+first preamble with ``BOUNDARY_IDX`` of the second, and the frame then ends with
+``STREAM_COUNT`` if an STF check fails. When the new preamble starts more than ``K_V``
+periods after the first, the two indices lie more than ``R_L N_L`` samples apart,
+which a single L-STF never gives.
 
 A transmission that stops inside its final GI leaves that GI missed. It counts in
 ``MISSED_GI`` and sets the ``TRUNCATED`` warning and TUSER, but ``SNR`` and the

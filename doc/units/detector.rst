@@ -159,15 +159,42 @@ sequencer decides whether a ``pre_valid`` preempts the frame.
 The exclusion costs a preamble that arrives during an L-STF with its main path one or
 two samples before the locked phase or one after it. Such a preamble raises only
 excluded counters, so it gives no ``pre_valid``, and its peaks are hits of the locked
-phase, so the frame goes on with the new L-STF as if it were its own. The boundary is
-taken at the locked phase, off the new main path, where the STF peaks can be missed,
-which ends the frame with STREAM_COUNT. The new preamble starts no frame and
-``PREEMPT`` does not count it. Its only mark is the record. When it starts more than
-``K_V`` periods after the old preamble, ``BOUNDARY_IDX`` lies more than ``R_L N_L``
-samples after ``START_IDX``, which one L-STF cannot give. A preamble that starts
-``K_V + R_X`` periods or more after the old one is still going on when the frame ends with
-NO_BOUNDARY, and its own boundary is never found. We keep the exclusion, because
-without it every frame would report its own peak as a candidate.
+phase, so the frame goes on with the new L-STF as if it were its own. The new preamble
+starts no frame and ``PREEMPT`` does not count it.
+
+The boundary test then sees the new L-STF only at the locked phase, off its main path,
+while the running sum still holds the periods of the old L-STF taken on its main path.
+The new inverted period is accepted exactly when its AC meets the test of
+``units/cfo_sco_est.rst``, a quarter of the mean AC per period against the sum, as in
+any frame:
+
+- If the test fails, the frame ends with NO_BOUNDARY at period ``R_L + R_X``, and its
+  record cannot be told from that of an L-STF cut short. This is the usual outcome,
+  because ``XA`` one or two samples off the main path is a sidelobe. In
+  ``preempt_near_lock`` the new AC along the sum is 3 % (small build) and 5 % (large
+  build) of the mean, against the 25 % needed.
+- If the test passes, which needs the locked phase to carry a large part of the new
+  peak (a fractional delay or an echo there), the boundary is taken at the locked
+  phase. The STF captures then lie off the new main path, and a chain whose STF check
+  fails ends the frame with STREAM_COUNT. A frame that passes every STF check goes on
+  to the CEF like any other. When the new preamble starts more than ``K_V`` periods
+  after the old one, ``BOUNDARY_IDX`` lies more than ``R_L N_L`` samples after
+  ``START_IDX``, which one L-STF cannot give.
+
+A preamble that starts ``K_V + R_X`` periods or more after the old one is still going
+on when the frame ends with NO_BOUNDARY, whatever its AC.
+
+After a NO_BOUNDARY end the sequencer's quiet window is counted from the old
+``START_IDX`` (``units/frame_seq.rst``). It ends ``K_V N_L + 128`` samples after the
+old preamble's own STF would have, and the new STF ends later than that by the time
+the new preamble started after the old one. When that time is longer than
+``K_V N_L + 128`` samples, the last STF periods lie past the window, and a chain can verify there on the STF's correlation
+with ``S_L``. In ``preempt_near_lock`` the new STF ends 64 samples past the window.
+In the small build chain 0 starts a frame at 5543 there, which ends with STREAM_COUNT
+at boundary 5735, and in the large build no chain verifies.
+
+We keep the exclusion, because without it every frame would report its own peak as a
+candidate.
 
 Flush and settling
 ------------------
