@@ -20,3 +20,8 @@ PNR_FLOW_VARS     = OPENROAD_EXE=$(shell command -v laypnr)
 
 # Static timing of a stitched netlist by the router's timer; the environment names the inputs.
 TIME_CMD          = laypnr -exit -no_init -no_splash -threads 4 tools/time_top.tcl
+
+# Equivalence of a netlist against its RTL; the environment names the inputs
+# (see equiv.sh), and only exit 0 is a pass.
+EQ_CMD            = sh tools/equiv.sh
+EQ_BUDGET_S       = 3600

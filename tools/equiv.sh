@@ -1,0 +1,55 @@
+#!/bin/sh
+# Proves a netlist equal to its RTL with eqcheck. The environment names the inputs:
+# EQ_TOP, EQ_PARAMS, EQ_FILES, EQ_LIBS, EQ_NETLIST, EQ_STAGES, EQ_OUT, EQ_BUDGET_S.
+# The exit code is eqcheck's, so only 0 is a pass.
+set -e
+
+# INPUTS
+# eqcheck refuses inputs in its working folder, so they sit one folder below it.
+rm -rf "$EQ_OUT"
+mkdir -p "$EQ_OUT/in"
+cp "$EQ_NETLIST" "$EQ_OUT/in/net.v"
+cp -r "$EQ_STAGES" "$EQ_OUT/in/st"
+
+lib_flags=""
+lib_list=""
+for lib in $EQ_LIBS; do
+  lib_flags="$lib_flags --lib $lib"
+  lib_list="$lib_list${lib_list:+, }'$lib'"
+done
+param_flags=""
+for param in $EQ_PARAMS; do
+  param_flags="$param_flags -G $param"
+done
+
+# REFERENCE
+gatesyn ref --top "$EQ_TOP" $lib_flags $param_flags -I rtl -y rtl \
+  --findings "$EQ_OUT/in/ref.findings" -o "$EQ_OUT/in/ref.v" $EQ_FILES \
+  > "$EQ_OUT/ref.log" 2>&1
+
+# JOB
+cat > "$EQ_OUT/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$EQ_TOP'
+verilog_design2_top: '$EQ_TOP'
+liberty_files: [$lib_list]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/st']
+budget_wall_s: $EQ_BUDGET_S
+budget_rss_gb: 7
+threads: 2
+report_json: 'report.json'
+JOB
+
+# CHECK
+cd "$EQ_OUT"
+set +e
+eqcheck --config job.yaml > check.log 2>&1
+status=$?
+tail -n 5 check.log
+exit $status
