@@ -16,11 +16,18 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM MACROS
-# One LEF and one Liberty file for each shape of agc_ram_1r1w and agc_ram_1rw.
-export ADDITIONAL_LEFS ?=
-export ADDITIONAL_LIBS ?=
-export MACRO_PLACE_HALO = 2 2
+# Each macro has one Liberty file, which serves both corners.
+include $(dir $(DESIGN_CONFIG))macros.mk
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+# The register files have every signal pin on one edge at the M4 pitch. With a halo of
+# 2 um two facing macros left a 4 um channel and the router could not reach the pins.
+export MACRO_PLACE_HALO = 10 10
 export GDS_ALLOW_EMPTY  = fake.*
+
+# HOOKS
+export POST_CTS_TCL          = $(dir $(DESIGN_CONFIG))pnr_hold.tcl
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))pnr_summary.tcl
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 40

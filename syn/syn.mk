@@ -102,3 +102,4 @@ synth-stitch:
 	  TIME_OUT=$(STITCH_DIR) TIME_NETLISTS='$(addprefix $(STITCH_DIR)/,$(notdir $(STITCH_NETLISTS)))' \
 	  $(TIME_CMD) > $(STITCH_DIR)/time.log 2>&1 || { tail -n 20 $(STITCH_DIR)/time.log; exit 1; }
 	@cat $(STITCH_DIR)/summary_top.txt
+include syn/pnr.mk

@@ -1,0 +1,82 @@
+# LAYOUT SETTINGS
+include syn/macros.mk
+
+PNR_ROOT    := build/pnr
+PNR_CORES   ?= 3
+# Every step of a layout stays under this many kB of memory, as on the shared machine.
+PNR_MEM_KB  ?= 8000000
+PNR_CONFIG   = $(CURDIR)/syn/config.mk
+PNR_DIR      = $(PNR_ROOT)/$(UNIT_TAG)
+PNR_RESULTS  = $(PNR_DIR)/results/asap7/$(UNIT)/base
+
+# The RAM wrappers are built in layout synthesis, so their macros enter as Liberty cells.
+PNR_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(RAM_MACROS)))
+PNR_SYN_LIBS   = $(SYN_LIBS) $(PNR_MACRO_LIBS)
+
+# Fast-corner cells for the equivalence check are not needed: the check reads functions only.
+PNR_EQ_LIBS    = $(PNR_SYN_LIBS)
+
+# UNITS
+# Each entry is a module, with its parameters after a colon and joined by commas. The
+# list runs smallest first. Units past about 40,000 cells are laid out through their
+# sub-units (see doc/implementation.rst).
+PNR_UNITS ?= agc_fifo:DATA_W=384,DEPTH_LOG2=8
+
+# Settings of the flow for one unit, such as a lower CORE_UTILIZATION for a unit whose
+# die is set by its pins.
+PNR_VARS_agc_fifo =
+
+.PHONY: pnr pnr-unit pnr-report
+
+# ALL UNITS
+# One layout at a time, so the machine is not overloaded. A unit that fails does not stop
+# the others, and make fails at the end.
+pnr:
+	@status=0; \
+	for entry in $(PNR_UNITS); do \
+	  unit=$${entry%%:*}; params=$$(echo "$${entry#$$unit}" | sed -e 's/^://' -e 's/,/ /g'); \
+	  if [ -n "$$params" ]; then \
+	    $(MAKE) --no-print-directory pnr-unit UNIT=$$unit PARAMS="$$params" || status=1; \
+	  else \
+	    $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	  fi; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
+
+# ONE UNIT
+# Synthesis with the macros, the flow from that netlist, then the equivalence check of
+# the routed netlist against the RTL. The flow skips its own synthesis.
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<module> [PARAMS='NAME=VALUE ...']"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	@mkdir -p $(PNR_DIR)/syn
+	@echo "synthesizing $(UNIT) for layout into $(PNR_DIR)/syn"
+	@ulimit -v $(PNR_MEM_KB); $(SYNTH_CMD) top=$(UNIT) out=$(PNR_DIR)/syn sdc=$(SYN_SDC) threads=$(SYN_THREADS) \
+	  'libs=$(PNR_SYN_LIBS)' 'dont_use=$(SYN_DONT_USE)' 'blackboxes=' \
+	  'params=$(UNIT_PARAMS)' 'files=rtl/$(UNIT).v' 'libdir=rtl' 'keep=' log=$(PNR_DIR)/syn/synth.log incdir=rtl \
+	  > $(PNR_DIR)/syn/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/syn/synth.log; exit 1; }
+	@cat $(PNR_DIR)/syn/summary.txt
+	@echo "laying out $(UNIT) in $(PNR_DIR)"
+	@rm -rf $(PNR_DIR)/logs $(PNR_DIR)/objects $(PNR_DIR)/reports $(PNR_DIR)/results
+	@ulimit -v $(PNR_MEM_KB); $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR) DESIGN_NAME=$(UNIT) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/syn/$(UNIT).v NUM_CORES=$(PNR_CORES) \
+	  $(PNR_FLOW_VARS) $(PNR_VARS_$(UNIT)) > $(PNR_DIR)/flow.log 2>&1; \
+	  echo "exit $$?" > $(PNR_DIR)/flow.txt
+	@tail -n 3 $(PNR_DIR)/flow.log
+	@echo "checking the routed netlist of $(UNIT) against the RTL"
+	@if [ -f $(PNR_RESULTS)/6_final.v ]; then \
+	  ulimit -v $(PNR_MEM_KB); EQ_TOP=$(UNIT) EQ_PARAMS='$(UNIT_PARAMS)' EQ_FILES='rtl/$(UNIT).v' \
+	  EQ_LIBS='$(PNR_EQ_LIBS)' EQ_NETLIST=$(PNR_RESULTS)/6_final.v EQ_STAGES=$(PNR_DIR)/syn/stages \
+	  EQ_OUT=$(CURDIR)/$(PNR_DIR)/equivalence EQ_BUDGET_S=$(EQ_BUDGET_S) $(EQ_CMD); \
+	  echo "exit $$?" > $(PNR_DIR)/equivalence.txt; \
+	else \
+	  echo "no routed netlist" > $(PNR_DIR)/equivalence.txt; \
+	fi
+	@python3 syn/pnr_report.py $(PNR_DIR)
+
+# REPORT
+# One line per unit laid out under build/pnr; a missing report or figure fails it.
+pnr-report:
+	@python3 syn/pnr_report.py $(sort $(wildcard $(PNR_ROOT)/*/))

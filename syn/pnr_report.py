@@ -1,0 +1,101 @@
+"""Prints the layout figures of each unit folder under build/pnr, one line a unit."""
+
+import json
+import sys
+from pathlib import Path
+
+SUMMARY_KEYS = ["cells", "macros", "cell_area_um2", "macro_area_um2", "utilization_pct",
+                "unrouted_nets", "setup_ws_ps_WC", "hold_ws_ps_WC", "setup_ws_ps_BC",
+                "hold_ws_ps_BC"]
+COLUMNS = ["unit", "cells", "macros", "area_um2", "util_%", "setup_WC", "hold_WC",
+           "setup_BC", "hold_BC", "unrouted", "drc", "equivalence", "closed"]
+
+
+def read_pairs(path):
+    pairs = {}
+    for line in path.read_text().splitlines():
+        words = line.split(None, 1)
+        if len(words) == 2:
+            pairs[words[0]] = words[1].strip()
+    return pairs
+
+
+def unit_row(folder):
+    """Returns the row of one unit and the list of what is missing."""
+    missing = []
+    synthesis = folder / "syn" / "summary.txt"
+    if not synthesis.is_file():
+        return {"unit": folder.name}, [f"{synthesis}"]
+    top = read_pairs(synthesis)["top"]
+    reports = folder / "reports" / "asap7" / top / "base"
+    logs = folder / "logs" / "asap7" / top / "base"
+    row = {"unit": folder.name}
+
+    # LAYOUT SUMMARY
+    summary_path = reports / "6_summary.txt"
+    summary = read_pairs(summary_path) if summary_path.is_file() else {}
+    if not summary:
+        missing.append(f"{summary_path}")
+    else:
+        missing += [f"{summary_path}: {key}" for key in SUMMARY_KEYS if key not in summary]
+    if not missing:
+        row["cells"] = int(summary["cells"])
+        row["macros"] = int(summary["macros"])
+        row["area_um2"] = round(float(summary["cell_area_um2"]) + float(summary["macro_area_um2"]))
+        row["util_%"] = float(summary["utilization_pct"])
+        row["unrouted"] = int(summary["unrouted_nets"])
+        for corner in ("WC", "BC"):
+            row[f"setup_{corner}"] = float(summary[f"setup_ws_ps_{corner}"])
+            row[f"hold_{corner}"] = float(summary[f"hold_ws_ps_{corner}"])
+
+    # ROUTER DRC
+    route_path = logs / "5_2_route.json"
+    try:
+        row["drc"] = int(json.loads(route_path.read_text())["detailedroute__route__drc_errors"])
+    except (OSError, ValueError, KeyError):
+        missing.append(f"{route_path}: detailedroute__route__drc_errors")
+
+    # EQUIVALENCE
+    equivalence_path = folder / "equivalence.txt"
+    if equivalence_path.is_file():
+        words = equivalence_path.read_text().split()
+        if words[:1] == ["exit"] and len(words) == 2 and words[1].isdigit():
+            row["equivalence"] = "pass" if words[1] == "0" else f"fail ({words[1]})"
+        else:
+            row["equivalence"] = "not run"
+            missing.append(f"{equivalence_path}: {' '.join(words)}")
+    else:
+        missing.append(f"{equivalence_path}")
+
+    row["closed"] = "yes" if not missing and row["unrouted"] == 0 and row["drc"] == 0 \
+        and min(row[f"{kind}_{corner}"] for kind in ("setup", "hold")
+                for corner in ("WC", "BC")) >= 0 \
+        and row["equivalence"] == "pass" else "no"
+    return row, missing
+
+
+def main():
+    folders = [Path(name) for name in sys.argv[1:]]
+    if not folders:
+        print("no unit folder given")
+        return 1
+    rows = []
+    problems = []
+    for folder in folders:
+        row, missing = unit_row(folder)
+        rows.append(row)
+        problems += [f"{folder.name}: missing {item}" for item in missing]
+
+    widths = {column: max(len(column), *(len(str(row.get(column, "-"))) for row in rows))
+              for column in COLUMNS}
+    print("  ".join(column.ljust(widths[column]) for column in COLUMNS))
+    for row in rows:
+        print("  ".join(str(row.get(column, "-")).ljust(widths[column]) for column in COLUMNS))
+    for problem in problems:
+        print(problem)
+    closed = all(row.get("closed") == "yes" for row in rows)
+    return 0 if closed and not problems else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
