@@ -4,10 +4,12 @@ Implementation
 The receiver is implemented on ASAP7 with one clock, ``clk``, at 220 MHz (4545 ps).
 Synthesis maps the RTL onto the RVT standard cells at the slow corner (SS, 0.63 V,
 100 C) and writes a netlist in which every RAM wrapper is left as an empty
-instance. Layout takes that netlist through the OpenROAD flow scripts on ASAP7, with
-the slow corner for setup and the fast corner for hold. Each wrapper is to hold a
-RAM macro there. The commands of the synthesis tool and the router are kept in
-``tools/`` (see ``tools/README.rst``).
+instance. Layout is done unit by unit. Each unit is synthesized again with its RAM
+wrappers built from the platform's register-file and SRAM macros, and the OpenROAD
+flow scripts place and route it on ASAP7, with the slow corner for setup and the fast
+corner for hold. The routed netlist is then proved equal to the RTL. The commands of
+the synthesis tool, the router and the equivalence checker are kept in ``tools/``
+(see ``tools/README.rst``).
 
 Synthesis
 ---------
@@ -59,13 +61,77 @@ equivalence check needs.
 RAM wrappers
 ~~~~~~~~~~~~
 
-``agc_ram_1r1w`` and ``agc_ram_1rw`` are black boxes in every run. Their pins have
-no Liberty model until the macros are chosen, so the timer of synthesis does not
-time paths into or out of them. The layout estimate does, with outputs valid at 0.4
-of the period and inputs needed at 0.6. Note that the wrappers are written with
-their parameters (``DATA_W``, ``ADDR_W``). Before layout each shape must be bound
-to a macro of matching size and listed in ``ADDITIONAL_LEFS`` and
-``ADDITIONAL_LIBS`` of ``syn/config.mk``.
+Every array of more than 4,096 bits sits behind ``agc_ram_1r1w`` or ``agc_ram_1rw``.
+Both wrappers instantiate ASAP7 macros chosen by their ``ADDR_W``. Macros are placed
+side by side to cover ``DATA_W``, and deeper arrays are split into banks by the upper
+address bits. Where no macro has the exact shape, the nearest larger one is used. The
+upper address bits are then tied to 0, and the spare data bits are written as 0 and
+never read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - wrapper
+     - words
+     - macro
+     - macros per bank
+     - banks
+   * - ``agc_ram_1r1w``
+     - up to 32
+     - ``fakeregfile_32x46``
+     - ``DATA_W`` / 46, rounded up
+     - 1
+   * - ``agc_ram_1r1w``
+     - 64
+     - ``fakeregfile_64x64``
+     - ``DATA_W`` / 64, rounded up
+     - 1
+   * - ``agc_ram_1r1w``
+     - 128 and more
+     - ``fakeregfile_128x64``
+     - ``DATA_W`` / 64, rounded up
+     - words / 128
+   * - ``agc_ram_1rw``
+     - up to 64
+     - ``fakeram7_64x28``
+     - ``DATA_W`` / 28, rounded up
+     - 1
+   * - ``agc_ram_1rw``
+     - 128
+     - ``fakeram7_128x64``
+     - ``DATA_W`` / 64, rounded up
+     - 1
+   * - ``agc_ram_1rw``
+     - 256
+     - ``fakeram7_256x32``
+     - ``DATA_W`` / 32, rounded up
+     - 1
+   * - ``agc_ram_1rw``
+     - 512 and more
+     - ``fakeram7_2048x39``
+     - ``DATA_W`` / 39, rounded up
+     - words / 2048, at least 1
+
+The register files are one-read one-write, so ``agc_ram_1r1w`` needs one macro per
+column. Their write mask is tied high. Where there are several banks, the read port
+keeps the bank of the last read in a register, so ``rd_data`` holds while ``rd_en`` is
+low, as before. ``agc_ram_1rw`` has no instance in the design yet.
+
+The macros are modelled for simulation in ``rtl/macros/``, one file per macro under
+its platform name, on two shared cores (``agc_macro_regfile``, ``agc_macro_sram``).
+A register-file read of the row written in the same cycle returns X, which keeps the
+old contract of ``agc_ram_1r1w``. A read port that is not enabled holds its output,
+and an SRAM write cycle leaves ``rd_out`` unchanged. The models are listed in
+``rtl/agc.f`` and in the ``tb.f`` of every unit test that uses a wrapper, and those
+unit tests pass with them in both builds (fifo, golay_corr, derot, chan_est,
+eq_demap, fft, detector, weights, front_end and denoise).
+
+``make synth`` and ``make synth-unit`` still keep both wrappers as black boxes, so
+their figures contain no macro. Layout synthesis (see Layout) builds the wrappers
+and reads the macros' Liberty files after the cells, so the macros are leaf cells of
+the netlist. Each macro has a single Liberty view, which serves both corners. The
+register files give read data 218 ps after the clock and ask for 50 ps of setup and
+of hold on their inputs.
 
 Delay lines that are written in every cycle follow the same rule as other arrays: a
 line of more than 4,096 bits sits behind ``agc_ram_1r1w``. These are the delay lines
@@ -75,7 +141,7 @@ no path runs from a RAM output into a RAM input in one cycle. Both keep the late
 the flop lines they replace (see ``doc/units/fft.rst`` and ``doc/units/golay_corr.rst``).
 In the netlist of ``make synth BUILD=small`` the largest flop arrays left are the
 4,096-bit line of correlator stage 3 and the 3,584-bit slots of the status FIFO. The
-shapes that the delay lines add are:
+shapes that the delay lines add, and the register files that hold them, are:
 
 .. list-table::
    :header-rows: 1
@@ -83,31 +149,37 @@ shapes that the delay lines add are:
    * - line
      - ``DATA_W``
      - ``ADDR_W``
+     - register files per line
      - small
      - large
    * - forward data engine, span 32
      - 272
      - 5
+     - 6 of 32x46
      - 2
      - 4
    * - forward data engine, span 16
      - 288
      - 4
+     - 7 of 32x46, half the rows used
      - 2
      - 4
    * - inverse engine, span 32
      - 352
      - 5
+     - 8 of 32x46
      - 2
      - 4
    * - inverse engine, span 16
      - 352
      - 4
+     - 8 of 32x46, half the rows used
      - 2
      - 4
    * - slot correlator, stages 4 to 7
      - 272, 288, 304, 320
      - 4
+     - 6, 7, 7, 7 of 32x46, half the rows used
      - 4 each
      - 8 each
 
@@ -133,37 +205,71 @@ exceptions.
 Layout
 ------
 
-``syn/config.mk`` is a design configuration for the OpenROAD flow scripts. It takes
-the netlist of ``make synth`` as ``SYNTH_NETLIST_FILES``, so the flow does not
-synthesize again, and times setup at the WC corner and hold at the BC corner. Macros
-get a halo of 2 um, and the flow accepts macros without GDS (``fake.*``). The flow
-is started from the repository root, with the router's binary as ``OPENROAD_EXE``
-(``PNR_FLOW_VARS`` in ``tools/tools.mk`` gives it):
+The small top has about 2.6 million cells, far more than one run of the flow takes
+on our machines, so we lay it out unit by unit. A unit of up to about 40,000 cells is
+laid out whole, and a larger one through its sub-units. ``make pnr`` lays out every
+entry of ``PNR_UNITS`` in ``syn/pnr.mk`` in turn, smallest first, and prints the
+figures of every unit folder. ``make pnr-unit`` lays out one unit and
+``make pnr-report`` prints the figures again.
 
 .. code-block:: sh
 
-   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk \
-        WORK_HOME=$PWD/build/syn/pnr.agc_top.small NUM_CORES=$(nproc) \
-        OPENROAD_EXE=<router binary>
+   make pnr
+   make pnr-unit UNIT=agc_fifo PARAMS='DATA_W=384 DEPTH_LOG2=8'
+   make pnr-report
 
-A unit is laid out by also passing ``DESIGN_NAME`` and ``SYNTH_NETLIST_FILES``.
-Most units have far more port bits than cells can justify, so the die is set by its
-pins. ``agc_frame_seq`` has 2,633 port bits, which did not fit the perimeter at the
-default ``CORE_UTILIZATION`` of 40 %, and was laid out at 15 %. Layout is not part
-of CI.
+For each unit the target runs four steps:
+
+- Synthesis with ``tools/synth.tcl`` as in ``make synth-unit``, but with the RAM
+  wrappers built and the macros' Liberty files read, into ``build/pnr/<unit>/syn/``.
+- The flow scripts with ``syn/config.mk``, the unit as ``DESIGN_NAME`` and that
+  netlist as ``SYNTH_NETLIST_FILES``, on three cores (``PNR_CORES``) and under a
+  memory limit of 8 GB (``PNR_MEM_KB``). The flow's folders go to
+  ``build/pnr/<unit>/``, named as in ``make synth-unit``.
+- The equivalence check of the routed netlist (``6_final.v``) against the RTL of the
+  unit (``EQ_CMD``), with the synthesis stages as hints. Macros are compared at their
+  pins. Only a proof counts as a pass, and the exit code is kept in
+  ``equivalence.txt``.
+- ``syn/pnr_report.py``, which prints the row of the unit.
+
+Every run uses the one configuration ``syn/config.mk`` and the one SDC
+``syn/constraints.sdc``. Setup is timed at the WC corner and hold at the BC corner,
+and the reports give both checks at both corners. The macros are listed in
+``syn/macros.mk`` and enter the flow through ``ADDITIONAL_LEFS`` and
+``ADDITIONAL_LIBS``. They have no GDS (``GDS_ALLOW_EMPTY``). The halo around a macro
+is 10 um. The register files have every signal pin on one edge at the M4 pitch, and
+with a halo of 2 um two macros placed pin side to pin side left a 4 um channel.
+
+Two hooks of our own are run by the flow:
+
+================================  ======================================================
+hook                              purpose
+================================  ======================================================
+``syn/pnr_hold.tcl`` (after CTS)  hold repair with a cap of 60 % new buffers, then
+                                  legalization (see Hold at the ports)
+``syn/pnr_summary.tcl`` (after    writes ``6_summary.txt``: cells without fill, tap and
+the final report)                 decap cells, macros, their areas, utilization of the
+                                  core, unrouted nets, and the worst setup and hold
+                                  slack at WC and at BC
+================================  ======================================================
+
+The report script reads ``6_summary.txt``, the router's violation count in the
+metrics of the route step (``5_2_route.json``) and ``equivalence.txt``. A unit is
+closed when every net is routed, the router leaves no violation, no slack is negative
+at either corner and the equivalence check passes. A missing report or figure fails
+the script, as does a unit that is not closed. Layout is not part of CI.
 
 Hold at the ports
 ~~~~~~~~~~~~~~~~~
 
-The only layout so far (``agc_frame_seq``) routes with no DRC violation and meets
-setup with 1197 ps to spare at WC, and its register-to-register paths meet hold at
-BC. It misses hold on 376 endpoints, by up to 89 ps, all on paths from input ports
-at WC. An input is launched from the ideal clock edge plus the 20 ps minimum, while
-the capturing flop sees the insertion delay of the clock tree (128 ps at WC on this
-unit). Hold repair stopped at its buffer limit with these left. In the assembled
-top these paths run between registers on one tree, so the violation belongs to
-laying out a unit alone. The minimum delays will be revisited when the top is laid
-out and its insertion delay is known.
+An input is launched at the ideal clock edge plus the 20 ps minimum, while the flop
+or macro that captures it sees the insertion delay of the clock tree (about 270 ps at
+WC on ``agc_fifo``). In the assembled top these paths run between registers on one
+tree, so most of this hold padding belongs to laying out a unit alone. The flow's own
+hold repair stops at its cap of 20 % new buffers and left ``agc_fifo`` at -154 ps at
+WC. The hook repairs hold again with a cap of 60 %, which met hold on ``agc_fifo``
+with 2,553 more buffers. The minimum delays are left as they are and will be revisited
+when the top is laid out and its insertion delay is known.
 
 Results
 -------
