@@ -4,7 +4,6 @@ rtl/agc_ram_1rw.v
 rtl/macros/agc_macro_regfile.v
 rtl/macros/fakeregfile_32x46.v
 rtl/macros/fakeregfile_64x64.v
-rtl/macros/fakeregfile_128x64.v
 rtl/macros/agc_macro_sram.v
 rtl/macros/fakeram7_64x28.v
 rtl/macros/fakeram7_128x64.v

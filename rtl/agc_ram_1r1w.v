@@ -13,10 +13,12 @@ module agc_ram_1r1w #(
 );
 
   // MACRO SHAPE
-  // Up to 32 words take fakeregfile_32x46, 64 words fakeregfile_64x64 and more
-  // fakeregfile_128x64, side by side for the width and in banks of 128 words for
-  // the depth. A read of the address written in the same cycle is undefined.
-  localparam MACRO_ADDR_W = (ADDR_W <= 5) ? 5 : (ADDR_W == 6) ? 6 : 7;
+  // Up to 32 words take fakeregfile_32x46 and more fakeregfile_64x64, side by side
+  // for the width and in banks of 64 words for the depth. A read of the address
+  // written in the same cycle is undefined. Deep arrays avoid fakeregfile_128x64,
+  // because its supply rails start 24 nm from its pins and the router leaves spacing
+  // violations there.
+  localparam MACRO_ADDR_W = (ADDR_W <= 5) ? 5 : 6;
   localparam MACRO_W = (ADDR_W <= 5) ? 46 : 64;
   localparam COLUMNS = (DATA_W + MACRO_W - 1) / MACRO_W;
   localparam ROW_W = (ADDR_W < MACRO_ADDR_W) ? ADDR_W : MACRO_ADDR_W;
@@ -77,20 +79,8 @@ module agc_ram_1r1w #(
               .wmask_in(wr_mask[column*MACRO_W+:MACRO_W]),
               .rdata_out(bank_data[LOW+:MACRO_W])
           );
-        end else if (MACRO_ADDR_W == 6) begin : g_64x64
+        end else begin : g_64x64
           fakeregfile_64x64 u_macro (
-              .rclk(clk),
-              .wclk(clk),
-              .ren_in(bank_rd_en),
-              .wen_in(bank_wr_en),
-              .raddr_in(rd_row),
-              .waddr_in(wr_row),
-              .wdata_in(wr_word[column*MACRO_W+:MACRO_W]),
-              .wmask_in(wr_mask[column*MACRO_W+:MACRO_W]),
-              .rdata_out(bank_data[LOW+:MACRO_W])
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_macro (
               .rclk(clk),
               .wclk(clk),
               .ren_in(bank_rd_en),
