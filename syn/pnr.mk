@@ -56,6 +56,7 @@ pnr-unit:
 	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<module> [PARAMS='NAME=VALUE ...']"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
 	@mkdir -p $(PNR_DIR)/syn
+	@{ git rev-parse --short HEAD; git diff --quiet HEAD -- rtl syn tools || echo "changed"; } > $(PNR_DIR)/tree.txt
 	@echo "synthesizing $(UNIT) for layout into $(PNR_DIR)/syn"
 	@ulimit -v $(PNR_MEM_KB); $(SYNTH_CMD) top=$(UNIT) out=$(PNR_DIR)/syn sdc=$(SYN_SDC) threads=$(SYN_THREADS) \
 	  'libs=$(PNR_SYN_LIBS)' 'dont_use=$(SYN_DONT_USE)' 'blackboxes=' \
