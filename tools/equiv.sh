@@ -28,6 +28,10 @@ gatesyn ref --top "$EQ_TOP" $lib_flags $param_flags -I rtl -y rtl \
   > "$EQ_OUT/ref.log" 2>&1
 
 # JOB
+# A unit without a clock, such as a table of pure logic, is checked without one.
+clocks="['clk']"
+grep -q '^  input clk;' "$EQ_OUT/in/ref.v" || clocks="[]"
+
 cat > "$EQ_OUT/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -38,7 +42,7 @@ liberty_files: [$lib_list]
 mode: replace
 golden_x: free
 coarse_cells: true
-clock: ['clk']
+clock: $clocks
 hints: ['in/st']
 budget_wall_s: $EQ_BUDGET_S
 budget_rss_gb: 7
