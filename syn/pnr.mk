@@ -31,7 +31,7 @@ PNR_UNITS ?= agc_denoise_index agc_denoise_gain agc_chan_est_recip agc_eq_golay 
 # bits, which do not fit the perimeter at the default utilization.
 PNR_VARS_agc_frame_seq = CORE_UTILIZATION=15
 
-.PHONY: pnr pnr-unit pnr-report
+.PHONY: pnr pnr-unit pnr-check pnr-report
 
 # ALL UNITS
 # One layout at a time, so the machine is not overloaded. A unit that fails does not stop
@@ -71,6 +71,12 @@ pnr-unit:
 	  $(PNR_FLOW_VARS) $(PNR_VARS_$(UNIT)) > $(PNR_DIR)/flow.log 2>&1; \
 	  echo "exit $$?" > $(PNR_DIR)/flow.txt
 	@tail -n 3 $(PNR_DIR)/flow.log
+	@$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT) $(if $(UNIT_PARAMS),PARAMS='$(UNIT_PARAMS)')
+
+# EQUIVALENCE AND FIGURES
+# Runs again on the layout that pnr-unit left.
+pnr-check:
+	@test -n "$(UNIT)" || { echo "usage: make pnr-check UNIT=<module> [PARAMS='NAME=VALUE ...']"; exit 1; }
 	@echo "checking the routed netlist of $(UNIT) against the RTL"
 	@if [ -f $(PNR_RESULTS)/6_final.v ]; then \
 	  ulimit -v $(PNR_MEM_KB); EQ_TOP=$(UNIT) EQ_PARAMS='$(UNIT_PARAMS)' EQ_FILES='rtl/$(UNIT).v' \
