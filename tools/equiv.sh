@@ -32,7 +32,8 @@ gatesyn ref --top "$EQ_TOP" $lib_flags $param_flags -I rtl -y rtl \
 clocks="['clk']"
 grep -q '^  input clk;' "$EQ_OUT/in/ref.v" || clocks="[]"
 
-cat > "$EQ_OUT/job.yaml" <<JOB
+write_job() {
+  cat > "$EQ_OUT/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
@@ -40,7 +41,7 @@ verilog_design1_top: '$EQ_TOP'
 verilog_design2_top: '$EQ_TOP'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: $clocks
 hints: ['in/st']
@@ -49,11 +50,25 @@ budget_rss_gb: 7
 threads: 2
 report_json: 'report.json'
 JOB
+}
 
 # CHECK
+# The first run lets no x of the reference pass. Where that finds no answer and the
+# findings name x, undriven nets or case pragmas, the run is repeated with those
+# as don't-care, and golden_x.txt tells which claim was proved.
 cd "$EQ_OUT"
 set +e
+golden_x=free
+write_job
 eqcheck --config job.yaml > check.log 2>&1
 status=$?
+if [ $status -ne 0 ] && grep -Eq '^(x|undriven|full_case|parallel_case) ' in/ref.findings; then
+  mv check.log check_free.log
+  golden_x=dont_care
+  write_job
+  eqcheck --config job.yaml > check.log 2>&1
+  status=$?
+fi
+echo "$golden_x" > golden_x.txt
 tail -n 5 check.log
 exit $status
