@@ -61,6 +61,9 @@ def unit_row(folder):
         words = equivalence_path.read_text().split()
         if words[:1] == ["exit"] and len(words) == 2 and words[1].isdigit():
             row["equivalence"] = "pass" if words[1] == "0" else f"fail ({words[1]})"
+            claim = folder / "equivalence" / "golden_x.txt"
+            if claim.is_file() and claim.read_text().strip() == "dont_care":
+                row["equivalence"] += ", x don't-care"
         else:
             row["equivalence"] = "not run"
             missing.append(f"{equivalence_path}: {' '.join(words)}")
@@ -70,7 +73,7 @@ def unit_row(folder):
     row["closed"] = "yes" if not missing and row["unrouted"] == 0 and row["drc"] == 0 \
         and min(row[f"{kind}_{corner}"] for kind in ("setup", "hold")
                 for corner in ("WC", "BC")) >= 0 \
-        and row["equivalence"] == "pass" else "no"
+        and row["equivalence"].startswith("pass") else "no"
     return row, missing
 
 
