@@ -20,12 +20,14 @@ PNR_EQ_LIBS    = $(PNR_SYN_LIBS)
 # Each entry is a module, with its parameters after a colon and joined by commas. The
 # list runs smallest first. Units past about 40,000 cells are laid out through their
 # sub-units (see doc/implementation.rst).
-PNR_UNITS ?= agc_denoise_index agc_denoise_gain agc_chan_est_recip agc_eq_golay agc_fw_beta_inv \
-             agc_fw_buffer agc_eq_cordic agc_eq_cordic:VECTORING=0 agc_fifo:DATA_W=384,DEPTH_LOG2=8 \
-             agc_eq_noise agc_cordic agc_eq_packer agc_frame_seq agc_eq_llr_lane agc_input_cond \
-             agc_eq_record agc_eq_output agc_denoise_cir agc_nco agc_resamp_buffer agc_eq_gi_track \
-             agc_golay_stage agc_resamp_prefilter agc_timing_regress agc_fw_control agc_regs \
-             agc_resamp_farrow agc_chan_est_acc agc_cfo_sco_est
+PNR_UNITS ?= agc_denoise_index agc_denoise_gain agc_chan_est_recip agc_fft_lanes agc_fft_round \
+             agc_fft_w8 agc_eq_golay agc_fw_beta_inv agc_fw_buffer agc_fft_sdf agc_eq_cordic \
+             agc_eq_cordic:VECTORING=0 agc_fifo:DATA_W=384,DEPTH_LOG2=8 agc_eq_noise agc_cordic \
+             agc_eq_packer agc_frame_seq agc_eq_llr_lane agc_input_cond agc_eq_record agc_eq_output \
+             agc_denoise_cir agc_nco agc_resamp_buffer agc_eq_gi_track agc_golay_stage \
+             agc_resamp_prefilter agc_timing_regress agc_fw_control agc_fft_twiddle agc_regs \
+             agc_resamp_farrow agc_chan_est_acc agc_cfo_sco_est agc_fw_delay_rot agc_detector \
+             agc_golay_corr:MAX_LOG2=6 agc_chan_est_stats
 
 # Settings of the flow for one unit. The die of agc_frame_seq is set by its 2,633 port
 # bits, which do not fit the perimeter at the default utilization.
