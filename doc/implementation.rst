@@ -82,15 +82,10 @@ never read.
      - ``DATA_W`` / 46, rounded up
      - 1
    * - ``agc_ram_1r1w``
-     - 64
+     - 64 and more
      - ``fakeregfile_64x64``
      - ``DATA_W`` / 64, rounded up
-     - 1
-   * - ``agc_ram_1r1w``
-     - 128 and more
-     - ``fakeregfile_128x64``
-     - ``DATA_W`` / 64, rounded up
-     - words / 128
+     - words / 64
    * - ``agc_ram_1rw``
      - up to 64
      - ``fakeram7_64x28``
@@ -113,7 +108,12 @@ never read.
      - words / 2048, at least 1
 
 The register files are one-read one-write, so ``agc_ram_1r1w`` needs one macro per
-column. Their write mask is tied high. Where there are several banks, the read port
+column. Their write mask is tied high. The platform also has ``fakeregfile_128x64``,
+but its M4 supply rails start 24 nm from its signal pins, and the router left over
+1,000 spacing and end-of-line violations at those pins on ``agc_fifo`` (see Results).
+The other two register files keep 72 nm there and route clean, so arrays of 128 words
+and more take banks of ``fakeregfile_64x64`` instead, at about 1.7 times the macro
+area. Where there are several banks, the read port
 keeps the bank of the last read in a register, so ``rd_data`` holds while ``rd_en`` is
 low, as before. ``agc_ram_1rw`` has no instance in the design yet.
 
@@ -471,19 +471,8 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 118
      - 172
 
-Layout of ``agc_frame_seq`` was run from an earlier netlist of the unit (5,760
-cells, 1,466 flops, 917 ps in the timer), with the flow command given under Layout
-and ``CORE_UTILIZATION=15``. It took 111 s of tool time on two cores:
-
-========================  ==========
-figure                    value
-========================  ==========
-standard cells            13,114
-setup WNS at WC           1197 ps
-hold WNS (input ports)    -89 ps
-hold WNS, register paths  36 ps at BC
-router DRC violations     0
-========================  ==========
+An earlier layout of ``agc_frame_seq``, run by hand before ``make pnr`` existed, missed
+hold at its input ports. It is replaced by the ``make pnr`` row under Layout per unit.
 
 Units without parameters were built with their defaults, which are those of the
 small build. The slowest run was ``agc_fft_weights`` at 7 minutes and 8.8 GB. The
@@ -586,6 +575,786 @@ the worst paths. The peak memory of that run was not recorded (the earlier run t
 
 A flat run of the small top had run out of memory after 7.5 minutes at 14.4 GB.
 
+Layout per unit
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit and parameters
+     - cells after synthesis
+     - cells
+     - macros
+     - area (um^2)
+     - utilization (%)
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - equivalence
+     - closed
+     - tree
+   * - ``agc_denoise_index``
+     - 82
+     - 120
+     - 0
+     - 11
+     - 57
+     - 874
+     - 134
+     - 1366
+     - 87
+     - 0
+     - pass
+     - yes
+     - 300a646
+   * - ``agc_denoise_gain``
+     - 146
+     - 169
+     - 0
+     - 15
+     - 47
+     - 1020
+     - 130
+     - 1432
+     - 85
+     - 0
+     - pass
+     - yes
+     - 300a646
+   * - ``agc_chan_est_recip``
+     - 523
+     - 556
+     - 0
+     - 50
+     - 44
+     - 289
+     - 146
+     - 1081
+     - 92
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_fft_lanes``
+     - 1,127
+     - 2,208
+     - 0
+     - 242
+     - 63
+     - 2228
+     - 36
+     - 2723
+     - 18
+     - 0
+     - pass
+     - yes
+     - 780dbcd
+   * - ``agc_fft_round``
+     - 1,513
+     - 2,519
+     - 0
+     - 264
+     - 59
+     - 2436
+     - 18
+     - 2818
+     - 12
+     - 0
+     - pass
+     - yes
+     - 780dbcd
+   * - ``agc_fft_w8``
+     - 1,664
+     - 3,135
+     - 0
+     - 374
+     - 58
+     - 2305
+     - 28
+     - 2754
+     - 16
+     - 0
+     - pass
+     - yes
+     - 780dbcd
+   * - ``agc_eq_golay``
+     - 2,048
+     - 2,199
+     - 0
+     - 233
+     - 43
+     - 325
+     - 160
+     - 1094
+     - 97
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_fw_beta_inv``
+     - 2,094
+     - 2,284
+     - 0
+     - 292
+     - 42
+     - 2431
+     - 37
+     - 2975
+     - 25
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_eq_cordic``
+     - 2,780
+     - 3,030
+     - 0
+     - 423
+     - 43
+     - 1998
+     - 55
+     - 2781
+     - 27
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_eq_cordic`` ``VECTORING=0``
+     - 2,808
+     - 3,111
+     - 0
+     - 453
+     - 43
+     - 2162
+     - 36
+     - 2808
+     - 19
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_fft_sdf``
+     - 2,939
+     - 5,606
+     - 6
+     - 1,233
+     - 49
+     - 2051
+     - 39
+     - 2641
+     - 9
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_fifo`` ``DATA_W=384 DEPTH_LOG2=8``
+     - 3,282
+     - 12,747
+     - 24
+     - 6,914
+     - 45
+     - 1971
+     - 77
+     - 2638
+     - 38
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_fw_buffer``
+     - 3,350
+     - 11,480
+     - 24
+     - 6,734
+     - 45
+     - 2458
+     - 77
+     - 2865
+     - 26
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_eq_noise``
+     - 3,380
+     - 3,658
+     - 0
+     - 485
+     - 42
+     - 2027
+     - 54
+     - 2634
+     - 27
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_cordic``
+     - 6,034
+     - 6,645
+     - 0
+     - 1,039
+     - 42
+     - 1443
+     - 63
+     - 2349
+     - 27
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_eq_packer``
+     - 6,145
+     - 9,793
+     - 0
+     - 1,174
+     - 54
+     - 2623
+     - 19
+     - 2926
+     - 9
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_eq_llr_lane``
+     - 7,794
+     - 8,253
+     - 0
+     - 1,097
+     - 42
+     - 1227
+     - 65
+     - 2243
+     - 30
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_frame_seq``
+     - 8,119
+     - 17,307
+     - 0
+     - 1,820
+     - 24
+     - 321
+     - 34
+     - 1189
+     - 20
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_eq_record``
+     - 8,469
+     - 12,068
+     - 0
+     - 1,498
+     - 50
+     - 1254
+     - 51
+     - 2270
+     - 18
+     - 0
+     - pass
+     - yes
+     - cd838e2
+   * - ``agc_input_cond``
+     - 9,650
+     - 11,028
+     - 0
+     - 1,466
+     - 44
+     - 1579
+     - 50
+     - 2404
+     - 16
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_denoise_cir``
+     - 10,460
+     - 11,476
+     - 0
+     - 1,556
+     - 42
+     - 1797
+     - 75
+     - 2538
+     - 34
+     - 0
+     - pass
+     - yes
+     - cd838e2
+   * - ``agc_resamp_buffer``
+     - 11,136
+     - 17,496
+     - 5
+     - 2,514
+     - 50
+     - 961
+     - 62
+     - 1651
+     - 22
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_nco``
+     - 11,154
+     - 11,937
+     - 0
+     - 1,242
+     - 42
+     - 1931
+     - 46
+     - 2577
+     - 20
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_eq_output``
+     - 11,882
+     - 58,586
+     - 112
+     - 31,920
+     - 46
+     - 122
+     - 21
+     - 991
+     - 4
+     - 0
+     - pass
+     - yes
+     - cd838e2
+   * - ``agc_eq_gi_track``
+     - 12,719
+     - 14,111
+     - 0
+     - 1,890
+     - 43
+     - 1235
+     - 70
+     - 2250
+     - 29
+     - 0
+     - pass
+     - yes
+     - cd838e2
+   * - ``agc_golay_stage``
+     - 12,950
+     - 16,709
+     - 0
+     - 2,204
+     - 47
+     - 1965
+     - 40
+     - 2602
+     - 17
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_resamp_prefilter``
+     - 13,877
+     - 16,761
+     - 0
+     - 2,244
+     - 44
+     - 1573
+     - 39
+     - 2414
+     - 16
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_fw_control``
+     - 19,778
+     - 27,369
+     - 0
+     - 3,815
+     - 48
+     - 616
+     - 60
+     - 1228
+     - 28
+     - 0
+     - pass
+     - yes
+     - cd838e2
+   * - ``agc_fft_twiddle``
+     - 21,422
+     - 25,163
+     - 0
+     - 3,395
+     - 44
+     - 2392
+     - 73
+     - 2841
+     - 28
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_regs``
+     - 22,491
+     - 27,958
+     - 0
+     - 3,714
+     - 46
+     - 1640
+     - 58
+     - 2439
+     - 20
+     - 0
+     - pass
+     - yes
+     - 56501ec changed
+   * - ``agc_timing_regress``
+     - 22,996
+     - 26,490
+     - 0
+     - 3,707
+     - 44
+     - 1054
+     - 46
+     - 2151
+     - 18
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_resamp_farrow``
+     - 28,497
+     - 32,995
+     - 0
+     - 4,588
+     - 44
+     - 1455
+     - 50
+     - 2369
+     - 21
+     - 0
+     - pass
+     - yes
+     - 300a646
+   * - ``agc_chan_est_acc``
+     - 29,500
+     - 87,640
+     - 34
+     - 12,862
+     - 67
+     - 400
+     - 20
+     - 1892
+     - 21
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_cfo_sco_est``
+     - 33,796
+     - 42,298
+     - 0
+     - 5,597
+     - 46
+     - 919
+     - 51
+     - 2090
+     - 21
+     - 0
+     - pass, x don't-care
+     - yes
+     - 300a646
+   * - ``agc_fw_delay_rot``
+     - 41,302
+     - 46,075
+     - 0
+     - 6,022
+     - 43
+     - 1140
+     - 63
+     - 2222
+     - 28
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_golay_corr`` ``MAX_LOG2=6``
+     - 46,328
+     - 51,460
+     - 0
+     - 7,234
+     - 43
+     - 2692
+     - 71
+     - 2962
+     - 27
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_detector``
+     - 46,441
+     - 54,419
+     - 0
+     - 7,413
+     - 44
+     - 1293
+     - 74
+     - 2292
+     - 28
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_chan_est_stats``
+     - 56,196
+     - 67,447
+     - 0
+     - 8,884
+     - 45
+     - 899
+     - 63
+     - 2096
+     - 24
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_denoise``
+     - 74,824
+     - --
+     - --
+     - --
+     - --
+     - --
+     - --
+     - --
+     - --
+     - --
+     - --
+     - no
+     - 9a4dde2
+
+Cells after synthesis are those of layout synthesis, with the RAM wrappers built.
+Cells are standard cells after layout, without fill, tap and decap cells, so they
+include the buffers of repair and of the clock tree. The area is that of these cells
+and the macros, and utilization is that area over the core. Slacks are in ps, at the
+slow corner (WC) and the fast corner (BC), after extraction of the routed design. DRC
+counts the router's violations at the end of the route. Every net of every row is
+routed.
+
+Every row comes from ``make pnr`` on the tree named in the last column, on three cores
+of a shared machine, and each unit was laid out at its default parameters, which are
+those of the small build, unless parameters are given. The trees differ only in the
+layout scripts and in the RAM wrappers, which these units do not use unless they have
+macros. Runs made before the tree was recorded are marked 2c56775, the tree whose
+layout scripts they used. The check of ``agc_cfo_sco_est`` was repeated by
+``make pnr-check`` on 7d594d8 (see below). Most units took one to five minutes from synthesis to the end of the check. The
+equivalence check of ``agc_cfo_sco_est`` took about 12 minutes, 11 of them in the
+first run, which found no answer.
+
+Hold padding makes up much of the cell count of units with many input bits or RAM
+macros. ``agc_eq_output`` grew from 11,882 cells after synthesis to 58,586 after
+layout, most of them hold buffers in front of its 112 register files and behind its
+inputs (see Hold at the ports).
+
+The check of ``agc_cfo_sco_est`` found no answer with the reference's x held to its
+value (exit 2). Its findings name an x at ``ref_idx``, a read of ``pk_idx`` that can
+pass the end of its 64 entries, and the check passed with that x as don't-care, so the
+row claims less than the others.
+
+``agc_fifo`` with ``DATA_W=384 DEPTH_LOG2=8`` was first laid out with its 256 words in
+two banks of ``fakeregfile_128x64``. The router left 1,817 violations with the 2 um
+halo, and 1,144 with the 10 um halo and the hold hook, all at the macros' M4 pins and
+supply rails, and extraction then refused the layout. Its setup and hold were met
+(2567 ps and 65 ps at WC, 2887 ps and 33 ps at BC, from placement parasitics), and the
+routed netlist was proved equal to the RTL. The row above is the run with four banks
+of ``fakeregfile_64x64``.
+
+``agc_chan_est_acc`` misses the timer alone by 191 ps in layout synthesis, from the
+``slot_tag`` input with its 30 % budget into ``a_neg``. Inside ``agc_chan_est`` that
+input comes from a register, and the whole small top meets the timer on this path. The
+first layout stopped in CTS, because hold repair reached the 60 % cap with -143 ps
+left on the ``a_xc`` registers, which capture ``slot_xc`` straight from the inputs.
+The second run, with the cap at 100 % (``PNR_VARS_agc_chan_est_acc``), closed, and
+layout repair also met setup, but 44,326 hold buffers took the unit from 29,500 cells
+after synthesis to 87,640.
+
+Coverage of the top
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit or sub-unit
+     - cells (``synth-unit``)
+     - layout
+   * - ``agc_regs``
+     - 22,305
+     - closed
+   * - ``agc_front_end``
+     - 743,258
+     - through its sub-units
+   * - -- ``agc_input_cond``
+     - 8,254
+     - closed
+   * - -- ``agc_golay_corr``
+     - 84,944
+     - closed
+   * - -- -- ``agc_golay_stage``
+     - 12,950
+     - closed
+   * - -- ``agc_derot_resamp``
+     - 80,490
+     - through its sub-units
+   * - -- -- ``agc_nco``
+     - 11,154
+     - closed
+   * - -- -- ``agc_resamp_prefilter``
+     - 13,877
+     - closed
+   * - -- -- ``agc_resamp_buffer``
+     - 11,706
+     - closed
+   * - -- -- ``agc_resamp_farrow``
+     - 28,497
+     - closed
+   * - -- ``agc_detector``
+     - 46,441
+     - closed
+   * - -- ``agc_cfo_sco_est``
+     - 33,136
+     - closed (x don't-care)
+   * - -- -- ``agc_cordic``
+     - 6,034
+     - closed
+   * - -- ``agc_timing_regress``
+     - 18,981
+     - closed
+   * - -- ``agc_frame_seq``
+     - 6,284
+     - closed
+   * - ``agc_chan_est``
+     - 111,542
+     - through its sub-units
+   * - -- ``agc_chan_est_acc``
+     - 28,872
+     - closed
+   * - -- ``agc_chan_est_recip``
+     - 523
+     - closed
+   * - -- ``agc_chan_est_stats``
+     - 56,196
+     - closed
+   * - ``agc_denoise``
+     - 74,729
+     - not closed: incomplete, whole
+   * - -- ``agc_denoise_cir``
+     - 10,460
+     - closed
+   * - -- ``agc_denoise_gain``
+     - 146
+     - closed
+   * - -- ``agc_denoise_index``
+     - 82
+     - closed
+   * - ``agc_fft_weights``
+     - 1,469,343
+     - through its sub-units
+   * - -- ``agc_fft512``
+     - 89,245
+     - through its sub-units
+   * - -- -- ``agc_fft_lanes``
+     - 1,127
+     - closed
+   * - -- -- ``agc_fft_round``
+     - 1,513
+     - closed
+   * - -- -- ``agc_fft_w8``
+     - 1,664
+     - closed
+   * - -- -- ``agc_fft_sdf``
+     - 2,871
+     - closed
+   * - -- -- ``agc_fft_twiddle``
+     - 21,422
+     - closed
+   * - -- ``agc_fw_apply``
+     - 87,784
+     - not run this time, for lack of time
+   * - -- ``agc_fw_buffer``
+     - 2,490
+     - closed
+   * - -- ``agc_fw_cir``
+     - 328,256
+     - through agc_cir_fft (80,926 cells), which was not run this time, for lack of time
+   * - -- ``agc_fw_control``
+     - 19,778
+     - closed
+   * - -- ``agc_fw_delay_rot``
+     - 41,302
+     - closed
+   * - -- ``agc_fw_weights``
+     - not synthesized alone
+     - through its sub-units
+   * - -- -- ``agc_fw_weight_cell``
+     - 74,807
+     - not run this time, for lack of time
+   * - -- -- ``agc_fw_beta_inv``
+     - 2,094
+     - closed
+   * - ``agc_eq_demap``
+     - 472,858
+     - through its sub-units
+   * - -- ``agc_ifft512``
+     - 101,522
+     - through the FFT sub-units above, at their default parameters
+   * - -- ``agc_eq_golay``
+     - 2,048
+     - closed
+   * - -- ``agc_eq_gi_track``
+     - 12,719
+     - closed
+   * - -- -- ``agc_eq_cordic``
+     - 2,780
+     - closed
+   * - -- -- ``agc_eq_cordic`` ``VECTORING=0``
+     - 2,808
+     - closed
+   * - -- ``agc_eq_noise``
+     - 3,380
+     - closed
+   * - -- ``agc_eq_llr_lane``
+     - 7,794
+     - closed
+   * - -- ``agc_eq_packer``
+     - 6,145
+     - closed
+   * - -- ``agc_eq_output``
+     - 8,588
+     - closed
+   * - -- ``agc_eq_record``
+     - 8,469
+     - closed
+   * - -- ``agc_fifo`` ``DATA_W=384 DEPTH_LOG2=8``
+     - 2,478
+     - closed
+
+A unit laid out through its sub-units is covered only in those sub-units. The logic
+of the unit around them, such as the RAM lines of ``agc_denoise``, the glue of
+``agc_front_end`` and the alignment of ``agc_fft_weights``, was not laid out. Sub-units
+that the design instantiates with other parameters were laid out at their defaults
+only, so for example one slot correlator stage (``agc_golay_stage``) stands for all
+of them. The figures in the cells column come from ``make synth-unit`` with the RAM
+wrappers as black boxes, from the table above or from runs made for this list.
+
 Failing paths
 -------------
 
@@ -676,7 +1445,8 @@ unchanged. The back end's run now meets the timer with 213 ps and the estimate w
 Not yet run
 -----------
 
-- Layout of every unit but ``agc_frame_seq``, and of the top.
-- The RAM macros, which must be chosen before layout of a unit that has RAM
-  wrappers.
-- The equivalence check of the netlists.
+- Layout of the whole top, and of the units and sub-units marked as not run under
+  Coverage of the top.
+- Layout of the large build.
+- Gate-level simulation of the routed netlists.
+- A DRC or LVS deck beyond the router's own checks, which ASAP7 lacks here.

@@ -27,7 +27,7 @@ PNR_UNITS ?= agc_denoise_index agc_denoise_gain agc_chan_est_recip agc_fft_lanes
              agc_denoise_cir agc_nco agc_resamp_buffer agc_eq_gi_track agc_golay_stage \
              agc_resamp_prefilter agc_timing_regress agc_fw_control agc_fft_twiddle agc_regs \
              agc_resamp_farrow agc_chan_est_acc agc_cfo_sco_est agc_fw_delay_rot agc_detector \
-             agc_golay_corr:MAX_LOG2=6 agc_chan_est_stats
+             agc_golay_corr:MAX_LOG2=6 agc_chan_est_stats agc_denoise agc_fw_weight_cell
 
 # Settings of the flow for one unit. The die of agc_frame_seq is set by its 2,633 port
 # bits, which do not fit the perimeter at the default utilization.
