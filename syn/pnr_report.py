@@ -24,9 +24,9 @@ def unit_row(folder):
     """Returns the row of one unit and the list of what is missing."""
     missing = []
     synthesis = folder / "syn" / "summary.txt"
-    if not synthesis.is_file():
-        return {"unit": folder.name}, [f"{synthesis}"]
-    top = read_pairs(synthesis)["top"]
+    top = read_pairs(synthesis).get("top") if synthesis.is_file() else None
+    if top is None:
+        return {"unit": folder.name, "closed": "no"}, [f"{synthesis}"]
     reports = folder / "reports" / "asap7" / top / "base"
     logs = folder / "logs" / "asap7" / top / "base"
     row = {"unit": folder.name}
