@@ -207,15 +207,19 @@ Layout
 
 The small top has about 2.6 million cells, far more than one run of the flow takes
 on our machines, so we lay it out unit by unit. A unit of up to about 40,000 cells is
-laid out whole, and a larger one through its sub-units. ``make pnr`` lays out every
-entry of ``PNR_UNITS`` in ``syn/pnr.mk`` in turn, smallest first, and prints the
-figures of every unit folder. ``make pnr-unit`` lays out one unit and
-``make pnr-report`` prints the figures again.
+laid out whole, and a larger one through its sub-units or at reduced parameters.
+Several larger units were also laid out whole, because one run of the flow still took
+them in a few minutes, up to ``agc_chan_est`` with 111,542 cells after synthesis. ``make pnr`` lays out every entry of ``PNR_UNITS`` in
+``syn/pnr.mk`` in turn, smallest first, and prints the figures of every unit folder.
+``make pnr-unit`` lays out one unit, ``make pnr-check`` repeats the equivalence check
+and the figures of a finished layout, and ``make pnr-report`` prints the figures
+again.
 
 .. code-block:: sh
 
    make pnr
    make pnr-unit UNIT=agc_fifo PARAMS='DATA_W=384 DEPTH_LOG2=8'
+   make pnr-check UNIT=agc_cfo_sco_est
    make pnr-report
 
 For each unit the target runs four steps:
@@ -245,8 +249,9 @@ Two hooks of our own are run by the flow:
 ================================  ======================================================
 hook                              purpose
 ================================  ======================================================
-``syn/pnr_hold.tcl`` (after CTS)  hold repair with a cap of 60 % new buffers, then
-                                  legalization (see Hold at the ports)
+``syn/pnr_hold.tcl`` (after CTS)  hold repair with a cap of 60 % new buffers
+                                  (``HOLD_BUFFER_PERCENT``), then legalization (see
+                                  Hold at the ports)
 ``syn/pnr_summary.tcl`` (after    writes ``6_summary.txt``: cells without fill, tap and
 the final report)                 decap cells, macros, their areas, utilization of the
                                   core, unrouted nets, and the worst setup and hold
@@ -264,12 +269,14 @@ Hold at the ports
 
 An input is launched at the ideal clock edge plus the 20 ps minimum, while the flop
 or macro that captures it sees the insertion delay of the clock tree (about 270 ps at
-WC on ``agc_fifo``). In the assembled top these paths run between registers on one
-tree, so most of this hold padding belongs to laying out a unit alone. The flow's own
-hold repair stops at its cap of 20 % new buffers and left ``agc_fifo`` at -154 ps at
-WC. The hook repairs hold again with a cap of 60 %, which met hold on ``agc_fifo``
-with 2,553 more buffers. The minimum delays are left as they are and will be revisited
-when the top is laid out and its insertion delay is known.
+WC on the first layouts of ``agc_fifo``). In the assembled top these paths run between
+registers on one tree, so most of this hold padding belongs to laying out a unit
+alone. The flow's own hold repair stops at its cap of 20 % new buffers, which left
+``agc_fifo`` at -154 ps at WC. The hook repairs hold again with a cap of 60 %, which
+met hold there with 2,553 more buffers. A unit can raise the cap through
+``PNR_VARS_<unit>`` in ``syn/pnr.mk``, with the reason beside it. The minimum delays
+are left as they are and will be revisited when the top is laid out and its insertion
+delay is known.
 
 Results
 -------
@@ -1348,8 +1355,8 @@ Coverage of the top
      - closed
 
 A unit laid out through its sub-units is covered only in those sub-units. The logic
-of the unit around them, such as the RAM lines of ``agc_denoise``, the glue of
-``agc_front_end`` and the alignment of ``agc_fft_weights``, was not laid out. Sub-units
+of the unit around them, such as the glue of ``agc_front_end`` and the alignment
+and RAM lines of ``agc_fft_weights``, was not laid out. Sub-units
 that the design instantiates with other parameters were laid out at their defaults
 only, so for example one slot correlator stage (``agc_golay_stage``) stands for all
 of them. The figures in the cells column come from ``make synth-unit`` with the RAM

@@ -19,7 +19,7 @@ PNR_EQ_LIBS    = $(PNR_SYN_LIBS)
 # UNITS
 # Each entry is a module, with its parameters after a colon and joined by commas. The
 # list runs smallest first. Units past about 40,000 cells are laid out through their
-# sub-units (see doc/implementation.rst).
+# sub-units, and some also whole (see doc/implementation.rst).
 PNR_UNITS ?= agc_denoise_index agc_denoise_gain agc_chan_est_recip agc_fft_lanes agc_fft_round \
              agc_fft_w8 agc_eq_golay agc_fw_beta_inv agc_fw_buffer agc_fft_sdf agc_eq_cordic \
              agc_eq_cordic:VECTORING=0 agc_fifo:DATA_W=384,DEPTH_LOG2=8 agc_eq_noise agc_cordic \
@@ -27,7 +27,8 @@ PNR_UNITS ?= agc_denoise_index agc_denoise_gain agc_chan_est_recip agc_fft_lanes
              agc_denoise_cir agc_nco agc_resamp_buffer agc_eq_gi_track agc_golay_stage \
              agc_resamp_prefilter agc_timing_regress agc_fw_control agc_fft_twiddle agc_regs \
              agc_resamp_farrow agc_chan_est_acc agc_cfo_sco_est agc_fw_delay_rot agc_detector \
-             agc_golay_corr:MAX_LOG2=6 agc_chan_est_stats agc_denoise agc_fw_weight_cell
+             agc_golay_corr:MAX_LOG2=6 agc_chan_est_stats agc_denoise agc_fw_weight_cell \
+             agc_derot_resamp agc_golay_corr:MAX_LOG2=8 agc_fw_apply agc_chan_est
 
 # Settings of the flow for one unit. The die of agc_frame_seq is set by its 2,633 port
 # bits, which do not fit the perimeter at the default utilization.
