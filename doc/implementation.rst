@@ -1134,20 +1134,104 @@ Layout per unit
      - pass
      - yes
      - 9a4dde2
+   * - ``agc_fw_weight_cell``
+     - 74,807
+     - 82,335
+     - 0
+     - 11,837
+     - 42
+     - 1180
+     - 49
+     - 2668
+     - 20
+     - 0
+     - pass
+     - yes
+     - 4f6597d
    * - ``agc_denoise``
      - 74,824
-     - --
-     - --
-     - --
-     - --
-     - --
-     - --
-     - --
-     - --
-     - --
-     - --
-     - no
+     - 110,645
+     - 60
+     - 19,674
+     - 48
+     - 967
+     - 51
+     - 2133
+     - 12
+     - 0
+     - pass
+     - yes
      - 9a4dde2
+   * - ``agc_derot_resamp``
+     - 80,437
+     - 90,756
+     - 5
+     - 12,542
+     - 43
+     - 976
+     - 52
+     - 2124
+     - 11
+     - 0
+     - pass
+     - yes
+     - b2dcc00
+   * - ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
+     - 80,926
+     - 90,171
+     - 0
+     - 12,959
+     - 43
+     - 2096
+     - 43
+     - 2682
+     - 18
+     - 0
+     - fail (2)
+     - no
+     - 70740f3
+   * - ``agc_golay_corr`` ``MAX_LOG2=8``
+     - 85,161
+     - 96,838
+     - 27
+     - 16,293
+     - 43
+     - 2493
+     - 69
+     - 2881
+     - 14
+     - 0
+     - pass
+     - yes
+     - 4f6597d
+   * - ``agc_fw_apply``
+     - 87,784
+     - 129,184
+     - 0
+     - 16,573
+     - 51
+     - 745
+     - 72
+     - 1580
+     - 30
+     - 0
+     - pass
+     - yes
+     - b2dcc00
+   * - ``agc_chan_est``
+     - 111,992
+     - 172,518
+     - 34
+     - 25,351
+     - 51
+     - 1591
+     - 46
+     - 2467
+     - 9
+     - 0
+     - pass
+     - yes
+     - 4f6597d
 
 Cells after synthesis are those of layout synthesis, with the RAM wrappers built.
 Cells are standard cells after layout, without fill, tap and decap cells, so they
@@ -1163,9 +1247,10 @@ those of the small build, unless parameters are given. The trees differ only in 
 layout scripts and in the RAM wrappers, which these units do not use unless they have
 macros. Runs made before the tree was recorded are marked 2c56775, the tree whose
 layout scripts they used. The check of ``agc_cfo_sco_est`` was repeated by
-``make pnr-check`` on 7d594d8 (see below). Most units took one to five minutes from synthesis to the end of the check. The
-equivalence check of ``agc_cfo_sco_est`` took about 12 minutes, 11 of them in the
-first run, which found no answer.
+``make pnr-check`` on 7d594d8 (see below). Most units took one to five minutes from
+synthesis to the end of the check, and the largest up to about ten. The equivalence
+check of ``agc_cfo_sco_est`` took about 12 minutes, 11 of them in the first run,
+which found no answer.
 
 Hold padding makes up much of the cell count of units with many input bits or RAM
 macros. ``agc_eq_output`` grew from 11,882 cells after synthesis to 58,586 after
@@ -1185,6 +1270,13 @@ supply rails, and extraction then refused the layout. Its setup and hold were me
 routed netlist was proved equal to the RTL. The row above is the run with four banks
 of ``fakeregfile_64x64``.
 
+Three units miss the timer of synthesis alone and meet setup after layout, where
+repair sizes and buffers their paths: ``agc_fw_apply`` (-217 ps in the timer, 745 ps
+at WC after layout), ``agc_eq_record`` (-195 ps, 1254 ps) and ``agc_eq_llr_lane``
+(-190 ps, 1227 ps). The timer of synthesis uses wire loads from the area and no
+buffering of wide nets, which the layout estimate of synthesis already met (8, 80
+and 9 ps).
+
 ``agc_chan_est_acc`` misses the timer alone by 191 ps in layout synthesis, from the
 ``slot_tag`` input with its 30 % budget into ``a_neg``. Inside ``agc_chan_est`` that
 input comes from a register, and the whole small top meets the timer on this path. The
@@ -1192,7 +1284,14 @@ first layout stopped in CTS, because hold repair reached the 60 % cap with -143 
 left on the ``a_xc`` registers, which capture ``slot_xc`` straight from the inputs.
 The second run, with the cap at 100 % (``PNR_VARS_agc_chan_est_acc``), closed, and
 layout repair also met setup, but 44,326 hold buffers took the unit from 29,500 cells
-after synthesis to 87,640.
+after synthesis to 87,640. Laid out whole within ``agc_chan_est``, where its inputs
+come from registers, it needed no raised cap.
+
+The routed netlist of ``agc_cir_fft`` with ``IN_W=16 OUT_W=18`` was not proved: the
+checker stopped after about ten minutes with its budget spent (exit 2), with the
+reference's x held. Its findings name no x, so no second check ran. The layout itself
+routed clean and met timing. Only one run was made, because it ended after the time
+set for new runs.
 
 Coverage of the top
 ~~~~~~~~~~~~~~~~~~~
@@ -1212,15 +1311,18 @@ Coverage of the top
    * - -- ``agc_input_cond``
      - 8,254
      - closed
-   * - -- ``agc_golay_corr``
+   * - -- ``agc_golay_corr`` ``MAX_LOG2=8``
      - 84,944
+     - closed (whole), and through its sub-unit
+   * - -- ``agc_golay_corr`` ``MAX_LOG2=6``
+     - 46,328
      - closed
    * - -- -- ``agc_golay_stage``
      - 12,950
      - closed
    * - -- ``agc_derot_resamp``
      - 80,490
-     - through its sub-units
+     - closed (whole), and through its sub-units
    * - -- -- ``agc_nco``
      - 11,154
      - closed
@@ -1250,7 +1352,7 @@ Coverage of the top
      - closed
    * - ``agc_chan_est``
      - 111,542
-     - through its sub-units
+     - closed (whole), and through its sub-units
    * - -- ``agc_chan_est_acc``
      - 28,872
      - closed
@@ -1262,7 +1364,7 @@ Coverage of the top
      - closed
    * - ``agc_denoise``
      - 74,729
-     - not closed: incomplete, whole
+     - closed (whole), and through its sub-units
    * - -- ``agc_denoise_cir``
      - 10,460
      - closed
@@ -1295,13 +1397,16 @@ Coverage of the top
      - closed
    * - -- ``agc_fw_apply``
      - 87,784
-     - not run this time, for lack of time
+     - closed
    * - -- ``agc_fw_buffer``
      - 2,490
      - closed
    * - -- ``agc_fw_cir``
      - 328,256
-     - through agc_cir_fft (80,926 cells), which was not run this time, for lack of time
+     - through its sub-unit
+   * - -- -- ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
+     - 80,926
+     - not closed: equivalence fail (2)
    * - -- ``agc_fw_control``
      - 19,778
      - closed
@@ -1313,10 +1418,13 @@ Coverage of the top
      - through its sub-units
    * - -- -- ``agc_fw_weight_cell``
      - 74,807
-     - not run this time, for lack of time
+     - closed
    * - -- -- ``agc_fw_beta_inv``
      - 2,094
      - closed
+   * - -- -- ``agc_fw_delay``
+     - 16
+     - not run this time, for lack of time
    * - ``agc_eq_demap``
      - 472,858
      - through its sub-units
