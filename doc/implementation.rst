@@ -4,10 +4,12 @@ Implementation
 The receiver is implemented on ASAP7 with one clock, ``clk``, at 220 MHz (4545 ps).
 Synthesis maps the RTL onto the RVT standard cells at the slow corner (SS, 0.63 V,
 100 C) and writes a netlist in which every RAM wrapper is left as an empty
-instance. Layout takes that netlist through the OpenROAD flow scripts on ASAP7, with
-the slow corner for setup and the fast corner for hold. Each wrapper is to hold a
-RAM macro there. The commands of the synthesis tool and the router are kept in
-``tools/`` (see ``tools/README.rst``).
+instance. Layout is done unit by unit. Each unit is synthesized again with its RAM
+wrappers built from the platform's register-file and SRAM macros, and the OpenROAD
+flow scripts place and route it on ASAP7, with the slow corner for setup and the fast
+corner for hold. The routed netlist is then proved equal to the RTL. The commands of
+the synthesis tool, the router and the equivalence checker are kept in ``tools/``
+(see ``tools/README.rst``).
 
 Synthesis
 ---------
@@ -59,13 +61,77 @@ equivalence check needs.
 RAM wrappers
 ~~~~~~~~~~~~
 
-``agc_ram_1r1w`` and ``agc_ram_1rw`` are black boxes in every run. Their pins have
-no Liberty model until the macros are chosen, so the timer of synthesis does not
-time paths into or out of them. The layout estimate does, with outputs valid at 0.4
-of the period and inputs needed at 0.6. Note that the wrappers are written with
-their parameters (``DATA_W``, ``ADDR_W``). Before layout each shape must be bound
-to a macro of matching size and listed in ``ADDITIONAL_LEFS`` and
-``ADDITIONAL_LIBS`` of ``syn/config.mk``.
+Every array of more than 4,096 bits sits behind ``agc_ram_1r1w`` or ``agc_ram_1rw``.
+Both wrappers instantiate ASAP7 macros chosen by their ``ADDR_W``. Macros are placed
+side by side to cover ``DATA_W``, and deeper arrays are split into banks by the upper
+address bits. Where no macro has the exact shape, the nearest larger one is used. The
+upper address bits are then tied to 0, and the spare data bits are written as 0 and
+never read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - wrapper
+     - words
+     - macro
+     - macros per bank
+     - banks
+   * - ``agc_ram_1r1w``
+     - up to 32
+     - ``fakeregfile_32x46``
+     - ``DATA_W`` / 46, rounded up
+     - 1
+   * - ``agc_ram_1r1w``
+     - 64 and more
+     - ``fakeregfile_64x64``
+     - ``DATA_W`` / 64, rounded up
+     - words / 64
+   * - ``agc_ram_1rw``
+     - up to 64
+     - ``fakeram7_64x28``
+     - ``DATA_W`` / 28, rounded up
+     - 1
+   * - ``agc_ram_1rw``
+     - 128
+     - ``fakeram7_128x64``
+     - ``DATA_W`` / 64, rounded up
+     - 1
+   * - ``agc_ram_1rw``
+     - 256
+     - ``fakeram7_256x32``
+     - ``DATA_W`` / 32, rounded up
+     - 1
+   * - ``agc_ram_1rw``
+     - 512 and more
+     - ``fakeram7_2048x39``
+     - ``DATA_W`` / 39, rounded up
+     - words / 2048, at least 1
+
+The register files are one-read one-write, so ``agc_ram_1r1w`` needs one macro per
+column. Their write mask is tied high. The platform also has ``fakeregfile_128x64``,
+but its M4 supply rails start 24 nm from its signal pins, and the router left over
+1,000 spacing and end-of-line violations at those pins on ``agc_fifo`` (see Results).
+The other two register files keep 72 nm there and route clean, so arrays of 128 words
+and more take banks of ``fakeregfile_64x64`` instead, at about 1.7 times the macro
+area. Where there are several banks, the read port
+keeps the bank of the last read in a register, so ``rd_data`` holds while ``rd_en`` is
+low, as before. ``agc_ram_1rw`` has no instance in the design yet.
+
+The macros are modelled for simulation in ``rtl/macros/``, one file per macro under
+its platform name, on two shared cores (``agc_macro_regfile``, ``agc_macro_sram``).
+A register-file read of the row written in the same cycle returns X, which keeps the
+old contract of ``agc_ram_1r1w``. A read port that is not enabled holds its output,
+and an SRAM write cycle leaves ``rd_out`` unchanged. The models are listed in
+``rtl/agc.f`` and in the ``tb.f`` of every unit test that uses a wrapper, and those
+unit tests pass with them in both builds (fifo, golay_corr, derot, chan_est,
+eq_demap, fft, detector, weights, front_end and denoise).
+
+``make synth`` and ``make synth-unit`` still keep both wrappers as black boxes, so
+their figures contain no macro. Layout synthesis (see Layout) builds the wrappers
+and reads the macros' Liberty files after the cells, so the macros are leaf cells of
+the netlist. Each macro has a single Liberty view, which serves both corners. The
+register files give read data 218 ps after the clock and ask for 50 ps of setup and
+of hold on their inputs.
 
 Delay lines that are written in every cycle follow the same rule as other arrays: a
 line of more than 4,096 bits sits behind ``agc_ram_1r1w``. These are the delay lines
@@ -75,7 +141,7 @@ no path runs from a RAM output into a RAM input in one cycle. Both keep the late
 the flop lines they replace (see ``doc/units/fft.rst`` and ``doc/units/golay_corr.rst``).
 In the netlist of ``make synth BUILD=small`` the largest flop arrays left are the
 4,096-bit line of correlator stage 3 and the 3,584-bit slots of the status FIFO. The
-shapes that the delay lines add are:
+shapes that the delay lines add, and the register files that hold them, are:
 
 .. list-table::
    :header-rows: 1
@@ -83,31 +149,37 @@ shapes that the delay lines add are:
    * - line
      - ``DATA_W``
      - ``ADDR_W``
+     - register files per line
      - small
      - large
    * - forward data engine, span 32
      - 272
      - 5
+     - 6 of 32x46
      - 2
      - 4
    * - forward data engine, span 16
      - 288
      - 4
+     - 7 of 32x46, half the rows used
      - 2
      - 4
    * - inverse engine, span 32
      - 352
      - 5
+     - 8 of 32x46
      - 2
      - 4
    * - inverse engine, span 16
      - 352
      - 4
+     - 8 of 32x46, half the rows used
      - 2
      - 4
    * - slot correlator, stages 4 to 7
      - 272, 288, 304, 320
      - 4
+     - 6, 7, 7, 7 of 32x46, half the rows used
      - 4 each
      - 8 each
 
@@ -133,37 +205,78 @@ exceptions.
 Layout
 ------
 
-``syn/config.mk`` is a design configuration for the OpenROAD flow scripts. It takes
-the netlist of ``make synth`` as ``SYNTH_NETLIST_FILES``, so the flow does not
-synthesize again, and times setup at the WC corner and hold at the BC corner. Macros
-get a halo of 2 um, and the flow accepts macros without GDS (``fake.*``). The flow
-is started from the repository root, with the router's binary as ``OPENROAD_EXE``
-(``PNR_FLOW_VARS`` in ``tools/tools.mk`` gives it):
+The small top has about 2.6 million cells, far more than one run of the flow takes
+on our machines, so we lay it out unit by unit. A unit of up to about 40,000 cells is
+laid out whole, and a larger one through its sub-units or at reduced parameters.
+Several larger units were also laid out whole, because one run of the flow still took
+them in a few minutes, up to ``agc_chan_est`` with 111,542 cells after synthesis. ``make pnr`` lays out every entry of ``PNR_UNITS`` in
+``syn/pnr.mk`` in turn, smallest first, and prints the figures of every unit folder.
+``make pnr-unit`` lays out one unit, ``make pnr-check`` repeats the equivalence check
+and the figures of a finished layout, and ``make pnr-report`` prints the figures
+again.
 
 .. code-block:: sh
 
-   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk \
-        WORK_HOME=$PWD/build/syn/pnr.agc_top.small NUM_CORES=$(nproc) \
-        OPENROAD_EXE=<router binary>
+   make pnr
+   make pnr-unit UNIT=agc_fifo PARAMS='DATA_W=384 DEPTH_LOG2=8'
+   make pnr-check UNIT=agc_cfo_sco_est
+   make pnr-report
 
-A unit is laid out by also passing ``DESIGN_NAME`` and ``SYNTH_NETLIST_FILES``.
-Most units have far more port bits than cells can justify, so the die is set by its
-pins. ``agc_frame_seq`` has 2,633 port bits, which did not fit the perimeter at the
-default ``CORE_UTILIZATION`` of 40 %, and was laid out at 15 %. Layout is not part
-of CI.
+For each unit the target runs four steps:
+
+- Synthesis with ``tools/synth.tcl`` as in ``make synth-unit``, but with the RAM
+  wrappers built and the macros' Liberty files read, into ``build/pnr/<unit>/syn/``.
+- The flow scripts with ``syn/config.mk``, the unit as ``DESIGN_NAME`` and that
+  netlist as ``SYNTH_NETLIST_FILES``, on three cores (``PNR_CORES``) and under a
+  memory limit of 8 GB (``PNR_MEM_KB``). The flow's folders go to
+  ``build/pnr/<unit>/``, named as in ``make synth-unit``.
+- The equivalence check of the routed netlist (``6_final.v``) against the RTL of the
+  unit (``EQ_CMD``), with the synthesis stages as hints. Macros are compared at their
+  pins. Only a proof counts as a pass, and the exit code is kept in
+  ``equivalence.txt``.
+- ``syn/pnr_report.py``, which prints the row of the unit.
+
+Every run uses the one configuration ``syn/config.mk`` and the one SDC
+``syn/constraints.sdc``. Setup is timed at the WC corner and hold at the BC corner,
+and the reports give both checks at both corners. The macros are listed in
+``syn/macros.mk`` and enter the flow through ``ADDITIONAL_LEFS`` and
+``ADDITIONAL_LIBS``. They have no GDS (``GDS_ALLOW_EMPTY``). The halo around a macro
+is 10 um. The register files have every signal pin on one edge at the M4 pitch, and
+with a halo of 2 um two macros placed pin side to pin side left a 4 um channel.
+
+Two hooks of our own are run by the flow:
+
+================================  ======================================================
+hook                              purpose
+================================  ======================================================
+``syn/pnr_hold.tcl`` (after CTS)  hold repair with a cap of 60 % new buffers
+                                  (``HOLD_BUFFER_PERCENT``), then legalization (see
+                                  Hold at the ports)
+``syn/pnr_summary.tcl`` (after    writes ``6_summary.txt``: cells without fill, tap and
+the final report)                 decap cells, macros, their areas, utilization of the
+                                  core, unrouted nets, and the worst setup and hold
+                                  slack at WC and at BC
+================================  ======================================================
+
+The report script reads ``6_summary.txt``, the router's violation count in the
+metrics of the route step (``5_2_route.json``) and ``equivalence.txt``. A unit is
+closed when every net is routed, the router leaves no violation, no slack is negative
+at either corner and the equivalence check passes. A missing report or figure fails
+the script, as does a unit that is not closed. Layout is not part of CI.
 
 Hold at the ports
 ~~~~~~~~~~~~~~~~~
 
-The only layout so far (``agc_frame_seq``) routes with no DRC violation and meets
-setup with 1197 ps to spare at WC, and its register-to-register paths meet hold at
-BC. It misses hold on 376 endpoints, by up to 89 ps, all on paths from input ports
-at WC. An input is launched from the ideal clock edge plus the 20 ps minimum, while
-the capturing flop sees the insertion delay of the clock tree (128 ps at WC on this
-unit). Hold repair stopped at its buffer limit with these left. In the assembled
-top these paths run between registers on one tree, so the violation belongs to
-laying out a unit alone. The minimum delays will be revisited when the top is laid
-out and its insertion delay is known.
+An input is launched at the ideal clock edge plus the 20 ps minimum, while the flop
+or macro that captures it sees the insertion delay of the clock tree (about 270 ps at
+WC on the first layouts of ``agc_fifo``). In the assembled top these paths run between
+registers on one tree, so most of this hold padding belongs to laying out a unit
+alone. The flow's own hold repair stops at its cap of 20 % new buffers, which left
+``agc_fifo`` at -154 ps at WC. The hook repairs hold again with a cap of 60 %, which
+met hold there with 2,553 more buffers. A unit can raise the cap through
+``PNR_VARS_<unit>`` in ``syn/pnr.mk``, with the reason beside it. The minimum delays
+are left as they are and will be revisited when the top is laid out and its insertion
+delay is known.
 
 Results
 -------
@@ -365,19 +478,8 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 118
      - 172
 
-Layout of ``agc_frame_seq`` was run from an earlier netlist of the unit (5,760
-cells, 1,466 flops, 917 ps in the timer), with the flow command given under Layout
-and ``CORE_UTILIZATION=15``. It took 111 s of tool time on two cores:
-
-========================  ==========
-figure                    value
-========================  ==========
-standard cells            13,114
-setup WNS at WC           1197 ps
-hold WNS (input ports)    -89 ps
-hold WNS, register paths  36 ps at BC
-router DRC violations     0
-========================  ==========
+An earlier layout of ``agc_frame_seq``, run by hand before ``make pnr`` existed, missed
+hold at its input ports. It is replaced by the ``make pnr`` row under Layout per unit.
 
 Units without parameters were built with their defaults, which are those of the
 small build. The slowest run was ``agc_fft_weights`` at 7 minutes and 8.8 GB. The
@@ -480,6 +582,894 @@ the worst paths. The peak memory of that run was not recorded (the earlier run t
 
 A flat run of the small top had run out of memory after 7.5 minutes at 14.4 GB.
 
+Layout per unit
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit and parameters
+     - cells after synthesis
+     - cells
+     - macros
+     - area (um^2)
+     - utilization (%)
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - equivalence
+     - closed
+     - tree
+   * - ``agc_denoise_index``
+     - 82
+     - 120
+     - 0
+     - 11
+     - 57
+     - 874
+     - 134
+     - 1366
+     - 87
+     - 0
+     - pass
+     - yes
+     - 300a646
+   * - ``agc_denoise_gain``
+     - 146
+     - 169
+     - 0
+     - 15
+     - 47
+     - 1020
+     - 130
+     - 1432
+     - 85
+     - 0
+     - pass
+     - yes
+     - 300a646
+   * - ``agc_chan_est_recip``
+     - 523
+     - 556
+     - 0
+     - 50
+     - 44
+     - 289
+     - 146
+     - 1081
+     - 92
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_fft_lanes``
+     - 1,127
+     - 2,208
+     - 0
+     - 242
+     - 63
+     - 2228
+     - 36
+     - 2723
+     - 18
+     - 0
+     - pass
+     - yes
+     - 780dbcd
+   * - ``agc_fft_round``
+     - 1,513
+     - 2,519
+     - 0
+     - 264
+     - 59
+     - 2436
+     - 18
+     - 2818
+     - 12
+     - 0
+     - pass
+     - yes
+     - 780dbcd
+   * - ``agc_fft_w8``
+     - 1,664
+     - 3,135
+     - 0
+     - 374
+     - 58
+     - 2305
+     - 28
+     - 2754
+     - 16
+     - 0
+     - pass
+     - yes
+     - 780dbcd
+   * - ``agc_eq_golay``
+     - 2,048
+     - 2,199
+     - 0
+     - 233
+     - 43
+     - 325
+     - 160
+     - 1094
+     - 97
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_fw_beta_inv``
+     - 2,094
+     - 2,284
+     - 0
+     - 292
+     - 42
+     - 2431
+     - 37
+     - 2975
+     - 25
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_eq_cordic``
+     - 2,780
+     - 3,030
+     - 0
+     - 423
+     - 43
+     - 1998
+     - 55
+     - 2781
+     - 27
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_eq_cordic`` ``VECTORING=0``
+     - 2,808
+     - 3,111
+     - 0
+     - 453
+     - 43
+     - 2162
+     - 36
+     - 2808
+     - 19
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_fft_sdf``
+     - 2,939
+     - 5,606
+     - 6
+     - 1,233
+     - 49
+     - 2051
+     - 39
+     - 2641
+     - 9
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_fifo`` ``DATA_W=384 DEPTH_LOG2=8``
+     - 3,282
+     - 12,747
+     - 24
+     - 6,914
+     - 45
+     - 1971
+     - 77
+     - 2638
+     - 38
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_fw_buffer``
+     - 3,350
+     - 11,480
+     - 24
+     - 6,734
+     - 45
+     - 2458
+     - 77
+     - 2865
+     - 26
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_eq_noise``
+     - 3,380
+     - 3,658
+     - 0
+     - 485
+     - 42
+     - 2027
+     - 54
+     - 2634
+     - 27
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_cordic``
+     - 6,034
+     - 6,645
+     - 0
+     - 1,039
+     - 42
+     - 1443
+     - 63
+     - 2349
+     - 27
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_eq_packer``
+     - 6,145
+     - 9,793
+     - 0
+     - 1,174
+     - 54
+     - 2623
+     - 19
+     - 2926
+     - 9
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_eq_llr_lane``
+     - 7,794
+     - 8,253
+     - 0
+     - 1,097
+     - 42
+     - 1227
+     - 65
+     - 2243
+     - 30
+     - 0
+     - pass
+     - yes
+     - c99efb3
+   * - ``agc_frame_seq``
+     - 8,119
+     - 17,307
+     - 0
+     - 1,820
+     - 24
+     - 321
+     - 34
+     - 1189
+     - 20
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_eq_record``
+     - 8,469
+     - 12,068
+     - 0
+     - 1,498
+     - 50
+     - 1254
+     - 51
+     - 2270
+     - 18
+     - 0
+     - pass
+     - yes
+     - cd838e2
+   * - ``agc_input_cond``
+     - 9,650
+     - 11,028
+     - 0
+     - 1,466
+     - 44
+     - 1579
+     - 50
+     - 2404
+     - 16
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_denoise_cir``
+     - 10,460
+     - 11,476
+     - 0
+     - 1,556
+     - 42
+     - 1797
+     - 75
+     - 2538
+     - 34
+     - 0
+     - pass
+     - yes
+     - cd838e2
+   * - ``agc_resamp_buffer``
+     - 11,136
+     - 17,496
+     - 5
+     - 2,514
+     - 50
+     - 961
+     - 62
+     - 1651
+     - 22
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_nco``
+     - 11,154
+     - 11,937
+     - 0
+     - 1,242
+     - 42
+     - 1931
+     - 46
+     - 2577
+     - 20
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_eq_output``
+     - 11,882
+     - 58,586
+     - 112
+     - 31,920
+     - 46
+     - 122
+     - 21
+     - 991
+     - 4
+     - 0
+     - pass
+     - yes
+     - cd838e2
+   * - ``agc_eq_gi_track``
+     - 12,719
+     - 14,111
+     - 0
+     - 1,890
+     - 43
+     - 1235
+     - 70
+     - 2250
+     - 29
+     - 0
+     - pass
+     - yes
+     - cd838e2
+   * - ``agc_golay_stage``
+     - 12,950
+     - 16,709
+     - 0
+     - 2,204
+     - 47
+     - 1965
+     - 40
+     - 2602
+     - 17
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_resamp_prefilter``
+     - 13,877
+     - 16,761
+     - 0
+     - 2,244
+     - 44
+     - 1573
+     - 39
+     - 2414
+     - 16
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_fw_control``
+     - 19,778
+     - 27,369
+     - 0
+     - 3,815
+     - 48
+     - 616
+     - 60
+     - 1228
+     - 28
+     - 0
+     - pass
+     - yes
+     - cd838e2
+   * - ``agc_fft_twiddle``
+     - 21,422
+     - 25,163
+     - 0
+     - 3,395
+     - 44
+     - 2392
+     - 73
+     - 2841
+     - 28
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_regs``
+     - 22,491
+     - 27,958
+     - 0
+     - 3,714
+     - 46
+     - 1640
+     - 58
+     - 2439
+     - 20
+     - 0
+     - pass
+     - yes
+     - 56501ec changed
+   * - ``agc_timing_regress``
+     - 22,996
+     - 26,490
+     - 0
+     - 3,707
+     - 44
+     - 1054
+     - 46
+     - 2151
+     - 18
+     - 0
+     - pass
+     - yes
+     - 2c56775
+   * - ``agc_resamp_farrow``
+     - 28,497
+     - 32,995
+     - 0
+     - 4,588
+     - 44
+     - 1455
+     - 50
+     - 2369
+     - 21
+     - 0
+     - pass
+     - yes
+     - 300a646
+   * - ``agc_chan_est_acc``
+     - 29,500
+     - 87,640
+     - 34
+     - 12,862
+     - 67
+     - 400
+     - 20
+     - 1892
+     - 21
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_cfo_sco_est``
+     - 33,796
+     - 42,298
+     - 0
+     - 5,597
+     - 46
+     - 919
+     - 51
+     - 2090
+     - 21
+     - 0
+     - pass, x don't-care
+     - yes
+     - 300a646
+   * - ``agc_fw_delay_rot``
+     - 41,302
+     - 46,075
+     - 0
+     - 6,022
+     - 43
+     - 1140
+     - 63
+     - 2222
+     - 28
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_golay_corr`` ``MAX_LOG2=6``
+     - 46,328
+     - 51,460
+     - 0
+     - 7,234
+     - 43
+     - 2692
+     - 71
+     - 2962
+     - 27
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_detector``
+     - 46,441
+     - 54,419
+     - 0
+     - 7,413
+     - 44
+     - 1293
+     - 74
+     - 2292
+     - 28
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_chan_est_stats``
+     - 56,196
+     - 67,447
+     - 0
+     - 8,884
+     - 45
+     - 899
+     - 63
+     - 2096
+     - 24
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_fw_weight_cell``
+     - 74,807
+     - 82,335
+     - 0
+     - 11,837
+     - 42
+     - 1180
+     - 49
+     - 2668
+     - 20
+     - 0
+     - pass
+     - yes
+     - 4f6597d
+   * - ``agc_denoise``
+     - 74,824
+     - 110,645
+     - 60
+     - 19,674
+     - 48
+     - 967
+     - 51
+     - 2133
+     - 12
+     - 0
+     - pass
+     - yes
+     - 9a4dde2
+   * - ``agc_derot_resamp``
+     - 80,437
+     - 90,756
+     - 5
+     - 12,542
+     - 43
+     - 976
+     - 52
+     - 2124
+     - 11
+     - 0
+     - pass
+     - yes
+     - b2dcc00
+   * - ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
+     - 80,926
+     - 90,171
+     - 0
+     - 12,959
+     - 43
+     - 2096
+     - 43
+     - 2682
+     - 18
+     - 0
+     - fail (2)
+     - no
+     - 70740f3
+   * - ``agc_golay_corr`` ``MAX_LOG2=8``
+     - 85,161
+     - 96,838
+     - 27
+     - 16,293
+     - 43
+     - 2493
+     - 69
+     - 2881
+     - 14
+     - 0
+     - pass
+     - yes
+     - 4f6597d
+   * - ``agc_fw_apply``
+     - 87,784
+     - 129,184
+     - 0
+     - 16,573
+     - 51
+     - 745
+     - 72
+     - 1580
+     - 30
+     - 0
+     - pass
+     - yes
+     - b2dcc00
+   * - ``agc_chan_est``
+     - 111,992
+     - 172,518
+     - 34
+     - 25,351
+     - 51
+     - 1591
+     - 46
+     - 2467
+     - 9
+     - 0
+     - pass
+     - yes
+     - 4f6597d
+
+Cells after synthesis are those of layout synthesis, with the RAM wrappers built.
+Cells are standard cells after layout, without fill, tap and decap cells, so they
+include the buffers of repair and of the clock tree. The area is that of these cells
+and the macros, and utilization is that area over the core. Slacks are in ps, at the
+slow corner (WC) and the fast corner (BC), after extraction of the routed design. DRC
+counts the router's violations at the end of the route. Every net of every row is
+routed.
+
+Every row comes from ``make pnr`` on the tree named in the last column, on three cores
+of a shared machine, and each unit was laid out at its default parameters, which are
+those of the small build, unless parameters are given. The trees differ only in the
+layout scripts and in the RAM wrappers, which these units do not use unless they have
+macros. Runs made before the tree was recorded are marked 2c56775, the tree whose
+layout scripts they used. The check of ``agc_cfo_sco_est`` was repeated by
+``make pnr-check`` on 7d594d8 (see below). Most units took one to five minutes from
+synthesis to the end of the check, and the largest up to about ten. The equivalence
+check of ``agc_cfo_sco_est`` took about 12 minutes, 11 of them in the first run,
+which found no answer.
+
+Hold padding makes up much of the cell count of units with many input bits or RAM
+macros. ``agc_eq_output`` grew from 11,882 cells after synthesis to 58,586 after
+layout, most of them hold buffers in front of its 112 register files and behind its
+inputs (see Hold at the ports).
+
+The check of ``agc_cfo_sco_est`` found no answer with the reference's x held to its
+value (exit 2). Its findings name an x at ``ref_idx``, a read of ``pk_idx`` that can
+pass the end of its 64 entries, and the check passed with that x as don't-care, so the
+row claims less than the others.
+
+``agc_fifo`` with ``DATA_W=384 DEPTH_LOG2=8`` was first laid out with its 256 words in
+two banks of ``fakeregfile_128x64``. The router left 1,817 violations with the 2 um
+halo, and 1,144 with the 10 um halo and the hold hook, all at the macros' M4 pins and
+supply rails, and extraction then refused the layout. Its setup and hold were met
+(2567 ps and 65 ps at WC, 2887 ps and 33 ps at BC, from placement parasitics), and the
+routed netlist was proved equal to the RTL. The row above is the run with four banks
+of ``fakeregfile_64x64``.
+
+Three units miss the timer of synthesis alone and meet setup after layout, where
+repair sizes and buffers their paths: ``agc_fw_apply`` (-217 ps in the timer, 745 ps
+at WC after layout), ``agc_eq_record`` (-195 ps, 1254 ps) and ``agc_eq_llr_lane``
+(-190 ps, 1227 ps). The timer of synthesis uses wire loads from the area and no
+buffering of wide nets, which the layout estimate of synthesis already met (8, 80
+and 9 ps).
+
+``agc_chan_est_acc`` misses the timer alone by 191 ps in layout synthesis, from the
+``slot_tag`` input with its 30 % budget into ``a_neg``. Inside ``agc_chan_est`` that
+input comes from a register, and the whole small top meets the timer on this path. The
+first layout stopped in CTS, because hold repair reached the 60 % cap with -143 ps
+left on the ``a_xc`` registers, which capture ``slot_xc`` straight from the inputs.
+The second run, with the cap at 100 % (``PNR_VARS_agc_chan_est_acc``), closed, and
+layout repair also met setup, but 44,326 hold buffers took the unit from 29,500 cells
+after synthesis to 87,640. Laid out whole within ``agc_chan_est``, where its inputs
+come from registers, it needed no raised cap.
+
+The routed netlist of ``agc_cir_fft`` with ``IN_W=16 OUT_W=18`` was not proved: the
+checker stopped after about ten minutes with its budget spent (exit 2), with the
+reference's x held. Its findings name no x, so no second check ran. The layout itself
+routed clean and met timing. Only one run was made, because it ended after the time
+set for new runs.
+
+Coverage of the top
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit or sub-unit
+     - cells (``synth-unit``)
+     - layout
+   * - ``agc_regs``
+     - 22,305
+     - closed
+   * - ``agc_front_end``
+     - 743,258
+     - through its sub-units
+   * - -- ``agc_input_cond``
+     - 8,254
+     - closed
+   * - -- ``agc_golay_corr`` ``MAX_LOG2=8``
+     - 84,944
+     - closed (whole), and through its sub-unit
+   * - -- ``agc_golay_corr`` ``MAX_LOG2=6``
+     - 46,328
+     - closed
+   * - -- -- ``agc_golay_stage``
+     - 12,950
+     - closed
+   * - -- ``agc_derot_resamp``
+     - 80,490
+     - closed (whole), and through its sub-units
+   * - -- -- ``agc_nco``
+     - 11,154
+     - closed
+   * - -- -- ``agc_resamp_prefilter``
+     - 13,877
+     - closed
+   * - -- -- ``agc_resamp_buffer``
+     - 11,706
+     - closed
+   * - -- -- ``agc_resamp_farrow``
+     - 28,497
+     - closed
+   * - -- ``agc_detector``
+     - 46,441
+     - closed
+   * - -- ``agc_cfo_sco_est``
+     - 33,136
+     - closed (x don't-care)
+   * - -- -- ``agc_cordic``
+     - 6,034
+     - closed
+   * - -- ``agc_timing_regress``
+     - 18,981
+     - closed
+   * - -- ``agc_frame_seq``
+     - 6,284
+     - closed
+   * - ``agc_chan_est``
+     - 111,542
+     - closed (whole), and through its sub-units
+   * - -- ``agc_chan_est_acc``
+     - 28,872
+     - closed
+   * - -- ``agc_chan_est_recip``
+     - 523
+     - closed
+   * - -- ``agc_chan_est_stats``
+     - 56,196
+     - closed
+   * - ``agc_denoise``
+     - 74,729
+     - closed (whole), and through its sub-units
+   * - -- ``agc_denoise_cir``
+     - 10,460
+     - closed
+   * - -- ``agc_denoise_gain``
+     - 146
+     - closed
+   * - -- ``agc_denoise_index``
+     - 82
+     - closed
+   * - ``agc_fft_weights``
+     - 1,469,343
+     - through its sub-units
+   * - -- ``agc_fft512``
+     - 89,245
+     - through its sub-units
+   * - -- -- ``agc_fft_lanes``
+     - 1,127
+     - closed
+   * - -- -- ``agc_fft_round``
+     - 1,513
+     - closed
+   * - -- -- ``agc_fft_w8``
+     - 1,664
+     - closed
+   * - -- -- ``agc_fft_sdf``
+     - 2,871
+     - closed
+   * - -- -- ``agc_fft_twiddle``
+     - 21,422
+     - closed
+   * - -- ``agc_fw_apply``
+     - 87,784
+     - closed
+   * - -- ``agc_fw_buffer``
+     - 2,490
+     - closed
+   * - -- ``agc_fw_cir``
+     - 328,256
+     - through its sub-unit
+   * - -- -- ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
+     - 80,926
+     - not closed: equivalence fail (2)
+   * - -- ``agc_fw_control``
+     - 19,778
+     - closed
+   * - -- ``agc_fw_delay_rot``
+     - 41,302
+     - closed
+   * - -- ``agc_fw_weights``
+     - not synthesized alone
+     - through its sub-units
+   * - -- -- ``agc_fw_weight_cell``
+     - 74,807
+     - closed
+   * - -- -- ``agc_fw_beta_inv``
+     - 2,094
+     - closed
+   * - -- -- ``agc_fw_delay``
+     - 16
+     - not run this time, for lack of time
+   * - ``agc_eq_demap``
+     - 472,858
+     - through its sub-units
+   * - -- ``agc_ifft512``
+     - 101,522
+     - through the FFT sub-units above, at their default parameters
+   * - -- ``agc_eq_golay``
+     - 2,048
+     - closed
+   * - -- ``agc_eq_gi_track``
+     - 12,719
+     - closed
+   * - -- -- ``agc_eq_cordic``
+     - 2,780
+     - closed
+   * - -- -- ``agc_eq_cordic`` ``VECTORING=0``
+     - 2,808
+     - closed
+   * - -- ``agc_eq_noise``
+     - 3,380
+     - closed
+   * - -- ``agc_eq_llr_lane``
+     - 7,794
+     - closed
+   * - -- ``agc_eq_packer``
+     - 6,145
+     - closed
+   * - -- ``agc_eq_output``
+     - 8,588
+     - closed
+   * - -- ``agc_eq_record``
+     - 8,469
+     - closed
+   * - -- ``agc_fifo`` ``DATA_W=384 DEPTH_LOG2=8``
+     - 2,478
+     - closed
+
+A unit laid out through its sub-units is covered only in those sub-units. The logic
+of the unit around them, such as the glue of ``agc_front_end`` and the alignment
+and RAM lines of ``agc_fft_weights``, was not laid out. Sub-units
+that the design instantiates with other parameters were laid out at their defaults
+only, so for example one slot correlator stage (``agc_golay_stage``) stands for all
+of them. The figures in the cells column come from ``make synth-unit`` with the RAM
+wrappers as black boxes, from the table above or from runs made for this list.
+
 Failing paths
 -------------
 
@@ -570,7 +1560,8 @@ unchanged. The back end's run now meets the timer with 213 ps and the estimate w
 Not yet run
 -----------
 
-- Layout of every unit but ``agc_frame_seq``, and of the top.
-- The RAM macros, which must be chosen before layout of a unit that has RAM
-  wrappers.
-- The equivalence check of the netlists.
+- Layout of the whole top, and of the units and sub-units marked as not run under
+  Coverage of the top.
+- Layout of the large build.
+- Gate-level simulation of the routed netlists.
+- A DRC or LVS deck beyond the router's own checks, which ASAP7 lacks here.

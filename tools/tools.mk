@@ -25,3 +25,8 @@ TIME_CMD          = laypnr -exit -no_init -no_splash -threads 4 tools/time_top.t
 # delays, so the cells' timing paths and checks are off.
 SIM_LIBRARY       = -v {file}
 SIM_GATE_OPTIONS  = -nospecify
+
+# Equivalence of a netlist against its RTL; the environment names the inputs
+# (see equiv.sh), and only exit 0 is a pass.
+EQ_CMD            = sh tools/equiv.sh
+EQ_BUDGET_S       = 3600
