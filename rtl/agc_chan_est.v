@@ -2,8 +2,9 @@
 `include "agc_defs.vh"
 
 module agc_chan_est #(
-    parameter NUM_CHAINS  = 2,
-    parameter NUM_STREAMS = 2
+    parameter       NUM_CHAINS  = 2,
+    parameter       NUM_STREAMS = 2,
+    parameter [5:0] PRE_MARGIN  = `AGC_PRE_MARGIN
 ) (
     input wire clk,
     input wire rst_n,
@@ -109,6 +110,8 @@ module agc_chan_est #(
   reg     [`AGC_IDX_W-1:0] cef_idx_reg;
   reg     [           3:0] cef_log2_reg;
   reg     [           5:0] pre_lags_reg;
+  reg     [           5:0] margin_reg;
+  reg     [           6:0] lead_lags_reg;
   reg     [           6:0] cir_len_reg;
   reg                      large_reg;
   reg     [          15:0] pre_ratio_reg;
@@ -131,6 +134,8 @@ module agc_chan_est #(
       cef_idx_reg <= {`AGC_IDX_W{1'b0}};
       cef_log2_reg <= 4'd7;
       pre_lags_reg <= 6'd0;
+      margin_reg <= 6'd0;
+      lead_lags_reg <= 7'd0;
       cir_len_reg <= 7'd1;
       large_reg <= 1'b0;
       pre_ratio_reg <= 16'd0;
@@ -141,6 +146,8 @@ module agc_chan_est #(
       cef_idx_reg <= head_ctx[`AGC_CTX_CEF_IDX];
       cef_log2_reg <= `AGC_CFG(frame_cfg, `AGC_CW_FRAME0, 11, 8);
       pre_lags_reg <= `AGC_CFG(frame_cfg, `AGC_CW_FRAME2, 29, 24);
+      margin_reg <= PRE_MARGIN;
+      lead_lags_reg <= {1'b0, `AGC_CFG(frame_cfg, `AGC_CW_FRAME2, 29, 24)} + {1'b0, PRE_MARGIN};
       cir_len_reg <= `AGC_CFG(frame_cfg, `AGC_CW_FRAME2, 22, 16);
       large_reg <= (NS > 2) && head_ctx[`AGC_CTX_LARGE_CEF];
       pre_ratio_reg <= `AGC_CFG(frame_cfg, `AGC_CW_CE0, 15, 0);
@@ -206,7 +213,7 @@ module agc_chan_est #(
       .cap_flush (flush),
       .cef_idx   (cef_idx_reg),
       .cef_log2  (cef_log2_reg),
-      .pre_lags  (pre_lags_reg),
+      .lead_lags (lead_lags_reg),
       .large_cef (large_reg),
       .cap_late  (cap_late),
       .cap_done  (cap_done),
@@ -229,6 +236,7 @@ module agc_chan_est #(
   // STATISTICS
   // Lags are taken modulo N_C, so their top bits are unused here.
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [         LAG_W-1:0] timing;
   wire [         LAG_W-1:0] cut_start;
   wire [         LAG_W-1:0] early_end;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -246,6 +254,8 @@ module agc_chan_est #(
       .flush         (flush),
       .cef_log2      (cef_log2_reg),
       .pre_lags      (pre_lags_reg),
+      .margin        (margin_reg),
+      .lead_lags     (lead_lags_reg),
       .cir_len       (cir_len_reg),
       .pre_ratio     (pre_ratio_reg),
       .spread_ratio  (spread_ratio_reg),
@@ -260,6 +270,7 @@ module agc_chan_est #(
       .tap_lag0      (tap_lag0),
       .tap_final     (tap_final),
       .tap_data      (tap_data),
+      .timing        (timing),
       .cut_start     (cut_start),
       .spread        (spread),
       .early_known   (early_known),
@@ -275,7 +286,7 @@ module agc_chan_est #(
   reg  [5:0] plan_left_reg;
   reg  [2:0] rotate_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [8:0] reread_first_q = (9'd0 - {3'd0, pre_lags_reg} - 9'd1) & lag_mask;
+  wire [8:0] reread_first_q = (9'd0 - {2'd0, lead_lags_reg} - 9'd1) & lag_mask;
   wire [8:0] reread_last_q = ($unsigned(early_end[8:0]) - 9'd2) & lag_mask;
   wire [4:0] reread_words = (reread_last_q[7:3] - reread_first_q[7:3]) & word_mask;
   wire [5:0] reread_count = early_known ? {1'b0, reread_words} + 6'd1 : window_words;
@@ -420,7 +431,7 @@ module agc_chan_est #(
     warn_bits = head_ctx[`AGC_REC_WARN];
     warn_bits[`AGC_WARN_DELAY_SPREAD] = warn_bits[`AGC_WARN_DELAY_SPREAD] | spread;
     result_ctx = head_ctx;
-    result_ctx[`AGC_REC_NT] = cut_start[7:0];
+    result_ctx[`AGC_REC_NT] = timing[7:0];
     result_ctx[`AGC_REC_WARN] = warn_bits;
     error_ctx = head_ctx;
     error_ctx[`AGC_REC_ERROR] = error_code;

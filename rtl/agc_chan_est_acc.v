@@ -13,7 +13,7 @@ module agc_chan_est_acc #(
     input  wire                  cap_flush,
     input  wire [`AGC_IDX_W-1:0] cef_idx,
     input  wire [           3:0] cef_log2,
-    input  wire [           5:0] pre_lags,
+    input  wire [           6:0] lead_lags,
     input  wire                  large_cef,
     output reg                   cap_late,
     output reg                   cap_done,
@@ -83,14 +83,14 @@ module agc_chan_est_acc #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    start_idx_reg <= cef_idx + {15'd0, cef_len, 1'b0} - 32'd1 - {26'd0, pre_lags};
+    start_idx_reg <= cef_idx + {15'd0, cef_len, 1'b0} - 32'd1 - {25'd0, lead_lags};
     window_len_reg <= window_len;
     copy2_start_reg <= copy2_start;
     copy2_end_reg <= copy2_end;
     first_seg_end_reg <= cef_len;
     final_start_reg <= final_start;
     capture_end_reg <= capture_end;
-    lag_base_reg <= final_start + {10'd0, pre_lags};
+    lag_base_reg <= final_start + {9'd0, lead_lags};
     word_mask_reg <= cef_words[ADDR_W-1:0] - 5'd1;
     window_open_reg <= $signed(window_len) > 0;
     copy2_open_reg <= $signed(copy2_end) > $signed(copy2_start);

@@ -13,6 +13,8 @@ module agc_chan_est_stats #(
     // Frame settings
     input wire [               3:0] cef_log2,
     input wire [               5:0] pre_lags,
+    input wire [               5:0] margin,
+    input wire [               6:0] lead_lags,
     input wire [               6:0] cir_len,
     input wire [              15:0] pre_ratio,
     input wire [              15:0] spread_ratio,
@@ -31,6 +33,7 @@ module agc_chan_est_stats #(
     input wire [NUM_CHAINS*NUM_STREAMS*8*`AGC_CIR_TAP_W-1:0] tap_data,
 
     // Results
+    output reg [                       9:0] timing,
     output reg [                       9:0] cut_start,
     output reg                              spread,
     output reg                              early_known,
@@ -66,7 +69,7 @@ module agc_chan_est_stats #(
   wire [8:0] cef_len = 9'd1 << cef_log2;
   wire [8:0] lag_mask = cef_len - 9'd1;
   wire signed [LAG_W-1:0] first_lag = -$signed({4'd0, pre_lags});
-  wire signed [LAG_W-1:0] window_end = $signed({1'b0, cef_len}) - $signed({4'd0, pre_lags});
+  wire signed [LAG_W-1:0] window_end = $signed({1'b0, cef_len}) - $signed({3'd0, lead_lags});
   wire signed [LAG_W-1:0] early_limit = early_known ? $signed(early_end) : window_end;
   wire signed [LAG_W-1:0] cut_end = $signed(cut_start) + $signed({3'd0, cir_len_reg});
 
@@ -110,8 +113,8 @@ module agc_chan_est_stats #(
         lag_now = $signed(tap_lag0) + j[LAG_W-1:0];
         lane_ok[j] = tap_final[j];
       end else begin
-        ring_pos = {2'd0, tap_word, 3'd0} + j[9:0] + 10'd1 + {4'd0, pre_lags};
-        lag_now = $signed({1'b0, ring_pos[8:0] & lag_mask}) - $signed({4'd0, pre_lags});
+        ring_pos = {2'd0, tap_word, 3'd0} + j[9:0] + 10'd1 + {3'd0, lead_lags};
+        lag_now = $signed({1'b0, ring_pos[8:0] & lag_mask}) - $signed({3'd0, lead_lags});
         lane_ok[j] = (lag_now < early_limit);
       end
       lane_lag[j*LAG_W+:LAG_W] = lag_now;
@@ -291,6 +294,7 @@ module agc_chan_est_stats #(
   end
 
   // JOINT TIMING
+  // The cut starts the precursor margin ahead of n_t.
   reg signed [LAG_W-1:0] joint;
 
   always @* begin
@@ -305,10 +309,12 @@ module agc_chan_est_stats #(
   always @(posedge clk) begin
     if (!rst_n || arm) begin
       cut_known <= 1'b0;
+      timing <= {LAG_W{1'b0}};
       cut_start <= {LAG_W{1'b0}};
     end else if (precursor_new) begin
       cut_known <= 1'b1;
-      cut_start <= joint;
+      timing <= joint;
+      cut_start <= joint - $signed({4'd0, margin});
     end
   end
 

@@ -20,8 +20,10 @@ module agc_chan_est_chk #(
     input logic [`AGC_IDX_W-1:0] cef_idx_reg,
     input logic                  rd_req,
     input logic                  accept,
+    input logic [           9:0] timing,
     input logic [           9:0] cut_start,
     input logic [           5:0] pre_lags_reg,
+    input logic [           5:0] margin_reg,
     input logic                  cut_known,
     input logic                  out_beat,
     input logic                  noise_done
@@ -67,13 +69,21 @@ module agc_chan_est_chk #(
   a_read_outside_capture :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req |-> (!accept && state_reg != STATE_CAPTURE));
-  a_cut_in_window :
+  a_timing_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) cut_known |-> ($signed(
-      cut_start
+      timing
   ) <= 0 && $signed(
-      cut_start
+      timing
   ) >= -$signed(
       {4'd0, pre_lags_reg}
+  )));
+  a_cut_at_margin :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_known |-> ($signed(
+      cut_start
+  ) == $signed(
+      timing
+  ) - $signed(
+      {4'd0, margin_reg}
   )));
   a_beats_in_output :
   assert property (@(posedge clk) disable iff (!rst_n) out_beat |-> state_reg == STATE_OUTPUT);
@@ -106,8 +116,10 @@ bind agc_chan_est agc_chan_est_chk #(
     .cef_idx_reg (cef_idx_reg),
     .rd_req      (rd_req),
     .accept      (u_acc.accept),
+    .timing      (timing),
     .cut_start   (cut_start),
     .pre_lags_reg(pre_lags_reg),
+    .margin_reg  (margin_reg),
     .cut_known   (u_stats.cut_known),
     .out_beat    (out_beat),
     .noise_done  (noise_done)

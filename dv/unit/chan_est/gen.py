@@ -19,6 +19,7 @@ PRE_BEATS = 8
 POST_BEATS = 8
 GAP_BEATS = 16
 STEADY = 1 << 18
+MARGIN = 16
 
 ERR_STREAM_COUNT = 2
 ERR_INPUT = 3
@@ -178,6 +179,8 @@ class Build:
         if pre_ratio is not None:
             cfg[WORD_INDEX["CE0"]] = (cfg[WORD_INDEX["CE0"]] & ~0xFFFF) | pre_ratio
         n = 1 << cef_log2
+        lead = pre_lags + MARGIN
+        assert lead + cir_len <= n, "window too short for the margin and the cut"
         ga_a, gb_a = golay(cfg[WORD_INDEX["GOLAY_CEF"]], cef_log2)
         ga_b, gb_b = golay(cfg[WORD_INDEX["GOLAY_MATE"]], cef_log2)
         copies = 2 if large else 1
@@ -225,7 +228,7 @@ class Build:
 
         def accumulate(corr):
             """C(tau) of the frame format note, per chain and stream, as I and Q."""
-            lags = np.arange(-pre_lags, n - pre_lags)
+            lags = np.arange(-lead, n - lead)
             result = {}
             for chain in range(nc):
                 per_slot = []
@@ -255,7 +258,7 @@ class Build:
 
         gain_total = 16 * n if large else 8 * n
         if check_invariant:
-            lags = np.arange(-pre_lags, n - pre_lags)
+            lags = np.arange(-lead, n - lead)
             for on in range(ns):
                 acc = accumulate(receive([on], 0.0))
                 for chain in range(nc):
@@ -264,8 +267,9 @@ class Build:
                         want_q = np.zeros(len(lags), np.int64)
                         if stream == on:
                             for lag, gain in channel[chain][stream].items():
-                                want_i[lag + pre_lags] = int(gain.real) * gain_total
-                                want_q[lag + pre_lags] = int(gain.imag) * gain_total
+                                assert -lead <= lag < n - lead, "tap outside the capture"
+                                want_i[lag + lead] = int(gain.real) * gain_total
+                                want_q[lag + lead] = int(gain.imag) * gain_total
                         got_i, got_q = acc[chain, stream]
                         assert np.array_equal(got_i, want_i) and np.array_equal(got_q, want_q), \
                             f"noiseless invariant fails: chain {chain} stream {stream} from {on}"
@@ -284,10 +288,10 @@ class Build:
             power[key] = tap_i * tap_i + tap_q * tap_q
             if check_invariant and sigma == 0:
                 for lag, gain in channel[key[0]][key[1]].items():
-                    assert tap_i[lag + pre_lags] == 8 * int(gain.real)
+                    assert tap_i[lag + lead] == 8 * int(gain.real)
 
         def at(values, lag):
-            return int(values[lag + pre_lags])
+            return int(values[lag + lead])
 
         # Precursor search and cut
         pre_ratio = cfg[WORD_INDEX["CE0"]] & 0xFFFF
@@ -302,8 +306,9 @@ class Build:
                     first = lag
                     break
             found.append(first)
-        cut = min(found)
-        outside = [lag for lag in range(-pre_lags, n - pre_lags)
+        timing = min(found)
+        cut = timing - MARGIN
+        outside = [lag for lag in range(-lead, n - lead)
                    if not cut <= lag < cut + cir_len]
 
         # Noise, spread and CEF check
@@ -324,7 +329,7 @@ class Build:
         weak = any(256 * main[s] < cef_ratio * stf[s] for s in range(ns))
 
         # Beats of the span
-        first_sample = cef_idx + 2 * n - 1 - pre_lags
+        first_sample = cef_idx + 2 * n - 1 - lead
         last_sample = first_sample + (18 * n if large else 8 * n) - 1
         desc_beat = 0 if not late else ((first_sample - first_tag) & 0xFFFFFFFF) // LANES + 2
         last_beat = ((last_sample - first_tag) & 0xFFFFFFFF) // LANES
@@ -367,7 +372,7 @@ class Build:
             self.expect_error(ctx, ERR_NO_CEF, ce_fail=True)
         else:
             out_ctx = ctx & ~(0xFF << REC_NT)
-            out_ctx |= (cut & 0xFF) << REC_NT
+            out_ctx |= (timing & 0xFF) << REC_NT
             out_ctx |= int(spread) << REC_WARN
             lines = []
             for beat in range((cir_len + 7) // 8):
@@ -384,7 +389,7 @@ class Build:
             self.expect(out_ctx, nvar, lines, False)
         if error_desc is not None:
             self.expect(error_ctx, [0] * self.nc, [0], False)
-        summary = f"{self.name}: N_C {n} W_P {pre_lags} L_CIR {cir_len} n_t {cut} spread {int(spread)}"
+        summary = f"{self.name}: N_C {n} W_P {pre_lags} L_CIR {cir_len} n_t {timing} spread {int(spread)}"
         summary += f" weak {int(weak)} nvar {nvar}"
         print(summary)
 
@@ -543,6 +548,29 @@ def build(name, chains, streams, out_dir):
         channel[1][1][0] = complex(200, 0)
         bench.frame(channel=channel, large=large, pre_ratio=pre_ratio, check_invariant=True)
         bench.gap()
+
+    # Margin taps: a weak tap inside the cut ahead of n_t, a strong one ahead of the search
+    # window, and taps on both sides of the cut's end
+    margin_taps = [(0, 0, -12, complex(30, 0)), (0, 0, -24, complex(90, 0)),
+                   (0, 1, 64 - MARGIN - 1, complex(25, 0)), (1, 1, 64 - MARGIN, complex(25, 0))]
+    channel = sparse_channel(rng, chains, streams, margin_taps)
+    bench.frame(channel=channel, large=large, check_invariant=True)
+    bench.gap()
+
+    # Precursor on the search window edge and a tap on the first captured lag, where the cut
+    # then starts
+    channel = sparse_channel(rng, chains, streams, [(1, 1, -16, complex(100, 0)),
+                                                    (0, 1, -16 - MARGIN, complex(40, 20))])
+    bench.frame(channel=channel, large=large, sigma=3.0, check_invariant=True)
+    bench.gap()
+
+    # W_P + M_P + L_CIR = N_C, precursor on the window edge
+    channel = sparse_channel(rng, chains, streams, [(0, 0, -8, complex(110, 0)),
+                                                    (1, 0, -8 - MARGIN, complex(0, 30))])
+    bench.frame(channel=channel, large=large, cef_log2=6, pre_lags=8, cir_len=64 - 8 - MARGIN,
+                sigma=5.0, check_invariant=True,
+                golay_words=(0x12000000 | short_delays, 0x13000000 | short_delays))
+    bench.gap()
     bench.gap(40)
     bench.write(out_dir)
 
