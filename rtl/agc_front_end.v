@@ -138,6 +138,8 @@ module agc_front_end #(
   wire [     IDX_W-1:0] load_chip;
   wire                  grid_load;
   wire [     IDX_W-1:0] grid_chip;
+  // The slip grid follows the FFT windows, which start the precursor margin ahead of n_t.
+  wire [           7:0] ce_window = ce_ctx[`AGC_REC_NT] - {2'd0, `AGC_PRE_MARGIN};
   wire                  slot_a_load;
   wire                  slot_a_cef;
   wire                  slot_b_load;
@@ -517,7 +519,7 @@ module agc_front_end #(
       .grid_chip         (grid_chip),
       .ce_nt_valid       (ce_ctx_valid),
       .ce_nt_frame       (ce_ctx[`AGC_REC_FRAME_NUM]),
-      .ce_nt             (ce_ctx[`AGC_REC_NT]),
+      .ce_nt             (ce_window),
       .slot_a_load       (slot_a_load),
       .slot_a_cef        (slot_a_cef),
       .slot_b_load       (slot_b_load),

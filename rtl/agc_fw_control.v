@@ -349,6 +349,7 @@ module agc_fw_control #(
   wire [`AGC_ERR_W-1:0] head_error = head_ctx[`AGC_REC_ERROR];
   wire [NB_W-1:0] head_nb = head_ctx[`AGC_CTX_NB];
   wire signed [7:0] head_nt = head_ctx[`AGC_REC_NT];
+  wire signed [7:0] head_cut = head_nt - $signed({2'd0, `AGC_PRE_MARGIN});
   wire [1:0] head_mod = head_ctx[`AGC_CTX_MOD];
   wire [               5:0] head_llr_beats = (head_mod == `AGC_MOD_QPSK) ? 6'd14 :
       (head_mod == `AGC_MOD_QAM16) ? 6'd28 : 6'd42;
@@ -374,7 +375,7 @@ module agc_fw_control #(
   wire block_avail = (block_reg < head_blocks);
   wire last_block = (block_reg == head_nb - 1'b1);
   wire [     PTR_W-1:0] window_beat = head_base + {block_reg[PTR_W-7:0], 6'd0} + {{(PTR_W - 4) {1'b0}}, 4'd8} +
-      {{(PTR_W - 5) {head_nt[7]}}, head_nt[7:3]};
+      {{(PTR_W - 5) {head_cut[7]}}, head_cut[7:3]};
   reg issue_block;
 
   // Blocks are kept from the start of the current block, which is at most 12 beats before
@@ -465,7 +466,7 @@ module agc_fw_control #(
             blk_admit_beats <= head_llr_beats;
             blk_rd_start    <= 1'b1;
             blk_rd_beat     <= window_beat;
-            blk_rd_rot      <= head_nt[2:0];
+            blk_rd_rot      <= head_cut[2:0];
             blk_rd_drift    <= drift_mem[head_seq];
             busy_reg        <= 7'd63;
             block_reg       <= block_reg + 1'b1;

@@ -19,7 +19,7 @@ PRE_BEATS = 8
 POST_BEATS = 8
 GAP_BEATS = 16
 STEADY = 1 << 18
-MARGIN = 16
+MARGIN = 6
 
 ERR_STREAM_COUNT = 2
 ERR_INPUT = 3
@@ -551,7 +551,7 @@ def build(name, chains, streams, out_dir):
 
     # Margin taps: a weak tap inside the cut ahead of n_t, a strong one ahead of the search
     # window, and taps on both sides of the cut's end
-    margin_taps = [(0, 0, -12, complex(30, 0)), (0, 0, -24, complex(90, 0)),
+    margin_taps = [(0, 0, -MARGIN // 2 - 1, complex(30, 0)), (0, 0, -16 - MARGIN // 2, complex(90, 0)),
                    (0, 1, 64 - MARGIN - 1, complex(25, 0)), (1, 1, 64 - MARGIN, complex(25, 0))]
     channel = sparse_channel(rng, chains, streams, margin_taps)
     bench.frame(channel=channel, large=large, check_invariant=True)

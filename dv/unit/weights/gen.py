@@ -14,6 +14,7 @@ BEATS = 1400
 TAG_BASE = (1 << 32) - 8 * 300
 CTX_W = 592
 BIN_W = 18
+MARGIN = 6  # cut and FFT window start this many lags ahead of n_t
 
 
 def bitrev9(value):
@@ -142,7 +143,7 @@ def write_build(out_dir, NC, NS):
         nvar = [int(noise_var * 64) + 3 * chain for chain in range(NC)]
         taps = np.zeros((NC, NS, 64), dtype=complex)
         if frame["error"] == 0:
-            main_lag = -frame["nt"]
+            main_lag = MARGIN - frame["nt"]
             for chain in range(NC):
                 for stream in range(NS):
                     gain = 150 if chain == stream else 70
@@ -166,10 +167,10 @@ def write_build(out_dir, NC, NS):
                 received = np.zeros(length + 64, dtype=complex)
                 for stream in range(NS):
                     h = taps[chain, stream] / 8
-                    # tap l sits at lag n_t + l from the main tone
+                    # tap l sits at lag n_t - M_P + l from the main tone
                     full = np.convolve(chips[stream], h)
                     received[:len(full)] += full
-                shift = frame["nt"]
+                shift = frame["nt"] - MARGIN
                 segment = received[:length]
                 positions = start + np.arange(length) + shift
                 noise = rng.normal(0, np.sqrt(noise_var / 2), length) + \
@@ -193,7 +194,7 @@ def write_build(out_dir, NC, NS):
                 blocks = max(0, (written - 8) // 64)
             for block in range(blocks):
                 window = np.zeros((NC, N), dtype=complex)
-                begin = start + 64 + 512 * block + frame["nt"]
+                begin = start + 64 + 512 * block + frame["nt"] - MARGIN
                 for chain in range(NC):
                     window[chain] = samples[chain, begin:begin + N]
                 y_freq = np.fft.fft(window, axis=1)
