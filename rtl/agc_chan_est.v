@@ -2,9 +2,8 @@
 `include "agc_defs.vh"
 
 module agc_chan_est #(
-    parameter       NUM_CHAINS  = 2,
-    parameter       NUM_STREAMS = 2,
-    parameter [5:0] PRE_MARGIN  = `AGC_PRE_MARGIN
+    parameter NUM_CHAINS  = 2,
+    parameter NUM_STREAMS = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -110,7 +109,6 @@ module agc_chan_est #(
   reg     [`AGC_IDX_W-1:0] cef_idx_reg;
   reg     [           3:0] cef_log2_reg;
   reg     [           5:0] pre_lags_reg;
-  reg     [           5:0] margin_reg;
   reg     [           6:0] lead_lags_reg;
   reg     [           6:0] cir_len_reg;
   reg                      large_reg;
@@ -122,6 +120,7 @@ module agc_chan_est #(
   reg     [          24:0] recip_reg;
   reg     [           4:0] nvar_shift_reg;
   wire    [          24:0] recip;
+  wire    [           5:0] search_lags = `AGC_CFG(frame_cfg, `AGC_CW_FRAME2, 29, 24);
   wire    [           8:0] cef_len = 9'd1 << cef_log2_reg;
   wire    [           8:0] lag_mask = cef_len - 9'd1;
   wire    [           7:0] noise_lags = cef_len[7:0] - {1'b0, cir_len_reg};
@@ -134,7 +133,6 @@ module agc_chan_est #(
       cef_idx_reg <= {`AGC_IDX_W{1'b0}};
       cef_log2_reg <= 4'd7;
       pre_lags_reg <= 6'd0;
-      margin_reg <= 6'd0;
       lead_lags_reg <= 7'd0;
       cir_len_reg <= 7'd1;
       large_reg <= 1'b0;
@@ -145,9 +143,8 @@ module agc_chan_est #(
     end else if (arm) begin
       cef_idx_reg <= head_ctx[`AGC_CTX_CEF_IDX];
       cef_log2_reg <= `AGC_CFG(frame_cfg, `AGC_CW_FRAME0, 11, 8);
-      pre_lags_reg <= `AGC_CFG(frame_cfg, `AGC_CW_FRAME2, 29, 24);
-      margin_reg <= PRE_MARGIN;
-      lead_lags_reg <= {1'b0, `AGC_CFG(frame_cfg, `AGC_CW_FRAME2, 29, 24)} + {1'b0, PRE_MARGIN};
+      pre_lags_reg <= search_lags;
+      lead_lags_reg <= {1'b0, search_lags} + {1'b0, `AGC_CIR_MARGIN};
       cir_len_reg <= `AGC_CFG(frame_cfg, `AGC_CW_FRAME2, 22, 16);
       large_reg <= (NS > 2) && head_ctx[`AGC_CTX_LARGE_CEF];
       pre_ratio_reg <= `AGC_CFG(frame_cfg, `AGC_CW_CE0, 15, 0);
@@ -254,7 +251,6 @@ module agc_chan_est #(
       .flush         (flush),
       .cef_log2      (cef_log2_reg),
       .pre_lags      (pre_lags_reg),
-      .margin        (margin_reg),
       .lead_lags     (lead_lags_reg),
       .cir_len       (cir_len_reg),
       .pre_ratio     (pre_ratio_reg),

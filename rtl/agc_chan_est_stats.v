@@ -13,7 +13,6 @@ module agc_chan_est_stats #(
     // Frame settings
     input wire [               3:0] cef_log2,
     input wire [               5:0] pre_lags,
-    input wire [               5:0] margin,
     input wire [               6:0] lead_lags,
     input wire [               6:0] cir_len,
     input wire [              15:0] pre_ratio,
@@ -314,7 +313,7 @@ module agc_chan_est_stats #(
     end else if (precursor_new) begin
       cut_known <= 1'b1;
       timing <= joint;
-      cut_start <= joint - $signed({4'd0, margin});
+      cut_start <= joint - $signed({4'd0, `AGC_CIR_MARGIN});
     end
   end
 

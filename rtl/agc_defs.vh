@@ -36,7 +36,7 @@
 `define AGC_CIR_W          16                // CIR tap I or Q, 3 fractional bits
 `define AGC_CIR_TAP_W      32                // {Q, I}
 `define AGC_CIR_MAX        64
-`define AGC_PRE_MARGIN     6'd6              // cut lags ahead of n_t (M_P)
+`define AGC_CIR_MARGIN     6'd6              // M_P, cut and FFT window lead on n_t
 `define AGC_NVAR_W         24                // noise variance, UQ18.6 in ADC LSB squared
 `define AGC_BIN_W          18                // equalized bin I or Q
 `define AGC_BIN_C_W        36                // {Q, I}

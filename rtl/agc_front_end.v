@@ -139,7 +139,7 @@ module agc_front_end #(
   wire                  grid_load;
   wire [     IDX_W-1:0] grid_chip;
   // The slip grid follows the FFT windows, which start the precursor margin ahead of n_t.
-  wire [           7:0] ce_window = ce_ctx[`AGC_REC_NT] - {2'd0, `AGC_PRE_MARGIN};
+  wire [           7:0] ce_window = ce_ctx[`AGC_REC_NT] - {2'd0, `AGC_CIR_MARGIN};
   wire                  slot_a_load;
   wire                  slot_a_cef;
   wire                  slot_b_load;

@@ -349,7 +349,7 @@ module agc_fw_control #(
   wire [`AGC_ERR_W-1:0] head_error = head_ctx[`AGC_REC_ERROR];
   wire [NB_W-1:0] head_nb = head_ctx[`AGC_CTX_NB];
   wire signed [7:0] head_nt = head_ctx[`AGC_REC_NT];
-  wire signed [7:0] head_cut = head_nt - $signed({2'd0, `AGC_PRE_MARGIN});
+  wire signed [7:0] head_cut = head_nt - $signed({2'd0, `AGC_CIR_MARGIN});
   wire [1:0] head_mod = head_ctx[`AGC_CTX_MOD];
   wire [               5:0] head_llr_beats = (head_mod == `AGC_MOD_QPSK) ? 6'd14 :
       (head_mod == `AGC_MOD_QAM16) ? 6'd28 : 6'd42;

@@ -23,7 +23,6 @@ module agc_chan_est_chk #(
     input logic [           9:0] timing,
     input logic [           9:0] cut_start,
     input logic [           5:0] pre_lags_reg,
-    input logic [           5:0] margin_reg,
     input logic                  cut_known,
     input logic                  out_beat,
     input logic                  noise_done
@@ -83,7 +82,7 @@ module agc_chan_est_chk #(
   ) == $signed(
       timing
   ) - $signed(
-      {4'd0, margin_reg}
+      {4'd0, `AGC_CIR_MARGIN}
   )));
   a_beats_in_output :
   assert property (@(posedge clk) disable iff (!rst_n) out_beat |-> state_reg == STATE_OUTPUT);
@@ -119,7 +118,6 @@ bind agc_chan_est agc_chan_est_chk #(
     .timing      (timing),
     .cut_start   (cut_start),
     .pre_lags_reg(pre_lags_reg),
-    .margin_reg  (margin_reg),
     .cut_known   (u_stats.cut_known),
     .out_beat    (out_beat),
     .noise_done  (noise_done)
