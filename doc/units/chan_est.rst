@@ -217,6 +217,13 @@ noise variance at its port, because the products and the cut compare behind them
 cannot also carry the port delay. These settings are loaded when a capture is armed,
 long before the first tap arrives.
 
+The capture start, the lag of every tap beat and the re-read all use the lead
+``W_P + M_P``, which is registered when a capture is armed. The precursor search and its
+head register still cover ``-W_P .. 0`` only. The cut start ``n_t - M_P`` is registered in
+the same cycle as ``n_t``, and the record keeps ``n_t``. With the defaults the re-read
+now covers about 46 lags, and the first CIR beat still leaves 20 cycles after the last
+captured sample.
+
 Verification
 ------------
 
@@ -246,9 +253,17 @@ error descriptor while idle, late capture       pass-through, ``NO_CEF``
 descriptor inside an aborted capture's window   next frame clean, no ``NO_CEF``
 ``P r_p = 256 P_m + 64`` at lag -3              lag -3 flagged (``r_p = 3281``)
 ``P r_p = 256 P_m - 192`` at lag -3             lag -3 not flagged (``r_p = 4513``)
+weak tap at -4, strong tap at -19, taps at 57   -4 kept as cut tap 2, -19 not searched and
+and 58                                          counted as noise with the delay-spread
+                                                warning, 57 the last cut tap, 58 noise
+precursor on the window edge (-16), tap at -22  ``n_t = -16``, the cut starts on the first
+                                                captured lag with that tap
+``N_C = 64``, ``W_P = 8``, ``L_CIR = 50``,      ``W_P + M_P + L_CIR = N_C``, the cut starts
+precursor at -8, tap at -14                     on the first captured lag
 ==============================================  ===========================================
 
-Both builds pass, with the latencies given above. Synthesis of the unit at the slow
+Both builds pass. The first CIR beat left 17 to 22 cycles after the last captured
+sample over these frames, and 20 with the default settings. Synthesis of the unit at the slow
 corner, with the RAMs as black boxes, meets the 220 MHz clock in both builds, in the
 timer and in the layout estimate (``make synth-unit UNIT=agc_chan_est``, with
 ``PARAMS='NUM_CHAINS=4 NUM_STREAMS=4'`` for the large build).

@@ -39,7 +39,7 @@ With error code 0 it arms the writer with ``T_data`` (``AGC_CTX_DATA_IDX``) and
 ``N_B``. The writer starts at the first ``est`` beat whose tag is at or past
 ``T_data`` (modular compare) and writes ``64 N_B + 8`` beats, which include the final
 GI. Block ``b`` counts as written once ``64 (b + 1) + 8`` beats are in, so its window
-with any ``n_t`` in ``-32 .. 0`` is complete. The writer also keeps each block's residual delay
+is complete for any start ``n_t - M_P`` in ``-38 .. -6``. The writer also keeps each block's residual delay
 ``d_b``, the ``est_drift`` of the frame's beat ``40 + 64 b`` (tag ``T_data + 320 + 512 b``),
 which lies within 32 chips of the middle of block ``b``'s window. It travels with the
 block to the delay correction. The writer does not stall; a beat that
@@ -98,10 +98,11 @@ it, so one W memory serves both frames.
 Window read
 ~~~~~~~~~~~
 
-Block ``b`` starts at sample ``T_data + 64 + 512 b + n_t`` (``n_t`` is the signed
-``AGC_REC_NT``). The reader fetches beats ``q`` and ``q + 1`` from the two banks in
+Block ``b`` starts at sample ``T_data + 64 + 512 b + n_t - M_P`` (``n_t`` is the signed
+``AGC_REC_NT`` and ``M_P`` the precursor margin ``AGC_CIR_MARGIN``), the lag at which
+the CIR cut starts. The reader fetches beats ``q`` and ``q + 1`` from the two banks in
 every cycle, with ``q`` the beat holding the window's first sample, and rotates them
-by ``n_t mod 8`` samples. With ``n_t mod 8 = 0`` only beat ``q`` is read.
+by ``(n_t - M_P) mod 8`` samples. When that is 0 only beat ``q`` is read.
 
 Transforms and lockstep
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -321,7 +322,10 @@ first frame), four descriptors and CIR bursts made by NumPy:
 - frame 4: ``N_B`` 2, ``n_t = -9``
 
 The same frames run in both builds at once, one DUT each, from the ``small`` and
-``large`` folders that ``gen.py`` writes.
+``large`` folders that ``gen.py`` writes. Tap ``l`` of a burst is the path at lag
+``n_t - M_P + l``, so the main path sits at tap ``M_P - n_t``, and NumPy takes every
+block's window from ``n_t - M_P``. A window placed at ``n_t`` shifts every bin's phase
+and fails the test.
 
 ``est_drift`` carries the residual delays 0, 0.301 and -0.550 sample on the sampled
 beats of frame 1's blocks, 0.550 and -0.300 sample on those of frame 3 and -0.426 and
@@ -351,7 +355,7 @@ terminator order and codes, admission beats and ``1/beta`` within 16 LSB.
 ==========================  ===============================  ===============================
 ``make unit-weights``       small                            large
 ==========================  ===============================  ===============================
-worst bin error             259 LSB, 0.60 of its tolerance   752 LSB, 0.56 of its tolerance
+worst bin error             434 LSB, 0.71 of its tolerance   724 LSB, 0.53 of its tolerance
 worst ``1/beta`` error      1 LSB                            1 LSB
 ==========================  ===============================  ===============================
 
