@@ -263,8 +263,10 @@ precursor at -8, tap at -14                     on the first captured lag
 ==============================================  ===========================================
 
 Both builds pass. The first CIR beat left 17 to 22 cycles after the last captured
-sample over these frames, and 20 with the default settings. Synthesis of the unit at the slow
-corner, with the RAMs as black boxes, meets the 220 MHz clock in both builds, in the
+sample over these frames, and 20 with the default settings.
+
+Synthesis of the unit at the slow corner, with the RAMs as black boxes, meets the
+220 MHz clock in both builds, in the
 timer and in the layout estimate (``make synth-unit UNIT=agc_chan_est``, with
 ``PARAMS='NUM_CHAINS=4 NUM_STREAMS=4'`` for the large build).
 
@@ -272,8 +274,8 @@ timer and in the layout estimate (``make synth-unit UNIT=agc_chan_est``, with
 build    cells     registers  WNS timer  WNS layout  worst path
                                          estimate
 =======  ========  =========  =========  ==========  ===========================================
-small    111,542   19,400     586 ps     66 ps       precursor scaling into the head register
-large    307,402   46,558     232 ps     20 ps       slot tag into the add stage (timer),
+small    111,643   19,413     719 ps     122 ps      precursor scaling into the head register
+large    307,410   46,571     224 ps     21 ps       slot tag into the add stage (timer),
                                                      precursor scaling (estimate)
 =======  ========  =========  =========  ==========  ===========================================
 
