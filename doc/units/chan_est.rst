@@ -266,9 +266,9 @@ Both builds pass. The first CIR beat left 17 to 22 cycles after the last capture
 sample over these frames, and 20 with the default settings.
 
 Synthesis of the unit at the slow corner, with the RAMs as black boxes, meets the
-220 MHz clock in both builds, in the
-timer and in the layout estimate (``make synth-unit UNIT=agc_chan_est``, with
-``PARAMS='NUM_CHAINS=4 NUM_STREAMS=4'`` for the large build).
+220 MHz clock in both builds, in the timer and in the layout estimate
+(``make synth-unit UNIT=agc_chan_est``, with ``PARAMS='NUM_CHAINS=4 NUM_STREAMS=4'`` for
+the large build).
 
 =======  ========  =========  =========  ==========  ===========================================
 build    cells     registers  WNS timer  WNS layout  worst path
