@@ -211,6 +211,7 @@ module agc_chan_est_stats #(
   end
 
   // PRECURSOR FLAGS AND PRIORITY
+  // Lag -1 is never flagged. The margin keeps it in the cut whatever n_t is.
   reg        [NS*LAG_W-1:0] first_precursor;
   reg signed [   LAG_W-1:0] entry_lag;
   reg        [SCALED_W-1:0] entry_power;
@@ -222,7 +223,7 @@ module agc_chan_est_stats #(
       for (entry = HEAD_LANES - 1; entry >= 0; entry = entry - 1) begin
         entry_lag   = $signed(head_lag0[(entry>>3)*LAG_W+:LAG_W]) + $signed({7'd0, entry[2:0]});
         entry_power = head_scaled[(s*HEAD_LANES+entry)*SCALED_W+:SCALED_W];
-        if (head_ok[entry>>3] && entry_lag >= first_lag && entry_lag < 0 &&
+        if (head_ok[entry>>3] && entry_lag >= first_lag && entry_lag < -10'sd1 &&
             entry_power > {7'd0, main_power[s*POW_W+:POW_W], 1'b0}) begin
           first_precursor[s*LAG_W+:LAG_W] = entry_lag;
         end

@@ -218,8 +218,8 @@ cannot also carry the port delay. These settings are loaded when a capture is ar
 long before the first tap arrives.
 
 The capture start, the lag of every tap beat and the re-read all use the lead
-``W_P + M_P``, which is registered when a capture is armed. The precursor search and its
-head register still cover ``-W_P .. 0`` only. The cut start ``n_t - M_P`` is registered in
+``W_P + M_P``, which is registered when a capture is armed. The head register still
+covers ``-W_P .. 0`` only, and the flags leave out lag -1. The cut start ``n_t - M_P`` is registered in
 the same cycle as ``n_t``, and the record keeps ``n_t``. With the defaults the re-read
 now covers about 46 lags, and the first CIR beat still leaves 20 cycles after the last
 captured sample.
@@ -260,6 +260,9 @@ precursor on the window edge (-16), tap at -22  ``n_t = -16``, the cut starts on
                                                 captured lag with that tap
 ``N_C = 64``, ``W_P = 8``, ``L_CIR = 50``,      ``W_P + M_P + L_CIR = N_C``, the cut starts
 precursor at -8, tap at -14                     on the first captured lag
+strong taps at -1 on both diagonals and at -2   ``n_t = -2``, lag -1 not flagged
+on one
+strong tap at -1 alone (last clean frame)       ``n_t = 0``
 ==============================================  ===========================================
 
 Both builds pass. The first CIR beat left 17 to 22 cycles after the last captured

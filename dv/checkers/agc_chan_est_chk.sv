@@ -73,6 +73,8 @@ module agc_chan_est_chk #(
       timing
   ) <= 0 && $signed(
       timing
+  ) != -1 && $signed(
+      timing
   ) >= -$signed(
       {4'd0, pre_lags_reg}
   )));

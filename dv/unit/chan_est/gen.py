@@ -301,7 +301,7 @@ class Build:
         found = []
         for s in range(ns):
             first = 0
-            for lag in range(-pre_lags, 0):
+            for lag in range(-pre_lags, -1):
                 if at(power[s, s], lag) * pre_ratio > 256 * main[s]:
                     first = lag
                     break
@@ -562,6 +562,14 @@ def build(name, chains, streams, out_dir):
     channel = sparse_channel(rng, chains, streams, [(1, 1, -16, complex(100, 0)),
                                                     (0, 1, -16 - MARGIN, complex(40, 20))])
     bench.frame(channel=channel, large=large, sigma=3.0, check_invariant=True)
+    bench.gap()
+
+    # Strong taps at -1 on one diagonal and at -1 and -2 on the other: lag -1 is never
+    # flagged, so n_t is -2
+    channel = sparse_channel(rng, chains, streams, [(0, 0, -1, complex(150, 0)),
+                                                    (1, 1, -1, complex(150, 0)),
+                                                    (1, 1, -2, complex(120, 0))])
+    bench.frame(channel=channel, large=large, sigma=2.0, check_invariant=True)
     bench.gap()
 
     # W_P + M_P + L_CIR = N_C, precursor on the window edge
