@@ -39,6 +39,7 @@
 `define AGC_CIR_MARGIN     6'd6              // M_P, cut and FFT window lead on n_t
 `define AGC_NVAR_W         24                // noise variance, UQ18.6 in ADC LSB squared
 `define AGC_BIN_W          18                // equalized bin I or Q
+`define AGC_TRACK_Q_W      18                // band-edge factor I or Q, Q5.12
 `define AGC_BIN_C_W        36                // {Q, I}
 `define AGC_FFT_N          512
 `define AGC_BEATS_PER_BLK  64
