@@ -441,27 +441,56 @@ module agc_fw_track_factor #(
     end
   end
 
-  // STAGE G: SHIFT, ROUND AND SATURATE
-  // q = numerator m 2^-(3 + e) in Q5.12, because 1/power = m 2^-15 2^-e.
-  reg signed [SCALED_W-1:0] scaled_part;
-  reg signed [SCALED_W-1:0] shifted;
-  reg [5:0] shift;
-  reg [NC*2*2*Q_W-1:0] factor_next;
+  // STAGE G: SHIFT
+  // q = numerator m 2^-(3 + e) in Q5.12, because 1/power = m 2^-15 2^-e. The value is
+  // shifted by all but one bit here and rounded in the next stage, which gives the same
+  // result as adding the rounding half ahead of the whole shift but keeps the wide adder
+  // out of the shift stage.
+  reg signed [            SCALED_W-1:0] g_half;
+  reg signed [            SCALED_W-1:0] half_next;
+  reg                                   g_valid;
+  reg        [                     9:0] g_flags;
+  reg        [LANES_OUT*2*SCALED_W-1:0] g_part;
+  reg        [                     5:0] shift;
 
   always @* begin
     for (lane = 0; lane < LANES_OUT; lane = lane + 1) begin
-      shift = f_exp[lane*6+:6] + 6'd3;
+      shift = f_exp[lane*6+:6] + 6'd2;
       for (part = 0; part < 2; part = part + 1) begin
-        scaled_part = f_scaled[(lane*2+part)*SCALED_W+:SCALED_W];
-        shifted = (scaled_part + ($signed({{(SCALED_W - 1) {1'b0}}, 1'b1}) <<< (shift - 6'd1))) >>>
-            shift;
-        if (shifted > Q_MAX) begin
-          factor_next[(lane*2+part)*Q_W+:Q_W] = Q_MAX[Q_W-1:0];
-        end else if (shifted < Q_MIN) begin
-          factor_next[(lane*2+part)*Q_W+:Q_W] = Q_MIN[Q_W-1:0];
-        end else begin
-          factor_next[(lane*2+part)*Q_W+:Q_W] = shifted[Q_W-1:0];
-        end
+        half_next = $signed(f_scaled[(lane*2+part)*SCALED_W+:SCALED_W]) >>> shift;
+        g_part[(lane*2+part)*SCALED_W+:SCALED_W] = half_next;
+      end
+    end
+  end
+
+  reg [LANES_OUT*2*SCALED_W-1:0] g_shifted;
+
+  always @(posedge clk) begin
+    g_shifted <= g_part;
+    g_flags   <= f_flags;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      g_valid <= 1'b0;
+    end else begin
+      g_valid <= f_valid;
+    end
+  end
+
+  // STAGE H: ROUND AND SATURATE
+  reg [NC*2*2*Q_W-1:0] factor_next;
+
+  always @* begin
+    for (lane = 0; lane < LANES_OUT * 2; lane = lane + 1) begin
+      g_half = $signed(g_shifted[lane*SCALED_W+:SCALED_W]);
+      g_half = (g_half + 54'sd1) >>> 1;
+      if (g_half > Q_MAX) begin
+        factor_next[lane*Q_W+:Q_W] = Q_MAX[Q_W-1:0];
+      end else if (g_half < Q_MIN) begin
+        factor_next[lane*Q_W+:Q_W] = Q_MIN[Q_W-1:0];
+      end else begin
+        factor_next[lane*Q_W+:Q_W] = g_half[Q_W-1:0];
       end
     end
   end
@@ -472,15 +501,15 @@ module agc_fw_track_factor #(
       m_first <= 1'b0;
       m_last  <= 1'b0;
     end else begin
-      m_valid <= f_valid;
-      m_first <= f_valid && f_flags[9];
-      m_last  <= f_valid && f_flags[8];
+      m_valid <= g_valid;
+      m_first <= g_valid && g_flags[9];
+      m_last  <= g_valid && g_flags[8];
     end
   end
 
   always @(posedge clk) begin
-    m_word   <= f_flags[7:2];
-    m_edge   <= f_flags[1:0];
+    m_word   <= g_flags[7:2];
+    m_edge   <= g_flags[1:0];
     m_factor <= factor_next;
   end
 

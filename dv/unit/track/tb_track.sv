@@ -17,7 +17,7 @@ module track_bench #(
   localparam int BOUND_W = 64 * NC;
   localparam int MAX_BLOCKS = 64;
   localparam int WORDS = 64;
-  localparam int LATENCY = 16;
+  localparam int LATENCY = 17;
   localparam int REPORT_LIMIT = 10;
 
   // VECTORS
