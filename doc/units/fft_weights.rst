@@ -309,6 +309,67 @@ Special cases
 - ``term_ctx`` and ``eqb_ctx`` are the frame's ``cir_ctx`` with only the error field
   replaced in ``term_ctx``.
 
+Band-edge factor
+----------------
+
+``agc_fw_track_factor`` computes the factor ``q_bc(k)`` of the band-edge tracker
+(``units/tracker.rst``) for one block. It is not yet connected: the weight pass that
+uses it, the chain phase at the CEF and the phase update from the decisions are not
+built.
+
+The band-edge bins (``|k_s| >= 205``) fall on lanes 1 and 6 of the W memory words only.
+Lane 6 of word ``w`` holds ``k = 192 + bitrev6(w)``, which is in the band edge for
+``bitrev6(w) >= 13``, and lane 1 holds ``k_s = bitrev6(w) - 256``, which is in it for
+``bitrev6(w) <= 51``. The unit therefore walks the 64 words of a block in order, one a
+cycle, and gives the factor of both lanes for every chain, so it can run in step with
+the apply array's reads.
+
+============================  =========  ================================================
+port                          width      meaning
+============================  =========  ================================================
+``start``                     1          pulse, a block's pass starts
+``start_delay``               16         ``d_b``, 2^-14 sample, with the start
+``start_phase``               NC x 16    ``psi_c``, 2^-16 sample, with the start
+``m_valid``, ``m_first``,     1 each     one beat per word, words 0 to 63 in order
+``m_last``
+``m_word``                    6          W memory word
+``m_edge``                    2          lane 1 (bit 0) and lane 6 (bit 1) in the band edge
+``m_factor``                  NC x 144   per chain lane 1 then lane 6, {Q, I} each, Q5.12
+============================  =========  ================================================
+
+Starts must be at least 64 cycles apart, because a start reloads the phase table that
+the previous block still reads. The first beat leaves 17 cycles after the start.
+
+Per block and chain the table of the NCO gives ``e(psi_c)`` and ``e(psi_c + d_b)`` at
+the upper 10 bits of the phase (``psi_c + 4 d_b`` in 2^-16 sample). Lane 1 takes the
+conjugates. Per word the steps are:
+
+#. bins of the two lanes and ``R(k)`` from ``agc_fw_track_ratio`` (UQ1.15, 52 entries,
+   made by ``dv/gen/gen_fold_ratio.py``), 0 outside the band edge
+#. ``R cos`` and ``R sin`` of both phases, 17 x 16 bits
+#. ``z = 1 + R e`` for both phases, rounded to Q2.15
+#. ``|z_start|^2`` and the four cross products of ``z_block conj(z_start)``
+#. the power floored at 1/64 (2^24 in Q4.30) and the complex numerator
+#. ``1/power`` from ``agc_recip`` (16-bit mantissa, 7 cycles), with the numerator delayed
+#. numerator times mantissa
+#. shift by ``e + 2``
+#. add one, shift by one and saturate to 18 bits
+
+The last two steps round exactly as a rounding half added ahead of the whole shift
+would, without a wide adder in the shift stage. Outside the band edge ``R = 0`` gives
+``q = 1`` exactly. The floor bounds ``|q|`` by 16, so the saturation never acts.
+
+Synthesis alone at the slow corner (``make synth-unit UNIT=agc_fw_track_factor``, with
+``PARAMS='NUM_CHAINS=4'`` for four chains) meets the clock:
+
+======  ======  =========  =========  ==========  ======================================
+chains  cells   registers  WNS timer  WNS layout  worst path
+                                      estimate
+======  ======  =========  =========  ==========  ======================================
+2       48,887  6,279      181 ps     204 ps      ratio times table value
+4       96,861  12,355     112 ps     395 ps      reciprocal mantissa times numerator
+======  ======  =========  =========  ==========  ======================================
+
 Verification
 ------------
 
@@ -363,6 +424,19 @@ worst ``1/beta`` error      1 LSB                            1 LSB
 64-beat blocks, admission only with room and at most one block per 64 cycles, no
 frame table, descriptor or token queue overflow, block buffer occupancy below its
 depth, and ``1/beta`` ready at block 0's last beat.
+
+``dv/unit/track`` runs ``agc_fw_track_factor`` with two and four chains side by side
+over 32 blocks each: the phases 0, half a sample and just below it, one chain a quarter
+sample from the next, random phases and delays, ``d_b`` at 0, +-0.5, +-1 sample and
+the register's limits, and starts 64 cycles apart with gaps between some. Between
+starts the block inputs carry random values. NumPy takes ``R(k)`` from the raised
+cosine, ``e`` from the quarter-wave table and computes ``q`` in double precision. Every
+lane must lie within a bound of the fixed-point error (Q2.15 terms, one mantissa LSB of
+the reciprocal, the final rounding), and every lane outside the band edge must be
+exactly 1. The test also checks the words, flags, edge lanes and the 17-cycle latency.
+The worst squared error was 0.71 of its bound, and 103 band-edge lanes per chain and
+block were checked in both instances. ``dv/checkers/agc_fw_track_factor_chk.sv``
+asserts the start spacing and the word order of the factor stream.
 
 ``dv/checkers/agc_fw_delay_rot_chk.sv`` asserts that the delay correction's output
 beats, first and last flags follow its input by exactly 2 cycles, that the phase of
