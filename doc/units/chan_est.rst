@@ -219,10 +219,10 @@ long before the first tap arrives.
 
 The capture start, the lag of every tap beat and the re-read all use the lead
 ``W_P + M_P``, which is registered when a capture is armed. The head register still
-covers ``-W_P .. 0`` only, and the flags leave out lag -1. The cut start ``n_t - M_P`` is registered in
-the same cycle as ``n_t``, and the record keeps ``n_t``. With the defaults the re-read
-now covers about 46 lags, and the first CIR beat still leaves 20 cycles after the last
-captured sample.
+covers ``-W_P .. 0`` only, and the flags leave out lag -1. The cut start ``n_t - M_P``
+is registered in the same cycle as ``n_t``, and the record keeps ``n_t``. With the
+defaults the re-read now covers about 46 lags, and the first CIR beat still leaves 20
+cycles after the last captured sample.
 
 Verification
 ------------

@@ -426,9 +426,9 @@ frame table, descriptor or token queue overflow, block buffer occupancy below it
 depth, and ``1/beta`` ready at block 0's last beat.
 
 ``dv/unit/track`` runs ``agc_fw_track_factor`` with two and four chains side by side
-over 32 blocks each: the phases 0, half a sample and just below it, one chain a quarter
-sample from the next, random phases and delays, ``d_b`` at 0, +-0.5, +-1 sample and
-the register's limits, and starts 64 cycles apart with gaps between some. Between
+over 32 blocks each: the phases 0, half a sample, just below half a sample and just
+below one sample, chains an eighth of a sample apart, random phases and delays, and
+``d_b`` at 0, +-0.5 and +-1 sample and at the register's largest value, and starts 64 cycles apart with gaps between some. Between
 starts the block inputs carry random values. NumPy takes ``R(k)`` from the raised
 cosine, ``e`` from the quarter-wave table and computes ``q`` in double precision. Every
 lane must lie within a bound of the fixed-point error (Q2.15 terms, one mantissa LSB of
