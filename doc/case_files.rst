@@ -116,7 +116,9 @@ insertions minus deletions.
 
 Case entries in ``dv/tests/cases/cases.json`` take a frame's SCO from its CFO through
 the carrier of ``SCO_K`` and draw a fractional delay per chain within a quarter of a
-sample, unless the case or the frame sets ``frac``. A case that needs ``SCO_K = 0`` or
+sample, unless the case or the frame sets ``frac``. Every chain is rendered through the
+raised-cosine pulse of the frame format note, unless the case or the frame sets
+``"pulse": "full_band"``. A case that needs ``SCO_K = 0`` or
 ``frac = 0`` says why in its ``note``.
 
 A case entry with ``"slip_exact": 1`` writes a slip tolerance of 0 to ``slips.txt`` and

@@ -81,7 +81,8 @@ of the requirements, and it holds at precursor lags as well. The large build for
 ``C1 + C2`` for streams 1 and 2 and ``C1 - C2`` for streams 3 and 4 from the two copies,
 so ``N = 16 N_C`` there.
 
-The captured lags are ``tau = -W_P .. N_C - W_P - 1``.
+The captured lags are ``tau = -W_P - M_P .. N_C - W_P - M_P - 1``, where ``M_P = 6`` is
+the precursor margin (see the channel estimator note).
 
 Timing reference
 ----------------
@@ -90,5 +91,51 @@ The detector's main tone ``n_m`` is the index of the L-STF correlation peak. The
 boundary index ``p_b`` is the peak of the inverted last period, which is the last
 L-STF chip on the main path. The STF starts at ``p_b + 1``, the CEF at
 ``T = p_b + 1 + R_S N_S`` and the data at ``T + 10 N_C`` (``20 N_C`` in the large
-build). Block ``b``'s FFT window starts at ``T_data + 64 + 512 b + n_t``, where
-``n_t <= 0`` is the joint ISI-free timing relative to the main tone.
+build). Block ``b``'s FFT window starts at ``T_data + 64 + 512 b + n_t - M_P``, where
+``n_t <= 0`` is the joint ISI-free timing relative to the main tone and ``M_P`` the
+precursor margin. The window and the CIR cut start at the same lag, so cut tap ``k`` is
+the circular delay ``k`` of the window.
+
+Overall pulse
+-------------
+
+The receiver samples every chain at one sample per chip. We take the overall pulse of
+transmitter, radio and ADC filters to be a raised cosine with an excess bandwidth of
+``beta = 0.2``, so the spectrum is flat up to 0.4 of the chip rate and zero above 0.6 of
+it. The reference model renders every chain at continuous time through this pulse
+(``dv/model/agc_channel.py``), and the default cases, the random regression and the loss
+measurement use it. A full-band windowed sinc stays available as an option of a case.
+
+The pulse has two consequences for the receiver.
+
+- At a sampling phase ``r`` off the chip grid the pulse has tails on both sides of every
+  path. At ``r = 0.5`` the tail ahead of lag ``-M`` holds -29 dB of the path's energy
+  for ``M = 4``, -36 dB for ``M = 5`` and -44 dB for ``M = 6`` (``M = 6`` is our margin).
+- The band from 0.4 to 0.6 of the chip rate folds onto the band edge. After the
+  per-block delay correction, bin ``k`` of chain ``c`` and stream ``s`` sees
+  ``H_b(k) = A(k) + B(k) exp(j 2 pi sgn(k) r_b)`` (``k`` signed, the Nyquist bin counted
+  as negative), where ``B`` is the folded part and ``r_b`` the block's residual delay.
+  ``B`` is zero for ``|k| < 205``. The CEF measures ``H_0 = A + B``, so a block whose
+  phase has drifted by ``r_b`` meets an error of ``B (exp(j 2 pi sgn(k) r_b) - 1)``.
+
+The second effect sets the drift floor below. The folded term also leaves a null near
+the Nyquist bin at exactly half a sample, which no processing at one sample per chip
+restores. The model measured it on ``clean_qam64`` (no SCO, every chain at the same
+fractional delay, 40 dB SNR, small build):
+
+==================  ==============  ====================================
+fractional delay    EVM, block 0    bit errors in 4 blocks
+==================  ==============  ====================================
+0.35                -35.1 dB        64-QAM: 0
+0.40                -31.8 dB        64-QAM: 0
+0.45                -23.6 dB        64-QAM: 16 in 21,504
+0.50                -16.4 dB        64-QAM: 1,076 in 21,504
+0.50                -14.7 dB        16-QAM: 20 in 14,336, QPSK: 0
+==================  ==============  ====================================
+
+Part of the null comes from the interpolator, whose symmetric kernel at a phase of half
+a sample has a zero at the Nyquist bin. With a random delay per chain the chains cross
+half a sample in different blocks, and the MMSE weights take the band edge from the
+other chains through the cross coupling. A 64-QAM block in which a diagonal chain lies
+within 0.05 sample of half a sample may make bit errors at any SNR, so such blocks are
+compared by BER. With every chain at half a sample at once, 16-QAM is not exact either.

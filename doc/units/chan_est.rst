@@ -45,20 +45,25 @@ symbol        field                meaning
 ``r_c``       SYNC0 [31:16]        CEF power ratio, UQ8.8
 ============  ===================  ===================================================
 
-The unit works for ``N_C`` from 32 to 256 and needs ``W_P + L_CIR <= N_C``, which the
-register ranges (``N_C`` of 128 or 256) always give. The first CEF
+The precursor margin ``M_P = 6`` is a constant of the design (``AGC_CIR_MARGIN``). It
+follows from the overall pulse, which does not change from frame to frame, and a
+constant leaves the register map, the software header and the field clamps as they
+are. The unit works for ``N_C`` from 32 to 256 and needs ``W_P + M_P + L_CIR <= N_C``,
+which the register ranges (``N_C`` of 128 or 256, at most 32 + 6 + 64 = 102) always
+give. The first CEF
 chip ``T`` (``AGC_CTX_CEF_IDX``) must be congruent to the slot tags modulo 8, which the
 front end guarantees by putting the CEF on a beat boundary.
 
 Capture
 -------
 
-A descriptor with error code 0 starts a capture. We set ``s_0 = T + 2 N_C - 1 - W_P``.
+A descriptor with error code 0 starts a capture. We set ``s_0 = T + 2 N_C - 1 - W_P - M_P``.
 Lane ``j`` of a slot beat with tag ``t`` holds sample ``n = t + j``, and we write
 ``p = n - s_0``. The sample belongs to copy 1 when ``0 <= p < 8 N_C``. In the large
 capture it belongs to copy 2 when ``0 <= p - 10 N_C < 8 N_C``, and we then use
 ``p' = p - 10 N_C`` in place of ``p``. The segment is ``i = floor(p / N_C)`` and the lag
-is ``tau = p - i N_C - W_P``, so every segment covers ``tau = -W_P .. N_C - W_P - 1``.
+is ``tau = p - i N_C - W_P - M_P``, so every segment covers
+``tau = -W_P - M_P .. N_C - W_P - M_P - 1``.
 
 The large capture is used when ``NUM_STREAMS > 2`` and ``AGC_CTX_LARGE_CEF`` is set.
 Every other capture is small and takes copy 1 only.
@@ -109,14 +114,23 @@ For every stream ``s`` we search the diagonal CIR (chain ``s``, stream ``s``). W
 
 which is eq. 24 without the logarithm. ``n_r(s)`` is the smallest flagged lag, or 0 when
 no lag is flagged. The joint timing is ``n_t = min_s n_r(s)`` (eq. 25), so
-``-W_P <= n_t <= 0``. Every CIR is cut to ``L_CIR`` taps, and tap ``k`` of the cut is
-``h_cs(n_t + k)``. The cut is the lag set ``n_t .. n_t + L_CIR - 1``.
+``-W_P <= n_t <= 0``. The search window is not widened by the margin. Every CIR is cut
+to ``L_CIR`` taps starting ``M_P`` lags ahead of ``n_t``, so tap ``k`` of the cut is
+``h_cs(n_t - M_P + k)`` and the cut is the lag set ``n_t - M_P .. n_t - M_P + L_CIR - 1``.
+The data FFT windows start at the same lag (frame format note).
+
+The margin keeps the pulse's precursor tail in the cut. At half a sample off the chip
+grid the tail ahead of ``-M_P`` is -44 dB of the path. The supported path span is
+``L_CIR - 2 M_P`` lags (52 with the defaults): a path at lags ``n_t .. n_t + 51`` keeps
+both tails inside the cut. A path beyond the cut is delay spread and raises the warning
+below when it passes the ratio ``r_d``. A path between the span and the cut end is kept,
+but its late tail is lost.
 
 Noise variance
 --------------
 
 The noise variance of chain ``c`` comes from every lag of the window that lies outside
-the cut, over all ``NS`` CIRs of the chain. With ``S_c`` the sum of ``P_cs(tau)`` over
+the cut (``N_C - L_CIR`` lags), over all ``NS`` CIRs of the chain. With ``S_c`` the sum of ``P_cs(tau)`` over
 those lags, ``M = N_C - L_CIR`` and ``R(M) = floor(2^24 / M + 1/2)`` from a constant
 table (``rtl/agc_chan_est_recip.v``, made by ``dv/gen/chan_est_recip.py``):
 
@@ -210,7 +224,7 @@ floor ``r_d P_m / 256`` is formed in two halves, in the cycles that give ``n_r``
 ``n_t``, and is ready together with ``n_t``. Lags that pass after
 ``n_t`` is known are sorted into cut and noise on the fly. The lags before that point
 (about 40 with the defaults) are read back from the RAM when the capture ends. The cut
-is then read from the RAM one word a cycle and rotated to start at ``n_t``.
+is then read from the RAM one word a cycle and rotated to start at ``n_t - M_P``.
 
 The statistics block registers ``r_p``, ``r_d``, ``L_CIR`` and the rounding half of the
 noise variance at its port, because the products and the cut compare behind them

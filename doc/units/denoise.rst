@@ -82,6 +82,25 @@ With ``L = L_CIR`` the two stages are:
 A tap is set to zero when ``P <= lambda2`` (eq. 26). Taps past ``L_CIR`` arrive as zero
 and stay zero. ``N2 = 0`` happens only for ``L_CIR = 1``, and ``lambda2`` is then 0.
 
+The ranks stay over the cut. With the raised-cosine pulse and the precursor margin, a
+cut sampled half a sample off the chip grid holds dense tails, and we checked whether
+its median lands on them and zeroes tails that carry energy. The model decoded
+``clean_qam64`` (64-QAM, 40 dB SNR, small build) with the ranks over the cut and with
+the ranks over the ``N_C - L_CIR`` lags outside it, which hold noise only:
+
+=================  ======================  ======================
+fractional delay   ranks over the cut      ranks outside the cut
+                   (worst block)           (worst block)
+=================  ======================  ======================
+0.25               EVM -36.9 dB, 0 errors  EVM -37.0 dB, 0 errors
+0.50               EVM -13.6 dB            EVM -13.7 dB
+=================  ======================  ======================
+
+The difference is within the spread of one noise draw, because the pulse's tails fall
+as the cube of the lag. Review finding R4-6 saw the rank over the cut zero the tails of
+the full-band sinc, which fall only as the lag. The EVM at half a sample is the
+folded null of the frame format note, which no threshold affects.
+
 Noise variance
 --------------
 

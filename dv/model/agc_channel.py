@@ -6,6 +6,8 @@ ADC_MAX = (1 << (ADC_BITS - 1)) - 1
 ADC_MIN = -(1 << (ADC_BITS - 1))
 KERNEL_HALF = 64
 KAISER_BETA = 7.0
+ROLL_OFF = 0.2                          # excess bandwidth of the raised-cosine overall pulse
+PULSES = ("raised_cosine", "full_band")
 
 
 class Taps:
@@ -28,8 +30,11 @@ class Taps:
 
 class Channel:
     def __init__(self, taps, delay=0, frac=None, cfo_hz=0.0, sco=None, carrier_hz=150e9,
-                 snr_db=40.0, rms_fraction=0.25, phase=0.0):
+                 snr_db=40.0, rms_fraction=0.25, phase=0.0, pulse="raised_cosine"):
+        if pulse not in PULSES:
+            raise ValueError("unknown pulse %r" % pulse)
         self.taps = taps                            # taps[chain][stream]
+        self.pulse = pulse
         self.num_chains = len(taps)
         self.num_streams = len(taps[0])
         self.delay = int(delay)
@@ -116,8 +121,31 @@ def sinc_kernel(offsets):
     return np.where(inside, np.sinc(offsets) * shape, 0.0)
 
 
-def sample_at(signal, times):
-    """Band-limited value of a chip-rate signal at fractional times (chips)."""
+def raised_cosine(offsets, roll_off=ROLL_OFF):
+    """Overall pulse of transmitter, radio and ADC filters, in chips. It is cut at
+    KERNEL_HALF chips, where it is below -100 dB at the default roll-off."""
+    offsets = np.asarray(offsets, dtype=float)
+    denominator = 1.0 - (2.0 * roll_off * offsets) ** 2
+    singular = np.abs(denominator) < 1e-9
+    value = np.sinc(offsets) * np.cos(np.pi * roll_off * offsets) / np.where(singular, 1.0, denominator)
+    value = np.where(singular, np.pi / 4.0 * np.sinc(1.0 / (2.0 * roll_off)), value)
+    return np.where(np.abs(offsets) <= KERNEL_HALF, value, 0.0)
+
+
+def pulse_spectrum(freq, roll_off=ROLL_OFF):
+    """Raised-cosine spectrum at frequencies in units of the chip rate."""
+    low, high = (1.0 - roll_off) / 2.0, (1.0 + roll_off) / 2.0
+    magnitude = np.abs(np.asarray(freq, dtype=float))
+    edge = 0.5 * (1.0 + np.cos(np.pi / roll_off * (magnitude - low)))
+    return np.where(magnitude <= low, 1.0, np.where(magnitude <= high, edge, 0.0))
+
+
+KERNELS = {"raised_cosine": raised_cosine, "full_band": sinc_kernel}
+
+
+def sample_at(signal, times, pulse="raised_cosine"):
+    """Value of a chip-rate signal through the overall pulse at fractional times (chips).
+    Both pulses are one at 0 and zero at the other whole chips."""
     times = np.asarray(times, dtype=float)
     base = np.floor(times).astype(np.int64)
     frac = times - base
@@ -126,9 +154,10 @@ def sample_at(signal, times):
         valid = (base >= 0) & (base < len(signal))
         out[valid] = signal[base[valid]]
         return out
+    kernel = KERNELS[pulse]
     for k in range(-KERNEL_HALF + 1, KERNEL_HALF + 1):
         index = base + k
-        weight = sinc_kernel(frac - k)
+        weight = kernel(frac - k)
         valid = (index >= 0) & (index < len(signal))
         out[valid] += signal[index[valid]] * weight[valid]
     return out
@@ -162,7 +191,7 @@ def render_frame(chips, channel, boundary_chip, boundary_rx, rx_length):
             continue
         rx_index = np.arange(start, stop)
         times = boundary_chip + (rx_index - boundary_rx) * stretch - channel.frac[chain] + lead
-        out[chain, start:stop] = sample_at(signal, times)
+        out[chain, start:stop] = sample_at(signal, times, channel.pulse)
     return out
 
 

@@ -40,6 +40,8 @@ class FrameResult:
         self.sco = 0.0
         self.frac_timing = None
         self.n_t = 0
+        self.n_w = 0                            # FFT window and cut start, n_t less the margin
+        self.symbols = []
         self.cir = None
         self.cir_raw = None
         self.noise_var = None
@@ -224,6 +226,7 @@ STAGE_CHIP = 513                        # staged coarse SCO, chips after p_b
 GRID_LAG = 64 + 2 * agc_tx.BLOCK_LEN    # first slip grid point after T_data, before n_t
 BIN_BITS = 18                           # apply array output, I and Q
 DELAY_CHIP = 320                        # chip of a block's residual delay after its block start
+CIR_MARGIN = 6                          # precursor margin M_P ahead of n_t, lags
 
 
 def register_units(cfo, sco_k):
@@ -286,14 +289,16 @@ def eq27_variance(powers):
     return np.sqrt(2.0) * float(np.median(powers)) / np.sqrt(np.log(4.0))
 
 
-def denoise(taps):
+def denoise(taps, reference=None):
     """Two-stage universal threshold; returns the kept taps and the second-stage
-    noise level of the taps."""
+    noise level. The ranks are taken over reference, lags that hold noise only, or
+    over the taps themselves when it is None."""
     power = np.abs(taps) ** 2
-    count = len(taps)
-    sigma1 = eq27_variance(power)
+    ranked = power if reference is None else np.abs(reference) ** 2
+    count = len(ranked)
+    sigma1 = eq27_variance(ranked)
     lambda1 = 2.0 * np.log(count) * sigma1
-    noise = power[power <= lambda1]
+    noise = ranked[ranked <= lambda1]
     sigma2 = eq27_variance(noise) if len(noise) else sigma1
     lambda2 = 2.0 * np.log(max(len(noise), 2)) * sigma2
     return np.where(power > lambda2, taps, 0.0), sigma2
@@ -384,9 +389,61 @@ class Timing:
         return np.where(chips >= self.cef_offset, value, 0.0)
 
 
+def decide(symbols, bits_per_axis):
+    """Nearest constellation point on each axis."""
+    levels, _ = agc_tx.axis_constellation(bits_per_axis)
+
+    def axis(values):
+        return levels[np.argmin(np.abs(values[..., None] - levels), axis=-1)]
+    return axis(symbols.real) + 1j * axis(symbols.imag)
+
+
+EDGE_FIRST = 205                        # lowest |k| of the tracked band-edge bins
+TRACK_LATENCY = 6                       # blocks from a block's decisions to the weights they change
+TRACK_STEP = 0.25
+TRACK_FLOOR = 1.0 / 16.0
+
+
+class Tracker:
+    """Band-edge channel tracking. Each edge bin's channel is H_0 + g B, where g follows
+    the block's residual delay and B, the folded part of the pulse, is learned from
+    the block's remodulated decisions."""
+
+    def __init__(self, h, num_streams, latency=TRACK_LATENCY, step=TRACK_STEP):
+        signed = np.fft.fftfreq(len(h), 1.0 / len(h))
+        self.edge = np.abs(signed) >= EDGE_FIRST
+        self.side = np.where(signed[self.edge] > 0, 1.0, -1.0)
+        self.h0 = h[self.edge]
+        self.folded = np.zeros_like(self.h0)
+        self.history = {}
+        self.latency = latency
+        self.step = step
+
+    def drift(self, delay):
+        return np.exp(2j * np.pi * self.side * delay) - 1.0
+
+    def channel(self, block, delay):
+        folded = self.history.get(block - self.latency, np.zeros_like(self.h0))
+        return self.h0 + self.drift(delay)[:, None, None] * folded
+
+    def update(self, block, delay, spectrum, decided):
+        """spectrum (bin, chain) is the block's delay-corrected input, decided (bin, stream)
+        the remodulated decisions."""
+        drift = self.drift(delay)
+        symbols = decided[self.edge]
+        channel = self.h0 + drift[:, None, None] * self.folded
+        error = spectrum[self.edge] - np.einsum("kcs,ks->kc", channel, symbols)
+        power = (np.abs(drift) ** 2 + TRACK_FLOOR) * np.sum(np.abs(symbols) ** 2, axis=1)
+        gain = self.step * np.conj(drift) / power
+        self.folded = self.folded + gain[:, None, None] * error[:, :, None] * np.conj(symbols)[:, None, :]
+        self.history[block] = self.folded.copy()
+
+
 class Receiver:
     def __init__(self, cfg, num_chains, num_streams, regression=True, phase_gain=None,
-                 use_fine=True, gi_threshold=0.5, schedule=None, delay_correction=True):
+                 use_fine=True, gi_threshold=0.5, schedule=None, delay_correction=True,
+                 margin=CIR_MARGIN, noise_rank="outside", tracking=True, keep_symbols=False,
+                 track_latency=TRACK_LATENCY, track_step=TRACK_STEP):
         self.cfg = cfg
         self.base_cfg = cfg
         self.schedule = schedule or []
@@ -399,6 +456,12 @@ class Receiver:
         self.use_fine = use_fine
         self.gi_threshold = gi_threshold
         self.delay_correction = delay_correction
+        self.margin = margin
+        self.noise_rank = noise_rank
+        self.tracking = tracking
+        self.keep_symbols = keep_symbols
+        self.track_latency = track_latency
+        self.track_step = track_step
 
     # WHOLE STREAM
     def run(self, samples, valid_length=None, max_frames=None, start=PERIOD):
@@ -594,7 +657,8 @@ class Receiver:
 
         # CEF CHANNEL ESTIMATE
         n_c = cfg.n_c
-        lags = np.arange(-cfg.w_p, n_c - cfg.w_p)
+        margin = self.margin
+        lags = np.arange(-cfg.w_p - margin, n_c - cfg.w_p - margin)
         cir = np.zeros((self.num_chains, self.num_streams, len(lags)), dtype=complex)
         copies = 2 if self.large else 1
         scale = 8.0 * n_c * copies
@@ -611,7 +675,7 @@ class Receiver:
                 else:
                     cir[chain, pair_index] = estimates[0] / scale
         result.cir_raw = cir
-        zero = cfg.w_p
+        zero = cfg.w_p + margin
         for chain in range(self.num_chains):
             main = abs(cir[chain, chain, zero]) ** 2
             if main < cfg.cef_power_ratio * stf_power[chain] / n_s ** 2:
@@ -629,7 +693,9 @@ class Receiver:
                     n_t = min(n_t, lag)
                     break
         result.n_t = n_t
-        cut = slice(zero + n_t, zero + n_t + cfg.l_cir)
+        n_w = n_t - margin
+        result.n_w = n_w
+        cut = slice(zero + n_w, zero + n_w + cfg.l_cir)
         outside = np.ones(len(lags), dtype=bool)
         outside[cut] = False
         for chain in range(self.num_chains):
@@ -643,12 +709,13 @@ class Receiver:
         taps = cir[:, :, cut].copy()
         for chain in range(self.num_chains):
             for stream in range(self.num_streams):
-                taps[chain, stream], _ = denoise(taps[chain, stream])
+                reference = cir[chain, stream, outside] if self.noise_rank == "outside" else None
+                taps[chain, stream], _ = denoise(taps[chain, stream], reference)
         result.cir = taps
         result.noise_var = noise_var
 
         # DATA BLOCKS FROM THE SLIP GRID ON
-        timing.set_grid(data_offset + GRID_LAG + n_t, layout.end - layout.boundary)
+        timing.set_grid(data_offset + GRID_LAG + n_w, layout.end - layout.boundary)
         result.slips = timing.slips
         corrected = self.correct(samples, timing, coarse, fine_used, frame_len + 2 * 256, stage1, frac_held)
         self.equalize(result, corrected, layout, taps, noise_var)
@@ -678,13 +745,18 @@ class Receiver:
         response = np.fft.fft(taps, n=fft_len, axis=2)                  # chain, stream, bin
         h = np.transpose(response, (2, 0, 1))                           # bin, chain, stream
         sigma2 = float(np.mean(noise_var))
-        gram = np.conj(np.transpose(h, (0, 2, 1))) @ h
-        weights = np.linalg.solve(gram + sigma2 * np.eye(self.num_streams)[None],
-                                  np.conj(np.transpose(h, (0, 2, 1))))  # bin, stream, chain
+        identity = np.eye(self.num_streams)[None]
+
+        def mmse(channel):
+            gram = np.conj(np.transpose(channel, (0, 2, 1))) @ channel
+            return np.linalg.solve(gram + sigma2 * identity, np.conj(np.transpose(channel, (0, 2, 1))))
+
+        weights = mmse(h)                                               # bin, stream, chain
         beta = np.real(np.mean(np.einsum("ksc,kct->kst", weights, h), axis=0)).diagonal()
         gi = self.golay.gi.astype(float)
         data_offset = layout.data - layout.boundary
         signed_bins = np.fft.fftfreq(fft_len, 1.0 / fft_len)
+        tracker = Tracker(h, self.num_streams, self.track_latency, self.track_step) if self.tracking else None
         theta = np.zeros(self.num_streams)
         error_var = (1.0 - beta) / beta
         bits_per_axis = cfg.bits_per_axis
@@ -693,7 +765,7 @@ class Receiver:
         self.phase_shift = cfg.phase_gain if self.phase_gain is None else self.phase_gain
         result.block_last_sample = []
         for block in range(cfg.n_b):
-            start = data_offset + agc_tx.GI_LEN + fft_len * block + result.n_t
+            start = data_offset + agc_tx.GI_LEN + fft_len * block + result.n_w
             last_sample = self.positions[start + fft_len - 1]
             if last_sample >= self.valid_length:
                 result.error = ERR_TRUNCATED
@@ -701,18 +773,25 @@ class Receiver:
             result.block_last_sample.append(last_sample)
             window = corrected[:, start:start + fft_len]
             spectrum = np.fft.fft(window, axis=1).T                     # bin, chain
-            estimate = np.einsum("ksc,kc->ks", weights, spectrum)
+            delay = self.residual[data_offset + DELAY_CHIP + fft_len * block]
+            result.block_delay.append(delay)
+            block_weights = weights
+            if tracker is not None:
+                block_weights = weights.copy()
+                edge = tracker.edge
+                block_weights[edge] = mmse(tracker.channel(block, delay))
+            estimate = np.einsum("ksc,kc->ks", block_weights, spectrum)
             # The apply array saturates every bin to 18 bits at X = 2^10 W Y
             limit = float(1 << (BIN_BITS - 1))
             estimate = (np.clip(estimate.real * 1024.0, -limit, limit - 1.0) +
                         1j * np.clip(estimate.imag * 1024.0, -limit, limit - 1.0)) / 1024.0
-            delay = self.residual[data_offset + DELAY_CHIP + fft_len * block]
-            result.block_delay.append(delay)
             if self.delay_correction:
                 estimate = estimate * np.exp(2j * np.pi * signed_bins * delay / fft_len)[:, None]
             symbols = np.fft.ifft(estimate.T, axis=1) / beta[:, None]
             symbols = symbols * np.exp(-1j * theta)[:, None]
             data = symbols[:, :agc_tx.DATA_LEN]
+            if self.keep_symbols:
+                result.symbols.append(data)
             block_llr = np.array([symbol_llrs(data[s], error_var[s], bits_per_axis)
                                   for s in range(self.num_streams)])
             llrs.append(block_llr)
@@ -732,6 +811,12 @@ class Receiver:
                 missed_run = 0
             step = np.angle(gain * np.exp(-1j * theta)) / 2.0 ** self.phase_shift
             theta = theta + step
+            if tracker is not None:
+                decided = np.concatenate([decide(data, bits_per_axis),
+                                          np.tile(gi, (self.num_streams, 1))], axis=1)
+                rotation = np.exp(2j * np.pi * signed_bins * delay / fft_len)
+                tracker.update(block, delay, spectrum * rotation[:, None],
+                               np.fft.fft(decided, axis=1).T * np.exp(1j * theta)[None, :])
             error_var = np.maximum(np.mean(np.abs(guard) ** 2, axis=1) - np.abs(gain) ** 2, 1e-6)
             gi_errors.append(error_var)
             if missed_run >= cfg.k_g > 0 and block < cfg.n_b - 1:

@@ -62,6 +62,7 @@ FRAME_DEFAULTS = {
     "sco_ppm": None,                 # None follows the CFO through the carrier register
     "delay": 0,                      # extra integer offset before the frame
     "frac": None,                    # per-chain fractional delay in samples, None draws one
+    "pulse": None,                   # raised_cosine or full_band, None takes the case's
     "snr_db": 40.0,
     "channel": "sparse",
     "precursor": None,
@@ -113,6 +114,7 @@ CASE_DEFAULTS = {
     "slip_edge": 0,                  # 1: a slip must fall in the GI beats of a data block
     "slip_exact": 0,                 # 1: slip counts without tolerance, refused unless every decision is clear
     "frac": None,                    # fractional delay of every frame that sets none
+    "pulse": "raised_cosine",        # overall pulse of every frame that sets none
 }
 REGISTERS = {"IRQ_STATUS": 0x00C, "IRQ_ENABLE": 0x010}
 
@@ -184,7 +186,7 @@ class Stimulus:
         return agc_channel.Channel(taps, delay=spec["delay"], frac=self.frame_frac(spec), cfo_hz=cfo_hz,
                                    sco=sco, carrier_hz=cfg.carrier_hz, snr_db=spec["snr_db"],
                                    rms_fraction=self.case["rms_fraction"],
-                                   phase=2 * np.pi * self.rng.random())
+                                   phase=2 * np.pi * self.rng.random(), pulse=spec["pulse"])
 
     def frame_frac(self, spec):
         """Per-chain fractional delay: as given (one value for every chain, or a list), or
@@ -197,7 +199,7 @@ class Stimulus:
     def build_stream(self):
         specs = []
         for frame in self.case["frames"]:
-            spec = dict(FRAME_DEFAULTS, frac=self.case["frac"])
+            spec = dict(FRAME_DEFAULTS, frac=self.case["frac"], pulse=self.case["pulse"])
             spec.update(frame)
             specs.append(spec)
         if specs:
@@ -645,11 +647,11 @@ class Stimulus:
         """Blocks whose FFT window ends before the preempting preamble has recurred K_P
         times. The report latency is a few beats, so no window may end near that point."""
         layout, cfg, stretch = plan["layout"], plan["cfg"], 1.0 + plan["channel"].sco
-        n_t = self.expected_nt(plan["channel"], cfg)
+        n_w = self.expected_nt(plan["channel"], cfg) - agc_rx.CIR_MARGIN
         abort_rx = plan["preempt"] + cfg.n_l - 1 + cfg.n_l * (cfg.k_p - 1)
         complete = 0
         for block in range(cfg.n_b):
-            last_chip = layout.block_start(block) + agc_tx.BLOCK_LEN + agc_tx.GI_LEN + n_t - 1
+            last_chip = layout.block_start(block) + agc_tx.BLOCK_LEN + agc_tx.GI_LEN + n_w - 1
             last_rx = plan["boundary"] + (last_chip - layout.boundary) / stretch
             if abs(last_rx - abort_rx) < 128:
                 raise ValueError("block %d ends too close to the preemption point" % block)
@@ -1250,7 +1252,7 @@ def slip_counts(plan, n_t, end_chip, coarse_units, fine_units, held_bias=0.0):
     held = []
     if end_chip > cef:
         rate = fine_units * agc_config.SCO_UNIT
-        grid = layout.data - layout.boundary + agc_rx.GRID_LAG + n_t
+        grid = layout.data - layout.boundary + agc_rx.GRID_LAG + n_t - agc_rx.CIR_MARGIN
         stop = min(end_chip, layout.end - layout.boundary)
         held = agc_rx.held_slips(rate, rate * layout.cef_len / 2 + held_bias, grid - cef, stop - cef)
         kinds += [kind for _, kind in held]
