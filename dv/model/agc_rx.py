@@ -42,6 +42,7 @@ class FrameResult:
         self.n_t = 0
         self.n_w = 0                            # FFT window and cut start, n_t less the margin
         self.symbols = []
+        self.spectra = []
         self.cir = None
         self.cir_raw = None
         self.noise_var = None
@@ -398,51 +399,79 @@ def decide(symbols, bits_per_axis):
     return axis(symbols.real) + 1j * axis(symbols.imag)
 
 
-EDGE_FIRST = 205                        # lowest |k| of the tracked band-edge bins
+EDGE_FIRST = 205                        # lowest |k| of the band-edge bins
+ROLL_OFF = 0.2                          # excess bandwidth of the stated overall pulse
 TRACK_LATENCY = 6                       # blocks from a block's decisions to the weights they change
-TRACK_STEP = 0.25
+TRACK_STEP = 0.5
 TRACK_FLOOR = 1.0 / 16.0
+FOLD_FLOOR = 1.0 / 64.0                 # least |1 + R exp(j theta_0)|^2 taken when dividing by it
+
+
+def fold_ratio(bins, roll_off=ROLL_OFF):
+    """R(k) = P(1 - |f|) / P(|f|) of the raised cosine at signed bins of a 512-point block."""
+    magnitude = np.abs(bins) / 512.0
+    low = (1.0 - roll_off) / 2.0
+
+    def spectrum(freq):
+        edge = 0.5 * (1.0 + np.cos(np.pi / roll_off * (freq - low)))
+        return np.where(freq <= low, 1.0, np.where(freq <= 1.0 - low, edge, 0.0))
+    return spectrum(1.0 - magnitude) / spectrum(magnitude)
 
 
 class Tracker:
-    """Band-edge channel tracking. Each edge bin's channel is H_0 + g B, where g follows
-    the block's residual delay and B, the folded part of the pulse, is learned from
-    the block's remodulated decisions."""
+    """Channel of the band-edge bins at each block's sampling phase. With every path into a
+    chain on the chip grid of its main path, the CEF measures H_0 = A (1 + R e(psi)) and a
+    block at residual delay r sees A (1 + R e(psi + r)), e(x) = exp(j 2 pi sgn(k) x), where
+    psi is the chain's sampling phase at the CEF. psi starts from the held interpolator
+    phase and is refined from the remodulated decisions of every block ("decision" mode)."""
 
-    def __init__(self, h, num_streams, latency=TRACK_LATENCY, step=TRACK_STEP):
+    def __init__(self, h, phase, mode="decision", latency=TRACK_LATENCY, step=TRACK_STEP):
         signed = np.fft.fftfreq(len(h), 1.0 / len(h))
         self.edge = np.abs(signed) >= EDGE_FIRST
         self.side = np.where(signed[self.edge] > 0, 1.0, -1.0)
+        self.ratio = fold_ratio(signed[self.edge])[:, None]
         self.h0 = h[self.edge]
-        self.folded = np.zeros_like(self.h0)
-        self.history = {}
+        self.mode = mode
+        self.phase = np.asarray(phase, dtype=float).copy()
+        self.history = {-1: self.phase.copy()}
         self.latency = latency
         self.step = step
 
-    def drift(self, delay):
-        return np.exp(2j * np.pi * self.side * delay) - 1.0
+    def turn(self, phase):
+        return np.exp(2j * np.pi * self.side[:, None] * phase[None, :])
+
+    def inverse_start(self, phase):
+        start = 1.0 + self.ratio * self.turn(phase)
+        return np.conj(start) / np.maximum(np.abs(start) ** 2, FOLD_FLOOR)
+
+    def factor(self, phase, delay):
+        """q = (1 + R e(psi + r)) / (1 + R e(psi)) per edge bin and chain."""
+        return (1.0 + self.ratio * self.turn(phase + delay)) * self.inverse_start(phase)
 
     def channel(self, block, delay):
-        folded = self.history.get(block - self.latency, np.zeros_like(self.h0))
-        return self.h0 + self.drift(delay)[:, None, None] * folded
+        known = max([b for b in self.history if b <= block - self.latency], default=-1)
+        return self.h0 * self.factor(self.history[known], delay)[:, :, None]
 
     def update(self, block, delay, spectrum, decided):
         """spectrum (bin, chain) is the block's delay-corrected input, decided (bin, stream)
         the remodulated decisions."""
-        drift = self.drift(delay)
-        symbols = decided[self.edge]
-        channel = self.h0 + drift[:, None, None] * self.folded
-        error = spectrum[self.edge] - np.einsum("kcs,ks->kc", channel, symbols)
-        power = (np.abs(drift) ** 2 + TRACK_FLOOR) * np.sum(np.abs(symbols) ** 2, axis=1)
-        gain = self.step * np.conj(drift) / power
-        self.folded = self.folded + gain[:, None, None] * error[:, :, None] * np.conj(symbols)[:, None, :]
-        self.history[block] = self.folded.copy()
+        if self.mode != "decision":
+            return
+        model = np.einsum("kcs,ks->kc", self.h0, decided[self.edge])
+        error = spectrum[self.edge] - self.factor(self.phase, delay) * model
+        inverse = self.inverse_start(self.phase)
+        slope = (2j * np.pi * self.side[:, None] * self.ratio * self.turn(self.phase)
+                 * (np.exp(2j * np.pi * self.side * delay)[:, None] - 1.0) * inverse ** 2 * model)
+        weight = np.sum(np.abs(slope) ** 2, axis=0)
+        change = np.real(np.sum(np.conj(slope) * error, axis=0)) / np.maximum(weight, 1e-30)
+        self.phase = self.phase + self.step * np.where(weight > 0.0, change, 0.0)
+        self.history[block] = self.phase.copy()
 
 
 class Receiver:
     def __init__(self, cfg, num_chains, num_streams, regression=True, phase_gain=None,
                  use_fine=True, gi_threshold=0.5, schedule=None, delay_correction=True,
-                 margin=CIR_MARGIN, noise_rank="outside", tracking=True, keep_symbols=False,
+                 margin=CIR_MARGIN, noise_rank="outside", tracking="decision", keep_symbols=False,
                  track_latency=TRACK_LATENCY, track_step=TRACK_STEP):
         self.cfg = cfg
         self.base_cfg = cfg
@@ -462,6 +491,7 @@ class Receiver:
         self.keep_symbols = keep_symbols
         self.track_latency = track_latency
         self.track_step = track_step
+        self.frac_sign = 1.0
 
     # WHOLE STREAM
     def run(self, samples, valid_length=None, max_frames=None, start=PERIOD):
@@ -718,7 +748,11 @@ class Receiver:
         timing.set_grid(data_offset + GRID_LAG + n_w, layout.end - layout.boundary)
         result.slips = timing.slips
         corrected = self.correct(samples, timing, coarse, fine_used, frame_len + 2 * 256, stage1, frac_held)
-        self.equalize(result, corrected, layout, taps, noise_var)
+        held_phase = np.mod(self.positions[cef_offset] + frac_held - timing.hold_drift, 1.0)
+        if getattr(self, "psi_override", None) is not None:
+            held_phase = np.asarray(self.psi_override, dtype=float)
+        result.psi = held_phase
+        self.equalize(result, corrected, layout, taps, noise_var, held_phase)
         result.end = boundary + layout.end - layout.boundary
         return result
 
@@ -739,7 +773,7 @@ class Receiver:
         self.residual = timing.residual(length)
         return out
 
-    def equalize(self, result, corrected, layout, taps, noise_var):
+    def equalize(self, result, corrected, layout, taps, noise_var, frac):
         cfg = self.cfg
         fft_len = agc_tx.BLOCK_LEN
         response = np.fft.fft(taps, n=fft_len, axis=2)                  # chain, stream, bin
@@ -756,7 +790,10 @@ class Receiver:
         gi = self.golay.gi.astype(float)
         data_offset = layout.data - layout.boundary
         signed_bins = np.fft.fftfreq(fft_len, 1.0 / fft_len)
-        tracker = Tracker(h, self.num_streams, self.track_latency, self.track_step) if self.tracking else None
+        tracker = None
+        if self.tracking:
+            tracker = Tracker(h, self.frac_sign * np.asarray(frac) + getattr(self, "phase_offset", 0.0), self.tracking, self.track_latency,
+                              self.track_step)
         theta = np.zeros(self.num_streams)
         error_var = (1.0 - beta) / beta
         bits_per_axis = cfg.bits_per_axis
@@ -775,6 +812,10 @@ class Receiver:
             spectrum = np.fft.fft(window, axis=1).T                     # bin, chain
             delay = self.residual[data_offset + DELAY_CHIP + fft_len * block]
             result.block_delay.append(delay)
+            if self.keep_symbols:
+                rotation = np.exp(2j * np.pi * signed_bins * delay / fft_len)
+                result.spectra.append(spectrum * rotation[:, None])
+                result.h0 = h
             block_weights = weights
             if tracker is not None:
                 block_weights = weights.copy()
