@@ -74,6 +74,19 @@ data        blocks are buffered, transformed, equalized and demapped; the detect
             keeps searching for preemption
 ==========  ==========================================================================
 
+Sampling drift
+--------------
+
+Every chain is sampled at one sample per chip, and we take the overall pulse of the
+radio to be a raised cosine with an excess bandwidth of 0.2 (``frame_format.rst``). The
+resampler holds its phase from the CEF on and slips whole samples between two FFT
+windows, and the delay correction removes each block's residual delay as a linear phase
+across its bins. What the pulse folds onto the band edge turns with the sampling phase,
+so the band-edge tracker (``units/tracker.rst``) recomputes the band-edge weights of
+every block for its own phase. The large build moves the two copies of its CEF to the
+phase of the CEF's centre before it combines them (``units/chan_est.rst``). The CIR cut
+starts a precursor margin of 6 lags ahead of ``n_t``, which keeps the pulse's tails.
+
 Configuration ranges
 --------------------
 

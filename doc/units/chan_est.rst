@@ -88,6 +88,43 @@ Copy 1 always adds. Copy 2 adds for streams 0 and 1 and subtracts for streams 2 
 The result ``A_cs(tau)`` is the sum ``C(tau)`` of the frame format note, or
 ``C1 + C2`` and ``C1 - C2`` in the large capture.
 
+Copy alignment in the large capture
+-----------------------------------
+
+The two copies of the large CEF are ``10 N_C`` chips apart, and the resampler holds its
+phase from ``T`` on, so under an SCO copy 2 is sampled ``10 N_C`` times the SCO later
+than copy 1 (0.077 sample at 60 ppm and ``N_C = 128``). Streams 2 and 3 are the
+difference of the copies, so streams 0 and 1 leak into them through that difference.
+The model measured -22 to -24 dB EVM from block 0 on (``sco_plus60_qam64``, large,
+40 dB SNR) against -34 dB in the small build. We therefore move both copies to the
+phase of the CEF's centre before they are combined.
+
+The large capture keeps ``A1_cs`` and ``A2_cs``, the sums of copy 1 and copy 2, apart.
+For copy ``i`` (1 or 2) we take its centre ``t_i = T + 5 N_C + 10 N_C (i - 1)`` and
+``delta_i = d(t_i) - d(T + 10 N_C)``, the residual delays of the resampler note, so
+``delta_2 = -delta_1``. Over the ``N_C`` captured lags, position ``p = tau + W_P + M_P``,
+each copy is transformed, corrected per bin ``m`` (signed ``m_s``, ``-N_C / 2`` counted
+negative) and transformed back:
+
+.. code-block:: text
+
+   V_i(m)  = DFT_NC(A_i)(m) exp(j 2 pi m_s delta_i / N_C)
+             * (1 + R_N(m) e(psi_c)) inv(1 + R_N(m) e(psi_c + delta_i))
+   A'_i    = IDFT_NC(V_i)
+
+with ``R_N(m) = P(1 - |m_s| / N_C) / P(|m_s| / N_C)`` and ``e``, ``inv`` and the chain
+phase ``psi_c`` as in the tracker note (its starting phase). The first factor removes
+the delay of the copy, the second turns its folded band edge back. ``A'_1 + A'_2`` and
+``A'_1 - A'_2`` then take the place of ``C1 + C2`` and ``C1 - C2``. With the
+alignment the model gave -29 to -34 dB EVM in block 0 of the same case, and -26 to
+-31 dB with the delay factor alone. Without an SCO both factors are one.
+
+The capture is cyclic over ``N_C`` lags, which is why the correction is applied to the
+whole window before the cut. Applied to the 64-tap cuts in the 512-bin domain, it left
+the EVM at -23 dB, because the leakage of a fractional delay spreads over every lag.
+The RTL may realize the correction as a cyclic filter over the lags, provided that its
+taps stay within the tolerance of the unit test. The small capture is not changed.
+
 Taps and powers
 ---------------
 

@@ -199,6 +199,9 @@ quadrant rules (``units/derot_resamp.rst``). The phase is the same for every str
 a lane, so one phase per lane serves all streams. With ``d_b = 0`` the rotation is by
 ``pi / 1024`` on every bin, a common phase that the GI tracking removes.
 
+The weights of the band-edge bins (``|k_s| >= 205``) are recomputed for every block
+by the band-edge tracker (``units/tracker.rst``), which takes the same ``d_b``.
+
 ``agc_fw_delay_rot`` takes ``d_b`` with the block's issue into a queue of two entries,
 because a block reaches the apply array 88 cycles after its issue and the next block
 can be issued 64 cycles after it. The phase is computed while the beat is in the apply

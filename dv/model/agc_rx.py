@@ -401,15 +401,15 @@ def decide(symbols, bits_per_axis):
 
 EDGE_FIRST = 205                        # lowest |k| of the band-edge bins
 ROLL_OFF = 0.2                          # excess bandwidth of the stated overall pulse
-TRACK_LATENCY = 6                       # blocks from a block's decisions to the weights they change
+TRACK_LATENCY = 8                       # blocks from a block's decisions to the weights they change
 TRACK_STEP = 0.5
 TRACK_FLOOR = 1.0 / 16.0
 FOLD_FLOOR = 1.0 / 64.0                 # least |1 + R exp(j theta_0)|^2 taken when dividing by it
 
 
-def fold_ratio(bins, roll_off=ROLL_OFF):
-    """R(k) = P(1 - |f|) / P(|f|) of the raised cosine at signed bins of a 512-point block."""
-    magnitude = np.abs(bins) / 512.0
+def fold_ratio(bins, roll_off=ROLL_OFF, length=512):
+    """R(k) = P(1 - |f|) / P(|f|) of the raised cosine at signed bins of a transform."""
+    magnitude = np.abs(bins) / float(length)
     low = (1.0 - roll_off) / 2.0
 
     def spectrum(freq):
@@ -462,9 +462,11 @@ class Tracker:
         inverse = self.inverse_start(self.phase)
         slope = (2j * np.pi * self.side[:, None] * self.ratio * self.turn(self.phase)
                  * (np.exp(2j * np.pi * self.side * delay)[:, None] - 1.0) * inverse ** 2 * model)
-        weight = np.sum(np.abs(slope) ** 2, axis=0)
+        # The model's own power in the denominator damps the step of a block near d = 0,
+        # whose bins say little about psi.
+        weight = np.sum(np.abs(slope) ** 2, axis=0) + np.sum(np.abs(model) ** 2, axis=0)
         change = np.real(np.sum(np.conj(slope) * error, axis=0)) / np.maximum(weight, 1e-30)
-        self.phase = self.phase + self.step * np.where(weight > 0.0, change, 0.0)
+        self.phase = self.phase + self.step * change
         self.history[block] = self.phase.copy()
 
 
@@ -472,7 +474,7 @@ class Receiver:
     def __init__(self, cfg, num_chains, num_streams, regression=True, phase_gain=None,
                  use_fine=True, gi_threshold=0.5, schedule=None, delay_correction=True,
                  margin=CIR_MARGIN, noise_rank="outside", tracking="decision", keep_symbols=False,
-                 track_latency=TRACK_LATENCY, track_step=TRACK_STEP):
+                 track_latency=TRACK_LATENCY, track_step=TRACK_STEP, align_copies="full"):
         self.cfg = cfg
         self.base_cfg = cfg
         self.schedule = schedule or []
@@ -492,6 +494,7 @@ class Receiver:
         self.track_latency = track_latency
         self.track_step = track_step
         self.frac_sign = 1.0
+        self.align_copies = align_copies
 
     # WHOLE STREAM
     def run(self, samples, valid_length=None, max_frames=None, start=PERIOD):
@@ -688,6 +691,7 @@ class Receiver:
         # CEF CHANNEL ESTIMATE
         n_c = cfg.n_c
         margin = self.margin
+        self.cef_phase = np.mod(self.positions[cef_offset] + frac_held - timing.hold_drift, 1.0)
         lags = np.arange(-cfg.w_p - margin, n_c - cfg.w_p - margin)
         cir = np.zeros((self.num_chains, self.num_streams, len(lags)), dtype=complex)
         copies = 2 if self.large else 1
@@ -699,6 +703,9 @@ class Receiver:
                 xb = agc_golay.correlate(corrected[chain], gb.astype(float))
                 estimates = [agc_golay.cef_combine(xa, xb, cef_offset + copy * 10 * n_c, n_c, lags)
                              for copy in range(copies)]
+                if self.large and self.align_copies != "none":
+                    estimates = [self.align_copy(estimate, chain, cef_offset + copy * 10 * n_c + 5 * n_c,
+                                                 cef_offset + 10 * n_c, lags) for copy, estimate in enumerate(estimates)]
                 if self.large:
                     cir[chain, pair_index] = (estimates[0] + estimates[1]) / scale
                     cir[chain, pair_index + 2] = (estimates[0] - estimates[1]) / scale
@@ -756,6 +763,47 @@ class Receiver:
         result.end = boundary + layout.end - layout.boundary
         return result
 
+    def unmix_copies(self, h, layout, phase):
+        """Streams s and s + 2 of the large CEF, separated again where the two copies were
+        sampled at different phases."""
+        cef_offset = layout.cef - layout.boundary
+        n_c = self.cfg.n_c
+        bins = np.fft.fftfreq(len(h), 1.0 / len(h))
+        side = np.where(bins > 0, 1.0, -1.0)[:, None]
+        ratio = fold_ratio(bins)[:, None]
+        turn = ratio * np.exp(2j * np.pi * side * phase[None, :])
+        factors = []
+        for copy in range(2):
+            delay = self.residual[cef_offset + copy * 10 * n_c + 5 * n_c] - self.residual[cef_offset + 10 * n_c]
+            fold = (1.0 + ratio * np.exp(2j * np.pi * side * (phase[None, :] + delay))) / (1.0 + turn)
+            factors.append(np.exp(-2j * np.pi * bins * delay / len(h))[:, None] * fold)
+        mean = (factors[0] + factors[1]) / 2.0
+        half = (factors[0] - factors[1]) / 2.0
+        det = mean ** 2 - half ** 2
+        out = h.copy()
+        for stream in range(2):
+            out[:, :, stream] = (mean * h[:, :, stream] - half * h[:, :, stream + 2]) / det
+            out[:, :, stream + 2] = (mean * h[:, :, stream + 2] - half * h[:, :, stream]) / det
+        return out
+
+    def align_copy(self, estimate, chain, centre, reference, lags):
+        """One copy of the large CEF moved to the sampling phase of the CEF's centre: its
+        residual delay removed as a linear phase and its folded band edge turned back."""
+        length = len(estimate)
+        delay = self.residual[centre] - self.residual[reference]
+        bins = np.fft.fftfreq(length, 1.0 / length)
+        side = np.where(bins > 0, 1.0, -1.0)
+        # lag lags[0] is position 0 of the transform
+        spectrum = np.fft.fft(estimate) * np.exp(2j * np.pi * bins * lags[0] / length)
+        spectrum = spectrum * np.exp(2j * np.pi * bins * delay / length)
+        if self.align_copies == "full":
+            ratio = fold_ratio(bins, length=length)
+            phase = self.cef_phase[chain]
+            moved = 1.0 + ratio * np.exp(2j * np.pi * side * (phase + delay))
+            spectrum = spectrum * ((1.0 + ratio * np.exp(2j * np.pi * side * phase))
+                                   * np.conj(moved) / np.maximum(np.abs(moved) ** 2, FOLD_FLOOR))
+        return np.fft.ifft(spectrum * np.exp(-2j * np.pi * bins * lags[0] / length))
+
     def correct(self, samples, timing, coarse, fine, length, frac_stage1, frac_held):
         """Derotated, resampled copy of the first length chips of the frame in transmitter
         chip time, index 0 at the boundary chip. The NCO runs in ADC time ahead of the
@@ -778,6 +826,8 @@ class Receiver:
         fft_len = agc_tx.BLOCK_LEN
         response = np.fft.fft(taps, n=fft_len, axis=2)                  # chain, stream, bin
         h = np.transpose(response, (2, 0, 1))                           # bin, chain, stream
+        if self.large and self.align_copies == "bins":
+            h = self.unmix_copies(h, layout, frac)
         sigma2 = float(np.mean(noise_var))
         identity = np.eye(self.num_streams)[None]
 
@@ -857,12 +907,14 @@ class Receiver:
                                           np.tile(gi, (self.num_streams, 1))], axis=1)
                 rotation = np.exp(2j * np.pi * signed_bins * delay / fft_len)
                 tracker.update(block, delay, spectrum * rotation[:, None],
-                               np.fft.fft(decided, axis=1).T * np.exp(1j * theta)[None, :])
+                               np.fft.fft(decided, axis=1).T * np.exp(1j * np.angle(gain))[None, :])
             error_var = np.maximum(np.mean(np.abs(guard) ** 2, axis=1) - np.abs(gain) ** 2, 1e-6)
             gi_errors.append(error_var)
             if missed_run >= cfg.k_g > 0 and block < cfg.n_b - 1:
                 result.error = ERR_TRUNCATED
                 break
+        if tracker is not None:
+            result.phase_history = tracker.history
         if result.blocks == cfg.n_b and result.last_gi_missed:
             result.warn(WARN_TRUNCATED)
         if gi_errors:

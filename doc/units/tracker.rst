@@ -1,0 +1,172 @@
+Band-edge tracker
+=================
+
+The tracker gives every data block the channel of its own sampling phase. The
+resampler holds its phase from the CEF on, so block ``b`` is read ``d_b`` samples off
+the phase at which the channel was estimated, and the delay correction removes the
+linear phase of ``d_b`` (``units/fft_weights.rst``). With the raised-cosine pulse of the
+frame format note, the band from 0.4 to 0.6 of the chip rate folds onto the band edge,
+and the folded part turns with the sampling phase. The tracker recomputes the MMSE
+weights of the band-edge bins for every block from the CIR spectrum ``H_0`` and the
+block's phase. It needs one real parameter per chain, the chain's sampling phase at
+the CEF, which it refines from the block's decisions.
+
+This brings forward, as far as the sampling drift needs, the decision-directed channel
+tracking that the requirements list as later work. The in-band channel is not
+tracked, and the tracker assumes that every path into a chain lies on the chip grid of
+the chain's main path (our sparse channel, below).
+
+Channel model
+-------------
+
+Bins are signed, ``k_s = k`` for ``k < 256`` and ``k_s = k - 512`` otherwise, so the
+Nyquist bin is ``-256``. The band-edge set ``E`` is every bin with ``|k_s| >= 205``
+(bins 205 to 307, 103 bins). Other bins keep the frame's weights. We write
+``sgn(k)`` for the sign of ``k_s`` and
+
+.. code-block:: text
+
+   e(x)  = exp(j 2 pi sgn(k) x)
+   R(k)  = P(1 - |k_s| / 512) / P(|k_s| / 512)
+
+where ``P`` is the raised-cosine spectrum with ``beta = 0.2``. ``R`` rises from 0 at
+``|k_s| = 205`` to 1 at 256 and is a constant table of 52 entries.
+
+Let ``psi_c`` be the sampling phase of chain ``c`` at the centre of the CEF, in samples.
+When every path into chain ``c`` lies on the chip grid of its main path, the CEF
+measures ``H_0(k)[c, s] = A(k)[c, s] (1 + R(k) e(psi_c))`` for every stream ``s``, and
+block ``b`` sees
+
+.. code-block:: text
+
+   H_b(k)[c, s] = q_bc(k) H_0(k)[c, s]
+   q_bc(k)      = (1 + R(k) e(psi_c + d_b)) * inv(1 + R(k) e(psi_c))
+   inv(z)       = conj(z) / max(|z|^2, 1/64)
+
+after its delay correction. The floor in ``inv`` keeps a CEF taken near half a sample
+from dividing by its folded null. ``q`` is periodic in ``d_b``, so a slip, which moves
+``d_b`` by one sample, leaves it unchanged. We checked the model against a noiseless
+render (``dv/model/agc_channel.py`` through the interpolator): with the right
+``psi`` it predicts the band-edge bins to -90 dB at ``d_b`` of 0.25 and 0.5.
+
+Starting phase
+--------------
+
+At the frame's first block the tracker takes, for every chain,
+
+.. code-block:: text
+
+   psi_c = frac(p_c(T) - d(T))
+
+where ``p_c(T)`` is the interpolator's read position of chain ``c`` for the first CEF
+chip ``T`` (held from there on) and ``d(T)`` the residual delay at ``T``, which the
+resampler sets to half the CEF's drift so that the residual is zero at the CEF's
+centre. The fractional timing estimate is biased by up to about 0.05 sample at
++-60 ppm, and that error reaches the band-edge error of a block as ``2 pi`` times the
+phase error times the folded part. The decisions correct it.
+
+Decisions and error
+-------------------
+
+Once block ``b`` is demapped, each stream's 512 chips are rebuilt: the hard decision of
+each of the 448 data symbols (the constellation point of its LLR signs) and the 64 GI
+chips. Their 512-point DFT, rotated by the phase ``phi_bs`` that the stream's trailing
+GI of block ``b`` measured (the angle of ``c`` in the equalizer note, not the smoothed
+loop phase), is ``X_s(k)``. For ``k`` in ``E`` and every chain,
+
+.. code-block:: text
+
+   M_c(k) = sum_s H_0(k)[c, s] X_s(k)
+   err_c(k) = Y_c(k) exp(j 2 pi k_s d_b / 512) - q_bc(k) M_c(k)
+   J_c(k) = j 2 pi sgn(k) R(k) e(psi_c) (e(d_b) - 1) inv(1 + R(k) e(psi_c))^2 M_c(k)
+
+where ``Y_c`` is the block's forward bin of chain ``c`` and the rotation is the block's
+delay correction. ``J`` is the derivative of ``q M`` with respect to ``psi_c``. The
+update is a Gauss-Newton step of one half:
+
+.. code-block:: text
+
+   psi_c <- psi_c + (1/2) Re(sum_k conj(J_c(k)) err_c(k))
+                    / (sum_k |J_c(k)|^2 + sum_k |M_c(k)|^2)
+
+over the bins of ``E``. ``err``, ``J`` and ``M`` must be in the same units, so the step
+does not depend on the scale of ``H_0``, ``Y`` or ``X``. ``psi`` wraps modulo one
+sample. The second sum damps the step of a block with ``d_b`` near zero, whose bins
+carry almost no information on ``psi``. Without it the model's phase jumped by 0.17
+sample at such a block of ``sco_qam16_9mhz`` and the block eight later failed.
+
+Latency and frame start
+-----------------------
+
+The update from block ``b`` is used for the weights of block ``b + 8`` on. Blocks ``0``
+to ``7`` use the starting phase. Updates are applied in block order, and each uses the
+phase left by the one before. A new frame starts from its own starting phase and
+forgets the last frame's. A block without decisions (a frame cut short) gives no update.
+
+Eight blocks are 512 cycles. Measured from a block's issue, its last equalized bin
+leaves after about 160 cycles, its last symbol after the inverse FFT and the GI
+measurement after about 250, and the rebuilt chips pass a forward FFT (85 cycles and 64
+beats) to give the last ``X`` after about 400. The sums and the step take a few cycles
+per chain, and the 103 band-edge weights take 13 beats of the small weight cells (19
+cycles) or 52 of the large ones (51 cycles). The weights of block ``b + 8`` are needed
+when it reaches the apply array, ``8 x 64 + 88 = 600`` cycles after block ``b``'s issue.
+The designer may lower the latency, and the model's ``TRACK_LATENCY`` must then follow.
+
+Weights
+-------
+
+Block ``b`` is equalized with the frame's weights outside ``E`` and with
+``W = (H_b^H H_b + sigma^2 I)^-1 H_b^H`` in ``E``, with the frame's ``sigma^2`` and the
+weight cell's rounding. The bias ``1/beta`` stays the frame's. The large build's weight
+engine takes two subcarriers a cycle, so the band edge fills 52 of every 64 cycles while
+a frame's data flow. A new frame's weights must still meet the first-LLR budget, so the
+band-edge work of the frame before yields to them.
+
+Fixed point
+-----------
+
+============  =======================  ==================================================
+quantity      format                   note
+============  =======================  ==================================================
+``psi_c``     16 bits, ``2^-16``       wraps; ``d_b`` enters as its 2^-14 register value
+``R(k)``      UQ1.15, 52 entries       ``R(256) = 2^15``
+``e(x)``      NCO quarter-wave table   as the delay correction, 1024 phases a turn
+``inv``       per frame                one reciprocal per chain and bin
+step          one reciprocal a chain   per block, from ``agc_recip``
+============  =======================  ==================================================
+
+The tracker changes only the band-edge weights, so the apply array, the delay
+correction and the equalizer keep their formats. The model computes ``q`` and the step
+in double precision. The RTL is compared with it by hard decisions, which a phase off
+by ``2^-12`` sample does not move at the SNRs of the cases.
+
+Limits
+------
+
+- A path into a chain that lies off the chip grid of the chain's main path folds with a
+  different phase. We rendered a chain with an echo 10.5 chips after the main path
+  (``dv/model/agc_channel.py`` and the interpolator, noiseless): at ``d_b = 0.5`` the
+  band-edge error is -23 dB of the channel for an echo of -12 dB, -26 dB when the echo
+  is a quarter chip off, and -18 dB for an echo of -6 dB, against -13 to -16 dB without
+  tracking. Paths on the grid give -90 dB. Every stream into a chain must also share the
+  chain's phase.
+- At ``psi_c + d_b`` within about 1/8 sample of half a sample the folded null of the
+  frame format note remains, and 64-QAM blocks there are compared by BER.
+- Blocks 0 to 7 use the starting phase. At +-60 ppm their drift reaches 0.3 sample, and
+  a chain whose starting phase is off by 0.04 sample gives band-edge errors near
+  -25 dB there.
+
+Model figures
+-------------
+
+The model (``dv/model/agc_rx.py``, class ``Tracker``) decoded the 64-QAM cases at
+40 dB SNR over 40 blocks with the random delay per chain of their seeds:
+
+=====================  =====  ================  ==============================
+case                   build  without tracker   with tracker
+=====================  =====  ================  ==============================
+``sco_plus60_qam64``   small  see below         219 bit errors, all in blocks
+                                                with a chain within 0.1 of
+                                                half a sample
+``sco_minus60_qam64``  small  see below         9, as above
+=====================  =====  ================  ==============================
