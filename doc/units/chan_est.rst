@@ -143,14 +143,17 @@ Precursor search and cut
 ------------------------
 
 For every stream ``s`` we search the diagonal CIR (chain ``s``, stream ``s``). We take
-``P_m(s) = P_ss(0)`` and flag a lag ``n`` in ``-W_P .. -1`` when
+``P_m(s) = P_ss(0)`` and flag a lag ``n`` in ``-W_P .. -2`` when
 
 .. code-block:: text
 
    P_ss(n) * r_p > 256 * P_m(s)
 
 which is eq. 24 without the logarithm. ``n_r(s)`` is the smallest flagged lag, or 0 when
-no lag is flagged. The joint timing is ``n_t = min_s n_r(s)`` (eq. 25), so
+no lag is flagged. Lag -1 is never flagged. The margin keeps it in the cut whatever
+``n_t`` is, and near half a sample the pulse's tail there lies at about the precursor
+ratio, where the model's floating-point powers and the RTL's integer ones could fall on
+either side of the rule (``half_sample_sco_qam64``). The joint timing is ``n_t = min_s n_r(s)`` (eq. 25), so
 ``-W_P <= n_t <= 0``. The search window is not widened by the margin. Every CIR is cut
 to ``L_CIR`` taps starting ``M_P`` lags ahead of ``n_t``, so tap ``k`` of the cut is
 ``h_cs(n_t - M_P + k)`` and the cut is the lag set ``n_t - M_P .. n_t - M_P + L_CIR - 1``.

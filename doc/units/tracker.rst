@@ -159,14 +159,39 @@ Limits
 Model figures
 -------------
 
-The model (``dv/model/agc_rx.py``, class ``Tracker``) decoded the 64-QAM cases at
-40 dB SNR over 40 blocks with the random delay per chain of their seeds:
+``dv/model/drift_floor.py`` renders one noiseless block through the pulse and the
+interpolator at a chain phase of 0.1 and compares the delay-corrected channel after a
+drift ``r`` with the one at ``r = 0``. The error is given in dB of the channel, over all
+512 bins. The last column has a -12 dB echo half a chip off the grid.
 
-=====================  =====  ================  ==============================
-case                   build  without tracker   with tracker
-=====================  =====  ================  ==============================
-``sco_plus60_qam64``   small  see below         219 bit errors, all in blocks
-                                                with a chain within 0.1 of
-                                                half a sample
-``sco_minus60_qam64``  small  see below         9, as above
-=====================  =====  ================  ==============================
+=======  ===========  ===============  ===============  ======================
+``r``    full band,   raised cosine,   raised cosine,   raised cosine, tracked,
+         untracked    untracked        tracked          off-grid echo
+=======  ===========  ===============  ===============  ======================
+0.125    -30.8        -22.2            -99.6            -31.9
+0.25     -25.5        -16.8            -94.3            -26.5
+0.5      -22.4        -13.5            -90.9            -23.2
+=======  ===========  ===============  ===============  ======================
+
+The full-band render drifts less, but its tail ahead of the cut is -19.7 dB at a margin
+of 6 lags against -43.5 dB for the raised cosine (-15.7 and -23.3 dB at 3 lags), and
+its drift cannot be predicted from one phase.
+
+The model receiver decoded the cases below at 40 dB SNR with the random delay per chain
+of their seeds, over 40 blocks (``sco_qam16_9mhz`` has 8 blocks in its case entry).
+Every 64-QAM block with bit errors under the tracker has a chain within 0.15 sample of
+half a sample. The large build's errors up to block 7 come from the starting phase, as
+its four chains leave fewer blocks clear of half a sample.
+
+=====================  =====  ===================  ==================
+case, 40 blocks        build  bit errors without   bit errors with
+                              the tracker          the tracker
+=====================  =====  ===================  ==================
+``sco_plus60_qam64``   small  11,371 of 215,040    465
+``sco_minus60_qam64``  small  9,189                11
+``sco_plus60_qam64``   large  25,155 of 430,080    1,061
+``sco_minus60_qam64``  large  26,858               1,531
+``sco_qam16_9mhz``     small  919 of 143,360       0
+``sco_qam16_9mhz``     large  2,219 of 286,720     17 (one block, two
+                                                   chains at 0.49)
+=====================  =====  ===================  ==================

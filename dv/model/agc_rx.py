@@ -725,7 +725,7 @@ class Receiver:
         for stream in range(self.num_streams):
             diagonal = np.abs(cir[stream, stream]) ** 2
             main = diagonal[zero]
-            for lag in range(-cfg.w_p, 0):
+            for lag in range(-cfg.w_p, -1):
                 if diagonal[zero + lag] * cfg.precursor_ratio > main:
                     n_t = min(n_t, lag)
                     break

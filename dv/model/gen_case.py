@@ -638,7 +638,7 @@ class Stimulus:
             taps = channel.taps[stream][stream]
             main = sum(abs(g) ** 2 for d, g in zip(taps.delays, taps.gains) if d == 0)
             for delay, gain in sorted(zip(taps.delays, taps.gains), key=lambda item: item[0]):
-                if -cfg.w_p <= delay < 0 and abs(gain) ** 2 * cfg.precursor_ratio > main:
+                if -cfg.w_p <= delay < -1 and abs(gain) ** 2 * cfg.precursor_ratio > main:
                     n_t = min(n_t, int(delay))
                     break
         return n_t
