@@ -38,6 +38,7 @@ measure:
 	  --timeout 3600 $(MEASURE_SIM) || status=1; \
 	python3 dv/model/agc_measure.py --build $(BUILD) --what detect $(MEASURE_SIM) || status=1; \
 	python3 dv/model/agc_measure.py --build $(BUILD) --what false $(MEASURE_SIM) || status=1; \
+	python3 dv/model/agc_loss.py --build $(BUILD) $(MEASURE_SIM) || status=1; \
 	exit $$status
 
 unit-%:

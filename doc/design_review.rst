@@ -309,3 +309,85 @@ while it was built.
        (listed in the README).
      - ``input_cond`` unit test; ``status_stall_short_frames``,
        ``cfo_ambiguity_inside`` (record SNR against the model)
+
+Review of the pulse and the band-edge tracking
+----------------------------------------------
+
+The raised-cosine pulse, the precursor margin and the band-edge tracker change the test
+channel, the channel estimator, the denoiser's inputs and the FFT and weight engine. We
+worked the change through the model against concrete cases before the RTL, and the rows
+give the figures the model measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R5-1
+     - The full-band windowed sinc of the test channel falls as ``1/n``, so at half a
+       sample -19.7 dB of a path lies ahead of a 6-lag margin, and its drift cannot be
+       predicted from one sampling phase. A pulse that rolls off inside the band would
+       leave a spectral hole instead.
+     - high
+     - Every chain is rendered at continuous time through a raised cosine with
+       ``beta = 0.2``, whose tail ahead of 6 lags is -43.5 dB. The full-band render
+       stays as a case option (``dv/model/drift_floor.py``).
+     - ``drift_qam16_9mhz``, ``selftest_drift``; ``sco_qam16_9mhz`` and the other
+       full-band cases kept as known issues
+   * - R5-2
+     - A chain sampled at half a sample has a folded null near the Nyquist bin. With
+       every chain at half a sample the model gave -16.4 dB EVM at 40 dB SNR and
+       1,076 bit errors in 21,504 at 64-QAM (20 in 14,336 at 16-QAM).
+     - medium
+     - None at one sample per chip. A 64-QAM block with a chain within 0.15 sample of
+       half a sample is compared by BER (``"exact": "floor"``). QPSK stays exact.
+     - ``drift_half_sample_qpsk``, ``drift_half_sample_qam16``,
+       ``drift_plus60_qam64``
+   * - R5-3
+     - A cut that starts at ``n_t`` drops the pulse's tail ahead of the main path,
+       which holds -3 dB of it at half a sample.
+     - high
+     - The cut and the FFT windows start ``M_P = 6`` lags ahead of ``n_t``, the capture
+       starts at ``-W_P - M_P``, and the supported span is ``L_CIR - 2 M_P = 52`` lags.
+       A path past the cut raises the delay-spread warning.
+     - ``spread_past_span``, ``spread_inside_cut``, ``precursor_edge``
+   * - R5-4
+     - At 60 ppm a block's band edge turns by up to -13.5 dB of the channel against the
+       CEF's estimate. The model decoded 40 blocks of ``drift_plus60_qam64``'s
+       predecessor with 11,371 bit errors in 215,040 (small build). A per-bin
+       decision-directed update lags, and one learned from scratch starts too late,
+       because the weights of a block can only use decisions eight blocks old.
+     - high
+     - The band-edge tracker predicts the edge from the pulse and one phase per chain,
+       refined from the remodulated decisions (``units/tracker.rst``). The model then
+       made 465 bit errors, every one in a block with a chain near half a sample.
+     - ``drift_plus60_qam64``, ``drift_minus60_qam64``, ``selftest_drift``; a directed
+       unit test of the tracker does not exist yet
+   * - R5-5
+     - Large build at 60 ppm: the two CEF copies are sampled 0.077 sample apart, so
+       streams 0 and 1 leak into streams 2 and 3 through the copy difference. The model
+       gave -22 to -24 dB EVM from block 0 on.
+     - high
+     - Both copies are moved to the CEF centre's phase before they are combined
+       (``units/chan_est.rst``), which gave -29 to -34 dB.
+     - ``drift_plus60_qam64``, ``drift_minus60_qam64`` (large build)
+   * - R5-6
+     - ``half_sample_sco_qam64`` (large): record ``N_T`` -1 against the model's 0,
+       because near half a sample the tap before the main tap lies at about the
+       precursor ratio.
+     - medium
+     - Lag -1 is never flagged, as the margin keeps it in the cut anyway.
+     - ``half_sample_sco_qam64``, ``drift_half_sample_qam16``
+   * - R5-7
+     - A block with a residual delay near zero carries almost no information on the
+       chain's phase, and a normalized step amplified its noise: the model's phase
+       jumped by 0.17 sample in block 31 of ``drift_qam16_9mhz``'s predecessor, and
+       block 39 failed.
+     - medium
+     - The step's denominator adds the power of the remodulated model, which damps
+       such blocks.
+     - ``drift_qam16_9mhz``, ``selftest_drift``

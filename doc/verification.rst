@@ -57,10 +57,12 @@ rounds and clips to 10 bits.
 The carrier offset rotates the received samples. The sampling-clock offset is tied to
 it through the carrier implied by ``SCO_K`` (eq. 23), and the time base is anchored on
 the boundary chip of each frame so that the boundary index is an exact integer.
-Fractional offsets and the SCO are rendered by band-limited interpolation of the chip
-sequence. By default every chain gets a fractional delay drawn within a quarter of a
-sample. Cases that write ``SCO_K = 0`` have no SCO, and cases that write ``frac`` fix
-the delay, each with the reason in its ``note``.
+Every chain is rendered at continuous time through the raised-cosine pulse of the frame
+format note (``beta = 0.2``), at the sampling instants that the fractional offset and
+the SCO give. A case or frame can ask for the older full-band windowed sinc with
+``"pulse": "full_band"``. By default every chain gets a fractional delay drawn within a
+quarter of a sample. Cases that write ``SCO_K = 0`` have no SCO, and cases that write
+``frac`` fix the delay, each with the reason in its ``note``.
 
 The model's receiver corrects timing as the specification says: the two-stage
 regression gives each chain's fractional offset, and the frame is resampled with the
@@ -70,8 +72,17 @@ which nothing captures), the coarse SCO from chip ``p_b + 513``, and the fine SC
 the stage-2 offset from the first CEF chip. From there the interpolator phase is held, a
 chip is inserted or deleted at a block window boundary (from block 2 on) once the
 residual delay reaches half a sample, and each block's equalized bins are rotated by
-its residual delay before the inverse transform. The samples are derotated before they
-are interpolated, as the NCO runs ahead of the Farrow stage.
+its residual delay before the inverse transform. The band-edge weights of every block
+come from the tracker (``units/tracker.rst``), and the large build aligns its two CEF
+copies (``units/chan_est.rst``). The samples are derotated before they are
+interpolated, as the NCO runs ahead of the Farrow stage.
+
+A 64-QAM block in which a chain's sampling phase (``psi_c + d_b`` of the tracker note)
+lies within 0.15 sample of half a sample can make bit errors at any SNR, because of
+the folded null of the pulse. A case with ``"exact": "floor"`` is written exact when
+the model meets no such block, and otherwise with ``exact = 0`` and the model's BER
+times ``ber_margin`` as its limit. The generator fails such a case when the model makes
+a bit error outside those blocks.
 
 The model is floating point and does not follow the RTL's integer rules bit for bit:
 
@@ -561,19 +572,13 @@ is ready in 88 to 100 % of cycles. A case with a cut or a preemption compares it
 decisions statistically. Gain requests are checked as in the bad-input cases.
 
 Every draw also takes an SCO within +-60 ppm and a fractional delay per chain. With
-``RESAMPLER`` set in ``agc_random.py``, a QPSK frame takes the drawn delay scaled into a
-quarter of a sample, and a case of QPSK frames only keeps the default ``SCO_K``, so its
-SCO follows the CFO as in the directed cases. The drawn SCO only keeps the random stream
-in step, because the receiver takes its SCO from the CFO. 16-QAM and 64-QAM frames keep
-the case writer's own delay, and a case with one of them writes ``SCO_K = 0``, because
-with an SCO they decode with errors in the model and the RTL alike
-(``sco_qam16_9mhz``). The switch changes no other draw of a seed.
-
-The switch is clear for now. With it set, ``random_1`` to ``random_3`` pass in the small
-build, but ``random_2`` fails in the large build with two hard-decision errors on
-stream 2. With the held phase the model makes three errors of its own on that draw. It
-is kept as the directed case ``random_2_sco``. Without the switch every random case writes ``SCO_K = 0`` and every
-frame gets the case writer's own delay within a quarter of a sample.
+``RESAMPLER`` set in ``agc_random.py``, which is the default, every frame takes the drawn
+delay scaled into a quarter of a sample and the case keeps the default ``SCO_K``, so
+its SCO follows the CFO as in the directed cases. The drawn SCO only keeps the random
+stream in step, because the receiver takes its SCO from the CFO. A case with a 64-QAM
+frame and no cut or preemption is written with ``"exact": "floor"``. Without the switch
+every random case writes ``SCO_K = 0`` and the case writer's own delay, and the switch
+changes no other draw of a seed.
 
 A draw that the case writer refuses (an abort too close to a block end) moves to the
 next draw of the same seed. The expanded case is written to ``case.json`` in the case
@@ -606,9 +611,42 @@ requirement or the design review row (``design_review.rst``).
      - end-to-end function, first-LLR latency (``frames.txt``)
      - both
    * - ``sco_qam16_9mhz``
-     - 8.9 MHz with the SCO tied to it (59 ppm), exact bits
+     - 8.9 MHz with the SCO tied to it (59 ppm), exact bits, full-band pulse
      - DR-4, SCO
      - both
+   * - ``drift_qam16_9mhz``, ``drift_qam64_9mhz``
+     - 8.9 MHz and 59 ppm, 64 blocks of 16-QAM (exact bits) and of 64-QAM (floor
+       rule), random delay per chain, raised-cosine pulse
+     - R5-1, R5-4, SCO
+     - both
+   * - ``drift_plus60_qam64``, ``drift_minus60_qam64``
+     - +-60 ppm, 256 blocks of 64-QAM, random delay per chain, floor rule, slip
+       counts and FRAC_TIMING
+     - R5-2, R5-4, R5-5
+     - both
+   * - ``drift_plus60_qam64_long``, ``drift_minus60_qam64_long``
+     - the same over 4096 blocks (measuring runs outside CI)
+     - R5-4, elastic buffer depth
+     - both
+   * - ``drift_slip_block_qam16``
+     - 60 ppm 16-QAM with held-mode slips in the GI beats of a data block, exact bits
+     - slip on a block boundary, R5-4
+     - both
+   * - ``drift_half_sample_qpsk``, ``drift_half_sample_qam16``
+     - every chain exactly half a sample late, +60 and then -60 ppm, exact bits
+     - half a sample, R5-2, R5-6
+     - both
+   * - ``spread_past_span``, ``spread_inside_cut``
+     - an echo past the cut (delay-spread warning, BER against the model) and one
+       past the 52-lag span but inside the cut (no warning, exact bits)
+     - R5-3, delay spread
+     - both
+   * - ``selftest_drift``
+     - the tracker's band-edge prediction on a noiseless render, and the model
+       decoding the drift cases with errors only near half a sample and with more
+       errors without the tracker
+     - R5-4
+     - model
    * - ``sco_qam64_9mhz``
      - -8.9 MHz and -59 ppm at 64-QAM, BER against the model
      - DR-4, SCO

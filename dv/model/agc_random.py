@@ -5,11 +5,9 @@ import sys
 
 import numpy as np
 
-# With RESAMPLER a case of QPSK frames only has the SCO of its CFO, and QPSK frames take
-# the drawn fractional delay. Without it both are still drawn, so every seed keeps its
-# frames, and the case writes SCO_K = 0. It stays clear while random_2_sco fails in the
-# 4x4 build, where the model itself now makes three bit errors on that draw.
-RESAMPLER = False
+# With RESAMPLER every frame has the SCO of its CFO and the drawn fractional delay. Without
+# it both are still drawn, so every seed keeps its frames, and the case writes SCO_K = 0.
+RESAMPLER = True
 
 MODULATIONS = ("qpsk", "qam16", "qam64")
 SNR_RANGE = {"qpsk": (18.0, 40.0), "qam16": (26.0, 40.0), "qam64": (32.0, 40.0)}
@@ -39,11 +37,7 @@ def draw_frame(rng, index, max_blocks):
     rng.uniform(-SCO_MAX_PPM, SCO_MAX_PPM)
     frac = [round(float(FRAC_RANGE * (2.0 * value - 1.0)), 3) for value in rng.uniform(0.0, 1.0, 4)]
 
-    # Only QPSK takes the drawn delay and the SCO. 16-QAM and 64-QAM decode with errors
-    # whenever the read position lies off the ADC grid, held phase or not, because the
-    # cubic B-spline's error near half the chip rate reaches beyond the 64-tap CIR. They
-    # keep the case writer's own delay.
-    if RESAMPLER and modulation == "qpsk":
+    if RESAMPLER:
         frame["frac"] = frac
     ending = rng.random()
     if ending < 0.07:
@@ -80,7 +74,7 @@ def draw_case(entry, attempt=0):
     case["seed"] = seed * 1000 + attempt
     case["frames"] = frames
     config = dict(entry.get("config", {}))
-    if not RESAMPLER or any(frame["modulation"] != "qpsk" for frame in frames):
+    if not RESAMPLER:
         config["SCO_K"] = 0
     case["config"] = config
     case["ready_pct"] = int(rng.integers(READY_MIN_PCT, 101))
@@ -92,6 +86,8 @@ def draw_case(entry, attempt=0):
     blocks = sum(frame["n_b"] for frame in frames)
     case["max_cycles"] = 20000 + 200 * blocks
     case["exact"] = int(all("cut" not in frame and "preempt_at" not in frame for frame in frames))
+    if case["exact"] and RESAMPLER and any(frame["modulation"] == "qam64" for frame in frames):
+        case["exact"] = "floor"
     return case
 
 

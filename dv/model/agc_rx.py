@@ -493,7 +493,6 @@ class Receiver:
         self.keep_symbols = keep_symbols
         self.track_latency = track_latency
         self.track_step = track_step
-        self.frac_sign = 1.0
         self.align_copies = align_copies
 
     # WHOLE STREAM
@@ -756,8 +755,6 @@ class Receiver:
         result.slips = timing.slips
         corrected = self.correct(samples, timing, coarse, fine_used, frame_len + 2 * 256, stage1, frac_held)
         held_phase = np.mod(self.positions[cef_offset] + frac_held - timing.hold_drift, 1.0)
-        if getattr(self, "psi_override", None) is not None:
-            held_phase = np.asarray(self.psi_override, dtype=float)
         result.psi = held_phase
         self.equalize(result, corrected, layout, taps, noise_var, held_phase)
         result.end = boundary + layout.end - layout.boundary
@@ -842,8 +839,7 @@ class Receiver:
         signed_bins = np.fft.fftfreq(fft_len, 1.0 / fft_len)
         tracker = None
         if self.tracking:
-            tracker = Tracker(h, self.frac_sign * np.asarray(frac) + getattr(self, "phase_offset", 0.0), self.tracking, self.track_latency,
-                              self.track_step)
+            tracker = Tracker(h, frac, self.tracking, self.track_latency, self.track_step)
         theta = np.zeros(self.num_streams)
         error_var = (1.0 - beta) / beta
         bits_per_axis = cfg.bits_per_axis
@@ -915,6 +911,7 @@ class Receiver:
                 break
         if tracker is not None:
             result.phase_history = tracker.history
+            result.psi = tracker.history[-1]
         if result.blocks == cfg.n_b and result.last_gi_missed:
             result.warn(WARN_TRUNCATED)
         if gi_errors:

@@ -52,6 +52,7 @@ GI_FOUND = 0.5                        # GI gain against the expected one
 GI_GAIN_MARGIN = 0.1                  # relative band around GI_FOUND where a miss is uncertain
 HIT_MARGIN = 0.1                      # relative band around a detector threshold left uncertain
 HALF_SAMPLE_BAND = 0.01               # delays this close to half a sample get the main-tone check
+FLOOR_BAND = 0.05                     # chain phases this close to half a sample leave 64-QAM a floor
 WARN_BITS = 0x1F
 COUNTERS = 24
 
@@ -692,6 +693,8 @@ class Stimulus:
                 again = agc_rx.Receiver(plan["cfg"], self.num_chains, self.num_streams)
                 results += again.run(self.samples, start=max(agc_rx.PERIOD, plan["first"] - 512), max_frames=1)
         self.model_results = results
+        self.floor_count = 0
+        self.errors_off_floor = 0
         notes = []
         errors = total = 0
         for index, (plan, record) in enumerate(zip(self.planned, records)):
@@ -733,9 +736,28 @@ class Stimulus:
                 notes.append("frame %d: model GI error ratio %.1f" % (index, ratio))
             if result.hard is not None:
                 count = min(result.hard.shape[1], record["blocks"] * agc_tx.DATA_LEN * 2 * plan["cfg"].bits_per_axis)
-                errors += int(np.sum(result.hard[:, :count] != plan["bits"][:, :count]))
+                wrong = result.hard[:, :count] != plan["bits"][:, :count]
+                errors += int(np.sum(wrong))
                 total += count * self.num_streams
+                floor = self.floor_blocks(plan, result)
+                per_block = agc_tx.DATA_LEN * 2 * plan["cfg"].bits_per_axis
+                self.floor_count += len(floor)
+                self.errors_off_floor += sum(int(np.sum(wrong[:, block * per_block:(block + 1) * per_block]))
+                                             for block in range(count // per_block) if block not in floor)
         return notes, errors, total
+
+    @staticmethod
+    def floor_blocks(plan, result):
+        """64-QAM blocks in which a chain is sampled within FLOOR_BAND of half a sample,
+        where the folded null of the pulse may cause bit errors at any SNR."""
+        if plan["cfg"].bits_per_axis != 3 or getattr(result, "psi", None) is None:
+            return set()
+        floor = set()
+        for block, delay in enumerate(result.block_delay):
+            phase = (np.asarray(result.psi) + delay + 0.5) % 1.0 - 0.5
+            if np.any(np.abs(phase) >= 0.5 - FLOOR_BAND):
+                floor.add(block)
+        return floor
 
     def check_half_sample(self, plan, result):
         """Near half a sample the main tone can be either neighbour of the peak, and the
@@ -1135,7 +1157,15 @@ class Stimulus:
         records = self.after_reset(records)
         streams = self.beats(records)
         ber_ppm = 1e6 * errors / total if total else 0.0
-        exact = int(self.case["exact"])
+        exact = self.case["exact"]
+        if exact == "floor":
+            # A 64-QAM block near half a sample is compared by BER, every other block exactly
+            if getattr(self, "errors_off_floor", 0):
+                notes.append("%d bit errors outside the floor blocks" % self.errors_off_floor)
+                self.off_floor_failure = True
+            exact = 0 if getattr(self, "floor_count", 0) else 1
+        exact = int(exact)
+        self.case["exact_resolved"] = exact
         max_ber_ppm = int(self.case["max_ber_ppm"])
         if "ber_reference_db" in self.case:
             max_ber_ppm = self.reference_ber_ppm(self.case["ber_reference_db"])
@@ -1350,8 +1380,11 @@ def main():
         print("model: %s" % note)
     print("case %s: %d beats, %d records, model %d bit errors in %d bits" % (
         args.case, stimulus.samples.shape[1] // LANES, len(stimulus.planned), errors, total))
-    if int(stimulus.case["exact"]) and errors:
+    if int(stimulus.case["exact_resolved"]) and errors:
         print("FAIL model decodes an exact case with bit errors")
+        return 1
+    if getattr(stimulus, "off_floor_failure", False):
+        print("FAIL model makes bit errors outside the 64-QAM blocks near half a sample")
         return 1
     return 0
 

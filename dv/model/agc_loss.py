@@ -1,0 +1,121 @@
+#!/usr/bin/env python3
+"""Implementation loss: BER against SNR of the RTL and of the double-precision model on the
+same stimulus, 16-QAM and 64-QAM at +-60 ppm with a random delay per chain."""
+import argparse
+import math
+import os
+import sys
+
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import agc_measure  # noqa: E402
+import gen_case  # noqa: E402
+
+ROOT = gen_case.ROOT
+TARGET_BER = 1.96e-4
+LOSS_LIMIT_DB = 0.5
+MIN_ERRORS = 100                      # at each of the two points that bracket the target
+SCO_K_120GHZ = 246066                 # 7.2 MHz is 60 ppm of a 120 GHz carrier
+SETTINGS = {
+    "qam16": {"snrs": (19.0, 19.5, 20.0, 20.5, 21.0, 21.5), "frames": 4, "blocks": 64},
+    "qam64": {"snrs": (24.0, 24.5, 25.0, 25.5, 26.0, 26.5), "frames": 4, "blocks": 48},
+}
+
+
+def loss_case(modulation, snr_db, build, frames, blocks, seed):
+    """Frames alternate between +60 and -60 ppm, each chain with its own random delay."""
+    return {"name": "loss_%s_%.1f" % (modulation, snr_db), "builds": [build], "seed": seed,
+            "config": {"SCO_K": SCO_K_120GHZ}, "exact": 0, "max_ber_ppm": 1000000,
+            "check_model": True, "max_cycles": 40000 + 600 * frames * blocks,
+            "frames": [{"modulation": modulation, "n_b": blocks, "snr_db": snr_db, "gap": 600,
+                        "cfo_mhz": 7.2 if index % 2 == 0 else -7.2} for index in range(frames)]}
+
+
+def crossing(points):
+    """SNR at TARGET_BER from the two points that bracket it, log BER linear in SNR, and
+    the error counts of those points. None when the points do not bracket the target."""
+    for (snr_low, ber_low, errors_low), (snr_high, ber_high, errors_high) in zip(points, points[1:]):
+        if ber_low >= TARGET_BER > ber_high and ber_high > 0.0:
+            slope = (math.log10(ber_high) - math.log10(ber_low)) / (snr_high - snr_low)
+            snr = snr_low + (math.log10(TARGET_BER) - math.log10(ber_low)) / slope
+            return snr, min(errors_low, errors_high)
+    return None, 0
+
+
+def measure(args, modulation):
+    settings = SETTINGS[modulation]
+    frames = args.frames or settings["frames"]
+    blocks = args.blocks or settings["blocks"]
+    model_points, rtl_points = [], []
+    lines = []
+    for index, snr_db in enumerate(settings["snrs"]):
+        case = loss_case(modulation, snr_db, args.build, frames, blocks, 7000 + 10 * args.seed + index)
+        out_dir = os.path.join("build", args.build, "measure", case["name"])
+        stimulus = gen_case.Stimulus(case, args.build)
+        stimulus.build_stream()
+        notes, errors, total = stimulus.write(os.path.join(ROOT, out_dir))
+        model_points.append((snr_db, errors / total, errors))
+        line = "%s snr %.1f model_errors %d bits %d model_ber %.3e" % (modulation, snr_db, errors, total,
+                                                                          errors / total)
+        if not args.model_only:
+            result = agc_measure.simulate(args, out_dir)
+            rtl_errors = sum(int(result["bit_errors_s%d" % stream]) for stream in range(stimulus.num_streams))
+            rtl_points.append((snr_db, rtl_errors / total, rtl_errors))
+            line += " rtl_errors %d rtl_ber %.3e" % (rtl_errors, rtl_errors / total)
+        lines.append(line)
+        print(line, flush=True)
+    model_snr, model_count = crossing(model_points)
+    passed = model_snr is not None and model_count >= MIN_ERRORS
+    lines.append("%s model_snr_at_target %s (fewest errors at the bracketing points %d)" % (
+        modulation, "none" if model_snr is None else "%.2f" % model_snr, model_count))
+    if args.model_only:
+        lines.append("%s rtl not run" % modulation)
+        return lines, False
+    rtl_snr, rtl_count = crossing(rtl_points)
+    lines.append("%s rtl_snr_at_target %s (fewest errors at the bracketing points %d)" % (
+        modulation, "none" if rtl_snr is None else "%.2f" % rtl_snr, rtl_count))
+    passed = passed and rtl_snr is not None and rtl_count >= MIN_ERRORS
+    if passed:
+        loss = rtl_snr - model_snr
+        lines.append("%s loss_db %.2f limit %.1f" % (modulation, loss, LOSS_LIMIT_DB))
+        passed = loss <= LOSS_LIMIT_DB
+    return lines, passed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="small", choices=sorted(gen_case.BUILD_SHAPE))
+    parser.add_argument("--modulation", choices=sorted(SETTINGS) + ["both"], default="both")
+    parser.add_argument("--frames", type=int, default=0)
+    parser.add_argument("--blocks", type=int, default=0)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--model-only", action="store_true")
+    parser.add_argument("--sim-template", default="")
+    parser.add_argument("--sim-random-init", default="")
+    parser.add_argument("--sim-define", default="")
+    args = parser.parse_args()
+    if not args.model_only and not args.sim_template:
+        print("FAIL loss: no simulator command given")
+        return 1
+    modulations = sorted(SETTINGS) if args.modulation == "both" else [args.modulation]
+    lines, passed = [], True
+    for modulation in modulations:
+        try:
+            found, ok = measure(args, modulation)
+        except (RuntimeError, ValueError, OSError, KeyError) as error:
+            found, ok = ["%s error %s" % (modulation, error)], False
+        lines += found
+        passed = passed and ok
+    out_dir = os.path.join(ROOT, "build", args.build, "measure")
+    os.makedirs(out_dir, exist_ok=True)
+    with open(os.path.join(out_dir, "loss.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    for line in lines:
+        print("loss %s" % line)
+    print("%s loss" % ("PASS" if passed else "FAIL"))
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
