@@ -343,7 +343,7 @@ give the figures the model measured.
        every chain at half a sample the model gave -16.4 dB EVM at 40 dB SNR and
        1,076 bit errors in 21,504 at 64-QAM (20 in 14,336 at 16-QAM).
      - medium
-     - None at one sample per chip. A 64-QAM block with a chain within 0.15 sample of
+     - None at one sample per chip. A 64-QAM block with a chain within 0.05 sample of
        half a sample is compared by BER (``"exact": "floor"``). QPSK stays exact.
      - ``drift_half_sample_qpsk``, ``drift_half_sample_qam16``,
        ``drift_plus60_qam64``
@@ -364,7 +364,9 @@ give the figures the model measured.
      - high
      - The band-edge tracker predicts the edge from the pulse and one phase per chain,
        refined from the remodulated decisions (``units/tracker.rst``). The model then
-       made 465 bit errors, every one in a block with a chain near half a sample.
+       made 465 bit errors, in blocks with a chain within 0.15 sample of half a sample.
+       The starting phase is off by up to 0.05 sample, so the first eight blocks still
+       fail near half a sample (listed as known issues).
      - ``drift_plus60_qam64``, ``drift_minus60_qam64``, ``selftest_drift``; a directed
        unit test of the tracker does not exist yet
    * - R5-5

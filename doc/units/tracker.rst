@@ -150,11 +150,17 @@ Limits
   is a quarter chip off, and -18 dB for an echo of -6 dB, against -13 to -16 dB without
   tracking. Paths on the grid give -90 dB. Every stream into a chain must also share the
   chain's phase.
-- At ``psi_c + d_b`` within about 1/8 sample of half a sample the folded null of the
-  frame format note remains, and 64-QAM blocks there are compared by BER.
-- Blocks 0 to 7 use the starting phase. At +-60 ppm their drift reaches 0.3 sample, and
-  a chain whose starting phase is off by 0.04 sample gives band-edge errors near
-  -25 dB there.
+- At ``psi_c + d_b`` within 0.05 sample of half a sample the folded null of the frame
+  format note remains, and 64-QAM blocks there are compared by BER. With the chain
+  phase set to its true value the model's 64-QAM errors stayed within 0.03 sample of
+  half a sample, and ``drift_slip_block_qam16`` decoded without error.
+- Blocks 0 to 7 use the starting phase, which the fractional-timing estimate leaves off
+  by 0.01 to 0.05 sample at +-60 ppm. Near half a sample the band-edge prediction is
+  most sensitive to the phase, and the model decodes such blocks with bit errors at
+  16-QAM and 64-QAM (0.2 to 0.4 sample from the null at 64-QAM). This is the main
+  open item. A phase estimate from the CIR's shape around the main path and a search
+  for the phase that leaves the least energy outside the cut were tried in the model
+  and were worse than the held phase.
 
 Model figures
 -------------
@@ -180,8 +186,9 @@ its drift cannot be predicted from one phase.
 The model receiver decoded the cases below at 40 dB SNR with the random delay per chain
 of their seeds, over 40 blocks (``sco_qam16_9mhz`` has 8 blocks in its case entry).
 Every 64-QAM block with bit errors under the tracker has a chain within 0.15 sample of
-half a sample. The large build's errors up to block 7 come from the starting phase, as
-its four chains leave fewer blocks clear of half a sample.
+half a sample. Those further than 0.05 sample from it lie in blocks 0 to 7, which use
+the starting phase, and the large build has more of them because its four chains
+leave fewer blocks clear of half a sample.
 
 =====================  =====  ===================  ==================
 case, 40 blocks        build  bit errors without   bit errors with
