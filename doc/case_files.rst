@@ -118,7 +118,10 @@ Case entries in ``dv/tests/cases/cases.json`` take a frame's SCO from its CFO th
 the carrier of ``SCO_K`` and draw a fractional delay per chain within a quarter of a
 sample, unless the case or the frame sets ``frac``. Every chain is rendered through the
 raised-cosine pulse of the frame format note, unless the case or the frame sets
-``"pulse": "full_band"``. A case that needs ``SCO_K = 0`` or
+``"pulse": "full_band"``. A case entry with ``"exact": "floor"`` is written with
+``exact = 1`` unless a 64-QAM block of the model has a chain within 0.05 sample of half
+a sample, and then with ``exact = 0`` and the model's BER times ``ber_margin``. The
+generator fails such a case when the model makes a bit error in any other block. A case that needs ``SCO_K = 0`` or
 ``frac = 0`` says why in its ``note``.
 
 A case entry with ``"slip_exact": 1`` writes a slip tolerance of 0 to ``slips.txt`` and

@@ -110,7 +110,7 @@ beats) to give the last ``X`` after about 400. The sums and the step take a few 
 per chain, and the 103 band-edge weights take 13 beats of the small weight cells (19
 cycles) or 52 of the large ones (51 cycles). The weights of block ``b + 8`` are needed
 when it reaches the apply array, ``8 x 64 + 88 = 600`` cycles after block ``b``'s issue.
-The designer may lower the latency, and the model's ``TRACK_LATENCY`` must then follow.
+A shorter latency is allowed, and the model's ``TRACK_LATENCY`` must then follow it.
 
 Weights
 -------
