@@ -29,6 +29,9 @@ file                     content
                          power and gain requests, beat-exact)
 ``agc_random.py``        random case draws from a seed
 ``agc_measure.py``       detection and false starts measured on the RTL
+``agc_loss.py``          implementation loss, RTL against the model, 16-QAM and 64-QAM
+``drift_floor.py``       channel error after a sampling drift, and the pulse's tails
+``selftest_drift.py``    band-edge tracker checks on the model
 ``agc_stats.py``         BER curves, detection rate and false starts at model level
 ``selftest.py``          the model's own invariants
 =======================  ==============================================================
@@ -537,6 +540,22 @@ before it gained the rescan and the beat-wide windows of the detector note.
 
 The RTL runs the ``noise_only`` case (10^6 samples per chain) and must produce no
 record and no LLR beat.
+
+Implementation loss
+-------------------
+
+``make measure`` runs ``agc_loss.py`` after the detection and false-start runs. For each
+of 16-QAM and 64-QAM it writes one case per SNR point (16-QAM 19 to 21.5 dB, 64-QAM 24
+to 26.5 dB, in steps of 0.5 dB), each with four frames that alternate between +60 and
+-60 ppm (7.2 MHz with the ``SCO_K`` of a 120 GHz carrier), a random delay per chain and
+the sparse channel, 64 blocks per frame at 16-QAM and 48 at 64-QAM. The model's bit
+errors come from the case writer, and the RTL's from the testbench on the same folder
+(``bit_errors_s<k>`` of ``result.txt``). For each side the SNR at the BER of
+1.96 x 10^-4 is taken between the two points that bracket it, with the logarithm of the
+BER linear in the SNR. Both points must hold at least 100 bit errors. The run fails
+when either side does not bracket the target with enough errors, or when the RTL needs
+more than 0.5 dB above the model. ``--model-only`` runs the model side alone, which
+cannot pass. The results go to ``build/<build>/measure/loss.txt``.
 
 Detection and false starts on the RTL
 -------------------------------------
