@@ -18,8 +18,8 @@ LOSS_LIMIT_DB = 0.5
 MIN_ERRORS = 100                      # at each of the two points that bracket the target
 SCO_K_120GHZ = 246066                 # 7.2 MHz is 60 ppm of a 120 GHz carrier
 SETTINGS = {
-    "qam16": {"snrs": (19.0, 19.5, 20.0, 20.5, 21.0, 21.5), "frames": 4, "blocks": 64},
-    "qam64": {"snrs": (24.0, 24.5, 25.0, 25.5, 26.0, 26.5), "frames": 4, "blocks": 48},
+    "qam16": {"snrs": tuple(19.0 + 0.5 * step for step in range(11)), "frames": 4, "blocks": 64, "seed": 7100},
+    "qam64": {"snrs": tuple(24.0 + 0.5 * step for step in range(13)), "frames": 4, "blocks": 48, "seed": 7200},
 }
 
 
@@ -49,8 +49,9 @@ def measure(args, modulation):
     blocks = args.blocks or settings["blocks"]
     model_points, rtl_points = [], []
     lines = []
-    for index, snr_db in enumerate(settings["snrs"]):
-        case = loss_case(modulation, snr_db, args.build, frames, blocks, 7000 + 10 * args.seed + index)
+    # Every point uses the same seed, so only the noise level changes along the curve
+    for snr_db in settings["snrs"]:
+        case = loss_case(modulation, snr_db, args.build, frames, blocks, settings["seed"] + args.seed)
         out_dir = os.path.join("build", args.build, "measure", case["name"])
         stimulus = gen_case.Stimulus(case, args.build)
         stimulus.build_stream()
