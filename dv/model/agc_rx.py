@@ -404,6 +404,10 @@ ROLL_OFF = 0.2                          # excess bandwidth of the stated overall
 TRACK_LATENCY = 8                       # blocks from a block's decisions to the weights they change
 TRACK_STEP = 0.5
 TRACK_FLOOR = 1.0 / 16.0
+# Starting-phase correction of the tracker, fitted by start_phase.py
+START_OFFSET = 0.0037
+START_BIAS = 0.0403
+START_RATE_CHIPS = 205
 FOLD_FLOOR = 1.0 / 64.0                 # least |1 + R exp(j theta_0)|^2 taken when dividing by it
 
 
@@ -474,7 +478,8 @@ class Receiver:
     def __init__(self, cfg, num_chains, num_streams, regression=True, phase_gain=None,
                  use_fine=True, gi_threshold=0.5, schedule=None, delay_correction=True,
                  margin=CIR_MARGIN, noise_rank="outside", tracking="decision", keep_symbols=False,
-                 track_latency=TRACK_LATENCY, track_step=TRACK_STEP, align_copies="full"):
+                 track_latency=TRACK_LATENCY, track_step=TRACK_STEP, align_copies="full",
+                 start_correction=True):
         self.cfg = cfg
         self.base_cfg = cfg
         self.schedule = schedule or []
@@ -494,6 +499,7 @@ class Receiver:
         self.track_latency = track_latency
         self.track_step = track_step
         self.align_copies = align_copies
+        self.start_correction = start_correction
 
     # WHOLE STREAM
     def run(self, samples, valid_length=None, max_frames=None, start=PERIOD):
@@ -755,6 +761,9 @@ class Receiver:
         result.slips = timing.slips
         corrected = self.correct(samples, timing, coarse, fine_used, frame_len + 2 * 256, stage1, frac_held)
         held_phase = np.mod(self.positions[cef_offset] + frac_held - timing.hold_drift, 1.0)
+        if self.start_correction:
+            held_phase = np.mod(held_phase + START_OFFSET + START_BIAS * np.sin(2.0 * np.pi * frac_held)
+                                - START_RATE_CHIPS * timing.fine_rate, 1.0)
         result.psi = held_phase
         self.equalize(result, corrected, layout, taps, noise_var, held_phase)
         result.end = boundary + layout.end - layout.boundary
