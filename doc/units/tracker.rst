@@ -56,14 +56,25 @@ At the frame's first block the tracker takes, for every chain,
 
 .. code-block:: text
 
-   psi_c = frac(p_c(T) - d(T))
+   psi_c = frac(p_c(T) - d(T) + S0 + S1 sin(2 pi f_c) - S2 rho)
 
 where ``p_c(T)`` is the interpolator's read position of chain ``c`` for the first CEF
-chip ``T`` (held from there on) and ``d(T)`` the residual delay at ``T``, which the
-resampler sets to half the CEF's drift so that the residual is zero at the CEF's
-centre. The fractional timing estimate is biased by up to about 0.05 sample at
-+-60 ppm, and that error reaches the band-edge error of a block as ``2 pi`` times the
-phase error times the folded part. The decisions correct it.
+chip ``T`` (held from there on), ``d(T)`` the residual delay at ``T`` (half the CEF's
+drift, so that the residual is zero at the CEF's centre), ``f_c`` the chain's held
+fractional timing and ``rho`` the fine SCO in sample per sample. The constants are
+``S0 = 0.0037``, ``S1 = 0.0403`` and ``S2 = 205`` chips.
+
+The correction is needed because the three-point regression pulls its estimate of a
+raised-cosine peak towards the nearer sample, by up to 0.04 sample as a sine of the
+offset, and because under an SCO its estimate belongs to a point about 205 chips
+before the one the resampler takes it for. Without the correction the starting phase
+was 0.01 to 0.05 sample off at +-60 ppm, and the model decoded blocks 0 to 7 with bit
+errors at 16-QAM and 64-QAM whenever a chain neared half a sample. The constants were
+fitted by ``dv/model/start_phase.py`` on a noiseless single-path channel at 0 and
++-60 ppm with delays up to 0.35 sample, where the largest remaining error was 0.007
+sample (small build). The same constants left at most 0.004 sample in the large build.
+The fractional timing itself is not changed, so the record's ``FRAC_TIMING`` keeps its
+definition.
 
 Decisions and error
 -------------------
@@ -154,13 +165,9 @@ Limits
   format note remains, and 64-QAM blocks there are compared by BER. With the chain
   phase set to its true value the model's 64-QAM errors stayed within 0.03 sample of
   half a sample, and ``drift_slip_block_qam16`` decoded without error.
-- Blocks 0 to 7 use the starting phase, which the fractional-timing estimate leaves off
-  by 0.01 to 0.05 sample at +-60 ppm. Near half a sample the band-edge prediction is
-  most sensitive to the phase, and the model decodes such blocks with bit errors at
-  16-QAM and 64-QAM (0.2 to 0.4 sample from the null at 64-QAM). This is the main
-  open item. A phase estimate from the CIR's shape around the main path and a search
-  for the phase that leaves the least energy outside the cut were tried in the model
-  and were worse than the held phase.
+- Blocks 0 to 7 use the starting phase. Near half a sample the band-edge prediction is
+  most sensitive to the phase, and delays within 0.1 sample of half a sample, where the
+  main tone can move by one sample, leave the fitted correction up to 0.06 sample off.
 
 Model figures
 -------------
