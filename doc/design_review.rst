@@ -364,9 +364,8 @@ give the figures the model measured.
      - high
      - The band-edge tracker predicts the edge from the pulse and one phase per chain,
        refined from the remodulated decisions (``units/tracker.rst``). The model then
-       made 465 bit errors, in blocks with a chain within 0.15 sample of half a sample.
-       The starting phase is off by up to 0.05 sample, so the first eight blocks still
-       fail near half a sample (listed as known issues).
+       made 465 bit errors, in blocks with a chain within 0.15 sample of half a sample
+       (R5-8 removed most of those).
      - ``drift_plus60_qam64``, ``drift_minus60_qam64``, ``selftest_drift``; a directed
        unit test of the tracker does not exist yet
    * - R5-5
@@ -393,3 +392,13 @@ give the figures the model measured.
      - The step's denominator adds the power of the remodulated model, which damps
        such blocks.
      - ``drift_qam16_9mhz``, ``selftest_drift``
+   * - R5-8
+     - The tracker's starting phase came from the held interpolator phase, which the
+       fractional-timing estimate left 0.01 to 0.05 sample off at +-60 ppm. Blocks 0 to
+       7 precede the first update, and near half a sample the model decoded them with
+       bit errors at 16-QAM (127 in ``drift_slip_block_qam16``, small build) and 64-QAM.
+     - high
+     - The starting phase is corrected for the regression's pull towards the sample
+       and for the SCO, with three constants fitted on a noiseless channel
+       (``dv/model/start_phase.py``, at most 0.007 sample left).
+     - ``drift_slip_block_qam16``, ``drift_qam16_9mhz``, ``selftest_drift``

@@ -32,6 +32,7 @@ file                     content
 ``agc_loss.py``          implementation loss, RTL against the model, 16-QAM and 64-QAM
 ``drift_floor.py``       channel error after a sampling drift, and the pulse's tails
 ``selftest_drift.py``    band-edge tracker checks on the model
+``start_phase.py``       fit of the tracker's starting-phase correction
 ``agc_stats.py``         BER curves, detection rate and false starts at model level
 ``selftest.py``          the model's own invariants
 =======================  ==============================================================
