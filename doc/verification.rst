@@ -600,7 +600,10 @@ its SCO follows the CFO as in the directed cases. The drawn SCO only keeps the r
 stream in step, because the receiver takes its SCO from the CFO. A case with a 64-QAM
 frame and no cut or preemption is written with ``"exact": "floor"``. Without the switch
 every random case writes ``SCO_K = 0`` and the case writer's own delay, and the switch
-changes no other draw of a seed.
+changes no other draw of a seed. With the switch set, the model decodes ``random_1`` to
+``random_3`` and 37 of the 40 long runs as their cases expect. ``random_long_108`` to
+``random_long_110`` of the large build have one or two bit errors outside the 64-QAM
+blocks near half a sample (known issues). None of them was run against the RTL here.
 
 A draw that the case writer refuses (an abort too close to a block end) moves to the
 next draw of the same seed. The expanded case is written to ``case.json`` in the case
