@@ -191,21 +191,18 @@ of 6 lags against -43.5 dB for the raised cosine (-15.7 and -23.3 dB at 3 lags),
 its drift cannot be predicted from one phase.
 
 The model receiver decoded the cases below at 40 dB SNR with the random delay per chain
-of their seeds, over 40 blocks (``sco_qam16_9mhz`` has 8 blocks in its case entry).
-Every 64-QAM block with bit errors under the tracker has a chain within 0.15 sample of
-half a sample. Those further than 0.05 sample from it lie in blocks 0 to 7, which use
-the starting phase, and the large build has more of them because its four chains
-leave fewer blocks clear of half a sample.
+of their seeds, over 40 blocks (``sco_qam16_9mhz`` has 8 blocks in its case entry),
+with the starting-phase correction. Every 64-QAM block with bit errors under the tracker
+has a chain within 0.12 sample of half a sample.
 
 =====================  =====  ===================  ==================
-case, 40 blocks        build  bit errors without   bit errors with
-                              the tracker          the tracker
+case, 40 blocks,       build  bit errors without   bit errors with
+raised cosine                 the tracker          the tracker
 =====================  =====  ===================  ==================
-``sco_plus60_qam64``   small  11,371 of 215,040    465
-``sco_minus60_qam64``  small  9,189                11
-``sco_plus60_qam64``   large  25,155 of 430,080    1,061
-``sco_minus60_qam64``  large  26,858               1,531
+``sco_plus60_qam64``   small  11,371 of 215,040    108
+``sco_minus60_qam64``  small  9,189                9
+``sco_plus60_qam64``   large  25,155 of 430,080    99
+``sco_minus60_qam64``  large  26,858               335
 ``sco_qam16_9mhz``     small  919 of 143,360       0
-``sco_qam16_9mhz``     large  2,219 of 286,720     17 (one block, two
-                                                   chains at 0.49)
+``sco_qam16_9mhz``     large  2,219 of 286,720     0
 =====================  =====  ===================  ==================
