@@ -192,8 +192,9 @@ its drift cannot be predicted from one phase.
 
 The model receiver decoded the cases below at 40 dB SNR with the random delay per chain
 of their seeds, over 40 blocks (``sco_qam16_9mhz`` has 8 blocks in its case entry),
-with the starting-phase correction. Every 64-QAM block with bit errors under the tracker
-has a chain within 0.12 sample of half a sample.
+with the starting-phase correction. The 64-QAM blocks with bit errors under the tracker
+are mostly those with a chain within 0.1 sample of half a sample, and the case writer
+counts those within 0.05 sample as floor blocks.
 
 =====================  =====  ===================  ==================
 case, 40 blocks,       build  bit errors without   bit errors with
