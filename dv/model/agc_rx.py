@@ -41,8 +41,6 @@ class FrameResult:
         self.frac_timing = None
         self.n_t = 0
         self.n_w = 0                            # FFT window and cut start, n_t less the margin
-        self.symbols = []
-        self.spectra = []
         self.cir = None
         self.cir_raw = None
         self.noise_var = None
@@ -403,7 +401,6 @@ EDGE_FIRST = 205                        # lowest |k| of the band-edge bins
 ROLL_OFF = 0.2                          # excess bandwidth of the stated overall pulse
 TRACK_LATENCY = 8                       # blocks from a block's decisions to the weights they change
 TRACK_STEP = 0.5
-TRACK_FLOOR = 1.0 / 16.0
 # Starting-phase correction of the tracker, fitted by start_phase.py
 START_OFFSET = 0.0037
 START_BIAS = 0.0403
@@ -426,16 +423,15 @@ class Tracker:
     """Channel of the band-edge bins at each block's sampling phase. With every path into a
     chain on the chip grid of its main path, the CEF measures H_0 = A (1 + R e(psi)) and a
     block at residual delay r sees A (1 + R e(psi + r)), e(x) = exp(j 2 pi sgn(k) x), where
-    psi is the chain's sampling phase at the CEF. psi starts from the held interpolator
-    phase and is refined from the remodulated decisions of every block ("decision" mode)."""
+    psi is the chain's sampling phase at the CEF. psi starts from the corrected held
+    interpolator phase and is refined from the remodulated decisions of every block."""
 
-    def __init__(self, h, phase, mode="decision", latency=TRACK_LATENCY, step=TRACK_STEP):
+    def __init__(self, h, phase, latency=TRACK_LATENCY, step=TRACK_STEP):
         signed = np.fft.fftfreq(len(h), 1.0 / len(h))
         self.edge = np.abs(signed) >= EDGE_FIRST
         self.side = np.where(signed[self.edge] > 0, 1.0, -1.0)
         self.ratio = fold_ratio(signed[self.edge])[:, None]
         self.h0 = h[self.edge]
-        self.mode = mode
         self.phase = np.asarray(phase, dtype=float).copy()
         self.history = {-1: self.phase.copy()}
         self.latency = latency
@@ -459,8 +455,6 @@ class Tracker:
     def update(self, block, delay, spectrum, decided):
         """spectrum (bin, chain) is the block's delay-corrected input, decided (bin, stream)
         the remodulated decisions."""
-        if self.mode != "decision":
-            return
         model = np.einsum("kcs,ks->kc", self.h0, decided[self.edge])
         error = spectrum[self.edge] - self.factor(self.phase, delay) * model
         inverse = self.inverse_start(self.phase)
@@ -477,7 +471,7 @@ class Tracker:
 class Receiver:
     def __init__(self, cfg, num_chains, num_streams, regression=True, phase_gain=None,
                  use_fine=True, gi_threshold=0.5, schedule=None, delay_correction=True,
-                 margin=CIR_MARGIN, noise_rank="outside", tracking="decision", keep_symbols=False,
+                 margin=CIR_MARGIN, noise_rank="cut", tracking=True,
                  track_latency=TRACK_LATENCY, track_step=TRACK_STEP, align_copies="full",
                  start_correction=True):
         self.cfg = cfg
@@ -495,7 +489,6 @@ class Receiver:
         self.margin = margin
         self.noise_rank = noise_rank
         self.tracking = tracking
-        self.keep_symbols = keep_symbols
         self.track_latency = track_latency
         self.track_step = track_step
         self.align_copies = align_copies
@@ -769,29 +762,6 @@ class Receiver:
         result.end = boundary + layout.end - layout.boundary
         return result
 
-    def unmix_copies(self, h, layout, phase):
-        """Streams s and s + 2 of the large CEF, separated again where the two copies were
-        sampled at different phases."""
-        cef_offset = layout.cef - layout.boundary
-        n_c = self.cfg.n_c
-        bins = np.fft.fftfreq(len(h), 1.0 / len(h))
-        side = np.where(bins > 0, 1.0, -1.0)[:, None]
-        ratio = fold_ratio(bins)[:, None]
-        turn = ratio * np.exp(2j * np.pi * side * phase[None, :])
-        factors = []
-        for copy in range(2):
-            delay = self.residual[cef_offset + copy * 10 * n_c + 5 * n_c] - self.residual[cef_offset + 10 * n_c]
-            fold = (1.0 + ratio * np.exp(2j * np.pi * side * (phase[None, :] + delay))) / (1.0 + turn)
-            factors.append(np.exp(-2j * np.pi * bins * delay / len(h))[:, None] * fold)
-        mean = (factors[0] + factors[1]) / 2.0
-        half = (factors[0] - factors[1]) / 2.0
-        det = mean ** 2 - half ** 2
-        out = h.copy()
-        for stream in range(2):
-            out[:, :, stream] = (mean * h[:, :, stream] - half * h[:, :, stream + 2]) / det
-            out[:, :, stream + 2] = (mean * h[:, :, stream + 2] - half * h[:, :, stream]) / det
-        return out
-
     def align_copy(self, estimate, chain, centre, reference, lags):
         """One copy of the large CEF moved to the sampling phase of the CEF's centre: its
         residual delay removed as a linear phase and its folded band edge turned back."""
@@ -832,8 +802,6 @@ class Receiver:
         fft_len = agc_tx.BLOCK_LEN
         response = np.fft.fft(taps, n=fft_len, axis=2)                  # chain, stream, bin
         h = np.transpose(response, (2, 0, 1))                           # bin, chain, stream
-        if self.large and self.align_copies == "bins":
-            h = self.unmix_copies(h, layout, frac)
         sigma2 = float(np.mean(noise_var))
         identity = np.eye(self.num_streams)[None]
 
@@ -848,7 +816,7 @@ class Receiver:
         signed_bins = np.fft.fftfreq(fft_len, 1.0 / fft_len)
         tracker = None
         if self.tracking:
-            tracker = Tracker(h, frac, self.tracking, self.track_latency, self.track_step)
+            tracker = Tracker(h, frac, self.track_latency, self.track_step)
         theta = np.zeros(self.num_streams)
         error_var = (1.0 - beta) / beta
         bits_per_axis = cfg.bits_per_axis
@@ -867,10 +835,6 @@ class Receiver:
             spectrum = np.fft.fft(window, axis=1).T                     # bin, chain
             delay = self.residual[data_offset + DELAY_CHIP + fft_len * block]
             result.block_delay.append(delay)
-            if self.keep_symbols:
-                rotation = np.exp(2j * np.pi * signed_bins * delay / fft_len)
-                result.spectra.append(spectrum * rotation[:, None])
-                result.h0 = h
             block_weights = weights
             if tracker is not None:
                 block_weights = weights.copy()
@@ -886,8 +850,6 @@ class Receiver:
             symbols = np.fft.ifft(estimate.T, axis=1) / beta[:, None]
             symbols = symbols * np.exp(-1j * theta)[:, None]
             data = symbols[:, :agc_tx.DATA_LEN]
-            if self.keep_symbols:
-                result.symbols.append(data)
             block_llr = np.array([symbol_llrs(data[s], error_var[s], bits_per_axis)
                                   for s in range(self.num_streams)])
             llrs.append(block_llr)
@@ -918,9 +880,6 @@ class Receiver:
             if missed_run >= cfg.k_g > 0 and block < cfg.n_b - 1:
                 result.error = ERR_TRUNCATED
                 break
-        if tracker is not None:
-            result.phase_history = tracker.history
-            result.psi = tracker.history[-1]
         if result.blocks == cfg.n_b and result.last_gi_missed:
             result.warn(WARN_TRUNCATED)
         if gi_errors:

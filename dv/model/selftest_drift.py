@@ -62,7 +62,7 @@ def main():
             case["frames"] = [dict(frame, n_b=blocks) for frame in case["frames"]]
             stimulus = gen_case.Stimulus(case, build)
             stimulus.build_stream()
-            total_with, off_floor, bits = decode(stimulus, "decision")
+            total_with, off_floor, bits = decode(stimulus, True)
             total_without, _, _ = decode(stimulus, False)
             label = "%s over %d blocks, %s build" % (name, blocks, build)
             if total_with is None or total_without is None:
