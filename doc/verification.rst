@@ -547,7 +547,7 @@ Implementation loss
 
 ``make measure`` runs ``agc_loss.py`` after the detection and false-start runs. For each
 of 16-QAM and 64-QAM it writes one case per SNR point (16-QAM 19 to 24 dB, 64-QAM 24
-to 30 dB, in steps of 0.5 dB), all from one seed so that only the noise level changes
+to 40 dB, in steps of 0.5 dB), all from one seed so that only the noise level changes
 along the curve, each with four frames that alternate between +60 and
 -60 ppm (7.2 MHz with the ``SCO_K`` of a 120 GHz carrier), a random delay per chain and
 the sparse channel, 64 blocks per frame at 16-QAM and 48 at 64-QAM. The model's bit

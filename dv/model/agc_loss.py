@@ -19,7 +19,7 @@ MIN_ERRORS = 100                      # at each of the two points that bracket t
 SCO_K_120GHZ = 246066                 # 7.2 MHz is 60 ppm of a 120 GHz carrier
 SETTINGS = {
     "qam16": {"snrs": tuple(19.0 + 0.5 * step for step in range(11)), "frames": 4, "blocks": 64, "seed": 7100},
-    "qam64": {"snrs": tuple(24.0 + 0.5 * step for step in range(13)), "frames": 4, "blocks": 48, "seed": 7200},
+    "qam64": {"snrs": tuple(24.0 + 0.5 * step for step in range(33)), "frames": 4, "blocks": 48, "seed": 7200},
 }
 
 
