@@ -162,7 +162,9 @@ Limits
   tracking. Paths on the grid give -90 dB. Every stream into a chain must also share the
   chain's phase.
 - At ``psi_c + d_b`` within 0.05 sample of half a sample the folded null of the frame
-  format note remains, and 64-QAM blocks there are compared by BER. With the chain
+  format note remains, and 64-QAM blocks there are compared by BER. Over frames at
+  +-60 ppm this leaves the model a 64-QAM BER floor near 4 x 10^-4 (small build, loss
+  measurement of the test plan), above the target BER of 1.96 x 10^-4. With the chain
   phase set to its true value the model's 64-QAM errors stayed within 0.03 sample of
   half a sample, and ``drift_slip_block_qam16`` decoded without error.
 - Blocks 0 to 7 use the starting phase. Near half a sample the band-edge prediction is
