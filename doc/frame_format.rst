@@ -139,3 +139,6 @@ half a sample in different blocks, and the MMSE weights take the band edge from 
 other chains through the cross coupling. A 64-QAM block in which a diagonal chain lies
 within 0.05 sample of half a sample may make bit errors at any SNR, so such blocks are
 compared by BER. With every chain at half a sample at once, 16-QAM is not exact either.
+Over frames at +-60 ppm, where every chain crosses half a sample about once in 32
+blocks, the model's 64-QAM BER levels off near 4 x 10^-4 above 36 dB SNR (small build,
+``dv/model/agc_loss.py``).
