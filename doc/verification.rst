@@ -559,9 +559,10 @@ when either side does not bracket the target with enough errors, or when the RTL
 more than 0.5 dB above the model. ``--model-only`` runs the model side alone, which
 cannot pass. The results go to ``build/<build>/measure/loss.txt``.
 
-Only the model side has been run. In the small build 16-QAM reached the target BER at
-21.3 dB, with 220 and 151 bit errors at the two bracketing points. 64-QAM did not: its
-BER fell to 7.1 x 10^-4 at 30 dB and then levelled off near 4 x 10^-4 from about 36 dB
+Only the model side has been run. 16-QAM reached the target BER at 21.3 dB in the
+small build and at 21.4 dB in the large build, with at least 151 bit errors at each
+bracketing point. 64-QAM did not: its BER fell to 7.1 x 10^-4 (small) and 4.9 x 10^-4
+(large) at 30 dB and then levelled off near 4 x 10^-4 and 2.7 x 10^-4 from about 36 dB
 to 40 dB. The remaining errors lie in blocks with a chain near half a sample, where the
 folded null of the pulse leaves no SNR to gain, so at +-60 ppm the target BER of 64-QAM
 is below the model's own floor and the loss cannot be measured at it.
