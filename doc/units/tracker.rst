@@ -139,7 +139,7 @@ Fixed point
 ============  =======================  ==================================================
 quantity      format                   note
 ============  =======================  ==================================================
-``psi_c``     16 bits, ``2^-16``       wraps; ``d_b`` enters as its 2^-14 register value
+``psi_c``     16 bits, ``2^-16``       wraps, and ``d_b`` enters in its 2^-14 units
 ``R(k)``      UQ1.15, 52 entries       ``R(256) = 2^15``
 ``e(x)``      NCO quarter-wave table   as the delay correction, 1024 phases a turn
 ``inv``       per frame                one reciprocal per chain and bin
