@@ -40,6 +40,7 @@ class FrameResult:
         self.sco = 0.0
         self.frac_timing = None
         self.n_t = 0
+        self.n_w = 0                            # FFT window and cut start, n_t less the margin
         self.cir = None
         self.cir_raw = None
         self.noise_var = None
@@ -225,6 +226,7 @@ STAGE_CHIP = 513                        # staged coarse SCO, chips after p_b
 GRID_LAG = 64 + 2 * agc_tx.BLOCK_LEN    # first slip grid point after T_data, before n_t
 BIN_BITS = 18                           # apply array output, I and Q
 DELAY_CHIP = 320                        # chip of a block's residual delay after its block start
+CIR_MARGIN = 6                          # precursor margin M_P ahead of n_t, lags
 
 
 def register_units(cfo, sco_k):
@@ -287,14 +289,16 @@ def eq27_variance(powers):
     return np.sqrt(2.0) * float(np.median(powers)) / np.sqrt(np.log(4.0))
 
 
-def denoise(taps):
+def denoise(taps, reference=None):
     """Two-stage universal threshold; returns the kept taps and the second-stage
-    noise level of the taps."""
+    noise level. The ranks are taken over reference, lags that hold noise only, or
+    over the taps themselves when it is None."""
     power = np.abs(taps) ** 2
-    count = len(taps)
-    sigma1 = eq27_variance(power)
+    ranked = power if reference is None else np.abs(reference) ** 2
+    count = len(ranked)
+    sigma1 = eq27_variance(ranked)
     lambda1 = 2.0 * np.log(count) * sigma1
-    noise = power[power <= lambda1]
+    noise = ranked[ranked <= lambda1]
     sigma2 = eq27_variance(noise) if len(noise) else sigma1
     lambda2 = 2.0 * np.log(max(len(noise), 2)) * sigma2
     return np.where(power > lambda2, taps, 0.0), sigma2
@@ -385,9 +389,92 @@ class Timing:
         return np.where(chips >= self.cef_offset, value, 0.0)
 
 
+def decide(symbols, bits_per_axis):
+    """Nearest constellation point on each axis."""
+    levels, _ = agc_tx.axis_constellation(bits_per_axis)
+
+    def axis(values):
+        return levels[np.argmin(np.abs(values[..., None] - levels), axis=-1)]
+    return axis(symbols.real) + 1j * axis(symbols.imag)
+
+
+EDGE_FIRST = 205                        # lowest |k| of the band-edge bins
+ROLL_OFF = 0.2                          # excess bandwidth of the stated overall pulse
+TRACK_LATENCY = 8                       # blocks from a block's decisions to the weights they change
+TRACK_STEP = 0.5
+# Starting-phase correction of the tracker, fitted by start_phase.py
+START_OFFSET = 0.0037
+START_BIAS = 0.0403
+START_RATE_CHIPS = 205
+FOLD_FLOOR = 1.0 / 64.0                 # least |1 + R exp(j theta_0)|^2 taken when dividing by it
+
+
+def fold_ratio(bins, roll_off=ROLL_OFF, length=512):
+    """R(k) = P(1 - |f|) / P(|f|) of the raised cosine at signed bins of a transform."""
+    magnitude = np.abs(bins) / float(length)
+    low = (1.0 - roll_off) / 2.0
+
+    def spectrum(freq):
+        edge = 0.5 * (1.0 + np.cos(np.pi / roll_off * (freq - low)))
+        return np.where(freq <= low, 1.0, np.where(freq <= 1.0 - low, edge, 0.0))
+    return spectrum(1.0 - magnitude) / spectrum(magnitude)
+
+
+class Tracker:
+    """Channel of the band-edge bins at each block's sampling phase. With every path into a
+    chain on the chip grid of its main path, the CEF measures H_0 = A (1 + R e(psi)) and a
+    block at residual delay r sees A (1 + R e(psi + r)), e(x) = exp(j 2 pi sgn(k) x), where
+    psi is the chain's sampling phase at the CEF. psi starts from the corrected held
+    interpolator phase and is refined from the remodulated decisions of every block."""
+
+    def __init__(self, h, phase, latency=TRACK_LATENCY, step=TRACK_STEP):
+        signed = np.fft.fftfreq(len(h), 1.0 / len(h))
+        self.edge = np.abs(signed) >= EDGE_FIRST
+        self.side = np.where(signed[self.edge] > 0, 1.0, -1.0)
+        self.ratio = fold_ratio(signed[self.edge])[:, None]
+        self.h0 = h[self.edge]
+        self.phase = np.asarray(phase, dtype=float).copy()
+        self.history = {-1: self.phase.copy()}
+        self.latency = latency
+        self.step = step
+
+    def turn(self, phase):
+        return np.exp(2j * np.pi * self.side[:, None] * phase[None, :])
+
+    def inverse_start(self, phase):
+        start = 1.0 + self.ratio * self.turn(phase)
+        return np.conj(start) / np.maximum(np.abs(start) ** 2, FOLD_FLOOR)
+
+    def factor(self, phase, delay):
+        """q = (1 + R e(psi + r)) / (1 + R e(psi)) per edge bin and chain."""
+        return (1.0 + self.ratio * self.turn(phase + delay)) * self.inverse_start(phase)
+
+    def channel(self, block, delay):
+        known = max([b for b in self.history if b <= block - self.latency], default=-1)
+        return self.h0 * self.factor(self.history[known], delay)[:, :, None]
+
+    def update(self, block, delay, spectrum, decided):
+        """spectrum (bin, chain) is the block's delay-corrected input, decided (bin, stream)
+        the remodulated decisions."""
+        model = np.einsum("kcs,ks->kc", self.h0, decided[self.edge])
+        error = spectrum[self.edge] - self.factor(self.phase, delay) * model
+        inverse = self.inverse_start(self.phase)
+        slope = (2j * np.pi * self.side[:, None] * self.ratio * self.turn(self.phase)
+                 * (np.exp(2j * np.pi * self.side * delay)[:, None] - 1.0) * inverse ** 2 * model)
+        # The model's own power in the denominator damps the step of a block near d = 0,
+        # whose bins say little about psi.
+        weight = np.sum(np.abs(slope) ** 2, axis=0) + np.sum(np.abs(model) ** 2, axis=0)
+        change = np.real(np.sum(np.conj(slope) * error, axis=0)) / np.maximum(weight, 1e-30)
+        self.phase = self.phase + self.step * change
+        self.history[block] = self.phase.copy()
+
+
 class Receiver:
     def __init__(self, cfg, num_chains, num_streams, regression=True, phase_gain=None,
-                 use_fine=True, gi_threshold=0.5, schedule=None, delay_correction=True):
+                 use_fine=True, gi_threshold=0.5, schedule=None, delay_correction=True,
+                 margin=CIR_MARGIN, noise_rank="cut", tracking=True,
+                 track_latency=TRACK_LATENCY, track_step=TRACK_STEP, align_copies="full",
+                 start_correction=True):
         self.cfg = cfg
         self.base_cfg = cfg
         self.schedule = schedule or []
@@ -400,6 +487,13 @@ class Receiver:
         self.use_fine = use_fine
         self.gi_threshold = gi_threshold
         self.delay_correction = delay_correction
+        self.margin = margin
+        self.noise_rank = noise_rank
+        self.tracking = tracking
+        self.track_latency = track_latency
+        self.track_step = track_step
+        self.align_copies = align_copies
+        self.start_correction = start_correction
 
     # WHOLE STREAM
     def run(self, samples, valid_length=None, max_frames=None, start=PERIOD):
@@ -595,7 +689,9 @@ class Receiver:
 
         # CEF CHANNEL ESTIMATE
         n_c = cfg.n_c
-        lags = np.arange(-cfg.w_p, n_c - cfg.w_p)
+        margin = self.margin
+        self.cef_phase = np.mod(self.positions[cef_offset] + frac_held - timing.hold_drift, 1.0)
+        lags = np.arange(-cfg.w_p - margin, n_c - cfg.w_p - margin)
         cir = np.zeros((self.num_chains, self.num_streams, len(lags)), dtype=complex)
         copies = 2 if self.large else 1
         scale = 8.0 * n_c * copies
@@ -606,13 +702,16 @@ class Receiver:
                 xb = agc_golay.correlate(corrected[chain], gb.astype(float))
                 estimates = [agc_golay.cef_combine(xa, xb, cef_offset + copy * 10 * n_c, n_c, lags)
                              for copy in range(copies)]
+                if self.large and self.align_copies != "none":
+                    estimates = [self.align_copy(estimate, chain, cef_offset + copy * 10 * n_c + 5 * n_c,
+                                                 cef_offset + 10 * n_c, lags) for copy, estimate in enumerate(estimates)]
                 if self.large:
                     cir[chain, pair_index] = (estimates[0] + estimates[1]) / scale
                     cir[chain, pair_index + 2] = (estimates[0] - estimates[1]) / scale
                 else:
                     cir[chain, pair_index] = estimates[0] / scale
         result.cir_raw = cir
-        zero = cfg.w_p
+        zero = cfg.w_p + margin
         for chain in range(self.num_chains):
             main = abs(cir[chain, chain, zero]) ** 2
             if main < cfg.cef_power_ratio * stf_power[chain] / n_s ** 2:
@@ -625,12 +724,14 @@ class Receiver:
         for stream in range(self.num_streams):
             diagonal = np.abs(cir[stream, stream]) ** 2
             main = diagonal[zero]
-            for lag in range(-cfg.w_p, 0):
+            for lag in range(-cfg.w_p, -1):
                 if diagonal[zero + lag] * cfg.precursor_ratio > main:
                     n_t = min(n_t, lag)
                     break
         result.n_t = n_t
-        cut = slice(zero + n_t, zero + n_t + cfg.l_cir)
+        n_w = n_t - margin
+        result.n_w = n_w
+        cut = slice(zero + n_w, zero + n_w + cfg.l_cir)
         outside = np.ones(len(lags), dtype=bool)
         outside[cut] = False
         for chain in range(self.num_chains):
@@ -644,17 +745,41 @@ class Receiver:
         taps = cir[:, :, cut].copy()
         for chain in range(self.num_chains):
             for stream in range(self.num_streams):
-                taps[chain, stream], _ = denoise(taps[chain, stream])
+                reference = cir[chain, stream, outside] if self.noise_rank == "outside" else None
+                taps[chain, stream], _ = denoise(taps[chain, stream], reference)
         result.cir = taps
         result.noise_var = noise_var
 
         # DATA BLOCKS FROM THE SLIP GRID ON
-        timing.set_grid(data_offset + GRID_LAG + n_t, layout.end - layout.boundary)
+        timing.set_grid(data_offset + GRID_LAG + n_w, layout.end - layout.boundary)
         result.slips = timing.slips
         corrected = self.correct(samples, timing, coarse, fine_used, frame_len + 2 * 256, stage1, frac_held)
-        self.equalize(result, corrected, layout, taps, noise_var)
+        held_phase = np.mod(self.positions[cef_offset] + frac_held - timing.hold_drift, 1.0)
+        if self.start_correction:
+            held_phase = np.mod(held_phase + START_OFFSET + START_BIAS * np.sin(2.0 * np.pi * frac_held)
+                                - START_RATE_CHIPS * timing.fine_rate, 1.0)
+        result.psi = held_phase
+        self.equalize(result, corrected, layout, taps, noise_var, held_phase)
         result.end = boundary + layout.end - layout.boundary
         return result
+
+    def align_copy(self, estimate, chain, centre, reference, lags):
+        """One copy of the large CEF moved to the sampling phase of the CEF's centre: its
+        residual delay removed as a linear phase and its folded band edge turned back."""
+        length = len(estimate)
+        delay = self.residual[centre] - self.residual[reference]
+        bins = np.fft.fftfreq(length, 1.0 / length)
+        side = np.where(bins > 0, 1.0, -1.0)
+        # lag lags[0] is position 0 of the transform
+        spectrum = np.fft.fft(estimate) * np.exp(2j * np.pi * bins * lags[0] / length)
+        spectrum = spectrum * np.exp(2j * np.pi * bins * delay / length)
+        if self.align_copies == "full":
+            ratio = fold_ratio(bins, length=length)
+            phase = self.cef_phase[chain]
+            moved = 1.0 + ratio * np.exp(2j * np.pi * side * (phase + delay))
+            spectrum = spectrum * ((1.0 + ratio * np.exp(2j * np.pi * side * phase))
+                                   * np.conj(moved) / np.maximum(np.abs(moved) ** 2, FOLD_FLOOR))
+        return np.fft.ifft(spectrum * np.exp(-2j * np.pi * bins * lags[0] / length))
 
     def correct(self, samples, timing, coarse, fine, length, frac_stage1, frac_held):
         """Derotated, resampled copy of the first length chips of the frame in transmitter
@@ -673,19 +798,26 @@ class Receiver:
         self.residual = timing.residual(length)
         return out
 
-    def equalize(self, result, corrected, layout, taps, noise_var):
+    def equalize(self, result, corrected, layout, taps, noise_var, frac):
         cfg = self.cfg
         fft_len = agc_tx.BLOCK_LEN
         response = np.fft.fft(taps, n=fft_len, axis=2)                  # chain, stream, bin
         h = np.transpose(response, (2, 0, 1))                           # bin, chain, stream
         sigma2 = float(np.mean(noise_var))
-        gram = np.conj(np.transpose(h, (0, 2, 1))) @ h
-        weights = np.linalg.solve(gram + sigma2 * np.eye(self.num_streams)[None],
-                                  np.conj(np.transpose(h, (0, 2, 1))))  # bin, stream, chain
+        identity = np.eye(self.num_streams)[None]
+
+        def mmse(channel):
+            gram = np.conj(np.transpose(channel, (0, 2, 1))) @ channel
+            return np.linalg.solve(gram + sigma2 * identity, np.conj(np.transpose(channel, (0, 2, 1))))
+
+        weights = mmse(h)                                               # bin, stream, chain
         beta = np.real(np.mean(np.einsum("ksc,kct->kst", weights, h), axis=0)).diagonal()
         gi = self.golay.gi.astype(float)
         data_offset = layout.data - layout.boundary
         signed_bins = np.fft.fftfreq(fft_len, 1.0 / fft_len)
+        tracker = None
+        if self.tracking:
+            tracker = Tracker(h, frac, self.track_latency, self.track_step)
         theta = np.zeros(self.num_streams)
         error_var = (1.0 - beta) / beta
         bits_per_axis = cfg.bits_per_axis
@@ -694,7 +826,7 @@ class Receiver:
         self.phase_shift = cfg.phase_gain if self.phase_gain is None else self.phase_gain
         result.block_last_sample = []
         for block in range(cfg.n_b):
-            start = data_offset + agc_tx.GI_LEN + fft_len * block + result.n_t
+            start = data_offset + agc_tx.GI_LEN + fft_len * block + result.n_w
             last_sample = self.positions[start + fft_len - 1]
             if last_sample >= self.valid_length:
                 result.error = ERR_TRUNCATED
@@ -702,13 +834,18 @@ class Receiver:
             result.block_last_sample.append(last_sample)
             window = corrected[:, start:start + fft_len]
             spectrum = np.fft.fft(window, axis=1).T                     # bin, chain
-            estimate = np.einsum("ksc,kc->ks", weights, spectrum)
+            delay = self.residual[data_offset + DELAY_CHIP + fft_len * block]
+            result.block_delay.append(delay)
+            block_weights = weights
+            if tracker is not None:
+                block_weights = weights.copy()
+                edge = tracker.edge
+                block_weights[edge] = mmse(tracker.channel(block, delay))
+            estimate = np.einsum("ksc,kc->ks", block_weights, spectrum)
             # The apply array saturates every bin to 18 bits at X = 2^10 W Y
             limit = float(1 << (BIN_BITS - 1))
             estimate = (np.clip(estimate.real * 1024.0, -limit, limit - 1.0) +
                         1j * np.clip(estimate.imag * 1024.0, -limit, limit - 1.0)) / 1024.0
-            delay = self.residual[data_offset + DELAY_CHIP + fft_len * block]
-            result.block_delay.append(delay)
             if self.delay_correction:
                 estimate = estimate * np.exp(2j * np.pi * signed_bins * delay / fft_len)[:, None]
             symbols = np.fft.ifft(estimate.T, axis=1) / beta[:, None]
@@ -733,6 +870,12 @@ class Receiver:
                 missed_run = 0
             step = np.angle(gain * np.exp(-1j * theta)) / 2.0 ** self.phase_shift
             theta = theta + step
+            if tracker is not None:
+                decided = np.concatenate([decide(data, bits_per_axis),
+                                          np.tile(gi, (self.num_streams, 1))], axis=1)
+                rotation = np.exp(2j * np.pi * signed_bins * delay / fft_len)
+                tracker.update(block, delay, spectrum * rotation[:, None],
+                               np.fft.fft(decided, axis=1).T * np.exp(1j * np.angle(gain))[None, :])
             error_var = np.maximum(np.mean(np.abs(guard) ** 2, axis=1) - np.abs(gain) ** 2, 1e-6)
             gi_errors.append(error_var)
             if missed_run >= cfg.k_g > 0 and block < cfg.n_b - 1:

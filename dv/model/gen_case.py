@@ -52,6 +52,7 @@ GI_FOUND = 0.5                        # GI gain against the expected one
 GI_GAIN_MARGIN = 0.1                  # relative band around GI_FOUND where a miss is uncertain
 HIT_MARGIN = 0.1                      # relative band around a detector threshold left uncertain
 HALF_SAMPLE_BAND = 0.01               # delays this close to half a sample get the main-tone check
+FLOOR_BAND = 0.05                     # chain phases this close to half a sample leave 64-QAM a floor
 WARN_BITS = 0x1F
 COUNTERS = 24
 
@@ -62,6 +63,7 @@ FRAME_DEFAULTS = {
     "sco_ppm": None,                 # None follows the CFO through the carrier register
     "delay": 0,                      # extra integer offset before the frame
     "frac": None,                    # per-chain fractional delay in samples, None draws one
+    "pulse": None,                   # raised_cosine or full_band, None takes the case's
     "snr_db": 40.0,
     "channel": "sparse",
     "precursor": None,
@@ -114,6 +116,7 @@ CASE_DEFAULTS = {
     "slip_edge": 0,                  # 1: a slip must fall in the GI beats of a data block
     "slip_exact": 0,                 # 1: slip counts without tolerance, refused unless every decision is clear
     "frac": None,                    # fractional delay of every frame that sets none
+    "pulse": "raised_cosine",        # overall pulse of every frame that sets none
 }
 REGISTERS = {"IRQ_STATUS": 0x00C, "IRQ_ENABLE": 0x010}
 
@@ -185,7 +188,7 @@ class Stimulus:
         return agc_channel.Channel(taps, delay=spec["delay"], frac=self.frame_frac(spec), cfo_hz=cfo_hz,
                                    sco=sco, carrier_hz=cfg.carrier_hz, snr_db=spec["snr_db"],
                                    rms_fraction=self.case["rms_fraction"],
-                                   phase=2 * np.pi * self.rng.random())
+                                   phase=2 * np.pi * self.rng.random(), pulse=spec["pulse"])
 
     def frame_frac(self, spec):
         """Per-chain fractional delay: as given (one value for every chain, or a list), or
@@ -198,7 +201,7 @@ class Stimulus:
     def build_stream(self):
         specs = []
         for frame in self.case["frames"]:
-            spec = dict(FRAME_DEFAULTS, frac=self.case["frac"])
+            spec = dict(FRAME_DEFAULTS, frac=self.case["frac"], pulse=self.case["pulse"])
             spec.update(frame)
             specs.append(spec)
         if specs:
@@ -677,7 +680,7 @@ class Stimulus:
             taps = channel.taps[stream][stream]
             main = sum(abs(g) ** 2 for d, g in zip(taps.delays, taps.gains) if d == 0)
             for delay, gain in sorted(zip(taps.delays, taps.gains), key=lambda item: item[0]):
-                if -cfg.w_p <= delay < 0 and abs(gain) ** 2 * cfg.precursor_ratio > main:
+                if -cfg.w_p <= delay < -1 and abs(gain) ** 2 * cfg.precursor_ratio > main:
                     n_t = min(n_t, int(delay))
                     break
         return n_t
@@ -686,11 +689,11 @@ class Stimulus:
         """Blocks whose FFT window ends before the preempting preamble has recurred K_P
         times. The report latency is a few beats, so no window may end near that point."""
         layout, cfg, stretch = plan["layout"], plan["cfg"], 1.0 + plan["channel"].sco
-        n_t = self.expected_nt(plan["channel"], cfg)
+        n_w = self.expected_nt(plan["channel"], cfg) - agc_rx.CIR_MARGIN
         abort_rx = plan["preempt"] + cfg.n_l - 1 + cfg.n_l * (cfg.k_p - 1)
         complete = 0
         for block in range(cfg.n_b):
-            last_chip = layout.block_start(block) + agc_tx.BLOCK_LEN + agc_tx.GI_LEN + n_t - 1
+            last_chip = layout.block_start(block) + agc_tx.BLOCK_LEN + agc_tx.GI_LEN + n_w - 1
             last_rx = plan["boundary"] + (last_chip - layout.boundary) / stretch
             if abs(last_rx - abort_rx) < 128:
                 raise ValueError("block %d ends too close to the preemption point" % block)
@@ -731,6 +734,8 @@ class Stimulus:
                 again = agc_rx.Receiver(plan["cfg"], self.num_chains, self.num_streams)
                 results += again.run(self.samples, start=max(agc_rx.PERIOD, plan["first"] - 512), max_frames=1)
         self.model_results = results
+        self.floor_count = 0
+        self.errors_off_floor = 0
         notes = []
         errors = total = 0
         for index, (plan, record) in enumerate(zip(self.planned, records)):
@@ -774,9 +779,28 @@ class Stimulus:
                 notes.append("frame %d: model GI error ratio %.1f" % (index, ratio))
             if result.hard is not None:
                 count = min(result.hard.shape[1], record["blocks"] * agc_tx.DATA_LEN * 2 * plan["cfg"].bits_per_axis)
-                errors += int(np.sum(result.hard[:, :count] != plan["bits"][:, :count]))
+                wrong = result.hard[:, :count] != plan["bits"][:, :count]
+                errors += int(np.sum(wrong))
                 total += count * self.num_streams
+                floor = self.floor_blocks(plan, result)
+                per_block = agc_tx.DATA_LEN * 2 * plan["cfg"].bits_per_axis
+                self.floor_count += len(floor)
+                self.errors_off_floor += sum(int(np.sum(wrong[:, block * per_block:(block + 1) * per_block]))
+                                             for block in range(count // per_block) if block not in floor)
         return notes, errors, total
+
+    @staticmethod
+    def floor_blocks(plan, result):
+        """64-QAM blocks in which a chain is sampled within FLOOR_BAND of half a sample,
+        where the folded null of the pulse may cause bit errors at any SNR."""
+        if plan["cfg"].bits_per_axis != 3 or getattr(result, "psi", None) is None:
+            return set()
+        floor = set()
+        for block, delay in enumerate(result.block_delay):
+            phase = (np.asarray(result.psi) + delay + 0.5) % 1.0 - 0.5
+            if np.any(np.abs(phase) >= 0.5 - FLOOR_BAND):
+                floor.add(block)
+        return floor
 
     def check_half_sample(self, plan, result):
         """Near half a sample the main tone can be either neighbour of the peak, and the
@@ -1181,7 +1205,15 @@ class Stimulus:
         records = self.after_reset(records)
         streams = self.beats(records)
         ber_ppm = 1e6 * errors / total if total else 0.0
-        exact = int(self.case["exact"])
+        exact = self.case["exact"]
+        if exact == "floor":
+            # A 64-QAM block near half a sample is compared by BER, every other block exactly
+            if getattr(self, "errors_off_floor", 0):
+                notes.append("%d bit errors outside the floor blocks" % self.errors_off_floor)
+                self.off_floor_failure = True
+            exact = 0 if getattr(self, "floor_count", 0) else 1
+        exact = int(exact)
+        self.case["exact_resolved"] = exact
         max_ber_ppm = int(self.case["max_ber_ppm"])
         if "ber_reference_db" in self.case:
             max_ber_ppm = self.reference_ber_ppm(self.case["ber_reference_db"])
@@ -1298,7 +1330,7 @@ def slip_counts(plan, n_t, end_chip, coarse_units, fine_units, held_bias=0.0):
     held = []
     if end_chip > cef:
         rate = fine_units * agc_config.SCO_UNIT
-        grid = layout.data - layout.boundary + agc_rx.GRID_LAG + n_t
+        grid = layout.data - layout.boundary + agc_rx.GRID_LAG + n_t - agc_rx.CIR_MARGIN
         stop = min(end_chip, layout.end - layout.boundary)
         held = agc_rx.held_slips(rate, rate * layout.cef_len / 2 + held_bias, grid - cef, stop - cef)
         kinds += [kind for _, kind in held]
@@ -1396,8 +1428,11 @@ def main():
         print("model: %s" % note)
     print("case %s: %d beats, %d records, model %d bit errors in %d bits" % (
         args.case, stimulus.samples.shape[1] // LANES, len(stimulus.planned), errors, total))
-    if int(stimulus.case["exact"]) and errors:
+    if int(stimulus.case["exact_resolved"]) and errors:
         print("FAIL model decodes an exact case with bit errors")
+        return 1
+    if getattr(stimulus, "off_floor_failure", False):
+        print("FAIL model makes bit errors outside the 64-QAM blocks near half a sample")
         return 1
     return 0
 
