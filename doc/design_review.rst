@@ -410,8 +410,8 @@ give the figures the model measured.
        refined from the remodulated decisions (``units/tracker.rst``). The model then
        made 465 bit errors, in blocks with a chain within 0.15 sample of half a sample
        (R5-8 removed most of those).
-     - ``drift_plus60_qam64``, ``drift_minus60_qam64``, ``selftest_drift``; a directed
-       unit test of the tracker does not exist yet
+     - ``drift_plus60_qam64``, ``drift_minus60_qam64``, ``selftest_drift`` on the model;
+       in the RTL only the band-edge factor is built, with its unit test (``dv/unit/track``)
    * - R5-5
      - Large build at 60 ppm: the two CEF copies are sampled 0.077 sample apart, so
        streams 0 and 1 leak into streams 2 and 3 through the copy difference. The model

@@ -76,10 +76,19 @@ which nothing captures), the coarse SCO from chip ``p_b + 513``, and the fine SC
 the stage-2 offset from the first CEF chip. From there the interpolator phase is held, a
 chip is inserted or deleted at a block window boundary (from block 2 on) once the
 residual delay reaches half a sample, and each block's equalized bins are rotated by
-its residual delay before the inverse transform. The band-edge weights of every block
-come from the tracker (``units/tracker.rst``), and the large build aligns its two CEF
-copies (``units/chan_est.rst``). The samples are derotated before they are
-interpolated, as the NCO runs ahead of the Farrow stage.
+its residual delay before the inverse transform. The samples are derotated before they
+are interpolated, as the NCO runs ahead of the Farrow stage.
+
+The specification adds two steps that the RTL does not have yet: the band-edge tracker
+(``units/tracker.rst``), which gives every block its own band-edge weights, and the
+alignment of the large build's two CEF copies (``units/chan_est.rst``). Both are
+options of the model receiver. The case writer runs it without them (``BUILT_RECEIVER``
+in ``gen_case.py``), so every case's expectations follow the RTL as built, and so does
+the model BER that ``ber_qam16`` and ``ber_qam64`` compare with. The model-only figures
+take both (``SPECIFIED_RECEIVER``): the floor tables, the model side of the loss
+measurement, ``selftest_drift`` and the table of the tracker note. Cases that decode
+only with the tracker (16-QAM and 64-QAM under an SCO and a fractional delay) are known
+issues until it is built.
 
 A 64-QAM block in which a chain's sampling phase (``psi_c + d_b`` of the tracker note)
 lies within 0.05 sample of half a sample can make bit errors at any SNR, because of
@@ -551,8 +560,10 @@ to 40 dB, in steps of 0.5 dB), all from one seed so that only the noise level ch
 along the curve, each with four frames that alternate between +60 and
 -60 ppm (7.2 MHz with the ``SCO_K`` of a 120 GHz carrier), a random delay per chain and
 the sparse channel, 64 blocks per frame at 16-QAM and 48 at 64-QAM. The model's bit
-errors come from the case writer, and the RTL's from the testbench on the same folder
-(``bit_errors_s<k>`` of ``result.txt``). For each side the SNR at the BER of
+errors come from the model receiver as specified, with the tracker and the copy
+alignment. The RTL's come from the testbench on the same stimulus
+(``bit_errors_s<k>`` of ``result.txt``), in a folder that the case writer fills from
+the model as built, so the loss also counts the steps that the RTL lacks. For each side the SNR at the BER of
 1.96 x 10^-4 is taken between the two points that bracket it, with the logarithm of the
 BER linear in the SNR. Both points must hold at least 100 bit errors. The run fails
 when either side does not bracket the target with enough errors, or when the RTL needs
@@ -608,10 +619,12 @@ its SCO follows the CFO as in the directed cases. The drawn SCO only keeps the r
 stream in step, because the receiver takes its SCO from the CFO. A case with a 64-QAM
 frame and no cut or preemption is written with ``"exact": "floor"``. Without the switch
 every random case writes ``SCO_K = 0`` and the case writer's own delay, and the switch
-changes no other draw of a seed. With the switch set, the model decodes ``random_1`` to
-``random_3`` and 37 of the 40 long runs as their cases expect. ``random_long_108`` to
-``random_long_110`` of the large build have one or two bit errors outside the 64-QAM
-blocks near half a sample (known issues). None of them was run against the RTL here.
+changes no other draw of a seed. With the switch set, the model with the tracker
+decoded ``random_1`` to ``random_3`` and 37 of the 40 long runs as their cases expect.
+``random_long_108`` to ``random_long_110`` of the large build had one or two bit errors
+outside the 64-QAM blocks near half a sample (known issues). With the case writer
+running the model without the tracker, ``random_1`` to ``random_3`` pass against the
+RTL in both builds. The long runs were not rerun.
 
 A draw that the case writer refuses (an abort too close to a block end) moves to the
 next draw of the same seed. The expanded case is written to ``case.json`` in the case

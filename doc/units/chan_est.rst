@@ -125,6 +125,9 @@ the EVM at -23 dB, because the leakage of a fractional delay spreads over every 
 The RTL may realize the correction as a cyclic filter over the lags, provided that its
 taps stay within the tolerance of the unit test. The small capture is not changed.
 
+The alignment is not built yet. The RTL combines the copies as captured, and the case
+writer takes the large build's expectations from the model without the alignment.
+
 Taps and powers
 ---------------
 

@@ -16,6 +16,18 @@ tracking that the requirements list as later work. The in-band channel is not
 tracked, and the tracker assumes that every path into a chain lies on the chip grid of
 the chain's main path (our sparse channel, below).
 
+Status
+------
+
+The tracker is specified in this note, but only its band-edge factor is built.
+``agc_fw_track_factor`` (``units/fft_weights.rst``) passes its own unit test and is not
+connected. The starting phase, the rebuilt decisions and their forward FFT, the phase
+update and the per-block band-edge weights are not in the RTL. The case writer
+therefore runs the model receiver with the tracker off, so every case expects what the
+RTL does today. The tracker stays in the model as an option, and the model figures of
+this note, the floor tables and the model side of the loss measurement are taken with
+it.
+
 Channel model
 -------------
 

@@ -53,13 +53,18 @@ def measure(args, modulation):
     for snr_db in settings["snrs"]:
         case = loss_case(modulation, snr_db, args.build, frames, blocks, settings["seed"] + args.seed)
         out_dir = os.path.join("build", args.build, "measure", case["name"])
-        stimulus = gen_case.Stimulus(case, args.build)
+        stimulus = gen_case.Stimulus(case, args.build, gen_case.SPECIFIED_RECEIVER)
         stimulus.build_stream()
-        notes, errors, total = stimulus.write(os.path.join(ROOT, out_dir))
+        _, errors, total = stimulus.run_model(stimulus.expect())
         model_points.append((snr_db, errors / total, errors))
         line = "%s snr %.1f model_errors %d bits %d model_ber %.3e" % (modulation, snr_db, errors, total,
                                                                           errors / total)
         if not args.model_only:
+            # The model side is the receiver as specified, and the RTL run is checked
+            # against the model of what the RTL builds
+            built = gen_case.Stimulus(case, args.build)
+            built.build_stream()
+            built.write(os.path.join(ROOT, out_dir))
             result = agc_measure.simulate(args, out_dir)
             rtl_errors = sum(int(result["bit_errors_s%d" % stream]) for stream in range(stimulus.num_streams))
             rtl_points.append((snr_db, rtl_errors / total, rtl_errors))

@@ -53,6 +53,12 @@ GI_GAIN_MARGIN = 0.1                  # relative band around GI_FOUND where a mi
 HIT_MARGIN = 0.1                      # relative band around a detector threshold left uncertain
 HALF_SAMPLE_BAND = 0.01               # delays this close to half a sample get the main-tone check
 FLOOR_BAND = 0.05                     # chain phases this close to half a sample leave 64-QAM a floor
+
+# The RTL builds neither the band-edge tracker nor the large-CEF copy alignment, so the
+# cases' expectations come from the model receiver without them. Model-only figures pass
+# SPECIFIED_RECEIVER to see the receiver as specified.
+BUILT_RECEIVER = {"tracking": False, "align_copies": "none"}
+SPECIFIED_RECEIVER = {"tracking": True, "align_copies": "full"}
 WARN_BITS = 0x1F
 COUNTERS = 24
 
@@ -134,7 +140,8 @@ def hz_to_record(cfo_hz):
 class Stimulus:
     """The received stream of one case with the expectations of every frame."""
 
-    def __init__(self, case, build):
+    def __init__(self, case, build, receiver_options=None):
+        self.receiver_options = dict(BUILT_RECEIVER if receiver_options is None else receiver_options)
         self.case = dict(CASE_DEFAULTS)
         self.case.update(case)
         self.case.update(case.get("per_build", {}).get(build, {}))
@@ -147,6 +154,9 @@ class Stimulus:
             self.apply_setting(self.cfg, name, value)
         self.writes = []
         self.frames = []
+
+    def receiver(self, cfg, **options):
+        return agc_rx.Receiver(cfg, self.num_chains, self.num_streams, **dict(self.receiver_options, **options))
 
     @staticmethod
     def apply_setting(cfg, name, value):
@@ -633,7 +643,7 @@ class Stimulus:
 
     def check_undetected(self):
         """A frame marked undetected must not verify in the model either."""
-        receiver = agc_rx.Receiver(self.cfg, self.num_chains, self.num_streams, schedule=self.schedule)
+        receiver = self.receiver(self.cfg, schedule=self.schedule)
         results = receiver.run(self.samples)
         for index, plan in enumerate(self.planned):
             if not plan["spec"]["undetected"]:
@@ -720,18 +730,18 @@ class Stimulus:
 
     # MODEL CROSS-CHECK
     def run_model(self, records):
-        receiver = agc_rx.Receiver(self.cfg, self.num_chains, self.num_streams, schedule=self.schedule)
+        receiver = self.receiver(self.cfg, schedule=self.schedule)
         results = receiver.run(self.samples)
 
         # The model follows one candidate to its end, so it searches again after every L-STF cut short
         for plan in self.planned:
             if plan["spec"]["cut"] is not None and plan["spec"]["cut"]["field"] == "lstf":
-                again = agc_rx.Receiver(self.cfg, self.num_chains, self.num_streams, schedule=self.schedule)
+                again = self.receiver(self.cfg, schedule=self.schedule)
                 results += again.run(self.samples, start=plan["first"] + plan["stop_chip"] + plan["cfg"].n_l)
         # The model searches with one S_L, so a frame sent with a rewritten one is searched for again
         for plan in self.planned:
             if plan["cfg"].words["GOLAY_L"] != self.cfg.words["GOLAY_L"]:
-                again = agc_rx.Receiver(plan["cfg"], self.num_chains, self.num_streams)
+                again = self.receiver(plan["cfg"])
                 results += again.run(self.samples, start=max(agc_rx.PERIOD, plan["first"] - 512), max_frames=1)
         self.model_results = results
         self.floor_count = 0
@@ -825,7 +835,7 @@ class Stimulus:
         case["frames"] = [dict(frame, snr_db=frame.get("snr_db", FRAME_DEFAULTS["snr_db"]) + offset_db)
                           for frame in self.case["frames"]]
         case.pop("ber_reference_db")
-        reference = Stimulus(case, self.build)
+        reference = Stimulus(case, self.build, self.receiver_options)
         reference.build_stream()
         _, errors, total = reference.run_model(reference.expect())
         self.reference_ber = 1e6 * errors / max(total, 1)
@@ -883,8 +893,7 @@ class Stimulus:
     def model_frame(self, plan, regression=False):
         """The model receiver on one frame, started at the frame's true main tone."""
         cfg = plan["cfg"]
-        receiver = agc_rx.Receiver(self.cfg, self.num_chains, self.num_streams, regression=regression,
-                                   schedule=self.schedule)
+        receiver = self.receiver(self.cfg, regression=regression, schedule=self.schedule)
         receiver.valid_length = self.samples.shape[1]
         receiver.samples = self.samples
         receiver.searches = {}
@@ -896,7 +905,7 @@ class Stimulus:
         """Start index of a frame whose L-STF goes on after a reset, from the model's
         receiver on the samples after the reset, as a sample index of the whole stream."""
         offset = LANES * first_line
-        receiver = agc_rx.Receiver(plan["cfg"], self.num_chains, self.num_streams)
+        receiver = self.receiver(plan["cfg"])
         for result in receiver.run(self.samples[:, offset:], start=0):
             if result.boundary is not None and abs(result.boundary + offset - plan["boundary"]) <= 2:
                 return result.start + offset
