@@ -322,7 +322,7 @@ on one
 strong tap at -1 alone (last clean frame)       ``n_t = 0``
 ==============================================  ===========================================
 
-Both builds pass. The first CIR beat left 17 to 22 cycles after the last captured
+Both builds pass. The first CIR beat left 19 to 22 cycles after the last captured
 sample over these frames, and 20 with the default settings.
 
 Synthesis of the unit at the slow corner, with the RAMs as black boxes, meets the
