@@ -55,8 +55,6 @@ rtl/agc_eq_record.v
 rtl/agc_eq_demap.v
 rtl/agc_fw_apply.v
 rtl/agc_fw_delay_rot.v
-rtl/agc_fw_track_ratio.v
-rtl/agc_fw_track_factor.v
 rtl/agc_fw_buffer.v
 rtl/agc_fw_cir.v
 rtl/agc_fw_control.v

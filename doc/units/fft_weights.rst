@@ -318,7 +318,8 @@ Band-edge factor
 ``agc_fw_track_factor`` computes the factor ``q_bc(k)`` of the band-edge tracker
 (``units/tracker.rst``) for one block. It is not yet connected: the weight pass that
 uses it, the chain phase at the CEF and the phase update from the decisions are not
-built.
+built. The unit is therefore left out of the top's file list (``rtl/agc.f``), and the
+file list of its unit test names its sources.
 
 The band-edge bins (``|k_s| >= 205``) fall on lanes 1 and 6 of the W memory words only.
 Lane 6 of word ``w`` holds ``k = 192 + bitrev6(w)``, which is in the band edge for
