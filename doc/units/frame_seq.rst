@@ -149,12 +149,14 @@ the CEF word and slot B with the mate word (length ``N_C``), sends the descripto
 CEF and data
 ------------
 
-The channel estimator reports each frame's ``n_t`` on ``ce_nt_valid`` and ``ce_nt``
-after the CEF. The sequencer then pulses ``grid_load`` with
+The channel estimator reports each frame's ``n_t`` after the CEF. The front end
+passes the start of the FFT windows, ``n_t - M_P`` with the precursor margin ``M_P``
+of the channel estimator note, on ``ce_nt_valid`` and ``ce_nt``. The sequencer then
+pulses ``grid_load`` with
 
 .. code-block:: text
 
-   grid_chip = T_data + 64 + 1024 + n_t
+   grid_chip = T_data + 64 + 1024 + n_t - M_P
 
 the start of block 2's FFT window, so the first slip can come between the windows of
 blocks 1 and 2. From the CEF middle to the last chip before it ``|r|`` grows by at most
