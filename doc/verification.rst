@@ -84,7 +84,9 @@ interpolated, as the NCO runs ahead of the Farrow stage.
 A 64-QAM block in which a chain's sampling phase (``psi_c + d_b`` of the tracker note)
 lies within 0.05 sample of half a sample can make bit errors at any SNR, because of
 the folded null of the pulse. With the chain phase known exactly, the model's 64-QAM
-errors at 40 dB stayed within 0.03 sample of it. A case with ``"exact": "floor"`` is written exact when
+errors at 40 dB stayed within 0.03 sample of it. With the tracked phase, a few blocks of
+the large build and of the 4096-block cases have errors 0.05 to 0.105 sample from it,
+which the band leaves out (known issues). A case with ``"exact": "floor"`` is written exact when
 the model meets no such block, and otherwise with ``exact = 0`` and the model's BER
 times ``ber_margin`` as its limit. The generator fails such a case when the model makes
 a bit error outside those blocks.
