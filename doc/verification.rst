@@ -87,8 +87,9 @@ in ``gen_case.py``), so every case's expectations follow the RTL as built, and s
 the model BER that ``ber_qam16`` and ``ber_qam64`` compare with. The model-only figures
 take both (``SPECIFIED_RECEIVER``): the floor tables, the model side of the loss
 measurement, ``selftest_drift`` and the table of the tracker note. Cases that decode
-only with the tracker (16-QAM and 64-QAM under an SCO and a fractional delay) are known
-issues until it is built.
+only with the tracker are known issues until it is built. They are 16-QAM and 64-QAM
+cases under an SCO and a fractional delay, QPSK cases at half a sample, and in the
+large build some QPSK cases under the SCO of their carrier.
 
 A 64-QAM block in which a chain's sampling phase (``psi_c + d_b`` of the tracker note)
 lies within 0.05 sample of half a sample can make bit errors at any SNR, because of
