@@ -53,14 +53,14 @@ GI_GAIN_MARGIN = 0.1                  # relative band around GI_FOUND where a mi
 HIT_MARGIN = 0.1                      # relative band around a detector threshold left uncertain
 HALF_SAMPLE_BAND = 0.01               # delays this close to half a sample get the main-tone check
 FLOOR_BAND = 0.05                     # chain phases this close to half a sample leave 64-QAM a floor
+WARN_BITS = 0x1F
+COUNTERS = 24
 
 # The RTL builds neither the band-edge tracker nor the large-CEF copy alignment, so the
 # cases' expectations come from the model receiver without them. Model-only figures pass
 # SPECIFIED_RECEIVER to see the receiver as specified.
 BUILT_RECEIVER = {"tracking": False, "align_copies": "none"}
 SPECIFIED_RECEIVER = {"tracking": True, "align_copies": "full"}
-WARN_BITS = 0x1F
-COUNTERS = 24
 
 FRAME_DEFAULTS = {
     "modulation": None,              # None keeps the configured one
