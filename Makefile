@@ -39,6 +39,7 @@ measure:
 	python3 dv/model/agc_measure.py --build $(BUILD) --what detect --frames 2000 --jobs $(JOBS) \
 	  $(MEASURE_SIM) || status=1; \
 	python3 dv/model/agc_measure.py --build $(BUILD) --what false $(MEASURE_SIM) || status=1; \
+	python3 dv/model/agc_loss.py --build $(BUILD) $(MEASURE_SIM) || status=1; \
 	exit $$status
 
 unit-%:

@@ -29,6 +29,10 @@ file                     content
                          power and gain requests, beat-exact)
 ``agc_random.py``        random case draws from a seed
 ``agc_measure.py``       detection and false starts measured on the RTL
+``agc_loss.py``          implementation loss, RTL against the model, 16-QAM and 64-QAM
+``drift_floor.py``       channel error after a sampling drift, and the pulse's tails
+``selftest_drift.py``    band-edge tracker checks on the model
+``start_phase.py``       fit of the tracker's starting-phase correction
 ``agc_stats.py``         BER curves, detection rate and false starts at model level
 ``selftest.py``          the model's own invariants
 =======================  ==============================================================
@@ -57,10 +61,12 @@ rounds and clips to 10 bits.
 The carrier offset rotates the received samples. The sampling-clock offset is tied to
 it through the carrier implied by ``SCO_K`` (eq. 23), and the time base is anchored on
 the boundary chip of each frame so that the boundary index is an exact integer.
-Fractional offsets and the SCO are rendered by band-limited interpolation of the chip
-sequence. By default every chain gets a fractional delay drawn within a quarter of a
-sample. Cases that write ``SCO_K = 0`` have no SCO, and cases that write ``frac`` fix
-the delay, each with the reason in its ``note``.
+Every chain is rendered at continuous time through the raised-cosine pulse of the frame
+format note (``beta = 0.2``), at the sampling instants that the fractional offset and
+the SCO give. A case or frame can ask for the older full-band windowed sinc with
+``"pulse": "full_band"``. By default every chain gets a fractional delay drawn within a
+quarter of a sample. Cases that write ``SCO_K = 0`` have no SCO, and cases that write
+``frac`` fix the delay, each with the reason in its ``note``.
 
 The model's receiver corrects timing as the specification says: the two-stage
 regression gives each chain's fractional offset, and the frame is resampled with the
@@ -72,6 +78,28 @@ chip is inserted or deleted at a block window boundary (from block 2 on) once th
 residual delay reaches half a sample, and each block's equalized bins are rotated by
 its residual delay before the inverse transform. The samples are derotated before they
 are interpolated, as the NCO runs ahead of the Farrow stage.
+
+The specification adds two steps that the RTL does not have yet: the band-edge tracker
+(``units/tracker.rst``), which gives every block its own band-edge weights, and the
+alignment of the large build's two CEF copies (``units/chan_est.rst``). Both are
+options of the model receiver. The case writer runs it without them (``BUILT_RECEIVER``
+in ``gen_case.py``), so every case's expectations follow the RTL as built, and so does
+the model BER that ``ber_qam16`` and ``ber_qam64`` compare with. The model-only figures
+take both (``SPECIFIED_RECEIVER``): the floor tables, the model side of the loss
+measurement, ``selftest_drift`` and the table of the tracker note. Cases that decode
+only with the tracker are known issues until it is built. They are 16-QAM and 64-QAM
+cases under an SCO and a fractional delay, QPSK cases at half a sample, and in the
+large build some QPSK cases under the SCO of their carrier.
+
+A 64-QAM block in which a chain's sampling phase (``psi_c + d_b`` of the tracker note)
+lies within 0.05 sample of half a sample can make bit errors at any SNR, because of
+the folded null of the pulse. With the chain phase known exactly, the model's 64-QAM
+errors at 40 dB stayed within 0.03 sample of it. With the tracked phase, a few blocks of
+the large build and of the 4096-block cases have errors 0.05 to 0.105 sample from it,
+which the band leaves out (known issues). A case with ``"exact": "floor"`` is written exact when
+the model meets no such block, and otherwise with ``exact = 0`` and the model's BER
+times ``ber_margin`` as its limit. The generator fails such a case when the model makes
+a bit error outside those blocks.
 
 The model is floating point and does not follow the RTL's integer rules bit for bit:
 
@@ -526,6 +554,33 @@ before it gained the rescan and the beat-wide windows of the detector note.
 The RTL runs the ``noise_only`` case (10^6 samples per chain) and must produce no
 record and no LLR beat.
 
+Implementation loss
+-------------------
+
+``make measure`` runs ``agc_loss.py`` after the detection and false-start runs. For each
+of 16-QAM and 64-QAM it writes one case per SNR point (16-QAM 19 to 24 dB, 64-QAM 24
+to 40 dB, in steps of 0.5 dB), all from one seed so that only the noise level changes
+along the curve, each with four frames that alternate between +60 and
+-60 ppm (7.2 MHz with the ``SCO_K`` of a 120 GHz carrier), a random delay per chain and
+the sparse channel, 64 blocks per frame at 16-QAM and 48 at 64-QAM. The model's bit
+errors come from the model receiver as specified, with the tracker and the copy
+alignment. The RTL's come from the testbench on the same stimulus
+(``bit_errors_s<k>`` of ``result.txt``), in a folder that the case writer fills from
+the model as built, so the loss also counts the steps that the RTL lacks. For each side the SNR at the BER of
+1.96 x 10^-4 is taken between the two points that bracket it, with the logarithm of the
+BER linear in the SNR. Both points must hold at least 100 bit errors. The run fails
+when either side does not bracket the target with enough errors, or when the RTL needs
+more than 0.5 dB above the model. ``--model-only`` runs the model side alone, which
+cannot pass. The results go to ``build/<build>/measure/loss.txt``.
+
+Only the model side has been run. 16-QAM reached the target BER at 21.3 dB in the
+small build and at 21.4 dB in the large build, with at least 151 bit errors at each
+bracketing point. 64-QAM did not: its BER fell to 7.1 x 10^-4 (small) and 4.9 x 10^-4
+(large) at 30 dB and then levelled off near 4 x 10^-4 and 2.7 x 10^-4 from about 36 dB
+to 40 dB. The remaining errors lie in blocks with a chain near half a sample, where the
+folded null of the pulse leaves no SNR to gain, so at +-60 ppm the target BER of 64-QAM
+is below the model's own floor and the loss cannot be measured at it.
+
 Detection and false starts on the RTL
 -------------------------------------
 
@@ -561,19 +616,18 @@ is ready in 88 to 100 % of cycles. A case with a cut or a preemption compares it
 decisions statistically. Gain requests are checked as in the bad-input cases.
 
 Every draw also takes an SCO within +-60 ppm and a fractional delay per chain. With
-``RESAMPLER`` set in ``agc_random.py``, a QPSK frame takes the drawn delay scaled into a
-quarter of a sample, and a case of QPSK frames only keeps the default ``SCO_K``, so its
-SCO follows the CFO as in the directed cases. The drawn SCO only keeps the random stream
-in step, because the receiver takes its SCO from the CFO. 16-QAM and 64-QAM frames keep
-the case writer's own delay, and a case with one of them writes ``SCO_K = 0``, because
-with an SCO they decode with errors in the model and the RTL alike
-(``sco_qam16_9mhz``). The switch changes no other draw of a seed.
-
-The switch is clear for now. With it set, ``random_1`` to ``random_3`` pass in the small
-build, but ``random_2`` fails in the large build with two hard-decision errors on
-stream 2. With the held phase the model makes three errors of its own on that draw. It
-is kept as the directed case ``random_2_sco``. Without the switch every random case writes ``SCO_K = 0`` and every
-frame gets the case writer's own delay within a quarter of a sample.
+``RESAMPLER`` set in ``agc_random.py``, which is the default, every frame takes the drawn
+delay scaled into a quarter of a sample and the case keeps the default ``SCO_K``, so
+its SCO follows the CFO as in the directed cases. The drawn SCO only keeps the random
+stream in step, because the receiver takes its SCO from the CFO. A case with a 64-QAM
+frame and no cut or preemption is written with ``"exact": "floor"``. Without the switch
+every random case writes ``SCO_K = 0`` and the case writer's own delay, and the switch
+changes no other draw of a seed. With the switch set, the model with the tracker
+decoded ``random_1`` to ``random_3`` and 37 of the 40 long runs as their cases expect.
+``random_long_108`` to ``random_long_110`` of the large build had one or two bit errors
+outside the 64-QAM blocks near half a sample (known issues). With the case writer
+running the model without the tracker, ``random_1`` to ``random_3`` pass against the
+RTL in both builds. The long runs were not rerun.
 
 A draw that the case writer refuses (an abort too close to a block end) moves to the
 next draw of the same seed. The expanded case is written to ``case.json`` in the case
@@ -612,9 +666,42 @@ checker or the sinks.
      - end-to-end function, first-LLR latency (``frames.txt``)
      - both
    * - ``sco_qam16_9mhz``
-     - 8.9 MHz with the SCO tied to it (59 ppm), exact bits
+     - 8.9 MHz with the SCO tied to it (59 ppm), exact bits, full-band pulse
      - DR-4, SCO
      - both
+   * - ``drift_qam16_9mhz``, ``drift_qam64_9mhz``
+     - 8.9 MHz and 59 ppm, 64 blocks of 16-QAM (exact bits) and of 64-QAM (floor
+       rule), random delay per chain, raised-cosine pulse
+     - R5-1, R5-4, SCO
+     - both
+   * - ``drift_plus60_qam64``, ``drift_minus60_qam64``
+     - +-60 ppm, 256 blocks of 64-QAM, random delay per chain, floor rule, slip
+       counts and FRAC_TIMING
+     - R5-2, R5-4, R5-5
+     - both
+   * - ``drift_plus60_qam64_long``, ``drift_minus60_qam64_long``
+     - the same over 4096 blocks (measuring runs outside CI)
+     - R5-4, elastic buffer depth
+     - both
+   * - ``drift_slip_block_qam16``
+     - 60 ppm 16-QAM with held-mode slips in the GI beats of a data block, exact bits
+     - slip on a block boundary, R5-4
+     - both
+   * - ``drift_half_sample_qpsk``, ``drift_half_sample_qam16``
+     - every chain exactly half a sample late, +60 and then -60 ppm, exact bits
+     - half a sample, R5-2, R5-6
+     - both
+   * - ``spread_past_span``, ``spread_inside_cut``
+     - an echo past the cut (delay-spread warning, BER against the model) and one
+       past the 52-lag span but inside the cut (no warning, exact bits)
+     - R5-3, delay spread
+     - both
+   * - ``selftest_drift``
+     - the tracker's band-edge prediction on a noiseless render, and the model
+       decoding the drift cases with errors only near half a sample and with more
+       errors without the tracker
+     - R5-4
+     - model
    * - ``sco_qam64_9mhz``
      - -8.9 MHz and -59 ppm at 64-QAM, BER against the model
      - DR-4, SCO

@@ -45,20 +45,25 @@ symbol        field                meaning
 ``r_c``       SYNC0 [31:16]        CEF power ratio, UQ8.8
 ============  ===================  ===================================================
 
-The unit works for ``N_C`` from 32 to 256 and needs ``W_P + L_CIR <= N_C``, which the
-register ranges (``N_C`` of 128 or 256) always give. The first CEF
+The precursor margin ``M_P = 6`` is a constant of the design (``AGC_CIR_MARGIN``). It
+follows from the overall pulse, which does not change from frame to frame, and a
+constant leaves the register map, the software header and the field clamps as they
+are. The unit works for ``N_C`` from 32 to 256 and needs ``W_P + M_P + L_CIR <= N_C``,
+which the register ranges (``N_C`` of 128 or 256, at most 32 + 6 + 64 = 102) always
+give. The first CEF
 chip ``T`` (``AGC_CTX_CEF_IDX``) must be congruent to the slot tags modulo 8, which the
 front end guarantees by putting the CEF on a beat boundary.
 
 Capture
 -------
 
-A descriptor with error code 0 starts a capture. We set ``s_0 = T + 2 N_C - 1 - W_P``.
+A descriptor with error code 0 starts a capture. We set ``s_0 = T + 2 N_C - 1 - W_P - M_P``.
 Lane ``j`` of a slot beat with tag ``t`` holds sample ``n = t + j``, and we write
 ``p = n - s_0``. The sample belongs to copy 1 when ``0 <= p < 8 N_C``. In the large
 capture it belongs to copy 2 when ``0 <= p - 10 N_C < 8 N_C``, and we then use
 ``p' = p - 10 N_C`` in place of ``p``. The segment is ``i = floor(p / N_C)`` and the lag
-is ``tau = p - i N_C - W_P``, so every segment covers ``tau = -W_P .. N_C - W_P - 1``.
+is ``tau = p - i N_C - W_P - M_P``, so every segment covers
+``tau = -W_P - M_P .. N_C - W_P - M_P - 1``.
 
 The large capture is used when ``NUM_STREAMS > 2`` and ``AGC_CTX_LARGE_CEF`` is set.
 Every other capture is small and takes copy 1 only.
@@ -83,6 +88,46 @@ Copy 1 always adds. Copy 2 adds for streams 0 and 1 and subtracts for streams 2 
 The result ``A_cs(tau)`` is the sum ``C(tau)`` of the frame format note, or
 ``C1 + C2`` and ``C1 - C2`` in the large capture.
 
+Copy alignment in the large capture
+-----------------------------------
+
+The two copies of the large CEF are ``10 N_C`` chips apart, and the resampler holds its
+phase from ``T`` on, so under an SCO copy 2 is sampled ``10 N_C`` times the SCO later
+than copy 1 (0.077 sample at 60 ppm and ``N_C = 128``). Streams 2 and 3 are the
+difference of the copies, so streams 0 and 1 leak into them through that difference.
+The model measured -22 to -24 dB EVM from block 0 on (``sco_plus60_qam64``, large,
+40 dB SNR) against -34 dB in the small build. We therefore move both copies to the
+phase of the CEF's centre before they are combined.
+
+The large capture keeps ``A1_cs`` and ``A2_cs``, the sums of copy 1 and copy 2, apart.
+For copy ``i`` (1 or 2) we take its centre ``t_i = T + 5 N_C + 10 N_C (i - 1)`` and
+``delta_i = d(t_i) - d(T + 10 N_C)``, the residual delays of the resampler note, so
+``delta_2 = -delta_1``. Over the ``N_C`` captured lags, position ``p = tau + W_P + M_P``,
+each copy is transformed, corrected per bin ``m`` (signed ``m_s``, ``-N_C / 2`` counted
+negative) and transformed back:
+
+.. code-block:: text
+
+   V_i(m)  = DFT_NC(A_i)(m) exp(j 2 pi m_s delta_i / N_C)
+             * (1 + R_N(m) e(psi_c)) inv(1 + R_N(m) e(psi_c + delta_i))
+   A'_i    = IDFT_NC(V_i)
+
+with ``R_N(m) = P(1 - |m_s| / N_C) / P(|m_s| / N_C)`` and ``e``, ``inv`` and the chain
+phase ``psi_c`` as in the tracker note (its starting phase). The first factor removes
+the delay of the copy, the second turns its folded band edge back. ``A'_1 + A'_2`` and
+``A'_1 - A'_2`` then take the place of ``C1 + C2`` and ``C1 - C2``. With the
+alignment the model gave -29 to -34 dB EVM in block 0 of the same case, and -26 to
+-31 dB with the delay factor alone. Without an SCO both factors are one.
+
+The capture is cyclic over ``N_C`` lags, which is why the correction is applied to the
+whole window before the cut. Applied to the 64-tap cuts in the 512-bin domain, it left
+the EVM at -23 dB, because the leakage of a fractional delay spreads over every lag.
+The RTL may realize the correction as a cyclic filter over the lags, provided that its
+taps stay within the tolerance of the unit test. The small capture is not changed.
+
+The alignment is not built yet. The RTL combines the copies as captured, and the case
+writer takes the large build's expectations from the model without the alignment.
+
 Taps and powers
 ---------------
 
@@ -101,22 +146,34 @@ Precursor search and cut
 ------------------------
 
 For every stream ``s`` we search the diagonal CIR (chain ``s``, stream ``s``). We take
-``P_m(s) = P_ss(0)`` and flag a lag ``n`` in ``-W_P .. -1`` when
+``P_m(s) = P_ss(0)`` and flag a lag ``n`` in ``-W_P .. -2`` when
 
 .. code-block:: text
 
    P_ss(n) * r_p > 256 * P_m(s)
 
 which is eq. 24 without the logarithm. ``n_r(s)`` is the smallest flagged lag, or 0 when
-no lag is flagged. The joint timing is ``n_t = min_s n_r(s)`` (eq. 25), so
-``-W_P <= n_t <= 0``. Every CIR is cut to ``L_CIR`` taps, and tap ``k`` of the cut is
-``h_cs(n_t + k)``. The cut is the lag set ``n_t .. n_t + L_CIR - 1``.
+no lag is flagged. Lag -1 is never flagged. The margin keeps it in the cut whatever
+``n_t`` is, and near half a sample the pulse's tail there lies at about the precursor
+ratio, where the model's floating-point powers and the RTL's integer ones could fall on
+either side of the rule (``half_sample_sco_qam64``). The joint timing is ``n_t = min_s n_r(s)`` (eq. 25), so
+``-W_P <= n_t <= 0``. The search window is not widened by the margin. Every CIR is cut
+to ``L_CIR`` taps starting ``M_P`` lags ahead of ``n_t``, so tap ``k`` of the cut is
+``h_cs(n_t - M_P + k)`` and the cut is the lag set ``n_t - M_P .. n_t - M_P + L_CIR - 1``.
+The data FFT windows start at the same lag (frame format note).
+
+The margin keeps the pulse's precursor tail in the cut. At half a sample off the chip
+grid the tail ahead of ``-M_P`` is -44 dB of the path. The supported path span is
+``L_CIR - 2 M_P`` lags (52 with the defaults): a path at lags ``n_t .. n_t + 51`` keeps
+both tails inside the cut. A path beyond the cut is delay spread and raises the warning
+below when it passes the ratio ``r_d``. A path between the span and the cut end is kept,
+but its late tail is lost.
 
 Noise variance
 --------------
 
 The noise variance of chain ``c`` comes from every lag of the window that lies outside
-the cut, over all ``NS`` CIRs of the chain. With ``S_c`` the sum of ``P_cs(tau)`` over
+the cut (``N_C - L_CIR`` lags), over all ``NS`` CIRs of the chain. With ``S_c`` the sum of ``P_cs(tau)`` over
 those lags, ``M = N_C - L_CIR`` and ``R(M) = floor(2^24 / M + 1/2)`` from a constant
 table (``rtl/agc_chan_est_recip.v``, made by ``dv/gen/chan_est_recip.py``):
 
@@ -210,12 +267,19 @@ floor ``r_d P_m / 256`` is formed in two halves, in the cycles that give ``n_r``
 ``n_t``, and is ready together with ``n_t``. Lags that pass after
 ``n_t`` is known are sorted into cut and noise on the fly. The lags before that point
 (about 40 with the defaults) are read back from the RAM when the capture ends. The cut
-is then read from the RAM one word a cycle and rotated to start at ``n_t``.
+is then read from the RAM one word a cycle and rotated to start at ``n_t - M_P``.
 
 The statistics block registers ``r_p``, ``r_d``, ``L_CIR`` and the rounding half of the
 noise variance at its port, because the products and the cut compare behind them
 cannot also carry the port delay. These settings are loaded when a capture is armed,
 long before the first tap arrives.
+
+The capture start, the lag of every tap beat and the re-read all use the lead
+``W_P + M_P``, which is registered when a capture is armed. The head register still
+covers ``-W_P .. 0`` only, and the flags leave out lag -1. The cut start ``n_t - M_P``
+is registered in the same cycle as ``n_t``, and the record keeps ``n_t``. With the
+defaults the re-read now covers about 46 lags, and the first CIR beat still leaves 20
+cycles after the last captured sample.
 
 Verification
 ------------
@@ -246,19 +310,32 @@ error descriptor while idle, late capture       pass-through, ``NO_CEF``
 descriptor inside an aborted capture's window   next frame clean, no ``NO_CEF``
 ``P r_p = 256 P_m + 64`` at lag -3              lag -3 flagged (``r_p = 3281``)
 ``P r_p = 256 P_m - 192`` at lag -3             lag -3 not flagged (``r_p = 4513``)
+weak tap at -4, strong tap at -19, taps at 57   -4 kept as cut tap 2, -19 not searched and
+and 58                                          counted as noise with the delay-spread
+                                                warning, 57 the last cut tap, 58 noise
+precursor on the window edge (-16), tap at -22  ``n_t = -16``, the cut starts on the first
+                                                captured lag with that tap
+``N_C = 64``, ``W_P = 8``, ``L_CIR = 50``,      ``W_P + M_P + L_CIR = N_C``, the cut starts
+precursor at -8, tap at -14                     on the first captured lag
+strong taps at -1 on both diagonals and at -2   ``n_t = -2``, lag -1 not flagged
+on one
+strong tap at -1 alone (last clean frame)       ``n_t = 0``
 ==============================================  ===========================================
 
-Both builds pass, with the latencies given above. Synthesis of the unit at the slow
-corner, with the RAMs as black boxes, meets the 220 MHz clock in both builds, in the
-timer and in the layout estimate (``make synth-unit UNIT=agc_chan_est``, with
-``PARAMS='NUM_CHAINS=4 NUM_STREAMS=4'`` for the large build).
+Both builds pass. The first CIR beat left 19 to 22 cycles after the last captured
+sample over these frames, and 20 with the default settings.
+
+Synthesis of the unit at the slow corner, with the RAMs as black boxes, meets the
+220 MHz clock in both builds, in the timer and in the layout estimate
+(``make synth-unit UNIT=agc_chan_est``, with ``PARAMS='NUM_CHAINS=4 NUM_STREAMS=4'`` for
+the large build).
 
 =======  ========  =========  =========  ==========  ===========================================
 build    cells     registers  WNS timer  WNS layout  worst path
                                          estimate
 =======  ========  =========  =========  ==========  ===========================================
-small    111,542   19,400     586 ps     66 ps       precursor scaling into the head register
-large    307,402   46,558     232 ps     20 ps       slot tag into the add stage (timer),
+small    111,643   19,413     719 ps     122 ps      precursor scaling into the head register
+large    307,410   46,571     224 ps     21 ps       slot tag into the add stage (timer),
                                                      precursor scaling (estimate)
 =======  ========  =========  =========  ==========  ===========================================
 
