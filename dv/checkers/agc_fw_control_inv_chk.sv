@@ -45,7 +45,8 @@ module agc_fw_control_inv_chk #(
         bases.push_back(buf_wr_ptr);
         block_counts.push_back(fe_nb);
       end
-      if (desc_push) shifts.push_back(desc_nt);
+      // The window starts the precursor margin ahead of n_t.
+      if (desc_push) shifts.push_back(desc_nt - 8'(`AGC_CIR_MARGIN));
       if (blk_admit) issued <= issued + 1;
       if (release_entry) begin
         if (bases.size() > 0) void'(bases.pop_front());
