@@ -6,12 +6,12 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang agc_ram_1r1w.v agc_fifo_flop.v agc_fifo_ram.v agc_fifo.v agc_eq_output.v eq_output_props.sv --top eq_output_props
+read_slang ram_1r1w_contract.v agc_fifo_flop.v agc_fifo_ram.v agc_fifo.v agc_eq_output.v eq_output_props.sv --top eq_output_props
 prep -top eq_output_props
 
 [files]
 rtl/agc_defs.vh
-rtl/agc_ram_1r1w.v
+dv/formal/ram_1r1w_contract.v
 rtl/agc_fifo_flop.v
 rtl/agc_fifo_ram.v
 rtl/agc_fifo.v

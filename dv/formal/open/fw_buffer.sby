@@ -6,12 +6,12 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang agc_fifo_flop.v agc_fifo_ram.v agc_ram_1r1w.v agc_fifo.v agc_fw_control.v fw_buffer_props.sv --top fw_buffer_props
+read_slang agc_fifo_flop.v agc_fifo_ram.v ram_1r1w_contract.v agc_fifo.v agc_fw_control.v fw_buffer_props.sv --top fw_buffer_props
 prep -top fw_buffer_props
 
 [files]
 rtl/agc_defs.vh
-rtl/agc_ram_1r1w.v
+dv/formal/ram_1r1w_contract.v
 rtl/agc_fifo_flop.v
 rtl/agc_fifo_ram.v
 rtl/agc_fifo.v
