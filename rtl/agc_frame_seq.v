@@ -254,9 +254,11 @@ module agc_frame_seq #(
 
   always @(*) begin
     ref_rel = 8'd0;
-    for (chain = 0; chain < NC; chain = chain + 1)
-    if (chain[1:0] == ref_reg)
-      ref_rel = det_pk_idx[IDX_W*chain+:8] - start_reg[7:0] + (short_lstf ? 8'd16 : 8'd32);
+    for (chain = 0; chain < NC; chain = chain + 1) begin
+      if (chain[1:0] == ref_reg) begin
+        ref_rel = det_pk_idx[IDX_W*chain+:8] - start_reg[7:0] + (short_lstf ? 8'd16 : 8'd32);
+      end
+    end
     ref_per = short_lstf ? ref_rel[6:5] : ref_rel[7:6];
   end
 
