@@ -516,10 +516,12 @@ fails in both builds (see the known issues), and each run prints both error coun
 The model's detector follows the detector note: beat-wide power windows, one
 recurrence counter per phase, the scan with the main-tone choice, the rescan at a first
 check and the re-arm after a failed check. Its sample power is that of the raw ADC
-samples, without DC removal. As in the sequencer note, the receiver takes a boundary
-only in a period where a member chain had its peak, counts the ``R_L + R_X``
+samples, without DC removal. As in the sequencer note, the receiver takes as the
+boundary the first period whose stream-combined autocorrelation points against the
+running sum with at least a quarter of the mean per period, counts the ``R_L + R_X``
 periods of the boundary search from the start index, and sums a chain's
-autocorrelation only from its second report after it verified.
+autocorrelation only from its second report after it verified. Its STF check uses the
+estimator's eight captures and the ``SYNC0`` scale.
 
 The model's equalizer saturates every equalized bin to 18 bits at the apply array's
 scale, as the FFT and weight engine does. After a frame whose L-STF was cut, the model
@@ -587,13 +589,13 @@ Detection and false starts on the RTL
 ``make measure`` runs ``agc_measure.py``, which writes its case folders to
 ``build/<build>/measure/`` and runs the testbench in its measuring mode.
 
-- Detection: 600 QPSK frames of one block at -5 dB SNR, 3000 noise samples apart, each
-  with a CFO drawn from -9 to +9 MHz and an integer delay of 0 to 7 samples. A frame is
-  detected when a record carries its boundary within two samples. The rate per chain
-  comes from ``DET_MASK`` and the rate per stream from ``STF_MASK`` of those records.
-  The reported rate is the lowest over frames and streams, with its one-sided 95 %
-  Clopper-Pearson lower bound. With no miss in 600 frames that bound is 99.5 %, and
-  with three misses 98.7 %. The run fails below 99 %.
+- Detection: 2,000 QPSK frames of one block at -5 dB SNR, in 20 runs of 100, 3000 noise
+  samples apart, each with a CFO drawn from -9 to +9 MHz and an integer delay of 0 to 7
+  samples. A frame is detected when a record carries its boundary within two samples.
+  The rate per chain comes from ``DET_MASK`` and the rate per stream from ``STF_MASK``
+  of those records. The reported rate is the lowest over frames and streams, with its one-sided 95 %
+  Clopper-Pearson lower bound. With no miss in 2,000 frames that bound is 99.85 %. The
+  run fails below 99 %.
 - False starts: 3x10^7 noise samples per chain, in six runs of 5x10^6 that each start
   from reset. ``STARTED`` (frames started on noise) and ``FALSE_START`` (recurring
   candidates released) are read over AXI4-Lite at the end of every run and added up.
