@@ -19,3 +19,4 @@ formal:
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+	@python3 dv/formal/faults.py
