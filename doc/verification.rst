@@ -1282,7 +1282,8 @@ every write (``a_tlast_per_token``, ``a_record_per_token``, ``a_write_room``).
 ``agc_fw_control_inv_chk`` holds the back end's progress bounds (``a_idle_left``,
 ``a_term_left``, ``a_blocks_left``) and the properties of the open back-end proof
 (``a_block_written``, ``a_block_held``, ``a_write_behind_read``, ``a_block_order``,
-``a_admit_credit``, ``a_admit_beats``) in simulation.
+``a_admit_read``, ``a_admit_beats``, with the room for an admitted block asserted by
+``a_admit_room`` of the back-end checker) in simulation.
 
 The denoiser checker sorts the counted taps of every burst (up to 64) and reads the
 ranks off the sorted list, so it covers the bursts longer than the proofs. The

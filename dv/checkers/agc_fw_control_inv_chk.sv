@@ -106,9 +106,9 @@ module agc_fw_control_inv_chk #(
           blk_rd_rot == shifts[0][2:0] && issued < int'(block_counts[0]));
 
   // CREDITS
-  a_admit_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      blk_admit |-> $past(eq_room_beats) >= 10'(blk_admit_beats) && blk_rd_start);
+  // The room for an admitted block is asserted by a_admit_room of agc_fft_weights_chk.
+  a_admit_read :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_admit |-> blk_rd_start);
   a_admit_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
       blk_admit |-> blk_admit_beats == (($past(head_mod) == `AGC_MOD_QPSK) ? 6'd14 :
