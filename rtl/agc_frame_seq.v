@@ -169,6 +169,7 @@ module agc_frame_seq #(
   reg  [IDX_W-1:0] quiet_idx_reg;
   reg  [IDX_W-1:0] quiet_ahead;
   reg  [      1:0] ver_chain;
+  reg  [IDX_W-1:0] ver_idx;
   reg              ver_any;
   reg              ver_early;  // the candidate lies inside the quiet window
 
@@ -176,12 +177,14 @@ module agc_frame_seq #(
   // the subtraction off the path from det_ver to the estimator's member mask.
   always @(*) begin
     ver_chain = 2'd0;
+    ver_idx   = det_pk_idx[IDX_W-1:0];
     ver_any   = 1'b0;
     ver_early = 1'b0;
     for (chain = NC - 1; chain >= 0; chain = chain - 1) begin
       quiet_ahead = quiet_idx_reg - det_pk_idx[IDX_W*chain+:IDX_W];
       if (det_ver[chain]) begin
         ver_chain = chain[1:0];
+        ver_idx   = det_pk_idx[IDX_W*chain+:IDX_W];
         ver_any   = 1'b1;
         ver_early = !quiet_ahead[IDX_W-1] && (quiet_ahead != {IDX_W{1'b0}});
       end
@@ -189,7 +192,6 @@ module agc_frame_seq #(
   end
 
   // QUIET WINDOW AFTER A FRAME
-  wire [IDX_W-1:0] ver_idx = det_pk_idx[IDX_W*ver_chain+:IDX_W];
   wire ver_quiet = quiet_reg && ver_early;
   // Reports trail the conditioned stream by the search correlator and detector latency.
   wire quiet_over = quiet_reg && reached(cond_valid, cond_tag, quiet_idx_reg + 32'd256);
@@ -206,8 +208,7 @@ module agc_frame_seq #(
   wire start_now = start_normal || start_restart;
   wire missed_now = (state_reg == ST_IDLE) && slots_free == 1'b0 && run && (restart_reg || ver_new);
   wire quiet_drop = (state_reg == ST_IDLE) && ver_any && ver_quiet && !restart_reg;
-  wire [IDX_W-1:0] start_idx_now = start_restart ? restart_idx_reg :
-      det_pk_idx[IDX_W*ver_chain+:IDX_W];
+  wire [IDX_W-1:0] start_idx_now = start_restart ? restart_idx_reg : ver_idx;
   wire [1:0] start_ref_now = start_restart ? restart_chain_reg : ver_chain;
   reg [NC-1:0] restart_mask;
 
@@ -225,6 +226,7 @@ module agc_frame_seq #(
   reg              ref_hit;
   reg              pre_any;
   reg  [      1:0] pre_chain;
+  reg  [IDX_W-1:0] pre_idx;
   reg  [IDX_W-1:0] pre_past_stf;
 
   always @(*) begin
@@ -232,6 +234,7 @@ module agc_frame_seq #(
     ref_hit    = 1'b0;
     pre_any    = 1'b0;
     pre_chain  = 2'd0;
+    pre_idx    = det_pre_idx[IDX_W-1:0];
     for (chain = NC - 1; chain >= 0; chain = chain - 1) begin
       if (chain[1:0] == ref_reg && det_pk_valid[chain]) begin
         ref_report = 1'b1;
@@ -241,6 +244,7 @@ module agc_frame_seq #(
       if (det_pre[chain] && (state_reg == ST_LSTF || !pre_past_stf[IDX_W-1])) begin
         pre_any   = 1'b1;
         pre_chain = chain[1:0];
+        pre_idx   = det_pre_idx[IDX_W*chain+:IDX_W];
       end
     end
   end
@@ -749,7 +753,7 @@ module agc_frame_seq #(
           preempt_reg       <= 1'b1;
           restart_reg       <= 1'b1;
           restart_chain_reg <= pre_chain;
-          restart_idx_reg   <= det_pre_idx[IDX_W*pre_chain+:IDX_W];
+          restart_idx_reg   <= pre_idx;
         end
       end
     end
