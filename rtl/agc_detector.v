@@ -582,8 +582,13 @@ module agc_detector (
   reg fresh_reg;  // the candidate has not been checked yet
   reg rescan_reg;  // the running scan was started by a check
 
-  wire [(LANES+2)*XA_W-1:0] xa_window = {xa_next9_reg, xa9_reg, xa_prev9_reg};
-  wire [3:0] next_lane = {1'b0, phase_reg[2:0]} + 4'd2;
+  // lanes beside the peak
+  wire [2:0] prev_lane = phase_reg[2:0] - 3'd1;
+  wire [2:0] next_lane = phase_reg[2:0] + 3'd1;
+  wire [XA_W-1:0] xa_prev_at = (phase_reg[2:0] == 3'd0) ? xa_prev9_reg :
+      xa9_reg[XA_W*prev_lane+:XA_W];
+  wire [XA_W-1:0] xa_next_at = (phase_reg[2:0] == 3'd7) ? xa_next9_reg :
+      xa9_reg[XA_W*next_lane+:XA_W];
   wire [5:0] beat_phase = ({tag9_reg[5:3], max_lane9_reg} - {5'd0, max_back9_reg}) & phase_mask;
   wire row_match = valid9_reg && ((tag9_reg[5:3] & phase_mask[5:3]) == phase_reg[5:3]);
   wire [CNT_W-1:0] count_at = count9_reg[CNT_W*phase_reg[2:0]+:CNT_W];
@@ -691,8 +696,8 @@ module agc_detector (
                 pk_hit_reg     <= 1'b1;
                 pk_idx_reg     <= {tag9_reg[IDX_W-1:3], phase_reg[2:0]};
                 pk_xc_reg      <= xa9_reg[XA_W*phase_reg[2:0]+:XA_W];
-                pk_xc_prev_reg <= xa_window[XA_W*phase_reg[2:0]+:XA_W];
-                pk_xc_next_reg <= xa_window[XA_W*next_lane+:XA_W];
+                pk_xc_prev_reg <= xa_prev_at;
+                pk_xc_next_reg <= xa_next_at;
               end else if (count_at == {CNT_W{1'b0}}) begin
                 false_start_reg <= recurred_reg;
                 recurred_reg    <= 1'b0;
@@ -710,8 +715,8 @@ module agc_detector (
               pk_hit_reg   <= (count_at != {CNT_W{1'b0}});
               pk_idx_reg   <= {tag9_reg[IDX_W-1:3], phase_reg[2:0]};
               pk_xc_reg    <= xa9_reg[XA_W*phase_reg[2:0]+:XA_W];
-              pk_xc_prev_reg <= xa_window[XA_W*phase_reg[2:0]+:XA_W];
-              pk_xc_next_reg <= xa_window[XA_W*next_lane+:XA_W];
+              pk_xc_prev_reg <= xa_prev_at;
+              pk_xc_next_reg <= xa_next_at;
               if (!hold && count_at == {CNT_W{1'b0}}) state_reg <= ST_SEARCH;
             end
           end
