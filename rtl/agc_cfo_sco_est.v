@@ -124,7 +124,7 @@ module agc_cfo_sco_est #(
   reg  [      COMBINE_WAIT-1:0] trig_pipe_reg;
   reg  [COMBINE_WAIT*PER_W-1:0] trig_per_pipe_reg;
   reg  [COMBINE_WAIT*IDX_W-1:0] trig_idx_pipe_reg;
-  wire [             IDX_W-1:0] ref_idx = pk_idx[IDX_W*ref_chain+:IDX_W];
+  reg  [             IDX_W-1:0] ref_idx;
   // verilator lint_off UNUSEDSIGNAL
   // Only the period number is needed from the offset of the reference report.
   wire [             IDX_W-1:0] ref_rel = ref_idx - start_idx + half_period;
@@ -133,9 +133,12 @@ module agc_cfo_sco_est #(
   reg                           ref_event;
 
   always @(*) begin
+    ref_idx   = pk_idx[IDX_W-1:0];
     ref_event = 1'b0;
-    for (chain = 0; chain < NC; chain = chain + 1)
-    if (chain[1:0] == ref_chain && pk_valid[chain] && member[chain]) ref_event = coarse_en;
+    for (chain = 0; chain < NC; chain = chain + 1) begin
+      if (chain[1:0] == ref_chain) ref_idx = pk_idx[IDX_W*chain+:IDX_W];
+      if (chain[1:0] == ref_chain && pk_valid[chain] && member[chain]) ref_event = coarse_en;
+    end
   end
   // At N_L = 32 the coarse angle follows a period test by more cycles, so the combine is
   // taken two cycles earlier to keep the boundary loads within their 32-cycle deadline.
