@@ -6,7 +6,9 @@ SIM_TEMPLATE      = poppy sim -f {flist} --top {top} --seed {seed} {defines} {pl
 SIM_RANDOM_INIT   = --two-state=random:{seed} --two-state-module agc_top
 SIM_DEFINE        = -D {name}={value}
 
-ELAB_CMD          = gatesyn lint --top agc_top --rules chip --no-latches $(foreach p,$(PARAMS),-G $(p))
+# The elaboration check also fails on a read that can pass the end of a vector.
+ELAB_CMD          = sh tools/elab.sh $(BUILD_DIR)/elab.run.json --top agc_top --rules chip \
+                    --no-latches $(foreach p,$(PARAMS),-G $(p))
 
 SYNTH_VERSION_CMD = gatesyn --version
 PNR_VERSION_CMD   = laypnr -version
