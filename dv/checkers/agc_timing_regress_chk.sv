@@ -149,9 +149,18 @@ module agc_timing_regress_chk #(
     end
   end
 
+  // Previous values are kept in registers of their own, because Verilator 5.052 gives every
+  // turn of a generate loop the $past register of the first turn.
+  logic clear_last;
+
+  always_ff @(posedge clk) clear_last <= clear;
+
   for (genvar chain = 0; chain < NUM_CHAINS; chain++) begin : g_chain
-    wire signed [`AGC_TR_FRAC_W-1:0] total = frac[chain*`AGC_TR_FRAC_W+:`AGC_TR_FRAC_W];
-    wire signed [  `AGC_TR_FRAC_W:0] residual = total - stage1_frac[chain];
+    wire signed  [`AGC_TR_FRAC_W-1:0] total = frac[chain*`AGC_TR_FRAC_W+:`AGC_TR_FRAC_W];
+    wire signed  [  `AGC_TR_FRAC_W:0] residual = total - stage1_frac[chain];
+    logic signed [`AGC_TR_FRAC_W-1:0] total_last;
+
+    always_ff @(posedge clk) total_last <= total;
 
     a_no_collision :
     assert property (@(posedge clk) disable iff (!rst_n) !(s1_valid[chain] && s2_valid[chain]));
@@ -168,13 +177,10 @@ module agc_timing_regress_chk #(
         int'(residual) >= -STAGE_LIMIT && int'(residual) <= STAGE_LIMIT &&
         int'(total) >= -TOTAL_LIMIT && int'(total) <= TOTAL_LIMIT);
     a_held :
-    assert property (@(posedge clk) disable iff (!rst_n) !frac_valid && !$past(
-        clear
-    ) |-> $stable(
-        total
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) !frac_valid && !clear_last |->
+        total == total_last);
     a_cleared :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(clear) |-> total == 0);
+    assert property (@(posedge clk) disable iff (!rst_n) clear_last |-> total == 0);
   end
 
   c_stage2 :
