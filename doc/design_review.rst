@@ -304,6 +304,17 @@ failed there.
      - The model uses the estimator's eight captures and SYNC0 scale.
      - ``missing_stream``, ``stf_cef256``; ``stream_count`` and
        ``stream_count_256`` in the front-end unit test
+   * - R3-13
+     - ``preempt_near_lock_late``: a second preamble with its main path two samples
+       after the locked L-STF phase. Of the counters it raises, only the one two
+       samples past the main path lies outside the exclusion, and its ``pre_idx``
+       choice among its own sample and the two beside it misses the main path. The
+       restarted frame locked two samples late and ended with STREAM_COUNT.
+     - high
+     - The first counter past the exclusion also looks two samples back
+       (``units/detector.rst``).
+     - ``preempt_near_lock_late`` (both builds); ``preempt_lstf_late2`` in the
+       front-end unit test
 
 Review of the held resampler phase
 ----------------------------------

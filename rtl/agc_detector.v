@@ -415,6 +415,10 @@ module agc_detector (
   reg  [LANES*CNT_W-1:0] count_new8;
   reg  [      LANES-1:0] reach8;
   reg  [    LANES*2-1:0] offset8;
+  reg  [    LANES*2-1:0] pre_offset8;
+  reg  [      MAG_W-1:0] mag_before8_reg;  // lane 6 of the beat before
+  reg  [LANES*MAG_W-1:0] mag_left2_all;
+  reg  [      MAG_W-1:0] mag_left2;
   reg  [      MAG_W-1:0] mag_left;
   reg  [      MAG_W-1:0] mag_mid;
   reg  [      MAG_W-1:0] mag_right;
@@ -428,6 +432,7 @@ module agc_detector (
 
   always @(*) begin
     peak_ext = {peak7_reg[0], peak8_reg, peak_last_reg};
+    mag_left2_all = {magp8_reg[0+:(LANES-1)*MAG_W], mag_before8_reg};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       hit8[lane]  = peak_ext[lane] || peak_ext[lane+1] || peak_ext[lane+2];
       count_index = {tag8_reg[5:3], lane[2:0]} & phase_mask;
@@ -449,6 +454,14 @@ module agc_detector (
       if (mag_left > mag_mid && mag_left >= mag_right) offset8[2*lane+:2] = 2'b11;
       else if (mag_right > mag_mid) offset8[2*lane+:2] = 2'b01;
       else offset8[2*lane+:2] = 2'b00;
+
+      // The first counter past the exclusion can be two samples after a main path whose
+      // nearer counters are excluded, so it also looks at n - 2.
+      mag_left2 = mag_left2_all[MAG_W*lane+:MAG_W];
+      if (state_reg == ST_LOCK && hold && distance == 6'd4 && mag_left2 > mag_left &&
+          mag_left2 > mag_mid && mag_left2 > mag_right)
+        pre_offset8[2*lane+:2] = 2'b10;
+      else pre_offset8[2*lane+:2] = offset8[2*lane+:2];
     end
   end
 
@@ -509,6 +522,7 @@ module agc_detector (
       end
       tag8_reg  <= tag7_reg;
       xa8_reg   <= xa7_reg;
+      mag_before8_reg <= mag8_reg[MAG_W*(LANES-2)+:MAG_W];
       mag8_reg  <= mag7_reg;
       magp8_reg <= magp7_reg;
       p8_reg    <= p7_reg;
@@ -556,7 +570,7 @@ module agc_detector (
       max_back9_reg <= tree_back[14];
       reach9_reg <= |reach8;
       reach_lane9_reg <= first_reach;
-      reach_offset9_reg <= offset8[2*first_reach+:2];
+      reach_offset9_reg <= pre_offset8[2*first_reach+:2];
     end
   end
 

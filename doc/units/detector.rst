@@ -152,9 +152,16 @@ and the new frame would lock up to two samples late. ``pre_idx`` is the sample a
 ``n - 1``, ``n`` and ``n + 1`` with the largest ``M``, and it is kept as the pending
 preemption candidate. While the detector is in LOCK with ``hold`` high, the locked
 phase and the three phases on either side are excluded, because ``P`` and ``hit``
-spread a peak over that range. ``take`` moves the detector to LOCK on the
-pending candidate, and its first report comes one period after ``pre_idx``. The
-sequencer decides whether a ``pre_valid`` preempts the frame.
+spread a peak over that range. ``take`` moves the detector to LOCK on the pending
+candidate, and its first report comes one period after ``pre_idx``. The sequencer
+decides whether a ``pre_valid`` preempts the frame.
+
+A main path two samples after the locked phase raises the counters from one sample
+before it to two after it, and only the last of these lies past the exclusion. Its
+``n - 1`` to ``n + 1`` miss the main path, so the new frame would lock two samples late
+and fail its STF check. The counter four samples after the locked phase therefore also
+looks at ``n - 2``, which becomes ``pre_idx`` when its ``M`` is larger than that of the
+other three.
 
 The exclusion costs a preamble that arrives during an L-STF with its main path one or
 two samples before the locked phase or one after it. Such a preamble raises only

@@ -384,6 +384,10 @@ ce_fail_stopped         ``ce_fail`` and ``run`` low in one CEF cycle, no abort m
 boundary_without_peak   a quadrature sequence orthogonal to ``S_L`` added to the
                         inverted period raises its power tenfold, so no chain has its
                         peak there, code 0, exact indices
+preempt_lstf_late2      as ``preempt_lstf_near`` with the second frame starting 130
+                        chips after the cut, its main path two chips after the locked
+                        phase, PREEMPTED descriptor, then the restarted frame with
+                        exact indices
 ======================  ============================================================
 
 Other events

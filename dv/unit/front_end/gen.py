@@ -379,6 +379,14 @@ def build_cases(rng):
     case.render()
     cases.append(case)
 
+    # the second preamble's main path two chips after the locked phase, where only the
+    # counter two samples past it lies outside the exclusion
+    case = cut_lstf_case("preempt_lstf_late2", first + stop + 2 * cfg.n_l + 2)
+    case.expect(ERR_NONE, ENDS_WITH_DESCRIPTOR, first + stop + 2 * cfg.n_l + 2, CHECK_ALL & ~CHECK_DET,
+                -2.0e6)
+    case.render()
+    cases.append(case)
+
     # Only the first case starts from unknown register contents, so a restart runs first.
     # The random draws keep the order above.
     first_case = [case.name for case in cases].index("preempt_lstf_near")
