@@ -315,6 +315,22 @@ failed there.
        (``units/detector.rst``).
      - ``preempt_near_lock_late`` (both builds); ``preempt_lstf_late2`` in the
        front-end unit test
+   * - R3-16
+     - ``reset_stf``: a reset in an STF. No quiet window is open after a reset, so a
+       chain verifies the rest of the STF on its correlation with ``S_L`` and starts
+       a frame that ends with STREAM_COUNT and sends its record.
+     - low
+     - None in the RTL. The rule is written under Reset in ``units/frame_seq.rst``.
+       The case writer does not model it yet.
+     - ``reset_stf``, listed as a known issue
+   * - R3-17
+     - ``reset_lstf_late`` (small): the expected coarse CFO of a frame found again
+       after a reset came from the model's run over the whole stream, whose sum
+       includes the periods before the reset.
+     - low
+     - None in the RTL, whose sum starts at the new start index as specified. The
+       case writer must take the coarse CFO from the periods after the reset.
+     - ``reset_lstf_late``, listed as a known issue in the small build
 
 Review of the held resampler phase
 ----------------------------------

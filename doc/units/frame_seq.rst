@@ -405,6 +405,16 @@ lost without a descriptor or record. ``s_axis_adc_tready`` is low during reset a
 from the first cycle after it, and the search correlators are loaded with ``S_L`` in
 that cycle.
 
+No quiet window is open after a reset, because the sequencer no longer knows where the
+lost frame lay. What is left of its preamble is searched like any other input:
+
+- an L-STF that goes on is verified again and starts a frame, whose start index, sums
+  and coarse CFO cover only the periods after the reset,
+- an STF that goes on can be verified through its correlation with ``S_L`` (see Frame
+  start). The frame started there is an ordinary frame. It usually ends with
+  NO_BOUNDARY or STREAM_COUNT and sends its descriptor, so its record and terminator
+  beat come out ahead of the next frame's.
+
 Search vector reload
 --------------------
 
