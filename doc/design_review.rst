@@ -315,6 +315,26 @@ failed there.
        (``units/detector.rst``).
      - ``preempt_near_lock_late`` (both builds); ``preempt_lstf_late2`` in the
        front-end unit test
+   * - R3-14
+     - Four reads could pass the end of their vector: the sequencer's and the
+       estimator's per-chain indices selected by a two-bit chain number in the small
+       build, and the detector's neighbour lanes by a four-bit lane number. No
+       reachable input selected past the end, but simulation would give x there and
+       synthesis any value.
+     - low
+     - The chain's index is taken inside the chain loop, and the neighbour lanes come
+       from the beat or the beat before or after. ``make elab`` fails on such a read.
+     - ``make elab`` (both builds); unit tests ``front_end`` and ``detector``
+       unchanged
+   * - R3-15
+     - The ``timing_regress`` unit bench stopped at ``a_held`` under Verilator, though
+       the total held. Verilator 5.052 gives every turn of a generate loop the
+       ``$past`` register of the first turn, so chains 1 to 3 were compared with
+       chain 0's previous total.
+     - low
+     - The checker keeps the previous values in registers of its own.
+     - ``timing_regress`` unit test under the simulator, and under Verilator as the
+       coverage run builds it
    * - R3-16
      - ``reset_stf``: a reset in an STF. No quiet window is open after a reset, so a
        chain verifies the rest of the STF on its correlation with ``S_L`` and starts
