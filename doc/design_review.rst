@@ -269,8 +269,10 @@ failed there.
        there and the new frame locks two samples late, misses its STF peaks and
        aborts with STREAM_COUNT.
      - medium
-     - None yet, not traced further in the detector.
-     - ``preempt_near_lock_late`` (listed as a known issue)
+     - The first counter past the exclusion also looks two samples back, where it
+       finds the main path (``units/detector.rst``).
+     - ``preempt_near_lock_late`` (both builds); ``preempt_lstf_late2`` in the
+       front-end unit test
    * - R3-10
      - QPSK at -5 dB after R3-2, small build, 600 frames: in six frames no member
        chain has its peak in the inverted L-STF period although the AC summed over
@@ -305,17 +307,6 @@ failed there.
      - ``missing_stream``, ``stf_cef256``; ``stream_count`` and
        ``stream_count_256`` in the front-end unit test
    * - R3-13
-     - ``preempt_near_lock_late``: a second preamble with its main path two samples
-       after the locked L-STF phase. Of the counters it raises, only the one two
-       samples past the main path lies outside the exclusion, and its ``pre_idx``
-       choice among its own sample and the two beside it misses the main path. The
-       restarted frame locked two samples late and ended with STREAM_COUNT.
-     - high
-     - The first counter past the exclusion also looks two samples back
-       (``units/detector.rst``).
-     - ``preempt_near_lock_late`` (both builds); ``preempt_lstf_late2`` in the
-       front-end unit test
-   * - R3-14
      - Four reads could pass the end of their vector: the sequencer's and the
        estimator's per-chain indices selected by a two-bit chain number in the small
        build, and the detector's neighbour lanes by a four-bit lane number. No
@@ -326,7 +317,7 @@ failed there.
        from the beat or the beat before or after. ``make elab`` fails on such a read.
      - ``make elab`` (both builds); unit tests ``front_end`` and ``detector``
        unchanged
-   * - R3-15
+   * - R3-14
      - The ``timing_regress`` unit bench stopped at ``a_held`` under Verilator, though
        the total held. Verilator 5.052 gives every turn of a generate loop the
        ``$past`` register of the first turn, so chains 1 to 3 were compared with
@@ -335,7 +326,7 @@ failed there.
      - The checker keeps the previous values in registers of its own.
      - ``timing_regress`` unit test under the simulator, and under Verilator as the
        coverage run builds it
-   * - R3-16
+   * - R3-15
      - ``reset_stf``: a reset in an STF. No quiet window is open after a reset, so a
        chain verifies the rest of the STF on its correlation with ``S_L`` and starts
        a frame that ends with STREAM_COUNT and sends its record.
@@ -343,7 +334,7 @@ failed there.
      - None in the RTL. The rule is written under Reset in ``units/frame_seq.rst``.
        The case writer does not model it yet.
      - ``reset_stf``, listed as a known issue
-   * - R3-17
+   * - R3-16
      - ``reset_lstf_late`` (small): the expected coarse CFO of a frame found again
        after a reset came from the model's run over the whole stream, whose sum
        includes the periods before the reset.
