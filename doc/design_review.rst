@@ -269,8 +269,10 @@ failed there.
        there and the new frame locks two samples late, misses its STF peaks and
        aborts with STREAM_COUNT.
      - medium
-     - None yet, not traced further in the detector.
-     - ``preempt_near_lock_late`` (listed as a known issue)
+     - The first counter past the exclusion also looks two samples back, where it
+       finds the main path (``units/detector.rst``).
+     - ``preempt_near_lock_late`` (both builds); ``preempt_lstf_late2`` in the
+       front-end unit test
    * - R3-10
      - QPSK at -5 dB after R3-2, small build, 600 frames: in six frames no member
        chain has its peak in the inverted L-STF period although the AC summed over
@@ -304,6 +306,42 @@ failed there.
      - The model uses the estimator's eight captures and SYNC0 scale.
      - ``missing_stream``, ``stf_cef256``; ``stream_count`` and
        ``stream_count_256`` in the front-end unit test
+   * - R3-13
+     - Four reads could pass the end of their vector: the sequencer's and the
+       estimator's per-chain indices selected by a two-bit chain number in the small
+       build, and the detector's neighbour lanes by a four-bit lane number. No
+       reachable input selected past the end, but simulation would give x there and
+       synthesis any value.
+     - low
+     - The chain's index is taken inside the chain loop, and the neighbour lanes come
+       from the beat or the beat before or after. ``make elab`` fails on such a read.
+     - ``make elab`` (both builds); unit tests ``front_end`` and ``detector``
+       unchanged
+   * - R3-14
+     - The ``timing_regress`` unit bench stopped at ``a_held`` under Verilator, though
+       the total held. Verilator 5.052 gives every turn of a generate loop the
+       ``$past`` register of the first turn, so chains 1 to 3 were compared with
+       chain 0's previous total.
+     - low
+     - The checker keeps the previous values in registers of its own.
+     - ``timing_regress`` unit test under the simulator, and under Verilator as the
+       coverage run builds it
+   * - R3-15
+     - ``reset_stf``: a reset in an STF. No quiet window is open after a reset, so a
+       chain verifies the rest of the STF on its correlation with ``S_L`` and starts
+       a frame that ends with STREAM_COUNT and sends its record.
+     - low
+     - None in the RTL. The rule is written under Reset in ``units/frame_seq.rst``.
+       The case writer does not model it yet.
+     - ``reset_stf``, listed as a known issue
+   * - R3-16
+     - ``reset_lstf_late`` (small): the expected coarse CFO of a frame found again
+       after a reset came from the model's run over the whole stream, whose sum
+       includes the periods before the reset.
+     - low
+     - None in the RTL, whose sum starts at the new start index as specified. The
+       case writer must take the coarse CFO from the periods after the reset.
+     - ``reset_lstf_late``, listed as a known issue in the small build
 
 Review of the held resampler phase
 ----------------------------------

@@ -384,6 +384,10 @@ ce_fail_stopped         ``ce_fail`` and ``run`` low in one CEF cycle, no abort m
 boundary_without_peak   a quadrature sequence orthogonal to ``S_L`` added to the
                         inverted period raises its power tenfold, so no chain has its
                         peak there, code 0, exact indices
+preempt_lstf_late2      as ``preempt_lstf_near`` with the second frame starting 130
+                        chips after the cut, its main path two chips after the locked
+                        phase, PREEMPTED descriptor, then the restarted frame with
+                        exact indices
 ======================  ============================================================
 
 Other events
@@ -400,6 +404,16 @@ pending restart, clears the estimator and sends no message. A frame in progress 
 lost without a descriptor or record. ``s_axis_adc_tready`` is low during reset and high
 from the first cycle after it, and the search correlators are loaded with ``S_L`` in
 that cycle.
+
+No quiet window is open after a reset, because the sequencer no longer knows where the
+lost frame lay. What is left of its preamble is searched like any other input:
+
+- an L-STF that goes on is verified again and starts a frame, whose start index, sums
+  and coarse CFO cover only the periods after the reset,
+- an STF that goes on can be verified through its correlation with ``S_L`` (see Frame
+  start). The frame started there is an ordinary frame. It usually ends with
+  NO_BOUNDARY or STREAM_COUNT and sends its descriptor, so its record and terminator
+  beat come out ahead of the next frame's.
 
 Search vector reload
 --------------------
