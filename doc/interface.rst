@@ -126,6 +126,15 @@ only. The sink may deassert ``tready`` at any time. Output is never dropped. A s
 sink first fills the output FIFOs and then holds back the equalizer, which can end a
 frame with ``OVERFLOW`` (see ``units/eq_demap.rst`` for the FIFO sizes).
 
+Such a frame delivers the blocks admitted before the overflow and then its terminator
+beat. A block is admitted only while every output FIFO has room for all its beats
+besides the reserved terminator beats and one beat held back (``units/eq_demap.rst``).
+A frame that starts with empty FIFOs under a sink that accepts nothing therefore
+delivers its first ``floor(510 / b)`` blocks of ``b`` beats, which is 36, 18 and 12
+blocks for QPSK, 16-QAM and 64-QAM. The block buffer then fills and the overflow ends
+the frame's writing. The front end does not see a block buffer overflow, so the frame
+stays active to the end of its data field, and its slips count up to there.
+
 Gain requests
 -------------
 
@@ -222,6 +231,13 @@ code  name                cause
 7     ``OVERFLOW``        block buffer or resampler buffer overflow
 8     ``STOPPED``         RUN cleared during the frame
 ====  ==================  ==============================================================
+
+The resampler buffer (``units/derot_resamp.rst``) overflows only when the insertions of
+one frame exceed what its window and FIFO hold beyond their working fill, about 260
+samples. That needs an SCO register value above about 30,500 (114 ppm, against the
+field's largest 32,767) over a frame of close to 4096 blocks. Within the supported
++-60 ppm a frame has at most 126 insertions, so there ``OVERFLOW`` comes from the block
+buffer only.
 
 Warning bits
 ~~~~~~~~~~~~
