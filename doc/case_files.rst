@@ -9,7 +9,9 @@ one value per line, most significant digit first, for ``$readmemh``.
 file                content
 ==================  ==========================================================================
 meta.txt            ``key value`` lines (below)
-adc.hex             one line per ADC cycle: ``{valid[NC-1:0], data[NC*160-1:0]}``, chain 0 lowest
+adc.hex             one line per ADC cycle: ``{valid[NC-1:0], data[NC*160-1:0]}``, chain 0 lowest.
+                    A line with a valid bit low is a dropped cycle, which carries no sample,
+                    so every later line is one line after its sample beat
 axil.hex            one line per register write: ``{beat[31:0], addr[15:0], data[31:0]}``. The
                     write is issued when ADC cycle ``beat`` is presented, in beat order and in
                     file order within a beat; beat 0 writes happen before the ADC stream
@@ -66,6 +68,8 @@ reset_in_record     1: the mid-run reset must fall after the first and before th
                     of a status record
 measure             1: compare nothing and log the records (measuring run)
 slip_edge           1: at least one slip must fall in the GI beats (0 to 7) of a data block, where every window boundary lies
+dropped_lines       lines of adc.hex with a valid bit low, which the ADC model must present (0 when
+                    absent)
 ==================  ==========================================================================
 
 The first-LLR latency in ``result.txt`` counts cycles from the ADC cycle of
@@ -134,3 +138,22 @@ A case entry with ``"slip_exact": 1`` writes a slip tolerance of 0 to ``slips.tx
 ``fields.txt``. The generator refuses such a case when a slip decision is close enough
 to its threshold that the RTL's rate or beat-wise residual could move it, or when a slip
 is due within 64 chips of a frame's end (``verification.rst``).
+
+A case entry's ``aborts`` list ends frames inside a field. Each entry names its
+``frame`` and ``kind``, and ``at`` places it by ``field``, ``chips`` and ``block`` as a
+``cut`` does:
+
+- ``"kind": "stop"`` writes CTRL with RUN clear at the ADC line of ``at`` and with RUN
+  set 256 samples after the frame's transmission has ended (``resume`` moves that).
+- ``"kind": "drop"`` inserts one ADC line before the sample of ``at``, with the chains
+  of ``chains`` (every chain by default) not valid and the next line's data. The
+  generator moves the later lines of ``axil.hex`` and ``frames.txt`` by one and writes
+  ``dropped_lines``. A drop is not combined with a reset or ``check_gain``.
+- ``"kind": "overflow"`` marks the case's first frame as ended by a block buffer
+  overflow. It needs a single LLR stall from the start (``stall_period`` longer than
+  the case) that lasts 2048 lines past the overflow.
+
+The generator refuses a stop or a drop within 384 samples of a field edge or of the
+STF check, and one in the data field where a block's writing ends from 320 samples
+before it to 128 samples after it. The expected records are described in
+``verification.rst``.

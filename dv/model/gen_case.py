@@ -128,6 +128,14 @@ CASE_DEFAULTS = {
 }
 REGISTERS = {"IRQ_STATUS": 0x00C, "IRQ_ENABLE": 0x010}
 
+# Aborts placed inside a frame (case key "aborts")
+FIELD_GUARD = 384                     # an abort point keeps this far from a field edge, in samples
+WRITE_LEAD = 320                      # a block written this far before the abort point is delivered
+WRITE_LAG = 128                       # a block written this far after it is not
+RESUME_AFTER = 256                    # RUN is set again this many samples after the stopped frame's end
+BUFFER_BLOCKS = {"small": 4, "large": 8}
+OVERFLOW_SPARE = 2                    # blocks the frame runs on after the block buffer is full
+
 
 def load_cases(path=CASES_FILE):
     with open(path) as handle:
@@ -305,6 +313,7 @@ class Stimulus:
                 self.samples[:, first:first + count] = 0
         self.planned = planned
         self.register_writes()
+        self.abort_writes()
         self.total = total
         return self.samples
 
@@ -477,6 +486,7 @@ class Stimulus:
                 record["warn_mask"] &= early
                 decided = plan["preempt"] + cfg.n_l - 1 + cfg.n_l * (cfg.k_p - 1)
             self.apply_dropout(plan, record, times, decided, early)
+            decided = self.apply_aborts(index, plan, record, times, decided, early)
             record["decided"] = decided
             for key, value in spec.get("expect", {}).items():
                 record[key] = value
@@ -1070,6 +1080,8 @@ class Stimulus:
                 row["stf_mask"] = 0 if row["coarse_tol"] >= 0 else -1
             if "stf_mask" in spec["expect"]:
                 row["stf_mask"] = spec["expect"]["stf_mask"]
+            if record.get("stf_mask", 0) < 0:
+                row["stf_mask"] = -1
 
             # Slips from the boundary to where the frame ended
             end = record["decided"]
@@ -1347,7 +1359,163 @@ class Stimulus:
             handle.write("model_bit_errors %d\nmodel_bits %d\nmodel_ber_ppm %.3f\n" % (errors, total, ber_ppm))
             for note in notes:
                 handle.write("note %s\n" % note)
+        self.write_dropped_cycles(out_dir)
         return notes, errors, total
+
+    # ABORTS INSIDE A FRAME
+    # Entries of the case's "aborts" list end a frame where the case says: "stop" clears RUN
+    # there and sets it again after the frame, "drop" presents one ADC line with chains not
+    # valid, and "overflow" is a frame whose sink stall overflows the block buffer.
+    def abort_entries(self, index=None):
+        return [entry for entry in self.case.get("aborts", [])
+                if index is None or int(entry["frame"]) == index]
+
+    def abort_sample(self, entry):
+        return self.where_sample(dict(entry["at"], frame=int(entry["frame"])), self.planned)
+
+    def abort_writes(self):
+        """RUN cleared at each stop point and set again once the stopped frame's transmission
+        has ended, so nothing of it can start a frame after the resume."""
+        for entry in self.abort_entries():
+            if entry["kind"] != "stop":
+                continue
+            index = int(entry["frame"])
+            plan = self.planned[index]
+            resume = plan["end"] + int(entry.get("resume", RESUME_AFTER))
+            if index + 1 < len(self.planned) and self.planned[index + 1]["first"] < resume + FIELD_GUARD:
+                raise ValueError("frame %d starts before RUN is set again after frame %d" % (index + 1, index))
+            self.writes.append((self.abort_sample(entry) // LANES, agc_config.REG_CTRL, 0))
+            self.writes.append((resume // LANES, agc_config.REG_CTRL, agc_config.CTRL_RUN))
+        self.writes.sort(key=lambda write: write[0])
+
+    def apply_aborts(self, index, plan, record, times, decided, early):
+        """Record of a frame ended by an abort entry, and the sample where its front end
+        leaves it."""
+        for entry in self.abort_entries(index):
+            if plan["spec"]["cut"] is not None or plan["preempt"] is not None or record.get("dropout"):
+                raise ValueError("frame %d: an abort entry needs a frame without a cut, preemption or dropout"
+                                 % index)
+            if entry["kind"] == "overflow":
+                self.overflow_outcome(index, plan, record, times, early)
+                continue
+            code = {"stop": agc_rx.ERR_STOPPED, "drop": agc_rx.ERR_TRUNCATED}[entry["kind"]]
+            when = self.abort_sample(entry)
+            self.abort_outcome(plan, record, times, when, code, early)
+            decided = when
+        return decided
+
+    def abort_outcome(self, plan, record, times, when, code, early):
+        """A frame ended at sample when. Before the boundary the record has the start only,
+        before the data field no block, and in the data field the blocks written before the
+        abort (the writer runs behind the input by the estimation path)."""
+        edges = (times["start"], plan["boundary"], times["stf_check"], times["cef"], times["data"], times["end"])
+        if when <= edges[0] or when >= edges[-1]:
+            raise ValueError("abort at %d outside the frame (%d to %d)" % (when, edges[0], edges[-1]))
+        near = [edge for edge in edges if abs(when - edge) < FIELD_GUARD]
+        if near:
+            raise ValueError("abort at %d within %d samples of a field edge at %d" % (when, FIELD_GUARD, near[0]))
+        blocks = 0
+        if when > times["data"]:
+            for block in range(plan["cfg"].n_b):
+                written = times["data"] + agc_tx.BLOCK_LEN * (block + 1) + agc_tx.GI_LEN
+                if when - WRITE_LEAD < written < when + WRITE_LAG:
+                    raise ValueError("abort at %d too close to the end of block %d at %d" % (when, block, written))
+                if written <= when - WRITE_LEAD:
+                    blocks += 1
+        record.update(error=code, blocks=blocks, final_gi_missed=False, dropout=True, dropout_at=when)
+        record["warn_mask"] &= early
+        record["warn_value"] &= early
+        if when < plan["boundary"]:
+            record.update(boundary=0, nt=0, cfo_tol=-1, warn_mask=0, warn_value=0, model=False)
+        elif when < times["data"]:
+            record["nt"] = 0
+            if when < times["cef"]:
+                record["cfo_tol"] = -1
+            if when < times["stf_check"]:
+                record["stf_mask"] = -1
+
+    def overflow_outcome(self, index, plan, record, times, early):
+        """A frame that starts with every output FIFO empty under a sink stall. Admission
+        stops once a block no longer fits the room left after the frame's terminator beat
+        and the beat held back, so the frame delivers (512 - 2) // b blocks of b beats. The
+        block buffer then fills, and the overflow ends the frame's writing. The front end
+        runs the frame to its end, which is where its slips stop."""
+        case, cfg = self.case, plan["cfg"]
+        if index != 0:
+            raise ValueError("frame %d: an overflow frame must come first, so the FIFOs are empty at its start"
+                             % index)
+        per_block = agc_tx.DATA_LEN * 2 * cfg.bits_per_axis // agc_rx.LLR_PER_BEAT
+        admitted = (OUT_FIFO_BEATS - 2) // per_block
+        buffered = BUFFER_BLOCKS[self.build]
+        if cfg.n_b < admitted + buffered + OVERFLOW_SPARE:
+            raise ValueError("frame %d: %d blocks end before the block buffer overflows" % (index, cfg.n_b))
+        overflow = times["data"] + agc_tx.BLOCK_LEN * (admitted + buffered)
+        stall_len, stall_period = int(case["stall_len"]), int(case["stall_period"])
+        if (int(case["ready_pct"]) < 100 or stall_period < self.total // LANES + int(case["max_cycles"])
+                or stall_len < overflow // LANES + 2 * STALL_GUARD):
+            raise ValueError("an overflow needs a single LLR stall from the start to past line %d"
+                             % (overflow // LANES + 2 * STALL_GUARD))
+        record.update(error=agc_rx.ERR_OVERFLOW, blocks=admitted, final_gi_missed=False, dropout=True,
+                      dropout_at=overflow)
+        record["warn_mask"] &= early
+        record["warn_value"] &= early
+
+    def dropped_lines(self):
+        """(line, valid mask) of every dropped ADC cycle, as the sample beat before which the
+        line is presented."""
+        full = (1 << self.num_chains) - 1
+        lines = []
+        for entry in self.abort_entries():
+            if entry["kind"] == "drop":
+                chains = entry.get("chains", list(range(self.num_chains)))
+                mask = full & ~sum(1 << int(chain) for chain in chains if int(chain) < self.num_chains)
+                if mask == full:
+                    raise ValueError("a dropped cycle needs a chain of the build that is not valid")
+                lines.append((self.abort_sample(entry) // LANES, mask))
+        return sorted(lines)
+
+    def write_dropped_cycles(self, out_dir):
+        """Inserts the dropped lines into adc.hex. A dropped cycle does not advance the sample
+        index, so the model's samples stay as they are, and every later ADC line of
+        axil.hex, frames.txt and meta.txt moves by one."""
+        drops = self.dropped_lines()
+        if not drops:
+            return
+        if int(self.case["reset_beat"]) >= 0 or int(self.case["check_gain"]):
+            raise ValueError("dropped cycles are not combined with a reset or gain requests")
+
+        def moved(line):
+            return line + sum(1 for beat, _ in drops if beat <= line)
+
+        data_bits = self.num_chains * LANES * 20
+        digits = (self.num_chains * 161 + 3) // 4
+        path = os.path.join(out_dir, "adc.hex")
+        with open(path) as handle:
+            lines = handle.read().split()
+        for beat, mask in reversed(drops):
+            if beat <= 0 or beat >= len(lines):
+                raise ValueError("dropped line %d outside the ADC stream" % beat)
+            data = int(lines[beat], 16) & ((1 << data_bits) - 1)
+            lines.insert(beat, "%0*x" % (digits, (mask << data_bits) | data))
+        with open(path, "w") as handle:
+            handle.write("".join(line + "\n" for line in lines))
+
+        with open(os.path.join(out_dir, "axil.hex"), "w") as handle:
+            for beat, address, data in self.writes:
+                handle.write("%08x%04x%08x\n" % (moved(beat) if beat > 0 else 0, address, data))
+        path = os.path.join(out_dir, "frames.txt")
+        with open(path) as handle:
+            rows = [[int(value) for value in row.split()] for row in handle if row.strip()]
+        with open(path, "w") as handle:
+            for first, last_cef in rows:
+                handle.write("%d %d\n" % (moved(first), moved(last_cef)))
+        path = os.path.join(out_dir, "meta.txt")
+        with open(path) as handle:
+            meta = [row.split() for row in handle if row.strip()]
+        with open(path, "w") as handle:
+            for key, value in meta:
+                handle.write("%s %d\n" % (key, len(lines) if key == "beats" else int(value)))
+            handle.write("dropped_lines %d\n" % len(drops))
 
 
 def boundary_mask(cfg):

@@ -18,7 +18,8 @@ module agc_adc_bfm #(
     output int                                     beats_presented,
     output int                                     beats_in_reset,
     output int                                     input_loss,
-    output int                                     ready_low_cycles
+    output int                                     ready_low_cycles,
+    output int                                     lines_dropped   // lines presented with a chain not valid
 );
   import agc_tb_pkg::*;
 
@@ -38,6 +39,7 @@ module agc_adc_bfm #(
     beats_in_reset   = 0;
     input_loss       = 0;
     ready_low_cycles = 0;
+    lines_dropped    = 0;
     reset_seen       = 1'b0;
     in_reset_last    = 1'b1;
     fd               = 0;
@@ -58,6 +60,8 @@ module agc_adc_bfm #(
         tdata  <= next_line[NUM_CHAINS*`AGC_ADC_BEAT_W-1:0];
         tvalid <= next_line[LINE_W-1 -: NUM_CHAINS];
         line   <= line + 1;
+        if (next_line[LINE_W-1 -: NUM_CHAINS] != '1)
+          lines_dropped <= lines_dropped + 1;
       end else begin
         tdata  <= '0;
         tvalid <= '0;

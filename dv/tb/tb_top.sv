@@ -45,6 +45,7 @@ module tb_top #(
   int     meta_min_dropped     = 0;
   int     meta_reset_in_record = 0;
   int     meta_measure         = 0;
+  int     meta_dropped_lines   = 0;
   int     stall_limit          = 20000;
   int     drain_cycles         = 2000;
   string  name;
@@ -147,6 +148,7 @@ module tb_top #(
   int   adc_beats_in_reset;
   int   adc_input_loss;
   int   adc_ready_low_cycles;
+  int   adc_lines_dropped;
 
   agc_adc_bfm #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -163,7 +165,8 @@ module tb_top #(
       .beats_presented (adc_beats_presented),
       .beats_in_reset  (adc_beats_in_reset),
       .input_loss      (adc_input_loss),
-      .ready_low_cycles(adc_ready_low_cycles)
+      .ready_low_cycles(adc_ready_low_cycles),
+      .lines_dropped   (adc_lines_dropped)
   );
 
   // AXI4-LITE
@@ -420,6 +423,7 @@ module tb_top #(
         "min_writes_dropped": meta_min_dropped = value;
         "reset_in_record":  meta_reset_in_record = value;
         "measure":          meta_measure      = value;
+        "dropped_lines":    meta_dropped_lines = value;
         default: begin
           if ($sscanf(key, "llr_beats_s%d", stream) == 1 && stream >= 0 && stream < NUM_STREAMS)
             meta_llr_beats[stream] = value;
@@ -646,6 +650,9 @@ module tb_top #(
   task automatic check_premises();
     if (meta_reset_in_record && !reset_hit_record)
       tb_error("premise", "the reset did not fall inside a status record");
+    if (adc_lines_dropped != meta_dropped_lines)
+      tb_error("premise", $sformatf("%0d ADC lines presented with a chain not valid, the case has %0d",
+                                    adc_lines_dropped, meta_dropped_lines));
     if (axil_writes_dropped < meta_min_dropped)
       tb_error("premise", $sformatf("%0d writes abandoned by the reset, expected at least %0d",
                                     axil_writes_dropped, meta_min_dropped));
@@ -897,6 +904,7 @@ module tb_top #(
     $fdisplay(fd, "adc_beats_in_reset %0d", adc_beats_in_reset);
     $fdisplay(fd, "input_loss %0d", adc_input_loss);
     $fdisplay(fd, "adc_tready_low_cycles %0d", adc_ready_low_cycles);
+    $fdisplay(fd, "adc_lines_dropped %0d", adc_lines_dropped);
     for (int s = 0; s < NUM_STREAMS; s++) begin
       $fdisplay(fd, "llr_beats_s%0d %0d", s, llr_beats[s]);
       $fdisplay(fd, "llr_frames_s%0d %0d", s, llr_frames[s]);
