@@ -208,6 +208,24 @@ never from the RTL.
   cycles of the end of the stall plus the time to drain it.
 - Two abort causes of one frame must lie at least 128 samples apart, or the
   generator refuses the case.
+- A case's ``aborts`` end frames where the case places them (``case_files.rst``). A stop
+  clears RUN from an ADC line, and a drop presents a line with a chain not valid. The
+  frame ends with ``STOPPED`` or ``TRUNCATED``: in the L-STF with the record of an L-STF
+  cut short, in the STF and the CEF with no block, and in the data field with the
+  blocks whose writing ended at least 320 samples before the abort point. The writer
+  runs behind the port by the estimation path and a stop acts a few cycles after its
+  line, so the generator refuses a point where a block's writing ends from 320 samples
+  before it to 128 samples after it, and a point within 384 samples of a field edge or
+  of the STF check. ``STF_MASK`` is not compared before the STF check, nor
+  ``CFO_FINE`` before the CEF. RUN is set again 256 samples after the stopped frame's
+  transmission, so its rest cannot start a frame, and after a drop the frame
+  sequencer's quiet window keeps the rest of the preamble from starting one.
+- An overflow frame starts with the output FIFOs empty while the LLR sink accepts
+  nothing, and delivers its first ``floor(510 / b)`` blocks of ``b`` beats and a
+  terminator (``interface.rst``). Its slips follow the whole frame, because the front
+  end runs it to its end. The generator asks for a frame that runs on for the block
+  buffer's depth and two more blocks after those, and for a stall that lasts 2048
+  lines past the overflow.
 - The CFO is checked against the fine field of the record in units of 2^-24 cycle per
   chip, with a tolerance of 50 (about 5 kHz) at high SNR and 200 below 30 dB.
 - ``START_IDX`` is the main-path index of the L-STF peak ``K_V`` periods after the first,
@@ -459,6 +477,8 @@ key                          meaning
 ``adc_beats_in_reset``       such lines presented in reset
 ``input_loss``               lines lost to ``tready`` low
 ``adc_tready_low_cycles``    cycles out of reset with ``tready`` low on any chain
+``adc_lines_dropped``        ADC lines presented with a chain not valid, which must equal
+                             ``dropped_lines`` of ``meta.txt``
 ``llr_beats_s<k>``           compared LLR beats of stream ``k``, ``llr_frames_s<k>`` of
                              them with TLAST
 ``llr_beats_ignored_s<k>``   beats accepted before a mid-run reset
@@ -645,11 +665,11 @@ default list (``dv/tests/tests.txt``) is what CI runs. Cases marked as measuring
 are too long for it and are run by hand before a release. The covers column names the
 requirement or the design review row (``design_review.rst``).
 
-Top-level cases start the design two-state from a random state. The cases that cut or
-restart a frame in its L-STF, STF or CEF, or preempt it, run a second time from a
-four-state start with every flop unknown (rows of kind ``top-x``, reported as
-``<case>.x``), so that an unknown descriptor or record bit fails the frame sequencer's
-checker or the sinks.
+Top-level cases start the design two-state from a random state. The cases that cut, stop
+or restart a frame in its L-STF, STF or CEF, drop an input cycle there, or preempt it,
+run a second time from a four-state start with every flop unknown (rows of kind
+``top-x``, reported as ``<case>.x``), so that an unknown descriptor or record bit fails
+the frame sequencer's checker or the sinks.
 
 .. list-table::
    :header-rows: 1
@@ -969,6 +989,31 @@ checker or the sinks.
        blocks and a terminator
      - dropout in mid-frame
      - both
+   * - ``stop_lstf``, ``stop_stf``, ``stop_cef``, ``stop_data``
+     - RUN cleared in the L-STF, the STF, the CEF and block 3 of a 16-QAM frame:
+       ``STOPPED`` with no block (three in the data) and a terminator, counters and
+       IRQ_STATUS, then RUN set again and a frame decoded exactly
+     - RUN cleared during a frame
+     - both
+   * - ``overflow_qam64``, ``overflow_qpsk``
+     - LLR sink stalled for its first 5000 and 7000 cycles under a 24-block 64-QAM and a
+       48-block QPSK frame: ``OVERFLOW`` with the first 12 and 36 blocks decoded
+       exactly and a terminator, then a frame after the stall decoded exactly
+     - block buffer overflow, blocks delivered before it
+     - both
+   * - ``dropped_cycle_lstf``, ``dropped_cycle_stf``, ``dropped_cycle_cef``,
+       ``dropped_cycle_data``
+     - one ADC line with chain 0, every chain, chain 1 and chain 1 not valid in the
+       L-STF, the STF, the CEF and block 2 of a 16-QAM frame: ``TRUNCATED`` with no
+       block (two in the data) and a terminator, counters, then a frame decoded exactly
+     - a dropped input cycle in a frame
+     - both
+   * - ``dropped_cycle_count``
+     - twelve frames each ended by one dropped cycle, in turn in the L-STF, STF, CEF and
+       data, then a frame decoded exactly: ``DROPPED_CYCLE`` must count all twelve,
+       more than the counter check's 8-cycle allowance (known issue)
+     - ``DROPPED_CYCLE`` inside a frame
+     - both
    * - ``level_step``
      - the idle level steps by +18, +40 and -40 dB: every gain request and its step
        against the model
@@ -1025,6 +1070,9 @@ Not covered yet
 - random cases with an SCO, until ``RESAMPLER`` is set,
 - exact hard decisions of 16-QAM and 64-QAM frames with an SCO or a fractional delay,
   which the model itself decodes with errors (``selftest_sco``).
+- an ``OVERFLOW`` of the resampler buffer, which needs an SCO register value above
+  about 30,500 over a frame of close to 4096 blocks (``interface.rst``) and is reached
+  only in the resampler's unit test, with its wider rate port.
 
 Coverage and formal
 -------------------
@@ -1080,7 +1128,8 @@ build, and the hits of all cases of the build are added up.
      - bins
      - sampled at
    * - ``cg_outcome.cp_error``
-     - each error code 0 to 8
+     - each error code 0 to 8, with ``OVERFLOW`` from the block buffer (the resampler's
+       overflow lies outside the supported SCO range, ``interface.rst``)
      - every record push
    * - ``cg_outcome.cp_final_gi_missed``
      - a completed frame with the truncation warning, whose final GI was missed
@@ -1162,12 +1211,13 @@ rows, 27 denoiser gain rows and 33 dB rows), which the ``tables`` unit test reac
 The ``timing_regress`` unit bench stops at a checker assertion under Verilator, so it
 is not counted (known issue ``coverage:timing_regress``).
 
-Four cover points stay unhit in each build, each listed as a known issue with its
-reason:
+Four cover points stayed unhit in each build in the run above, each listed as a known
+issue with its reason:
 
 - ``STOPPED`` and ``OVERFLOW`` records and a chain not valid during a frame, in both
-  builds, because the case writer cannot yet place a CTRL write inside a frame, stall
-  the sink into a block buffer overflow with a checked outcome, or drop an ADC line,
+  builds. The abort cases (``stop_*``, ``overflow_*`` and ``dropped_cycle_*``) were
+  added after that run and hit all three in both builds, in a run of those ten cases
+  alone (``dv/coverage/run.py --only``), so the three are no longer listed,
 - a reset in the sequencer's L-STF state in the small build, whose only case
   (``reset_lstf_late``) is a known issue there,
 - a reset in the STF in the large build, whose only case (``reset_stf``) is a known
