@@ -304,6 +304,17 @@ failed there.
      - The model uses the estimator's eight captures and SYNC0 scale.
      - ``missing_stream``, ``stf_cef256``; ``stream_count`` and
        ``stream_count_256`` in the front-end unit test
+   * - R3-13
+     - A dropped input cycle that truncates a frame is not counted in
+       ``DROPPED_CYCLE``. ``interface.rst`` counts every cycle with a chain not valid,
+       while the frame sequencer note pulses ``ev_dropped_cycle`` only outside a frame.
+       In ``dropped_cycle_count`` the counter reads 12 below the cycles seen at the
+       port, one for each frame ended by a drop. A single such cycle falls inside the
+       counter check's 8-cycle allowance, so the four one-drop cases pass with it.
+     - medium
+     - None yet. Either the frame sequencer also counts the cycle that ends a frame,
+       or the interface note excepts it.
+     - ``dropped_cycle_count`` (known issue)
 
 Review of the held resampler phase
 ----------------------------------
