@@ -342,6 +342,17 @@ failed there.
      - None in the RTL, whose sum starts at the new start index as specified. The
        case writer must take the coarse CFO from the periods after the reset.
      - ``reset_lstf_late``, listed as a known issue in the small build
+   * - R3-17
+     - A dropped input cycle that truncates a frame is not counted in
+       ``DROPPED_CYCLE``. ``interface.rst`` counts every cycle with a chain not valid,
+       while the frame sequencer note pulses ``ev_dropped_cycle`` only outside a frame.
+       In ``dropped_cycle_count`` the counter reads 12 below the cycles seen at the
+       port, one for each frame ended by a drop. A single such cycle falls inside the
+       counter check's 8-cycle allowance, so the four one-drop cases pass with it.
+     - medium
+     - None yet. Either the frame sequencer also counts the cycle that ends a frame,
+       or the interface note excepts it.
+     - ``dropped_cycle_count`` (known issue)
 
 Review of the held resampler phase
 ----------------------------------
