@@ -350,9 +350,9 @@ failed there.
        port, one for each frame ended by a drop. A single such cycle falls inside the
        counter check's 8-cycle allowance, so the four one-drop cases pass with it.
      - medium
-     - None yet. Either the frame sequencer also counts the cycle that ends a frame,
-       or the interface note excepts it.
-     - ``dropped_cycle_count`` (known issue)
+     - The frame sequencer counts every cycle without ``all_valid``, including the one
+       that ends a frame, and the front-end checker asserts it in every cycle.
+     - ``dropped_cycle_count`` (both builds), ``front_end`` unit test
 
 Review of the held resampler phase
 ----------------------------------

@@ -617,7 +617,7 @@ module agc_frame_seq #(
       stf_start_reg     <= 1'b0;
       preempt_reg       <= 1'b0;
       missed_reg        <= missed_now;
-      dropped_reg       <= !in_frame && !all_valid;
+      dropped_reg       <= !all_valid;
       fine_late_reg     <= 1'b0;
 
       // frame start

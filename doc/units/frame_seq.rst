@@ -393,8 +393,8 @@ preempt_lstf_late2      as ``preempt_lstf_near`` with the second frame starting 
 Other events
 ------------
 
-``ev_dropped_cycle`` is pulsed one cycle after a cycle without ``all_valid`` outside a
-frame, and ``ev_missed_det`` one cycle after a missed start.
+``ev_dropped_cycle`` is pulsed one cycle after every cycle without ``all_valid``,
+including the one that ends a frame with ``TRUNCATED``, and ``ev_missed_det`` one cycle after a missed start.
 
 Reset
 -----

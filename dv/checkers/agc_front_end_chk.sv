@@ -113,10 +113,12 @@ module agc_front_end_chk #(
   c_grid_slip :
   cover property (@(posedge clk) disable iff (!rst_n) resamp_emit && resamp_held && slip_beat);
 
-  // a missing input beat outside a frame is counted
+  // every missing input beat is counted, inside a frame or not
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) && !all_valid && !frame_active |=> ev_dropped_cycle);
+  ) |-> (ev_dropped_cycle == $past(
+      !all_valid
+  )));
 
   // the search vector is reloaded under a pending candidate only between frames, and
   // never under a verified lock
