@@ -1,3 +1,5 @@
+import copy
+
 import numpy as np
 
 import agc_golay
@@ -200,6 +202,72 @@ class Detector:
                     recurred = True
                 after = check
             position = after + 1
+
+
+# INPUT CONDITIONER
+
+LANES = 8
+# Input cycles from the beat of a verified sample to the frame start, with no gaps:
+# conditioner 4, correlator 9, detector 11. The end is taken with the same lag.
+HOLD_LAG = 24
+
+
+def dc_offsets(values, shift, held, first=0):
+    """Offset ((D + 2^15) >> 16) subtracted from every beat of one rail. D leaks with
+    2^shift beats, stays as it is on a held beat and restarts from zero at beat first."""
+    beats = (len(values) + LANES - 1) // LANES
+    padded = np.zeros(beats * LANES, dtype=np.int64)
+    padded[:len(values)] = np.rint(values).astype(np.int64)
+    sums = padded.reshape(beats, LANES).sum(axis=1).tolist()
+    held = held.tolist()
+    level = 0
+    offsets = []
+    for beat in range(beats):
+        if beat == first:
+            level = 0
+        offsets.append((level + (1 << 15)) >> 16)
+        if not held[beat]:
+            level += (sums[beat] * (1 << 13) - level) >> shift
+    return np.array(offsets, dtype=np.int64)
+
+
+def shifted(result, offset):
+    """A frame result with its sample indices moved by offset."""
+    moved = copy.copy(result)
+    for name in ("start", "main_tone", "boundary", "end"):
+        if getattr(result, name) is not None:
+            setattr(moved, name, getattr(result, name) + offset)
+    moved.block_last_sample = [last + offset for last in result.block_last_sample]
+    moved.boundary_tests = [(where + offset, value) for where, value in result.boundary_tests]
+    return moved
+
+
+def stage1_first_report(verified, start, period, member):
+    """Index of a chain's first stage-1 report. The regression unit is cleared the cycle after
+    the frame start and takes the reports of the L-STF state, so a chain that verified in the
+    start cycle reports from the next period and a chain that joins later from its verifying
+    report. A chain that is no member has no report and gives 0."""
+    if not member or verified is None:
+        return None
+    return verified + period if verified // LANES == start // LANES else verified
+
+
+def quiet_end(result, cfg):
+    """Last report index of the quiet window after a frame: from the start index after an
+    end in the L-STF, from T after a later end."""
+    if result.boundary is None:
+        return result.start + cfg.n_l * cfg.r_l + cfg.r_s * cfg.n_s + 128
+    return result.boundary + 1 + cfg.r_s * cfg.n_s + 64
+
+
+def release_sample(result, cfg):
+    """Sample at which the sequencer ends a frame: the last L-STF test of a NO_BOUNDARY
+    frame, the STF check of a STREAM_COUNT frame, otherwise the model's end."""
+    if result.error == ERR_NO_BOUNDARY:
+        return result.end - cfg.n_l
+    if result.error == ERR_STREAM_COUNT:
+        return result.boundary + (cfg.r_s - 3) * cfg.n_s
+    return result.end
 
 
 # QUADRATIC REGRESSION TIMING (EQS. 9 TO 19)
@@ -475,7 +543,7 @@ class Receiver:
                  use_fine=True, gi_threshold=0.5, schedule=None, delay_correction=True,
                  margin=CIR_MARGIN, noise_rank="cut", tracking=True,
                  track_latency=TRACK_LATENCY, track_step=TRACK_STEP, align_copies="full",
-                 start_correction=True):
+                 start_correction=True, conditioner=True, dc_first=0):
         self.cfg = cfg
         self.base_cfg = cfg
         self.schedule = schedule or []
@@ -495,17 +563,26 @@ class Receiver:
         self.track_step = track_step
         self.align_copies = align_copies
         self.start_correction = start_correction
+        self.conditioner = conditioner
+        self.dc_first = dc_first
+        self.fixed_holds = []                   # holds of frames that other searches found
 
     # WHOLE STREAM
     def run(self, samples, valid_length=None, max_frames=None, start=PERIOD):
         samples = np.asarray(samples)
+        if start < self.dc_first < samples.shape[1]:
+            return self.run_reset(samples, valid_length, max_frames, start)
         self.valid_length = samples.shape[1] if valid_length is None else valid_length
         self.samples = samples
         self.searches = {}
+        self.start_conditioner(samples)
         frames = []
+        position = start
+        self.quiet = -1
         found = self.verify_all(start)
         while found is not None and (max_frames is None or len(frames) < max_frames):
-            result = self.frame(samples, found)
+            found = self.hold_from(found, position)
+            result = self.frame(self.samples, found)
             frames.append(result)
             if result.end is None:
                 break
@@ -520,8 +597,103 @@ class Receiver:
                 found = [(n_m, None if n_m is None else n_m + self.cfg.n_l * self.cfg.k_v)
                          for n_m, _ in following]
             else:
-                found = self.verify_all(result.end)
+                self.release(result)
+                position = result.end
+                self.quiet = quiet_end(result, self.cfg)
+                found = self.verify_quiet(result.end, self.quiet)
         return frames
+
+    # INPUT CONDITIONER
+    def start_conditioner(self, samples):
+        self.raw = samples
+        self.holds = []
+        if self.conditioner:
+            self.condition()
+
+    def condition(self):
+        """Samples as the conditioner gives them under the DC holds so far, and a new search."""
+        raw = self.raw
+        beats = (raw.shape[1] + LANES - 1) // LANES
+        first = self.dc_first // LANES
+        held = np.zeros(beats, dtype=bool)
+        for begin, end in self.holds + self.fixed_holds:
+            stop = beats if end is None else min(end, beats)
+            # A reset ends the frame and clears the estimate
+            if begin < first:
+                stop = min(stop, first)
+            held[max(begin, 0):max(stop, 0)] = True
+        shift = self.base_cfg.dc_shift
+        out = np.zeros(raw.shape, dtype=complex)
+        for chain in range(raw.shape[0]):
+            for part, unit in ((raw[chain].real, 1.0), (raw[chain].imag, 1j)):
+                offsets = np.repeat(dc_offsets(part, shift, held, first), LANES)[:len(part)]
+                out[chain] += unit * (part - offsets)
+        self.samples = out
+        self.searches = {}
+
+    def hold_from(self, found, position):
+        """Holds the estimate from the start of the frame on found, unless a preempted frame
+        already holds it. The other chains are searched again on the held samples."""
+        if not self.conditioner or (self.holds and self.holds[-1][1] is None):
+            return found
+        start = min(t for _, t in found if t is not None)
+        self.holds.append((start // LANES + HOLD_LAG, None))
+        self.condition()
+        again = self.verify_quiet(position, self.quiet)
+        if again is None or min(t for _, t in again if t is not None) != start:
+            raise ValueError("the held estimate moved the verification at %d" % start)
+        return again
+
+    # QUIET WINDOW
+    def verify_quiet(self, position, last):
+        """verify_all with the quiet window after a frame: a verification whose report index
+        lies at or before last is dropped, and its chain re-arms from the next sample."""
+        segments = [(position, self.base_cfg)]
+        for begin, scheduled in self.schedule:
+            if begin <= position:
+                segments = [(position, scheduled)]
+            else:
+                segments.append((begin, scheduled))
+        for begin, cfg in segments:
+            found = []
+            for detector in self.search(cfg)[1]:
+                n_m, when = detector.verify_from(begin)
+                while when is not None and when <= last:
+                    n_m, when = detector.verify_from(when + 1)
+                found.append((n_m, when))
+            if not all(t is None for _, t in found):
+                return found
+        return None
+
+    def run_reset(self, samples, valid_length, max_frames, start):
+        """Frames found before a reset at sample dc_first, and the frames that a receiver
+        started afresh on the first sample after it finds, because the reset clears the
+        estimate, the detectors and the sequencer. The later ones come first in the list,
+        so that a frame found again after the reset is matched to the one the RTL receives."""
+        first = self.dc_first
+        beat = first // LANES
+        self.dc_first = 0
+        before = [frame for frame in self.run(samples, valid_length, max_frames, start)
+                  if frame.start is not None and frame.start < first]
+        holds = [(begin, beat if end is None else min(end, beat)) for begin, end in self.holds if begin < beat]
+
+        after = copy.copy(self)
+        after.fixed_holds = [(begin - beat, None if end is None else end - beat)
+                             for begin, end in self.fixed_holds if begin >= beat]
+        after.schedule = [(begin - first, cfg) for begin, cfg in self.schedule if begin >= first]
+        after.cfg = self.base_cfg
+        after.golay = self.base_cfg.golay_set()
+        valid = None if valid_length is None else valid_length - first
+        frames = [shifted(frame, first) for frame in after.run(samples[:, first:], valid, max_frames, 0)]
+        self.holds = holds + [(begin + beat, None if end is None else end + beat) for begin, end in after.holds]
+        self.dc_first = first
+        return frames + before
+
+    def release(self, result):
+        if not self.conditioner or not self.holds or self.holds[-1][1] is not None:
+            return
+        self.holds[-1] = (self.holds[-1][0], release_sample(result, self.cfg) // LANES + HOLD_LAG)
+        self.condition()
 
     def search(self, cfg):
         """Search correlation and detectors of one configuration."""
@@ -639,8 +811,11 @@ class Receiver:
         if self.regression:
             for chain in range(self.num_chains):
                 reports = []
+                first_report = stage1_first_report(found[chain][1], start, period, result.det_mask >> chain & 1)
                 for number in range((boundary + period // 2 - main_tones[chain]) // period + 1):
                     index = main_tones[chain] + period * number
+                    if first_report is None or index < first_report:
+                        continue
                     reports.append((xc[chain, index - 1], xc[chain, index], xc[chain, index + 1]))
                 frac[chain] = regression_fit(reports, cfg.timing_weights)
         result.frac_timing = frac.copy()

@@ -158,6 +158,8 @@ class Stimulus:
         self.frames = []
 
     def receiver(self, cfg, **options):
+        # The conditioner's estimate restarts with the reset
+        options.setdefault("dc_first", LANES * self.first_line())
         return agc_rx.Receiver(cfg, self.num_chains, self.num_streams, **dict(self.receiver_options, **options))
 
     @staticmethod
@@ -758,19 +760,15 @@ class Stimulus:
 
     # MODEL CROSS-CHECK
     def run_model(self, records):
-        receiver = self.receiver(self.cfg, schedule=self.schedule)
-        results = receiver.run(self.samples)
-
-        # The model follows one candidate to its end, so it searches again after every L-STF cut short
-        for plan in self.planned:
-            if plan["spec"]["cut"] is not None and plan["spec"]["cut"]["field"] == "lstf":
-                again = self.receiver(self.cfg, schedule=self.schedule)
-                results += again.run(self.samples, start=plan["first"] + plan["stop_chip"] + plan["cfg"].n_l)
-        # The model searches with one S_L, so a frame sent with a rewritten one is searched for again
-        for plan in self.planned:
-            if plan["cfg"].words["GOLAY_L"] != self.cfg.words["GOLAY_L"]:
-                again = self.receiver(plan["cfg"])
-                results += again.run(self.samples, start=max(agc_rx.PERIOD, plan["first"] - 512), max_frames=1)
+        results = self.model_runs()
+        # A frame that only a search started again finds holds the estimate for the other
+        # frames as well, so the searches run once more with its hold in force
+        extra = [(first, end) for first, end in self.model_holds
+                 if not any(first < (other_end if other_end is not None else 1 << 62)
+                            and other_first < (end if end is not None else 1 << 62)
+                            for other_first, other_end in self.main_holds)]
+        if extra:
+            results = self.model_runs(extra)
         self.model_results = results
         self.floor_count = 0
         self.errors_off_floor = 0
@@ -953,13 +951,64 @@ class Stimulus:
         receiver.searches = {}
         start = self.start_index(plan)
         n_m = start - cfg.n_l * cfg.k_v
-        return receiver.frame(self.samples, [(n_m, start)] * self.num_chains)
+        self.hold_for(receiver, start)
+        return receiver.frame(receiver.samples, [(n_m, start)] * self.num_chains)
+
+    def model_runs(self, extra=()):
+        """The model's own run and the searches started again, with extra estimate holds."""
+        receiver = self.receiver(self.cfg, schedule=self.schedule)
+        receiver.fixed_holds = list(extra)
+        results = receiver.run(self.samples)
+        self.main_holds = list(receiver.holds)
+        self.model_holds = sorted(set(receiver.holds) | set(extra))
+
+        # The model follows one candidate to its end, so it searches again after every L-STF cut short
+        for plan in self.planned:
+            if plan["spec"]["cut"] is not None and plan["spec"]["cut"]["field"] == "lstf":
+                position = plan["first"] + plan["stop_chip"] + plan["cfg"].n_l
+                again = self.receiver(self.cfg, schedule=self.schedule)
+                again.fixed_holds = self.holds_before(position)
+                results += again.run(self.samples, start=position)
+                self.add_holds(again, position)
+        # The model searches with one S_L, so a frame sent with a rewritten one is searched for again
+        for plan in self.planned:
+            if plan["cfg"].words["GOLAY_L"] != self.cfg.words["GOLAY_L"]:
+                position = max(agc_rx.PERIOD, plan["first"] - 512)
+                again = self.receiver(plan["cfg"])
+                again.fixed_holds = self.holds_before(position)
+                results += again.run(self.samples, start=position, max_frames=1)
+                self.add_holds(again, position)
+        return results
+
+    def holds_before(self, position):
+        """Estimate holds of the model's own run that began before a sample, ended there at
+        the latest, for a search started again at that sample."""
+        beat = position // LANES
+        return [(first, beat if end is None else min(end, beat)) for first, end in self.model_holds if first < beat]
+
+    def add_holds(self, receiver, position):
+        """Adds the holds of a search started again at a sample to those of the model's run."""
+        beat = position // LANES
+        self.model_holds = sorted(self.model_holds + [hold for hold in receiver.holds if hold[0] >= beat])
+
+    def hold_for(self, receiver, start):
+        """Conditioned samples for a frame started at start, under the estimate holds of the
+        frames before it in the model's own run."""
+        receiver.start_conditioner(self.samples)
+        if not receiver.conditioner:
+            return
+        begin = start // LANES + agc_rx.HOLD_LAG
+        earlier = [hold for hold in getattr(self, "model_holds", []) if hold[0] < begin - agc_rx.HOLD_LAG]
+        receiver.holds = [(first, end if end is not None and end <= begin else None) for first, end in earlier]
+        if not receiver.holds or receiver.holds[-1][1] is not None:
+            receiver.holds.append((begin, None))
+        receiver.condition()
 
     def restart_start(self, plan, first_line):
         """Start index of a frame whose L-STF goes on after a reset, from the model's
         receiver on the samples after the reset, as a sample index of the whole stream."""
         offset = LANES * first_line
-        receiver = self.receiver(plan["cfg"])
+        receiver = self.receiver(plan["cfg"], dc_first=0)
         for result in receiver.run(self.samples[:, offset:], start=0):
             if result.boundary is not None and abs(result.boundary + offset - plan["boundary"]) <= 2:
                 return result.start + offset
@@ -1070,6 +1119,12 @@ class Stimulus:
                 row["stf_mask"] = 0 if row["coarse_tol"] >= 0 else -1
             if "stf_mask" in spec["expect"]:
                 row["stf_mask"] = spec["expect"]["stf_mask"]
+
+            # A frame started on an STF's correlation with S_L has two or three AC terms of
+            # sidelobe size before its boundary, and a rounding of the search input moves
+            # their angle by more than the L-STF tolerance, so its CFO_COARSE is not checked
+            if plan.get("model_started"):
+                row["coarse_tol"] = -1
 
             # Slips from the boundary to where the frame ended
             end = record["decided"]
@@ -1251,6 +1306,65 @@ class Stimulus:
         self.writes.extend(again)
         return kept
 
+    # FRAMES STARTED ON THE REST OF A PREAMBLE
+    def unreceived_spans(self, records):
+        """Samples in which a preamble goes on that the RTL does not receive as a frame of its
+        own: a joined preamble after the frame it joined has ended, and the rest of a frame
+        cut by the reset. A detector can verify there on the STF's correlation with S_L."""
+        spans = []
+        for index, plan in enumerate(self.planned):
+            if plan["spec"]["joins"] and index > 0:
+                spans.append((plan, records[index - 1]["decided"], plan["end"]))
+        reset_first = LANES * self.first_line()
+        if int(self.case["reset_beat"]) >= 0:
+            for plan in self.planned:
+                if plan["first"] < reset_first <= plan["end"]:
+                    spans.append((plan, reset_first, plan["end"]))
+        return spans
+
+    def add_model_frames(self, records, spans):
+        """Adds the record of every frame that the model starts inside such a span and that is
+        none of the expected ones. It must end before the CEF, with NO_BOUNDARY or
+        STREAM_COUNT, and it leaves a terminator beat."""
+        results = getattr(self, "model_results", None)
+        if not spans or results is None:
+            return records
+        offset = LANES * self.first_line()
+        early = (1 << agc_rx.WARN_CHAIN_MISSING) | (1 << agc_rx.WARN_CFO_RANGE)
+        found = []
+        for host, begin, end in spans:
+            for result in results:
+                if result.start is None or not begin < result.start <= end or any(result is r for _, r in found):
+                    continue
+                if any(result.boundary is not None and abs(result.boundary - plan["boundary"]) <= 2
+                       or abs(result.start - self.start_index(plan)) <= 2 for plan in self.planned):
+                    continue
+                if result.error not in (agc_rx.ERR_NO_BOUNDARY, agc_rx.ERR_STREAM_COUNT):
+                    raise ValueError("the model starts a frame at %d on the rest of a preamble and ends it with "
+                                     "code %d" % (result.start, result.error))
+                found.append((host, result))
+
+        for host, result in found:
+            lstf = result.boundary is None
+            spec = dict(host["spec"], cut={"field": "lstf", "chips": 0} if lstf else None, missing_stf=[],
+                        expect={} if lstf else {"stf_mask": result.stf_mask}, joins=False, missed=False,
+                        undetected=False, preempt_at=None)
+            plan = dict(host, spec=spec, model=result, restart_start=result.start, preempt=None,
+                        boundary=0 if lstf else result.boundary, model_started=True)
+            warn_mask = 0 if lstf else early
+            # An estimate within a tenth of the limit may or may not raise CFO_RANGE
+            if abs(abs(result.cfo_coarse) - plan["cfg"].cfo_limit) < 0.1 * plan["cfg"].cfo_limit:
+                warn_mask &= ~(1 << agc_rx.WARN_CFO_RANGE)
+            record = {"error": result.error, "blocks": 0, "warn_mask": warn_mask,
+                      "warn_value": result.warnings & warn_mask, "final_gi_missed": False, "cfo": 0,
+                      "cfo_tol": -1, "boundary": 0 if lstf else result.boundary - offset,
+                      "det_mask": result.det_mask, "nt": 0, "missed": False, "model": False,
+                      "decided": agc_rx.release_sample(result, plan["cfg"])}
+            position = len([p for p in self.planned if p["first"] < result.start])
+            self.planned.insert(position, plan)
+            records.insert(position, record)
+        return records
+
     def write(self, out_dir):
         os.makedirs(out_dir, exist_ok=True)
         records = self.expect()
@@ -1260,12 +1374,14 @@ class Stimulus:
                    and not self.planned[index]["spec"]["joins"]]
         if self.case["check_model"]:
             self.check_undetected()
+        hosts = self.unreceived_spans(records)
         self.planned = [self.planned[index] for index in started]
         records = [records[index] for index in started]
         notes, errors, total = ([], 0, 0)
         if self.case["check_model"] and self.planned:
             notes, errors, total = self.run_model(records)
         records = self.after_reset(records)
+        records = self.add_model_frames(records, hosts)
         streams = self.beats(records)
         ber_ppm = 1e6 * errors / total if total else 0.0
         exact = self.case["exact"]
