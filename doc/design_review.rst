@@ -237,9 +237,9 @@ failed there.
        NO_BOUNDARY and when it takes the boundary at the locked phase. The
        NO_BOUNDARY record cannot be told apart from an L-STF cut short. The case
        writer checks that the model rejects the new inversion clearly. The frame
-       started in the STF is not modelled, so the small build is a known issue.
-     - ``preempt_near_lock`` and its four-state run (small build listed as a known
-       issue)
+       started in the STF is expected from the model (R3-14).
+     - ``preempt_near_lock`` and its four-state run; ``joined_stream_count`` takes the
+       boundary at the locked phase and ends with STREAM_COUNT
    * - R3-7
      - A transmission that stops inside its final GI (``random_long_104``, cut after
        14 chips): the missed GI's error variance entered the record SNR, so a 35 dB
@@ -304,6 +304,51 @@ failed there.
      - The model uses the estimator's eight captures and SYNC0 scale.
      - ``missing_stream``, ``stf_cef256``; ``stream_count`` and
        ``stream_count_256`` in the front-end unit test
+   * - R3-13
+     - Ten one-block frames 300 samples apart (``status_stall_short_frames``), and a
+       54 dB gain step that clips the ADC until 3,000 samples before a frame
+       (``saturate_idle``, large build): record SNRs fell up to 2.7 dB below their
+       bounds. The conditioner holds its DC estimate during a frame, and the held
+       value keeps 1 to 4 LSB learned from the L-STF before the verification or from
+       the clipped samples, while the model receiver ran on the raw samples.
+     - low
+     - The model receiver runs on the conditioner's output, with the estimate in its
+       fixed point and held from the frame start to its end. For record 6 of the
+       small build it now reads 28.0 dB against the RTL's 27.7 dB.
+     - ``status_stall_short_frames``, ``saturate_idle``
+   * - R3-14
+     - A preamble that goes on where no expected frame covers it: in
+       ``preempt_near_lock`` (small build) chain 0 verifies on the joined STF just past
+       the quiet window, and in ``reset_stf`` on the rest of the STF after the reset.
+       Both frames end with STREAM_COUNT, which the case writer did not expect,
+       because the model had no quiet window and followed its frame through a reset.
+     - medium
+     - The model drops verifications inside the quiet window and starts its search
+       and DC estimate afresh at a reset. Every frame that it starts on the rest of a
+       joined or reset-cut preamble is expected, and it starts both frames at the
+       RTL's start index and boundary. The reset of ``reset_stf`` falls before the
+       boundary is taken, in the sequencer's L-STF state.
+     - ``preempt_near_lock`` and its four-state run, ``reset_stf``
+   * - R3-15
+     - ``reset_lstf_late`` (small build): the coarse CFO of the frame found again after
+       the reset was 38 units from the model's, against a tolerance of 22. The model's
+       value came from the frame it had verified before the reset, summed over the
+       whole L-STF.
+     - low
+     - The restart of R3-14. The model's frame found again after the reset gives
+       19,031 against the RTL's 19,019.
+     - ``reset_lstf_late``
+   * - R3-16
+     - Stage-1 ``FRAC_TIMING`` of the frame started on the joined STF in
+       ``preempt_near_lock``: -1,308 from the RTL against 175 from the model (2^-12
+       sample). The model fed stage 1 from the main tone ``K_V`` periods before the
+       verification and gave a chain outside the member mask a value of its own.
+     - low
+     - The model takes the reports of the L-STF state only, from the period after
+       the reference chain's verification, and gives 0 to a chain without a report,
+       as the regression note says. It now gives -1,311. In a frame with a whole
+       L-STF the dropped reports weigh 0.75^24 or less.
+     - ``preempt_near_lock``, ``reset_stf``
 
 Review of the held resampler phase
 ----------------------------------

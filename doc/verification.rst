@@ -196,6 +196,23 @@ never from the RTL.
   or with ``PREEMPTED`` when an overlapping preamble has recurred ``K_P`` times after
   the locked peak was lost. Its record has boundary 0, no block and no checked warning.
   The L-STF must last at least ``K_V + 2`` periods so that the frame surely starts.
+- A preamble whose main path lies one or two samples before the locked phase of a
+  frame's L-STF, or one after it (``joins``), goes on as that frame, as the detector
+  note describes. The case gives the frame's code, NO_BOUNDARY or STREAM_COUNT, and the
+  model must end the frame with the same code and boundary. A STREAM_COUNT boundary
+  lies at the locked phase of the new inverted period, more than ``R_L N_L`` samples
+  after the start index. Besides the code, the member mask and the boundary, only
+  ``START_IDX`` of such a record is compared.
+- A chain can verify on the STF's correlation with ``S_L`` where a preamble goes on
+  that the RTL does not receive as a frame of its own: a joined preamble after its
+  frame has ended, and the rest of a frame cut by a reset. Every frame that the model
+  starts there and that is none of the expected ones gets a record and a terminator
+  beat, with the model's code, which must be NO_BOUNDARY or STREAM_COUNT, its boundary,
+  member and STF masks, start index and stage-1 ``FRAC_TIMING``. Its ``CFO_COARSE`` is
+  not compared. The two or three AC terms before its boundary come from a correlation
+  of sidelobe size, whose angle moves by more than the L-STF tolerance with the
+  rounding of the search input (model 106,696 against RTL 106,911 in
+  ``preempt_near_lock``, and 106,765 with the estimator's two-bit shift alone).
 - A frame marked ``missed`` was verified while no record slot or terminator beat was
   free. It has no record and no LLR beat, and frame numbers count started frames
   only. When the LLR sink stalls once from the start, the generator checks every such
@@ -513,15 +530,33 @@ checks that a held-mode slip happens, that the frame decodes without a bit error
 the correction, and that it decodes with more errors without it. The error-free check
 fails in both builds (see the known issues), and each run prints both error counts.
 
+The model receiver works on the input conditioner's output. Each rail of each chain
+has the DC estimate ``D`` of the conditioner note in its fixed point, with the time
+constant of ``IN0``. ``D`` is held from the beat whose input cycle is 24 cycles after that
+of a frame's verifying report (4 in the conditioner, 9 in the correlator and 11 in the
+detector) to the same lag after the frame's end, and the hold runs on into a frame that
+restarts on a preemption. The end is taken at the last L-STF test of a NO_BOUNDARY
+frame, at the STF check of a STREAM_COUNT frame and at the model's end sample
+otherwise, which can lie a few beats from the cycle in which the sequencer ends the
+frame. A frame that only a second search finds, such as one sent with a rewritten
+``S_L``, holds ``D`` in the other searches as well. A reset sets ``D`` to zero, and the
+model then searches afresh from the first sample after it, so a frame found again there
+is the one that gives the record fields.
+
 The model's detector follows the detector note: beat-wide power windows, one
 recurrence counter per phase, the scan with the main-tone choice, the rescan at a first
-check and the re-arm after a failed check. Its sample power is that of the raw ADC
-samples, without DC removal. As in the sequencer note, the receiver takes as the
-boundary the first period whose stream-combined autocorrelation points against the
-running sum with at least a quarter of the mean per period, counts the ``R_L + R_X``
-periods of the boundary search from the start index, and sums a chain's
-autocorrelation only from its second report after it verified. Its STF check uses the
-estimator's eight captures and the ``SYNC0`` scale.
+check and the re-arm after a failed check. Its sample power is that of the conditioned
+samples. As in the sequencer note, the receiver takes as the boundary the first period
+whose stream-combined autocorrelation points against the running sum with at least a
+quarter of the mean per period, counts the ``R_L + R_X`` periods of the boundary search
+from the start index, and sums a chain's autocorrelation only from its second report
+after it verified. Stage 1 of the timing
+regression takes the reports of the sequencer's L-STF state: the reference chain's from
+the period after its verification, those of a chain that joins later from its verifying
+report, and none from a chain outside the member mask, which gives 0. Its STF check
+uses the estimator's eight captures and the ``SYNC0`` scale. After a frame ends, a
+verification whose report index lies in the sequencer's quiet window is dropped and its
+chain re-arms from the next sample.
 
 The model's equalizer saturates every equalized bin to 18 bits at the apply array's
 scale, as the FFT and weight engine does. After a frame whose L-STF was cut, the model
@@ -822,6 +857,15 @@ checker or the sinks.
        found in that period and the frame is decoded with exact bits
      - boundary test on the combined AC, R3-10
      - both
+   * - ``preempt_near_lock``, ``joined_stream_count``
+     - a preamble one sample before the locked phase of a cut L-STF joins the frame.
+       With its peak off the locked phase the frame ends NO_BOUNDARY, and in the small
+       build chain 0 verifies on the joined STF past the quiet window and that frame
+       ends STREAM_COUNT. With chain 0 0.45 sample late the new inverted period passes
+       the boundary test at the locked phase, chain 1 fails its STF check and the frame
+       ends STREAM_COUNT, then a clean frame
+     - R3-6, quiet window, STREAM_COUNT of a joined preamble
+     - both
    * - ``chain_missing_lstf``
      - chain 1 faded by 60 dB up to the boundary: ``DET_MASK`` without it,
        ``CHAIN_MISSING``, exact bits
@@ -986,10 +1030,21 @@ checker or the sinks.
      - reset under traffic, access after reset
      - both
    * - ``reset_lstf_late``, ``reset_stf``, ``reset_idle``, ``reset_back_end``
-     - reset in the L-STF after the frame has started, in the STF, between frames
-       after the first has drained, and while a 64-QAM frame's blocks wait in the back
-       end, then the access after reset and a clean frame
+     - reset in the L-STF after the frame has started, 128 chips into the STF, between
+       frames after the first has drained, and while a 64-QAM frame's blocks wait in the
+       back end, then the access after reset and a clean frame. The reset of
+       ``reset_stf`` comes before the boundary is taken, so the sequencer is still in
+       its L-STF state, and chain 0 verifies on the rest of the STF and starts a frame
+       that ends STREAM_COUNT
      - reset in every frame phase
+     - both
+   * - ``reset_lstf_state``, ``reset_stf_state``
+     - reset 12 L-STF periods into a frame, four periods after its start, with the
+       sequencer in its L-STF state, where the 20 periods left are found again and the
+       frame decodes. Reset 12 STF periods into a frame, with the sequencer in its STF
+       state, where the 256 chips left are too short to verify. A clean frame follows
+       each
+     - ``cg_reset.cp_phase`` bins ``lstf`` and ``stf``
      - both
    * - ``reset_axil_write``
      - reset while an AXI4-Lite write of FRAME0 is in flight (required), then the access
