@@ -1228,6 +1228,13 @@ reason:
 - a reset in the STF in the large build, whose only case (``reset_stf``) is a known
   issue in both builds.
 
+The last two have been hit since. ``dv/coverage/run.py --only`` with ``reset_lstf_state``,
+``reset_stf_state``, ``reset_stf`` and ``joined_stream_count`` alone hits
+``cg_reset.cp_phase.lstf`` twice (``reset_lstf_state`` and ``reset_stf``, whose reset
+comes before the boundary is taken) and ``cg_reset.cp_phase.stf`` once
+(``reset_stf_state``) in each build. The whole of ``make coverage`` has not been run
+again, so the table above still holds the figures of the earlier run.
+
 ``make formal`` runs every ``.sby`` job of ``dv/formal`` with SymbiYosys into
 ``build/formal/<job>`` and prints the number of passed and failed jobs. An undecided
 proof counts as failed. Each job reads the RTL and a property module, and each proved
