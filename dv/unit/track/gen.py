@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Block starts and expected band-edge factors for the tracker factor unit test."""
+"""Block starts and expected band-edge factors for the tracker factor unit test, and frames,
+channels, block issues and NumPy MMSE weights for the per-block band-edge weight test."""
 import math
 import os
 import sys
@@ -155,6 +156,146 @@ def build(rng, name, chains, out_dir):
     print(f"{name}: {len(starts)} blocks, largest |q| {worst:.3f}")
 
 
+# PER-BLOCK BAND-EDGE WEIGHTS
+
+LANES = 8
+BIN_W = 18
+FIELD_W = 40                 # expected weight parts, 2^-16 of 2^12 W
+EXPECT_FRAC = 16
+CELL_RELATIVE = 2.0 ** -10   # weight cell rounding against the largest weight of a bin
+H_LEAD = 26                  # frame start to the first H beat
+BLOCK0_LAG = {2: 1, 4: 256}  # frame start to block 0's issue
+FRAME_GAP = 66               # last issue of a frame to the next frame start
+EDGE_LANES = (1, 6)
+
+
+def bitrev9(value):
+    return int(format(value, "09b")[::-1], 2)
+
+
+def draw_channel(rng, chains):
+    """H_q of every chain and stream at the 512 bins, from taps of a sparse channel."""
+    taps = np.zeros((chains, chains, 64), dtype=complex)
+    for chain in range(chains):
+        for stream in range(chains):
+            gain = 150 if chain == stream else 50
+            taps[chain, stream, 12] = gain * np.exp(2j * np.pi * rng.random())
+            for _ in range(3):
+                lag = int(rng.integers(0, 40))
+                taps[chain, stream, lag] += 25 * (rng.normal() + 1j * rng.normal())
+    spectrum = np.fft.fft(np.round(8 * taps), 512, axis=2)
+    return np.round(spectrum.real) + 1j * np.round(spectrum.imag)   # chain, stream, k
+
+
+def mmse(channel, sigma2):
+    gram = channel.conj().T @ channel + sigma2 * np.eye(channel.shape[1])
+    return np.linalg.solve(gram, channel.conj().T), gram
+
+
+def edge_weights(h_q, sigma2, q, dq):
+    """2^12 W of one bin for H_b = q H_0 (rows per chain) and the bound of the RTL's error:
+    the factor's error and the rounding of H_b to integers, each entry's error carried
+    through the first-order change of W in its real and imaginary direction, plus the
+    weight cell's rounding."""
+    channel = q[:, None] * h_q / 8.0
+    weights, gram = mmse(channel, sigma2)
+    inverse = np.linalg.inv(gram)
+    chains, streams = channel.shape
+    first_order = 0.0
+    for chain in range(chains):
+        entry_error = abs(dq[chain]) * np.abs(h_q[chain]) / 8.0 + math.sqrt(2.0) / 2.0 / 8.0
+        for stream in range(streams):
+            for step in (1.0, 1.0j):
+                change = np.zeros_like(channel)
+                change[chain, stream] = step
+                slope = inverse @ (change.conj().T - (change.conj().T @ channel + channel.conj().T @ change) @ weights)
+                first_order += entry_error[stream] * np.linalg.norm(slope)
+    bound = 2 ** 12 * (first_order + CELL_RELATIVE * np.max(np.abs(weights))) + 2.0 ** -6
+    return 2 ** 12 * weights, bound
+
+
+def build_edge(rng, name, chains, out_dir):
+    streams = chains
+    rounds = 2 if chains == 4 else 1
+    engines = chains * streams // rounds
+    frames = [
+        dict(nvar=256 + 5, phases=[0x8000 - 0x180 * c for c in range(chains)],
+             delays=[0, 0x2000, -0x1F00, 0x4000, 0x0100, int(rng.integers(-0x3000, 0x3000))]),
+        dict(nvar=1024 + 77, phases=[int(v) for v in rng.integers(0, 1 << 16, chains)],
+             delays=[int(v) for v in rng.integers(-0x4000, 0x4000, 4)] + [-0x2000]),
+    ]
+    frame_lines, h_lines, block_lines, expect_lines, bound_lines = [], [], [], [], []
+    cycle = 20
+    worst_frame = []
+    stats = dict(edge=0, caught=0, checked=0)
+    for index, frame in enumerate(frames):
+        h_q = draw_channel(rng, chains)
+        sigma2 = frame["nvar"] / 64.0
+        start = cycle
+        phase_word = sum(p << (16 * c) for c, p in enumerate(frame["phases"]))
+        frame_lines.append(f"{start | frame['nvar'] << 32 | phase_word << 56:0{(56 + 16 * chains) // 4}x}")
+        for round_index in range(rounds):
+            for beat in range(64):
+                word = 0
+                for engine in range(engines):
+                    entry = round_index * engines + engine
+                    chain, stream = divmod(entry, streams)
+                    for lane in range(LANES):
+                        k = bitrev9(8 * beat + lane)
+                        value = h_q[chain, stream, k]
+                        part = (int(value.real) & 0x3FFFF) | (int(value.imag) & 0x3FFFF) << BIN_W
+                        word |= part << (2 * BIN_W * (engine * LANES + lane))
+                h_lines.append(f"{word:0{engines * LANES * 9}x}")
+        issue = start + BLOCK0_LAG[chains]
+        for block, delay in enumerate(frame["delays"]):
+            if block:
+                issue += 64 + (int(rng.integers(1, 30)) if block % 2 == 0 else 0)
+            delay &= 0xFFFF
+            block_lines.append(f"{issue | delay << 32 | index << 48:014x}")
+            for word_index in range(WORDS):
+                bins = lane_bins(word_index)
+                line = 0
+                bound_word = 0
+                for slot, (edge, bin_abs, sign) in enumerate(bins):
+                    k = bitrev9(8 * word_index + EDGE_LANES[slot])
+                    q = np.ones(chains, dtype=complex)
+                    dq = np.zeros(chains)
+                    for chain in range(chains):
+                        q[chain], dq[chain] = factor(frame["phases"][chain], signed16(delay), bin_abs, sign, edge)
+                    target, bound = edge_weights(h_q[:, :, k], sigma2, q, dq)
+                    frame_target, _ = edge_weights(h_q[:, :, k], sigma2, np.ones(chains), np.zeros(chains))
+                    if edge:
+                        stats["edge"] += 1
+                        miss = np.linalg.norm(frame_target - target)
+                        stats["caught"] += int(miss > bound)
+                        worst_frame.append(miss / bound)
+                    for stream in range(streams):
+                        for chain in range(chains):
+                            value = target[stream, chain]
+                            at = (slot * streams * chains + stream * chains + chain) * 2
+                            for part, number in enumerate((value.real, value.imag)):
+                                fixed = int(round(number * 2 ** EXPECT_FRAC)) & ((1 << FIELD_W) - 1)
+                                line |= fixed << (FIELD_W * (at + part))
+                    bound_word |= min(int(math.ceil(bound * 2 ** EXPECT_FRAC)), 0xFFFFFFFF) << (32 * slot)
+                    stats["checked"] += 1
+                edges = int(bins[0][0]) | int(bins[1][0]) << 1
+                line |= edges << (FIELD_W * 4 * streams * chains)
+                expect_lines.append(f"{line:0{(FIELD_W * 4 * streams * chains + 2 + 3) // 4}x}")
+                bound_lines.append(f"{bound_word:016x}")
+        cycle = issue + FRAME_GAP
+    # Frame weights on the band edge must miss the bound in most of its lanes, so the test
+    # fails when a block's own phase is not used.
+    assert stats["caught"] >= stats["edge"] // 2, stats
+    for suffix, lines in (("edge_frames", frame_lines), ("edge_h", h_lines), ("edge_blocks", block_lines),
+                          ("edge_expect", expect_lines), ("edge_bound", bound_lines)):
+        with open(os.path.join(out_dir, f"{name}_{suffix}.hex"), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(out_dir, f"{name}_edge_count.hex"), "w") as handle:
+        handle.write(f"{len(frames):08x}\n{len(block_lines):08x}\n")
+    print(f"{name}: {len(block_lines)} blocks of band-edge weights, frame weights miss the bound in "
+          f"{stats['caught']} of {stats['edge']} band-edge lanes, median {np.median(worst_frame):.1f} times")
+
+
 def main():
     out_dir = sys.argv[1]
     os.makedirs(out_dir, exist_ok=True)
@@ -164,6 +305,8 @@ def main():
     assert edge_bins == 103, edge_bins
     for name, chains in BUILDS:
         build(rng, name, chains, out_dir)
+    for name, chains in BUILDS:
+        build_edge(np.random.default_rng(31 + chains), name, chains, out_dir)
 
 
 if __name__ == "__main__":

@@ -201,8 +201,12 @@ module tb_track;
   logic rst_n;
   logic done_small;
   logic done_large;
+  logic done_edge_small;
+  logic done_edge_large;
   int   errors_small;
   int   errors_large;
+  int   errors_edge_small;
+  int   errors_edge_large;
 
   initial begin
     clk = 1'b0;
@@ -229,13 +233,34 @@ module tb_track;
       .errors(errors_large)
   );
 
+  track_edge_bench #(
+      .NUM_CHAINS(2),
+      .NAME      ("small")
+  ) u_edge_small (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (done_edge_small),
+      .errors(errors_edge_small)
+  );
+
+  track_edge_bench #(
+      .NUM_CHAINS(4),
+      .NAME      ("large")
+  ) u_edge_large (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (done_edge_large),
+      .errors(errors_edge_large)
+  );
+
   initial begin
     int cycles;
+    int total;
     rst_n = 1'b0;
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
     cycles = 0;
-    while (!(done_small && done_large) && cycles < WATCHDOG) begin
+    while (!(done_small && done_large && done_edge_small && done_edge_large) && cycles < WATCHDOG) begin
       @(posedge clk);
       cycles++;
     end
@@ -243,10 +268,11 @@ module tb_track;
       $error("watchdog: no end after %0d cycles", WATCHDOG);
     end
     repeat (DRAIN_CYCLES) @(posedge clk);
-    if (cycles < WATCHDOG && errors_small + errors_large == 0) begin
+    total = errors_small + errors_large + errors_edge_small + errors_edge_large;
+    if (cycles < WATCHDOG && total == 0) begin
       $display("PASS tb_track");
     end else begin
-      $display("FAIL tb_track (%0d errors)", errors_small + errors_large);
+      $display("FAIL tb_track (%0d errors)", total);
     end
     $finish;
   end
