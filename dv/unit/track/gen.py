@@ -7,6 +7,9 @@ import sys
 
 import numpy as np
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import agc_rx  # noqa: E402
+
 BUILDS = (("small", 2), ("large", 4))
 WORDS = 64
 EDGE_FIRST = 205
@@ -296,6 +299,51 @@ def build_edge(rng, name, chains, out_dir):
           f"{stats['caught']} of {stats['edge']} band-edge lanes, median {np.median(worst_frame):.1f} times")
 
 
+# STARTING PHASE
+
+START_VECTORS = 256
+START_BOUND = 11          # 2^-16 sample: half a table step of the sine, truncations, rounding
+
+
+def start_phase(read_phase, fracs, drift, rate):
+    """psi of every chain in samples, from the model's fitted correction."""
+    phases = []
+    for frac in fracs:
+        held = frac / 4096.0
+        value = read_phase / 2.0 ** 28 + held - drift / 2.0 ** 28 + agc_rx.START_OFFSET + \
+            agc_rx.START_BIAS * math.sin(2.0 * math.pi * held) - agc_rx.START_RATE_CHIPS * rate / 2.0 ** 28
+        phases.append(value % 1.0)
+    return phases
+
+
+def build_start(rng, name, chains, out_dir):
+    vectors = [(0, [0] * chains, 0, 0), ((1 << 28) - 1, [2047, -2048] * (chains // 2), 0, 16106),
+               (1 << 27, [-1, 1] * (chains // 2), (1 << 29) - 1, -16106),
+               (12345, [1024, -1024] * (chains // 2), -(1 << 29), 32767),
+               (99999, [512, -512] * (chains // 2), 1 << 20, -32768)]
+    while len(vectors) < START_VECTORS:
+        vectors.append((int(rng.integers(0, 1 << 28)), [int(v) for v in rng.integers(-2048, 2048, chains)],
+                        int(rng.integers(-(1 << 24), 1 << 24)), int(rng.integers(-16200, 16200))))
+    lines = []
+    missed = 0
+    for read_phase, fracs, drift, rate in vectors:
+        phases = start_phase(read_phase, fracs, drift, rate)
+        plain = [(read_phase / 2.0 ** 28 + f / 4096.0 - drift / 2.0 ** 28) % 1.0 for f in fracs]
+        missed += sum(int(abs((p - q + 0.5) % 1.0 - 0.5) * 2 ** 16 > START_BOUND) for p, q in zip(phases, plain))
+        word = read_phase | (drift & 0x3FFFFFFF) << 28 | (rate & 0xFFFF) << 58
+        for chain, frac in enumerate(fracs):
+            word |= (frac & 0xFFFF) << (74 + 16 * chain)
+        for chain, phase in enumerate(phases):
+            word |= int(round(phase * 2 ** 20)) % (1 << 20) << (74 + 16 * chains + 20 * chain)
+        lines.append(f"{word:0{(74 + 36 * chains + 3) // 4}x}")
+    # Without the fitted correction the phase must miss the bound in most chains.
+    assert missed >= START_VECTORS * chains * 9 // 10, missed
+    with open(os.path.join(out_dir, f"{name}_start_phase.hex"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print(f"{name}: {len(lines)} starting phases, the uncorrected phase misses the bound in "
+          f"{missed} of {len(lines) * chains}")
+
+
 def main():
     out_dir = sys.argv[1]
     os.makedirs(out_dir, exist_ok=True)
@@ -307,6 +355,8 @@ def main():
         build(rng, name, chains, out_dir)
     for name, chains in BUILDS:
         build_edge(np.random.default_rng(31 + chains), name, chains, out_dir)
+    for name, chains in BUILDS:
+        build_start(np.random.default_rng(51 + chains), name, chains, out_dir)
 
 
 if __name__ == "__main__":

@@ -19,7 +19,9 @@ rtl/agc_fw_quad_cell.v
 rtl/agc_fw_beta_inv.v
 rtl/agc_fw_weights.v
 rtl/agc_fw_track_edge.v
+rtl/agc_fw_track_start.v
 dv/checkers/agc_fw_track_factor_chk.sv
 dv/checkers/agc_fw_track_edge_chk.sv
 dv/unit/track/tb_track_edge.sv
+dv/unit/track/tb_track_start.sv
 dv/unit/track/tb_track.sv

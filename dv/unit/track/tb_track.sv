@@ -207,6 +207,10 @@ module tb_track;
   int   errors_large;
   int   errors_edge_small;
   int   errors_edge_large;
+  logic done_start_small;
+  logic done_start_large;
+  int   errors_start_small;
+  int   errors_start_large;
 
   initial begin
     clk = 1'b0;
@@ -253,6 +257,26 @@ module tb_track;
       .errors(errors_edge_large)
   );
 
+  track_start_bench #(
+      .NUM_CHAINS(2),
+      .NAME      ("small")
+  ) u_start_small (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (done_start_small),
+      .errors(errors_start_small)
+  );
+
+  track_start_bench #(
+      .NUM_CHAINS(4),
+      .NAME      ("large")
+  ) u_start_large (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (done_start_large),
+      .errors(errors_start_large)
+  );
+
   initial begin
     int cycles;
     int total;
@@ -260,7 +284,8 @@ module tb_track;
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
     cycles = 0;
-    while (!(done_small && done_large && done_edge_small && done_edge_large) && cycles < WATCHDOG) begin
+    while (!(done_small && done_large && done_edge_small && done_edge_large &&
+             done_start_small && done_start_large) && cycles < WATCHDOG) begin
       @(posedge clk);
       cycles++;
     end
@@ -268,7 +293,8 @@ module tb_track;
       $error("watchdog: no end after %0d cycles", WATCHDOG);
     end
     repeat (DRAIN_CYCLES) @(posedge clk);
-    total = errors_small + errors_large + errors_edge_small + errors_edge_large;
+    total = errors_small + errors_large + errors_edge_small + errors_edge_large + errors_start_small +
+        errors_start_large;
     if (cycles < WATCHDOG && total == 0) begin
       $display("PASS tb_track");
     end else begin
