@@ -484,3 +484,48 @@ give the figures the model measured.
        and for the SCO, with three constants fitted on a noiseless channel
        (``dv/model/start_phase.py``, at most 0.007 sample left).
      - ``drift_slip_block_qam16``, ``drift_qam16_9mhz``, ``selftest_drift``
+   * - R5-9
+     - The smallest tracker is the starting phase alone, without the decision update.
+       With the large-CEF copy alignment the model then left 85 bit errors outside the
+       floor blocks in ``drift_minus60_qam64`` and 30 in ``drift_slip_block_qam16``
+       (large build), where the tracker leaves 1 and 0. The small build made none either
+       way.
+     - medium
+     - The decision update stays in the specification. The per-block band-edge weights
+       from the starting phase are built first, because they take the untracked 71,784
+       and 15,044 bit errors to those figures (``units/tracker.rst``).
+     - ``dv/model/drift_floor.py --cases``; ``track`` unit test
+   * - R5-10
+     - Per-block weights in the one W memory: block ``b`` reads word ``w`` 88 + ``w``
+       cycles after its issue, and block ``b - 1`` read it up to 24 + ``w`` cycles after
+       that issue, so weights written outside that window overwrite a word still needed.
+     - high
+     - Lanes 1 and 6 get a memory of their own, written 52 + ``w`` (small) or 83 + ``w``
+       (large) cycles after the issue. Block 0 reads ``H_0`` of the two lanes four cycles
+       after its CIR beat at the earliest.
+     - ``track`` unit test (cycle of every word); ``a_start_spacing`` and
+       ``a_frame_after_block`` in ``agc_fw_track_edge_chk``
+   * - R5-11
+     - Sharing the frame's weight cells with the band edge: the small build's cells run
+       in step with the CIR engines while block 0 may already be issued, and the large
+       build's cells would be busy 52 of every 64 cycles, so the next frame's weights
+       and its first LLR would wait.
+     - high
+     - Two cells of the tracker's own, one per lane. Lanes outside the band edge get a
+       factor of exactly one and match the frame's weights bit for bit.
+     - ``track`` unit test (lanes outside the band edge against ``agc_fw_weights``)
+   * - R5-12
+     - A new frame can start while the last block of the frame before is still in the
+       tracker's cells, which would give its last words the new frame's noise.
+     - medium
+     - The cells take the noise of a pass when its word 0 enters them.
+     - ``track`` unit test (frame 2 starts 66 cycles after the last issue); a unit that
+       read the frame's noise directly failed 73 lanes per build
+   * - R5-13
+     - The starting phase needs the held Farrow phase and the residual delay at ``T``,
+       which exist only inside the front end (``agc_derot_resamp``, ``agc_frame_seq``)
+       and reach the back end neither in the descriptor nor on the estimation stream.
+     - high
+     - Open. ``agc_fw_track_start`` takes them as inputs, and the tracker stays
+       unconnected until a front-end port and a descriptor field carry them.
+     - ``track`` unit test for the arithmetic; the route is not built

@@ -316,10 +316,10 @@ Band-edge factor
 ----------------
 
 ``agc_fw_track_factor`` computes the factor ``q_bc(k)`` of the band-edge tracker
-(``units/tracker.rst``) for one block. It is not yet connected: the weight pass that
-uses it, the chain phase at the CEF and the phase update from the decisions are not
-built. The unit is therefore left out of the top's file list (``rtl/agc.f``), and the
-file list of its unit test names its sources.
+(``units/tracker.rst``) for one block. It is used by the band-edge weights below, which
+are not yet connected, because the starting phase's inputs do not reach the back end
+(``units/tracker.rst``, Status). Both units are therefore left out of the top's file
+list (``rtl/agc.f``), and the file list of their unit test names their sources.
 
 The band-edge bins (``|k_s| >= 205``) fall on lanes 1 and 6 of the W memory words only.
 Lane 6 of word ``w`` holds ``k = 192 + bitrev6(w)``, which is in the band edge for
@@ -373,6 +373,70 @@ chains  cells   registers  WNS timer  WNS layout  worst path
 2       48,887  6,279      181 ps     204 ps      ratio times table value
 4       96,861  12,355     112 ps     395 ps      reciprocal mantissa times numerator
 ======  ======  =========  =========  ==========  ======================================
+
+Band-edge weights
+-----------------
+
+``agc_fw_track_edge`` gives lanes 1 and 6 of every W memory word for one block, from
+the frame's ``H_0`` and the block's factor. The H beats of a frame's CIR feed write
+lanes 1 and 6 of every entry into an H memory (``agc_ram_1r1w``, 64 x 288 bits in the
+small build, two banks of 64 x 576 bits in the large build, one per round). A block's
+issue starts ``agc_fw_track_factor`` 12 cycles later with the block's ``d_b`` and the
+frame's ``psi``, and the H memory is read one word a cycle in step with the factor. Per
+word and lane the steps are:
+
+#. ``q`` of the entry's chain times ``H_0``, four 18 x 18-bit products per entry
+#. the complex sum rounded at 2^-12 and saturated to the 18-bit bin
+#. one ``agc_fw_weight_cell`` (small build) or ``agc_fw_quad_cell`` (large build) per
+   lane, 19 or 50 cycles
+#. the word ``{shift, W}`` of both lanes, in the W memory's lane format
+
+The cells take the frame's noise level when word 0 of a pass enters them, the exponent
+with it and the noise one cycle later, because they read the two in their second and
+third stage. The last words of a frame's last block thus keep their frame's noise while
+the next frame has already started.
+
+============================  =========================  ========================================
+port                          width                      meaning
+============================  =========================  ========================================
+``frame_start``               1                          the frame's CIR feed starts
+``frame_nvar``                24                         the frame's noise, with ``frame_start``
+``frame_phase``               NC x 16                    ``psi_c``, 2^-16 sample, with ``frame_start``
+``h_valid``, ``h_first``,     as ``agc_fw_weights``      the CIR engines' beats
+``h_data``
+``blk_start``                 1                          a block's issue
+``blk_delay``                 16                         ``d_b``, 2^-14 sample, with the issue
+``m_valid``, ``m_addr``       1, 6                       one W memory word a cycle, 0 to 63
+``m_data``                    2 x (NC NS 36 + 6)         lane 1 then lane 6, ``{shift, W}`` each
+============================  =========================  ========================================
+
+Word ``w`` leaves 52 + ``w`` cycles (small build) or 83 + ``w`` cycles (large build)
+after the issue (12 cycles of lag, 17 of the factor, the H read, two product stages, the
+cell and the output register). The tracker note gives the W memory timing that this
+meets. Blocks must be issued at least 64 cycles apart, and a frame must start at least
+64 cycles after the last issue, which the sequencer's block period and terminator rule
+give.
+
+``agc_fw_track_start`` computes the starting phase (``units/tracker.rst``) in two
+cycles.
+
+Synthesis alone at the slow corner (``make synth-unit UNIT=agc_fw_track_edge``, with
+``PARAMS='NUM_CHAINS=4 NUM_STREAMS=4 CIR_ROUNDS=2'`` for the large build, and
+``UNIT=agc_fw_track_start PARAMS='NUM_CHAINS=4'``) gives:
+
+======================  =========  =======  =========  =========  ==========  ==============================
+unit                    cells      regs     area um^2  WNS timer  WNS layout  worst path
+                                                                  estimate
+======================  =========  =======  =========  =========  ==========  ==============================
+edge, 2 chains          187,173    25,560   27,609     -243 ps    171 ps      factor, ratio times table
+edge, 4 chains          1,306,946  171,695  190,308    -1 ps      47 ps       factor, reciprocal times
+                                                                              numerator
+start, 4 chains         4,475      187      496        637 ps     701 ps      sine times constant
+======================  =========  =======  =========  =========  ==========  ==============================
+
+Both misses of the timer lie in ``agc_fw_track_factor``, on the paths that met it with
+181 ps and 112 ps in the factor's own runs above, and the layout estimate meets the
+clock.
 
 Verification
 ------------
@@ -441,6 +505,42 @@ exactly 1. The test also checks the words, flags, edge lanes and the 17-cycle la
 The worst squared error was 0.71 of its bound, and 103 band-edge lanes per chain and
 block were checked in both instances. ``dv/checkers/agc_fw_track_factor_chk.sv``
 asserts the start spacing and the word order of the factor stream.
+
+The same test runs ``agc_fw_track_edge`` with two and four chains beside an
+``agc_fw_weights`` of the same shape, fed the same frames. Two frames carry NumPy
+channels (a sparse channel of 64 taps per chain and stream, its 512-point transform
+rounded) and phases (every chain just below half a sample in frame 1, random in frame
+2). Frame 1 has a weak channel under strong noise (``nvar`` 2^22 + 5), where the cells'
+noise floor sets the exponent of many lanes, and frame 2 little noise (333). Frame 1 has six blocks with ``d_b`` of 0, half a sample,
+about -0.48 sample, one sample, 2^-6 sample and a random value, frame 2 five blocks, and
+frame 2 starts 66 cycles after frame 1's last issue. Block issues are 64 cycles apart
+with gaps between some, and the frame and block inputs carry random values outside their
+pulses. NumPy computes ``2^12 W`` of every lane in double precision from ``H_b = q H_0``,
+with ``q`` from the factor's formula (NCO table and rounded ``R``). The Frobenius norm of
+a lane's error must lie within a bound that carries the factor's bound and the rounding
+of ``H_b`` through the first-order change of ``W`` in every entry's real and imaginary
+direction, plus 2^-10 of the lane's largest weight for the cell. Lanes outside the band
+edge must also equal the frame engine's lanes bit for bit. The test checks the address
+and the cycle of every word (52 + ``w`` or 83 + ``w`` after the issue). Frame weights
+on the band edge miss the bound in 801 (small) and 743 (large) of the 1,133 band-edge
+lanes, so the test fails when a block's own phase is not used (a unit with ``d_b`` tied
+to zero failed 791 and 733 lanes). A unit that read the frame's noise in place of the
+pass's failed 73 lanes in each build.
+
+``agc_fw_track_start`` runs with two and four chains over 256 inputs, most of them
+random, one every two of three cycles. NumPy evaluates the formula with the model's
+constants (``agc_rx.START_OFFSET``, ``START_BIAS``, ``START_RATE_CHIPS``) and the exact
+sine, and every chain's phase must lie within 11 x 2^-16 sample, modulo one sample. The
+phase without the correction misses that bound in all but 2 (small) and 2 (large) of
+the chains' phases. ``dv/checkers/agc_fw_track_edge_chk.sv`` asserts the issue spacing,
+the frame start after the last issue and the word order.
+
+======================  ==================================  ==================================
+``make unit-track``     small (two chains)                  large (four chains)
+======================  ==================================  ==================================
+band-edge weights       0.045 of the squared bound          0.022 of the squared bound
+starting phase          141 of 176 (2^-20 sample)           144 of 176 (2^-20 sample)
+======================  ==================================  ==================================
 
 ``dv/checkers/agc_fw_delay_rot_chk.sv`` asserts that the delay correction's output
 beats, first and last flags follow its input by exactly 2 cycles, that the phase of

@@ -19,14 +19,31 @@ the chain's main path (our sparse channel, below).
 Status
 ------
 
-The tracker is specified in this note, but only its band-edge factor is built.
-``agc_fw_track_factor`` (``units/fft_weights.rst``) passes its own unit test and is not
-connected. The starting phase, the rebuilt decisions and their forward FFT, the phase
-update and the per-block band-edge weights are not in the RTL. The case writer
-therefore runs the model receiver with the tracker off, so every case expects what the
-RTL does today. The tracker stays in the model as an option, and the model figures of
-this note, the floor tables and the model side of the loss measurement are taken with
-it.
+The band-edge factor, the per-block band-edge weights and the starting phase are built
+and pass their unit test (``dv/unit/track``), and none of them is connected yet. They
+stay out of the top's file list (``rtl/agc.f``).
+
+- ``agc_fw_track_factor`` gives ``q_bc(k)`` for lanes 1 and 6 of every W memory word.
+- ``agc_fw_track_edge`` keeps ``H_0`` of lanes 1 and 6, forms ``H_b = q H_0`` and
+  computes the MMSE weights of those lanes for every block in two weight cells of its
+  own (``units/fft_weights.rst``).
+- ``agc_fw_track_start`` computes ``psi_c`` from the held Farrow phase, the held
+  fractional timing, the residual delay at ``T`` and the fine SCO.
+
+Not built are the route of the starting phase's inputs to the back end, the W memory of
+the band-edge lanes and its read in place of lanes 1 and 6 in ``agc_fft_weights``, and
+the decision update. The fractional timing and the fine SCO reach the back end in the
+descriptor (``FRAC_TIMING`` and ``SCO``). The held Farrow phase exists only inside
+``agc_derot_resamp``, and the residual delay at ``T`` (``hold_drift``) only between
+``agc_frame_seq`` and the resampler, so both need a front-end port and a descriptor
+field before the starting phase can be computed at the back end. Until then the case
+writer runs the model receiver with the tracker off, so every case expects what the RTL
+does today. The model figures of this note, the floor tables and the model side of the
+loss measurement are taken with the tracker.
+
+The large build also needs the large-CEF copy alignment (``units/chan_est.rst``), which
+is not built. Without it the model with the tracker still makes bit errors outside the
+floor blocks in five of the seven drift cases (table below).
 
 Channel model
 -------------
@@ -88,6 +105,11 @@ sample (small build). The same constants left at most 0.004 sample in the large 
 The fractional timing itself is not changed, so the record's ``FRAC_TIMING`` keeps its
 definition.
 
+``agc_fw_track_start`` sums the terms in 2^-17 sample with the constants 485, 5282 and
+205 and rounds to the 16-bit ``psi_c``. The sine comes from the NCO's table at the upper
+ten bits of ``f_c``, whose half step of phase is the largest error, so ``psi_c`` lies
+within 11 x 2^-16 sample of the formula. The result leaves two cycles after the inputs.
+
 Decisions and error
 -------------------
 
@@ -130,20 +152,76 @@ Eight blocks are 512 cycles. Measured from a block's issue, its last equalized b
 leaves after about 160 cycles, its last symbol after the inverse FFT and the GI
 measurement after about 250, and the rebuilt chips pass a forward FFT (85 cycles and 64
 beats) to give the last ``X`` after about 400. The sums and the step take a few cycles
-per chain, and the 103 band-edge weights take 13 beats of the small weight cells (19
-cycles) or 52 of the large ones (51 cycles). The weights of block ``b + 8`` are needed
-when it reaches the apply array, ``8 x 64 + 88 = 600`` cycles after block ``b``'s issue.
-A shorter latency is allowed, and the model's ``TRACK_LATENCY`` must then follow it.
+per chain. The new phase is needed when the weight pass of block ``b + 8`` starts, 12
+cycles after its issue (Weights below), so at least ``8 x 64 + 12 = 524`` cycles after
+block ``b``'s issue. A shorter latency is allowed, and the model's ``TRACK_LATENCY`` must
+then follow it.
+
+Starting phase alone
+--------------------
+
+We measured whether the starting phase suffices without the decision update
+(``TRACK_STEP = 0``). ``dv/model/drift_floor.py --cases`` decodes the drift cases as the
+case writer renders them, over all their blocks, without the tracker, with the starting
+phase alone and with the tracker as specified. The table gives the bit errors outside
+the floor blocks, with all bit errors in parentheses where they differ. The large build
+is decoded with the large-CEF copy alignment.
+
+===========================  =====  ==================  ==============  ==============
+case                         build  untracked           starting phase  tracker
+                                                        alone
+===========================  =====  ==================  ==============  ==============
+``drift_plus60_qam64``       small  68,242 (84,720)     0 (315)         0 (187)
+``drift_minus60_qam64``      small  45,727 (70,513)     0 (302)         0 (115)
+``drift_qam16_9mhz``         small  1,990               0               0
+``drift_qam64_9mhz``         small  11,912 (18,647)     0 (45)          0 (29)
+``drift_slip_block_qam16``   small  2,358               0               0
+``drift_half_sample_qpsk``   small  75                  0               0
+``drift_half_sample_qam16``  small  5,282               0               0
+``drift_plus60_qam64``       large  140,534 (186,331)   0 (1,488)       0 (378)
+``drift_minus60_qam64``      large  71,784 (163,803)    85 (2,958)      1 (438)
+``drift_qam16_9mhz``         large  14,647              0               0
+``drift_qam64_9mhz``         large  23,776 (41,892)     0 (360)         0 (229)
+``drift_slip_block_qam16``   large  15,044              30              0
+``drift_half_sample_qpsk``   large  64                  0               0
+``drift_half_sample_qam16``  large  8,987               0               0
+===========================  =====  ==================  ==============  ==============
+
+The starting phase alone removes nearly all of the untracked errors, but it leaves the
+large build 85 and 30 bit errors where the tracker leaves 1 and 0, so the decision
+update stays in the specification. We build the per-block weights from the starting
+phase first, because they give most of the gain, and the decision update after them.
+Without the copy alignment the large build's model makes 1,016, 591, 35, 101 and 69 bit
+errors outside the floor blocks with the starting phase alone and 1,003, 590, 24, 69
+and 283 with the tracker, in the order of the table, and none in the two half-sample
+cases.
 
 Weights
 -------
 
 Block ``b`` is equalized with the frame's weights outside ``E`` and with
 ``W = (H_b^H H_b + sigma^2 I)^-1 H_b^H`` in ``E``, with the frame's ``sigma^2`` and the
-weight cell's rounding. The bias ``1/beta`` stays the frame's. The large build's weight
-engine takes two subcarriers a cycle, so the band edge fills 52 of every 64 cycles while
-a frame's data flow. A new frame's weights must still meet the first-LLR budget, so the
-band-edge work of the frame before yields to them.
+weight cell's rounding. The bias ``1/beta`` stays the frame's.
+
+The band edge falls on lanes 1 and 6 of the W memory words, so ``agc_fw_track_edge``
+walks the 64 words of a block with two cells of its own, one per lane, rather than
+borrowing the frame's cells. The small build's cells run in step with the CIR engines
+while block 0 can already be issued, and the large build's two 4x4 cells would be busy
+for 52 of every 64 cycles, so a shared engine would delay the next frame's weights and
+the first LLR. The unit computes lanes 1 and 6 of every word. Outside ``E`` the factor
+is exactly one, so those lanes hold the frame's weights bit for bit and the W memory of
+the two lanes can replace them whole.
+
+Word ``w`` of block ``b`` is written ``52 + w`` cycles (small build) or ``83 + w``
+cycles (large build) after the block's issue. The apply array reads it ``88 + w``
+cycles after the issue, and the block before read it at most ``24 + w`` cycles after
+this block's issue, because issues are at least 64 cycles apart. One memory of the two
+lanes therefore serves all blocks without double buffering. ``H_0`` of lanes 1 and 6 is
+kept from the frame's CIR beats and read ``29 + w`` cycles after the issue. Block 0 is
+issued at least one cycle after the CIR feed starts, and the feed's beat ``w`` is written
+``26 + w`` cycles after that start, so the read follows the write by at least four cycles.
+The next frame's feed starts at least 66 cycles after the last issue, after the last
+block's reads.
 
 Fixed point
 -----------
@@ -155,6 +233,7 @@ quantity      format                   note
 ``R(k)``      UQ1.15, 52 entries       ``R(256) = 2^15``
 ``e(x)``      NCO quarter-wave table   as the delay correction, 1024 phases a turn
 ``inv``       per frame                one reciprocal per chain and bin
+``H_b``       18-bit bins              ``q H_0`` rounded and saturated
 step          one reciprocal a chain   per block, from ``agc_recip``
 ============  =======================  ==================================================
 

@@ -1,9 +1,12 @@
 #!/usr/bin/env python3
 """Channel error after a sampling drift r, from a noiseless render through the pulse and
-the interpolator, and the pulse's tail ahead of the CIR cut.
+the interpolator, and the pulse's tail ahead of the CIR cut. With --cases, the bit errors
+of the drift cases as the case writer renders them, decoded without the tracker, with the
+starting phase alone and with the decision update.
 
-Usage: drift_floor.py
+Usage: drift_floor.py [--cases]
 """
+import argparse
 import os
 import sys
 
@@ -59,7 +62,44 @@ def tail_db(pulse, margin):
     return worst
 
 
+DRIFT_CASES = ("drift_plus60_qam64", "drift_minus60_qam64", "drift_qam16_9mhz", "drift_qam64_9mhz",
+               "drift_slip_block_qam16", "drift_half_sample_qpsk", "drift_half_sample_qam16")
+
+
+def case_errors(case, build, options):
+    """Bit errors in all and outside the floor blocks of every frame of a case."""
+    import gen_case
+    stimulus = gen_case.Stimulus(case, build, receiver_options=options)
+    stimulus.build_stream()
+    records = stimulus.expect()
+    started = [index for index, record in enumerate(records)
+               if not record["missed"] and not stimulus.planned[index]["spec"]["undetected"]
+               and not stimulus.planned[index]["spec"]["joins"]]
+    stimulus.planned = [stimulus.planned[index] for index in started]
+    _, errors, _ = stimulus.run_model([records[index] for index in started])
+    return errors, stimulus.errors_off_floor
+
+
+def decision_table():
+    import gen_case
+    cases = gen_case.load_cases()
+    print("bit errors outside the floor blocks (in all): untracked, starting phase alone, tracker")
+    for build, align in (("small", "none"), ("large", "full"), ("large", "none")):
+        print("%s build, large-CEF copy alignment %s" % (build, align))
+        for name in DRIFT_CASES:
+            row = []
+            for tracking, step in ((False, agc_rx.TRACK_STEP), (True, 0.0), (True, agc_rx.TRACK_STEP)):
+                options = {"tracking": tracking, "align_copies": align, "track_step": step}
+                row.append("%d (%d)" % tuple(reversed(case_errors(cases[name], build, options))))
+            print("  %-24s %-18s %-18s %-18s" % ((name,) + tuple(row)))
+
+
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--cases", action="store_true")
+    if parser.parse_args().cases:
+        decision_table()
+        return 0
     rng = np.random.default_rng(1)
     chips = np.exp(2j * np.pi * rng.integers(0, 4, BLOCK) / 4)
     print("channel error after a drift r, dB of the channel")

@@ -176,7 +176,7 @@ def bitrev9(value):
     return int(format(value, "09b")[::-1], 2)
 
 
-def draw_channel(rng, chains):
+def draw_channel(rng, chains, scale):
     """H_q of every chain and stream at the 512 bins, from taps of a sparse channel."""
     taps = np.zeros((chains, chains, 64), dtype=complex)
     for chain in range(chains):
@@ -186,7 +186,7 @@ def draw_channel(rng, chains):
             for _ in range(3):
                 lag = int(rng.integers(0, 40))
                 taps[chain, stream, lag] += 25 * (rng.normal() + 1j * rng.normal())
-    spectrum = np.fft.fft(np.round(8 * taps), 512, axis=2)
+    spectrum = np.fft.fft(np.round(8 * scale * taps), 512, axis=2)
     return np.round(spectrum.real) + 1j * np.round(spectrum.imag)   # chain, stream, k
 
 
@@ -222,9 +222,11 @@ def build_edge(rng, name, chains, out_dir):
     rounds = 2 if chains == 4 else 1
     engines = chains * streams // rounds
     frames = [
-        dict(nvar=256 + 5, phases=[0x8000 - 0x180 * c for c in range(chains)],
+        # A weak channel under strong noise, where the cells' noise floor sets the exponent,
+        # ahead of a frame with little noise: the last words of frame 1 must keep its noise.
+        dict(nvar=(1 << 22) + 5, scale=0.25, phases=[0x8000 - 0x180 * c for c in range(chains)],
              delays=[0, 0x2000, -0x1F00, 0x4000, 0x0100, int(rng.integers(-0x3000, 0x3000))]),
-        dict(nvar=1024 + 77, phases=[int(v) for v in rng.integers(0, 1 << 16, chains)],
+        dict(nvar=256 + 77, scale=1.0, phases=[int(v) for v in rng.integers(0, 1 << 16, chains)],
              delays=[int(v) for v in rng.integers(-0x4000, 0x4000, 4)] + [-0x2000]),
     ]
     frame_lines, h_lines, block_lines, expect_lines, bound_lines = [], [], [], [], []
@@ -232,7 +234,7 @@ def build_edge(rng, name, chains, out_dir):
     worst_frame = []
     stats = dict(edge=0, caught=0, checked=0)
     for index, frame in enumerate(frames):
-        h_q = draw_channel(rng, chains)
+        h_q = draw_channel(rng, chains, frame["scale"])
         sigma2 = frame["nvar"] / 64.0
         start = cycle
         phase_word = sum(p << (16 * c) for c, p in enumerate(frame["phases"]))
