@@ -34,9 +34,10 @@ Not built are the route of the starting phase's inputs to the back end, the W me
 the band-edge lanes and its read in place of lanes 1 and 6 in ``agc_fft_weights``, and
 the decision update. The fractional timing and the fine SCO reach the back end in the
 descriptor (``FRAC_TIMING`` and ``SCO``). The held Farrow phase exists only inside
-``agc_derot_resamp``, and the residual delay at ``T`` (``hold_drift``) only between
-``agc_frame_seq`` and the resampler, so both need a front-end port and a descriptor
-field before the starting phase can be computed at the back end. Until then the case
+``agc_derot_resamp``, so it needs a front-end port and a descriptor field before the
+starting phase can be computed at the back end. The residual delay at ``T``
+(``hold_drift``, formed by ``agc_frame_seq`` as ``SCO`` times half the CEF's length) could
+follow from ``SCO`` if the descriptor also carried the CEF length, which it does not. Until then the case
 writer runs the model receiver with the tracker off, so every case expects what the RTL
 does today. The model figures of this note, the floor tables and the model side of the
 loss measurement are taken with the tracker.
