@@ -95,8 +95,10 @@ module agc_fw_track_factor #(
   end
 
   // PHASE TABLE
-  // e(psi) and e(psi + d_b) of every chain are read once per block.
+  // e(psi) and e(psi + d_b) of every chain are read once per block. The sines are also
+  // kept negated for lane 1, so that no negation sits ahead of the ratio products.
   reg [NC*4*E_W-1:0] turn_reg;
+  reg [NC*4*E_W-1:0] turn_conj_reg;
 
   generate
     for (c = 0; c < NC; c = c + 1) begin : g_table
@@ -117,9 +119,13 @@ module agc_fw_track_factor #(
           .sine  (block_sin)
       );
 
+      wire signed [E_W-1:0] start_sin_conj = -start_sin;
+      wire signed [E_W-1:0] block_sin_conj = -block_sin;
+
       always @(posedge clk) begin
         if (load_reg) begin
           turn_reg[c*4*E_W+:4*E_W] <= {block_sin, block_cos, start_sin, start_cos};
+          turn_conj_reg[c*4*E_W+:4*E_W] <= {block_sin_conj, block_cos, start_sin_conj, start_cos};
         end
       end
     end
@@ -135,6 +141,7 @@ module agc_fw_track_factor #(
   reg [15:0] a_ratio1;
   reg [15:0] a_ratio6;
   reg [NC*4*E_W-1:0] a_turn;
+  reg [NC*4*E_W-1:0] a_turn_conj;
   wire [5:0] reversed = {
     word_reg[0], word_reg[1], word_reg[2], word_reg[3], word_reg[4], word_reg[5]
   };
@@ -162,13 +169,14 @@ module agc_fw_track_factor #(
   end
 
   always @(posedge clk) begin
-    a_first  <= word_reg == 6'd0;
-    a_last   <= word_reg == 6'd63;
-    a_word   <= word_reg;
-    a_edge   <= {edge6, edge1};
+    a_first <= word_reg == 6'd0;
+    a_last <= word_reg == 6'd63;
+    a_word <= word_reg;
+    a_edge <= {edge6, edge1};
     a_ratio1 <= edge1 ? ratio1 : 16'd0;
     a_ratio6 <= edge6 ? ratio6 : 16'd0;
-    a_turn   <= turn_reg;
+    a_turn <= turn_reg;
+    a_turn_conj <= turn_conj_reg;
   end
 
   // STAGE B: RATIO PRODUCTS
@@ -189,9 +197,10 @@ module agc_fw_track_factor #(
     for (lane = 0; lane < LANES_OUT; lane = lane + 1) begin
       ratio_signed = {1'b0, (lane % 2 == 0) ? a_ratio1 : a_ratio6};
       for (part = 0; part < 4; part = part + 1) begin
-        turn_part = a_turn[((lane/2)*4+part)*E_W+:E_W];
-        if (lane % 2 == 0 && part % 2 == 1) begin
-          turn_part = -turn_part;
+        if (lane % 2 == 0) begin
+          turn_part = a_turn_conj[((lane/2)*4+part)*E_W+:E_W];
+        end else begin
+          turn_part = a_turn[((lane/2)*4+part)*E_W+:E_W];
         end
         product_next[(lane*4+part)*PROD_W+:PROD_W] = ratio_signed * turn_part;
       end
@@ -409,28 +418,42 @@ module agc_fw_track_factor #(
   end
 
   // STAGE F: SCALED NUMERATOR
-  reg        [LANES_OUT*2*SCALED_W-1:0] f_scaled;
-  reg        [LANES_OUT*2*SCALED_W-1:0] scaled_next;
-  reg        [         LANES_OUT*6-1:0] f_exp;
-  reg                                   f_valid;
-  reg        [                     9:0] f_flags;
-  reg signed [               NUM_W-1:0] numerator_part;
-  reg signed [                MANT_W:0] mant_signed;
+  // The numerator is taken in an upper signed and a lower unsigned half, and the two
+  // products are added in the shift stage. One 37 x 17-bit product missed the clock.
+  localparam LOW_W = 18;
+  localparam HIGH_W = NUM_W - LOW_W;
+  localparam HIGH_PROD_W = HIGH_W + MANT_W + 1;
+  localparam LOW_PROD_W = LOW_W + MANT_W;
+  reg        [LANES_OUT*2*HIGH_PROD_W-1:0] f_high;
+  reg        [ LANES_OUT*2*LOW_PROD_W-1:0] f_low;
+  reg        [LANES_OUT*2*HIGH_PROD_W-1:0] high_next;
+  reg        [ LANES_OUT*2*LOW_PROD_W-1:0] low_next;
+  reg        [            LANES_OUT*6-1:0] f_exp;
+  reg                                      f_valid;
+  reg        [                        9:0] f_flags;
+  reg signed [                 HIGH_W-1:0] numerator_high;
+  reg        [                  LOW_W-1:0] numerator_low;
+  reg signed [                   MANT_W:0] mant_signed;
+  reg        [                 MANT_W-1:0] mant;
 
   always @* begin
     for (lane = 0; lane < LANES_OUT; lane = lane + 1) begin
-      mant_signed = {1'b0, recip_mant[lane*MANT_W+:MANT_W]};
+      mant = recip_mant[lane*MANT_W+:MANT_W];
+      mant_signed = {1'b0, mant};
       for (part = 0; part < 2; part = part + 1) begin
-        numerator_part = wait_numerator[RECIP_LAT-1][(lane*2+part)*NUM_W+:NUM_W];
-        scaled_next[(lane*2+part)*SCALED_W+:SCALED_W] = numerator_part * mant_signed;
+        numerator_high = wait_numerator[RECIP_LAT-1][(lane*2+part)*NUM_W+LOW_W+:HIGH_W];
+        numerator_low = wait_numerator[RECIP_LAT-1][(lane*2+part)*NUM_W+:LOW_W];
+        high_next[(lane*2+part)*HIGH_PROD_W+:HIGH_PROD_W] = numerator_high * mant_signed;
+        low_next[(lane*2+part)*LOW_PROD_W+:LOW_PROD_W] = numerator_low * mant;
       end
     end
   end
 
   always @(posedge clk) begin
-    f_scaled <= scaled_next;
-    f_exp    <= recip_exp;
-    f_flags  <= wait_flags[RECIP_LAT-1];
+    f_high  <= high_next;
+    f_low   <= low_next;
+    f_exp   <= recip_exp;
+    f_flags <= wait_flags[RECIP_LAT-1];
   end
 
   always @(posedge clk) begin
@@ -442,10 +465,10 @@ module agc_fw_track_factor #(
   end
 
   // STAGE G: SHIFT
-  // q = numerator m 2^-(3 + e) in Q5.12, because 1/power = m 2^-15 2^-e. The value is
-  // shifted by all but one bit here and rounded in the next stage, which gives the same
-  // result as adding the rounding half ahead of the whole shift but keeps the wide adder
-  // out of the shift stage.
+  // q = numerator m 2^-(3 + e) in Q5.12, because 1/power = m 2^-15 2^-e. The halves of
+  // the product are added here, and the value is shifted by all but one bit and rounded
+  // in the next stage, which gives the same result as adding the rounding half ahead of
+  // the whole shift but keeps a second wide adder out of this stage.
   reg signed [            SCALED_W-1:0] g_half;
   reg signed [            SCALED_W-1:0] half_next;
   reg                                   g_valid;
@@ -453,11 +476,16 @@ module agc_fw_track_factor #(
   reg        [LANES_OUT*2*SCALED_W-1:0] g_part;
   reg        [                     5:0] shift;
 
+  reg signed [            SCALED_W-1:0] scaled;
+
   always @* begin
     for (lane = 0; lane < LANES_OUT; lane = lane + 1) begin
       shift = f_exp[lane*6+:6] + 6'd2;
       for (part = 0; part < 2; part = part + 1) begin
-        half_next = $signed(f_scaled[(lane*2+part)*SCALED_W+:SCALED_W]) >>> shift;
+        scaled = {
+          f_high[(lane*2+part)*HIGH_PROD_W+:HIGH_PROD_W], {LOW_W{1'b0}}
+        } + {{(SCALED_W - LOW_PROD_W) {1'b0}}, f_low[(lane*2+part)*LOW_PROD_W+:LOW_PROD_W]};
+        half_next = scaled >>> shift;
         g_part[(lane*2+part)*SCALED_W+:SCALED_W] = half_next;
       end
     end
