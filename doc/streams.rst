@@ -122,6 +122,24 @@ stream and on the slot stream advances on valid beats only.
 delay ``r`` in 2^-14 sample, 0 before the CEF. The block buffer writer takes one value
 per data block from it.
 
+Two levels carry the hold of the frame in progress to the back end's band-edge tracker
+(``units/tracker.rst``). They are not tied to a beat. Each is constant from the beat
+that holds the first CEF chip ``T`` to the last beat of the frame's data, and the block
+buffer writer takes both with the frame's first data beat.
+
+==============  =====  ==============================================================
+signal          width  meaning
+==============  =====  ==============================================================
+est_hold_phase  28     chain 0's held Farrow phase ``mu`` at ``T``, 2^-28 sample
+                       (``u_buffer.mu_reg`` of ``agc_derot_resamp``), which every
+                       chain shares
+est_hold_drift  30     residual delay at ``T``, signed, 2^-28 sample, the
+                       ``hold_drift`` that ``agc_frame_seq`` loads into the resamplers
+==============  =====  ==============================================================
+
+Both change only after the frame's end. ``mu`` restarts with the next frame's
+restart, and ``hold_drift`` is loaded again with the next frame's fine SCO.
+
 Slot stream (agc_front_end to agc_chan_est)
 -------------------------------------------
 

@@ -76,5 +76,9 @@ rtl/agc_fw_block_norm.v
 rtl/agc_fw_delay.v
 rtl/agc_fw_beta_inv.v
 rtl/agc_fw_weights.v
+rtl/agc_fw_track_ratio.v
+rtl/agc_fw_track_factor.v
+rtl/agc_fw_track_edge.v
+rtl/agc_fw_track_start.v
 rtl/agc_fft_weights.v
 rtl/agc_top.v

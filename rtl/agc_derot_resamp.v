@@ -28,6 +28,7 @@ module agc_derot_resamp (
     output wire                   m_ins,
     output wire                   m_del,
     output wire [           15:0] m_drift,
+    output wire [           27:0] hold_phase,
     output wire                   overflow
 );
 
@@ -289,6 +290,7 @@ module agc_derot_resamp (
       .emit_shift (emit_shift),
       .emit_lane  (emit_lane),
       .emit_drift (emit_drift),
+      .held_mu    (hold_phase),
       .overflow   (overflow)
   );
 

@@ -15,6 +15,8 @@ module agc_fft_weights #(
     input wire [            `AGC_IDX_W-1:0] est_tag,
     input wire [NUM_CHAINS*`AGC_BEAT_W-1:0] est_data,
     input wire [                      15:0] est_drift,
+    input wire [                      27:0] est_hold_phase,
+    input wire [                      29:0] est_hold_drift,
     input wire                              fe_data_abort,
     input wire [            `AGC_ERR_W-1:0] fe_data_abort_code,
 
@@ -52,6 +54,7 @@ module agc_fft_weights #(
   localparam LANES = `AGC_LANES;
   localparam W_LANE_W = NC * NS * `AGC_BIN_C_W + 6;
   localparam W_W = LANES * W_LANE_W;
+  localparam EDGE_W = 2 * W_LANE_W;
   localparam BUF_LAT = 3;
   localparam FFT_LAT = 85;
   localparam APPLY_LAT = 4;
@@ -79,6 +82,10 @@ module agc_fft_weights #(
   wire [            3:0] feed_rd_addr;
   wire                   frame_start;
   wire [`AGC_NVAR_W-1:0] frame_nvar;
+  wire [           27:0] frame_hold_phase;
+  wire [           29:0] frame_hold_drift;
+  wire [      NC*16-1:0] frame_frac;
+  wire [           15:0] frame_rate;
   wire                   term_issue;
   wire                   out_block0;
 
@@ -96,6 +103,8 @@ module agc_fft_weights #(
       .est_valid         (est_valid),
       .est_tag           (est_tag),
       .est_drift         (est_drift),
+      .est_hold_phase    (est_hold_phase),
+      .est_hold_drift    (est_hold_drift),
       .fe_data_abort     (fe_data_abort),
       .fe_data_abort_code(fe_data_abort_code),
       .cir_valid         (cir_valid),
@@ -121,6 +130,10 @@ module agc_fft_weights #(
       .feed_rd_addr      (feed_rd_addr),
       .frame_start       (frame_start),
       .frame_nvar        (frame_nvar),
+      .frame_hold_phase  (frame_hold_phase),
+      .frame_hold_drift  (frame_hold_drift),
+      .frame_frac        (frame_frac),
+      .frame_rate        (frame_rate),
       .term_issue        (term_issue),
       .out_block_first   (eqb_valid && eqb_first),
       .out_term          (term_valid),
@@ -231,18 +244,100 @@ module agc_fft_weights #(
       .beta_ready (beta_ready)
   );
 
+  // Lanes 1 and 6 come from the tracker's memory for every block, so the frame's memory
+  // keeps the other six.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [W_W-1:0] frame_w_wr_data = w_wr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [W_W-EDGE_W-1:0] frame_w_kept = {
+    frame_w_wr_data[7*W_LANE_W+:W_LANE_W],
+    frame_w_wr_data[2*W_LANE_W+:4*W_LANE_W],
+    frame_w_wr_data[0+:W_LANE_W]
+  };
+  wire [W_W-EDGE_W-1:0] frame_w_rd_data;
+
   agc_ram_1r1w #(
-      .DATA_W(W_W),
+      .DATA_W(W_W - EDGE_W),
       .ADDR_W(6)
   ) u_w_mem (
       .clk    (clk),
       .wr_en  (w_wr_en),
       .wr_addr(w_wr_addr),
-      .wr_data(w_wr_data),
+      .wr_data(frame_w_kept),
       .rd_en  (w_rd_en),
       .rd_addr(w_rd_addr),
-      .rd_data(w_rd_data)
+      .rd_data(frame_w_rd_data)
   );
+
+  // BAND-EDGE TRACKER
+  wire             start_valid;
+  wire [NC*16-1:0] start_phase;
+
+  agc_fw_track_start #(
+      .NUM_CHAINS(NC)
+  ) u_track_start (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (frame_start),
+      .s_read_phase(frame_hold_phase),
+      .s_frac      (frame_frac),
+      .s_drift     (frame_hold_drift),
+      .s_rate      (frame_rate),
+      .m_valid     (start_valid),
+      .m_phase     (start_phase)
+  );
+
+  wire              edge_wr_en;
+  wire [       5:0] edge_wr_addr;
+  wire [EDGE_W-1:0] edge_wr_data;
+  wire [EDGE_W-1:0] edge_rd_data;
+
+  // The phase follows the frame start by two cycles, and block 0 may be issued in between.
+  // The unit reads it only when a block's pass starts, 12 cycles after the issue.
+  agc_fw_track_edge #(
+      .NUM_CHAINS (NC),
+      .NUM_STREAMS(NS),
+      .CIR_ROUNDS (CIR_ROUNDS)
+  ) u_track_edge (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .frame_start(frame_start),
+      .frame_nvar (frame_nvar),
+      .phase_valid(start_valid),
+      .frame_phase(start_phase),
+      .h_valid    (h_valid),
+      .h_first    (h_first),
+      .h_data     (h_data),
+      .blk_start  (blk_rd_start),
+      .blk_delay  (blk_rd_drift),
+      .m_valid    (edge_wr_en),
+      .m_addr     (edge_wr_addr),
+      .m_data     (edge_wr_data)
+  );
+
+  // One memory serves every block, because word w of a block is written before the block
+  // reads it and after the block before has read it (units/tracker.rst).
+  agc_ram_1r1w #(
+      .DATA_W(EDGE_W),
+      .ADDR_W(6)
+  ) u_edge_mem (
+      .clk    (clk),
+      .wr_en  (edge_wr_en),
+      .wr_addr(edge_wr_addr),
+      .wr_data(edge_wr_data),
+      .rd_en  (w_rd_en),
+      .rd_addr(w_rd_addr),
+      .rd_data(edge_rd_data)
+  );
+
+  // LANES 1 AND 6 FROM THE BLOCK'S OWN WEIGHTS
+  assign w_rd_data = {
+    frame_w_rd_data[5*W_LANE_W+:W_LANE_W],
+    edge_rd_data[W_LANE_W+:W_LANE_W],
+    frame_w_rd_data[W_LANE_W+:4*W_LANE_W],
+    edge_rd_data[0+:W_LANE_W],
+    frame_w_rd_data[0+:W_LANE_W]
+  };
 
   // APPLY
   wire                         apply_valid;

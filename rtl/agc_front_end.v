@@ -41,6 +41,8 @@ module agc_front_end #(
     output wire [                `AGC_IDX_W-1:0] est_tag,
     output wire [    NUM_CHAINS*`AGC_BEAT_W-1:0] est_data,
     output wire [                          15:0] est_drift,
+    output wire [                          27:0] est_hold_phase,
+    output wire [                          29:0] est_hold_drift,
     output wire                                  fe_data_abort,
     output wire [                `AGC_ERR_W-1:0] fe_data_abort_code,
     input  wire                                  eq_gi_abort,
@@ -166,6 +168,7 @@ module agc_front_end #(
   wire [        NC-1:0] derot_ins;
   wire [        NC-1:0] derot_del;
   wire [     NC*16-1:0] derot_drift;
+  wire [     NC*28-1:0] derot_hold_phase;
   // verilator lint_on UNUSEDSIGNAL
   wire [        NC-1:0] derot_overflow;
   // verilator lint_off UNUSEDSIGNAL
@@ -300,6 +303,7 @@ module agc_front_end #(
           .m_ins      (derot_ins[gc]),
           .m_del      (derot_del[gc]),
           .m_drift    (derot_drift[16*gc+:16]),
+          .hold_phase (derot_hold_phase[28*gc+:28]),
           .overflow   (derot_overflow[gc])
       );
 
@@ -547,6 +551,8 @@ module agc_front_end #(
   assign est_valid         = derot_valid[0];
   assign est_tag           = derot_tag[0+:IDX_W];
   assign est_drift         = derot_drift[0+:16];
+  assign est_hold_phase    = derot_hold_phase[0+:28];
+  assign est_hold_drift    = hold_drift;
   assign ev_false_start    = |det_false_start;
 
 endmodule

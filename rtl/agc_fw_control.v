@@ -19,6 +19,8 @@ module agc_fw_control #(
     input wire                  est_valid,
     input wire [`AGC_IDX_W-1:0] est_tag,
     input wire [          15:0] est_drift,
+    input wire [          27:0] est_hold_phase,
+    input wire [          29:0] est_hold_drift,
     input wire                  fe_data_abort,
     input wire [`AGC_ERR_W-1:0] fe_data_abort_code,
 
@@ -43,15 +45,19 @@ module agc_fw_control #(
     output reg  [                   15:0] blk_rd_drift,
 
     // Tap buffer and CIR transforms
-    output wire                   tap_wr_en,
-    output wire [            3:0] tap_wr_addr,
-    output wire                   feed_valid,
-    output wire                   feed_first,
-    output wire                   feed_round,
-    output wire                   feed_rd_en,
-    output wire [            3:0] feed_rd_addr,
-    output reg                    frame_start,
-    output reg  [`AGC_NVAR_W-1:0] frame_nvar,
+    output wire                     tap_wr_en,
+    output wire [              3:0] tap_wr_addr,
+    output wire                     feed_valid,
+    output wire                     feed_first,
+    output wire                     feed_round,
+    output wire                     feed_rd_en,
+    output wire [              3:0] feed_rd_addr,
+    output reg                      frame_start,
+    output reg  [  `AGC_NVAR_W-1:0] frame_nvar,
+    output reg  [             27:0] frame_hold_phase,
+    output reg  [             29:0] frame_hold_drift,
+    output reg  [NUM_CHAINS*16-1:0] frame_frac,
+    output reg  [             15:0] frame_rate,
 
     // Output tokens
     output reg                   term_issue,
@@ -186,6 +192,22 @@ module agc_fw_control #(
     end
   end
 
+  // HELD PHASE PER FRAME
+  // The resampler holds its phase and residual delay from the frame's first CEF chip to its
+  // last data chip, so both are taken with the frame's first written beat. A frame that
+  // starts before that beat takes them as they are, because its CEF is already past.
+  reg [27:0] tab_hold_phase[0:SLOTS-1];
+  reg [29:0] tab_hold_drift[0:SLOTS-1];
+  reg [SLOTS-1:0] tab_hold_taken;
+  wire hold_take = wr_commit && (wr_count_reg == {COUNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (hold_take) begin
+      tab_hold_phase[wr_entry_reg] <= est_hold_phase;
+      tab_hold_drift[wr_entry_reg] <= est_hold_drift;
+    end
+  end
+
   // TABLE ENTRIES
   genvar slot;
   generate
@@ -195,18 +217,23 @@ module agc_fw_control #(
 
       always @(posedge clk) begin
         if (!rst_n) begin
-          tab_ended[slot]    <= 1'b0;
-          tab_overflow[slot] <= 1'b0;
-          tab_blocks[slot]   <= {NB_W{1'b0}};
-          tab_code[slot]     <= `AGC_ERR_NONE;
+          tab_ended[slot]      <= 1'b0;
+          tab_overflow[slot]   <= 1'b0;
+          tab_blocks[slot]     <= {NB_W{1'b0}};
+          tab_code[slot]       <= `AGC_ERR_NONE;
+          tab_hold_taken[slot] <= 1'b0;
         end else if (alloc_hit) begin
-          tab_base[slot]     <= wr_ptr_reg;
-          tab_seq[slot]      <= wr_seq_reg;
-          tab_ended[slot]    <= (fe_error != `AGC_ERR_NONE);
-          tab_overflow[slot] <= 1'b0;
-          tab_blocks[slot]   <= {NB_W{1'b0}};
-          tab_code[slot]     <= `AGC_ERR_NONE;
+          tab_hold_taken[slot] <= 1'b0;
+          tab_base[slot]       <= wr_ptr_reg;
+          tab_seq[slot]        <= wr_seq_reg;
+          tab_ended[slot]      <= (fe_error != `AGC_ERR_NONE);
+          tab_overflow[slot]   <= 1'b0;
+          tab_blocks[slot]     <= {NB_W{1'b0}};
+          tab_code[slot]       <= `AGC_ERR_NONE;
         end else if (writer_hit) begin
+          if (hold_take) begin
+            tab_hold_taken[slot] <= 1'b1;
+          end
           if (wr_block_done) begin
             tab_blocks[slot] <= tab_blocks[slot] + 1'b1;
           end
@@ -351,6 +378,9 @@ module agc_fw_control #(
   wire signed [7:0] head_nt = head_ctx[`AGC_REC_NT];
   wire signed [7:0] head_cut = head_nt - $signed({2'd0, `AGC_CIR_MARGIN});
   wire [1:0] head_mod = head_ctx[`AGC_CTX_MOD];
+  /* verilator lint_off UNUSEDSIGNAL */  // the fields of chains past the build's are zero
+  wire [63:0] head_frac = head_ctx[`AGC_REC_FRAC_TIMING];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [               5:0] head_llr_beats = (head_mod == `AGC_MOD_QPSK) ? 6'd14 :
       (head_mod == `AGC_MOD_QAM16) ? 6'd28 : 6'd42;
 
@@ -369,6 +399,9 @@ module agc_fw_control #(
   wire head_overflow = tab_overflow[read_ptr_reg];
   wire [`AGC_ERR_W-1:0] head_code = tab_code[read_ptr_reg];
   wire [SEQ_W-1:0] head_seq = tab_seq[read_ptr_reg] + block_reg[SEQ_W-1:0];
+  wire head_taken = tab_hold_taken[read_ptr_reg];
+  wire [27:0] head_hold_phase = head_taken ? tab_hold_phase[read_ptr_reg] : est_hold_phase;
+  wire [29:0] head_hold_drift = head_taken ? tab_hold_drift[read_ptr_reg] : est_hold_drift;
   wire reader_free = (busy_reg == 7'd0);
   wire token_ready;
   wire admit_ok = (eq_room_beats >= {4'd0, head_llr_beats});
@@ -450,12 +483,16 @@ module agc_fw_control #(
               term_code_reg <= `AGC_ERR_OVERFLOW;
               state_reg     <= ST_TERM;
             end else begin
-              frame_start     <= 1'b1;
-              frame_nvar      <= head_nvar;
-              feed_active_reg <= 1'b1;
-              feed_count_reg  <= 7'd0;
-              gap_reg         <= START_GAP[GAP_W-1:0];
-              state_reg       <= ST_BLOCKS;
+              frame_start      <= 1'b1;
+              frame_nvar       <= head_nvar;
+              frame_frac       <= head_frac[16*NC-1:0];
+              frame_rate       <= head_ctx[`AGC_REC_SCO];
+              frame_hold_phase <= head_hold_phase;
+              frame_hold_drift <= head_hold_drift;
+              feed_active_reg  <= 1'b1;
+              feed_count_reg   <= 7'd0;
+              gap_reg          <= START_GAP[GAP_W-1:0];
+              state_reg        <= ST_BLOCKS;
             end
           end
         end

@@ -12,6 +12,7 @@ module agc_fw_track_edge #(
     // Frame settings
     input wire                     frame_start,
     input wire [  `AGC_NVAR_W-1:0] frame_nvar,
+    input wire                     phase_valid,
     input wire [NUM_CHAINS*16-1:0] frame_phase,  // psi per chain, 2^-16 sample
 
     // CIR spectra
@@ -78,7 +79,6 @@ module agc_fw_track_edge #(
     if (frame_start) begin
       frame_nvar_reg    <= frame_nvar;
       frame_k_noise_reg <= -$signed({2'b00, noise_gap[5:1]});
-      frame_phase_reg   <= frame_phase;
     end
   end
 
@@ -118,7 +118,6 @@ module agc_fw_track_edge #(
   // BLOCK SETTINGS
   reg [START_LAG-1:0] start_line_reg;
   reg [15:0] delay_reg;
-  reg [NC*16-1:0] phase_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -128,10 +127,14 @@ module agc_fw_track_edge #(
     end
   end
 
+  // The phase is read when the pass starts, so a phase that arrives up to START_LAG - 1
+  // cycles after block 0's issue still reaches block 0.
   always @(posedge clk) begin
     if (blk_start) begin
       delay_reg <= blk_delay;
-      phase_reg <= frame_phase_reg;
+    end
+    if (phase_valid) begin
+      frame_phase_reg <= frame_phase;
     end
   end
 
@@ -153,7 +156,7 @@ module agc_fw_track_edge #(
       .rst_n      (rst_n),
       .start      (start_line_reg[START_LAG-1]),
       .start_delay(delay_reg),
-      .start_phase(phase_reg),
+      .start_phase(frame_phase_reg),
       .m_valid    (factor_valid),
       .m_first    (factor_first),
       .m_last     (factor_last),

@@ -30,6 +30,7 @@ module agc_resamp_buffer (
     output wire                           emit_shift,
     output wire [                    2:0] emit_lane,
     output wire [                   15:0] emit_drift,
+    output wire [                   27:0] held_mu,
     output reg                            overflow
 );
 
@@ -359,5 +360,6 @@ module agc_resamp_buffer (
   assign emit_shift  = emit_held_reg && (ins_now || del_now);
   assign emit_lane   = slip_lane_reg;
   assign emit_drift  = emit_held_reg ? drift_beat[STEP_W-1:STEP_W-DRIFT_W] : {DRIFT_W{1'b0}};
+  assign held_mu     = mu_reg;
 
 endmodule

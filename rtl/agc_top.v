@@ -89,6 +89,8 @@ module agc_top #(
   wire [            `AGC_IDX_W-1:0] est_tag;
   wire [        NC*`AGC_BEAT_W-1:0] est_data;
   wire [                      15:0] est_drift;
+  wire [                      27:0] est_hold_phase;
+  wire [                      29:0] est_hold_drift;
   wire                              fe_data_abort;
   wire [            `AGC_ERR_W-1:0] fe_data_abort_code;
   wire                              eq_gi_abort;
@@ -219,6 +221,8 @@ module agc_top #(
       .est_tag           (est_tag),
       .est_data          (est_data),
       .est_drift         (est_drift),
+      .est_hold_phase    (est_hold_phase),
+      .est_hold_drift    (est_hold_drift),
       .fe_data_abort     (fe_data_abort),
       .fe_data_abort_code(fe_data_abort_code),
       .eq_gi_abort       (eq_gi_abort),
@@ -293,6 +297,8 @@ module agc_top #(
       .est_tag           (est_tag),
       .est_data          (est_data),
       .est_drift         (est_drift),
+      .est_hold_phase    (est_hold_phase),
+      .est_hold_drift    (est_hold_drift),
       .fe_data_abort     (fe_data_abort),
       .fe_data_abort_code(fe_data_abort_code),
       .cir_valid         (cir_valid),

@@ -23,6 +23,9 @@ Sub-modules:
   and bias), ``agc_fw_cdot`` (sums of complex products), ``agc_fw_block_norm`` and
   ``agc_fw_delay``
 - ``agc_fw_apply``: ``X = W Y`` per subcarrier and stream
+- ``agc_fw_track_start``, ``agc_fw_track_factor`` (with ``agc_fw_track_ratio``) and
+  ``agc_fw_track_edge``: the band-edge tracker's starting phase and per-block weights of
+  lanes 1 and 6
 - ``agc_fw_delay_rot``: delay correction, the rotation of every bin by its block's
   residual delay
 
@@ -42,7 +45,10 @@ GI. Block ``b`` counts as written once ``64 (b + 1) + 8`` beats are in, so its w
 is complete for any start ``n_t - M_P`` in ``-38 .. -6``. The writer also keeps each block's residual delay
 ``d_b``, the ``est_drift`` of the frame's beat ``40 + 64 b`` (tag ``T_data + 320 + 512 b``),
 which lies within 32 chips of the middle of block ``b``'s window. It travels with the
-block to the delay correction. The writer does not stall; a beat that
+block to the delay correction. With the frame's first written beat the writer also
+takes ``est_hold_phase`` and ``est_hold_drift`` into the frame's table entry. A frame
+whose CIR burst starts it before that beat takes the levels as they are, which already
+hold the frame's values, because its CEF has passed. The writer does not stall; a beat that
 finds the buffer full ends the frame's writing (see Overflow).
 
 The delays are kept in a table of one 16-bit entry per buffered block (4 or 8). Blocks
@@ -76,7 +82,9 @@ terminator has been issued and its burst is at the head of the queue. The sequen
 then:
 
 1. feeds the tap slot to the CIR engines for 64 cycles per round (taps past ``L_CIR``
-   are zero), one round in the small build and two in the large build,
+   are zero), one round in the small build and two in the large build, and gives the
+   tracker the frame's held phase, residual delay at ``T``, ``FRAC_TIMING`` and ``SCO``
+   with ``frame_start``,
 2. issues block 0 no earlier than 1 cycle (small) or 256 cycles (large) after the CIR
    feed started, so that every weight is in the W memory before block 0 reads it and
    ``1/beta`` is ready before block 0's last beat,
@@ -93,7 +101,10 @@ writes start 46 cycles (small) or 147 cycles (large) after the feed. The writes 
 the reads of a block both walk the W memory upwards from word 0, the reads one word a
 cycle from 88 cycles after the block's issue and the writes at most one word a cycle.
 Every word is therefore rewritten after the last block of the previous frame has read
-it, so one W memory serves both frames.
+it, so one W memory serves both frames. The frame's W memory keeps lanes 0, 2 to 5 and
+7 (``agc_ram_1r1w``, 64 x 900 bits in the small build, 64 x 3492 bits in the large
+build). Lanes 1 and 6 come from the band-edge W memory for every block (Band-edge
+weights below).
 
 Window read
 ~~~~~~~~~~~
@@ -316,10 +327,7 @@ Band-edge factor
 ----------------
 
 ``agc_fw_track_factor`` computes the factor ``q_bc(k)`` of the band-edge tracker
-(``units/tracker.rst``) for one block. It is used by the band-edge weights below, which
-are not yet connected, because the starting phase's inputs do not reach the back end
-(``units/tracker.rst``, Status). Both units are therefore left out of the top's file
-list (``rtl/agc.f``), and the file list of their unit test names their sources.
+(``units/tracker.rst``) for one block. It is used by the band-edge weights below.
 
 The band-edge bins (``|k_s| >= 205``) fall on lanes 1 and 6 of the W memory words only.
 Lane 6 of word ``w`` holds ``k = 192 + bitrev6(w)``, which is in the band edge for
@@ -355,12 +363,15 @@ conjugates. Per word the steps are:
 #. ``|z_start|^2`` and the four cross products of ``z_block conj(z_start)``
 #. the power floored at 1/64 (2^24 in Q4.30) and the complex numerator
 #. ``1/power`` from ``agc_recip`` (16-bit mantissa, 7 cycles), with the numerator delayed
-#. numerator times mantissa
-#. shift by ``e + 2``
+#. numerator times mantissa, as an upper signed and a lower 18-bit unsigned half of the
+   numerator, each times the mantissa
+#. sum of the two products and shift by ``e + 2``
 #. add one, shift by one and saturate to 18 bits
 
 The last two steps round exactly as a rounding half added ahead of the whole shift
-would, without a wide adder in the shift stage. Outside the band edge ``R = 0`` gives
+would, without a second wide adder in the shift stage. The sines are also registered
+negated with the table values, so the conjugate of lane 1 adds no negation ahead of the
+ratio products. Outside the band edge ``R = 0`` gives
 ``q = 1`` exactly. The floor bounds ``|q|`` by 16, so the saturation never acts.
 
 Synthesis alone at the slow corner (``make synth-unit UNIT=agc_fw_track_factor``, with
@@ -370,8 +381,8 @@ Synthesis alone at the slow corner (``make synth-unit UNIT=agc_fw_track_factor``
 chains  cells   registers  WNS timer  WNS layout  worst path
                                       estimate
 ======  ======  =========  =========  ==========  ======================================
-2       48,887  6,279      181 ps     204 ps      ratio times table value
-4       96,861  12,355     112 ps     395 ps      reciprocal mantissa times numerator
+2       50,232  6,543      84 ps      159 ps      ratio times table value
+4       99,595  12,883     921 ps     598 ps      ratio times table value
 ======  ======  =========  =========  ==========  ======================================
 
 Band-edge weights
@@ -401,7 +412,8 @@ port                          width                      meaning
 ============================  =========================  ========================================
 ``frame_start``               1                          the frame's CIR feed starts
 ``frame_nvar``                24                         the frame's noise, with ``frame_start``
-``frame_phase``               NC x 16                    ``psi_c``, 2^-16 sample, with ``frame_start``
+``phase_valid``               1                          take ``frame_phase``
+``frame_phase``               NC x 16                    ``psi_c``, 2^-16 sample, with ``phase_valid``
 ``h_valid``, ``h_first``,     as ``agc_fw_weights``      the CIR engines' beats
 ``h_data``
 ``blk_start``                 1                          a block's issue
@@ -415,28 +427,45 @@ after the issue (12 cycles of lag, 17 of the factor, the H read, two product sta
 cell and the output register). The tracker note gives the W memory timing that this
 meets. Blocks must be issued at least 64 cycles apart, and a frame must start at least
 64 cycles after the last issue, which the sequencer's block period and terminator rule
-give.
+give. The unit reads ``psi`` when a block's pass starts, 12 cycles after the issue, so
+``phase_valid`` may follow a frame's block 0 issue by up to 11 cycles.
 
 ``agc_fw_track_start`` computes the starting phase (``units/tracker.rst``) in two
-cycles.
+cycles. ``frame_start`` starts it with the frame's held phase, residual delay,
+``FRAC_TIMING`` and ``SCO`` from the sequencer, and its result reaches the band-edge
+unit with ``phase_valid`` two cycles after ``frame_start``. Block 0 can be issued one
+cycle after ``frame_start`` in the small build, and its pass reads the phase eleven
+cycles later.
+
+The band-edge words go into a W memory of their own (``agc_ram_1r1w``, 64 x 300 bits in
+the small build, 64 x 1164 bits in the large build), which the apply array reads with
+the frame's W memory, at the same address and in the same cycle. Its lanes 1 and 6 take
+the place of the frame's. Word ``w`` of a block is written ``52 + w`` (small) or
+``83 + w`` (large) cycles after the block's issue and read ``88 + w`` cycles after it,
+and the block before read it at most ``24 + w`` cycles after this issue, so one memory
+serves every block (``units/tracker.rst``, Weights). Outside the band edge the unit
+writes the frame's weights bit for bit, so the frame's W memory does not keep lanes 1
+and 6. ``dv/checkers/agc_fft_weights_chk.sv`` asserts that every word the apply array
+reads was written by the block being read, after the block's issue.
 
 Synthesis alone at the slow corner (``make synth-unit UNIT=agc_fw_track_edge``, with
-``PARAMS='NUM_CHAINS=4 NUM_STREAMS=4 CIR_ROUNDS=2'`` for the large build, and
-``UNIT=agc_fw_track_start PARAMS='NUM_CHAINS=4'``) gives:
+``PARAMS='NUM_CHAINS=4 NUM_STREAMS=4 CIR_ROUNDS=2'`` for the large build,
+``UNIT=agc_fw_track_start PARAMS='NUM_CHAINS=4'`` and ``UNIT=agc_fft_weights`` for the
+small back end) meets the clock:
 
 ======================  =========  =======  =========  =========  ==========  ==============================
 unit                    cells      regs     area um^2  WNS timer  WNS layout  worst path
                                                                   estimate
 ======================  =========  =======  =========  =========  ==========  ==============================
-edge, 2 chains          187,173    25,560   27,609     -243 ps    171 ps      factor, ratio times table
-edge, 4 chains          1,306,946  171,695  190,308    -1 ps      47 ps       factor, reciprocal times
-                                                                              numerator
+edge, 2 chains          188,880    25,796   27,826     123 ps     280 ps      factor, ratio times table
+edge, 4 chains          1,310,336  172,167  190,702    187 ps     98 ps       quad cell, block normalization
 start, 4 chains         4,475      187      496        637 ps     701 ps      sine times constant
+back end, small build   1,388,582  206,792  208,259    143 ps     236 ps      estimation tag to the block
+                                                                              buffer's write enable
 ======================  =========  =======  =========  =========  ==========  ==============================
 
-Both misses of the timer lie in ``agc_fw_track_factor``, on the paths that met it with
-181 ps and 112 ps in the factor's own runs above, and the layout estimate meets the
-clock.
+Before the factor took its products without the negation and in two halves, the edge
+unit missed the timer by 243 ps (small) and 1 ps (large) on those two paths.
 
 Verification
 ------------
@@ -464,6 +493,17 @@ random value at least 0.1 sample away from all of them, so a delay taken from an
 beat, from another block or with the wrong sign of ``k`` fails the test. The blocks
 also wrap the delay table of the small build.
 
+The descriptors of the frames with data carry ``FRAC_TIMING`` and ``SCO``, and
+``est_hold_phase`` and ``est_hold_drift`` carry each frame's held phase and residual
+delay on its first data beat and random values on every other beat. NumPy forms the
+starting phase bit for bit as ``agc_fw_track_start`` does and the factor ``q`` of every
+band-edge bin and block from the spec formula with the NCO table
+(``dv/unit/track/gen.py``). The band-edge bins of every block's window are multiplied by
+``q`` before the samples are written, so the data follow ``H_b = q H_0`` as the tracker
+assumes, and those bins take the weights of ``H_b``. With the frame's weights instead,
+1,101 of the small build's 1,236 and 2,206 of the large build's 2,516 band-edge bins miss
+their tolerance, so a block that is not given its own band-edge weights fails the test.
+
 NumPy computes the exact MMSE from the same taps and samples (``sigma^2`` as the
 rounded-down chain mean) and the bins ``2^10 W Y exp(+j 2 pi k_s d_b 2^-14 / 512)``.
 The tolerance per bin is ``8 + peak / 512 + 2^12 sum_c |W[s][c]|``, where the last term
@@ -484,11 +524,15 @@ terminator order and codes, admission beats and ``1/beta`` within 16 LSB.
 ==========================  ===============================  ===============================
 ``make unit-weights``       small                            large
 ==========================  ===============================  ===============================
-worst bin error             434 LSB, 0.71 of its tolerance   724 LSB, 0.53 of its tolerance
+worst bin error             434 LSB, 0.71 of its tolerance   750 LSB, 0.58 of its tolerance
 worst ``1/beta`` error      1 LSB                            1 LSB
 ==========================  ===============================  ===============================
 
-``dv/checkers/agc_fft_weights_chk.sv`` asserts: no bins and terminator in one cycle,
+``dv/checkers/agc_fft_weights_chk.sv`` asserts: every band-edge word read by the apply
+array was written by the pass of the block being read (``a_edge_written``), never in the
+cycle of its read (``a_edge_collision``), and by a pass started by an issue
+(``a_edge_after_issue``). A unit that started its pass 45 cycles after the issue failed
+``a_edge_written``. It also asserts: no bins and terminator in one cycle,
 64-beat blocks, admission only with room and at most one block per 64 cycles, no
 frame table, descriptor or token queue overflow, block buffer occupancy below its
 depth, and ``1/beta`` ready at block 0's last beat.
@@ -513,7 +557,9 @@ rounded) and phases (every chain just below half a sample in frame 1, random in 
 2). Frame 1 has a weak channel under strong noise (``nvar`` 2^22 + 5), where the cells'
 noise floor sets the exponent of many lanes, and frame 2 little noise (333). Frame 1 has six blocks with ``d_b`` of 0, half a sample,
 about -0.48 sample, one sample, 2^-6 sample and a random value, frame 2 five blocks, and
-frame 2 starts 66 cycles after frame 1's last issue. Block issues are 64 cycles apart
+frame 2 starts 66 cycles after frame 1's last issue. The phase arrives with
+``phase_valid`` two cycles after the frame start, as in ``agc_fft_weights``, and the small
+build issues block 0 one cycle after the frame start. Block issues are 64 cycles apart
 with gaps between some, and the frame and block inputs carry random values outside their
 pulses. NumPy computes ``2^12 W`` of every lane in double precision from ``H_b = q H_0``,
 with ``q`` from the factor's formula (NCO table and rounded ``R``). The Frobenius norm of

@@ -21,7 +21,12 @@ module agc_fft_weights_chk #(
     input wire       wr_commit,
     input wire [9:0] occupancy,
     input wire       out_block0,
-    input wire       beta_ready
+    input wire       beta_ready,
+    input wire       blk_rd_start,
+    input wire       edge_wr_en,
+    input wire [5:0] edge_wr_addr,
+    input wire       w_rd_en,
+    input wire [5:0] w_rd_addr
 );
 
   // OUTPUT FRAMING
@@ -78,6 +83,52 @@ module agc_fft_weights_chk #(
       eqb_valid && eqb_last && block0_reg |-> beta_ready)
   else $error("bias reciprocal not ready at the end of block 0");
 
+  // BAND-EDGE W MEMORY ORDER
+  // Passes and block reads are counted from word 0. A word must hold the pass of the block
+  // that reads it, so a late write or an early overwrite by the next block's pass fails.
+  // A pass's first word follows its issue by 52 or 83 cycles, so the next block may
+  // already be issued.
+  reg [15:0] issue_count_reg;
+  reg [15:0] write_pass_reg;
+  reg [15:0] read_pass_reg;
+  reg [15:0] word_pass_reg[0:63];
+  wire [15:0] write_pass_now = write_pass_reg + {15'd0, edge_wr_en && (edge_wr_addr == 6'd0)};
+  wire [15:0] read_pass_now = read_pass_reg + {15'd0, w_rd_en && (w_rd_addr == 6'd0)};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_count_reg <= 16'd0;
+      write_pass_reg  <= 16'd0;
+      read_pass_reg   <= 16'd0;
+    end else begin
+      issue_count_reg <= issue_count_reg + {15'd0, blk_rd_start};
+      write_pass_reg  <= write_pass_now;
+      read_pass_reg   <= read_pass_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (edge_wr_en) begin
+      word_pass_reg[edge_wr_addr] <= write_pass_now;
+    end
+  end
+
+  a_edge_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_rd_en |-> word_pass_reg[w_rd_addr] == read_pass_now)
+  else $error("band-edge word %0d read with the weights of another block", w_rd_addr);
+
+  a_edge_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(edge_wr_en && w_rd_en && (edge_wr_addr == w_rd_addr)))
+  else $error("band-edge word written and read in one cycle");
+
+  a_edge_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      edge_wr_en && (edge_wr_addr == 6'd0) |->
+      (write_pass_now == issue_count_reg) || (write_pass_now + 16'd1 == issue_count_reg))
+  else $error("band-edge pass without its block's issue");
+
 endmodule
 
 bind agc_fft_weights agc_fft_weights_chk #(
@@ -101,5 +152,10 @@ bind agc_fft_weights agc_fft_weights_chk #(
     .wr_commit      (u_control.wr_commit),
     .occupancy      (10'(u_control.occupancy)),
     .out_block0     (out_block0),
-    .beta_ready     (beta_ready)
+    .beta_ready     (beta_ready),
+    .blk_rd_start   (blk_rd_start),
+    .edge_wr_en     (edge_wr_en),
+    .edge_wr_addr   (edge_wr_addr),
+    .w_rd_en        (w_rd_en),
+    .w_rd_addr      (w_rd_addr)
 );

@@ -63,6 +63,10 @@ module track_edge_bench #(
   logic                   frame_start;
   logic [`AGC_NVAR_W-1:0] frame_nvar;
   logic [      NC*16-1:0] frame_phase;
+  // The phase follows the frame start by two cycles, as the starting-phase unit gives it.
+  logic                   phase_valid;
+  logic [            1:0] phase_due;
+  logic [      NC*16-1:0] phase_next;
   logic                   h_valid;
   logic                   h_first;
   logic [        H_W-1:0] h_data;
@@ -81,6 +85,7 @@ module track_edge_bench #(
       .rst_n      (rst_n),
       .frame_start(frame_start),
       .frame_nvar (frame_nvar),
+      .phase_valid(phase_valid),
       .frame_phase(frame_phase),
       .h_valid    (h_valid),
       .h_first    (h_first),
@@ -145,6 +150,8 @@ module track_edge_bench #(
       frame_start <= 1'b0;
       frame_nvar <= '0;
       frame_phase <= '0;
+      phase_valid <= 1'b0;
+      phase_due <= 2'b00;
       blk_start <= 1'b0;
       blk_delay <= '0;
       h_valid <= 1'b0;
@@ -157,6 +164,12 @@ module track_edge_bench #(
       for (int chain = 0; chain < NC; chain++) begin
         frame_phase[16*chain+:16] <= 16'($urandom);
       end
+      phase_valid <= 1'b0;
+      phase_due   <= {phase_due[0], 1'b0};
+      if (phase_due[1]) begin
+        phase_valid <= 1'b1;
+        frame_phase <= phase_next;
+      end
       blk_start <= 1'b0;
       blk_delay <= 16'($urandom);
       h_valid <= 1'b0;
@@ -165,7 +178,8 @@ module track_edge_bench #(
       if (next_frame < frame_count && longint'(frame_mem[next_frame][31:0]) == cycle) begin
         frame_start <= 1'b1;
         frame_nvar <= frame_mem[next_frame][55:32];
-        frame_phase <= frame_mem[next_frame][FRAME_W-1:56];
+        phase_next <= frame_mem[next_frame][FRAME_W-1:56];
+        phase_due <= {phase_due[0], 1'b1};
         h_frame <= next_frame;
         h_count <= 0;
         h_at <= cycle + H_LEAD;

@@ -1,11 +1,18 @@
 #!/usr/bin/env python3
 """Writes an estimation stream, CIR bursts, descriptors and NumPy MMSE bins for the
 weight testbench, one folder per build (small 2x2, large 4x4)."""
+import importlib.util
 import math
 import os
 import sys
 
 import numpy as np
+
+# The band-edge factor of the tracker's unit test, from the spec formula and the NCO table
+_TRACK_GEN = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "track", "gen.py")
+_spec = importlib.util.spec_from_file_location("track_gen", _TRACK_GEN)
+track_gen = importlib.util.module_from_spec(_spec)
+_spec.loader.exec_module(track_gen)
 
 BUILDS = [("small", 2, 2), ("large", 4, 4)]
 LANES = 8
@@ -50,6 +57,42 @@ TABLE_ERROR = max(
 PHASE_ERROR = 2 * math.sin(math.pi / 2048)
 
 
+# Held Farrow phase (2^-28 sample), residual delay at T (2^-28 sample, signed), fine SCO
+# (2^-28 sample per sample) and fractional timing per chain (2^-12 sample) of every frame
+# with data. The other beats carry random values, so a hold taken from another beat fails.
+HOLD = {1: (0x5A3C6E1, -3411201, 9120, [1210, -1830, 377, -2047]),
+        3: (0xE0F1234, 8123456, -15234, [-95, 2001, -1333, 640]),
+        4: (0x7FF0000, -12000, 0, [2047, 1024, -2048, -512])}
+EDGE_FIRST = 205
+
+
+def start_phase(read_phase, fracs, drift, rate):
+    """psi per chain in 2^-16 sample, bit for bit as the starting-phase unit forms it."""
+    rate_part = ((205 * rate) >> 11) & 0x1FFFF
+    common = ((read_phase >> 11) - (((drift & 0x3FFFFFFF) >> 11) & 0x1FFFF) - rate_part + 485) & 0x1FFFF
+    phases = []
+    for frac in fracs:
+        frac &= 0xFFFF
+        sine = track_gen.table((frac >> 2) & 0x3FF)[1]
+        bias = (5282 * sine) >> 15
+        total = (common + ((frac & 0xFFF) << 5) + bias + 1) & 0x1FFFF
+        phases.append(total >> 1)
+    return phases
+
+
+def edge_factor(psi, delay):
+    """q of every chain at the 512 bins for a block of residual delay delay (2^-14 sample)."""
+    q = np.ones((len(psi), N), dtype=complex)
+    for k in range(N):
+        k_s = k - N if k >= N // 2 else k
+        if abs(k_s) < EDGE_FIRST:
+            continue
+        sign = 1 if k_s > 0 else -1
+        for chain, phase in enumerate(psi):
+            q[chain, k], _ = track_gen.factor(phase, delay, abs(k_s), sign, True)
+    return q
+
+
 def field(ctx, hi, lo, value):
     mask = (1 << (hi - lo + 1)) - 1
     return (ctx & ~(mask << lo)) | ((value & mask) << lo)
@@ -65,6 +108,11 @@ def make_ctx(frame, tag_of_beat):
     ctx = field(ctx, 513, 512, MOD_QAM16)
     ctx = field(ctx, 526, 514, frame["nb"])
     ctx = field(ctx, 534, 527, 16)
+    if frame["num"] in HOLD:
+        _, _, rate, fracs = HOLD[frame["num"]]
+        ctx = field(ctx, 191, 176, rate)
+        for chain, frac in enumerate(fracs):
+            ctx = field(ctx, 271 + 16 * chain, 256 + 16 * chain, frac)
     return ctx
 
 
@@ -121,10 +169,21 @@ def make_drift(rng):
     return drift
 
 
+def make_hold(rng):
+    """Per-beat held phase and residual delay with each frame's on its first data beat."""
+    hold = [(int(rng.integers(0, 1 << 28)), int(rng.integers(-(1 << 26), 1 << 26))) for _ in range(BEATS)]
+    for frame in FRAMES:
+        if frame["num"] in HOLD:
+            hold[frame["data_beat"]] = HOLD[frame["num"]][:2]
+    return hold
+
+
 def write_build(out_dir, NC, NS):
     os.makedirs(out_dir, exist_ok=True)
     rng = np.random.default_rng(7 if NC == 2 else 11)
     drift = make_drift(np.random.default_rng(5))
+    hold = make_hold(np.random.default_rng(9))
+    frame_misses = [0, 0]
 
     def tag_of_beat(beat):
         return (TAG_BASE + 8 * beat) % (1 << 32)
@@ -180,27 +239,40 @@ def write_build(out_dir, NC, NS):
             # reference MMSE
             h_freq = np.fft.fft(taps / 8, N, axis=2)  # [chain, stream, k]
             sigma2 = (sum(nvar) // NC) / 64.0  # UQ18.6 mean, rounded down
-            weights = np.zeros((N, NS, NC), dtype=complex)
+            frame_weights = np.zeros((N, NS, NC), dtype=complex)
             beta = np.zeros(NS)
             for k in range(N):
                 hk = h_freq[:, :, k]
                 gram = hk.conj().T @ hk + sigma2 * np.eye(NS)
-                weights[k] = np.linalg.solve(gram, hk.conj().T)
-                beta += np.real(np.diag(weights[k] @ hk)) / N
+                frame_weights[k] = np.linalg.solve(gram, hk.conj().T)
+                beta += np.real(np.diag(frame_weights[k] @ hk)) / N
             expected_beta.append(beta)
+            read_phase, hold_drift, rate, fracs = HOLD[frame["num"]]
+            psi = start_phase(read_phase, fracs[:NC], hold_drift, rate)
             blocks = nb
             if frame["abort"] is not None:
                 written = frame["abort"][0] - frame["data_beat"]
                 blocks = max(0, (written - 8) // 64)
             for block in range(blocks):
-                window = np.zeros((NC, N), dtype=complex)
-                begin = start + 64 + 512 * block + frame["nt"] - MARGIN
-                for chain in range(NC):
-                    window[chain] = samples[chain, begin:begin + N]
-                y_freq = np.fft.fft(window, axis=1)
-                x_exact = np.einsum("ksc,ck->sk", weights, y_freq) * 2 ** 10
-                # The delay correction multiplies bin k by exp(+j 2 pi k_s d_b 2^-14 / 512).
+                # The band-edge bins of the block's window are turned to H_b = q H_0 at the
+                # block's delay, as the tracker assumes, and take the weights of H_b.
                 delay = BLOCK_DRIFT[frame["num"]][block]
+                q = edge_factor(psi, delay)
+                begin = start + 64 + 512 * block + frame["nt"] - MARGIN
+                turned = np.fft.ifft(np.fft.fft(samples[:, begin:begin + N], axis=1) * q, axis=1)
+                turned = np.round(turned.real) + 1j * np.round(turned.imag)
+                samples[:, begin:begin + N] = np.clip(turned.real, -2048, 2047) + \
+                    1j * np.clip(turned.imag, -2048, 2047)
+                window = samples[:, begin:begin + N]
+                y_freq = np.fft.fft(window, axis=1)
+                weights = frame_weights.copy()
+                for k in np.nonzero(np.any(q != 1.0, axis=0))[0]:
+                    hk = q[:, k, None] * h_freq[:, :, k]
+                    gram = hk.conj().T @ hk + sigma2 * np.eye(NS)
+                    weights[k] = np.linalg.solve(gram, hk.conj().T)
+                x_exact = np.einsum("ksc,ck->sk", weights, y_freq) * 2 ** 10
+                x_frame = np.einsum("ksc,ck->sk", frame_weights, y_freq) * 2 ** 10
+                # The delay correction multiplies bin k by exp(+j 2 pi k_s d_b 2^-14 / 512).
                 rotation = np.exp(2j * np.pi * signed_bins() * delay / DRIFT_ONE / N)
                 x = quantize(x_exact)
                 # One forward LSB (4 ADC LSB of DFT) on each chain, through the weights,
@@ -220,6 +292,8 @@ def write_build(out_dir, NC, NS):
                 magnitude = np.abs(x_exact) + np.sqrt(2) * tol
                 tol = tol + magnitude * (PHASE_ERROR + np.sqrt(2) * TABLE_ERROR) + 1
                 x = quantize(x_exact * rotation)
+                frame_misses[0] += int(np.sum(np.abs(x_frame - x_exact) > tol))
+                frame_misses[1] += int(np.sum(np.any(q != 1.0, axis=0))) * NS
                 for beat in range(64):
                     word = 0
                     for stream in range(NS):
@@ -260,6 +334,13 @@ def write_build(out_dir, NC, NS):
         est_lines.append(hexline(word, NC * 192))
     with open(os.path.join(out_dir, "est.hex"), "w") as handle:
         handle.write("\n".join(est_lines) + "\n")
+    with open(os.path.join(out_dir, "hold.hex"), "w") as handle:
+        handle.write("\n".join(f"{(d & 0x3FFFFFFF) << 28 | p:015x}" for p, d in hold) + "\n")
+    # The frame's weights on the band edge must miss the tolerance in many bins, so the test
+    # fails when a block is not given its own band-edge weights.
+    assert frame_misses[0] >= frame_misses[1] // 4, frame_misses
+    print(f"{os.path.basename(out_dir)}: frame weights miss the tolerance in {frame_misses[0]} of "
+          f"{frame_misses[1]} band-edge bins")
     with open(os.path.join(out_dir, "drift.hex"), "w") as handle:
         handle.write("\n".join(f"{int(value) & 0xFFFF:04x}" for value in drift) + "\n")
     with open(os.path.join(out_dir, "cir.hex"), "w") as handle:

@@ -30,6 +30,10 @@ rtl/agc_fw_quad_output.v
 rtl/agc_fw_quad_cell.v
 rtl/agc_fw_beta_inv.v
 rtl/agc_fw_weights.v
+rtl/agc_fw_track_ratio.v
+rtl/agc_fw_track_factor.v
+rtl/agc_fw_track_edge.v
+rtl/agc_fw_track_start.v
 rtl/agc_fw_apply.v
 rtl/agc_fw_delay_rot.v
 rtl/agc_fft_weights.v

@@ -23,6 +23,7 @@ module tb_weights_case #(
   // VECTORS
   reg [NC*`AGC_BEAT_W-1:0] est_mem[0:BEATS-1];
   reg [15:0] drift_mem[0:BEATS-1];
+  reg [57:0] hold_mem[0:BEATS-1];
   reg [NC*NS*8*`AGC_CIR_TAP_W-1:0] cir_mem[0:8*FRAMES-1];
   reg [NS*8*`AGC_BIN_C_W-1:0] bins_mem[0:BIN_BEATS-1];
   reg [NS*8*16-1:0] tolerance_mem[0:BIN_BEATS-1];
@@ -44,6 +45,7 @@ module tb_weights_case #(
     vec_dir = {vec_dir, "/", NAME};
     $readmemh({vec_dir, "/est.hex"}, est_mem);
     $readmemh({vec_dir, "/drift.hex"}, drift_mem);
+    $readmemh({vec_dir, "/hold.hex"}, hold_mem);
     $readmemh({vec_dir, "/cir.hex"}, cir_mem);
     $readmemh({vec_dir, "/bins.hex"}, bins_mem);
     $readmemh({vec_dir, "/tolerance.hex"}, tolerance_mem);
@@ -64,6 +66,8 @@ module tb_weights_case #(
   reg [`AGC_IDX_W-1:0] est_tag;
   reg [NC*`AGC_BEAT_W-1:0] est_data;
   reg [15:0] est_drift;
+  reg [27:0] est_hold_phase;
+  reg [29:0] est_hold_drift;
   reg fe_ctx_valid;
   reg [`AGC_CTX_W-1:0] fe_ctx;
   reg fe_data_abort;
@@ -94,6 +98,7 @@ module tb_weights_case #(
       est_tag <= tag_base_mem[0] + 8 * (beat + 1);
       est_data <= est_mem[(beat+1)%BEATS];
       est_drift <= drift_mem[(beat+1)%BEATS];
+      {est_hold_drift, est_hold_phase} <= hold_mem[(beat+1)%BEATS];
       eq_room_beats <= (beat + 1 < STALL_END) ? 10'd20 : 10'd500;
       fe_ctx_valid <= 1'b0;
       fe_data_abort <= 1'b0;
@@ -147,6 +152,8 @@ module tb_weights_case #(
       .est_tag           (est_tag),
       .est_data          (est_data),
       .est_drift         (est_drift),
+      .est_hold_phase    (est_hold_phase),
+      .est_hold_drift    (est_hold_drift),
       .fe_data_abort     (fe_data_abort),
       .fe_data_abort_code(fe_data_abort_code),
       .cir_valid         (cir_valid),
