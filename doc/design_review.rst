@@ -526,6 +526,56 @@ give the figures the model measured.
        which exist only inside the front end (``agc_derot_resamp``, ``agc_frame_seq``)
        and reach the back end neither in the descriptor nor on the estimation stream.
      - high
-     - Open. ``agc_fw_track_start`` takes them as inputs, and the tracker stays
-       unconnected until a front-end port and a descriptor field carry them.
-     - ``track`` unit test for the arithmetic; the route is not built
+     - The front end passes two levels, ``est_hold_phase`` (the resampler's held
+       ``mu``) and ``est_hold_drift``, and the block buffer writer takes both into the
+       frame table with the frame's first data beat. The descriptor is unchanged.
+     - ``weights`` unit test (other beats carry random levels); the drift cases in both
+       builds
+   * - R5-14
+     - Lanes 1 and 6 of every block are read from a band-edge W memory that the next
+       block's pass rewrites while the apply array still reads the block before. A late
+       or early write gives a block another block's weights, and a write and a read of
+       one word in one cycle read an undefined word.
+     - high
+     - Word ``w`` is written ``52 + w`` (small) or ``83 + w`` (large) cycles after the
+       issue and read ``88 + w`` cycles after it, and the block before reads it by
+       ``24 + w`` cycles after this issue. Every issue starts a pass, so the frame's W
+       memory keeps only the other six lanes.
+     - ``a_edge_written``, ``a_edge_collision`` and ``a_edge_after_issue`` in
+       ``agc_fft_weights_chk``; ``weights`` unit test; every top-level case
+   * - R5-15
+     - The starting phase leaves ``agc_fw_track_start`` two cycles after the frame
+       start, and the small build may issue block 0 one cycle after the frame start, so
+       a phase taken with the issue would be the last frame's.
+     - high
+     - The band-edge unit takes the phase with ``phase_valid`` and reads it when a
+       block's pass starts, 12 cycles after the issue.
+     - ``track`` unit test (phase two cycles after the frame start, block 0 one cycle
+       after it in the small build)
+   * - R5-16
+     - The next frame's CIR beats rewrite the band-edge unit's ``H_0`` memory while the
+       last block of the frame before may still read it.
+     - medium
+     - The next frame's feed starts at least 66 cycles after the last issue, so its beat
+       ``w`` is written at least ``92 + w`` cycles after that issue, and the last pass
+       reads it ``29 + w`` cycles after it.
+     - ``track`` unit test (frame 2 starts 66 cycles after the last issue);
+       ``a_frame_after_block`` in ``agc_fw_track_edge_chk``
+   * - R5-17
+     - A frame whose CIR burst arrives before its first data beat would start before the
+       writer has taken its held phase.
+     - low
+     - The sequencer then takes the levels as they are, which hold the frame's values
+       because its CEF has passed.
+     - not reached by the ``weights`` unit test, and not looked for in the top-level
+       cases
+   * - R5-18
+     - The factor scales ``H_0`` by up to 16 near the folded null, so the channel
+       estimate's own error in the weak bins near Nyquist reaches the band-edge weights.
+     - medium
+     - Open. In ``drift_half_sample_qpsk`` and ``drift_half_sample_qam16`` (small build)
+       the RTL's CIR differs from the model's by -40 dB of the channel, which is -19 to
+       -23 dB of the bins within 11 of Nyquist. The band-edge weights then differ from
+       the model's by -20 to -25 dB, and the record SNR falls 0.3 to 1 dB below its bound
+       with no bit error (``dv/tests/known_issues.txt``).
+     - ``drift_half_sample_qpsk``, ``drift_half_sample_qam16``

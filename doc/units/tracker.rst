@@ -19,32 +19,54 @@ the chain's main path (our sparse channel, below).
 Status
 ------
 
-The band-edge factor, the per-block band-edge weights and the starting phase are built
-and pass their unit test (``dv/unit/track``), and none of them is connected yet. They
-stay out of the top's file list (``rtl/agc.f``).
+The RTL builds the starting phase and the per-block band-edge weights, in both builds,
+inside ``agc_fft_weights`` (``units/fft_weights.rst``). The decision update is not
+built, so every block of a frame uses the frame's starting phase, which is the model's
+``TRACK_STEP = 0``. This is a known issue of the release, and the large build also lacks
+the large-CEF copy alignment (``units/chan_est.rst``).
 
+- ``agc_fw_track_start`` computes ``psi_c`` at the frame's start from the held Farrow
+  phase and the residual delay at ``T``, which the front end passes on
+  (``est_hold_phase`` and ``est_hold_drift`` in ``streams.rst``), and from the
+  descriptor's ``FRAC_TIMING`` and ``SCO``.
 - ``agc_fw_track_factor`` gives ``q_bc(k)`` for lanes 1 and 6 of every W memory word.
 - ``agc_fw_track_edge`` keeps ``H_0`` of lanes 1 and 6, forms ``H_b = q H_0`` and
   computes the MMSE weights of those lanes for every block in two weight cells of its
-  own (``units/fft_weights.rst``).
-- ``agc_fw_track_start`` computes ``psi_c`` from the held Farrow phase, the held
-  fractional timing, the residual delay at ``T`` and the fine SCO.
+  own. They go into a W memory of their own, which the apply array reads in place of
+  lanes 1 and 6 of the frame's weights.
 
-Not built are the route of the starting phase's inputs to the back end, the W memory of
-the band-edge lanes and its read in place of lanes 1 and 6 in ``agc_fft_weights``, and
-the decision update. The fractional timing and the fine SCO reach the back end in the
-descriptor (``FRAC_TIMING`` and ``SCO``). The held Farrow phase exists only inside
-``agc_derot_resamp``, so it needs a front-end port and a descriptor field before the
-starting phase can be computed at the back end. The residual delay at ``T``
-(``hold_drift``, formed by ``agc_frame_seq`` as ``SCO`` times half the CEF's length) could
-follow from ``SCO`` if the descriptor also carried the CEF length, which it does not. Until then the case
-writer runs the model receiver with the tracker off, so every case expects what the RTL
-does today. The model figures of this note, the floor tables and the model side of the
-loss measurement are taken with the tracker.
+The case writer runs the model receiver as the RTL is built, with the tracker at
+``TRACK_STEP = 0`` and without the copy alignment (``BUILT_RECEIVER`` in
+``dv/model/gen_case.py``). The model figures of this note, the floor tables and the model
+side of the loss measurement are taken with the tracker as specified.
 
-The large build also needs the large-CEF copy alignment (``units/chan_est.rst``), which
-is not built. Without it the model with the tracker still makes bit errors outside the
-floor blocks in five of the seven drift cases (table below).
+``dv/model/drift_floor.py --cases`` measured the drift cases as the case writer renders
+them (table in Starting phase alone). With the starting phase alone the small build's
+model makes no bit error outside the floor blocks. The large build's model needs the
+copy alignment for that in five of the seven cases, and with it still leaves 85 bit
+errors in ``drift_minus60_qam64`` and 30 in ``drift_slip_block_qam16``, which the
+decision update takes to 1 and 0.
+
+The RTL decodes the drift cases as below (``make unit-<case> BUILD=small|large``). A case
+that the model cannot decode stops before the RTL runs, and the figure is then the
+model's. Every run kept the first LLR within 289 cycles (small) and 528 cycles (large).
+
+===========================  ========================  =================================
+case                         small, RTL bit errors     large
+===========================  ========================  =================================
+``drift_plus60_qam64``       271 of 1,376,256, pass    model 4,182, copy alignment
+``drift_minus60_qam64``      310 of 1,376,256, pass    model 6,167, copy alignment
+``drift_qam16_9mhz``         0, pass                   model 35, copy alignment
+``drift_qam64_9mhz``         43 of 344,064, pass       model 925, copy alignment
+``drift_slip_block_qam16``   0, pass                   model 69, copy alignment
+``drift_half_sample_qpsk``   0, record SNR low         0, pass
+``drift_half_sample_qam16``  0, record SNR low         0, pass
+``ber_qam64_drift``          4,732 of 1,376,256, pass  not defined for the large build
+===========================  ========================  =================================
+
+The record SNR of the two half-sample cases in the small build lies 0.3 dB and 1 dB
+below its bound, which ``dv/tests/known_issues.txt`` traces to the channel estimate's
+error in the weak bins near Nyquist, where the factor raises the channel again.
 
 Channel model
 -------------
@@ -113,6 +135,8 @@ within 11 x 2^-16 sample of the formula. The result leaves two cycles after the 
 
 Decisions and error
 -------------------
+
+The decision update below is specified but not built in the RTL (Status).
 
 Once block ``b`` is demapped, each stream's 512 chips are rebuilt: the hard decision of
 each of the 448 data symbols (the constellation point of its LLR signs) and the 64 GI

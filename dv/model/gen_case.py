@@ -57,10 +57,11 @@ FLOOR_BAND = 0.05                     # chain phases this close to half a sample
 WARN_BITS = 0x1F
 COUNTERS = 24
 
-# The RTL builds neither the band-edge tracker nor the large-CEF copy alignment, so the
-# cases' expectations come from the model receiver without them. Model-only figures pass
-# SPECIFIED_RECEIVER to see the receiver as specified.
-BUILT_RECEIVER = {"tracking": False, "align_copies": "none"}
+# The RTL builds the band-edge tracker's starting phase without its decision update, and
+# not the large-CEF copy alignment, so the cases' expectations come from the model receiver
+# built the same way. Model-only figures pass SPECIFIED_RECEIVER to see the receiver as
+# specified.
+BUILT_RECEIVER = {"tracking": True, "track_step": 0.0, "align_copies": "none"}
 SPECIFIED_RECEIVER = {"tracking": True, "align_copies": "full"}
 
 FRAME_DEFAULTS = {
