@@ -562,3 +562,98 @@ give the figures the model measured.
        and for the SCO, with three constants fitted on a noiseless channel
        (``dv/model/start_phase.py``, at most 0.007 sample left).
      - ``drift_slip_block_qam16``, ``drift_qam16_9mhz``, ``selftest_drift``
+   * - R5-9
+     - The smallest tracker is the starting phase alone, without the decision update.
+       With the large-CEF copy alignment the model then left 85 bit errors outside the
+       floor blocks in ``drift_minus60_qam64`` and 30 in ``drift_slip_block_qam16``
+       (large build), where the tracker leaves 1 and 0. The small build made none either
+       way.
+     - medium
+     - The decision update stays in the specification. The per-block band-edge weights
+       from the starting phase are built first, because they take the untracked 71,784
+       and 15,044 bit errors to those figures (``units/tracker.rst``).
+     - ``dv/model/drift_floor.py --cases``; ``track`` unit test
+   * - R5-10
+     - Per-block weights in the one W memory: block ``b`` reads word ``w`` 88 + ``w``
+       cycles after its issue, and block ``b - 1`` read it up to 24 + ``w`` cycles after
+       that issue, so weights written outside that window overwrite a word still needed.
+     - high
+     - Lanes 1 and 6 get a memory of their own, written 52 + ``w`` (small) or 83 + ``w``
+       (large) cycles after the issue. Block 0 reads ``H_0`` of the two lanes four cycles
+       after its CIR beat at the earliest.
+     - ``track`` unit test (cycle of every word); ``a_start_spacing`` and
+       ``a_frame_after_block`` in ``agc_fw_track_edge_chk``
+   * - R5-11
+     - Sharing the frame's weight cells with the band edge: the small build's cells run
+       in step with the CIR engines while block 0 may already be issued, and the large
+       build's cells would be busy 52 of every 64 cycles, so the next frame's weights
+       and its first LLR would wait.
+     - high
+     - Two cells of the tracker's own, one per lane. Lanes outside the band edge get a
+       factor of exactly one and match the frame's weights bit for bit.
+     - ``track`` unit test (lanes outside the band edge against ``agc_fw_weights``)
+   * - R5-12
+     - A new frame can start while the last block of the frame before is still in the
+       tracker's cells, which would give its last words the new frame's noise.
+     - medium
+     - The cells take the noise of a pass when its word 0 enters them.
+     - ``track`` unit test (frame 2 starts 66 cycles after the last issue); a unit that
+       read the frame's noise directly failed 73 lanes per build
+   * - R5-13
+     - The starting phase needs the held Farrow phase and the residual delay at ``T``,
+       which exist only inside the front end (``agc_derot_resamp``, ``agc_frame_seq``)
+       and reach the back end neither in the descriptor nor on the estimation stream.
+     - high
+     - The front end passes two levels, ``est_hold_phase`` (the resampler's held
+       ``mu``) and ``est_hold_drift``, and the block buffer writer takes both into the
+       frame table with the frame's first data beat. The descriptor is unchanged.
+     - ``weights`` unit test (other beats carry random levels); the drift cases in both
+       builds
+   * - R5-14
+     - Lanes 1 and 6 of every block are read from a band-edge W memory that the next
+       block's pass rewrites while the apply array still reads the block before. A late
+       or early write gives a block another block's weights, and a write and a read of
+       one word in one cycle read an undefined word.
+     - high
+     - Word ``w`` is written ``52 + w`` (small) or ``83 + w`` (large) cycles after the
+       issue and read ``88 + w`` cycles after it, and the block before reads it by
+       ``24 + w`` cycles after this issue. Every issue starts a pass, so the frame's W
+       memory keeps only the other six lanes.
+     - ``a_edge_written``, ``a_edge_collision`` and ``a_edge_after_issue`` in
+       ``agc_fft_weights_chk``; ``weights`` unit test; every top-level case
+   * - R5-15
+     - The starting phase leaves ``agc_fw_track_start`` two cycles after the frame
+       start, and the small build may issue block 0 one cycle after the frame start, so
+       a phase taken with the issue would be the last frame's.
+     - high
+     - The band-edge unit takes the phase with ``phase_valid`` and reads it when a
+       block's pass starts, 12 cycles after the issue.
+     - ``track`` unit test (phase two cycles after the frame start, block 0 one cycle
+       after it in the small build)
+   * - R5-16
+     - The next frame's CIR beats rewrite the band-edge unit's ``H_0`` memory while the
+       last block of the frame before may still read it.
+     - medium
+     - The next frame's feed starts at least 66 cycles after the last issue, so its beat
+       ``w`` is written at least ``92 + w`` cycles after that issue, and the last pass
+       reads it ``29 + w`` cycles after it.
+     - ``track`` unit test (frame 2 starts 66 cycles after the last issue);
+       ``a_frame_after_block`` in ``agc_fw_track_edge_chk``
+   * - R5-17
+     - A frame whose CIR burst arrives before its first data beat would start before the
+       writer has taken its held phase.
+     - low
+     - The sequencer then takes the levels as they are, which hold the frame's values
+       because its CEF has passed.
+     - not reached by the ``weights`` unit test, and not looked for in the top-level
+       cases
+   * - R5-18
+     - The factor scales ``H_0`` by up to 16 near the folded null, so the channel
+       estimate's own error in the weak bins near Nyquist reaches the band-edge weights.
+     - medium
+     - Open. In ``drift_half_sample_qpsk`` and ``drift_half_sample_qam16`` (small build)
+       the RTL's CIR differs from the model's by -40 dB of the channel, which is -19 to
+       -23 dB of the bins within 11 of Nyquist. The band-edge weights then differ from
+       the model's by -20 to -25 dB, and the record SNR falls 0.3 to 1 dB below its bound
+       with no bit error (``dv/tests/known_issues.txt``).
+     - ``drift_half_sample_qpsk``, ``drift_half_sample_qam16``
