@@ -19,7 +19,12 @@ def load_rows():
     with open(TABLE) as handle:
         lines = [line.rstrip("\n") for line in handle if line.strip() and not line.startswith("#")]
     header = lines[0].split("\t")
-    return [dict(zip(header, line.split("\t"))) for line in lines[1:]]
+    rows = [dict(zip(header, line.split("\t"))) for line in lines[1:]]
+    # A fault that spans lines writes each line break as \n.
+    for row in rows:
+        row["old"] = row["old"].replace("\\n", "\n")
+        row["new"] = row["new"].replace("\\n", "\n")
+    return rows
 
 
 def run_row(row):
@@ -42,6 +47,9 @@ def run_row(row):
     job = re.sub(r"^rtl/", os.path.relpath(os.path.join(work, "rtl"), ROOT) + "/", job, flags=re.M)
     job = re.sub(r"^mode .*$", "mode bmc", job, flags=re.M)
     job = re.sub(r"^depth .*$", "depth " + row["depth"], job, flags=re.M)
+    # A long counterexample is searched by the row's own engine where it names one.
+    if row.get("engine"):
+        job = re.sub(r"^\[engines\]\n.*$", "[engines]\n" + row["engine"], job, flags=re.M)
     job_path = os.path.join(work, row["job"] + ".sby")
     with open(job_path, "w") as handle:
         handle.write(job)
@@ -63,7 +71,8 @@ def run_row(row):
 
 
 def main():
-    rows = [row for row in load_rows() if len(sys.argv) < 2 or row["job"] in sys.argv[1:]]
+    picked = sys.argv[1:]
+    rows = [row for row in load_rows() if not picked or row["job"] in picked or row["id"] in picked]
     os.makedirs(OUT, exist_ok=True)
     caught = 0
     with ThreadPoolExecutor(max_workers=JOBS) as pool:
