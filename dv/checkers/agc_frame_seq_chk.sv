@@ -138,3 +138,98 @@ bind agc_frame_seq agc_frame_seq_chk u_agc_frame_seq_chk (
     .est_ins           (est_ins),
     .est_del           (est_del)
 );
+
+module agc_frame_seq_progress_chk #(
+    parameter LARGE_CEF = 0
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 2:0] state,
+    input logic        start_now,
+    input logic        abort_now,
+    input logic        per_valid,
+    input logic [ 9:0] per_num,
+    input logic        per_bnd,
+    input logic        bnd_valid,
+    input logic        bnd_seen,
+    input logic        est_valid,
+    input logic [31:0] est_tag,
+    input logic [31:0] pb,
+    input logic [31:0] cef_idx,
+    input logic [31:0] data_idx,
+    input logic [31:0] end_idx,
+    input logic [ 7:0] cfg_rl,
+    input logic [ 7:0] cfg_rx,
+    input logic [ 7:0] cfg_rs,
+    input logic [ 3:0] cfg_ks,
+    input logic [ 3:0] cfg_kc,
+    input logic [12:0] cfg_nb
+);
+
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_LSTF = 3'd1;
+  localparam logic [2:0] ST_STF = 3'd2;
+  localparam logic [2:0] ST_CEF = 3'd3;
+  localparam logic [2:0] ST_DATA = 3'd4;
+
+  // EXIT RULES
+  logic [31:0] deadline;
+  logic [31:0] ahead;
+  logic        field_state;
+  logic        exit_due;
+
+  always_comb begin
+    field_state = (state == ST_STF) || (state == ST_CEF) || (state == ST_DATA);
+    deadline = (state == ST_STF) ? cef_idx : (state == ST_CEF) ? data_idx : end_idx;
+    ahead = deadline - est_tag - 32'd8;
+    exit_due = ((state == ST_IDLE) && start_now) ||
+        ((state == ST_LSTF) && per_valid && !per_bnd && !bnd_seen &&
+         ({1'b0, per_num} >= {3'd0, cfg_rl} + {3'd0, cfg_rx})) ||
+        ((state == ST_LSTF) && bnd_valid && bnd_seen) ||
+        (field_state && est_valid && ahead[31]) ||
+        ((state != ST_IDLE) && abort_now);
+  end
+
+  // PROGRESS
+  // Every state is left in the cycle after its exit rule holds, and the fields last
+  // R_S N_S + 1, 10 N_C (20 N_C for four streams) and 512 N_B + 64 chips from p_b.
+  a_state_left :
+  assert property (@(posedge clk) disable iff (!rst_n) exit_due |=> state != $past(state));
+  a_stf_chips :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      field_state |-> cef_idx == pb + 32'd1 + ({24'd0, cfg_rs} << cfg_ks));
+  a_cef_chips :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      field_state |-> data_idx == cef_idx + ((32'd10 << cfg_kc) << LARGE_CEF));
+  a_data_chips :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      field_state |-> end_idx == data_idx + ({19'd0, cfg_nb} << 9) + 32'd64);
+
+endmodule
+
+bind agc_frame_seq agc_frame_seq_progress_chk #(
+    .LARGE_CEF(LARGE_CEF)
+) u_agc_frame_seq_progress_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .state    (state_reg),
+    .start_now(start_now),
+    .abort_now(abort_now),
+    .per_valid(per_valid),
+    .per_num  (per_num),
+    .per_bnd  (per_bnd),
+    .bnd_valid(bnd_valid),
+    .bnd_seen (bnd_seen_reg),
+    .est_valid(est_valid),
+    .est_tag  (est_tag),
+    .pb       (pb_reg),
+    .cef_idx  (cef_idx_reg),
+    .data_idx (data_idx_reg),
+    .end_idx  (end_idx_reg),
+    .cfg_rl   (cfg_rl),
+    .cfg_rx   (cfg_rx),
+    .cfg_rs   (cfg_rs),
+    .cfg_ks   (cfg_ks),
+    .cfg_kc   (cfg_kc),
+    .cfg_nb   (cfg_nb)
+);
