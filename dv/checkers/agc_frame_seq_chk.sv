@@ -163,7 +163,9 @@ module agc_frame_seq_progress_chk #(
     input logic [ 7:0] cfg_rs,
     input logic [ 3:0] cfg_ks,
     input logic [ 3:0] cfg_kc,
-    input logic [12:0] cfg_nb
+    input logic [12:0] cfg_nb,
+    input logic        frame_reserve,
+    input logic        fe_ctx_valid
 );
 
   localparam logic [2:0] ST_IDLE = 3'd0;
@@ -205,31 +207,47 @@ module agc_frame_seq_progress_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       field_state |-> end_idx == data_idx + ({19'd0, cfg_nb} << 9) + 32'd64);
 
+  // ONE DESCRIPTOR PER FRAME
+  // Sent at the CEF start, or with the abort of a frame that ends before it.
+  int undescribed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) undescribed <= 0;
+    else undescribed <= undescribed + int'(frame_reserve) - int'(fe_ctx_valid);
+  end
+
+  a_one_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      undescribed + int'(frame_reserve) - int'(fe_ctx_valid) ==
+          int'(state == ST_LSTF || state == ST_STF));
+
 endmodule
 
 bind agc_frame_seq agc_frame_seq_progress_chk #(
     .LARGE_CEF(LARGE_CEF)
 ) u_agc_frame_seq_progress_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .state    (state_reg),
-    .start_now(start_now),
-    .abort_now(abort_now),
-    .per_valid(per_valid),
-    .per_num  (per_num),
-    .per_bnd  (per_bnd),
-    .bnd_valid(bnd_valid),
-    .bnd_seen (bnd_seen_reg),
-    .est_valid(est_valid),
-    .est_tag  (est_tag),
-    .pb       (pb_reg),
-    .cef_idx  (cef_idx_reg),
-    .data_idx (data_idx_reg),
-    .end_idx  (end_idx_reg),
-    .cfg_rl   (cfg_rl),
-    .cfg_rx   (cfg_rx),
-    .cfg_rs   (cfg_rs),
-    .cfg_ks   (cfg_ks),
-    .cfg_kc   (cfg_kc),
-    .cfg_nb   (cfg_nb)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .state         (state_reg),
+    .start_now     (start_now),
+    .abort_now     (abort_now),
+    .per_valid     (per_valid),
+    .per_num       (per_num),
+    .per_bnd       (per_bnd),
+    .bnd_valid     (bnd_valid),
+    .bnd_seen      (bnd_seen_reg),
+    .est_valid     (est_valid),
+    .est_tag       (est_tag),
+    .pb            (pb_reg),
+    .cef_idx       (cef_idx_reg),
+    .data_idx      (data_idx_reg),
+    .end_idx       (end_idx_reg),
+    .cfg_rl        (cfg_rl),
+    .cfg_rx        (cfg_rx),
+    .cfg_rs        (cfg_rs),
+    .cfg_ks        (cfg_ks),
+    .cfg_kc        (cfg_kc),
+    .cfg_nb        (cfg_nb),
+    .frame_reserve (frame_reserve),
+    .fe_ctx_valid  (fe_ctx_valid)
 );

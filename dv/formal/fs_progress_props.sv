@@ -240,11 +240,34 @@ module fs_progress_props #(
     state_before <= state;
   end
 
+  // DESCRIPTORS
+  // Frames started and descriptors sent, counted modulo 4 with the pulses of this cycle
+  logic [1:0] started;
+  logic [1:0] described;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started   <= 2'd0;
+      described <= 2'd0;
+    end else begin
+      started   <= started + 2'(frame_reserve);
+      described <= described + 2'(fe_ctx_valid);
+    end
+  end
+
+  wire [1:0] undescribed = started + 2'(frame_reserve) - described - 2'(fe_ctx_valid);
+  wire       before_cef = (state == ST_LSTF) || (state == ST_STF);
+
   // PROPERTIES
   always_comb begin
     if (reset_seen && rst_n) begin
       assert (state <= ST_DATA);
       if (exit_due) assert (state != state_before);
+
+      // every started frame sends exactly one descriptor, by the CEF start or its abort
+      assert (undescribed == 2'(before_cef));
+      if (frame_reserve) assert (state == ST_LSTF);
+      if (fe_ctx_valid) assert (state == ST_CEF || state == ST_IDLE);
 
       // fields last R_S N_S + 1, 10 N_C and 512 N_B + 64 chips from the boundary
       if (field_state) begin
