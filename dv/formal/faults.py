@@ -47,9 +47,15 @@ def run_row(row):
     job = re.sub(r"^rtl/", os.path.relpath(os.path.join(work, "rtl"), ROOT) + "/", job, flags=re.M)
     job = re.sub(r"^mode .*$", "mode bmc", job, flags=re.M)
     job = re.sub(r"^depth .*$", "depth " + row["depth"], job, flags=re.M)
-    # A long counterexample is searched by the row's own engine where it names one.
+    # A long counterexample is searched by the row's own engine where it names one, and
+    # with the row's parameters of the property module (its induction helpers off, say).
     if row.get("engine"):
         job = re.sub(r"^\[engines\]\n.*$", "[engines]\n" + row["engine"], job, flags=re.M)
+        # The trace of such an engine is replayed by the simulator, not by the SMT solver.
+        job = re.sub(r"^mode bmc$", "mode bmc\nvcd_sim on", job, flags=re.M)
+    if row.get("params"):
+        job = re.sub(r"^(read_slang .*?)( --top )", lambda m: m.group(1) + " " + row["params"] + m.group(2),
+                     job, flags=re.M)
     job_path = os.path.join(work, row["job"] + ".sby")
     with open(job_path, "w") as handle:
         handle.write(job)
@@ -65,7 +71,7 @@ def run_row(row):
     with open(os.path.join(work, "sby.log"), "w") as handle:
         handle.write(log)
     # Only a counterexample counts; an error or an undecided run does not.
-    if "DONE (FAIL, rc=2)" in log and "Assert failed" in log:
+    if "DONE (FAIL, rc=2)" in log and ("Assert failed" in log or "failed assertion" in log):
         return row, "CAUGHT", seconds
     return row, "MISSED", seconds
 
