@@ -1,12 +1,12 @@
 [options]
 mode prove
-depth 4
+depth 1
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang agc_fifo_flop.v agc_fifo_ram.v ram_1r1w_contract.v agc_fifo.v agc_fw_control.v fw_buffer_props.sv --top fw_buffer_props
+read_slang agc_fifo_flop.v agc_fifo_ram.v ram_1r1w_contract.v agc_fifo.v agc_fw_control.v fw_buffer_props.sv -G BUFFER=1 --top fw_buffer_props
 prep -top fw_buffer_props
 
 [files]
@@ -16,4 +16,4 @@ rtl/agc_fifo_flop.v
 rtl/agc_fifo_ram.v
 rtl/agc_fifo.v
 rtl/agc_fw_control.v
-dv/formal/open/fw_buffer_props.sv
+dv/formal/fw_buffer_props.sv

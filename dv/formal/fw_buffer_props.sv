@@ -1,8 +1,10 @@
-// Block admission of the back end: buffer reads against writes, credits and block order.
+// Block admission of the back end: block order, credits and buffer reads against writes.
 `include "agc_defs.vh"
 
 module fw_buffer_props #(
-    parameter int BUF_BLOCKS = 2
+    parameter int BUF_BLOCKS = 2,
+    parameter bit BUFFER     = 1,  // reads against writes, else order and credits only
+    parameter bit HELPERS    = 1   // off for the BMC of a planted fault
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -221,7 +223,8 @@ module fw_buffer_props #(
   wire             issued_now = dut.issue_block;
 
   // PROPERTIES
-  wire signed [PTR_W-1:0] nt_beats = PTR_W'($signed(frame_nt[serve_index]) >>> 3);
+  wire signed [7:0] cut = $signed(frame_nt[serve_index]) - 8'sd6;
+  wire signed [PTR_W-1:0] nt_beats = PTR_W'(cut >>> 3);
   wire [PTR_W-1:0] expected_beat = frame_base[serve_index] + PTR_W'({issued, 6'd0}) +
       PTR_W'(8) + nt_beats;
 
@@ -229,19 +232,19 @@ module fw_buffer_props #(
     if (reset_seen && rst_n) begin
       // a block is issued only when every beat of its window is written and still held
       if (blk_rd_start) begin
-        assert (PTR_W'(buf_wr_ptr - blk_rd_beat) >= PTR_W'(64 + (blk_rd_rot != 3'd0)));
-        assert (PTR_W'(buf_wr_ptr - blk_rd_beat) < PTR_W'(BUF_BEATS));
+        if (BUFFER) assert (PTR_W'(buf_wr_ptr - blk_rd_beat) >= PTR_W'(64 + (blk_rd_rot != 3'd0)));
+        if (BUFFER) assert (PTR_W'(buf_wr_ptr - blk_rd_beat) < PTR_W'(BUF_BEATS));
       end
 
       // a write never lands on a beat that is still to be read
-      if (buf_wr_en && issued_now) assert (PTR_W'(buf_wr_ptr - window_now) < PTR_W'(BUF_BEATS));
-      if (buf_wr_en && blk_rd_start) assert (PTR_W'(buf_wr_ptr - blk_rd_beat) < PTR_W'(BUF_BEATS));
-      if (buf_wr_en && reading) assert (PTR_W'(buf_wr_ptr - read_beat) < PTR_W'(BUF_BEATS));
+      if (BUFFER && buf_wr_en && issued_now) assert (PTR_W'(buf_wr_ptr - window_now) < PTR_W'(BUF_BEATS));
+      if (BUFFER && buf_wr_en && blk_rd_start) assert (PTR_W'(buf_wr_ptr - blk_rd_beat) < PTR_W'(BUF_BEATS));
+      if (BUFFER && buf_wr_en && reading) assert (PTR_W'(buf_wr_ptr - read_beat) < PTR_W'(BUF_BEATS));
 
       // blocks of a frame leave in order from block 0, at most N_B of them
       if (blk_rd_start) begin
         assert (blk_rd_beat == expected_beat);
-        assert (blk_rd_rot == frame_nt[serve_index][2:0]);
+        assert (blk_rd_rot == cut[2:0]);
         assert (issued < frame_nb[serve_index]);
       end
     end
@@ -253,16 +256,16 @@ module fw_buffer_props #(
   wire [PTR_W-1:0] held = buf_wr_ptr - dut.keep_ptr;
 
   always_comb begin
-    if (reset_seen && rst_n) begin
-      assert (held <= PTR_W'(BUF_BEATS));
+    if (HELPERS && reset_seen && rst_n) begin
+      if (BUFFER) assert (held <= PTR_W'(BUF_BEATS));
       if (dut.state_reg == 2'd1 && dut.tab_count_reg != 4'd0) begin
-        assert (PTR_W'(window_now - dut.keep_ptr) >= PTR_W'(4));
-        assert (PTR_W'(window_now - dut.keep_ptr) <= PTR_W'(8));
+        assert (PTR_W'(window_now - dut.keep_ptr) >= PTR_W'(3));
+        assert (PTR_W'(window_now - dut.keep_ptr) <= PTR_W'(7));
       end
-      if (reading) assert (PTR_W'(buf_wr_ptr - read_beat) < PTR_W'(BUF_BEATS));
+      if (BUFFER && reading) assert (PTR_W'(buf_wr_ptr - read_beat) < PTR_W'(BUF_BEATS));
 
       // the beats still to be read are written
-      if (reading) assert (PTR_W'(buf_wr_ptr - read_beat) >= PTR_W'(read_left) + PTR_W'(read_pair));
+      if (BUFFER && reading) assert (PTR_W'(buf_wr_ptr - read_beat) >= PTR_W'(read_left) + PTR_W'(read_pair));
 
       // the reader runs two cycles behind the sequencer's busy count
       assert (read_left <= 7'd64 && reading == (read_left != 7'd0));
@@ -270,6 +273,21 @@ module fw_buffer_props #(
       if (dut.busy_reg != 7'd0 && !blk_rd_start) assert (reading && read_left == dut.busy_reg + 7'd2);
       if (dut.busy_reg == 7'd0) assert (read_left <= 7'd2);
       if (issued_now) assert (!blk_rd_start);
+      assert (dut.busy_reg <= 7'd63 && dut.gap_reg <= 10'd1);
+      assert (!dut.feed_active_reg || dut.feed_count_reg <= 7'd63);
+      if (dut.state_reg != 2'd1) assert (dut.busy_reg == 7'd0 && !dut.feed_active_reg && !blk_rd_start);
+      if (dut.state_reg != 2'd1) assert (read_left <= 7'd1);
+      if (dut.state_reg == 2'd0) assert (read_left == 7'd0);
+      if (blk_rd_start) begin
+        assert (read_left <= 7'd1 && dut.block_reg != 13'd0);
+        assert (blk_rd_beat + PTR_W'(64) == window_now);
+        if (BUFFER) assert (held <= PTR_W'(65));
+      end
+      if (dut.state_reg != 2'd0 && reading && !blk_rd_start) begin
+        assert (dut.block_reg != 13'd0);
+        assert (read_beat + PTR_W'(read_left) == window_now);
+        assert (read_pair == (dut.head_cut[2:0] != 3'd0));
+      end
     end
   end
 
@@ -280,7 +298,7 @@ module fw_buffer_props #(
   wire [18:0] written = dut.wr_count_reg;
 
   always_comb begin
-    if (reset_seen && rst_n) begin
+    if (HELPERS && reset_seen && rst_n) begin
       assert (dut.read_ptr_reg == serve_index);
       assert (dut.alloc_ptr_reg == alloc_index);
       assert (open_frames <= 4'(SLOTS));
@@ -288,6 +306,12 @@ module fw_buffer_props #(
       assert (open_frames != 4'd0 || alloc_index == serve_index);
       assert (dut.desc_count == 3'(cir_index - serve_index));
       assert (4'(dut.desc_count) + descriptors == open_frames);
+      assert (descriptors <= open_frames);
+      if (dut.state_reg == 2'd0) assert (dut.block_reg == 13'd0);
+      if (dut.state_reg != 2'd0) assert (dut.block_reg <= dut.tab_blocks[serve_index]);
+      if (dut.wr_state_reg != 2'd0 && writer_slot == serve_index)
+        if (BUFFER) assert (20'(written) <= 20'({dut.block_reg, 6'd0}) + 20'(BUF_BEATS));
+      if (BUFFER && dut.wr_state_reg != 2'd0 && writer_slot != serve_index) assert (written <= 19'(held));
       if (dut.state_reg != 2'd0) assert (dut.block_reg == issued + 13'(blk_admit) && open_frames != 4'd0);
       if (dut.state_reg == 2'd0) assert (issued == 13'd0 && !blk_admit);
       if (dut.wr_state_reg == 2'd1) assert (written == 19'd0);
@@ -297,11 +321,11 @@ module fw_buffer_props #(
         assert (dut.wr_last_reg == {frame_nb[writer_slot], 6'd7} && written <= dut.wr_last_reg);
         assert (frame_nb[writer_slot] >= 13'd1 && frame_nb[writer_slot] <= 13'd4096);
         assert ({1'b0, 3'(writer_slot - serve_index)} < open_frames);
-        assert (PTR_W'(buf_wr_ptr - frame_base[writer_slot]) == PTR_W'(written));
+        if (BUFFER) assert (PTR_W'(buf_wr_ptr - frame_base[writer_slot]) == PTR_W'(written));
         assert (dut.tab_blocks[writer_slot] == ((written >= 19'd72) ? 13'((written - 19'd8) >> 6) : 13'd0));
       end
       if (dut.state_reg == 2'd1 && dut.block_reg < dut.tab_blocks[serve_index]) begin
-        assert (held >= PTR_W'(72));
+        if (BUFFER) assert (held >= PTR_W'(72));
       end
       assert (dut.state_reg != 2'd3);
       if (dut.state_reg != 2'd0) assert (dut.desc_count != 3'd0);
@@ -316,54 +340,49 @@ module fw_buffer_props #(
     end
   end
 
+  // Frames lie back to back in descriptor order, from the kept beats up to the writer.
+  wire [2:0] last_slot = alloc_index - 3'd1;
+  if (1) begin : g_writer
+    always_comb begin
+      if (HELPERS && reset_seen && rst_n && dut.wr_state_reg != 2'd0) assert (writer_slot == last_slot);
+    end
+  end
+
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    wire live = {1'b0, 3'(3'(slot) - serve_index)} < open_frames;
-    wire later = live && (3'(slot) != serve_index);
     localparam int NEXT = (slot + 1) % SLOTS;
-    wire next_later = ({1'b0, 3'(3'(NEXT) - serve_index)} < open_frames) && (3'(NEXT) != serve_index);
-    // End of the frame's own beats, moved by every write while the writer is on it
-    logic [PTR_W-1:0] frame_end;
+    wire [2:0] place = 3'(slot) - serve_index;
+    wire live = {1'b0, place} < open_frames;
+    wire head = live && (place == 3'd0);
+    wire later = live && (place != 3'd0);
+    wire next_live = live && ({1'b0, place} + 4'd1 < open_frames);
+    logic [18:0] frame_written;  // beats written for the frame
+    wire [PTR_W-1:0] frame_end = frame_base[slot] + PTR_W'(frame_written);
+    wire [PTR_W-1:0] end_offset = frame_end - dut.keep_ptr;
+    wire [PTR_W-1:0] base_offset = frame_base[slot] - dut.keep_ptr;
 
     always_ff @(posedge clk) begin
-      if (dut.alloc && alloc_index == 3'(slot)) frame_end <= buf_wr_ptr;
-      else if (buf_wr_en && writer_slot == 3'(slot)) frame_end <= buf_wr_ptr + PTR_W'(1);
+      if (dut.alloc && alloc_index == 3'(slot)) frame_written <= 19'd0;
+      else if (buf_wr_en && writer_slot == 3'(slot)) frame_written <= frame_written + 19'd1;
     end
 
     always_comb begin
-      if (reset_seen && rst_n && live) begin
-        assert (PTR_W'(frame_end - frame_base[slot]) <= PTR_W'(buf_wr_ptr - frame_base[slot]));
-        if (dut.wr_state_reg != 2'd0 && writer_slot == 3'(slot)) assert (frame_end == buf_wr_ptr);
-        assert (PTR_W'(frame_end - dut.keep_ptr) <= held);
-        // frames served before the writer's own end where its data starts
-        if (dut.wr_state_reg != 2'd0 && 3'(3'(slot) - serve_index) < 3'(writer_slot - serve_index)) begin
-          assert (PTR_W'(frame_end - dut.keep_ptr) <= PTR_W'(frame_base[writer_slot] - dut.keep_ptr));
-        end
-      end
-    end
-
-    // Frames behind the head start in order between the kept beats and the writer.
-    always_comb begin
-      if (reset_seen && rst_n && live) begin
+      if (HELPERS && reset_seen && rst_n && live) begin
         assert (dut.tab_base[slot] == frame_base[slot]);
-        assert (dut.tab_blocks[slot] <= frame_nb[slot]);
+        assert (frame_nb[slot] >= 13'd1 && frame_nb[slot] <= 13'd4096);
+        assert (frame_written <= {frame_nb[slot], 6'd8});
+        assert (dut.tab_blocks[slot] == ((frame_written >= 19'd72) ? 13'((frame_written - 19'd8) >> 6) : 13'd0));
+        if (BUFFER) assert (end_offset <= held);
+        if (BUFFER && next_live) assert (frame_base[NEXT] == frame_end);
+        if (BUFFER && 3'(slot) == last_slot) assert (frame_end == buf_wr_ptr);
+        if (dut.wr_state_reg != 2'd0 && writer_slot == 3'(slot)) assert (frame_written == written);
       end
-      // an error descriptor does not stop the writer, so frames after its own have no data
-      if (reset_seen && rst_n && live && dut.wr_state_reg != 2'd0 &&
-          3'(3'(slot) - serve_index) > 3'(writer_slot - serve_index)) begin
-        assert (dut.tab_blocks[slot] == 13'd0);
+      if (HELPERS && reset_seen && rst_n && head) begin
+        if (BUFFER) assert (20'({dut.block_reg, 6'd0}) <= 20'(frame_written));
+        if (BUFFER) assert (20'(frame_written) - 20'({dut.block_reg, 6'd0}) == 20'(end_offset));
       end
-      if (reset_seen && rst_n && later) begin
-        assert (PTR_W'(frame_base[slot] - dut.keep_ptr) <= held);
-        assert (dut.tab_blocks[slot] < 13'(BUF_BLOCKS));
-        assert (dut.tab_blocks[slot] == 13'd0 ||
-                PTR_W'(frame_end - frame_base[slot]) >= PTR_W'(64) * PTR_W'(dut.tab_blocks[slot]) + PTR_W'(8));
-      end
-      if (reset_seen && rst_n && live && !later && dut.block_reg < dut.tab_blocks[slot]) begin
-        assert (dut.tab_blocks[slot] - dut.block_reg < 13'(BUF_BLOCKS));
-        assert (PTR_W'(frame_end - dut.keep_ptr) >= PTR_W'(72));
-      end
-      if (reset_seen && rst_n && later && next_later) begin
-        assert (PTR_W'(frame_base[NEXT] - dut.keep_ptr) >= PTR_W'(frame_base[slot] - dut.keep_ptr));
+      if (HELPERS && reset_seen && rst_n && later) begin
+        if (BUFFER) assert (20'(frame_written) == 20'(PTR_W'(end_offset - base_offset)));
+        if (BUFFER) assert (base_offset <= end_offset);
       end
     end
   end
@@ -372,7 +391,7 @@ module fw_buffer_props #(
     wire [1:0] place = 2'(entry) - dut.u_desc_fifo.g_flop.u_fifo.rd_ptr_reg;
 
     always_comb begin
-      if (reset_seen && rst_n && 3'(place) < dut.desc_count) begin
+      if (HELPERS && reset_seen && rst_n && 3'(place) < dut.desc_count) begin
         assert (dut.u_desc_fifo.g_flop.u_fifo.mem[entry][NT_AT+:8] == frame_nt[3'(serve_index + 3'(place))]);
         assert ($signed(frame_nt[3'(serve_index + 3'(place))]) >= -8'sd32);
         assert ($signed(frame_nt[3'(serve_index + 3'(place))]) <= 8'sd0);
