@@ -3,6 +3,7 @@
 
 module resamp_buffer_props #(
     parameter bit SAMPLES = 1,  // sample identity in the window and the FIFO
+    parameter bit TRACK   = 0,  // identity of one sample picked by a free input
     parameter int LABEL_W = 10
 ) (
     input logic                          clk,
@@ -22,7 +23,9 @@ module resamp_buffer_props #(
     input logic [        `AGC_IDX_W-1:0] grid_chip,
     input logic                          align_load,
     input logic [                   2:0] align_phase,
-    input logic [`AGC_RESAMP_BEAT_W-1:0] s_free      // sample bits above the label
+    input logic [`AGC_RESAMP_BEAT_W-1:0] s_free,     // sample bits above the label
+    input logic                          pick,       // free choice of the tracked sample
+    input logic [                   2:0] pick_lane
 );
 
   localparam int GS = 2 * `AGC_RESAMP_GW;
@@ -265,6 +268,56 @@ module resamp_buffer_props #(
     always_comb begin
       if (SAMPLES && reset_seen && rst_n && ({1'b0, offset} < ram_beats)) begin
         assert (beat_is(dut.u_fifo.u_ram.mem[address], first));
+      end
+    end
+  end
+
+  // TRACKED SAMPLE
+  // One sample, picked by a free input at its beat, is followed by its index. While it is
+  // in the window it must sit at entry index - base, and while it is in the FIFO in the
+  // beat and lane that follow the window. Every sample can be picked, so no sample is
+  // lost, duplicated or moved. The window and the FIFO move whole samples and never look
+  // at their bits, so the lowest bit of the free sample data tells any two apart.
+  logic                  tracking;
+  logic [`AGC_IDX_W-1:0] tracked_index;
+  logic                  tracked_value;
+
+  wire [`AGC_IDX_W-1:0] place = tracked_index - dut.base_reg;
+  wire                  in_window = place < `AGC_IDX_W'(dut.fill_reg);
+  wire                  leaves = in_window && place < `AGC_IDX_W'(dut.shift);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracking <= 1'b0;
+    end else if ((restart || !tracking) && s_valid) begin
+      tracking      <= pick;
+      tracked_index <= s_tag + `AGC_IDX_W'(pick_lane);
+      tracked_value <= s_data[pick_lane*GS];
+    end else if (restart || leaves) begin
+      tracking <= 1'b0;
+    end
+  end
+
+  wire [`AGC_IDX_W-1:0] fifo_place = place - `AGC_IDX_W'(dut.fill_reg);
+  wire [`AGC_IDX_W-1:0] fifo_beat = fifo_place >> 3;
+  wire [           2:0] fifo_lane = fifo_place[2:0];
+  wire [           2:0] staged_beats = 3'(out_valid) + 3'(skid_valid) + 3'(pending);
+  wire [           4:0] ram_address = rd_ptr[4:0] + 5'(fifo_beat) - 5'(staged_beats);
+
+  always_comb begin
+    if (TRACK && reset_seen && rst_n && tracking) begin
+      assert (place < `AGC_IDX_W'(dut.fill_reg) + `AGC_IDX_W'({dut.fifo_count, 3'd0}));
+      if (in_window) begin
+        assert (dut.window_reg[place[4:0]*GS] == tracked_value);
+      end else if (fifo_beat == 0 && out_valid) begin
+        assert (dut.u_fifo.out_data_reg[fifo_lane*GS] == tracked_value);
+      end else if (fifo_beat == `AGC_IDX_W'(out_valid) && skid_valid) begin
+        assert (dut.u_fifo.skid_data_reg[fifo_lane*GS] == tracked_value);
+      end else if (fifo_beat == `AGC_IDX_W'(stage_beats) && pending) begin
+        assert (dut.u_fifo.u_ram.rd_data[fifo_lane*GS] == tracked_value);
+      end else begin
+        assert (fifo_beat >= `AGC_IDX_W'(staged_beats));
+        assert (dut.u_fifo.u_ram.mem[ram_address][fifo_lane*GS] == tracked_value);
       end
     end
   end
