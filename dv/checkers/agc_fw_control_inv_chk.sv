@@ -164,3 +164,49 @@ bind agc_fw_control agc_fw_control_inv_chk #(
     .token_room     (token_ready),
     .frame_done     (head_overflow || (block_reg == head_nb) || (head_ended && !block_avail))
 );
+
+module agc_fw_control_term_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       alloc,
+    input logic       release_entry,
+    input logic       token_push,
+    input logic       token_ready,
+    input logic       issue_block,
+    input logic [3:0] tab_count
+);
+
+  // ONE TERMINATOR PER ENTRY
+  int entries;
+  int unterminated;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entries      <= 0;
+      unterminated <= 0;
+    end else begin
+      entries      <= entries + int'(alloc) - int'(release_entry);
+      unterminated <= unterminated + int'(release_entry) - int'(token_push && !issue_block);
+    end
+  end
+
+  a_entry_count :
+  assert property (@(posedge clk) disable iff (!rst_n) entries == int'(tab_count));
+  a_terminator_per_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) unterminated == 0);
+  a_release_terminates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_entry |-> token_push && token_ready && !issue_block);
+
+endmodule
+
+bind agc_fw_control agc_fw_control_term_chk u_agc_fw_control_term_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .alloc        (alloc),
+    .release_entry(release_entry),
+    .token_push   (token_push),
+    .token_ready  (token_ready),
+    .issue_block  (issue_block),
+    .tab_count    (tab_count_reg)
+);

@@ -234,10 +234,12 @@ module fs_progress_props #(
 
   logic exit_due;
   logic [2:0] state_before;
+  logic slots_before;
 
   always_ff @(posedge clk) begin
     exit_due     <= rst_n && (idle_exit || lstf_exit || field_exit || abort_exit);
     state_before <= state;
+    slots_before <= run && rec_slot_free && term_slot_free;
   end
 
   // DESCRIPTORS
@@ -264,9 +266,10 @@ module fs_progress_props #(
       assert (state <= ST_DATA);
       if (exit_due) assert (state != state_before);
 
-      // every started frame sends exactly one descriptor, by the CEF start or its abort
+      // every started frame holds a record slot and a terminator beat, and sends exactly
+      // one descriptor, by the CEF start or its abort
       assert (undescribed == 2'(before_cef));
-      if (frame_reserve) assert (state == ST_LSTF);
+      if (frame_reserve) assert (state == ST_LSTF && slots_before);
       if (fe_ctx_valid) assert (state == ST_CEF || state == ST_IDLE);
 
       // fields last R_S N_S + 1, 10 N_C and 512 N_B + 64 chips from the boundary

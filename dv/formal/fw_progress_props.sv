@@ -151,6 +151,32 @@ module fw_progress_props (
     end
   end
 
+  // ONE TERMINATOR PER ENTRY
+  // Entries taken and released and terminator tokens pushed, counted modulo 16
+  logic [3:0] entries_taken;
+  logic [3:0] entries_released;
+  logic [3:0] terminators;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entries_taken    <= 4'd0;
+      entries_released <= 4'd0;
+      terminators      <= 4'd0;
+    end else begin
+      entries_taken    <= entries_taken + 4'(dut.alloc);
+      entries_released <= entries_released + 4'(dut.release_entry);
+      terminators      <= terminators + 4'(dut.token_push && !dut.issue_block);
+    end
+  end
+
+  always_comb begin
+    if (reset_seen && rst_n) begin
+      assert (terminators == entries_released);
+      assert (entries_taken - entries_released == dut.tab_count_reg);
+      if (dut.release_entry) assert (dut.token_push && dut.token_ready && !dut.issue_block);
+    end
+  end
+
   // INDUCTION HELPERS
   // The reader and the feed are busy only in BLOCKS, and both count down from the
   // moment the exit rule holds.
