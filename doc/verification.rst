@@ -1177,28 +1177,39 @@ reason:
 ``build/formal/<job>`` and prints the number of passed and failed jobs. An undecided
 proof counts as failed. Each job reads the RTL and a property module, and each proved
 property also runs in simulation as a concurrent assertion of a bound checker. The
-times below are wall-clock times of one run of all nine jobs in sequence (110 s)
-on the shared machine.
+times below are wall-clock times of one run of all fourteen jobs in sequence
+(439 s, and 717 s for ``make formal`` with the planted faults) on the shared machine
+at a load average of about 30 on 8 cores.
 
 ====================  ==================================  =====================  ========
 job                   design, sizes                       method                 result
 ====================  ==================================  =====================  ========
 ``fifo_flop``         ``agc_fifo_flop``, 4 words of 4     k-induction, depth 8,  proved,
                       bits                                Yices                  1 s
+``fifo_ram``          ``agc_fifo_ram``, 32 words of 4     k-induction, depth 2,  proved,
+                      bits                                Yices                  2 s
+``fifo_ram512``       ``agc_fifo_ram``, 512 words of 4    k-induction, depth 2,  proved,
+                      bits                                Yices                  3 s
 ``status_fifo``       ``agc_regs_status_fifo``, 4         k-induction, depth 6,  proved,
-                      records                             Bitwuzla               2 s
+                      records                             Bitwuzla               4 s
 ``axil``              ``agc_regs_axil`` as built          k-induction, depth 4,  proved,
                                                           Yices                  1 s
 ``denoise_median``    ``agc_denoise_cir``, one beat of    BMC, depth 12 (the     passed,
-                      1 to 4 taps, every index            whole burst), Yices    13 s
+                      1 to 4 taps, every index            whole burst), Yices    18 s
 ``denoise_beats``     ``agc_denoise_cir``, two beats of   BMC, depth 12 (the     passed,
-                      2 to 4 taps, every index            whole burst), Yices    19 s
+                      2 to 4 taps, every index            whole burst), Yices    38 s
 ``denoise_noise``     ``agc_denoise_cir``, one beat of    BMC, depth 12 (the     passed,
-                      1 or 2 taps, every index and gain   whole burst), Yices    20 s
+                      1 or 2 taps, every index and gain   whole burst), Yices    18 s
 ``eq_output``         ``agc_eq_output``, 2 streams,       k-induction, depth 2,  proved,
-                      512-word FIFOs, as built            Yices                  44 s
+                      512-word FIFOs, as built            Yices                  138 s
 ``resamp_buffer``     ``agc_resamp_buffer`` with its      k-induction, depth 2,  proved,
-                      32-beat FIFO, as built              Yices                  9 s
+                      32-beat FIFO, as built              Yices                  12 s
+``resamp_identity``   ``agc_resamp_buffer`` with its      k-induction, depth 1,  proved,
+                      32-beat FIFO, one tracked sample    Yices                  176 s
+``fs_progress``       ``agc_frame_seq``, 2 chains, 2      k-induction, depth 2,  proved,
+                      streams                             Yices                  2 s
+``fw_order``          ``agc_fw_control``, 2 buffered      k-induction, depth 1,  proved,
+                      blocks, one chain                   Yices                  25 s
 ``fw_progress``       ``agc_fw_control``, 2 buffered      k-induction, depth 2,  proved,
                       blocks, one chain                   Yices                  1 s
 ====================  ==================================  =====================  ========
@@ -1206,24 +1217,36 @@ job                   design, sizes                       method                
 ``dv/formal/notes.rst`` gives each job's assumptions, abstractions and bounds.
 ``python3 dv/formal/faults.py`` applies every planted fault of ``dv/formal/faults.tsv``
 to a copy of the RTL (never the product) and runs the job named in its row by BMC.
-A fault counts as caught only by a counterexample. All 27 rows are caught, in 43 s
-with two jobs at a time.
+A fault counts as caught only by a counterexample. A fault that needs a long
+counterexample names ABC's ``bmc3`` in its row, and the back end's order faults also
+turn the property module's induction helpers off, so that only the properties can
+catch them. All 47 rows are caught, in about 280 s with two jobs at a time.
 
 The back end's progress is proved from the moment each state's exit rule holds: IDLE
 is left in the next cycle, TERM in the first cycle with room in the token queue and
-BLOCKS within 64 cycles. ``eq_output`` proves that each token of the back end gives
-one TLAST per stream and one record request and that every word finds room, with the
-frame starts and the tokens as rules on its inputs.
+BLOCKS within 64 cycles. The front end's frame sequencer is treated the same way: every
+state is left in the cycle after its exit rule holds, and the STF, CEF and data field
+last ``R_S N_S + 1``, ``10 N_C`` and ``512 N_B + 64`` chips from the boundary.
+``fw_order`` proves that the back end starts the blocks of every frame in order from
+block 0, at their windows, never more than ``N_B``, and admits a block only with room
+for its LLR beats. ``resamp_identity`` follows one sample picked by a free input
+through the resampler's window and FIFO, so no sample is lost, duplicated or moved,
+and ``fifo_ram`` proves the same of the RAM FIFO on its own at both sizes that are
+built. ``eq_output`` proves that each token of the back end gives one TLAST per stream
+and one record request and that every word finds room, with the frame starts and the
+tokens as rules on its inputs.
 
-Four of the rules we set out to prove are not proved. The sample identity through the
-resampler's window and FIFO is in the property module, but its induction step did not
-finish in runs of up to 4 minutes. Block admission by credits, the block buffer's reads
-against its writes and the block order of ``agc_fw_control`` have a property module in
-``dv/formal/open``, whose induction is not closed. One record and one terminated output
-per started frame is proved at its two ends only, not through the frame sequencer and
-the back end. No job bounds the states of the front end's frame sequencer. The
-top-level checks of record and TLAST counts and the watchdog of 20000 cycles without
-output cover these in simulation only.
+One record and one TLAST per stream for every started frame is composed from
+``fs_progress`` (a frame starts only with both slots free and sends exactly one
+descriptor), ``fw_progress`` (one terminator token per table entry), ``eq_output`` and
+``status_fifo``. Three links are rules on the inputs of these jobs and are not proved:
+that a descriptor always finds a free table entry in the back end, that each
+descriptor gets exactly one CIR burst, and that a token's record request is the push of
+its reserved record (``dv/formal/notes.rst``). The buffer's reads against its writes in
+the back end have a property module in ``dv/formal/open`` (``fw_buffer``), whose
+induction did not finish in 20 minutes. The bound of the front end's L-STF rests on the
+estimator's period tests and boundary report. The top-level checks of record and TLAST
+counts and the watchdog of 20000 cycles without output cover these in simulation.
 
 The FIFO and status FIFO proofs follow one word (record) picked by a free input at its
 push. Its position behind the words already stored is counted down on every pop, and at
@@ -1273,17 +1296,24 @@ counted ``k1``, ``N2`` and ``k2``      ``agc_denoise_rank_chk``: ``a_rank1``,
 against the sorted taps                ``a_median1``, ``a_noise_count``, ``a_median2``
 resampler chips against samples,       ``agc_resamp_buffer_inv_chk``:
 take, samples in the window before     ``a_chip_balance``, ``a_sample_balance``,
-an emit (window and FIFO samples in    ``a_take``, ``a_emit_fill``,
-order in simulation only)              ``a_window_samples``, ``a_fifo_samples``
+an emit, window and FIFO samples in    ``a_take``, ``a_emit_fill``,
+order                                  ``a_window_samples``, ``a_fifo_samples``
 =====================================  ==============================================
 
 ``agc_eq_output_inv_chk`` holds the TLAST and record counts per token and the room of
 every write (``a_tlast_per_token``, ``a_record_per_token``, ``a_write_room``).
 ``agc_fw_control_inv_chk`` holds the back end's progress bounds (``a_idle_left``,
-``a_term_left``, ``a_blocks_left``) and the properties of the open back-end proof
-(``a_block_written``, ``a_block_held``, ``a_write_behind_read``, ``a_block_order``,
+``a_term_left``, ``a_blocks_left``), the properties of ``fw_order`` (``a_block_order``,
 ``a_admit_read``, ``a_admit_beats``, with the room for an admitted block asserted by
-``a_admit_room`` of the back-end checker) in simulation.
+``a_admit_room`` of the back-end checker) and those of the open ``fw_buffer``
+(``a_block_written``, ``a_block_held``, ``a_write_behind_read``) in simulation. Its
+module ``agc_fw_control_term_chk`` holds one terminator per table entry
+(``a_entry_count``, ``a_terminator_per_entry``, ``a_release_terminates``).
+``agc_frame_seq_progress_chk``, in ``agc_frame_seq_chk.sv``, holds the properties of
+``fs_progress`` (``a_state_left``, ``a_stf_chips``, ``a_cef_chips``, ``a_data_chips``,
+``a_one_descriptor``). The order checker ``agc_fifo_order_chk`` holds those of
+``fifo_ram`` and ``fifo_ram512`` in the top-level testbench, and
+``agc_resamp_buffer_inv_chk`` those of ``resamp_identity``.
 
 The denoiser checker sorts the counted taps of every burst (up to 64) and reads the
 ranks off the sorted list, so it covers the bursts longer than the proofs. The

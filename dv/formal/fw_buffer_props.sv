@@ -223,7 +223,8 @@ module fw_buffer_props #(
   wire             issued_now = dut.issue_block;
 
   // PROPERTIES
-  wire signed [7:0] cut = $signed(frame_nt[serve_index]) - 8'sd6;
+  // Windows start the precursor margin ahead of n_t.
+  wire signed [7:0] cut = $signed(frame_nt[serve_index]) - $signed({2'd0, `AGC_CIR_MARGIN});
   wire signed [PTR_W-1:0] nt_beats = PTR_W'(cut >>> 3);
   wire [PTR_W-1:0] expected_beat = frame_base[serve_index] + PTR_W'({issued, 6'd0}) +
       PTR_W'(8) + nt_beats;
@@ -251,7 +252,7 @@ module fw_buffer_props #(
   end
 
   // INDUCTION HELPERS
-  // The writer keeps behind the start of the next block, whose window starts 4 to 8
+  // The writer keeps behind the start of the next block, whose window starts 3 to 7
   // beats after it.
   wire [PTR_W-1:0] held = buf_wr_ptr - dut.keep_ptr;
 
