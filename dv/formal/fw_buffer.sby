@@ -3,7 +3,7 @@ mode prove
 depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang agc_fifo_flop.v agc_fifo_ram.v ram_1r1w_contract.v agc_fifo.v agc_fw_control.v fw_buffer_props.sv -G BUFFER=1 --top fw_buffer_props
