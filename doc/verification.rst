@@ -1177,39 +1177,41 @@ reason:
 ``build/formal/<job>`` and prints the number of passed and failed jobs. An undecided
 proof counts as failed. Each job reads the RTL and a property module, and each proved
 property also runs in simulation as a concurrent assertion of a bound checker. The
-times below are wall-clock times of one run of all fourteen jobs in sequence
-(439 s, and 717 s for ``make formal`` with the planted faults) on the shared machine
-at a load average of about 30 on 8 cores.
+times below are wall-clock times of one run of all fifteen jobs in sequence
+(430 s, and 596 s for ``make formal`` with the planted faults) on the shared machine
+at a load average of 20 to 36 on 8 cores.
 
 ====================  ==================================  =====================  ========
 job                   design, sizes                       method                 result
 ====================  ==================================  =====================  ========
 ``fifo_flop``         ``agc_fifo_flop``, 4 words of 4     k-induction, depth 8,  proved,
-                      bits                                Yices                  1 s
+                      bits                                Yices                  0 s
 ``fifo_ram``          ``agc_fifo_ram``, 32 words of 4     k-induction, depth 2,  proved,
                       bits                                Yices                  2 s
 ``fifo_ram512``       ``agc_fifo_ram``, 512 words of 4    k-induction, depth 2,  proved,
-                      bits                                Yices                  3 s
+                      bits                                Yices                  2 s
 ``status_fifo``       ``agc_regs_status_fifo``, 4         k-induction, depth 6,  proved,
-                      records                             Bitwuzla               4 s
+                      records                             Bitwuzla               3 s
 ``axil``              ``agc_regs_axil`` as built          k-induction, depth 4,  proved,
                                                           Yices                  1 s
 ``denoise_median``    ``agc_denoise_cir``, one beat of    BMC, depth 12 (the     passed,
-                      1 to 4 taps, every index            whole burst), Yices    18 s
+                      1 to 4 taps, every index            whole burst), Yices    11 s
 ``denoise_beats``     ``agc_denoise_cir``, two beats of   BMC, depth 12 (the     passed,
-                      2 to 4 taps, every index            whole burst), Yices    38 s
+                      2 to 4 taps, every index            whole burst), Yices    17 s
 ``denoise_noise``     ``agc_denoise_cir``, one beat of    BMC, depth 12 (the     passed,
-                      1 or 2 taps, every index and gain   whole burst), Yices    18 s
+                      1 or 2 taps, every index and gain   whole burst), Yices    13 s
 ``eq_output``         ``agc_eq_output``, 2 streams,       k-induction, depth 2,  proved,
-                      512-word FIFOs, as built            Yices                  138 s
+                      512-word FIFOs, as built            Yices                  45 s
 ``resamp_buffer``     ``agc_resamp_buffer`` with its      k-induction, depth 2,  proved,
-                      32-beat FIFO, as built              Yices                  12 s
+                      32-beat FIFO, as built              Yices                  10 s
 ``resamp_identity``   ``agc_resamp_buffer`` with its      k-induction, depth 1,  proved,
-                      32-beat FIFO, one tracked sample    Yices                  176 s
+                      32-beat FIFO, one tracked sample    Yices                  162 s
 ``fs_progress``       ``agc_frame_seq``, 2 chains, 2      k-induction, depth 2,  proved,
                       streams                             Yices                  2 s
 ``fw_order``          ``agc_fw_control``, 2 buffered      k-induction, depth 1,  proved,
-                      blocks, one chain                   Yices                  25 s
+                      blocks, one chain                   Yices                  20 s
+``fw_buffer``         ``agc_fw_control``, 2 buffered      k-induction, depth 1,  proved,
+                      blocks, one chain                   Bitwuzla               141 s
 ``fw_progress``       ``agc_fw_control``, 2 buffered      k-induction, depth 2,  proved,
                       blocks, one chain                   Yices                  1 s
 ====================  ==================================  =====================  ========
@@ -1218,9 +1220,9 @@ job                   design, sizes                       method                
 ``python3 dv/formal/faults.py`` applies every planted fault of ``dv/formal/faults.tsv``
 to a copy of the RTL (never the product) and runs the job named in its row by BMC.
 A fault counts as caught only by a counterexample. A fault that needs a long
-counterexample names ABC's ``bmc3`` in its row, and the back end's order faults also
+counterexample names ABC's ``bmc3`` in its row, and the back end's faults B1 to B5 also
 turn the property module's induction helpers off, so that only the properties can
-catch them. All 47 rows are caught, in about 280 s with two jobs at a time.
+catch them. All 48 rows are caught, in 166 s with two jobs at a time.
 
 The back end's progress is proved from the moment each state's exit rule holds: IDLE
 is left in the next cycle, TERM in the first cycle with room in the token queue and
@@ -1229,7 +1231,8 @@ state is left in the cycle after its exit rule holds, and the STF, CEF and data 
 last ``R_S N_S + 1``, ``10 N_C`` and ``512 N_B + 64`` chips from the boundary.
 ``fw_order`` proves that the back end starts the blocks of every frame in order from
 block 0, at their windows, never more than ``N_B``, and admits a block only with room
-for its LLR beats. ``resamp_identity`` follows one sample picked by a free input
+for its LLR beats. ``fw_buffer`` adds that a block starts only when its window is
+written and still held, and that the writer never overwrites a beat still to be read. ``resamp_identity`` follows one sample picked by a free input
 through the resampler's window and FIFO, so no sample is lost, duplicated or moved,
 and ``fifo_ram`` proves the same of the RAM FIFO on its own at both sizes that are
 built. ``eq_output`` proves that each token of the back end gives one TLAST per stream
@@ -1242,10 +1245,8 @@ descriptor), ``fw_progress`` (one terminator token per table entry), ``eq_output
 ``status_fifo``. Three links are rules on the inputs of these jobs and are not proved:
 that a descriptor always finds a free table entry in the back end, that each
 descriptor gets exactly one CIR burst, and that a token's record request is the push of
-its reserved record (``dv/formal/notes.rst``). The buffer's reads against its writes in
-the back end have a property module in ``dv/formal/open`` (``fw_buffer``), whose
-induction did not finish in 20 minutes. The bound of the front end's L-STF rests on the
-estimator's period tests and boundary report. The top-level checks of record and TLAST
+its reserved record (``dv/formal/notes.rst``). The bound of the front end's L-STF rests
+on the estimator's period tests and boundary report. The top-level checks of record and TLAST
 counts and the watchdog of 20000 cycles without output cover these in simulation.
 
 The FIFO and status FIFO proofs follow one word (record) picked by a free input at its
@@ -1305,7 +1306,7 @@ every write (``a_tlast_per_token``, ``a_record_per_token``, ``a_write_room``).
 ``agc_fw_control_inv_chk`` holds the back end's progress bounds (``a_idle_left``,
 ``a_term_left``, ``a_blocks_left``), the properties of ``fw_order`` (``a_block_order``,
 ``a_admit_read``, ``a_admit_beats``, with the room for an admitted block asserted by
-``a_admit_room`` of the back-end checker) and those of the open ``fw_buffer``
+``a_admit_room`` of the back-end checker) and those of ``fw_buffer``
 (``a_block_written``, ``a_block_held``, ``a_write_behind_read``) in simulation. Its
 module ``agc_fw_control_term_chk`` holds one terminator per table entry
 (``a_entry_count``, ``a_terminator_per_entry``, ``a_release_terminates``).
