@@ -287,6 +287,8 @@ offset         name             access  content
 0x040 + 4k     CFG ``k``        RW      pending configuration word ``k``, k = 0..23
 0x100 + 4k     CNT ``k``        RO      event counter ``k``, k = 0..23
 0x200 + 4k     ACT ``k``        RO      active configuration word ``k``, k = 0..23
+0x300 + 4j     FOLD ``j``       RW      pending fold-ratio word ``j``, j = 0..25
+0x380 + 4j     FOLD_ACT ``j``   RO      active fold-ratio word ``j``, j = 0..25
 =============  ===============  ======  ===========================================
 
 ID (0x000)
@@ -324,7 +326,7 @@ bits     field             reset  meaning
 =======  ================  =====  =============================================================
 0        RUN               0      copy of CTRL.RUN
 1        FRAME_ACTIVE      0      a frame is in progress in the front end
-2        CFG_PENDING       0      a copy would change the active set
+2        CFG_PENDING       0      a copy would change the active set or fold table
 11:8     REC_LEVEL         0      records in the FIFO, not yet sent to the end (0 to 8)
 15:12    REC_RESERVED      0      reserved slots not yet filled (0 to 8)
 =======  ================  =====  =============================================================
@@ -392,6 +394,19 @@ k     name          reset         fields
 Words 16 to 23 are Golay vector words. Bits ``[3k+2:3k]`` hold the delay exponent of
 stage ``k`` and bit ``24+k`` its weight bit, as defined in ``streams.rst``.
 
+Fold-ratio table
+~~~~~~~~~~~~~~~~
+
+The band-edge tracker reads the fold ratio ``R(k)`` of the radio's pulse from a table
+of 52 UQ1.15 entries, entry ``i`` for the bins with ``|k_s| = 205 + i``
+(``units/tracker.rst``). Word ``j`` holds entry ``2j`` in bits 15:0 and entry ``2j + 1``
+in bits 31:16. Like the configuration, the table has a pending copy at 0x300 + 4j, which
+software writes, and an active copy at 0x380 + 4j, which is read only. Both reset to the
+raised cosine with an excess bandwidth of 0.2 (entry 0 is 0, entry 51 is 0x8000), which
+``dv/gen/gen_fold_ratio.py`` writes into ``rtl/agc_fold_ratio.vh``. The pending table is
+copied together with the configuration set (see Configuration sets). A radio with a
+full-band pulse writes all zeros, which turns the band-edge correction off.
+
 Event counters
 ~~~~~~~~~~~~~~
 
@@ -452,7 +467,11 @@ one-cycle ``cfg_apply`` pulse. A half-written Golay vector or a partly updated s
 is never used, and ``STATUS.CFG_PENDING`` shows whether a copy is outstanding.
 
 Each frame takes a snapshot of the active set when it starts and keeps it to its end,
-back end fields included. A frame that starts in or after the cycle of the
+back end fields included. The fold-ratio table is the exception. The band-edge unit
+takes the active table when the frame's first data block enters it (13 cycles after the
+block's issue) and keeps it to the frame's end, so a block never mixes two tables. A
+copy made while a frame is in the front end can therefore reach that frame's table but
+not its other fields, and software changes the table between frames to avoid this. A frame that starts in or after the cycle of the
 ``cfg_apply`` pulse uses the new set. The search correlators load a new ``S_L`` or
 ``N_L`` while no detection candidate is pending, or, between frames, as soon as no
 detector holds a verified lock. A candidate found with the old vector is then dropped.
@@ -480,7 +499,8 @@ modulation  FRAME0 13:12         2
 ``W_P``     FRAME2 29:24         32
 ==========  ============  =====  =====
 
-CFG_PENDING compares the clamped pending set with the active set. A pending word that
+CFG_PENDING compares the clamped pending set with the active set, and the pending fold
+table with the active one. A pending word that
 clamps to the active value is therefore no pending change, and CFG_PENDING is 0 after
 every copy.
 
@@ -524,6 +544,9 @@ range                                 pending word keeps the written value
 RUN written 1 while already 1         no copy
 APPLY during a frame                  the frame keeps its snapshot, and frames that start
                                       from the ``cfg_apply`` cycle on use the new set
+APPLY with a new fold table during a  a frame whose first data block has entered the
+frame                                 band-edge unit keeps its table, later ones take
+                                      the new table
 RUN cleared during a frame            ``run`` low from the cycle after the write takes
                                       effect, the frame aborts with ``STOPPED``, and its
                                       terminator beats and record follow

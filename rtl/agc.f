@@ -30,6 +30,7 @@ rtl/agc_frame_seq.v
 rtl/agc_front_end.v
 rtl/agc_regs_axil.v
 rtl/agc_regs_status_fifo.v
+rtl/agc_regs_fold.v
 rtl/agc_regs.v
 rtl/agc_chan_est_recip.v
 rtl/agc_chan_est_acc.v
@@ -76,7 +77,6 @@ rtl/agc_fw_block_norm.v
 rtl/agc_fw_delay.v
 rtl/agc_fw_beta_inv.v
 rtl/agc_fw_weights.v
-rtl/agc_fw_track_ratio.v
 rtl/agc_fw_track_factor.v
 rtl/agc_fw_track_edge.v
 rtl/agc_fw_track_start.v

@@ -124,6 +124,13 @@
 `define AGC_REG_CFG_BASE   12'h040           // configuration word k at CFG_BASE + 4k
 `define AGC_REG_CNT_BASE   12'h100           // event counter k at CNT_BASE + 4k
 `define AGC_REG_ACT_BASE   12'h200           // active configuration word k, read only
+`define AGC_REG_FOLD_BASE  12'h300           // pending fold-ratio word j at FOLD_BASE + 4j
+`define AGC_REG_FOLD_ACT   12'h380           // active fold-ratio word j, read only
+
+// FOLD-RATIO TABLE (entry i at |k_s| = 205 + i, UQ1.15, two entries a word)
+`define AGC_FOLD_ENTRIES   52
+`define AGC_FOLD_WORDS     26
+`define AGC_FOLD_W         832
 
 // CONFIGURATION WORDS (pending and active sets share this layout)
 `define AGC_CFG_WORDS      24

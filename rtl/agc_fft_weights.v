@@ -8,6 +8,9 @@ module agc_fft_weights #(
     input wire clk,
     input wire rst_n,
 
+    // Active fold-ratio table
+    input wire [`AGC_FOLD_W-1:0] fold_table,
+
     // Frame descriptor and data
     input wire                              fe_ctx_valid,
     input wire [            `AGC_CTX_W-1:0] fe_ctx,
@@ -303,6 +306,7 @@ module agc_fft_weights #(
       .rst_n      (rst_n),
       .frame_start(frame_start),
       .frame_nvar (frame_nvar),
+      .fold_table (fold_table),
       .phase_valid(start_valid),
       .frame_phase(start_phase),
       .h_valid    (h_valid),

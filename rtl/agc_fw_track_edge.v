@@ -12,6 +12,7 @@ module agc_fw_track_edge #(
     // Frame settings
     input wire                     frame_start,
     input wire [  `AGC_NVAR_W-1:0] frame_nvar,
+    input wire [  `AGC_FOLD_W-1:0] fold_table,
     input wire                     phase_valid,
     input wire [NUM_CHAINS*16-1:0] frame_phase,  // psi per chain, 2^-16 sample
 
@@ -60,6 +61,7 @@ module agc_fw_track_edge #(
   reg [`AGC_NVAR_W-1:0] frame_nvar_reg;
   reg signed [6:0] frame_k_noise_reg;
   reg [NC*16-1:0] frame_phase_reg;
+
   reg [4:0] lead_n;
 
   always @(*) begin
@@ -138,6 +140,33 @@ module agc_fw_track_edge #(
     end
   end
 
+  // FOLD-RATIO TABLE OF THE FRAME
+  // The table is taken as the frame's first pass loads, not at the frame start, because
+  // the last pass of the frame before may still read its table 64 cycles after its issue.
+  reg                   fold_wait_reg;
+  reg                   pass_load_reg;
+  reg [`AGC_FOLD_W-1:0] frame_fold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fold_wait_reg <= 1'b0;
+      pass_load_reg <= 1'b0;
+    end else begin
+      pass_load_reg <= start_line_reg[START_LAG-1];
+      if (frame_start) begin
+        fold_wait_reg <= 1'b1;
+      end else if (pass_load_reg) begin
+        fold_wait_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pass_load_reg && fold_wait_reg) begin
+      frame_fold_reg <= fold_table;
+    end
+  end
+
   // FACTOR
   wire factor_valid;
   wire factor_first;
@@ -157,6 +186,7 @@ module agc_fw_track_edge #(
       .start      (start_line_reg[START_LAG-1]),
       .start_delay(delay_reg),
       .start_phase(frame_phase_reg),
+      .fold_table (frame_fold_reg),
       .m_valid    (factor_valid),
       .m_first    (factor_first),
       .m_last     (factor_last),

@@ -14,6 +14,7 @@ module agc_fw_track_factor #(
     input wire [             15:0] start_delay,  // d_b, 2^-14 sample
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [NUM_CHAINS*16-1:0] start_phase,  // psi per chain, 2^-16 sample
+    input wire [  `AGC_FOLD_W-1:0] fold_table,   // R(k) at |k_s| = 205 + i, UQ1.15
 
     // Factor stream, one W memory word a cycle
     output reg                                     m_valid,
@@ -147,18 +148,31 @@ module agc_fw_track_factor #(
   };
   wire edge1 = reversed <= LANE1_LAST;
   wire edge6 = reversed >= LANE6_FIRST;
-  wire [15:0] ratio1;
-  wire [15:0] ratio6;
 
-  agc_fw_track_ratio u_ratio1 (
-      .index(LANE1_LAST - reversed),
-      .ratio(ratio1)
-  );
+  // The table is laid out by word once, so the lookup is a plain mux on the word counter
+  // and no index arithmetic sits ahead of it. Words outside the edge select 0.
+  wire [64*R_W-1:0] ratio1_by_word;
+  wire [64*R_W-1:0] ratio6_by_word;
+  genvar w;
 
-  agc_fw_track_ratio u_ratio6 (
-      .index(reversed - LANE6_FIRST),
-      .ratio(ratio6)
-  );
+  generate
+    for (w = 0; w < 64; w = w + 1) begin : g_by_word
+      localparam [5:0] BIN = {w[0], w[1], w[2], w[3], w[4], w[5]};
+      if (BIN <= LANE1_LAST) begin : g_lane1
+        assign ratio1_by_word[w*R_W+:R_W] = fold_table[(LANE1_LAST-BIN)*R_W+:R_W];
+      end else begin : g_lane1_none
+        assign ratio1_by_word[w*R_W+:R_W] = {R_W{1'b0}};
+      end
+      if (BIN >= LANE6_FIRST) begin : g_lane6
+        assign ratio6_by_word[w*R_W+:R_W] = fold_table[(BIN-LANE6_FIRST)*R_W+:R_W];
+      end else begin : g_lane6_none
+        assign ratio6_by_word[w*R_W+:R_W] = {R_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  wire [R_W-1:0] ratio1 = ratio1_by_word[word_reg*R_W+:R_W];
+  wire [R_W-1:0] ratio6 = ratio6_by_word[word_reg*R_W+:R_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -173,8 +187,8 @@ module agc_fw_track_factor #(
     a_last <= word_reg == 6'd63;
     a_word <= word_reg;
     a_edge <= {edge6, edge1};
-    a_ratio1 <= edge1 ? ratio1 : 16'd0;
-    a_ratio6 <= edge6 ? ratio6 : 16'd0;
+    a_ratio1 <= ratio1;
+    a_ratio6 <= ratio6;
     a_turn <= turn_reg;
     a_turn_conj <= turn_conj_reg;
   end

@@ -39,14 +39,15 @@ module agc_regs #(
     output wire irq,
 
     // Configuration and frame control
-    output wire [`AGC_CFG_W-1:0] cfg_active,
-    output wire                  cfg_apply,
-    output wire                  run,
-    input  wire                  frame_active,
-    output wire                  rec_slot_free,
-    input  wire                  frame_reserve,
-    input  wire                  rec_valid,
-    input  wire [`AGC_REC_W-1:0] rec_data,
+    output wire [ `AGC_CFG_W-1:0] cfg_active,
+    output wire                   cfg_apply,
+    output wire [`AGC_FOLD_W-1:0] fold_table,
+    output wire                   run,
+    input  wire                   frame_active,
+    output wire                   rec_slot_free,
+    input  wire                   frame_reserve,
+    input  wire                   rec_valid,
+    input  wire [ `AGC_REC_W-1:0] rec_data,
 
     // Events
     input wire                  ev_false_start,
@@ -176,6 +177,7 @@ module agc_regs #(
 
   // WRITE DECODE
   wire [WAW-1:0] wr_word = wr_addr[AW-1:2];
+  wire [WAW-1:0] rd_word = rd_addr[AW-1:2];
   wire [31:0] wr_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
   wire ctrl_write = wr_valid & (wr_word == CTRL_WORD) & wr_strb[0];
   wire irq_status_write = wr_valid & (wr_word == IRQ_STATUS_WORD) & wr_strb[0];
@@ -285,6 +287,29 @@ module agc_regs #(
       end
     end
   endgenerate
+
+  // FOLD-RATIO TABLE
+  // The table is copied with the configuration set, so APPLY and a rising RUN take both.
+  wire        fold_hit;
+  wire [31:0] fold_value;
+  wire        fold_differs;
+
+  agc_regs_fold #(
+      .WORD_W(WAW)
+  ) u_fold (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_valid    (wr_valid),
+      .wr_word     (wr_word),
+      .wr_data     (wr_data),
+      .wr_mask     (wr_mask),
+      .copy        (cfg_copy),
+      .rd_word     (rd_word),
+      .rd_hit      (fold_hit),
+      .rd_value    (fold_value),
+      .differs     (fold_differs),
+      .table_active(fold_table)
+  );
 
   assign cfg_active = cfg_active_set;
   assign cfg_apply  = cfg_apply_reg;
@@ -404,14 +429,13 @@ module agc_regs #(
   endgenerate
 
   // READ MUX
-  wire [WAW-1:0] rd_word = rd_addr[AW-1:2];
   wire [WAW-1:0] cfg_offset = rd_word - CFG_BASE_WORD;
   wire [WAW-1:0] cnt_offset = rd_word - CNT_BASE_WORD;
   wire [WAW-1:0] act_offset = rd_word - ACT_BASE_WORD;
   wire cfg_hit = cfg_offset < NCFG_WORDS;
   wire cnt_hit = cnt_offset < NCNT_WORDS;
   wire act_hit = act_offset < NCFG_WORDS;
-  wire cfg_differs = |(cfg_copy_value ^ cfg_active_set);
+  wire cfg_differs = (|(cfg_copy_value ^ cfg_active_set)) | fold_differs;
 
   wire [31:0] ctrl_value = {29'd0, 2'b00, run_reg};
   wire [31:0] status_value = {
@@ -458,6 +482,8 @@ module agc_regs #(
       rd_data = cnt_value;
     end else if (act_hit) begin
       rd_data = act_value;
+    end else if (fold_hit) begin
+      rd_data = fold_value;
     end else begin
       rd_data = misc_value;
     end

@@ -61,6 +61,7 @@ module agc_top #(
   wire [            `AGC_CFG_W-1:0] frame_cfg;
   wire                              run;
   wire                              cfg_apply;
+  wire [           `AGC_FOLD_W-1:0] fold_table;
   wire                              rec_slot_free;
   wire                              term_slot_free;
   wire                              frame_reserve;
@@ -171,6 +172,7 @@ module agc_top #(
       .irq                 (irq),
       .cfg_active          (cfg_active),
       .cfg_apply           (cfg_apply),
+      .fold_table          (fold_table),
       .run                 (run),
       .frame_active        (frame_active),
       .rec_slot_free       (rec_slot_free),
@@ -291,6 +293,7 @@ module agc_top #(
   ) u_fft_weights (
       .clk               (clk),
       .rst_n             (rst_n),
+      .fold_table        (fold_table),
       .fe_ctx_valid      (fe_ctx_valid),
       .fe_ctx            (fe_ctx),
       .est_valid         (est_valid),

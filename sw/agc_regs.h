@@ -10,12 +10,19 @@
 #define AGC_REG_CFG_BASE    0x040u
 #define AGC_REG_CNT_BASE    0x100u
 #define AGC_REG_ACT_BASE    0x200u
+#define AGC_REG_FOLD_BASE   0x300u
+#define AGC_REG_FOLD_ACT    0x380u
 
 #define AGC_CFG_WORDS       24u
 #define AGC_CNT_NUM         24u
 #define AGC_REG_CFG(k)      (AGC_REG_CFG_BASE + 4u * (k))
 #define AGC_REG_ACT(k)      (AGC_REG_ACT_BASE + 4u * (k))
 #define AGC_REG_CNT(k)      (AGC_REG_CNT_BASE + 4u * (k))
+
+#define AGC_FOLD_ENTRIES    52u
+#define AGC_FOLD_WORDS      26u
+#define AGC_REG_FOLD(j)     (AGC_REG_FOLD_BASE + 4u * (j))
+#define AGC_REG_FOLD_ACTIVE(j) (AGC_REG_FOLD_ACT + 4u * (j))
 
 /* ID */
 #define AGC_ID_VERSION_SHIFT  0
@@ -166,6 +173,24 @@
 #define AGC_GOLAY_DELAY_SHIFT(k)    (3u * (k))
 #define AGC_GOLAY_DELAY_MASK(k)     (0x7u << (3u * (k)))
 #define AGC_GOLAY_WEIGHT_BIT(k)     (1u << (24u + (k)))
+
+/* Fold-ratio word j: R(k) at |k_s| = 205 + 2j in [15:0], at 206 + 2j in [31:16], UQ1.15 */
+#define AGC_FOLD_LOW_SHIFT          0
+#define AGC_FOLD_LOW_MASK           0x0000FFFFu
+#define AGC_FOLD_HIGH_SHIFT         16
+#define AGC_FOLD_HIGH_MASK          0xFFFF0000u
+#define AGC_FOLD_ONE                0x8000u
+
+/* Reset fold-ratio words 0 to 25, the raised cosine of excess bandwidth 0.2 */
+#define AGC_FOLD_RESET_WORDS { \
+    0x000B0000u, 0x004F0025u, 0x00D10088u, 0x0193012Au, \
+    0x0295020Cu, 0x03DB032Fu, 0x05650497u, 0x07380645u, \
+    0x0957083Eu, 0x0BC70A85u, 0x0E8D0D1Fu, 0x11B01012u, \
+    0x15351365u, 0x19271720u, 0x1D8D1B4Bu, 0x22751FF0u, \
+    0x27EA251Du, 0x2DFC2ADEu, 0x34BC3145u, 0x3C403864u, \
+    0x449F4052u, 0x4DF54929u, 0x58645307u, 0x64155E12u, \
+    0x71356A74u, 0x80007862u \
+}
 
 /* CONFIGURATION RESET VALUES (pending and active sets) */
 #define AGC_DEF_FRAME0      0x00001776u

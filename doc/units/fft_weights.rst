@@ -23,9 +23,9 @@ Sub-modules:
   and bias), ``agc_fw_cdot`` (sums of complex products), ``agc_fw_block_norm`` and
   ``agc_fw_delay``
 - ``agc_fw_apply``: ``X = W Y`` per subcarrier and stream
-- ``agc_fw_track_start``, ``agc_fw_track_factor`` (with ``agc_fw_track_ratio``) and
-  ``agc_fw_track_edge``: the band-edge tracker's starting phase and per-block weights of
-  lanes 1 and 6
+- ``agc_fw_track_start``, ``agc_fw_track_factor`` and ``agc_fw_track_edge``: the
+  band-edge tracker's starting phase and per-block weights of lanes 1 and 6, with the
+  frame's fold-ratio table from the registers
 - ``agc_fw_delay_rot``: delay correction, the rotation of every bin by its block's
   residual delay
 
@@ -356,8 +356,9 @@ Per block and chain the table of the NCO gives ``e(psi_c)`` and ``e(psi_c + d_b)
 the upper 10 bits of the phase (``psi_c + 4 d_b`` in 2^-16 sample). Lane 1 takes the
 conjugates. Per word the steps are:
 
-#. bins of the two lanes and ``R(k)`` from ``agc_fw_track_ratio`` (UQ1.15, 52 entries,
-   made by ``dv/gen/gen_fold_ratio.py``), 0 outside the band edge
+#. bins of the two lanes and ``R(k)`` from the frame's fold-ratio table (UQ1.15, 52
+   entries, reset values made by ``dv/gen/gen_fold_ratio.py``), 0 outside the band edge.
+   The table is laid out by word, so the entry is a plain mux on the word counter
 #. ``R cos`` and ``R sin`` of both phases, 17 x 16 bits
 #. ``z = 1 + R e`` for both phases, rounded to Q2.15
 #. ``|z_start|^2`` and the four cross products of ``z_block conj(z_start)``

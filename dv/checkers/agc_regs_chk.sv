@@ -3,6 +3,7 @@
 
 module agc_regs_chk #(
     parameter CFG_W      = 768,
+    parameter FOLD_W     = 832,
     parameter DEPTH_LOG2 = 3
 ) (
     input logic                clk,
@@ -27,6 +28,7 @@ module agc_regs_chk #(
     input logic                irq,
     input logic [   CFG_W-1:0] cfg_active,
     input logic                cfg_apply,
+    input logic [  FOLD_W-1:0] fold_table,
     input logic                run,
     input logic                rec_slot_free,
     input logic                frame_reserve,
@@ -149,6 +151,8 @@ module agc_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cfg_apply |=> !cfg_apply);
   a_active_on_apply :
   assert property (@(posedge clk) disable iff (!rst_n) !$stable(cfg_active) |-> cfg_apply);
+  a_fold_on_apply :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(fold_table) |-> cfg_apply);
   a_frame_lengths :
   assert property (@(posedge clk) disable iff (!rst_n)
       active_kl inside {4'd5, 4'd6} && active_ks inside {4'd7, 4'd8} &&
@@ -171,6 +175,7 @@ endmodule
 
 bind agc_regs agc_regs_chk #(
     .CFG_W     (`AGC_CFG_W),
+    .FOLD_W    (`AGC_FOLD_W),
     .DEPTH_LOG2(FIFO_DEPTH_LOG2)
 ) u_agc_regs_chk (
     .clk                 (clk),
@@ -195,6 +200,7 @@ bind agc_regs agc_regs_chk #(
     .irq                 (irq),
     .cfg_active          (cfg_active),
     .cfg_apply           (cfg_apply),
+    .fold_table          (fold_table),
     .run                 (run),
     .rec_slot_free       (rec_slot_free),
     .frame_reserve       (frame_reserve),

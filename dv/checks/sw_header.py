@@ -30,6 +30,28 @@ def c_defines(path):
     return values
 
 
+def check_fold_reset():
+    """The header's reset fold-ratio words against the RTL's reset table."""
+    text = open(os.path.join(ROOT, "rtl/agc_fold_ratio.vh")).read()
+    match = re.search(r"`define\s+AGC_DEF_FOLD_TABLE\s+(\d+)'h([0-9A-Fa-f_]+)", text)
+    if not match:
+        print("FAIL AGC_DEF_FOLD_TABLE not found in rtl/agc_fold_ratio.vh")
+        return 1
+    table = int(match.group(2).replace("_", ""), 16)
+    words = [(table >> (32 * index)) & 0xFFFFFFFF for index in range(int(match.group(1)) // 32)]
+    header = open(os.path.join(ROOT, "sw/agc_regs.h")).read()
+    found = re.search(r"#define\s+AGC_FOLD_RESET_WORDS\s*\{(.*?)\}", header.replace("\\\n", " "),
+                      re.S)
+    if not found:
+        print("FAIL AGC_FOLD_RESET_WORDS missing from the header")
+        return 1
+    listed = [int(item.strip().rstrip("uU"), 0) for item in found.group(1).split(",") if item.strip()]
+    if listed != words:
+        print(f"FAIL AGC_FOLD_RESET_WORDS differs from the RTL's reset table ({len(listed)} words)")
+        return 1
+    return 0
+
+
 def main():
     rtl = verilog_defines("rtl/agc_cfg_defaults.vh")
     rtl.update(verilog_defines("rtl/agc_defs.vh"))
@@ -37,7 +59,8 @@ def main():
     failures = 0
     checked = 0
     for name, value in sorted(rtl.items()):
-        if not (name.startswith(("AGC_DEF_", "AGC_REG_", "AGC_CW_", "AGC_CNT_", "AGC_ERR_"))):
+        if not (name.startswith(("AGC_DEF_", "AGC_REG_", "AGC_CW_", "AGC_CNT_", "AGC_ERR_",
+                                 "AGC_FOLD_"))):
             continue
         if name not in header:
             continue
@@ -49,6 +72,7 @@ def main():
     for name in missing:
         failures += 1
         print(f"FAIL {name} missing from the header")
+    failures += check_fold_reset()
     compile_check = subprocess.run(["gcc", "-fsyntax-only", "-Wall", "-Werror", "-x", "c",
                                     os.path.join(ROOT, "sw/agc_regs.h")], capture_output=True,
                                    text=True)

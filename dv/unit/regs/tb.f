@@ -2,6 +2,7 @@
 +incdir+rtl
 rtl/agc_regs_axil.v
 rtl/agc_regs_status_fifo.v
+rtl/agc_regs_fold.v
 rtl/agc_regs.v
 dv/checkers/agc_regs_chk.sv
 dv/checkers/agc_regs_axil_inv_chk.sv

@@ -1,6 +1,7 @@
 `timescale 1ns / 1ps
 `include "agc_defs.vh"
 `include "agc_cfg_defaults.vh"
+`include "agc_fold_ratio.vh"
 
 module tb_regs #(
     parameter NUM_CHAINS  = 2,
@@ -10,6 +11,8 @@ module tb_regs #(
   localparam int NC = NUM_CHAINS;
   localparam int CFG_WORDS = 24;
   localparam int CNT_WORDS = 24;
+  localparam int FOLD_WORDS = 26;
+  localparam logic [`AGC_FOLD_W-1:0] FOLD_RESET = `AGC_DEF_FOLD_TABLE;
   localparam int DEPTH = 8;
   localparam int BEATS = 7;
   localparam int WATCHDOG_CYCLES = 300000;
@@ -23,6 +26,8 @@ module tb_regs #(
   localparam logic [11:0] A_CFG = 12'h040;
   localparam logic [11:0] A_CNT = 12'h100;
   localparam logic [11:0] A_ACT = 12'h200;
+  localparam logic [11:0] A_FOLD = 12'h300;
+  localparam logic [11:0] A_FOLD_ACT = 12'h380;
   localparam int W_ID = 0;
   localparam int W_CTRL = 1;
   localparam int W_STATUS = 2;
@@ -31,6 +36,8 @@ module tb_regs #(
   localparam int W_CFG = 16;
   localparam int W_CNT = 64;
   localparam int W_ACT = 128;
+  localparam int W_FOLD = 192;
+  localparam int W_FOLD_ACT = 224;
   localparam logic [31:0] ID_EXPECTED = {16'hA6C0, 4'(NUM_STREAMS), 4'(NUM_CHAINS), 8'h01};
 
   localparam logic [31:0] CTRL_RUN = 32'h1;
@@ -73,6 +80,7 @@ module tb_regs #(
 
   wire [`AGC_CFG_W-1:0] cfg_active;
   wire cfg_apply;
+  wire [`AGC_FOLD_W-1:0] fold_table;
   wire run;
   logic frame_active = 1'b0;
   wire rec_slot_free;
@@ -121,6 +129,7 @@ module tb_regs #(
       .irq                 (irq),
       .cfg_active          (cfg_active),
       .cfg_apply           (cfg_apply),
+      .fold_table          (fold_table),
       .run                 (run),
       .frame_active        (frame_active),
       .rec_slot_free       (rec_slot_free),
@@ -158,6 +167,8 @@ module tb_regs #(
   logic m_run;
   logic m_apply;
   logic [31:0] m_pending[CFG_WORDS];
+  logic [31:0] m_fold_pending[FOLD_WORDS];
+  logic [31:0] m_fold_active[FOLD_WORDS];
   logic [31:0] m_active[CFG_WORDS];
   logic [2:0] m_irq_status;
   logic [2:0] m_irq_enable;
@@ -258,6 +269,10 @@ module tb_regs #(
       m_pending[k] = cfg_default(k);
       m_active[k]  = cfg_default(k);
     end
+    for (int j = 0; j < FOLD_WORDS; j++) begin
+      m_fold_pending[j] = FOLD_RESET[32*j+:32];
+      m_fold_active[j]  = FOLD_RESET[32*j+:32];
+    end
     m_irq_status = '0;
     m_irq_enable = '0;
     for (int k = 0; k < CNT_WORDS; k++) m_cnt[k] = '0;
@@ -281,6 +296,7 @@ module tb_regs #(
     differs = 1'b0;
     for (int k = 0; k < CFG_WORDS; k++)
     if (active_value(k, m_pending[k]) !== m_active[k]) differs = 1'b1;
+    for (int j = 0; j < FOLD_WORDS; j++) if (m_fold_pending[j] !== m_fold_active[j]) differs = 1'b1;
     if (word == W_ID) return ID_EXPECTED;
     if (word == W_CTRL) return {31'd0, m_run};
     if (word == W_STATUS)
@@ -292,6 +308,9 @@ module tb_regs #(
     if ((word >= W_CNT) && (word < W_CNT + CNT_WORDS)) return m_cnt[word-W_CNT];
     if ((word >= W_ACT) && (word < W_ACT + CFG_WORDS))
       return cfg_word_exists(word - W_ACT) ? m_active[word-W_ACT] : 32'd0;
+    if ((word >= W_FOLD) && (word < W_FOLD + FOLD_WORDS)) return m_fold_pending[word-W_FOLD];
+    if ((word >= W_FOLD_ACT) && (word < W_FOLD_ACT + FOLD_WORDS))
+      return m_fold_active[word-W_FOLD_ACT];
     return 32'd0;
   endfunction
 
@@ -320,6 +339,12 @@ module tb_regs #(
         if (cfg_active[32*k+:32] !== m_active[k])
           fail($sformatf(
                "cfg_active word %0d is %h, expected %h", k, cfg_active[32*k+:32], m_active[k]));
+      end
+      for (int j = 0; j < FOLD_WORDS; j++) begin
+        if (fold_table[32*j+:32] !== m_fold_active[j])
+          fail($sformatf(
+               "fold_table word %0d is %h, expected %h", j, fold_table[32*j+:32], m_fold_active[j]
+               ));
       end
       if (run !== m_run) fail($sformatf("run is %b, expected %b", run, m_run));
       if (cfg_apply !== m_apply)
@@ -424,8 +449,13 @@ module tb_regs #(
         if (word == W_IRQ_ENABLE && c_strb[0]) m_irq_enable = c_data[2:0];
         if ((word >= W_CFG) && (word < W_CFG + CFG_WORDS) && cfg_word_exists(word - W_CFG))
           m_pending[word-W_CFG] = (m_pending[word-W_CFG] & ~mask) | (c_data & mask);
+        if ((word >= W_FOLD) && (word < W_FOLD + FOLD_WORDS))
+          m_fold_pending[word-W_FOLD] = (m_fold_pending[word-W_FOLD] & ~mask) | (c_data & mask);
       end
-      if (copy) for (int k = 0; k < CFG_WORDS; k++) m_active[k] = active_value(k, m_pending[k]);
+      if (copy) begin
+        for (int k = 0; k < CFG_WORDS; k++) m_active[k] = active_value(k, m_pending[k]);
+        for (int j = 0; j < FOLD_WORDS; j++) m_fold_active[j] = m_fold_pending[j];
+      end
       m_apply = copy;
 
       err = rec_data[`AGC_REC_ERROR];
@@ -687,6 +717,11 @@ module tb_regs #(
     expect_read(A_IRQ_STATUS, 32'd0, "IRQ_STATUS reset");
     expect_read(A_IRQ_ENABLE, 32'd0, "IRQ_ENABLE reset");
     for (int k = 0; k < CNT_WORDS; k++) expect_read(A_CNT + 12'(4 * k), 32'd0, "counter reset");
+    for (int j = 0; j < FOLD_WORDS; j++) begin
+      expect_read(A_FOLD + 12'(4 * j), FOLD_RESET[32*j+:32], "pending fold reset value");
+      expect_read(A_FOLD_ACT + 12'(4 * j), FOLD_RESET[32*j+:32], "active fold reset value");
+    end
+    if (fold_table !== FOLD_RESET) fail("fold_table is not the raised cosine after reset");
 
     // Every word of the map, unmapped words included
     for (int a = 0; a < 4096; a += 4) axil_read(12'(a), value);
@@ -809,6 +844,51 @@ module tb_regs #(
     expect_read(A_ACT + 12'd28, ~data, "APPLY with RUN copy");
     ctrl_write(32'd0);
     $display("PASS-CHECK APPLY and RUN done");
+  endtask
+
+  // The fold table is written, read back and copied with the configuration set
+  task automatic test_fold();
+    logic [31:0] table_words[FOLD_WORDS];
+    logic [31:0] data;
+    int pulses;
+
+    for (int j = 0; j < FOLD_WORDS; j++) begin
+      table_words[j] = $urandom;
+      axil_write(A_FOLD + 12'(4 * j), table_words[j]);
+    end
+    for (int j = 0; j < FOLD_WORDS; j++) begin
+      expect_read(A_FOLD + 12'(4 * j), table_words[j], "fold write read back");
+      expect_read(A_FOLD_ACT + 12'(4 * j), FOLD_RESET[32*j+:32], "fold active before APPLY");
+    end
+    expect_read(A_STATUS, {16'd0, 8'd0, 5'd0, 1'b1, frame_active, 1'b0}, "STATUS fold pending");
+    repeat (20) @(negedge clk);
+    if (fold_table !== FOLD_RESET) fail("active fold table changed by itself");
+
+    // APPLY copies the whole table in one cycle
+    pulses = apply_pulses;
+    ctrl_write(CTRL_APPLY);
+    if (apply_pulses != pulses + 1) fail("APPLY did not pulse cfg_apply once");
+    for (int j = 0; j < FOLD_WORDS; j++) begin
+      expect_read(A_FOLD_ACT + 12'(4 * j), table_words[j], "fold APPLY copy");
+      if (fold_table[32*j+:32] !== table_words[j]) fail("fold_table misses the APPLY copy");
+    end
+    expect_read(A_STATUS, {16'd0, 8'd0, 5'd0, 1'b0, frame_active, 1'b0}, "STATUS fold equal");
+
+    // Byte strobes, and a RUN rise copies as APPLY does
+    data = $urandom;
+    axil_write(A_FOLD + 12'd100, data, 4'b0011);
+    expect_read(A_FOLD + 12'd100, {table_words[25][31:16], data[15:0]}, "fold wstrb");
+    expect_read(A_FOLD_ACT + 12'd100, table_words[25], "fold no copy without APPLY");
+    ctrl_write(CTRL_RUN);
+    expect_read(A_FOLD_ACT + 12'd100, {table_words[25][31:16], data[15:0]}, "fold RUN copy");
+    ctrl_write(32'd0);
+
+    // All zeros, as a full-band pulse loads
+    for (int j = 0; j < FOLD_WORDS; j++) axil_write(A_FOLD + 12'(4 * j), 32'd0);
+    ctrl_write(CTRL_APPLY);
+    if (fold_table !== '0) fail("zero fold table not active after APPLY");
+    expect_read(A_FOLD_ACT, 32'd0, "zero fold table");
+    $display("PASS-CHECK fold table done");
   endtask
 
   // Out-of-range frame fields are clamped at APPLY, the pending word keeps what was written
@@ -1147,6 +1227,7 @@ module tb_regs #(
         test_access();
         test_wstrb();
         test_apply_run();
+        test_fold();
         test_ranges();
         test_counters();
         test_fifo();

@@ -1,4 +1,5 @@
 `include "agc_defs.vh"
+`include "agc_fold_ratio.vh"
 
 module track_bench #(
     parameter int    NUM_CHAINS = 2,
@@ -60,6 +61,7 @@ module track_bench #(
       .start      (start),
       .start_delay(start_delay),
       .start_phase(start_phase),
+      .fold_table (`AGC_DEF_FOLD_TABLE),
       .m_valid    (m_valid),
       .m_first    (m_first),
       .m_last     (m_last),

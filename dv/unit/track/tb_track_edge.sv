@@ -1,4 +1,5 @@
 `include "agc_defs.vh"
+`include "agc_fold_ratio.vh"
 
 module track_edge_bench #(
     parameter int    NUM_CHAINS = 2,
@@ -85,6 +86,7 @@ module track_edge_bench #(
       .rst_n      (rst_n),
       .frame_start(frame_start),
       .frame_nvar (frame_nvar),
+      .fold_table (`AGC_DEF_FOLD_TABLE),
       .phase_valid(phase_valid),
       .frame_phase(frame_phase),
       .h_valid    (h_valid),

@@ -30,7 +30,6 @@ rtl/agc_fw_quad_output.v
 rtl/agc_fw_quad_cell.v
 rtl/agc_fw_beta_inv.v
 rtl/agc_fw_weights.v
-rtl/agc_fw_track_ratio.v
 rtl/agc_fw_track_factor.v
 rtl/agc_fw_track_edge.v
 rtl/agc_fw_track_start.v

@@ -1,6 +1,7 @@
 // One build of the back end (block buffer, transforms, MMSE weights, apply, delay correction) against NumPy.
 `timescale 1ns / 1ps
 `include "agc_defs.vh"
+`include "agc_fold_ratio.vh"
 
 module tb_weights_case #(
     parameter NC = 2,
@@ -146,6 +147,7 @@ module tb_weights_case #(
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
+      .fold_table        (`AGC_DEF_FOLD_TABLE),
       .fe_ctx_valid      (fe_ctx_valid),
       .fe_ctx            (fe_ctx),
       .est_valid         (est_valid),
