@@ -13,6 +13,9 @@ WORD_INDEX = {
 # REGISTER MAP
 REG_CTRL = 0x004
 REG_CFG_BASE = 0x040
+REG_FOLD_BASE = 0x300                  # pending fold-ratio word j at REG_FOLD_BASE + 4j
+FOLD_WORDS = 26
+FOLD_ENTRIES = 52
 CTRL_RUN = 1 << 0
 CTRL_APPLY = 1 << 1
 

@@ -489,6 +489,12 @@ def fold_ratio(bins, roll_off=ROLL_OFF, length=512):
     return spectrum(1.0 - magnitude) / spectrum(magnitude)
 
 
+def table_ratio(bins, table):
+    """R(k) from a loaded fold-ratio table, entry i at |k| = EDGE_FIRST + i in UQ1.15."""
+    index = np.abs(bins).astype(int) - EDGE_FIRST
+    return np.asarray(table, dtype=float)[index] / 32768.0
+
+
 class Tracker:
     """Channel of the band-edge bins at each block's sampling phase. With every path into a
     chain on the chip grid of its main path, the CEF measures H_0 = A (1 + R e(psi)) and a
@@ -496,11 +502,14 @@ class Tracker:
     psi is the chain's sampling phase at the CEF. psi starts from the corrected held
     interpolator phase and is refined from the remodulated decisions of every block."""
 
-    def __init__(self, h, phase, latency=TRACK_LATENCY, step=TRACK_STEP):
+    def __init__(self, h, phase, latency=TRACK_LATENCY, step=TRACK_STEP, table=None):
         signed = np.fft.fftfreq(len(h), 1.0 / len(h))
         self.edge = np.abs(signed) >= EDGE_FIRST
         self.side = np.where(signed[self.edge] > 0, 1.0, -1.0)
-        self.ratio = fold_ratio(signed[self.edge])[:, None]
+        if table is None:
+            self.ratio = fold_ratio(signed[self.edge])[:, None]
+        else:
+            self.ratio = table_ratio(signed[self.edge], table)[:, None]
         self.h0 = h[self.edge]
         self.phase = np.asarray(phase, dtype=float).copy()
         self.history = {-1: self.phase.copy()}
@@ -543,7 +552,7 @@ class Receiver:
                  use_fine=True, gi_threshold=0.5, schedule=None, delay_correction=True,
                  margin=CIR_MARGIN, noise_rank="cut", tracking=True,
                  track_latency=TRACK_LATENCY, track_step=TRACK_STEP, align_copies="full",
-                 start_correction=True, conditioner=True, dc_first=0):
+                 start_correction=True, conditioner=True, dc_first=0, fold_table=None):
         self.cfg = cfg
         self.base_cfg = cfg
         self.schedule = schedule or []
@@ -565,6 +574,7 @@ class Receiver:
         self.start_correction = start_correction
         self.conditioner = conditioner
         self.dc_first = dc_first
+        self.fold_table = fold_table            # None is the raised cosine of the reset table
         self.fixed_holds = []                   # holds of frames that other searches found
 
     # WHOLE STREAM
@@ -994,7 +1004,7 @@ class Receiver:
         signed_bins = np.fft.fftfreq(fft_len, 1.0 / fft_len)
         tracker = None
         if self.tracking:
-            tracker = Tracker(h, frac, self.track_latency, self.track_step)
+            tracker = Tracker(h, frac, self.track_latency, self.track_step, self.fold_table)
         theta = np.zeros(self.num_streams)
         error_var = (1.0 - beta) / beta
         bits_per_axis = cfg.bits_per_axis

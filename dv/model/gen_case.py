@@ -165,10 +165,20 @@ class Stimulus:
             self.apply_setting(self.cfg, name, value)
         self.writes = []
         self.frames = []
+        self.fold_table = self.case_fold_table()
+
+    def case_fold_table(self):
+        """All zeros when every frame has the full-band pulse, which turns the band-edge
+        correction off. None keeps the raised-cosine table of the reset."""
+        pulses = {frame.get("pulse") or self.case["pulse"] for frame in self.case["frames"]}
+        if pulses == {"full_band"}:
+            return [0] * agc_config.FOLD_ENTRIES
+        return None
 
     def receiver(self, cfg, **options):
         # The conditioner's estimate restarts with the reset
         options.setdefault("dc_first", LANES * self.first_line())
+        options.setdefault("fold_table", self.fold_table)
         return agc_rx.Receiver(cfg, self.num_chains, self.num_streams, **dict(self.receiver_options, **options))
 
     @staticmethod
@@ -187,6 +197,10 @@ class Stimulus:
         for name, value in sorted(self.cfg.changed_words().items(),
                                   key=lambda item: agc_config.WORD_INDEX[item[0]]):
             self.writes.append((0, agc_config.cfg_address(name), value))
+        if self.fold_table is not None:
+            for word in range(agc_config.FOLD_WORDS):
+                value = self.fold_table[2 * word] | (self.fold_table[2 * word + 1] << 16)
+                self.writes.append((0, agc_config.REG_FOLD_BASE + 4 * word, value))
         self.writes.append((0, agc_config.REG_CTRL, agc_config.CTRL_RUN))
 
     def frame_writes(self, beat, frame_cfg, before_cfg, ctrl):
@@ -1247,6 +1261,8 @@ class Stimulus:
                 if rising or data & agc_config.CTRL_APPLY:
                     active = dict(pending)
             elif agc_config.REG_CFG_BASE <= address < agc_config.REG_CFG_BASE + 4 * 24:
+                pending[address] = data
+            elif agc_config.REG_FOLD_BASE <= address < agc_config.REG_FOLD_BASE + 4 * agc_config.FOLD_WORDS:
                 pending[address] = data
         return {"run": 1 if run else 0, "cfg_pending": 1 if pending != active else 0}
 
