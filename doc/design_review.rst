@@ -657,3 +657,18 @@ give the figures the model measured.
        the model's by -20 to -25 dB, and the record SNR falls 0.3 to 1 dB below its bound
        with no bit error (``dv/tests/known_issues.txt``).
      - ``drift_half_sample_qpsk``, ``drift_half_sample_qam16``
+   * - R5-19
+     - A case rendered with the full-band pulse (``sco_qam16_9mhz``) meets a tracker
+       whose fold ratio is the raised cosine's. The factor then turns bins that hold no
+       folded part, and the model alone made 527 bit errors in the small build.
+     - high
+     - The fold ratio belongs to the radio's pulse, so the 52 entries are a register
+       table (FOLD and FOLD_ACT in ``interface.rst``) with the raised cosine as its reset
+       value, copied with the configuration set and taken by the band-edge unit as a
+       frame's first block enters it. A full-band radio loads all zeros, which gives
+       ``q = 1``. The case writer writes that table for cases whose frames all have the
+       full-band pulse, and the model uses the table written.
+     - ``regs`` unit test (reset values, write and read back, byte strobes, copy on
+       APPLY and on RUN rising, the ``fold_table`` output every cycle);
+       ``sco_qam16_9mhz`` (small build) with the zero table; ``drift_qam16_9mhz`` and
+       ``drift_plus60_qam64`` with the reset table

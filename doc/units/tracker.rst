@@ -40,6 +40,11 @@ The case writer runs the model receiver as the RTL is built, with the tracker at
 ``dv/model/gen_case.py``). The model figures of this note, the floor tables and the model
 side of the loss measurement are taken with the tracker as specified.
 
+For a case whose frames all have the full-band pulse, the case writer loads the all-zero
+fold-ratio table, and the model uses it as the RTL does. ``sco_qam16_9mhz`` then passes
+in the small build (``make unit-sco_qam16_9mhz BUILD=small``), and its large build's model
+makes 5 bit errors without the copy alignment.
+
 ``dv/model/drift_floor.py --cases`` measured the drift cases as the case writer renders
 them (table in Starting phase alone). With the starting phase alone the small build's
 model makes no bit error outside the floor blocks. The large build's model needs the
@@ -81,8 +86,19 @@ Nyquist bin is ``-256``. The band-edge set ``E`` is every bin with ``|k_s| >= 20
    e(x)  = exp(j 2 pi sgn(k) x)
    R(k)  = P(1 - |k_s| / 512) / P(|k_s| / 512)
 
-where ``P`` is the raised-cosine spectrum with ``beta = 0.2``. ``R`` rises from 0 at
-``|k_s| = 205`` to 1 at 256 and is a constant table of 52 entries.
+where ``P`` is the spectrum of the radio's overall pulse. For the raised cosine with
+``beta = 0.2`` of the frame format note, ``R`` rises from 0 at ``|k_s| = 205`` to 1 at
+256. ``R`` is a table of 52 entries that software loads (fold-ratio table in
+``interface.rst``), and it resets to this raised cosine.
+
+A radio with another pulse loads that pulse's ratio. A full-band pulse folds nothing onto
+the band edge, so it loads all zeros, which makes ``q`` exactly 1 and turns the
+band-edge correction off. The widest excess bandwidth the tracker supports is 0.2. The
+set ``E`` is fixed at ``|k_s| >= 205`` by the per-block refresh of lanes 1 and 6, and a
+wider pulse would fold onto bins below 205, which keep the frame's weights.
+
+``agc_fw_track_edge`` takes the active table when a frame's first block enters its factor
+pass and keeps it for the frame, so every block of a frame uses one table.
 
 Let ``psi_c`` be the sampling phase of chain ``c`` at the centre of the CEF, in samples.
 When every path into chain ``c`` lies on the chip grid of its main path, the CEF
@@ -255,7 +271,7 @@ Fixed point
 quantity      format                   note
 ============  =======================  ==================================================
 ``psi_c``     16 bits, ``2^-16``       wraps, and ``d_b`` enters in its 2^-14 units
-``R(k)``      UQ1.15, 52 entries       ``R(256) = 2^15``
+``R(k)``      UQ1.15, 52 entries       loaded, reset ``R(256) = 2^15``
 ``e(x)``      NCO quarter-wave table   as the delay correction, 1024 phases a turn
 ``inv``       per frame                one reciprocal per chain and bin
 ``H_b``       18-bit bins              ``q H_0`` rounded and saturated
