@@ -22,7 +22,8 @@ def decode(stimulus, delay_correction):
     """Bit errors of the model receiver on the case's only frame."""
     plan = stimulus.planned[0]
     receiver = agc_rx.Receiver(stimulus.cfg, stimulus.num_chains, stimulus.num_streams,
-                               schedule=stimulus.schedule, delay_correction=delay_correction)
+                               schedule=stimulus.schedule, delay_correction=delay_correction,
+                               fold_table=stimulus.fold_table)
     found = [result for result in receiver.run(stimulus.samples)
              if result.boundary is not None and abs(result.boundary - plan["boundary"]) <= 2]
     if not found or found[0].hard is None:
