@@ -3,6 +3,11 @@
 
 SIM_VERSION_CMD   = poppy --version
 SIM_TEMPLATE      = poppy sim -f {flist} --top {top} --seed {seed} {defines} {plusargs}
+
+# Runners that keep one simulation on every core (test, mutants, measure) hold each to one
+# thread, because the build threads of the default cost about a third more CPU time for
+# the same wall time once the cores are full.
+SIM_BATCH_TEMPLATE = $(SIM_TEMPLATE) --threads 1 --build-threads 1
 SIM_RANDOM_INIT   = --two-state=random:{seed} --two-state-module agc_top
 SIM_DEFINE        = -D {name}={value}
 
