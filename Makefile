@@ -26,10 +26,10 @@ all: lint test elab
 # TESTS
 test:
 	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --jobs $(JOBS) \
-	  --sim-template '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
+	  --sim-template '$(SIM_BATCH_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --sim-define '$(SIM_DEFINE)'
 
-MEASURE_SIM := --sim-template '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
+MEASURE_SIM := --sim-template '$(SIM_BATCH_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --sim-define '$(SIM_DEFINE)'
 
 measure:
@@ -44,13 +44,13 @@ measure:
 
 unit-%:
 	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --only $* \
-	  --sim-template '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
+	  --sim-template '$(SIM_BATCH_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --sim-define '$(SIM_DEFINE)'
 
 # MUTANTS (deliberate test bugs, each applied to a copy of the tree)
 mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS) \
-	  --sim-template '$(SIM_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
+	  --sim-template '$(SIM_BATCH_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --sim-define '$(SIM_DEFINE)'
 
 # LINT
