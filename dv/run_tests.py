@@ -6,6 +6,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 
@@ -41,7 +42,20 @@ def sim_command(args, flist, top, seed, defines, plusargs, random_init):
     return command
 
 
-def steps_for(args, name, kind, out_dir):
+# A case folder or a unit's vectors do not depend on the RTL, so callers may generate
+# once and simulate many times.
+def generate_steps(args, name, kind, out_dir):
+    if kind == "unit":
+        unit = os.path.join("dv/unit", name)
+        if os.path.exists(os.path.join(ROOT, unit, "gen.py")):
+            return [f"python3 {unit}/gen.py {out_dir}"]
+        return []
+    if kind in ("top", "top-x"):
+        return [f"python3 dv/model/gen_case.py --case {name} --build {args.build} --out {out_dir}"]
+    return []
+
+
+def simulate_steps(args, name, kind, in_dir, out_dir):
     nc, ns = BUILD_SHAPE[args.build]
     seed = str(args.seed)
     if kind == "model":
@@ -49,30 +63,71 @@ def steps_for(args, name, kind, out_dir):
     if kind == "check":
         return [f"python3 dv/checks/{name}.py"]
     if kind == "unit":
-        steps = []
         unit = os.path.join("dv/unit", name)
         plusargs = []
         if os.path.exists(os.path.join(ROOT, unit, "gen.py")):
-            steps.append(f"python3 {unit}/gen.py {out_dir}")
-            plusargs.append(f"+vec_dir={out_dir}")
-        steps.append(sim_command(args, f"{unit}/tb.f", f"tb_{name}", seed, [], plusargs, False))
-        return steps
+            plusargs.append(f"+vec_dir={in_dir}")
+        return [sim_command(args, f"{unit}/tb.f", f"tb_{name}", seed, [], plusargs, False)]
     if kind in ("top", "top-x"):
         # A top-x row runs the case again from a four-state start, every flop unknown
         defines = [("AGC_NC", nc), ("AGC_NS", ns)]
-        return [
-            f"python3 dv/model/gen_case.py --case {name} --build {args.build} --out {out_dir}",
-            sim_command(args, "dv/tb/tb.f", "tb_top", seed, defines, [f"+case_dir={out_dir}"],
-                        kind == "top"),
-        ]
+        plusargs = [f"+case_dir={in_dir}"]
+        if in_dir != out_dir:
+            plusargs.append(f"+result={out_dir}/result.txt")
+        return [sim_command(args, "dv/tb/tb.f", "tb_top", seed, defines, plusargs, kind == "top")]
     raise ValueError(f"unknown test kind {kind}")
+
+
+# The CPU time of a step is its user and system time with its children, taken from wait4,
+# because several steps run at once and the totals of this process would mix them.
+def run_step(command, log, timeout, cwd=ROOT):
+    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        process.kill()
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    seconds = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), seconds
 
 
 def run_name(row):
     return row[0] + ".x" if row[1] == "top-x" else row[0]
 
 
-def run_one(args, row):
+def run_steps(args, steps, log, cwd=ROOT):
+    cpu = 0.0
+    for step in steps:
+        log.write(f"$ {step}\n")
+        log.flush()
+        returncode, seconds = run_step(shlex.split(step), log, args.timeout, cwd)
+        cpu += seconds
+        log.write(f"cpu {seconds:.1f} s\n")
+        if returncode is None:
+            return f"time-out after {args.timeout} s", cpu
+        if returncode != 0:
+            return f"exit {returncode} in: {step.split()[0]}", cpu
+    return "", cpu
+
+
+# A top-x row reads the case folder of its top row, which the same run generates.
+def shared_cases(rows):
+    shared = {}
+    for row in rows:
+        if row[1] == "top" and row[0] not in shared:
+            shared[row[0]] = {"done": threading.Event(), "ok": False, "dir": None}
+    return shared
+
+
+def run_one(args, row, shared):
     name, kind, builds = row[0], row[1], row[2].split(",")
     if args.build not in builds:
         return None
@@ -80,26 +135,36 @@ def run_one(args, row):
     os.makedirs(os.path.join(ROOT, out_dir), exist_ok=True)
     log_path = os.path.join(ROOT, out_dir, "log.txt")
     start = time.time()
-    status, reason = "PASS", ""
+    in_dir = out_dir
+    generate = generate_steps(args, name, kind, out_dir)
+    case = shared.get(name) if kind in ("top", "top-x") else None
+    reason, cpu = "", 0.0
     with open(log_path, "w") as log:
-        for step in steps_for(args, name, kind, out_dir):
-            log.write(f"$ {step}\n")
-            log.flush()
+        if kind == "top-x" and case:
+            case["done"].wait()
+            if case["ok"]:
+                in_dir = case["dir"]
+                log.write(f"case folder {in_dir}\n")
+            else:
+                reason = f"case generation failed in {case['dir']}"
+        else:
             try:
-                result = subprocess.run(shlex.split(step), cwd=ROOT, stdout=log,
-                                        stderr=subprocess.STDOUT, timeout=args.timeout)
-            except subprocess.TimeoutExpired:
-                status, reason = "FAIL", f"time-out after {args.timeout} s"
-                break
-            if result.returncode != 0:
-                status, reason = "FAIL", f"exit {result.returncode} in: {step.split()[0]}"
-                break
+                reason, cpu = run_steps(args, generate, log)
+            finally:
+                if kind == "top" and case:
+                    case["ok"], case["dir"] = not reason, out_dir
+                    case["done"].set()
+        if not reason:
+            reason, seconds = run_steps(args, simulate_steps(args, name, kind, in_dir, out_dir),
+                                        log)
+            cpu += seconds
+    status = "FAIL" if reason else "PASS"
     if status == "PASS":
         with open(log_path) as log:
             text = log.read()
         if not re.search(r"\bPASS\b", text) or re.search(r"\bFAIL\b", text):
             status, reason = "FAIL", "no PASS line, or a FAIL line, in the log"
-    return run_name(row), status, reason, time.time() - start, log_path
+    return run_name(row), status, reason, time.time() - start, cpu, log_path
 
 
 def main():
@@ -120,15 +185,20 @@ def main():
         rows = [row for row in rows if row[0] in args.only]
     known = known_issues(args.build)
 
+    rows = [row for row in rows if args.build in row[2].split(",")]
+    # Every top row is queued ahead of the top-x rows that wait for its case.
+    queue = [row for row in rows if row[1] != "top-x"] + [row for row in rows if row[1] == "top-x"]
+    shared = shared_cases(rows)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = [r for r in pool.map(lambda row: run_one(args, row), rows) if r]
+        jobs = {id(row): pool.submit(run_one, args, row, shared) for row in queue}
+        results = [jobs[id(row)].result() for row in rows]
 
     passed = failed = known_failed = 0
-    for name, status, reason, seconds, log_path in results:
+    for name, status, reason, seconds, cpu, log_path in results:
         if status == "PASS":
             passed += 1
             note = "  (listed as a known issue, now passes)" if name in known else ""
-            print(f"PASS  {name}  {seconds:.1f} s{note}")
+            print(f"PASS  {name}  {seconds:.1f} s, cpu {cpu:.1f} s{note}")
         elif name in known:
             known_failed += 1
             print(f"KNOWN {name}  {reason}  [{known[name]}]  log: {log_path}")
@@ -139,6 +209,7 @@ def main():
         print("no test ran")
         return 1
     print(f"known issues still failing: {known_failed}")
+    print(f"cpu {sum(result[4] for result in results) / 60:.1f} min over {len(results)} tests")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
