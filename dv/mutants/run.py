@@ -2,12 +2,17 @@
 """Applies each mutant of the table to a copy of the tree and runs the test that should catch it."""
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+
+import run_tests  # noqa: E402
+
 TABLE = os.path.join(ROOT, "dv/mutants/mutants.tsv")
 WAIVED = os.path.join(ROOT, "dv/mutants/waived.txt")
 OPEN = os.path.join(ROOT, "dv/mutants/open.txt")
@@ -15,7 +20,10 @@ PROVED = os.path.join(ROOT, "dv/mutants/proved.txt")
 EQUIV = os.path.join(ROOT, "dv/mutants/equiv")
 PROOF_JOBS = 2
 PROOF_TIMEOUT = 1200
-COPY_ITEMS = ["rtl", "dv", "tools", "Makefile"]
+LINKED_ITEMS = ["dv", "tools", "Makefile"]
+INPUTS = "build/mutants/inputs"
+REFERENCE = "build/mutants/reference"
+BUILD = "small"
 
 
 def load_rows():
@@ -77,18 +85,59 @@ def prove_mutant(row):
     return "not proved"
 
 
-def run_mutant(args, row):
+# INPUTS
+# A test's case folder or vectors do not depend on the RTL, so each named test is
+# generated once from the tree as it stands and every mutant reads that folder.
+def test_rows():
+    rows = {}
+    for row in run_tests.read_list(os.path.join(ROOT, "dv/tests/tests.txt")):
+        if BUILD in row[2].split(",") and row[1] != "top-x":
+            rows.setdefault(row[0], row)
+    return rows
+
+
+def test_failed(reason, log_path):
+    with open(log_path) as log:
+        text = log.read()
+    return bool(reason) or not re.search(r"\bPASS\b", text) or re.search(r"\bFAIL\b", text)
+
+
+# The test must pass on the tree as it stands with these inputs, or no failure of a
+# mutant could count as a kill.
+def generate_inputs(args, name, kind):
+    in_dir = os.path.join(INPUTS, name)
+    shutil.rmtree(os.path.join(ROOT, in_dir), ignore_errors=True)
+    os.makedirs(os.path.join(ROOT, in_dir))
+    with open(os.path.join(ROOT, in_dir, "log.txt"), "w") as log:
+        reason, _ = run_tests.run_steps(args, run_tests.generate_steps(args, name, kind, in_dir),
+                                        log)
+    if reason:
+        return f"generation failed, see {in_dir}/log.txt"
+
+    out_dir = os.path.join(REFERENCE, name)
+    shutil.rmtree(os.path.join(ROOT, out_dir), ignore_errors=True)
+    os.makedirs(os.path.join(ROOT, out_dir))
+    log_path = os.path.join(ROOT, out_dir, "log.txt")
+    with open(log_path, "w") as log:
+        reason, _ = run_tests.run_steps(
+            args, run_tests.simulate_steps(args, name, kind, in_dir, out_dir), log)
+    if test_failed(reason, log_path):
+        return f"fails without a mutant, see {out_dir}/log.txt"
+    return ""
+
+
+# MUTANTS
+def run_mutant(args, row, kind, inputs):
     work = os.path.join(ROOT, "build/mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for item in COPY_ITEMS:
-        source = os.path.join(ROOT, item)
-        target = os.path.join(work, item)
-        if os.path.isdir(source):
-            shutil.copytree(source, target)
-        else:
-            shutil.copy(source, target)
+    # Only rtl/ is copied, where every row's file lies; the rest is read from the tree.
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+    for item in LINKED_ITEMS:
+        os.symlink(os.path.join(ROOT, item), os.path.join(work, item))
 
+    if not row["file"].startswith("rtl/"):
+        return row["id"], "not in rtl", ""
     if not apply_mutant(os.path.join(work, row["file"]), row):
         return row["id"], "line gone", ""
 
@@ -97,15 +146,22 @@ def run_mutant(args, row):
     if lint.returncode != 0:
         return row["id"], "no build", lint.stderr.splitlines()[0] if lint.stderr else ""
 
-    command = [sys.executable, "dv/run_tests.py", "--build", "small", "--only", row["test"],
-               "--jobs", "1", "--timeout", str(args.timeout),
-               "--sim-template", args.sim_template, "--sim-random-init", args.sim_random_init,
-               "--sim-define", args.sim_define]
-    result = subprocess.run(command, cwd=work, capture_output=True, text=True)
-    text = result.stdout
-    if "time-out" in text:
+    if kind is None:
+        return row["id"], "no test", f"{row['test']} is not a {BUILD} test of tests.txt"
+    if inputs.get(row["test"]):
+        return row["id"], "no reference", inputs[row["test"]]
+
+    # The inputs are read in place, and the test writes only into the copy.
+    in_dir = os.path.join(ROOT, INPUTS, row["test"])
+    out_dir = os.path.join("build", BUILD, "tests", row["test"])
+    os.makedirs(os.path.join(work, out_dir))
+    log_path = os.path.join(work, out_dir, "log.txt")
+    steps = run_tests.simulate_steps(args, row["test"], kind, in_dir, out_dir)
+    with open(log_path, "w") as log:
+        reason, _ = run_tests.run_steps(args, steps, log, cwd=work)
+    if reason.startswith("time-out"):
         return row["id"], "time-out", ""
-    if result.returncode != 0 and "FAIL" in text:
+    if test_failed(reason, log_path):
         return row["id"], "killed", ""
     return row["id"], "survived", ""
 
@@ -125,10 +181,20 @@ def main():
     still_open = load_waived(OPEN)
     proved = load_waived(PROVED)
 
-    # Proofs go in first because they take longer than most tests.
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        proofs = {row["id"]: pool.submit(prove_mutant, row) for row in rows if row["id"] in proved}
-        results = list(pool.map(lambda row: run_mutant(args, row), rows))
+    args.build, args.seed = BUILD, 1
+    tests = test_rows()
+    kinds = {row["test"]: tests[row["test"]][1] if row["test"] in tests else None for row in rows}
+
+    # The proofs take longer than all the tests, so they start at once in a pool of their own.
+    proof_rows = [row for row in rows if row["id"] in proved]
+    with ThreadPoolExecutor(max_workers=max(1, len(proof_rows))) as proof_pool, \
+            ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        proofs = {row["id"]: proof_pool.submit(prove_mutant, row) for row in proof_rows}
+        named = sorted(name for name, kind in kinds.items() if kind)
+        inputs = dict(zip(named, pool.map(lambda name: generate_inputs(args, name, kinds[name]),
+                                          named)))
+        results = list(pool.map(lambda row: run_mutant(args, row, kinds[row["test"]], inputs),
+                                rows))
         proofs = {ident: future.result() for ident, future in proofs.items()}
 
     killed = survived = listed = equivalent = 0
