@@ -1,22 +1,26 @@
 # FORMAL
 # Every .sby job under dv/formal runs from the repository root into build/formal/<job>.
+# JOBS jobs run at once, and each writes its verdict line to build/formal/<job>.result.
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_RESULTS := $(patsubst dv/formal/%.sby,build/formal/%.result,$(FORMAL_JOBS))
 
 .PHONY: formal
 
 formal:
 	@mkdir -p build/formal
-	@passed=0; failed=0; \
-	for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$job .sby); \
+	@rm -f $(FORMAL_RESULTS)
+	@printf '%s\n' $(FORMAL_JOBS) | xargs -P $(JOBS) -I {} sh -c '\
+	  name=$$(basename {} .sby); \
 	  start=$$(date +%s); \
-	  if sby -f -d build/formal/$$name $$job > build/formal/$$name.log 2>&1; then \
-	    passed=$$((passed + 1)); result=PASS; \
+	  if sby -f -d build/formal/$$name {} > build/formal/$$name.log 2>&1; then \
+	    result=PASS; \
 	  else \
-	    failed=$$((failed + 1)); result=FAIL; \
+	    result=FAIL; \
 	  fi; \
-	  echo "$$result  $$name  $$(( $$(date +%s) - start )) s  $$(grep -o 'DONE.*' build/formal/$$name.log | tail -1)"; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
-	@python3 dv/formal/faults.py
+	  echo "$$result  $$name  $$(( $$(date +%s) - start )) s  $$(grep -o "DONE.*" build/formal/$$name.log | tail -1)" \
+	    > build/formal/$$name.result'
+	@cat $(FORMAL_RESULTS)
+	@passed=$$(cat $(FORMAL_RESULTS) | grep -c '^PASS'); \
+	echo "$$passed passed, $$(( $(words $(FORMAL_JOBS)) - passed )) failed"; \
+	test $$passed -gt 0 && test $$passed -eq $(words $(FORMAL_JOBS))
+	@FAULT_JOBS=$(JOBS) python3 dv/formal/faults.py
