@@ -3,6 +3,7 @@ import argparse
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -12,7 +13,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 
-from run_tests import BUILD_SHAPE, known_issues, read_list  # noqa: E402
+from run_tests import BUILD_SHAPE, known_issues, read_list, run_step  # noqa: E402
 
 COV_ROOT = "build/cov"
 OUT = COV_ROOT
@@ -24,16 +25,19 @@ COVER_PREFIX = "cover:"
 UNIT_PREFIX = "coverage:"
 
 
+CPU = defaultdict(float)
+
+
+# The CPU time of each command is summed by the kind of its log, for the closing line.
 def run(command, log_path, timeout=None):
     with open(os.path.join(ROOT, log_path), "w") as log:
         log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
-        try:
-            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return None
-    return result.returncode
+        status, seconds = run_step(command, log, timeout or 1e9)
+        log.write(f"cpu {seconds:.1f} s\n")
+    kind = os.path.basename(log_path).split(".")[0]
+    CPU[("unit " if "/units/" in log_path else "") + kind] += seconds
+    return status
 
 
 def listed_tests(build, wanted_kind):
@@ -57,18 +61,63 @@ def top_cases(build, only):
 # BUILD
 # The ROM and FFT tables give functions of several megabytes. Split functions and -O1
 # keep the C++ compile near four minutes, where -Os had not finished after 25.
+VERILATOR_OPTIONS = [
+    "--binary", "--timing", "--assert",
+    "--coverage-line", "--coverage-user",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--output-split-cfuncs", "2000", "-MAKEFLAGS", "OPT_FAST=-O1",
+]
+
+# Every bench is built with the same options, so Verilator's runtime objects come out the
+# same in each. The testbench build keeps them, and each later build copies them into its
+# object folder and tells make to take them as they are.
+RUNTIME = f"{COV_ROOT}/runtime"
+RUNTIME_OBJECTS = ["verilated", "verilated_cov", "verilated_covergroup", "verilated_timing",
+                   "verilated_threads"]
+
+
+def runtime_key():
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
+    return version + " ".join(VERILATOR_OPTIONS) + "\n"
+
+
+def reuse_runtime(obj):
+    folder = os.path.join(ROOT, RUNTIME)
+    key_path = os.path.join(folder, "key.txt")
+    if not os.path.exists(key_path):
+        return []
+    with open(key_path) as handle:
+        if handle.read() != runtime_key():
+            return []
+    os.makedirs(os.path.join(ROOT, obj), exist_ok=True)
+    flags = []
+    for name in RUNTIME_OBJECTS:
+        shutil.copy2(os.path.join(folder, name + ".o"), os.path.join(ROOT, obj, name + ".o"))
+        flags += ["-MAKEFLAGS", f"--assume-old={name}.o"]
+    return flags
+
+
+def keep_runtime(obj):
+    folder = os.path.join(ROOT, RUNTIME)
+    objects = [os.path.join(ROOT, obj, name + ".o") for name in RUNTIME_OBJECTS]
+    if os.path.exists(os.path.join(folder, "key.txt")) or not all(map(os.path.exists, objects)):
+        return
+    os.makedirs(folder, exist_ok=True)
+    for path in objects:
+        shutil.copy2(path, folder)
+    with open(os.path.join(folder, "key.txt"), "w") as handle:
+        handle.write(runtime_key())
+
+
 def build_model(args):
     nc, ns = BUILD_SHAPE[args.build]
-    command = [
-        "verilator", "--binary", "--timing", "--assert",
-        "--coverage-line", "--coverage-user",
-        "--x-assign", "unique", "--x-initial", "unique",
-        "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        "--output-split-cfuncs", "2000", "-MAKEFLAGS", "OPT_FAST=-O1",
+    obj = f"{OUT}/obj"
+    command = ["verilator"] + VERILATOR_OPTIONS + reuse_runtime(obj) + [
         "-j", str(args.jobs), "--build-jobs", str(args.jobs),
         "--top-module", "tb_top", "-f", args.flist,
         f"-DAGC_NC={nc}", f"-DAGC_NS={ns}",
-        "-Mdir", f"{OUT}/obj", "-o", "Vtb_top",
+        "-Mdir", obj, "-o", "Vtb_top",
     ]
     start = time.time()
     status = run(command, f"{OUT}/build.log")
@@ -76,6 +125,7 @@ def build_model(args):
     if status != 0:
         print(f"verilator build failed, see {OUT}/build.log")
         sys.exit(1)
+    keep_runtime(obj)
     print(f"verilator build {seconds:.0f} s")
 
 
@@ -98,12 +148,7 @@ def build_unit(args, name):
     sources = newest_source(["rtl", "dv/checkers", f"dv/unit/{name}"])
     if os.path.exists(binary) and os.path.getmtime(binary) > sources:
         return 0
-    command = [
-        "verilator", "--binary", "--timing", "--assert",
-        "--coverage-line", "--coverage-user",
-        "--x-assign", "unique", "--x-initial", "unique",
-        "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        "--output-split-cfuncs", "2000", "-MAKEFLAGS", "OPT_FAST=-O1",
+    command = ["verilator"] + VERILATOR_OPTIONS + reuse_runtime(obj) + [
         "--top-module", f"tb_{name}", "-f", f"dv/unit/{name}/tb.f",
         "-Mdir", obj, "-o", "Vtb",
     ]
@@ -329,6 +374,21 @@ def merge(data, merged):
     return True
 
 
+# The testbench and the unit benches can be built ahead, while make test runs.
+def build_only(args):
+    start = time.time()
+    os.makedirs(os.path.join(ROOT, OUT), exist_ok=True)
+    build_model(args)
+    units = listed_tests(args.build, "unit")
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        statuses = list(pool.map(lambda name: build_unit(args, name), units))
+    failed = [name for name, status in zip(units, statuses) if status != 0]
+    for name in failed:
+        print(f"unit bench {name} did not build, see {UNIT_OUT}/{name}/build.log")
+    print(f"builds {time.time() - start:.0f} s, cpu {sum(CPU.values()) / 60:.1f} min")
+    return 1 if failed else 0
+
+
 def main():
     global OUT
     parser = argparse.ArgumentParser()
@@ -339,8 +399,11 @@ def main():
     parser.add_argument("--flist", default="dv/tb/tb.f")
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--no-build", action="store_true")
+    parser.add_argument("--build-only", action="store_true")
     args = parser.parse_args()
     OUT = f"{COV_ROOT}/{args.build}"
+    if args.build_only:
+        return build_only(args)
 
     start = time.time()
     os.makedirs(os.path.join(ROOT, OUT, "cases"), exist_ok=True)
@@ -418,6 +481,8 @@ def main():
     slowest = max(results + unit_results, key=lambda result: result[2])
     print(f"wall time {time.time() - start:.0f} s, cases and unit tests {pool_seconds:.0f} s on "
           f"{args.jobs} jobs, longest {slowest[0]} {slowest[2]:.0f} s, summary in {OUT}/summary.txt")
+    print("cpu " + ", ".join(f"{kind} {seconds / 60:.1f} min" for kind, seconds in sorted(CPU.items()))
+          + f", total {sum(CPU.values()) / 60:.1f} min")
     print(header + text, end="")
     return 1 if verdicts else 0
 
