@@ -1444,3 +1444,37 @@ Not run:
 - the whole-top netlist of ``make synth``, whose synthesis needs up to 14 GB,
 - timing, because the cells run with zero delay and no SDF is annotated,
 - any other case, among them the other bad-input and reset cases.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs every check of both builds on a fresh clone and exits non-zero when
+any of them fails. The test suites can use every core, while the mutants' equivalence
+proofs, the formal jobs and the C++ compiles of the coverage benches hold one core each
+for minutes. The script therefore runs three lanes at once:
+
+- the test lane runs ``make test`` of both builds with ``JOBS`` jobs, then ``make
+  coverage`` of both builds on the benches that the build lane compiled,
+- the build lane compiles the coverage testbench of each build and the unit benches
+  (``make coverage-build``) with half the jobs,
+- the check lane runs ``make mutants``, lint and elab of both builds and ``make
+  formal`` with half the jobs. The mutants go first, because their proofs have a
+  wall-clock limit.
+
+``JOBS`` caps the jobs (the number of cores by default). The logs of the build and
+check lanes are written to ``build/ci`` and printed at the end.
+
+No input is generated twice in one run. A ``top-x`` row reads the case folder that its
+``top`` row generated, and ``make coverage`` reads the case folders of ``make test``.
+``make mutants`` generates the inputs of each named test once and runs that test on the
+unmutated tree with them. A test that fails there kills no mutant, and its rows count
+as failures. Each mutant then gets a copy of ``rtl/`` alone, with the rest of the tree
+linked, and runs only its named test. The coverage benches share Verilator's runtime
+objects, which the common options compile alike in every bench.
+
+The test, mutant and measuring runs hold each simulation to one thread
+(``SIM_BATCH_TEMPLATE``, see ``tools/``). With every core busy, the simulator's default
+build threads cost about a third more CPU time for the same wall time.
+
+``make test`` prints the CPU time (user and system, with children) of every test and
+the sum, and ``make coverage`` the CPU time of its builds, case runs and unit runs.
