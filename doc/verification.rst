@@ -1459,7 +1459,8 @@ for minutes. The script therefore runs three lanes at once:
   (``make coverage-build``) with half the jobs,
 - the check lane runs ``make mutants``, lint and elab of both builds and ``make
   formal`` with half the jobs. The mutants go first, because their proofs have a
-  wall-clock limit.
+  wall-clock limit, and the other two lanes run at a lower priority (``nice -n 10``)
+  so that the proofs keep their cores on a full machine.
 
 ``JOBS`` caps the jobs (the number of cores by default). The logs of the build and
 check lanes are written to ``build/ci`` and printed at the end.
@@ -1478,3 +1479,28 @@ build threads cost about a third more CPU time for the same wall time.
 
 ``make test`` prints the CPU time (user and system, with children) of every test and
 the sum, and ``make coverage`` the CPU time of its builds, case runs and unit runs.
+
+We measured the stages one at a time on a shared 8-core machine whose load average
+stayed between 30 and 40, with 4 jobs unless noted. CPU time under such a load is
+higher than on an idle machine, so the two columns compare with each other only.
+
+=============================  ==========  ==========================================
+stage                          CPU before  CPU after
+=============================  ==========  ==========================================
+``make test BUILD=small``      20.9 min    17.6 min (2 jobs), 15.4 min in the lanes
+``make test BUILD=large``      not run     24.1 min (2 jobs)
+``make coverage BUILD=small``  41.0 min    not run, 4.8 min of runtime compiles fewer
+``make coverage BUILD=large``  not run     13.9 min build (2 jobs), 13.1 min runs
+``make mutants``, 34 rows      2.9 min     2.2 min
+lint and elab, both builds     1.7 min     unchanged
+``make formal``                not run     3.6 min (2 jobs, 223 s)
+=============================  ==========  ==========================================
+
+In the small build's coverage, the unit bench compiles took 25.0 min of CPU time
+(``weights`` 373 s, ``denoise`` 212 s, ``fft`` 207 s), the testbench compile 7.2 min
+and the cases 7.9 min. Verilator's runtime objects take 19 s to compile in each bench.
+The 34 mutant rows are those without a proof. The proof of M24 took 3.8 min. The proof
+of M20 did not finish within its 1200 s limit in any run under this load, with or
+without the lanes. Eight partitions of the detector's magnitude squares take about
+60 s each, and beside the test suites the proof had reached 722 of its 1687 partitions
+after 20 minutes.
