@@ -1492,6 +1492,7 @@ stage                          CPU before  CPU after
 ``make coverage BUILD=small``  41.0 min    not run, 4.8 min of runtime compiles fewer
 ``make coverage BUILD=large``  not run     13.9 min build (2 jobs), 13.1 min runs
 ``make mutants``, 34 rows      2.9 min     2.2 min
+``make mutants``, all rows     not run     16.2 min (2 jobs, 461 s)
 lint and elab, both builds     1.7 min     unchanged
 ``make formal``                not run     3.6 min (2 jobs, 223 s)
 =============================  ==========  ==========================================
@@ -1499,8 +1500,8 @@ lint and elab, both builds     1.7 min     unchanged
 In the small build's coverage, the unit bench compiles took 25.0 min of CPU time
 (``weights`` 373 s, ``denoise`` 212 s, ``fft`` 207 s), the testbench compile 7.2 min
 and the cases 7.9 min. Verilator's runtime objects take 19 s to compile in each bench.
-The 34 mutant rows are those without a proof. The proof of M24 took 3.8 min. The proof
-of M20 did not finish within its 1200 s limit in any run under this load, with or
-without the lanes. Eight partitions of the detector's magnitude squares take about
-60 s each, and beside the test suites the proof had reached 722 of its 1687 partitions
-after 20 minutes.
+The 34 mutant rows are those without a proof. In the whole mutant run the proof of
+M20 took 9.9 min of CPU time and 433 s, and that of M24 3.8 min. Eight partitions of
+the detector's magnitude squares take about 60 s each in the M20 proof. Beside the test
+suites at normal priority, that proof had reached only 722 of its 1687 partitions at
+its 1200 s limit, which is why the other lanes run at a lower priority.
