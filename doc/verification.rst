@@ -1489,7 +1489,7 @@ stage                          CPU before  CPU after
 =============================  ==========  ==========================================
 ``make test BUILD=small``      20.9 min    17.6 min (2 jobs), 15.4 min in the lanes
 ``make test BUILD=large``      not run     24.1 min (2 jobs)
-``make coverage BUILD=small``  41.0 min    not run, 4.8 min of runtime compiles fewer
+``make coverage BUILD=small``  41.0 min    not run fresh, runtime compiles 4.8 min less
 ``make coverage BUILD=large``  not run     13.9 min build (2 jobs), 13.1 min runs
 ``make mutants``, 34 rows      2.9 min     2.2 min
 ``make mutants``, all rows     not run     16.2 min (2 jobs, 461 s)
