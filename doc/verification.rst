@@ -1587,3 +1587,64 @@ Not run:
 - the whole-top netlist of ``make synth``, whose synthesis needs up to 14 GB,
 - timing, because the cells run with zero delay and no SDF is annotated,
 - any other case, among them the other bad-input and reset cases.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs every check of both builds on a fresh clone and exits non-zero when
+any of them fails. The test suites can use every core, while the mutants' equivalence
+proofs, the formal jobs and the C++ compiles of the coverage benches hold one core each
+for minutes. The script therefore runs three lanes at once:
+
+- the test lane runs ``make test`` of both builds with ``JOBS`` jobs, then ``make
+  coverage`` of both builds on the benches that the build lane compiled,
+- the build lane compiles the coverage testbench of each build and the unit benches
+  (``make coverage-build``) with half the jobs,
+- the check lane runs ``make mutants``, lint and elab of both builds and ``make
+  formal`` with half the jobs. The mutants go first, because their proofs have a
+  wall-clock limit, and the other two lanes run at a lower priority (``nice -n 10``)
+  so that the proofs keep their cores on a full machine.
+
+``JOBS`` caps the jobs (the number of cores by default). The logs of the build and
+check lanes are written to ``build/ci`` and printed at the end.
+
+No input is generated twice in one run. A ``top-x`` row reads the case folder that its
+``top`` row generated, and ``make coverage`` reads the case folders of ``make test``.
+``make mutants`` generates the inputs of each named test once and runs that test on the
+unmutated tree with them. A test that fails there kills no mutant, and its rows count
+as failures. Each mutant then gets a copy of ``rtl/`` alone, with the rest of the tree
+linked, and runs only its named test. The coverage benches share Verilator's runtime
+objects, which the common options compile alike in every bench.
+
+The test, mutant and measuring runs hold each simulation to one thread
+(``SIM_BATCH_TEMPLATE``, see ``tools/``). With every core busy, the simulator's default
+build threads cost about a third more CPU time for the same wall time.
+
+``make test`` prints the CPU time (user and system, with children) of every test and
+the sum, and ``make coverage`` the CPU time of its builds, case runs and unit runs.
+
+We measured the stages one at a time on a shared 8-core machine whose load average
+stayed between 30 and 40, with 4 jobs unless noted. CPU time under such a load is
+higher than on an idle machine, so the two columns compare with each other only.
+
+=============================  ==========  ==========================================
+stage                          CPU before  CPU after
+=============================  ==========  ==========================================
+``make test BUILD=small``      20.9 min    17.6 min (2 jobs), 15.4 min in the lanes
+``make test BUILD=large``      not run     24.1 min (2 jobs)
+``make coverage BUILD=small``  41.0 min    not run fresh, runtime compiles 4.8 min less
+``make coverage BUILD=large``  not run     13.9 min build (2 jobs), 13.1 min runs
+``make mutants``, 34 rows      2.9 min     2.2 min
+``make mutants``, all rows     not run     16.2 min (2 jobs, 461 s)
+lint and elab, both builds     1.7 min     unchanged
+``make formal``                not run     3.6 min (2 jobs, 223 s)
+=============================  ==========  ==========================================
+
+In the small build's coverage, the unit bench compiles took 25.0 min of CPU time
+(``weights`` 373 s, ``denoise`` 212 s, ``fft`` 207 s), the testbench compile 7.2 min
+and the cases 7.9 min. Verilator's runtime objects take 19 s to compile in each bench.
+The 34 mutant rows are those without a proof. In the whole mutant run the proof of
+M20 took 9.9 min of CPU time and 433 s, and that of M24 3.8 min. Eight partitions of
+the detector's magnitude squares take about 60 s each in the M20 proof. Beside the test
+suites at normal priority, that proof had reached only 722 of its 1687 partitions at
+its 1200 s limit, which is why the other lanes run at a lower priority.
