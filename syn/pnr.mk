@@ -35,10 +35,6 @@ PNR_UNITS ?= agc_denoise_index agc_denoise_gain agc_chan_est_recip agc_fft_lanes
 # bits, which do not fit the perimeter at the default utilization.
 PNR_VARS_agc_frame_seq = CORE_UTILIZATION=15
 
-# The accumulator captures 2,300 input bits straight into flops behind a deep clock
-# tree, and hold repair of the first run stopped at the 60 % cap with -143 ps left.
-PNR_VARS_agc_chan_est_acc = HOLD_BUFFER_PERCENT=100
-
 .PHONY: pnr pnr-unit pnr-check pnr-report
 
 # ALL UNITS

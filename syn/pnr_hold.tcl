@@ -1,8 +1,8 @@
 # HOLD REPAIR
-# Inputs are launched at the ideal clock edge while the flops and RAM macros behind them
-# see the whole clock tree, so most hold buffers sit on input paths. Repair is run again
-# with a higher buffer cap than the flow's own (HOLD_BUFFER_PERCENT, 60 by default),
-# then the cells are legalized.
+# Hold is repaired again with a higher buffer cap than the flow's own
+# (HOLD_BUFFER_PERCENT, 60 by default), because the flow's cap of 20 % new buffers
+# stopped short of closing hold on units with many RAM macros. Then the cells are
+# legalized.
 set buffer_percent 60
 if {[info exists ::env(HOLD_BUFFER_PERCENT)]} {
   set buffer_percent $::env(HOLD_BUFFER_PERCENT)
