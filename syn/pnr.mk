@@ -35,6 +35,10 @@ PNR_UNITS ?= agc_denoise_index agc_denoise_gain agc_chan_est_recip agc_fft_lanes
 # bits, which do not fit the perimeter at the default utilization.
 PNR_VARS_agc_frame_seq = CORE_UTILIZATION=15
 
+# Hold met after CTS on placement estimates fell to -0.5 ps at WC after routing, on
+# an input captured straight into a flop, so repair keeps 10 ps in hand.
+PNR_VARS_agc_chan_est = HOLD_SLACK_MARGIN=10
+
 .PHONY: pnr pnr-unit pnr-check pnr-report
 
 # ALL UNITS

@@ -7,6 +7,10 @@ set buffer_percent 60
 if {[info exists ::env(HOLD_BUFFER_PERCENT)]} {
   set buffer_percent $::env(HOLD_BUFFER_PERCENT)
 }
-repair_timing -hold -max_buffer_percent $buffer_percent -verbose
+set hold_margin 0
+if {[info exists ::env(HOLD_SLACK_MARGIN)]} {
+  set hold_margin $::env(HOLD_SLACK_MARGIN)
+}
+repair_timing -hold -hold_margin $hold_margin -max_buffer_percent $buffer_percent -verbose
 detailed_placement
 check_placement -verbose
