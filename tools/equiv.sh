@@ -1,6 +1,7 @@
 #!/bin/sh
 # Proves a netlist equal to its RTL with eqcheck. The environment names the inputs:
-# EQ_TOP, EQ_PARAMS, EQ_FILES, EQ_LIBS, EQ_NETLIST, EQ_STAGES, EQ_OUT, EQ_BUDGET_S.
+# EQ_TOP, EQ_PARAMS, EQ_FILES, EQ_LIBS, EQ_NETLIST, EQ_STAGES, EQ_OUT, EQ_BUDGET_S,
+# and EQ_RSS_GB if the check may use more than 7 GB.
 # The exit code is eqcheck's, so only 0 is a pass.
 set -e
 
@@ -46,7 +47,7 @@ coarse_cells: true
 clock: $clocks
 hints: ['in/st']
 budget_wall_s: $EQ_BUDGET_S
-budget_rss_gb: 7
+budget_rss_gb: ${EQ_RSS_GB:-7}
 threads: 2
 report_json: 'report.json'
 JOB

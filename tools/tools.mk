@@ -30,3 +30,6 @@ SIM_GATE_OPTIONS  = -nospecify
 # (see equiv.sh), and only exit 0 is a pass.
 EQ_CMD            = sh tools/equiv.sh
 EQ_BUDGET_S       = 3600
+# Memory of one check in GB. The checker of the proof stops when it runs out, and the
+# process limit of make pnr-check (PNR_MEM_KB) must leave room for it.
+export EQ_RSS_GB  ?= 7
