@@ -191,6 +191,8 @@ Constraints
 - One clock, ``clk``, with a period of 4545 ps. ASAP7 works in picoseconds.
 - Every input except ``clk`` has an input delay, and every output an output delay,
   of 1363.5 ps maximum (30 % of the period) and 20 ps minimum.
+- The delays count from the arrival of ``clk`` at the clock pin of one register of
+  the unit (``-reference_pin``), not from the ideal clock edge.
 - Resets are timed as data inputs.
 
 The 30 % budget assumes that a unit port meets a register in the neighbouring unit
@@ -201,6 +203,34 @@ corner (about 34 ps), so hold is checked with margin against a neighbour that
 launches straight from a register. Resets are not false paths because they are not buffered before
 placement and must reach every flop within the cycle. There are no timing
 exceptions.
+
+In the assembled top the register on the far side of a port hangs on the same clock
+tree as the registers of the unit. The port delays therefore count from the clock
+pin of a register of the unit, the first that the timer lists. Once the clock is
+propagated, that arrival holds the insertion delay of the tree, at each corner with
+that corner's delays, so a port path is timed like a path between two registers of
+one tree. The minimum of 20 ps is then 20 ps after the clock reaches a register on
+that tree, and the maximum of 1363.5 ps likewise. While the clock is ideal the
+arrival is the clock edge, so synthesis and placement see the same budgets as
+before. Synthesis reads the reference pin as the ideal clock at that pin and says
+so in a warning. ``make synth-unit UNIT=agc_fft_lanes`` gave the same
+cells and slacks with the old and the new file. A unit without registers keeps the
+ideal clock edge.
+
+The reference is one register, so a port path also sees the skew between that
+register and the register at the unit's end of the path. In ``agc_chan_est_acc``
+the reference register sees the clock 383 ps after the edge at WC and 212 ps after
+it at BC. The 3,290 hold buffers left in that unit fix paths that missed hold by
+14 ps at most before repair.
+The skew between two units of the top is not modelled, and must be met when the
+top is laid out.
+
+We first tried a virtual clock whose source latency followed the tree after CTS. A
+virtual clock has one latency for all corners, so its early latency was the
+earliest arrival at BC, and input paths were still padded for hold at WC, by the
+difference between the two corners' trees (173 hold buffers in ``agc_fft_lanes``,
+none with the reference pin). For the same reason its late latency, taken at WC,
+would have made outputs harder to meet for hold at BC.
 
 Layout
 ------
@@ -250,8 +280,8 @@ Two hooks of our own are run by the flow:
 hook                              purpose
 ================================  ======================================================
 ``syn/pnr_hold.tcl`` (after CTS)  hold repair with a cap of 60 % new buffers
-                                  (``HOLD_BUFFER_PERCENT``), then legalization (see
-                                  Hold at the ports)
+                                  (``HOLD_BUFFER_PERCENT``) and the flow's hold
+                                  margin, then legalization (see Hold at the ports)
 ``syn/pnr_summary.tcl`` (after    writes ``6_summary.txt``: cells without fill, tap and
 the final report)                 decap cells, macros, their areas, utilization of the
                                   core, unrouted nets, and the worst setup and hold
@@ -267,16 +297,24 @@ the script, as does a unit that is not closed. Layout is not part of CI.
 Hold at the ports
 ~~~~~~~~~~~~~~~~~
 
-An input is launched at the ideal clock edge plus the 20 ps minimum, while the flop
-or macro that captures it sees the insertion delay of the clock tree (about 270 ps at
-WC on the first layouts of ``agc_fifo``). In the assembled top these paths run between
-registers on one tree, so most of this hold padding belongs to laying out a unit
-alone. The flow's own hold repair stops at its cap of 20 % new buffers, which left
-``agc_fifo`` at -154 ps at WC. The hook repairs hold again with a cap of 60 %, which
-met hold there with 2,553 more buffers. A unit can raise the cap through
-``PNR_VARS_<unit>`` in ``syn/pnr.mk``, with the reason beside it. The minimum delays
-are left as they are and will be revisited when the top is laid out and its insertion
-delay is known.
+Before the port delays were referred to a register of the unit (see Constraints),
+an input was launched at the ideal clock edge plus the 20 ps minimum, while the flop
+or macro that captured it saw the whole insertion delay of the clock tree (about
+270 ps at WC on the first layouts of ``agc_fifo``). Hold repair then padded nearly
+every input path of a unit laid out alone, although in the assembled top these
+paths run between registers on one tree. ``agc_chan_est_acc`` grew from 29,500
+cells after synthesis to 87,640 with 44,326 hold buffers, and needed a cap of
+100 % new buffers. With the delays on the tree it closed with 3,290 hold buffers
+under the default cap, and 40,718 cells in all (see Results).
+
+The flow's own hold repair stops at its cap of 20 % new buffers, which left
+``agc_fifo`` at -154 ps at WC with the old constraints. The hook repairs hold again
+with a cap of 60 %, and with the flow's hold margin (``HOLD_SLACK_MARGIN``, 0 by
+default). A unit can raise either through ``PNR_VARS_<unit>`` in ``syn/pnr.mk``,
+with the reason beside it. ``agc_chan_est`` repairs hold with 10 ps in hand,
+because its first run on the tree met hold after CTS on placement estimates and
+then missed it by 0.5 ps at WC after routing, on an input that is captured
+straight into a flop. No unit raises the cap now.
 
 Results
 -------
@@ -602,6 +640,20 @@ Layout per unit
      - equivalence
      - closed
      - tree
+   * - ``agc_fw_delay``
+     - 16
+     - 34
+     - 0
+     - 4
+     - 64
+     - 3064
+     - 13
+     - 3127
+     - 15
+     - 0
+     - pass
+     - yes
+     - e6c8be8
    * - ``agc_denoise_index``
      - 82
      - 120
@@ -758,32 +810,32 @@ Layout per unit
      - 9a4dde2
    * - ``agc_fifo`` ``DATA_W=384 DEPTH_LOG2=8``
      - 3,282
-     - 12,747
+     - 6,560
      - 24
-     - 6,914
-     - 45
-     - 1971
-     - 77
-     - 2638
-     - 38
+     - 6,340
+     - 42
+     - 2449
+     - 44
+     - 2829
+     - 12
      - 0
      - pass
      - yes
-     - c99efb3
+     - e6c8be8
    * - ``agc_fw_buffer``
      - 3,350
-     - 11,480
+     - 7,007
      - 24
-     - 6,734
-     - 45
-     - 2458
-     - 77
-     - 2865
-     - 26
+     - 6,317
+     - 42
+     - 2843
+     - 35
+     - 2947
+     - 7
      - 0
      - pass
      - yes
-     - c99efb3
+     - e6c8be8
    * - ``agc_eq_noise``
      - 3,380
      - 3,658
@@ -814,18 +866,18 @@ Layout per unit
      - 2c56775
    * - ``agc_eq_packer``
      - 6,145
-     - 9,793
+     - 7,699
      - 0
-     - 1,174
-     - 54
-     - 2623
-     - 19
-     - 2926
-     - 9
+     - 1,006
+     - 46
+     - 2612
+     - 29
+     - 2896
+     - 20
      - 0
      - pass
      - yes
-     - c99efb3
+     - 60ab33e
    * - ``agc_eq_llr_lane``
      - 7,794
      - 8,253
@@ -841,33 +893,33 @@ Layout per unit
      - yes
      - c99efb3
    * - ``agc_frame_seq``
-     - 8,119
-     - 17,307
+     - 8,083
+     - 11,115
      - 0
-     - 1,820
-     - 24
-     - 321
-     - 34
-     - 1189
-     - 20
-     - 0
-     - pass
-     - yes
-     - 2c56775
-   * - ``agc_eq_record``
-     - 8,469
-     - 12,068
-     - 0
-     - 1,498
-     - 50
-     - 1254
-     - 51
-     - 2270
+     - 1,337
      - 18
+     - 230
+     - 19
+     - 1142
+     - 13
      - 0
      - pass
      - yes
-     - cd838e2
+     - e6c8be8
+   * - ``agc_eq_record``
+     - 8,477
+     - 9,695
+     - 0
+     - 1,321
+     - 44
+     - 1184
+     - 26
+     - 2216
+     - 15
+     - 0
+     - pass
+     - yes
+     - 60ab33e
    * - ``agc_input_cond``
      - 9,650
      - 11,028
@@ -898,18 +950,18 @@ Layout per unit
      - cd838e2
    * - ``agc_resamp_buffer``
      - 11,136
-     - 17,496
+     - 12,850
      - 5
-     - 2,514
-     - 50
-     - 961
-     - 62
-     - 1651
-     - 22
+     - 2,136
+     - 43
+     - 1228
+     - 24
+     - 1741
+     - 20
      - 0
      - pass
      - yes
-     - 2c56775
+     - 516fab2
    * - ``agc_nco``
      - 11,154
      - 11,937
@@ -925,19 +977,19 @@ Layout per unit
      - yes
      - 2c56775
    * - ``agc_eq_output``
-     - 11,882
-     - 58,586
+     - 11,993
+     - 27,945
      - 112
-     - 31,920
-     - 46
-     - 122
-     - 21
-     - 991
-     - 4
+     - 28,987
+     - 42
+     - 1464
+     - 14
+     - 1659
+     - 14
      - 0
      - pass
      - yes
-     - cd838e2
+     - e6c8be8
    * - ``agc_eq_gi_track``
      - 12,719
      - 14,111
@@ -954,18 +1006,18 @@ Layout per unit
      - cd838e2
    * - ``agc_golay_stage``
      - 12,950
-     - 16,709
+     - 14,232
      - 0
-     - 2,204
-     - 47
-     - 1965
-     - 40
-     - 2602
-     - 17
+     - 1,996
+     - 43
+     - 1936
+     - 28
+     - 2573
+     - 20
      - 0
      - pass
      - yes
-     - 2c56775
+     - 60ab33e
    * - ``agc_resamp_prefilter``
      - 13,877
      - 16,761
@@ -981,89 +1033,89 @@ Layout per unit
      - yes
      - 2c56775
    * - ``agc_fw_control``
-     - 19,778
-     - 27,369
+     - 19,774
+     - 22,104
      - 0
-     - 3,815
-     - 48
-     - 616
-     - 60
-     - 1228
-     - 28
+     - 3,394
+     - 43
+     - 700
+     - 24
+     - 1278
+     - 14
      - 0
      - pass
      - yes
-     - cd838e2
+     - 516fab2
    * - ``agc_fft_twiddle``
      - 21,422
-     - 25,163
+     - 23,130
      - 0
-     - 3,395
-     - 44
-     - 2392
-     - 73
-     - 2841
-     - 28
+     - 3,241
+     - 42
+     - 2466
+     - 11
+     - 2835
+     - 13
      - 0
      - pass
      - yes
-     - 9a4dde2
+     - 60ab33e
    * - ``agc_regs``
      - 22,491
-     - 27,958
+     - 24,540
      - 0
-     - 3,714
-     - 46
-     - 1640
-     - 58
-     - 2439
+     - 3,430
+     - 43
+     - 1770
      - 20
+     - 2489
+     - 15
      - 0
      - pass
      - yes
-     - 56501ec changed
+     - 516fab2
    * - ``agc_timing_regress``
      - 22,996
-     - 26,490
+     - 24,361
      - 0
-     - 3,707
-     - 44
-     - 1054
-     - 46
-     - 2151
-     - 18
+     - 3,537
+     - 42
+     - 909
+     - 22
+     - 2062
+     - 16
      - 0
      - pass
      - yes
-     - 2c56775
+     - 60ab33e
    * - ``agc_resamp_farrow``
      - 28,497
-     - 32,995
+     - 30,940
      - 0
-     - 4,588
-     - 44
-     - 1455
-     - 50
-     - 2369
-     - 21
+     - 4,407
+     - 42
+     - 1341
+     - 18
+     - 2284
+     - 16
      - 0
      - pass
      - yes
-     - 300a646
+     - 60ab33e
    * - ``agc_chan_est_acc``
-     - 29,500
-     - 87,640
+     - 29,490
+     - 40,718
      - 34
-     - 12,862
-     - 67
-     - 400
-     - 20
-     - 1892
-     - 21
+     - 8,607
+     - 45
+     - 558
+     - 6
+     - 1920
+     - 9
      - 0
      - pass
      - yes
-     - 9a4dde2
+     - e6c8be8
    * - ``agc_cfo_sco_est``
      - 33,796
      - 42,298
@@ -1080,158 +1132,158 @@ Layout per unit
      - 300a646
    * - ``agc_fw_delay_rot``
      - 41,302
-     - 46,075
+     - 44,670
      - 0
-     - 6,022
-     - 43
-     - 1140
-     - 63
-     - 2222
+     - 5,906
+     - 42
+     - 1120
+     - 40
+     - 2194
      - 28
      - 0
      - pass
      - yes
-     - 9a4dde2
+     - 60ab33e
    * - ``agc_golay_corr`` ``MAX_LOG2=6``
      - 46,328
-     - 51,460
+     - 49,236
      - 0
-     - 7,234
-     - 43
-     - 2692
-     - 71
-     - 2962
-     - 27
-     - 0
-     - pass
-     - yes
-     - 9a4dde2
-   * - ``agc_detector``
-     - 46,441
-     - 54,419
-     - 0
-     - 7,413
-     - 44
-     - 1293
-     - 74
-     - 2292
-     - 28
-     - 0
-     - pass
-     - yes
-     - 9a4dde2
-   * - ``agc_chan_est_stats``
-     - 56,196
-     - 67,447
-     - 0
-     - 8,884
-     - 45
-     - 899
-     - 63
-     - 2096
-     - 24
-     - 0
-     - pass
-     - yes
-     - 9a4dde2
-   * - ``agc_fw_weight_cell``
-     - 74,807
-     - 82,335
-     - 0
-     - 11,837
+     - 7,042
      - 42
-     - 1180
-     - 49
-     - 2668
-     - 20
-     - 0
-     - pass
-     - yes
-     - 4f6597d
-   * - ``agc_denoise``
-     - 74,824
-     - 110,645
-     - 60
-     - 19,674
-     - 48
-     - 967
-     - 51
-     - 2133
-     - 12
-     - 0
-     - pass
-     - yes
-     - 9a4dde2
-   * - ``agc_derot_resamp``
-     - 80,437
-     - 90,756
-     - 5
-     - 12,542
-     - 43
-     - 976
-     - 52
-     - 2124
-     - 11
-     - 0
-     - pass
-     - yes
-     - b2dcc00
-   * - ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
-     - 80,926
-     - 90,171
-     - 0
-     - 12,959
-     - 43
-     - 2096
-     - 43
-     - 2682
+     - 2807
+     - 27
+     - 3023
      - 18
      - 0
-     - fail (2)
-     - no
-     - 70740f3
+     - pass
+     - yes
+     - 60ab33e
+   * - ``agc_detector``
+     - 46,441
+     - 49,527
+     - 0
+     - 6,968
+     - 42
+     - 1389
+     - 32
+     - 2324
+     - 17
+     - 0
+     - pass
+     - yes
+     - 516fab2 changed
+   * - ``agc_chan_est_stats``
+     - 56,338
+     - 61,385
+     - 0
+     - 8,359
+     - 42
+     - 1009
+     - 13
+     - 2130
+     - 13
+     - 0
+     - pass
+     - yes
+     - 60ab33e
+   * - ``agc_fw_weight_cell``
+     - 74,807
+     - 80,354
+     - 0
+     - 11,647
+     - 42
+     - 1180
+     - 19
+     - 2840
+     - 17
+     - 0
+     - pass
+     - yes
+     - 60ab33e
+   * - ``agc_denoise``
+     - 74,824
+     - 87,672
+     - 60
+     - 17,510
+     - 42
+     - 1304
+     - 6
+     - 2267
+     - 4
+     - 0
+     - pass
+     - yes
+     - e6c8be8
+   * - ``agc_derot_resamp``
+     - 80,437
+     - 85,708
+     - 5
+     - 12,103
+     - 42
+     - 1311
+     - 28
+     - 2254
+     - 10
+     - 0
+     - pass
+     - yes
+     - 60ab33e
+   * - ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
+     - 80,926
+     - 86,893
+     - 0
+     - 12,650
+     - 42
+     - 2096
+     - 19
+     - 2742
+     - 13
+     - 0
+     - pass
+     - yes
+     - e6c8be8
    * - ``agc_golay_corr`` ``MAX_LOG2=8``
      - 85,161
-     - 96,838
+     - 93,336
      - 27
-     - 16,293
-     - 43
-     - 2493
-     - 69
-     - 2881
+     - 15,974
+     - 42
+     - 2875
+     - 22
+     - 3027
      - 14
      - 0
      - pass
      - yes
-     - 4f6597d
+     - 60ab33e
    * - ``agc_fw_apply``
      - 87,784
-     - 129,184
+     - 95,451
      - 0
-     - 16,573
-     - 51
-     - 745
-     - 72
-     - 1580
-     - 30
+     - 13,648
+     - 42
+     - 1100
+     - 11
+     - 1750
+     - 12
      - 0
      - pass
      - yes
-     - b2dcc00
+     - e6c8be8
    * - ``agc_chan_est``
-     - 111,992
-     - 172,518
+     - 110,809
+     - 131,420
      - 34
-     - 25,351
-     - 51
-     - 1591
-     - 46
-     - 2467
-     - 9
+     - 21,262
+     - 43
+     - 1602
+     - 11
+     - 2638
+     - 11
      - 0
      - pass
      - yes
-     - 4f6597d
+     - 516fab2
 
 Cells after synthesis are those of layout synthesis, with the RAM wrappers built.
 Cells are standard cells after layout, without fill, tap and decap cells, so they
@@ -1250,12 +1302,133 @@ layout scripts they used. The check of ``agc_cfo_sco_est`` was repeated by
 ``make pnr-check`` on 7d594d8 (see below). Most units took one to five minutes from
 synthesis to the end of the check, and the largest up to about ten. The equivalence
 check of ``agc_cfo_sco_est`` took about 12 minutes, 11 of them in the first run,
-which found no answer.
+which found no answer. On the trees from e6c8be8 on, the checks of ``agc_denoise``
+and ``agc_fw_delay_rot`` took 13 and 16 minutes.
 
-Hold padding makes up much of the cell count of units with many input bits or RAM
-macros. ``agc_eq_output`` grew from 11,882 cells after synthesis to 58,586 after
-layout, most of them hold buffers in front of its 112 register files and behind its
-inputs (see Hold at the ports).
+Rows on e6c8be8 and the trees after it (516fab2, b8fa091 and 60ab33e) were laid out
+one unit at a time with ``make pnr-unit``, the step that ``make pnr`` runs for each
+entry, with the port delays counted from a register of the unit (see Constraints). These
+trees differ from e6c8be8 only in the hold margin of ``agc_chan_est`` and in the
+memory budget of the equivalence check. The run of ``agc_detector`` marked
+"changed" started while the budget was being made a variable, at its old value.
+Rows on older trees were laid out with the port delays counted from the ideal clock
+edge. Their cells and areas include hold buffers behind the inputs that the present
+constraints do not ask for, and their port paths were timed against the ideal edge,
+so their slacks are not comparable either. Those units have not been laid out
+again yet.
+
+With the port delays on the ideal edge, hold padding made up much of the cell count
+of units with many input bits or RAM macros. We reran first the units that had grown
+most in layout, then the others in turn. Their cells after layout, with the port
+delays on the ideal edge and on the tree, were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit and parameters
+     - cells after synthesis
+     - cells, ideal edge
+     - cells, on the tree
+   * - ``agc_fifo`` ``DATA_W=384 DEPTH_LOG2=8``
+     - 3,282
+     - 12,747
+     - 6,560
+   * - ``agc_fw_buffer``
+     - 3,350
+     - 11,480
+     - 7,007
+   * - ``agc_eq_packer``
+     - 6,145
+     - 9,793
+     - 7,699
+   * - ``agc_frame_seq``
+     - 8,083
+     - 17,307
+     - 11,115
+   * - ``agc_eq_record``
+     - 8,477
+     - 12,068
+     - 9,695
+   * - ``agc_resamp_buffer``
+     - 11,136
+     - 17,496
+     - 12,850
+   * - ``agc_eq_output``
+     - 11,993
+     - 58,586
+     - 27,945
+   * - ``agc_golay_stage``
+     - 12,950
+     - 16,709
+     - 14,232
+   * - ``agc_fw_control``
+     - 19,774
+     - 27,369
+     - 22,104
+   * - ``agc_fft_twiddle``
+     - 21,422
+     - 25,163
+     - 23,130
+   * - ``agc_regs``
+     - 22,491
+     - 27,958
+     - 24,540
+   * - ``agc_timing_regress``
+     - 22,996
+     - 26,490
+     - 24,361
+   * - ``agc_resamp_farrow``
+     - 28,497
+     - 32,995
+     - 30,940
+   * - ``agc_chan_est_acc``
+     - 29,490
+     - 87,640
+     - 40,718
+   * - ``agc_fw_delay_rot``
+     - 41,302
+     - 46,075
+     - 44,670
+   * - ``agc_golay_corr`` ``MAX_LOG2=6``
+     - 46,328
+     - 51,460
+     - 49,236
+   * - ``agc_detector``
+     - 46,441
+     - 54,419
+     - 49,527
+   * - ``agc_chan_est_stats``
+     - 56,338
+     - 67,447
+     - 61,385
+   * - ``agc_fw_weight_cell``
+     - 74,807
+     - 82,335
+     - 80,354
+   * - ``agc_denoise``
+     - 74,824
+     - 110,645
+     - 87,672
+   * - ``agc_derot_resamp``
+     - 80,437
+     - 90,756
+     - 85,708
+   * - ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
+     - 80,926
+     - 90,171
+     - 86,893
+   * - ``agc_golay_corr`` ``MAX_LOG2=8``
+     - 85,161
+     - 96,838
+     - 93,336
+   * - ``agc_fw_apply``
+     - 87,784
+     - 129,184
+     - 95,451
+   * - ``agc_chan_est``
+     - 110,809
+     - 172,518
+     - 131,420
 
 The check of ``agc_cfo_sco_est`` found no answer with the reference's x held to its
 value (exit 2). Its findings name an x at ``ref_idx``, a read of ``pk_idx`` that can
@@ -1271,27 +1444,34 @@ routed netlist was proved equal to the RTL. The row above is the run with four b
 of ``fakeregfile_64x64``.
 
 Three units miss the timer of synthesis alone and meet setup after layout, where
-repair sizes and buffers their paths: ``agc_fw_apply`` (-217 ps in the timer, 745 ps
-at WC after layout), ``agc_eq_record`` (-195 ps, 1254 ps) and ``agc_eq_llr_lane``
+repair sizes and buffers their paths: ``agc_fw_apply`` (-217 ps in the timer, 1100 ps
+at WC after layout), ``agc_eq_record`` (-195 ps and 1254 ps on cd838e2, -109 ps and 1184 ps on 60ab33e) and ``agc_eq_llr_lane``
 (-190 ps, 1227 ps). The timer of synthesis uses wire loads from the area and no
 buffering of wide nets, which the layout estimate of synthesis already met (8, 80
 and 9 ps).
 
-``agc_chan_est_acc`` misses the timer alone by 191 ps in layout synthesis, from the
+``agc_chan_est_acc`` misses the timer alone by 220 ps in layout synthesis, from the
 ``slot_tag`` input with its 30 % budget into ``a_neg``. Inside ``agc_chan_est`` that
-input comes from a register, and the whole small top meets the timer on this path. The
+input comes from a register, and the whole small top meets the timer on this path.
+Layout repair meets setup (558 ps at WC). With the port delays on the ideal edge, the
 first layout stopped in CTS, because hold repair reached the 60 % cap with -143 ps
-left on the ``a_xc`` registers, which capture ``slot_xc`` straight from the inputs.
-The second run, with the cap at 100 % (``PNR_VARS_agc_chan_est_acc``), closed, and
-layout repair also met setup, but 44,326 hold buffers took the unit from 29,500 cells
-after synthesis to 87,640. Laid out whole within ``agc_chan_est``, where its inputs
-come from registers, it needed no raised cap.
+left on the ``a_xc`` registers, which capture ``slot_xc`` straight from the inputs. A
+second run with the cap at 100 % closed with 44,326 hold buffers. With the port
+delays on the tree it closed under the default cap.
 
-The routed netlist of ``agc_cir_fft`` with ``IN_W=16 OUT_W=18`` was not proved: the
-checker stopped after about ten minutes with its budget spent (exit 2), with the
-reference's x held. Its findings name no x, so no second check ran. The layout itself
-routed clean and met timing. Only one run was made, because it ended after the time
-set for new runs.
+The routed netlist of ``agc_cir_fft`` with ``IN_W=16 OUT_W=18`` was first not
+proved. On 70740f3 the checker stopped after about ten minutes with its budget spent
+(exit 2). On e6c8be8, in ``make pnr``, it stopped after 20 minutes because the
+checker of the proof ran out of memory under the budget of 7 GB (exit 2). Both runs
+held the reference's x, and its findings name no x. The check was then repeated on
+the same layout on b8fa091, with a budget of 14 GB and the process limit of the
+check raised to 16 GB, and it passed in about two minutes:
+
+.. code-block:: sh
+
+   make pnr-check UNIT=agc_cir_fft PARAMS='IN_W=16 OUT_W=18' EQ_RSS_GB=14 PNR_MEM_KB=16000000
+
+Its row is that of the layout on e6c8be8, with this check.
 
 Coverage of the top
 ~~~~~~~~~~~~~~~~~~~
@@ -1406,7 +1586,7 @@ Coverage of the top
      - through its sub-unit
    * - -- -- ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
      - 80,926
-     - not closed: equivalence fail (2)
+     - closed (check with 14 GB)
    * - -- ``agc_fw_control``
      - 19,778
      - closed
@@ -1414,7 +1594,7 @@ Coverage of the top
      - 41,302
      - closed
    * - -- ``agc_fw_weights``
-     - not synthesized alone
+     - 602,844
      - through its sub-units
    * - -- -- ``agc_fw_weight_cell``
      - 74,807
@@ -1424,7 +1604,7 @@ Coverage of the top
      - closed
    * - -- -- ``agc_fw_delay``
      - 16
-     - not run this time, for lack of time
+     - closed
    * - ``agc_eq_demap``
      - 472,858
      - through its sub-units
@@ -1469,6 +1649,14 @@ that the design instantiates with other parameters were laid out at their defaul
 only, so for example one slot correlator stage (``agc_golay_stage``) stands for all
 of them. The figures in the cells column come from ``make synth-unit`` with the RAM
 wrappers as black boxes, from the table above or from runs made for this list.
+
+Of the units that had not been laid out, only ``agc_fw_delay`` is under 40,000
+cells, and it is now closed. ``agc_front_end``, ``agc_fft_weights``,
+``agc_eq_demap``, ``agc_fft512``, ``agc_ifft512``, ``agc_fw_cir`` and
+``agc_fw_weights`` are past that size and are covered through their sub-units as
+listed. The cells of ``agc_fw_weights`` come from ``make synth-unit`` on e6c8be8.
+The two FFT engines instantiate their stages with their own widths and options, and
+those stages were laid out at their defaults only.
 
 Failing paths
 -------------
@@ -1560,8 +1748,10 @@ unchanged. The back end's run now meets the timer with 213 ps and the estimate w
 Not yet run
 -----------
 
-- Layout of the whole top, and of the units and sub-units marked as not run under
-  Coverage of the top.
+- Layout of the whole top, and of the units past 40,000 cells that are covered
+  through their sub-units (see Coverage of the top).
+- Layout of the FFT stages at the widths and options with which the two engines
+  instantiate them.
 - Layout of the large build.
 - Gate-level simulation of the routed netlists.
 - A DRC or LVS deck beyond the router's own checks, which ASAP7 lacks here.
