@@ -698,46 +698,46 @@ Layout per unit
      - c99efb3
    * - ``agc_fft_lanes``
      - 1,127
-     - 2,208
+     - 1,659
      - 0
-     - 242
-     - 63
-     - 2228
-     - 36
-     - 2723
-     - 18
+     - 196
+     - 51
+     - 2192
+     - 32
+     - 2706
+     - 24
      - 0
      - pass
      - yes
-     - 780dbcd
+     - bf94c6d
    * - ``agc_fft_round``
      - 1,513
-     - 2,519
+     - 2,172
      - 0
-     - 264
-     - 59
-     - 2436
-     - 18
-     - 2818
-     - 12
+     - 232
+     - 52
+     - 2464
+     - 41
+     - 2830
+     - 28
      - 0
      - pass
      - yes
-     - 780dbcd
+     - bf94c6d
    * - ``agc_fft_w8``
      - 1,664
-     - 3,135
+     - 2,231
      - 0
-     - 374
-     - 58
-     - 2305
-     - 28
-     - 2754
-     - 16
+     - 306
+     - 47
+     - 2275
+     - 10
+     - 2734
+     - 14
      - 0
      - pass
      - yes
-     - 780dbcd
+     - bf94c6d
    * - ``agc_eq_golay``
      - 2,048
      - 2,199
@@ -796,18 +796,18 @@ Layout per unit
      - 2c56775
    * - ``agc_fft_sdf``
      - 2,939
-     - 5,606
+     - 3,978
      - 6
-     - 1,233
-     - 49
-     - 2051
-     - 39
-     - 2641
-     - 9
+     - 1,091
+     - 43
+     - 2087
+     - 35
+     - 2644
+     - 3
      - 0
      - pass
      - yes
-     - 9a4dde2
+     - bf94c6d
    * - ``agc_fifo`` ``DATA_W=384 DEPTH_LOG2=8``
      - 3,282
      - 6,560
@@ -852,18 +852,18 @@ Layout per unit
      - c99efb3
    * - ``agc_cordic``
      - 6,034
-     - 6,645
+     - 6,536
      - 0
-     - 1,039
+     - 1,031
      - 42
-     - 1443
-     - 63
-     - 2349
-     - 27
+     - 1355
+     - 30
+     - 2293
+     - 19
      - 0
      - pass
      - yes
-     - 2c56775
+     - bf94c6d
    * - ``agc_eq_packer``
      - 6,145
      - 7,699
@@ -922,32 +922,32 @@ Layout per unit
      - 60ab33e
    * - ``agc_input_cond``
      - 9,650
-     - 11,028
+     - 10,309
      - 0
-     - 1,466
-     - 44
-     - 1579
-     - 50
-     - 2404
-     - 16
+     - 1,401
+     - 42
+     - 1470
+     - 27
+     - 2336
+     - 18
      - 0
      - pass
      - yes
-     - 2c56775
+     - bf94c6d
    * - ``agc_denoise_cir``
      - 10,460
-     - 11,476
+     - 11,389
      - 0
-     - 1,556
+     - 1,550
      - 42
-     - 1797
-     - 75
-     - 2538
-     - 34
+     - 1726
+     - 42
+     - 2488
+     - 27
      - 0
      - pass
      - yes
-     - cd838e2
+     - bf94c6d
    * - ``agc_resamp_buffer``
      - 11,136
      - 12,850
@@ -964,18 +964,18 @@ Layout per unit
      - 516fab2
    * - ``agc_nco``
      - 11,154
-     - 11,937
+     - 11,713
      - 0
-     - 1,242
+     - 1,223
      - 42
-     - 1931
-     - 46
-     - 2577
-     - 20
+     - 1949
+     - 37
+     - 2568
+     - 28
      - 0
      - pass
      - yes
-     - 2c56775
+     - bf94c6d
    * - ``agc_eq_output``
      - 11,993
      - 27,945
@@ -992,18 +992,18 @@ Layout per unit
      - e6c8be8
    * - ``agc_eq_gi_track``
      - 12,719
-     - 14,111
+     - 13,479
      - 0
-     - 1,890
-     - 43
-     - 1235
-     - 70
-     - 2250
+     - 1,841
+     - 42
+     - 1119
      - 29
+     - 2182
+     - 19
      - 0
      - pass
      - yes
-     - cd838e2
+     - bf94c6d
    * - ``agc_golay_stage``
      - 12,950
      - 14,232
@@ -1020,18 +1020,18 @@ Layout per unit
      - 60ab33e
    * - ``agc_resamp_prefilter``
      - 13,877
-     - 16,761
+     - 15,470
      - 0
-     - 2,244
-     - 44
-     - 1573
+     - 2,142
+     - 42
+     - 1554
      - 39
-     - 2414
-     - 16
+     - 2394
+     - 26
      - 0
      - pass
      - yes
-     - 2c56775
+     - bf94c6d
    * - ``agc_fw_control``
      - 19,774
      - 22,104
@@ -1305,11 +1305,11 @@ check of ``agc_cfo_sco_est`` took about 12 minutes, 11 of them in the first run,
 which found no answer. On the trees from e6c8be8 on, the checks of ``agc_denoise``
 and ``agc_fw_delay_rot`` took 13 and 16 minutes.
 
-Rows on e6c8be8 and the trees after it (516fab2, b8fa091 and 60ab33e) were laid out
+Rows on e6c8be8 and the trees after it (516fab2, b8fa091, 60ab33e and bf94c6d) were laid out
 one unit at a time with ``make pnr-unit``, the step that ``make pnr`` runs for each
 entry, with the port delays counted from a register of the unit (see Constraints). These
-trees differ from e6c8be8 only in the hold margin of ``agc_chan_est`` and in the
-memory budget of the equivalence check. The run of ``agc_detector`` marked
+trees differ from e6c8be8 only in the hold margin of ``agc_chan_est``, in the
+memory budget of the equivalence check and in this note. The run of ``agc_detector`` marked
 "changed" started while the budget was being made a variable, at its old value.
 Rows on older trees were laid out with the port delays counted from the ideal clock
 edge. Their cells and areas include hold buffers behind the inputs that the present
@@ -1329,6 +1329,22 @@ delays on the ideal edge and on the tree, were:
      - cells after synthesis
      - cells, ideal edge
      - cells, on the tree
+   * - ``agc_fft_lanes``
+     - 1,127
+     - 2,208
+     - 1,659
+   * - ``agc_fft_round``
+     - 1,513
+     - 2,519
+     - 2,172
+   * - ``agc_fft_w8``
+     - 1,664
+     - 3,135
+     - 2,231
+   * - ``agc_fft_sdf``
+     - 2,939
+     - 5,606
+     - 3,978
    * - ``agc_fifo`` ``DATA_W=384 DEPTH_LOG2=8``
      - 3,282
      - 12,747
@@ -1337,6 +1353,10 @@ delays on the ideal edge and on the tree, were:
      - 3,350
      - 11,480
      - 7,007
+   * - ``agc_cordic``
+     - 6,034
+     - 6,645
+     - 6,536
    * - ``agc_eq_packer``
      - 6,145
      - 9,793
@@ -1349,18 +1369,38 @@ delays on the ideal edge and on the tree, were:
      - 8,477
      - 12,068
      - 9,695
+   * - ``agc_input_cond``
+     - 9,650
+     - 11,028
+     - 10,309
+   * - ``agc_denoise_cir``
+     - 10,460
+     - 11,476
+     - 11,389
    * - ``agc_resamp_buffer``
      - 11,136
      - 17,496
      - 12,850
+   * - ``agc_nco``
+     - 11,154
+     - 11,937
+     - 11,713
    * - ``agc_eq_output``
      - 11,993
      - 58,586
      - 27,945
+   * - ``agc_eq_gi_track``
+     - 12,719
+     - 14,111
+     - 13,479
    * - ``agc_golay_stage``
      - 12,950
      - 16,709
      - 14,232
+   * - ``agc_resamp_prefilter``
+     - 13,877
+     - 16,761
+     - 15,470
    * - ``agc_fw_control``
      - 19,774
      - 27,369
