@@ -79,17 +79,18 @@ residual delay reaches half a sample, and each block's equalized bins are rotate
 its residual delay before the inverse transform. The samples are derotated before they
 are interpolated, as the NCO runs ahead of the Farrow stage.
 
-The specification adds two steps that the RTL does not have yet: the band-edge tracker
-(``units/tracker.rst``), which gives every block its own band-edge weights, and the
-alignment of the large build's two CEF copies (``units/chan_est.rst``). Both are
-options of the model receiver. The case writer runs it without them (``BUILT_RECEIVER``
-in ``gen_case.py``), so every case's expectations follow the RTL as built, and so does
-the model BER that ``ber_qam16`` and ``ber_qam64`` compare with. The model-only figures
-take both (``SPECIFIED_RECEIVER``): the floor tables, the model side of the loss
-measurement, ``selftest_drift`` and the table of the tracker note. Cases that decode
-only with the tracker are known issues until it is built. They are 16-QAM and 64-QAM
-cases under an SCO and a fractional delay, QPSK cases at half a sample, and in the
-large build some QPSK cases under the SCO of their carrier.
+The RTL builds the band-edge tracker (``units/tracker.rst``) with its starting phase
+and per-block band-edge weights, but not its decision-directed phase update, and it
+does not align the large build's two CEF copies (``units/chan_est.rst``). Both are
+options of the model receiver. The case writer runs it as the RTL is built
+(``BUILT_RECEIVER`` in ``gen_case.py``: tracking with a step of zero, no copy
+alignment), so every case's expectations follow the RTL, and so does the model BER that
+``ber_qam16``, ``ber_qam64`` and ``ber_qam64_drift`` compare with. The model-only figures
+take the full specification (``SPECIFIED_RECEIVER``): the floor tables, the model side
+of the loss measurement, ``selftest_drift`` and the table of the tracker note. Cases
+that decode only with the missing steps are known issues. They are the large build's
+16-QAM and 64-QAM drift cases. Cases rendered with the full-band pulse load an all-zero
+fold-ratio table, which turns the band-edge correction off in the model and the RTL.
 
 A 64-QAM block in which a chain's sampling phase (``psi_c + d_b`` of the tracker note)
 lies within 0.05 sample of half a sample can make bit errors at any SNR, because of
@@ -683,7 +684,7 @@ changes no other draw of a seed. With the switch set, the model with the tracker
 decoded ``random_1`` to ``random_3`` and 37 of the 40 long runs as their cases expect.
 ``random_long_108`` to ``random_long_110`` of the large build had one or two bit errors
 outside the 64-QAM blocks near half a sample (known issues). With the case writer
-running the model without the tracker, ``random_1`` to ``random_3`` pass against the
+running the model as the RTL is built, ``random_1`` to ``random_3`` pass against the
 RTL in both builds. The long runs were not rerun.
 
 A draw that the case writer refuses (an abort too close to a block end) moves to the

@@ -294,9 +294,10 @@ offset was not traced.
 Run on the same stimulus, the model misses 14 of the small build's 2,000 frames, 11 of
 them the RTL's own. In four of the five frames that only one of the two misses, that one
 locked a sample or two beside the peak and the other on it. In the fifth the model took
-the right boundary and failed the STF check of stream 0. The model searches the raw
-ADC samples and the RTL the DC-corrected ones, which can change the candidates taken on
-noise before a frame. Which candidate set each off-peak lock was not traced. Moving the
+the right boundary and failed the STF check of stream 0. In that run the model
+searched the raw ADC samples and the RTL the DC-corrected ones, which can change the
+candidates taken on noise before a frame. The model now searches the conditioner's
+output too, and the comparison was not repeated. Which candidate set each off-peak lock was not traced. Moving the
 lock to the largest of the three reported samples over a few periods would address the
 second group. It is not built.
 
