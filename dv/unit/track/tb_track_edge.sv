@@ -231,8 +231,15 @@ module track_edge_bench #(
     plain_checked = 0;
   end
 
+  // The scale 2^(16 - shift) is built by halving, because a real power with a variable
+  // exponent stops the coverage build in Verilator.
   function automatic real part_value(input logic [BIN_W-1:0] value, input logic [5:0] shift);
-    return $itor($signed(value)) * (2.0 ** (16 - int'(shift)));
+    real scale;
+    scale = 65536.0;
+    for (int step = 0; step < 64; step++) begin
+      if (step < shift) scale = scale / 2.0;
+    end
+    return $itor($signed(value)) * scale;
   endfunction
 
   always @(posedge clk) begin
