@@ -29,7 +29,7 @@ PNR_UNITS ?= agc_denoise_index agc_denoise_gain agc_chan_est_recip agc_fft_lanes
              agc_resamp_farrow agc_chan_est_acc agc_cfo_sco_est agc_fw_delay_rot agc_detector \
              agc_golay_corr:MAX_LOG2=6 agc_chan_est_stats agc_denoise agc_fw_weight_cell \
              agc_derot_resamp agc_cir_fft:IN_W=16,OUT_W=18 agc_golay_corr:MAX_LOG2=8 agc_fw_apply \
-             agc_chan_est
+             agc_chan_est agc_fw_track_start agc_regs_fold agc_fw_track_factor
 
 # Settings of the flow for one unit. The die of agc_frame_seq is set by its 2,633 port
 # bits, which do not fit the perimeter at the default utilization.
