@@ -99,7 +99,7 @@ layout figures are in `doc/implementation.rst`.
 
 | figure | small build | large build | target | make target |
 | --- | --- | --- | --- | --- |
-| first LLR after the last CEF sample, worst frame of every top-level case | @@LAT_S@@ cycles | @@LAT_L@@ cycles | 300 / 700 | `make test` |
+| first LLR after the last CEF sample, worst frame of every top-level case | 289 cycles | 528 cycles | 300 / 700 | `make test` |
 | input beats lost, `tready` low outside reset (every top-level case) | 0 | 0 | 0 | `make test` |
 | record fields, event counters, IRQ_STATUS, STATUS and `irq` against the model | every case but those listed below, 2 clear-and-set collisions | the same | all match | `make test` |
 | output under sink backpressure (87 % random ready, 128 of 1024 cycles stalled, always ready), 64-QAM | lossless, no gap, no overflow | lossless, no gap, no overflow | lossless | `make test` |
@@ -109,14 +109,14 @@ layout figures are in `doc/implementation.rst`.
 | detection at -5 dB, 2,000 QPSK frames, worst stream | 99.40 % (95 % bound 99.03 %) | 99.80 % (95 % bound 99.54 %) | at least 99 % | `make measure` (earlier tree) |
 | bad input and aborts: tones, clipping, dropout, level steps, Golay rewrite, resets in every frame phase, RUN cleared, dropped input cycles, overflow, truncation (51 cases) | all pass | all pass | clean abort or flagged record | `make test` |
 | restart, preemption, stop and cut cases again from a four-state start (16 cases), seeded random regression (3 seeds) | all pass, no unknown bit | all pass, no unknown bit | all pass | `make test` |
-| mutants (@@MUT_ROWS@@ rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | @@MUT@@ | | all killed, at most 2 waived | `make mutants` |
-| line and branch coverage, top-level cases and unit tests | @@COV_S@@ | @@COV_L@@ | 90 % | `make coverage` |
-| test plan cover points, hits summed over the build's cases | @@CP_S@@ | @@CP_L@@ | all | `make coverage` |
-| formal proofs and their planted faults (`dv/formal/faults.tsv`) | @@FORMAL@@ | | all proved, all caught | `make formal` |
+| mutants (46 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 43 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
+| line and branch coverage, top-level cases and unit tests | 99.4 % lines, 98.2 % branches (top-level cases alone 89.8 %, 97.9 %), 16 unit tests | 99.6 % lines, 98.7 % branches (top-level cases alone 90.6 %, 98.4 %), 16 unit tests | 90 % | `make coverage` |
+| test plan cover points, hits summed over the build's cases | 52 of 52 | 52 of 52 | all | `make coverage` |
+| formal proofs and their planted faults (`dv/formal/faults.tsv`) | 15 jobs proved, 12 by k-induction and 3 by BMC over the whole burst; 48 of 48 planted faults caught | | all proved, all caught | `make formal` |
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | not run | one test passes, outputs known | `make gate` (earlier tree) |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 2,632,802 cells, 390,302 um^2, +53 ps, +208 ps | 5,583,533 cells, 824,185 um^2, +57 ps, +129 ps (two runs) | 220 MHz | `make synth` (earlier tree) |
 | layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 46 units and sub-units closed: setup at least +230 ps (WC) and +1,081 ps (BC), hold at least +6 ps (WC) and +3 ps (BC), 0 DRC, 45 routed netlists proved equal and `agc_cfo_sco_est` only with the reference's x as don't-care | not run | no negative slack, 0 DRC, equivalent | `make pnr` |
-| `.ci/run` on a fresh clone, eight cores | @@CI@@ | | about 30 min, 100 CPU-min | `.ci/run` |
+| `.ci/run` on a fresh clone, eight cores | 32 min 43 s and 146 CPU-minutes (known issue) | | about 30 min, 100 CPU-min | `.ci/run` |
 
 The BER figures come from a few hundred to a few thousand bit errors each, so they show
 the order of the loss, not a tight bound. Detection and false starts are counted on
@@ -139,11 +139,11 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - `slip_grid_boundary` (large): with the raised-cosine pulse chain 3 verifies frame 1 on its -8 dB precursor path six samples early, and the model ends that frame with STREAM_COUNT, so the case stops before the RTL runs.
 - `half_sample_timing` (large): stream 2's record SNR is 0.04 dB below its bound. The equalized bins are about 32 dB below the signal in error near the folded band edge, and the last 1.5 dB was not traced.
 - A new preamble one or two samples before a locked L-STF phase, or one after it, does not preempt (the detector's exclusion). The frame usually ends NO_BOUNDARY. Nothing in the record or counters tells such a loss from any other NO_BOUNDARY.
-- The line target is met only with the unit tests counted. The top-level cases alone reach @@TOPCOV@@ of lines (`make coverage`), missing mostly constant-table rows.
+- In the small build the line target is met only with the unit tests counted. Its top-level cases alone reach 89.8 % of lines (`make coverage`), missing mostly constant-table rows.
 - Detection at -5 dB meets 99 % but still misses 12 of 2,000 frames on some stream in the small build and 9 in the large build (`make measure`, earlier tree). Detection at `N_L = 32` is not specified at -5 dB: the model receiver detects 61.5 % per stream there and 100 % at -2 dB (200 frames each, `dv/model/agc_stats.py`, no make target). The model receiver now searches the conditioned samples, and its detection rate was not measured again.
 - Not proved formally, checked by simulation checkers only: that a descriptor always finds a free back-end table entry, that each descriptor gets exactly one CIR burst and that a token's record request is its reserved record (the three input rules of the end-to-end composition in `dv/formal/notes.rst`), and the front end's L-STF bound. The back-end writer's room check has not been seen to fail on a planted fault. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
 - Checkers that use `$past` or `$stable` inside a generate loop (`agc_eq_demap_chk`, `agc_cfo_sco_est_chk`, `agc_cordic_chk`) are checked correctly by the simulator in `make test`, but under Verilator in `make coverage` every loop turn shares the first turn's `$past` register.
-- `.ci/run` needs @@CICPU@@ CPU-minutes, above the aim of about 100: mostly the coverage benches' C++ compiles, the simulations and the M20 proof.
+- `.ci/run` needs about 146 CPU-minutes, above the aim of about 100: mostly the coverage benches' C++ compiles, the simulations and the M20 proof.
 - Layout covers 46 units and sub-units of the small build, laid out before this release's changes to `agc_frame_seq`, `agc_detector`, `agc_cfo_sco_est`, `agc_regs`, `agc_fw_control` and the resampler's ports (`doc/implementation.rst` gives each run's tree). The tracker's units are not laid out. Not run: the whole top, the large build, the units past 40,000 cells as whole units (covered through their sub-units), and the FFT stages at the engines' widths. Ten small units and `agc_cfo_sco_est` keep rows laid out with the port delays on the ideal clock edge, and `agc_cfo_sco_est` is proved only with the reference's x as don't-care, on a tree before its out-of-range read was removed.
 - `fakeregfile_128x64` is not used because the router leaves violations at its pins. Arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the macro area. `agc_ram_1rw` has no instance, and its SRAM mapping has not been laid out.
 - Gate-level simulation runs the unit netlists in the RTL top, one at a time and all six together, not the whole-top netlist of `make synth` (its synthesis needs 14 GB). It runs with zero delay, on five cases, and not in the large build.
