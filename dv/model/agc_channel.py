@@ -13,12 +13,13 @@ PULSES = ("raised_cosine", "full_band")
 class Taps:
     """Sparse CIR of one chain and stream, delays in chips relative to the main tone."""
 
-    def __init__(self, delays=(0,), gains=(1.0,)):
+    def __init__(self, delays=(0,), gains=(1.0,), off_grid=()):
         self.delays = np.asarray(delays, dtype=np.int64)
         self.gains = np.asarray(gains, dtype=complex)
+        self.off_grid = list(off_grid)              # (delay, gain) between chips, rendered through the pulse
 
     def energy(self):
-        return float(np.sum(np.abs(self.gains) ** 2))
+        return float(np.sum(np.abs(self.gains) ** 2)) + sum(abs(gain) ** 2 for _, gain in self.off_grid)
 
     def dense(self, first, length):
         out = np.zeros(length, dtype=complex)
@@ -30,11 +31,12 @@ class Taps:
 
 class Channel:
     def __init__(self, taps, delay=0, frac=None, cfo_hz=0.0, sco=None, carrier_hz=150e9,
-                 snr_db=40.0, rms_fraction=0.25, phase=0.0, pulse="raised_cosine"):
+                 snr_db=40.0, rms_fraction=0.25, phase=0.0, pulse="raised_cosine", roll_off=ROLL_OFF):
         if pulse not in PULSES:
             raise ValueError("unknown pulse %r" % pulse)
         self.taps = taps                            # taps[chain][stream]
         self.pulse = pulse
+        self.roll_off = float(roll_off)
         self.num_chains = len(taps)
         self.num_streams = len(taps[0])
         self.delay = int(delay)
@@ -84,14 +86,21 @@ def random_sparse_channel(rng, num_chains, num_streams, post_taps=2, post_range=
                 lag, power = precursor
                 delays.insert(0, int(lag))
                 gains.insert(0, 10.0 ** (power / 20.0) * np.exp(2j * np.pi * rng.random()))
+            off_grid = []
             if echo is not None and chain == stream:
                 lag, power = echo
-                delays.append(int(lag))
-                gains.append(10.0 ** (power / 20.0) * np.exp(2j * np.pi * rng.random()))
+                gain = 10.0 ** (power / 20.0) * np.exp(2j * np.pi * rng.random())
+                if lag == int(lag):
+                    delays.append(int(lag))
+                    gains.append(gain)
+                else:
+                    off_grid.append((float(lag), gain))
             gains = np.asarray(gains)
             if chain == stream:
-                gains = gains / np.sqrt(np.sum(np.abs(gains) ** 2))
-            row.append(Taps(delays, gains))
+                norm = np.sqrt(np.sum(np.abs(gains) ** 2) + sum(abs(gain) ** 2 for _, gain in off_grid))
+                gains = gains / norm
+                off_grid = [(lag, gain / norm) for lag, gain in off_grid]
+            row.append(Taps(delays, gains, off_grid))
         taps.append(row)
     return taps
 
@@ -143,7 +152,7 @@ def pulse_spectrum(freq, roll_off=ROLL_OFF):
 KERNELS = {"raised_cosine": raised_cosine, "full_band": sinc_kernel}
 
 
-def sample_at(signal, times, pulse="raised_cosine"):
+def sample_at(signal, times, pulse="raised_cosine", roll_off=ROLL_OFF):
     """Value of a chip-rate signal through the overall pulse at fractional times (chips).
     Both pulses are one at 0 and zero at the other whole chips."""
     times = np.asarray(times, dtype=float)
@@ -155,6 +164,9 @@ def sample_at(signal, times, pulse="raised_cosine"):
         out[valid] = signal[base[valid]]
         return out
     kernel = KERNELS[pulse]
+    if pulse == "raised_cosine" and roll_off != ROLL_OFF:
+        def kernel(offsets):
+            return raised_cosine(offsets, roll_off)
     for k in range(-KERNEL_HALF + 1, KERNEL_HALF + 1):
         index = base + k
         weight = kernel(frac - k)
@@ -184,14 +196,21 @@ def render_frame(chips, channel, boundary_chip, boundary_rx, rx_length):
         signal, lead = multipath(chips, channel.taps[chain], 0)
         # chip k of signal is tx chip k - lead on the main path
         first = boundary_rx + (-lead - boundary_chip - KERNEL_HALF) / stretch
-        last = boundary_rx + (len(signal) - lead - boundary_chip + KERNEL_HALF) / stretch
+        late = max([int(np.ceil(lag)) for taps in channel.taps[chain] for lag, _ in taps.off_grid] + [0])
+        last = boundary_rx + (len(signal) + late - lead - boundary_chip + KERNEL_HALF) / stretch
         start = max(0, int(np.floor(first)))
         stop = min(rx_length, int(np.ceil(last)) + 1)
         if stop <= start:
             continue
         rx_index = np.arange(start, stop)
         times = boundary_chip + (rx_index - boundary_rx) * stretch - channel.frac[chain] + lead
-        out[chain, start:stop] = sample_at(signal, times, channel.pulse)
+        out[chain, start:stop] = sample_at(signal, times, channel.pulse, channel.roll_off)
+
+        # Paths off the chip grid
+        for stream, taps in enumerate(channel.taps[chain]):
+            for lag, gain in taps.off_grid:
+                out[chain, start:stop] += gain * sample_at(chips[stream], times - lead - lag, channel.pulse,
+                                                           channel.roll_off)
     return out
 
 

@@ -126,6 +126,8 @@ CASE_DEFAULTS = {
     "slip_exact": 0,                 # 1: slip counts without tolerance, refused unless every decision is clear
     "frac": None,                    # fractional delay of every frame that sets none
     "pulse": "raised_cosine",        # overall pulse of every frame that sets none
+    "roll_off": agc_channel.ROLL_OFF,  # excess bandwidth of the raised-cosine pulse
+    "fold_table": "match",           # match: fold-ratio table of the case's pulse, default: the reset table
 }
 REGISTERS = {"IRQ_STATUS": 0x00C, "IRQ_ENABLE": 0x010}
 
@@ -169,10 +171,17 @@ class Stimulus:
 
     def case_fold_table(self):
         """All zeros when every frame has the full-band pulse, which turns the band-edge
-        correction off. None keeps the raised-cosine table of the reset."""
+        correction off, and the raised cosine's own table at another roll-off. None keeps
+        the raised-cosine table of the reset."""
+        if self.case["fold_table"] == "default":
+            return None
         pulses = {frame.get("pulse") or self.case["pulse"] for frame in self.case["frames"]}
         if pulses == {"full_band"}:
             return [0] * agc_config.FOLD_ENTRIES
+        if self.case["roll_off"] != agc_channel.ROLL_OFF:
+            bins = np.arange(agc_rx.EDGE_FIRST, agc_rx.EDGE_FIRST + agc_config.FOLD_ENTRIES)
+            ratio = agc_rx.fold_ratio(bins, self.case["roll_off"])
+            return [int(np.floor(value * 32768.0 + 0.5)) for value in ratio]
         return None
 
     def receiver(self, cfg, **options):
@@ -225,7 +234,8 @@ class Stimulus:
         return agc_channel.Channel(taps, delay=spec["delay"], frac=self.frame_frac(spec), cfo_hz=cfo_hz,
                                    sco=sco, carrier_hz=cfg.carrier_hz, snr_db=spec["snr_db"],
                                    rms_fraction=self.case["rms_fraction"],
-                                   phase=2 * np.pi * self.rng.random(), pulse=spec["pulse"])
+                                   phase=2 * np.pi * self.rng.random(), pulse=spec["pulse"],
+                                   roll_off=self.case["roll_off"])
 
     def frame_frac(self, spec):
         """Per-chain fractional delay: as given (one value for every chain, or a list), or
