@@ -122,7 +122,22 @@ Case entries in ``dv/tests/cases/cases.json`` take a frame's SCO from its CFO th
 the carrier of ``SCO_K`` and draw a fractional delay per chain within a quarter of a
 sample, unless the case or the frame sets ``frac``. Every chain is rendered through the
 raised-cosine pulse of the frame format note, unless the case or the frame sets
-``"pulse": "full_band"``. A case entry with ``"exact": "floor"`` is written with
+``"pulse": "full_band"``. The raised cosine has an excess bandwidth of 0.2 unless the
+case sets ``roll_off``.
+
+The generator loads the fold-ratio table that matches the case's pulse over AXI4-Lite
+before RUN is set, and the model uses the same table:
+
+* every frame full-band: all zeros, which turns the band-edge correction off,
+* raised cosine with another ``roll_off``: ``R(k)`` of that pulse, rounded to UQ1.15 as
+  the reset table is,
+* raised cosine of 0.2: no write, so the reset table stays.
+
+A case with ``"fold_table": "default"`` writes no table and keeps the reset one whatever
+its pulse. A frame's ``"echo": [lag, dB]`` may have a lag between chips (10.5), and such
+an echo is rendered through the overall pulse at that delay.
+
+A case entry with ``"exact": "floor"`` is written with
 ``exact = 1`` unless a 64-QAM block of the model has a chain within 0.05 sample of half
 a sample, and then with ``exact = 0`` and the model's BER times ``ber_margin``. The
 generator fails such a case when the model makes a bit error in any other block. A case that needs ``SCO_K = 0`` or

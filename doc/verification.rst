@@ -745,6 +745,20 @@ the frame sequencer's checker or the sinks.
      - 60 ppm 16-QAM with held-mode slips in the GI beats of a data block, exact bits
      - slip on a block boundary, R5-4
      - both
+   * - ``drift_beta010_qam16``
+     - +60 ppm 16-QAM, random delay per chain, raised cosine of excess bandwidth 0.1
+       with its own fold-ratio table, exact bits
+     - pulse shape, R5-4
+     - both
+   * - ``drift_beta010_table020_qam16``
+     - as ``drift_beta010_qam16`` with the reset table of 0.2
+     - fold-ratio table mismatch
+     - both
+   * - ``echo_off_grid_qam16``
+     - -60 ppm 16-QAM, random delay per chain, an echo of -15 dB at 10.5 chips on
+       every chain
+     - echo off the chip grid, R5-4
+     - both
    * - ``drift_half_sample_qpsk``, ``drift_half_sample_qam16``
      - every chain exactly half a sample late, +60 and then -60 ppm, exact bits
      - half a sample, R5-2, R5-6

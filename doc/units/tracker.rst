@@ -293,6 +293,23 @@ Limits
   is a quarter chip off, and -18 dB for an echo of -6 dB, against -13 to -16 dB without
   tracking. Paths on the grid give -90 dB. Every stream into a chain must also share the
   chain's phase.
+- The fold-ratio table must match the pulse, and this limit and the one above both show
+  at the top level. With 16-QAM at +-60 ppm over 32 blocks, the model as the RTL is
+  built makes the following bit errors (``make test``, 114,688 bits in the small build
+  and 229,376 in the large one). Only ``drift_beta010_qam16`` in the small build reaches the RTL, which
+  decodes it without error.
+
+  ================================  ===========  ===========
+  Case                              Small build  Large build
+  ================================  ===========  ===========
+  ``drift_beta010_qam16``           0            38
+  ``drift_beta010_table020_qam16``  100          269
+  ``echo_off_grid_qam16``           524          1,144
+  ================================  ===========  ===========
+
+  The first case is rendered with a raised cosine of excess bandwidth 0.1 and loads
+  that pulse's table, and the second keeps the reset table of 0.2. The last case has the 0.2 pulse and its table, with an echo of -15 dB at 10.5
+  chips on every chain.
 - At ``psi_c + d_b`` within 0.05 sample of half a sample the folded null of the frame
   format note remains, and 64-QAM blocks there are compared by BER. Over frames at
   +-60 ppm this leaves the model a 64-QAM BER floor near 4 x 10^-4 (small build, loss
