@@ -134,7 +134,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - The band-edge tracker's decision-directed phase update (`doc/units/tracker.rst`) and the large-CEF copy alignment (`doc/units/chan_est.rst`) are not built. The RTL tracks with the starting phase alone. The small build decodes every raised-cosine drift case exactly outside the floor blocks, but the large build's drift cases (`drift_plus60_qam64`, `drift_minus60_qam64`, `drift_qam16_9mhz`, `drift_qam64_9mhz`, `drift_slip_block_qam16`) stop at the model's own bit errors without the copy alignment.
 - `drift_half_sample_qpsk` and `drift_half_sample_qam16` (small) decode without bit errors, but record SNRs fall 0.3 to 1.0 dB below their bounds. The CEF lies near the folded null there, and the RTL's channel estimate, 40 dB below the channel, is 20 dB below it in the weak bins that the tracker scales up.
 - Implementation loss at +-60 ppm is not measured on the RTL. With the full tracker the model reaches BER 1.96e-4 for 16-QAM at 21.3 dB (small) and 21.4 dB (large), but 64-QAM levels off near 4e-4 (small) and 2.7e-4 (large), above the target BER, from blocks whose chains lie within 0.05 sample of half a sample. In the 4096-block drift cases and three long random seeds (large) the model still errs in blocks 0.05 to 0.105 sample from half a sample, and `selftest_drift` fails one of its 15 checks for the same reason.
-- The tracker assumes that every path into a chain lies on the chip grid of its main path. A -12 dB echo half a chip off the grid leaves -23 dB of band-edge error at half a sample (model). No top-level case has such an echo yet, and no case runs at excess bandwidth 0.1 with its own table.
+- The tracker assumes that every path into a chain lies on the chip grid of its main path and that the loaded table fits the radio's pulse. `echo_off_grid_qam16` (a -15 dB echo at 10.5 chips) stops at the model's own 524 (small) and 1,144 (large) bit errors, and `drift_beta010_table020_qam16` (a 0.1 pulse with the 0.2 table) at 100 and 269. With its matching table the 0.1 pulse decodes exactly in the small build, while `drift_beta010_qam16` (large) stops at the model's 38 bit errors without the copy alignment.
 - The full-band `sco_*` cases keep their pulse and fail in the model as listed (`sco_qam16_9mhz` large, `sco_plus60_qam64`, `sco_minus60_qam64`, their 4096-block variants, `selftest_sco`).
 - `slip_grid_boundary` (large): with the raised-cosine pulse chain 3 verifies frame 1 on its -8 dB precursor path six samples early, and the model ends that frame with STREAM_COUNT, so the case stops before the RTL runs.
 - `half_sample_timing` (large): stream 2's record SNR is 0.04 dB below its bound. The equalized bins are about 32 dB below the signal in error near the folded band edge, and the last 1.5 dB was not traced.
@@ -148,6 +148,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - `fakeregfile_128x64` is not used because the router leaves violations at its pins. Arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the macro area. `agc_ram_1rw` has no instance, and its SRAM mapping has not been laid out.
 - Gate-level simulation runs the unit netlists in the RTL top, one at a time and all six together, not the whole-top netlist of `make synth` (its synthesis needs 14 GB). It runs with zero delay, on five cases, and not in the large build.
 - The band-edge unit `agc_fw_track_edge` has weight cells of its own (187,000 cells in the small build and 1.3 million in the large build in synthesis alone), rather than sharing the frame's weight cells between frames.
+- `agc_frame_seq` synthesized alone misses the timer by 165 ps on a path from `det_pre_idx` to `quiet_idx_reg` (the layout estimate meets it, and its layout closes). The apply array, `agc_eq_record` and `agc_eq_llr_lane` alone miss the timer by up to 217 ps and meet it after layout.
 - Large top: synthesized in two runs (the back end apart) because one run exceeds 14 GB, so paths between the back end and the rest are timed only at each side's port budget.
 - A new `S_L` or `N_L` applied during a frame loads only while every detector is idle or at the frame's end, so a preamble of the new format during that frame may not preempt it. A fold-ratio table applied while a frame is in the front end can reach that frame, so software changes it between frames.
 - Mutant M28 is waived (a reset value read only when it cannot differ); M20 and M24 are proved equivalent in every run.
