@@ -893,19 +893,19 @@ Layout per unit
      - yes
      - c99efb3
    * - ``agc_frame_seq``
-     - 8,083
-     - 11,115
+     - 8,039
+     - 10,990
      - 0
-     - 1,337
+     - 1,328
      - 18
-     - 230
+     - 173
+     - 25
+     - 1203
      - 19
-     - 1142
-     - 13
      - 0
      - pass
      - yes
-     - e6c8be8
+     - a7b524a
    * - ``agc_eq_record``
      - 8,477
      - 9,695
@@ -1033,19 +1033,19 @@ Layout per unit
      - yes
      - bf94c6d
    * - ``agc_fw_control``
-     - 19,774
-     - 22,104
+     - 22,138
+     - 24,817
      - 0
-     - 3,394
+     - 3,724
      - 43
-     - 700
-     - 24
+     - 707
+     - 32
      - 1278
-     - 14
+     - 24
      - 0
      - pass
      - yes
-     - 516fab2
+     - 52a14fc
    * - ``agc_fft_twiddle``
      - 21,422
      - 23,130
@@ -1061,19 +1061,19 @@ Layout per unit
      - yes
      - 60ab33e
    * - ``agc_regs``
-     - 22,491
-     - 24,540
+     - 29,446
+     - 32,680
      - 0
-     - 3,430
+     - 4,548
      - 43
-     - 1770
-     - 20
-     - 2489
-     - 15
+     - 1806
+     - 28
+     - 2513
+     - 24
      - 0
      - pass
      - yes
-     - 516fab2
+     - 52a14fc
    * - ``agc_timing_regress``
      - 22,996
      - 24,361
@@ -1117,19 +1117,19 @@ Layout per unit
      - yes
      - e6c8be8
    * - ``agc_cfo_sco_est``
-     - 33,796
-     - 42,298
+     - 35,767
+     - 39,167
      - 0
-     - 5,597
-     - 46
-     - 919
-     - 51
-     - 2090
-     - 21
+     - 5,481
+     - 42
+     - 1098
+     - 26
+     - 2148
+     - 17
      - 0
-     - pass, x don't-care
+     - pass
      - yes
-     - 300a646
+     - a7b524a
    * - ``agc_fw_delay_rot``
      - 41,302
      - 44,670
@@ -1159,19 +1159,19 @@ Layout per unit
      - yes
      - 60ab33e
    * - ``agc_detector``
-     - 46,441
-     - 49,527
+     - 47,028
+     - 49,321
      - 0
-     - 6,968
+     - 7,011
      - 42
-     - 1389
-     - 32
-     - 2324
-     - 17
+     - 1382
+     - 30
+     - 2321
+     - 21
      - 0
      - pass
      - yes
-     - 516fab2 changed
+     - b1a24bb
    * - ``agc_chan_est_stats``
      - 56,338
      - 61,385
@@ -1285,6 +1285,48 @@ Layout per unit
      - yes
      - 516fab2
 
+   * - ``agc_fw_track_start``
+     - 1,457
+     - 1,595
+     - 0
+     - 174
+     - 43
+     - 849
+     - 12
+     - 2058
+     - 14
+     - 0
+     - pass
+     - yes
+     - 52a14fc
+   * - ``agc_regs_fold``
+     - 8,466
+     - 9,722
+     - 0
+     - 1,228
+     - 44
+     - 1312
+     - 64
+     - 1565
+     - 37
+     - 0
+     - pass
+     - yes
+     - 52a14fc
+   * - ``agc_fw_track_factor``
+     - 51,485
+     - 55,107
+     - 0
+     - 7,644
+     - 42
+     - 2251
+     - 39
+     - 2790
+     - 21
+     - 0
+     - pass
+     - yes
+     - 52a14fc
 Cells after synthesis are those of layout synthesis, with the RAM wrappers built.
 Cells are standard cells after layout, without fill, tap and decap cells, so they
 include the buffers of repair and of the clock tree. The area is that of these cells
@@ -1293,7 +1335,16 @@ slow corner (WC) and the fast corner (BC), after extraction of the routed design
 counts the router's violations at the end of the route. Every net of every row is
 routed.
 
-Every row comes from ``make pnr`` on the tree named in the last column, on three cores
+Rows on a7b524a, 52a14fc and b1a24bb come from this release's RTL, laid out with
+``make pnr-unit`` on two cores, two units at a time: ``agc_frame_seq``,
+``agc_detector``, ``agc_cfo_sco_est`` (now proved without treating the reference's x as
+don't-care, since its index stays inside ``pk_idx``), ``agc_regs``, ``agc_fw_control``
+and the new ``agc_fw_track_start``, ``agc_fw_track_factor`` and ``agc_regs_fold``. Those
+trees differ from each other only outside ``rtl/`` and ``syn/``. Of the other rows, only
+``agc_derot_resamp`` and ``agc_resamp_buffer`` have RTL that this release changed, by
+one output port that carries the held interpolator phase to the back end.
+
+Every other row comes from ``make pnr`` on the tree named in the last column, on three cores
 of a shared machine, and each unit was laid out at its default parameters, which are
 those of the small build, unless parameters are given. The trees differ only in the
 layout scripts and in the RAM wrappers, which these units do not use unless they have
@@ -1792,6 +1843,8 @@ Not yet run
   through their sub-units (see Coverage of the top).
 - Layout of the FFT stages at the widths and options with which the two engines
   instantiate them.
+- Layout of ``agc_fw_track_edge`` (187,000 cells in the small build) whole. Its factor
+  and the weight cell are laid out, its own control and H memory are not.
 - Layout of the large build.
 - Gate-level simulation of the routed netlists.
 - A DRC or LVS deck beyond the router's own checks, which ASAP7 lacks here.
