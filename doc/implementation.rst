@@ -949,19 +949,19 @@ Layout per unit
      - yes
      - bf94c6d
    * - ``agc_resamp_buffer``
-     - 11,136
-     - 12,850
+     - 11,688
+     - 13,437
      - 5
-     - 2,136
+     - 2,174
      - 43
-     - 1228
-     - 24
-     - 1741
-     - 20
+     - 1208
+     - 23
+     - 1659
+     - 18
      - 0
      - pass
      - yes
-     - 516fab2
+     - d538e43
    * - ``agc_nco``
      - 11,154
      - 11,713
@@ -1215,19 +1215,19 @@ Layout per unit
      - yes
      - e6c8be8
    * - ``agc_derot_resamp``
-     - 80,437
-     - 85,708
+     - 80,550
+     - 85,889
      - 5
-     - 12,103
+     - 12,104
      - 42
-     - 1311
-     - 28
-     - 2254
-     - 10
+     - 940
+     - 34
+     - 2082
+     - 18
      - 0
      - pass
      - yes
-     - 60ab33e
+     - d538e43
    * - ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
      - 80,926
      - 86,893
@@ -1335,14 +1335,13 @@ slow corner (WC) and the fast corner (BC), after extraction of the routed design
 counts the router's violations at the end of the route. Every net of every row is
 routed.
 
-Rows on a7b524a, 52a14fc and b1a24bb come from this release's RTL, laid out with
-``make pnr-unit`` on two cores, two units at a time: ``agc_frame_seq``,
+Rows on a7b524a, 52a14fc, b1a24bb and d538e43 come from this release's RTL, laid out
+with ``make pnr-unit`` on two cores, two units at a time: ``agc_frame_seq``,
 ``agc_detector``, ``agc_cfo_sco_est`` (now proved without treating the reference's x as
-don't-care, since its index stays inside ``pk_idx``), ``agc_regs``, ``agc_fw_control``
-and the new ``agc_fw_track_start``, ``agc_fw_track_factor`` and ``agc_regs_fold``. Those
-trees differ from each other only outside ``rtl/`` and ``syn/``. Of the other rows, only
-``agc_derot_resamp`` and ``agc_resamp_buffer`` have RTL that this release changed, by
-one output port that carries the held interpolator phase to the back end.
+don't-care, since its index stays inside ``pk_idx``), ``agc_regs``, ``agc_fw_control``,
+``agc_derot_resamp``, ``agc_resamp_buffer`` and the new ``agc_fw_track_start``,
+``agc_fw_track_factor`` and ``agc_regs_fold``. Those trees differ from each other only
+outside ``rtl/`` and ``syn/``. The RTL of every other row is unchanged in this release.
 
 Every other row comes from ``make pnr`` on the tree named in the last column, on three cores
 of a shared machine, and each unit was laid out at its default parameters, which are
