@@ -144,7 +144,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - Not proved formally, checked by simulation checkers only: that a descriptor always finds a free back-end table entry, that each descriptor gets exactly one CIR burst and that a token's record request is its reserved record (the three input rules of the end-to-end composition in `dv/formal/notes.rst`), and the front end's L-STF bound. The back-end writer's room check has not been seen to fail on a planted fault. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
 - Checkers that use `$past` or `$stable` inside a generate loop (`agc_eq_demap_chk`, `agc_cfo_sco_est_chk`, `agc_cordic_chk`) are checked correctly by the simulator in `make test`, but under Verilator in `make coverage` every loop turn shares the first turn's `$past` register.
 - `.ci/run` needs about 146 CPU-minutes, above the aim of about 100: mostly the coverage benches' C++ compiles, the simulations and the M20 proof.
-- Layout covers 49 units and sub-units of the small build. Ten of them, every unit whose RTL this release changed, were laid out on this release's RTL, and ten small units keep rows laid out with the port delays on the ideal clock edge (`doc/implementation.rst` gives each run's tree). Not run: the whole top, the large build, the units past 40,000 cells as whole units (covered through their sub-units, though `agc_fw_track_edge`'s own control is not), and the FFT stages at the engines' widths.
+- Layout covers 49 units and sub-units of the small build. Ten of them, every laid-out unit whose RTL this release changed, were laid out on this release's RTL, and ten small units keep rows laid out with the port delays on the ideal clock edge (`doc/implementation.rst` gives each run's tree). Not run: the whole top, the large build, the units past 40,000 cells as whole units (covered through their sub-units, though `agc_fw_track_edge`'s own control is not), and the FFT stages at the engines' widths.
 - `fakeregfile_128x64` is not used because the router leaves violations at its pins. Arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the macro area. `agc_ram_1rw` has no instance, and its SRAM mapping has not been laid out.
 - Gate-level simulation runs the unit netlists in the RTL top, one at a time and all six together, not the whole-top netlist of `make synth` (its synthesis needs 14 GB). It runs with zero delay, on five cases, and not in the large build.
 - The band-edge unit `agc_fw_track_edge` has weight cells of its own (187,000 cells in the small build and 1.3 million in the large build in synthesis alone), rather than sharing the frame's weight cells between frames.
