@@ -76,6 +76,7 @@ rtl/agc_fw_quad_cell.v
 rtl/agc_fw_block_norm.v
 rtl/agc_fw_delay.v
 rtl/agc_fw_beta_inv.v
+rtl/agc_fw_noise_exp.v
 rtl/agc_fw_weights.v
 rtl/agc_fw_track_factor.v
 rtl/agc_fw_track_edge.v

@@ -62,25 +62,17 @@ module agc_fw_track_edge #(
   reg signed [6:0] frame_k_noise_reg;
   reg [NC*16-1:0] frame_phase_reg;
 
-  reg [4:0] lead_n;
+  wire signed [6:0] frame_k_noise;
 
-  always @(*) begin
-    lead_n = 5'd0;
-    for (index = 0; index < `AGC_NVAR_W; index = index + 1) begin
-      if (frame_nvar[index]) begin
-        lead_n = index[4:0];
-      end
-    end
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */  // halved below
-  wire [5:0] noise_gap = 6'd32 - {1'b0, lead_n};
-  /* verilator lint_on UNUSEDSIGNAL */
+  agc_fw_noise_exp u_noise_exp (
+      .nvar   (frame_nvar),
+      .k_noise(frame_k_noise)
+  );
 
   always @(posedge clk) begin
     if (frame_start) begin
       frame_nvar_reg    <= frame_nvar;
-      frame_k_noise_reg <= -$signed({2'b00, noise_gap[5:1]});
+      frame_k_noise_reg <= frame_k_noise;
     end
   end
 

@@ -41,27 +41,17 @@ module agc_fw_weights #(
       // FRAME NOISE EXPONENT
       reg [`AGC_NVAR_W-1:0] nvar_reg;
       reg signed [6:0] k_noise_reg;
-      reg [4:0] lead_n;
+      wire signed [6:0] frame_k_noise;
 
-      always @(*) begin
-        lead_n = 5'd0;
-        for (lane_index = 0; lane_index < `AGC_NVAR_W; lane_index = lane_index + 1) begin
-          if (frame_nvar[lane_index]) begin
-            lead_n = lane_index[4:0];
-          end
-        end
-      end
-
-      // The noise term of the Gram matrix stays below 2^23 for any exponent at or above
-      // -((32 - lead) / 2), so the cells never saturate it.
-      /* verilator lint_off UNUSEDSIGNAL */  // halved below
-      wire [5:0] noise_gap = 6'd32 - {1'b0, lead_n};
-      /* verilator lint_on UNUSEDSIGNAL */
+      agc_fw_noise_exp u_noise_exp (
+          .nvar   (frame_nvar),
+          .k_noise(frame_k_noise)
+      );
 
       always @(posedge clk) begin
         if (frame_start) begin
           nvar_reg    <= frame_nvar;
-          k_noise_reg <= -$signed({2'b00, noise_gap[5:1]});
+          k_noise_reg <= frame_k_noise;
         end
       end
 
@@ -215,25 +205,17 @@ module agc_fw_weights #(
       // FRAME NOISE EXPONENT
       reg [`AGC_NVAR_W-1:0] nvar_reg;
       reg signed [6:0] k_noise_reg;
-      reg [4:0] lead_n;
+      wire signed [6:0] frame_k_noise;
 
-      always @(*) begin
-        lead_n = 5'd0;
-        for (lane_index = 0; lane_index < `AGC_NVAR_W; lane_index = lane_index + 1) begin
-          if (frame_nvar[lane_index]) begin
-            lead_n = lane_index[4:0];
-          end
-        end
-      end
-
-      /* verilator lint_off UNUSEDSIGNAL */  // halved below
-      wire [5:0] noise_gap = 6'd32 - {1'b0, lead_n};
-      /* verilator lint_on UNUSEDSIGNAL */
+      agc_fw_noise_exp u_noise_exp (
+          .nvar   (frame_nvar),
+          .k_noise(frame_k_noise)
+      );
 
       always @(posedge clk) begin
         if (frame_start) begin
           nvar_reg    <= frame_nvar;
-          k_noise_reg <= -$signed({2'b00, noise_gap[5:1]});
+          k_noise_reg <= frame_k_noise;
         end
       end
 
