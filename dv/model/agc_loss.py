@@ -47,7 +47,7 @@ def measure(args, modulation):
     settings = SETTINGS[modulation]
     frames = args.frames or settings["frames"]
     blocks = args.blocks or settings["blocks"]
-    model_points, rtl_points = [], []
+    model_points, built_points, rtl_points = [], [], []
     lines = []
     # Every point uses the same seed, so only the noise level changes along the curve
     for snr_db in settings["snrs"]:
@@ -64,11 +64,18 @@ def measure(args, modulation):
             # against the model of what the RTL builds
             built = gen_case.Stimulus(case, args.build)
             built.build_stream()
-            built.write(os.path.join(ROOT, out_dir))
+            _, built_errors, built_total = built.write(os.path.join(ROOT, out_dir))
+            if built_total != total:
+                raise ValueError("%s: %d bits from the model as built, %d as specified" % (
+                    case["name"], built_total, total))
+            built_points.append((snr_db, built_errors / total, built_errors))
             result = agc_measure.simulate(args, out_dir)
             rtl_errors = sum(int(result["bit_errors_s%d" % stream]) for stream in range(stimulus.num_streams))
+            rtl_bits = int(result["bits"])
+            if rtl_bits != total:
+                raise ValueError("%s: %d bits from the RTL, %d from the model" % (case["name"], rtl_bits, total))
             rtl_points.append((snr_db, rtl_errors / total, rtl_errors))
-            line += " rtl_errors %d rtl_ber %.3e" % (rtl_errors, rtl_errors / total)
+            line += " built_errors %d rtl_errors %d rtl_ber %.3e" % (built_errors, rtl_errors, rtl_errors / total)
         lines.append(line)
         print(line, flush=True)
     model_snr, model_count = crossing(model_points)
@@ -78,6 +85,10 @@ def measure(args, modulation):
     if args.model_only:
         lines.append("%s rtl not run" % modulation)
         return lines, False
+    # The model as built splits the loss between the missing steps and the RTL, and decides nothing
+    built_snr, built_count = crossing(built_points)
+    lines.append("%s built_snr_at_target %s (fewest errors at the bracketing points %d)" % (
+        modulation, "none" if built_snr is None else "%.2f" % built_snr, built_count))
     rtl_snr, rtl_count = crossing(rtl_points)
     lines.append("%s rtl_snr_at_target %s (fewest errors at the bracketing points %d)" % (
         modulation, "none" if rtl_snr is None else "%.2f" % rtl_snr, rtl_count))
