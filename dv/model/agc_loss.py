@@ -9,7 +9,10 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import numpy as np  # noqa: E402
+
 import agc_measure  # noqa: E402
+import agc_tx  # noqa: E402
 import gen_case  # noqa: E402
 
 ROOT = gen_case.ROOT
@@ -17,6 +20,7 @@ TARGET_BER = 1.96e-4
 LOSS_LIMIT_DB = 0.5
 MIN_ERRORS = 100                      # at each of the two points that bracket the target
 SCO_K_120GHZ = 246066                 # 7.2 MHz is 60 ppm of a 120 GHz carrier
+NEAR_BAND = 0.105                     # the model's errors outside the floor blocks stay this close to half a sample
 SETTINGS = {
     "qam16": {"snrs": tuple(19.0 + 0.5 * step for step in range(11)), "frames": 4, "blocks": 64, "seed": 7100},
     "qam64": {"snrs": tuple(24.0 + 0.5 * step for step in range(33)), "frames": 4, "blocks": 48, "seed": 7200},
@@ -30,6 +34,45 @@ def loss_case(modulation, snr_db, build, frames, blocks, seed):
             "check_model": True, "max_cycles": 40000 + 600 * frames * blocks,
             "frames": [{"modulation": modulation, "n_b": blocks, "snr_db": snr_db, "gap": 600,
                         "cfo_mhz": 7.2 if index % 2 == 0 else -7.2} for index in range(frames)]}
+
+
+# LOSS TRACE
+TRACE_RECEIVERS = (
+    ("specified", gen_case.SPECIFIED_RECEIVER),
+    ("no_update", {"tracking": True, "track_step": 0.0, "align_copies": "full"}),
+    ("no_alignment", {"tracking": True, "align_copies": "none"}),
+    ("built", gen_case.BUILT_RECEIVER),
+)
+
+
+def trace(args, modulation, snr_db):
+    """Model bit errors of one point with each step that the RTL lacks left out, split by
+    how close the block's chain nearest to half a sample lies to it."""
+    settings = SETTINGS[modulation]
+    case = loss_case(modulation, snr_db, args.build, args.frames or settings["frames"],
+                     args.blocks or settings["blocks"], settings["seed"] + args.seed)
+    lines = []
+    for name, options in TRACE_RECEIVERS:
+        stimulus = gen_case.Stimulus(case, args.build, options)
+        stimulus.build_stream()
+        _, errors, total = stimulus.run_model(stimulus.expect())
+        bands = {"floor": [0, 0], "near": [0, 0], "other": [0, 0]}
+        for plan in stimulus.planned:
+            result = plan["model"]
+            per_block = agc_tx.DATA_LEN * 2 * plan["cfg"].bits_per_axis
+            for block in range(result.hard.shape[1] // per_block):
+                phase = (np.asarray(result.psi) + result.block_delay[block] + 0.5) % 1.0 - 0.5
+                margin = 0.5 - np.max(np.abs(phase))
+                band = "floor" if margin <= gen_case.FLOOR_BAND else "near" if margin <= NEAR_BAND else "other"
+                span = slice(block * per_block, (block + 1) * per_block)
+                bands[band][0] += int(np.sum(result.hard[:, span] != plan["bits"][:, span]))
+                bands[band][1] += 1
+        if sum(count for count, _ in bands.values()) != errors:
+            raise ValueError("%s: the blocks do not add up to the %d bit errors" % (name, errors))
+        lines.append("%s snr %.1f %s errors %d bits %d" % (modulation, snr_db, name, errors, total) + "".join(
+            " %s %d in %d blocks" % (band, count, blocks) for band, (count, blocks) in bands.items()))
+        print(lines[-1], flush=True)
+    return lines
 
 
 def crossing(points):
@@ -108,14 +151,27 @@ def main():
     parser.add_argument("--blocks", type=int, default=0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--model-only", action="store_true")
+    parser.add_argument("--trace", type=float, default=None, metavar="SNR")
     parser.add_argument("--sim-template", default="")
     parser.add_argument("--sim-random-init", default="")
     parser.add_argument("--sim-define", default="")
     args = parser.parse_args()
+    modulations = sorted(SETTINGS) if args.modulation == "both" else [args.modulation]
+
+    # Model runs of one point, which decide nothing
+    if args.trace is not None:
+        lines = []
+        for modulation in modulations:
+            lines += trace(args, modulation, args.trace)
+        out_dir = os.path.join(ROOT, "build", args.build, "measure")
+        os.makedirs(out_dir, exist_ok=True)
+        with open(os.path.join(out_dir, "trace_%s_%.1f.txt" % (args.modulation, args.trace)), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+        return 0
+
     if not args.model_only and not args.sim_template:
         print("FAIL loss: no simulator command given")
         return 1
-    modulations = sorted(SETTINGS) if args.modulation == "both" else [args.modulation]
     lines, passed = [], True
     for modulation in modulations:
         try:
