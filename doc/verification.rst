@@ -631,13 +631,92 @@ when either side does not bracket the target with enough errors, or when the RTL
 more than 0.5 dB above the model. ``--model-only`` runs the model side alone, which
 cannot pass. The results go to ``build/<build>/measure/loss.txt``.
 
-Only the model side has been run. 16-QAM reached the target BER at 21.3 dB in the
-small build and at 21.4 dB in the large build, with at least 151 bit errors at each
-bracketing point. 64-QAM did not: its BER fell to 7.1 x 10^-4 (small) and 4.9 x 10^-4
-(large) at 30 dB and then levelled off near 4 x 10^-4 and 2.7 x 10^-4 from about 36 dB
-to 40 dB. The remaining errors lie in blocks with a chain near half a sample, where the
-folded null of the pulse leaves no SNR to gain, so at +-60 ppm the target BER of 64-QAM
-is below the model's own floor and the loss cannot be measured at it.
+Every point also gives the bit errors of the model as the RTL is built
+(``BUILT_RECEIVER``), and the run reports that model's SNR at the target too. It splits
+the loss between the missing steps and the RTL's own arithmetic, and decides nothing.
+``agc_loss.py --trace <SNR>`` decodes one point with the model alone, once as
+specified, once without the decision update, once without the copy alignment and once
+as built. It counts the bit errors in three bands of blocks, by how close the block's
+chain nearest to half a sample lies to it: within 0.05 sample (floor), from 0.05 to
+0.105 sample (near), and further (other). The trace goes to
+``build/<build>/measure/trace_<modulation>_<SNR>.txt``.
+
+Results
+~~~~~~~
+
+We ran the loss step of ``make measure`` over the whole grid in both builds on commit
+9c59390, whose RTL and models are those of aeba0c7. The small build took 19 CPU-minutes
+and the large build 29, simulator included. The table gives the SNR at the target BER,
+with the smaller bit-error count of the two bracketing points in parentheses. The model
+side was rerun on the same tree.
+
+======  ==========  ===============  ===============  ======================  ===========  ======
+build   modulation  model            model as built   RTL                     loss         result
+======  ==========  ===============  ===============  ======================  ===========  ======
+small   16-QAM      21.27 dB (151)   21.41 dB (167)   21.53 dB (138)          0.26 dB      pass
+large   16-QAM      21.40 dB (332)   23.89 dB (341)   not reached by 24.0 dB  over 2.6 dB  fail
+small   64-QAM      not reached      not reached      not reached             not known    fail
+large   64-QAM      not reached      not reached      not reached             not known    fail
+======  ==========  ===============  ===============  ======================  ===========  ======
+
+- 16-QAM in the small build meets the 0.5 dB limit. Of its 0.26 dB, 0.14 dB lies
+  between the model and the model as built, which lacks the decision update, and
+  0.12 dB between the model as built and the RTL.
+- 16-QAM in the large build fails. At 24.0 dB, the last point of the grid, the RTL's
+  BER is 2.04 x 10^-4 (374 bit errors), so it does not bracket the target and the loss
+  is more than 24.0 - 21.40 = 2.6 dB. The model as built reaches the target 2.49 dB
+  after the model, so nearly all of the loss comes from the two missing steps. Along
+  the curve the RTL makes 4 to 10 % more bit errors than the model as built.
+- 64-QAM cannot be measured. Every curve levels off above the target BER, so neither
+  side brackets it and both runs fail. The floor of the model lies near 4 x 10^-4
+  (small) and 2.7 x 10^-4 (large), from about 36 dB on.
+
+The 64-QAM curves are compared point by point below. The RTL stays within 10 % of the
+model as built at every 64-QAM point of both builds.
+
+======  ======  =============  ===============  =============  ============
+build   SNR     model BER      model as built   RTL BER        RTL / model
+======  ======  =============  ===============  =============  ============
+small   24 dB   9.40 x 10^-3   9.54 x 10^-3     9.70 x 10^-3   1.03
+small   28 dB   1.28 x 10^-3   1.42 x 10^-3     1.39 x 10^-3   1.09
+small   32 dB   5.35 x 10^-4   6.40 x 10^-4     6.82 x 10^-4   1.28
+small   36 dB   4.26 x 10^-4   5.43 x 10^-4     5.33 x 10^-4   1.25
+small   40 dB   3.94 x 10^-4   5.09 x 10^-4     5.12 x 10^-4   1.30
+large   24 dB   5.11 x 10^-3   1.45 x 10^-2     1.50 x 10^-2   2.93
+large   28 dB   8.53 x 10^-4   5.42 x 10^-3     5.75 x 10^-3   6.75
+large   32 dB   3.39 x 10^-4   2.90 x 10^-3     3.11 x 10^-3   9.17
+large   36 dB   2.74 x 10^-4   2.26 x 10^-3     2.40 x 10^-3   8.78
+large   40 dB   2.73 x 10^-4   2.08 x 10^-3     2.25 x 10^-3   8.22
+======  ======  =============  ===============  =============  ============
+
+The trace (``agc_loss.py --trace``) locates the errors of the model. The table gives the
+bit errors in the floor, near and other blocks, and the first column the number of
+blocks in each band.
+
+======  ==============  =============  ============  ===============  =================  =================
+build   point           blocks         model         no decision      no copy            model as built
+                                                     update           alignment
+======  ==============  =============  ============  ===============  =================  =================
+small   16-QAM 21.5 dB  44 / 36 / 176  144 / 6 / 1   157 / 9 / 1      144 / 6 / 1        157 / 9 / 1
+large   16-QAM 21.5 dB  76 / 49 / 131  302 / 23 / 7  355 / 32 / 8     735 / 178 / 185    822 / 198 / 195
+large   16-QAM 24.0 dB  76 / 49 / 131  43 / 1 / 0    89 / 2 / 0       245 / 32 / 30      271 / 34 / 36
+small   64-QAM 36.0 dB  40 / 51 / 101  434 / 6 / 0   547 / 13 / 0     434 / 6 / 0        547 / 13 / 0
+large   64-QAM 36.0 dB  67 / 39 / 86   556 / 9 / 0   1,418 / 66 / 1   3,181 / 561 / 518  3,558 / 585 / 520
+======  ==============  =============  ============  ===============  =================  =================
+
+- More than 90 % of the model's bit errors lie in floor blocks at every traced point,
+  at 16-QAM as well as at 64-QAM.
+- The copy alignment does not apply to the small build. There the missing decision
+  update adds 11 % (16-QAM) and 27 % (64-QAM) to the model's bit errors, nearly all in
+  floor blocks, which gives the 0.14 dB of the 16-QAM loss.
+- In the large build the missing copy alignment dominates. Without it the model's bit
+  errors grow 3.3-fold (16-QAM at 21.5 dB), 7-fold (16-QAM at 24.0 dB) and 7.5-fold
+  (64-QAM), and they spread to blocks far from half a sample, because streams 2 and 3
+  take the leakage of streams 0 and 1 from block 0 on (``units/chan_est.rst``). Without
+  the decision update alone they grow 1.2-, 2.1- and 2.6-fold.
+- The RTL's own share cannot be split by block, because the testbench counts bit errors
+  per stream only. In the large build the RTL makes 3 to 10 % more bit errors than the
+  model as built at every point, and in the small build from 5 % fewer to 12 % more.
 
 Detection and false starts on the RTL
 -------------------------------------

@@ -40,6 +40,12 @@ The case writer runs the model receiver as the RTL is built, with the tracker at
 ``dv/model/gen_case.py``). The model figures of this note, the floor tables and the model
 side of the loss measurement are taken with the tracker as specified.
 
+The loss measurement of the test plan (``make measure``) counts both missing steps
+against the RTL. With 16-QAM at +-60 ppm the small build loses 0.26 dB at the target BER,
+of which 0.14 dB is the decision update. The large build's RTL has not reached the target
+BER at 24 dB, the end of the grid, and its loss is therefore more than 2.6 dB. The model
+as built reaches the target 2.49 dB after the model, mostly for want of the copy alignment.
+
 For a case whose frames all have the full-band pulse, the case writer loads the all-zero
 fold-ratio table, and the model uses it as the RTL does. ``sco_qam16_9mhz`` then passes
 in the small build (``make unit-sco_qam16_9mhz BUILD=small``), and its large build's model
@@ -312,8 +318,9 @@ Limits
   chips on every chain.
 - At ``psi_c + d_b`` within 0.05 sample of half a sample the folded null of the frame
   format note remains, and 64-QAM blocks there are compared by BER. Over frames at
-  +-60 ppm this leaves the model a 64-QAM BER floor near 4 x 10^-4 (small build, loss
-  measurement of the test plan), above the target BER of 1.96 x 10^-4. With the chain
+  +-60 ppm this leaves the model a 64-QAM BER floor near 4 x 10^-4 (small build) and
+  2.7 x 10^-4 (large build) in the loss measurement of the test plan, above the target
+  BER of 1.96 x 10^-4. The RTL levels off near 5.1 x 10^-4 and 2.2 x 10^-3. With the chain
   phase set to its true value the model's 64-QAM errors stayed within 0.03 sample of
   half a sample, and ``drift_slip_block_qam16`` decoded without error.
 - Blocks 0 to 7 use the starting phase. Near half a sample the band-edge prediction is
