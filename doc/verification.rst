@@ -624,11 +624,11 @@ the sparse channel, 64 blocks per frame at 16-QAM and 48 at 64-QAM. The model's 
 errors come from the model receiver as specified, with the tracker and the copy
 alignment. The RTL's come from the testbench on the same stimulus
 (``bit_errors_s<k>`` of ``result.txt``), in a folder that the case writer fills from
-the model as built, so the loss also counts the steps that the RTL lacks. For each side the SNR at the BER of
-1.96 x 10^-4 is taken between the two points that bracket it, with the logarithm of the
-BER linear in the SNR. Both points must hold at least 100 bit errors. The run fails
-when either side does not bracket the target with enough errors, or when the RTL needs
-more than 0.5 dB above the model. ``--model-only`` runs the model side alone, which
+the model as built, so the loss also counts the steps that the RTL lacks. For each side
+the SNR at the BER of 1.96 x 10^-4 is taken between the two points that bracket it, with
+the logarithm of the BER linear in the SNR. Both points must hold at least 100 bit
+errors. The run fails when either side does not bracket the target with enough errors,
+or when the RTL needs more than 0.5 dB above the model. ``--model-only`` runs the model side alone, which
 cannot pass. The results go to ``build/<build>/measure/loss.txt``.
 
 Every point also gives the bit errors of the model as the RTL is built
@@ -663,12 +663,13 @@ large   64-QAM      not reached      not reached      not reached             no
   between the model and the model as built, which lacks the decision update, and
   0.12 dB between the model as built and the RTL.
 - 16-QAM in the large build fails. At 24.0 dB, the last point of the grid, the RTL's
-  BER is 2.04 x 10^-4 (374 bit errors), so it does not bracket the target and the loss
-  is more than 24.0 - 21.40 = 2.6 dB. The model as built reaches the target 2.49 dB
-  after the model, so nearly all of the loss comes from the two missing steps. Along
-  the curve the RTL makes 4 to 10 % more bit errors than the model as built.
-- 64-QAM cannot be measured. Every curve levels off above the target BER, so neither
-  side brackets it and both runs fail. The floor of the model lies near 4 x 10^-4
+  BER is still 2.04 x 10^-4 (374 bit errors). It does not bracket the target, and its
+  loss is more than 24.0 - 21.40 = 2.6 dB, over the limit by more than 2.1 dB. The
+  model as built reaches the target 2.49 dB after the model, which puts nearly all of
+  the loss on the two missing steps. Along the curve the RTL makes 4 to 10 % more bit
+  errors than the model as built.
+- 64-QAM cannot be measured. Every curve levels off above the target BER and neither
+  side brackets it, which fails both runs. The floor of the model lies near 4 x 10^-4
   (small) and 2.7 x 10^-4 (large), from about 36 dB on.
 
 The 64-QAM curves are compared point by point below. The RTL stays within 10 % of the
