@@ -232,14 +232,19 @@ failed there.
        last STF period of the new preamble, just past the quiet window, and starts a
        frame that ends with STREAM_COUNT.
      - medium
-     - None in the RTL, because the exclusion keeps a frame from preempting itself.
-       The detector note and the interface specify when the frame ends with
-       NO_BOUNDARY and when it takes the boundary at the locked phase. The
-       NO_BOUNDARY record cannot be told apart from an L-STF cut short. The case
-       writer checks that the model rejects the new inversion clearly. The frame
-       started in the STF is expected from the model (R3-17).
-     - ``preempt_near_lock`` and its four-state run; ``joined_stream_count`` takes the
-       boundary at the locked phase and ends with STREAM_COUNT
+     - The exclusion stays, because it keeps a frame from preempting itself. The
+       detector note and the interface specify when the frame ends with
+       NO_BOUNDARY and when it takes the boundary at the locked phase. The sequencer
+       sets the ``LONG_LSTF`` warning when the locked phase goes on hitting past one
+       L-STF, which tells the joined frame from an L-STF cut short when the new
+       preamble starts four periods or more after the old one. The case writer
+       checks that the model rejects the new inversion clearly, and predicts
+       ``LONG_LSTF`` for every record. The frame started in the STF is expected from
+       the model (R3-17).
+     - ``preempt_near_lock`` and its four-state run, ``preempt_near_lock_after``
+       (both with ``LONG_LSTF`` set), ``lstf_cut_no_boundary`` (clear);
+       ``joined_stream_count`` takes the boundary at the locked phase and ends with
+       STREAM_COUNT
    * - R3-7
      - A transmission that stops inside its final GI (``random_long_104``, cut after
        14 chips): the missed GI's error variance entered the record SNR, so a 35 dB

@@ -189,13 +189,16 @@ build does not have. Fields that an aborted frame never reached are not defined.
 A new preamble whose main path lies one or two samples before the locked L-STF phase
 of a frame, or one after it, does not preempt that frame (``units/detector.rst``), and
 ``PREEMPT`` does not count. The frame goes on with the new L-STF, which the boundary
-test sees only off its main path. Such a frame usually ends with ``NO_BOUNDARY``, and
-its record looks like that of an L-STF cut short. Only when the new inverted period
-passes the boundary test at the locked phase does the record keep ``START_IDX`` of the
-first preamble with ``BOUNDARY_IDX`` of the second, and the frame then ends with
-``STREAM_COUNT`` if an STF check fails. When the new preamble starts more than ``K_V``
-periods after the first, the two indices lie more than ``R_L N_L`` samples apart,
-which a single L-STF never gives.
+test sees only off its main path. Such a frame usually ends with ``NO_BOUNDARY``. When
+the new L-STF starts four periods or more after the first, the frame's record carries
+the ``LONG_LSTF`` warning, which tells it from an L-STF cut short, and the record
+counts in ``WARN`` and raises the WARNING interrupt like any other warning. The rule
+is given in ``units/frame_seq.rst``. A preamble that joins earlier leaves no mark.
+Only when the new inverted period passes the boundary test at the locked phase does
+the record keep ``START_IDX`` of the first preamble with ``BOUNDARY_IDX`` of the
+second, and the frame then ends with ``STREAM_COUNT`` if an STF check fails. When the
+new preamble starts more than ``K_V`` periods after the first, the two indices lie
+more than ``R_L N_L`` samples apart, which a single L-STF never gives.
 
 A transmission that stops inside its final GI leaves that GI missed. It counts in
 ``MISSED_GI`` and sets the ``TRUNCATED`` warning and TUSER, but ``SNR`` and the
@@ -254,7 +257,12 @@ bit  name                set when
 3    ``CHAIN_MISSING``   a chain did not verify before the boundary
 4    ``GI_ERROR``        the mean GI error variance of a stream exceeds the predicted
                          variance times the GI ratio, over the GIs of the SNR
+5    ``LONG_LSTF``       the reference chain's locked phase had its peak in three
+                         consecutive periods from ``R_L - K_V + 2`` after ``START_IDX``
+                         on, before a boundary, which one L-STF cannot give
 ===  ==================  ===============================================================
+
+``LONG_LSTF`` is defined for every frame, whatever its error code.
 
 Record FIFO
 ~~~~~~~~~~~

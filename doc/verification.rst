@@ -167,7 +167,10 @@ never from the RTL.
   noise floor, so it is checked only in a frame that asks for it (``gi_error``), and
   the generator refuses such a frame unless the model's mean GI error variance is at
   least four times the register limit (the predicted variance ``1/beta - 1`` times the
-  GI ratio) on some stream.
+  GI ratio) on some stream. ``LONG_LSTF`` is certain in every record. The generator
+  expects it exactly in a frame joined by a later preamble whose L-STF keeps the
+  locked phase hit for three periods from ``R_L - K_V + 2`` on, and the model must
+  give the same value for every frame it receives.
 - The generator runs the input conditioner's dropout rule on the ADC samples, with the
   exact DC removal and beat power of the unit note and the case's ``IN0`` and ``IN1``
   fields. A dropout event inside a frame, before the frame's own outcome is decided,
@@ -203,7 +206,7 @@ never from the RTL.
   model must end the frame with the same code and boundary. A STREAM_COUNT boundary
   lies at the locked phase of the new inverted period, more than ``R_L N_L`` samples
   after the start index. Besides the code, the member mask and the boundary, only
-  ``START_IDX`` of such a record is compared.
+  ``START_IDX`` and ``LONG_LSTF`` of such a record are compared.
 - A chain can verify on the STF's correlation with ``S_L`` where a preamble goes on
   that the RTL does not receive as a frame of its own: a joined preamble after its
   frame has ended, and the rest of a frame cut by a reset. Every frame that the model
@@ -900,6 +903,12 @@ the frame sequencer's checker or the sinks.
        the boundary test at the locked phase, chain 1 fails its STF check and the frame
        ends STREAM_COUNT, then a clean frame
      - R3-6, quiet window, STREAM_COUNT of a joined preamble
+     - both
+   * - ``preempt_near_lock_after``
+     - as ``preempt_near_lock`` with the new main path one sample after the locked
+       phase: ``NO_BOUNDARY`` with ``LONG_LSTF``, which ``preempt_near_lock`` and
+       ``joined_stream_count`` carry as well and ``lstf_cut_no_boundary`` does not
+     - R3-6, joined preamble shown in the record
      - both
    * - ``chain_missing_lstf``
      - chain 1 faded by 60 dB up to the boundary: ``DET_MASK`` without it,

@@ -245,6 +245,7 @@
 #define AGC_WARN_TRUNCATED      0x04u
 #define AGC_WARN_CHAIN_MISSING  0x08u
 #define AGC_WARN_GI_ERROR       0x10u
+#define AGC_WARN_LONG_LSTF      0x20u
 
 /* STATUS RECORD: 7 beats of 64 bits, beat 0 first. Offsets are bit positions in the record. */
 #define AGC_REC_BEATS             7u

@@ -167,7 +167,9 @@ The exclusion costs a preamble that arrives during an L-STF with its main path o
 two samples before the locked phase or one after it. Such a preamble raises only
 excluded counters, so it gives no ``pre_valid``, and its peaks are hits of the locked
 phase, so the frame goes on with the new L-STF as if it were its own. The new preamble
-starts no frame and ``PREEMPT`` does not count it.
+starts no frame and ``PREEMPT`` does not count it. The sequencer sets the ``LONG_LSTF``
+warning when the locked phase goes on hitting past what one L-STF gives
+(``units/frame_seq.rst``), which shows the joined preamble in the frame's record.
 
 The boundary test then sees the new L-STF only at the locked phase, off its main path,
 while the running sum still holds the periods of the old L-STF taken on its main path.
@@ -175,8 +177,10 @@ The new inverted period is accepted exactly when its AC meets the test of
 ``units/cfo_sco_est.rst``, a quarter of the mean AC per period against the sum, as in
 any frame:
 
-- If the test fails, the frame ends with NO_BOUNDARY at period ``R_L + R_X``, and its
-  record cannot be told from that of an L-STF cut short. This is the usual outcome,
+- If the test fails, the frame ends with NO_BOUNDARY at period ``R_L + R_X``. Its
+  record differs from that of an L-STF cut short by ``LONG_LSTF``, which is set when
+  the new L-STF starts at least four periods after the old one. This is the usual
+  outcome,
   because ``XA`` one or two samples off the main path is a sidelobe. In
   ``preempt_near_lock`` the new AC along the sum is 3 % (small build) and 5 % (large
   build) of the mean, against the 25 % needed.

@@ -237,7 +237,7 @@ field                          value
 ``AGC_REC_START_IDX``          start index ``s``
 ``AGC_REC_BOUNDARY_IDX``       ``p_b``, 0 before the boundary
 ``AGC_REC_ERROR``              0, or the abort code of a frame ending before T
-``AGC_REC_WARN``               CFO_RANGE, CHAIN_MISSING
+``AGC_REC_WARN``               CFO_RANGE, CHAIN_MISSING, LONG_LSTF
 ``AGC_REC_DET_MASK``           member chains
 ``AGC_REC_STF_MASK``           chains that passed the STF check
 ``AGC_REC_CFO_COARSE``         coarse CFO
@@ -310,6 +310,47 @@ are free and ``run`` is high: the start index is ``pre_idx``, the reporting chai
 reference and the only member, and it is told to ``take`` its candidate. Its first
 report follows one period after ``pre_idx``, so the new frame's L-STF continues and its
 boundary is found as usual. Without a free slot ``ev_missed_det`` is pulsed instead.
+
+Joined preamble
+---------------
+
+A preamble whose main path lies one or two samples before the reference chain's
+locked phase, or one after it, raises no preemption candidate and keeps the lock hit
+(``units/detector.rst``). The frame goes on with the new L-STF, and we mark it with
+the ``LONG_LSTF`` warning, because its locked phase then has its peak in more periods
+than one L-STF can give.
+
+The reference reports of a frame are numbered by period from the start index,
+``p = (pk_idx - s) / N_L``. One L-STF gives the locked phase its peak up to period
+``R_L - K_V``, its inverted period, or one period later when a noise peak just before
+the L-STF counted towards the verification. The period test of that period sets the
+boundary mark before the third report after it. The sequencer therefore counts, in
+LSTF while no boundary has been seen, the consecutive reference reports with
+``pk_hit`` in periods ``R_L - K_V + 2`` to ``R_L + R_X``. A report without the peak,
+or outside these periods, clears the count, and the third report in a row sets
+``LONG_LSTF``. The warning stays set to the end of the frame and is cleared at the
+next start.
+
+Nothing else reaches that count:
+
+- A cut L-STF has no peak at the locked phase after the cut. Noise can give a single
+  hit there, which is why three reports in a row are needed.
+- With the default vector words the STF of every stream correlates with ``S_L`` most
+  strongly ten to sixteen samples away from the locked phase. Within a sample of it
+  the correlation reaches at most 18 of the L-STF's 64, and only in every second
+  period, because ``N_S = 2 N_L``.
+- A frame restarted after a preemption has its start index ``K_P`` periods into its
+  L-STF, which only moves the window later.
+
+The new L-STF must reach period ``R_L - K_V + 4``, so ``LONG_LSTF`` is set when its
+first peak comes four periods or more after that of the old L-STF, and
+``K_V + R_X`` must be at least 4 (it is 8 at the reset values). A preamble that joins
+earlier is not told from an L-STF cut short.
+
+The period of a report comes from a 16-bit difference of ``pk_idx`` and ``s``, which
+is registered in the cycle after the report. The count and the warning follow one
+cycle later. The period test that can end the frame comes after the next report, at
+least four cycles later, so the warning is always in the descriptor of its frame.
 
 Detection at -5 dB
 ------------------

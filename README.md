@@ -138,7 +138,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - The full-band `sco_*` cases keep their pulse and fail in the model as listed (`sco_qam16_9mhz` large, `sco_plus60_qam64`, `sco_minus60_qam64`, their 4096-block variants, `selftest_sco`).
 - `slip_grid_boundary` (large): with the raised-cosine pulse chain 3 verifies frame 1 on its -8 dB precursor path six samples early, and the model ends that frame with STREAM_COUNT, so the case stops before the RTL runs.
 - `half_sample_timing` (large): stream 2's record SNR is 0.04 dB below its bound. The equalized bins are about 32 dB below the signal in error near the folded band edge, and the last 1.5 dB was not traced.
-- A new preamble one or two samples before a locked L-STF phase, or one after it, does not preempt (the detector's exclusion). The frame usually ends NO_BOUNDARY. Nothing in the record or counters tells such a loss from any other NO_BOUNDARY.
+- A new preamble one or two samples before a locked L-STF phase, or one after it, does not preempt (the detector's exclusion). The frame usually ends NO_BOUNDARY. Its record carries the `LONG_LSTF` warning, which also counts in `WARN`, when the new L-STF starts four periods or more after the old one (`preempt_near_lock`, `preempt_near_lock_after`). A preamble that joins earlier is still not told from an L-STF cut short.
 - In the small build the line target is met only with the unit tests counted. Its top-level cases alone reach 89.8 % of lines (`make coverage`), missing mostly constant-table rows.
 - Detection at -5 dB meets 99 % but still misses 12 of 2,000 frames on some stream in the small build and 9 in the large build (`make measure`, earlier tree). Detection at `N_L = 32` is not specified at -5 dB: the model receiver detects 61.5 % per stream there and 100 % at -2 dB (200 frames each, `dv/model/agc_stats.py`, no make target). The model receiver now searches the conditioned samples, and its detection rate was not measured again.
 - Not proved formally, checked by simulation checkers only: that a descriptor always finds a free back-end table entry, that each descriptor gets exactly one CIR burst and that a token's record request is its reserved record (the three input rules of the end-to-end composition in `dv/formal/notes.rst`), and the front end's L-STF bound. The back-end writer's room check has not been seen to fail on a planted fault. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
