@@ -22,6 +22,7 @@ WARN_CFO_RANGE = 1
 WARN_TRUNCATED = 2
 WARN_CHAIN_MISSING = 3
 WARN_GI_ERROR = 4
+WARN_LONG_LSTF = 5
 
 LLR_PER_BEAT = 64
 PERIOD = 64                             # default L-STF period, N_L
@@ -210,6 +211,20 @@ LANES = 8
 # Input cycles from the beat of a verified sample to the frame start, with no gaps:
 # conditioner 4, correlator 9, detector 11. The end is taken with the same lag.
 HOLD_LAG = 24
+
+
+def long_lstf(count, start, period, cfg, last):
+    """LONG_LSTF of the frame sequencer: three reference reports in a row with the peak in
+    periods R_L - K_V + 2 to R_L + R_X after the start index, up to report period last."""
+    run = 0
+    for number in range(max(cfg.r_l - cfg.k_v + 2, 1), min(cfg.r_l + cfg.r_x, last) + 1):
+        index = start + period * number
+        if index >= len(count):
+            break
+        run = run + 1 if count[index] > 0 else 0
+        if run >= 3:
+            return True
+    return False
 
 
 def dc_offsets(values, shift, held, first=0):
@@ -804,6 +819,14 @@ class Receiver:
             accumulated += product
             terms += added
             periods += 1 if added else 0
+        # The boundary mark follows the report after the boundary period, and the one after
+        # that at N_L = 32, so these reports still count towards LONG_LSTF
+        offset = (start - n_m) // period
+        last_report = cfg.r_l + cfg.r_x
+        if boundary is not None:
+            last_report = (boundary - n_m) // period - offset + (2 if period == 32 else 1)
+        if long_lstf(self.search(cfg)[1][first].count, start, period, cfg, last_report):
+            result.warn(WARN_LONG_LSTF)
         if boundary is None:
             result.error = ERR_NO_BOUNDARY
             result.end = n_m + period * (last_number + 1)

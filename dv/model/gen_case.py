@@ -20,7 +20,7 @@ CASES_FILE = os.path.join(ROOT, "dv", "tests", "cases", "cases.json")
 BUILD_SHAPE = {"small": (2, 2), "large": (4, 4)}
 LANES = 8
 CFO_TOL_DEFAULT = 50                 # record units of 2^-24 cycle per chip, about 5 kHz
-WARN_CERTAIN = 0x0F                   # GI_ERROR depends on the fixed-point noise floor
+WARN_CERTAIN = 0x2F                   # GI_ERROR depends on the fixed-point noise floor
 GI_ERROR_MARGIN = 4.0                 # model ratio over the register limit for a certain warning
 ABORT_GUARD = 128                     # least spacing of two abort causes, in samples
 IN_ABORT_DELAY = 7 * LANES            # input beat to in_abort
@@ -54,7 +54,8 @@ HIT_MARGIN = 0.1                      # relative band around a detector threshol
 TEST_MARGIN = 0.1                     # boundary test over |S|^2 this close to 0 is left uncertain
 HALF_SAMPLE_BAND = 0.01               # delays this close to half a sample get the main-tone check
 FLOOR_BAND = 0.05                     # chain phases this close to half a sample leave 64-QAM a floor
-WARN_BITS = 0x1F
+WARN_BITS = 0x3F
+LONG_LSTF = 1 << agc_rx.WARN_LONG_LSTF
 COUNTERS = 24
 
 # The RTL builds the band-edge tracker's starting phase without its decision update, and
@@ -485,17 +486,18 @@ class Stimulus:
                 record["warn_value"] |= 1 << agc_rx.WARN_GI_ERROR
                 record["gi_error"] = True
             cut = spec["cut"]
-            early = (1 << agc_rx.WARN_CHAIN_MISSING) | (1 << agc_rx.WARN_CFO_RANGE)
+            early = (1 << agc_rx.WARN_CHAIN_MISSING) | (1 << agc_rx.WARN_CFO_RANGE) | LONG_LSTF
             times = self.field_times(plan)
             decided = times["end"]
             following = self.planned[index + 1] if index + 1 < len(self.planned) else None
             if cut is not None and cut["field"] == "lstf" and following is not None and following["spec"]["joins"]:
                 boundary, decided = self.joined_outcome(plan, following)
-                record.update(boundary=boundary, blocks=0, nt=0, cfo_tol=-1, warn_mask=0, warn_value=0,
-                              model=False, joined=True)
+                record.update(boundary=boundary, blocks=0, nt=0, cfo_tol=-1, warn_mask=LONG_LSTF,
+                              warn_value=LONG_LSTF if plan["joined_long_lstf"] else 0, model=False,
+                              joined=True)
             elif cut is not None and cut["field"] == "lstf":
                 code, decided = self.lstf_outcome(index, plan)
-                record.update(error=code, boundary=0, blocks=0, nt=0, cfo_tol=-1, warn_mask=0,
+                record.update(error=code, boundary=0, blocks=0, nt=0, cfo_tol=-1, warn_mask=LONG_LSTF,
                               warn_value=0, model=False)
             elif spec["missing_stf"]:
                 record.update(error=agc_rx.ERR_STREAM_COUNT, blocks=0, cfo_tol=-1)
@@ -642,6 +644,10 @@ class Stimulus:
             raise ValueError("the joining preamble lies %d samples from the locked phase, not 1 or 2 "
                              "before it or 1 after it" % offset)
         plan["joined_inversion"] = following["boundary"] - offset
+        last_report = cfg.r_l + cfg.r_x
+        if code != agc_rx.ERR_NO_BOUNDARY:
+            last_report = (plan["joined_inversion"] - start) // cfg.n_l + (2 if cfg.n_l == 32 else 1)
+        plan["joined_long_lstf"] = self.joined_long_lstf(plan, following, offset, last_report)
         if code == agc_rx.ERR_NO_BOUNDARY:
             peak = plan["first"] + cfg.n_l - 1
             return 0, peak + cfg.n_l * (cfg.k_v + cfg.r_l + cfg.r_x)
@@ -652,6 +658,19 @@ class Stimulus:
             raise ValueError("the joined boundary lies %d samples after the start, which one L-STF "
                              "could give" % (boundary - start))
         return boundary, self.field_times(following)["stf_check"]
+
+    def joined_long_lstf(self, plan, following, offset, last_report):
+        """LONG_LSTF of a joined frame from the transmit timing. The locked phase has its peak
+        in every period of the old L-STF up to the cut and of the new one up to its inverted
+        period, numbered from the frame's start index."""
+        cfg = plan["cfg"]
+        start = self.start_index(plan)
+        old_periods = plan["spec"]["cut"]["chips"] // cfg.n_l
+        hits = set(range(-cfg.k_v, old_periods - cfg.k_v))
+        first_new = (self.start_index(following) - offset - start) // cfg.n_l - cfg.k_v
+        hits |= set(range(first_new, first_new + cfg.r_l + 1))
+        return agc_rx.long_lstf(np.array([1 if p in hits else 0 for p in range(last_report + 1)]),
+                                0, 1, cfg, last_report)
 
     def check_joined(self, index, plan, record, results):
         """The sequencer stays on the first candidate, so the model's frame that started on the
@@ -664,6 +683,10 @@ class Stimulus:
             raise ValueError("frame %d: the model finds no frame started near %d" % (index, start))
         result = match[0]
         boundary = 0 if result.boundary is None else result.boundary
+        if (result.warnings ^ record["warn_value"]) & LONG_LSTF:
+            raise ValueError("frame %d: the model gives LONG_LSTF %d, the transmit timing %d"
+                             % (index, result.warnings >> agc_rx.WARN_LONG_LSTF & 1,
+                                record["warn_value"] >> agc_rx.WARN_LONG_LSTF & 1))
         if boundary != record["boundary"] or result.error != record["error"]:
             raise ValueError("frame %d: the model ends the joined frame at boundary %d with code %d, expected "
                              "%d with code %d" % (index, boundary, result.error, record["boundary"],
@@ -829,6 +852,10 @@ class Stimulus:
                     index, result.boundary, record["boundary"]))
                 record["boundary"] = result.boundary
             plan["model"] = result
+            if (result.warnings ^ record["warn_value"]) & LONG_LSTF:
+                raise ValueError("frame %d: the model gives LONG_LSTF %d, expected %d" % (
+                    index, result.warnings >> agc_rx.WARN_LONG_LSTF & 1,
+                    record["warn_value"] >> agc_rx.WARN_LONG_LSTF & 1))
             self.check_half_sample(plan, result)
             if plan["spec"]["mask_boundary"]:
                 self.check_masked_peaks(plan, result)
@@ -1369,7 +1396,7 @@ class Stimulus:
         if not spans or results is None:
             return records
         offset = LANES * self.first_line()
-        early = (1 << agc_rx.WARN_CHAIN_MISSING) | (1 << agc_rx.WARN_CFO_RANGE)
+        early = (1 << agc_rx.WARN_CHAIN_MISSING) | (1 << agc_rx.WARN_CFO_RANGE) | LONG_LSTF
         found = []
         for host, begin, end in spans:
             for result in results:
@@ -1390,7 +1417,7 @@ class Stimulus:
                         undetected=False, preempt_at=None)
             plan = dict(host, spec=spec, model=result, restart_start=result.start, preempt=None,
                         boundary=0 if lstf else result.boundary, model_started=True)
-            warn_mask = 0 if lstf else early
+            warn_mask = LONG_LSTF if lstf else early
             # An estimate within a tenth of the limit may or may not raise CFO_RANGE
             if abs(abs(result.cfo_coarse) - plan["cfg"].cfo_limit) < 0.1 * plan["cfg"].cfo_limit:
                 warn_mask &= ~(1 << agc_rx.WARN_CFO_RANGE)
@@ -1569,7 +1596,7 @@ class Stimulus:
         record["warn_mask"] &= early
         record["warn_value"] &= early
         if when < plan["boundary"]:
-            record.update(boundary=0, nt=0, cfo_tol=-1, warn_mask=0, warn_value=0, model=False)
+            record.update(boundary=0, nt=0, cfo_tol=-1, warn_mask=LONG_LSTF, warn_value=0, model=False)
         elif when < times["data"]:
             record["nt"] = 0
             if when < times["cef"]:
