@@ -75,6 +75,7 @@
 `define AGC_WARN_TRUNCATED    2
 `define AGC_WARN_CHAIN_MISSING 3
 `define AGC_WARN_GI_ERROR     4
+`define AGC_WARN_LONG_LSTF    5
 
 // STATUS RECORD, 7 beats of 64 bits, flattened as beat k at [64k+63:64k]
 `define AGC_REC_BEATS      7

@@ -121,6 +121,7 @@ module agc_frame_seq #(
   wire    [     12:0] cfg_nb = `AGC_CFG(cfg_reg, `AGC_CW_FRAME2, 12, 0);
   wire    [     31:0] cfg_eq = `AGC_CFG(cfg_reg, `AGC_CW_EQ0, 31, 0);
   wire    [     31:0] cfg_gi = `AGC_CFG(cfg_reg, `AGC_CW_GOLAY_GI, 31, 0);
+  wire    [      3:0] cfg_kv = `AGC_CFG(cfg_reg, `AGC_CW_DET1, 3, 0);
 
   // TAG COMPARISONS
   function reached;
@@ -264,6 +265,53 @@ module agc_frame_seq #(
       end
     end
     ref_per = short_lstf ? ref_rel[6:5] : ref_rel[7:6];
+  end
+
+  // LONG L-STF
+  // A preamble joined at the locked phase keeps the reference hit past the periods that one
+  // L-STF gives. The period comes from pk_idx - s of a registered report, and three reports
+  // in a row with the peak inside the window set LONG_LSTF one cycle later. Reports lie whole
+  // periods after s, so the difference is taken from bit 5 up.
+  reg [15:5] ref_idx_high;
+
+  always @(*) begin
+    ref_idx_high = det_pk_idx[15:5];
+    for (chain = 0; chain < NC; chain = chain + 1) begin
+      if (chain[1:0] == ref_reg) ref_idx_high = det_pk_idx[IDX_W*chain+5+:11];
+    end
+  end
+
+  reg         long_report_reg;  // reference report in LSTF before a boundary
+  reg         long_hit_reg;
+  reg  [10:0] long_lead_reg;  // pk_idx - s in units of 32 samples
+  reg  [ 9:0] long_first_reg;  // R_L - K_V + 2, at least 0
+  reg  [ 9:0] long_last_reg;  // R_L + R_X
+  reg  [ 1:0] long_run_reg;  // reports in a row with the peak inside the window
+  wire [10:0] long_first_new = {3'd0, cfg_rl} + 11'd2 - {7'd0, cfg_kv};
+  wire [ 9:0] long_period = short_lstf ? long_lead_reg[9:0] : long_lead_reg[10:1];
+  wire        long_inside = (long_period >= long_first_reg) && (long_period <= long_last_reg);
+  wire        long_count = long_report_reg && long_hit_reg && long_inside;
+  wire        long_set = long_count && (long_run_reg == 2'd2) && (state_reg == ST_LSTF);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      long_report_reg <= 1'b0;
+      long_hit_reg    <= 1'b0;
+      long_lead_reg   <= 11'd0;
+      long_first_reg  <= 10'd0;
+      long_last_reg   <= 10'd0;
+      long_run_reg    <= 2'd0;
+    end else begin
+      long_report_reg <= (state_reg == ST_LSTF) && !bnd_seen_reg && ref_report;
+      long_hit_reg    <= ref_hit;
+      long_lead_reg   <= ref_idx_high - start_reg[15:5];
+      long_first_reg  <= long_first_new[10] ? 10'd0 : long_first_new[9:0];
+      long_last_reg   <= {2'd0, cfg_rl} + {2'd0, cfg_rx};
+
+      if (start_now) long_run_reg <= 2'd0;
+      else if (long_report_reg && !long_count) long_run_reg <= 2'd0;
+      else if (long_count && long_run_reg != 2'd2) long_run_reg <= long_run_reg + 2'd1;
+    end
   end
 
   // LOST REFERENCE LOCK
@@ -675,6 +723,8 @@ module agc_frame_seq #(
       end else if (per_valid && lost_wait != 2'd2) begin
         lost_tested_reg <= 1'b1;
       end
+
+      if (long_set) warn_reg[`AGC_WARN_LONG_LSTF] <= 1'b1;
 
       // boundary
       if (state_reg == ST_LSTF && per_valid && per_bnd) bnd_seen_reg <= 1'b1;

@@ -251,3 +251,89 @@ bind agc_frame_seq agc_frame_seq_progress_chk #(
     .frame_reserve (frame_reserve),
     .fe_ctx_valid  (fe_ctx_valid)
 );
+
+module agc_frame_seq_long_chk #(
+    parameter NUM_CHAINS = 2
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [              2:0] state,
+    input logic                     bnd_seen,
+    input logic [              1:0] ref_chain,
+    input logic [   NUM_CHAINS-1:0] pk_valid,
+    input logic [NUM_CHAINS*32-1:0] pk_idx,
+    input logic [   NUM_CHAINS-1:0] pk_hit,
+    input logic [             31:0] start_idx,
+    input logic                     short_lstf,
+    input logic [              7:0] cfg_rl,
+    input logic [              7:0] cfg_rx,
+    input logic [              3:0] cfg_kv,
+    input logic                     long_lstf
+);
+
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_LSTF = 3'd1;
+
+  // REFERENCE REPORT AND ITS PERIOD
+  logic        report;
+  logic        hit;
+  logic [31:0] lead;
+  int          period;
+  logic        counted;
+  logic        in_window;
+  int          run;
+  logic        third;
+
+  always_comb begin
+    report = 1'b0;
+    hit    = 1'b0;
+    lead   = '0;
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      if (chain == int'(ref_chain) && pk_valid[chain]) begin
+        report = 1'b1;
+        hit    = pk_hit[chain];
+        lead   = pk_idx[32*chain+:32] - start_idx;
+      end
+    end
+    period    = short_lstf ? int'(lead >> 5) : int'(lead >> 6);
+    counted   = (state == ST_LSTF) && !bnd_seen && report;
+    in_window = (period >= int'(cfg_rl) - int'(cfg_kv) + 2) && (period <= int'(cfg_rl) + int'(cfg_rx));
+    third     = counted && hit && in_window && (run >= 2);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == ST_IDLE) run <= 0;
+    else if (counted) run <= (hit && in_window) ? run + 1 : 0;
+  end
+
+  // LONG_LSTF RULE
+  // A reference report in the L-STF lies whole periods after the start index.
+  a_long_report_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counted |-> (short_lstf ? lead[4:0] == 5'd0 : lead[5:0] == 6'd0));
+  a_long_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      third |-> ##2 (long_lstf || $past(state) != ST_LSTF));
+  a_long_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(long_lstf) |-> $past(third, 2));
+
+endmodule
+
+bind agc_frame_seq agc_frame_seq_long_chk #(
+    .NUM_CHAINS(NUM_CHAINS)
+) u_agc_frame_seq_long_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .state     (state_reg),
+    .bnd_seen  (bnd_seen_reg),
+    .ref_chain (ref_reg),
+    .pk_valid  (det_pk_valid),
+    .pk_idx    (det_pk_idx),
+    .pk_hit    (det_pk_hit),
+    .start_idx (start_reg),
+    .short_lstf(short_lstf),
+    .cfg_rl    (cfg_rl),
+    .cfg_rx    (cfg_rx),
+    .cfg_kv    (cfg_kv),
+    .long_lstf (warn_reg[`AGC_WARN_LONG_LSTF])
+);
