@@ -337,8 +337,8 @@ Nothing else reaches that count:
   hit there, which is why three reports in a row are needed.
 - With the default vector words the STF of every stream correlates with ``S_L`` most
   strongly ten to sixteen samples away from the locked phase. Within a sample of it
-  the correlation reaches at most 18 of the L-STF's 64, and only in every second
-  period, because ``N_S = 2 N_L``.
+  only stream 3 passes the default verify threshold, and only in every second period,
+  because the two 64-chip halves of its 128-chip sequence differ there.
 - A frame restarted after a preemption has its start index ``K_P`` periods into its
   L-STF, which only moves the window later.
 
@@ -347,9 +347,9 @@ first peak comes four periods or more after that of the old L-STF, and
 ``K_V + R_X`` must be at least 4 (it is 8 at the reset values). A preamble that joins
 earlier is not told from an L-STF cut short.
 
-The period of a report comes from a 16-bit difference of ``pk_idx`` and ``s``, which
-is registered in the cycle after the report. The count and the warning follow one
-cycle later. The period test that can end the frame comes after the next report, at
+Reports lie whole periods after ``s``, so the period of a report is taken from bits
+15 to 5 of ``pk_idx - s``, which are registered in the cycle after the report. The
+count and the warning follow one cycle later. The period test that can end the frame comes after the next report, at
 least four cycles later, so the warning is always in the descriptor of its frame.
 
 Detection at -5 dB
