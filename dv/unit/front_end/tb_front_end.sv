@@ -374,6 +374,8 @@ module tb_front_end;
         end
       endcase
       check_field(index, frame, "frame number", longint'(ctx[`AGC_REC_FRAME_NUM]), longint'(frame));
+      // No case joins a preamble at the locked phase, and no_boundary runs its STF into the lock.
+      check_field(index, frame, "LONG_LSTF", longint'(ctx[104+`AGC_WARN_LONG_LSTF]), 0);
       if ((want.flags & CHECK_BOUNDARY) != 0)
         check_field(index, frame, "boundary", longint'(ctx[`AGC_REC_BOUNDARY_IDX]), want.boundary);
       if ((want.flags & CHECK_CEF) != 0)
