@@ -385,7 +385,9 @@ the expected messages, taken from the transmit timing. The testbench checks one
 descriptor per started frame, at most one abort message in the right port, the
 boundary, CEF and data indices, the masks, the CFO within 50 units, ``frame_active``
 at the end, ``ev_missed_det`` and ``ev_preempt``, and ``est_tag mod 8 = (p_b + 1) mod 8``
-from 512 samples after the boundary to the end of the frame.
+from 512 samples after the boundary to the end of the frame. No case joins a preamble
+at the locked phase, so ``LONG_LSTF`` must stay clear in every descriptor, which
+``no_boundary`` and ``no_boundary_lstf32`` test with an STF that runs on into the lock.
 
 The bound checker asserts that no bit of a descriptor is unknown while
 ``fe_ctx_valid`` is high. The unit test runs four-state, but registers without a reset
