@@ -352,6 +352,11 @@ Reports lie whole periods after ``s``, so the period of a report is taken from b
 count and the warning follow one cycle later. The period test that can end the frame comes after the next report, at
 least four cycles later, so the warning is always in the descriptor of its frame.
 
+The bound checker ``agc_frame_seq_long_chk`` follows the reference reports on its own.
+It asserts that every reference report in LSTF lies whole periods after ``s``, and
+that ``LONG_LSTF`` rises two cycles after the third report of a run and at no other
+time.
+
 Detection at -5 dB
 ------------------
 
