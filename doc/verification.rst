@@ -1480,6 +1480,9 @@ not a kill. The table was committed before the first run.
 - M28 is waived in ``dv/mutants/waived.txt`` with its reason: its cone reaches an
   output only through ``busy``, which is low in the only cycle where it differs. Its
   proof needs the whole channel estimator and did not finish.
+- M51 was placed by hand on the ``LONG_LSTF`` warning of the frame sequencer, with
+  the operator that ``draw.py`` would apply to its line. It names the top-level case
+  ``preempt_near_lock`` and runs alone with ``dv/mutants/run.py --units frame_seq``.
 
 Gate-level simulation
 ---------------------
