@@ -320,8 +320,10 @@ failed there.
    * - R3-14
      - The ``timing_regress`` unit bench stopped at ``a_held`` under Verilator, though
        the total held. Verilator 5.052 gives every turn of a generate loop the
-       ``$past`` register of the first turn, so chains 1 to 3 were compared with
-       chain 0's previous total.
+       ``$past`` register of the first turn when the sampled signal is declared inside
+       the loop (the wire ``total``), so chains 1 to 3 were compared with chain 0's
+       previous total. A slice of a module-level signal picked by the genvar is sampled
+       per turn.
      - low
      - The checker keeps the previous values in registers of its own.
      - ``timing_regress`` unit test under the simulator, and under Verilator as the

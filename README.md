@@ -142,7 +142,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - In the small build the line target is met only with the unit tests counted. Its top-level cases alone reach 89.8 % of lines (`make coverage`), missing mostly constant-table rows.
 - Detection at -5 dB meets 99 % but still misses 12 of 2,000 frames on some stream in the small build and 9 in the large build (`make measure`, earlier tree). Detection at `N_L = 32` is not specified at -5 dB: the model receiver detects 61.5 % per stream there and 100 % at -2 dB (200 frames each, `dv/model/agc_stats.py`, no make target). The model receiver now searches the conditioned samples, and its detection rate was not measured again.
 - Not proved formally, checked by simulation checkers only: that a descriptor always finds a free back-end table entry, that each descriptor gets exactly one CIR burst and that a token's record request is its reserved record (the three input rules of the end-to-end composition in `dv/formal/notes.rst`), and the front end's L-STF bound. The back-end writer's room check has not been seen to fail on a planted fault. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
-- Checkers that use `$past` or `$stable` inside a generate loop (`agc_eq_demap_chk`, `agc_cfo_sco_est_chk`, `agc_cordic_chk`) are checked correctly by the simulator in `make test`, but under Verilator in `make coverage` every loop turn shares the first turn's `$past` register.
+- Under Verilator (`make coverage`), `$past` and `$stable` of a signal declared inside a generate loop read the first turn's register in every turn, so a checker must sample module-level signals there or keep its own registers. No checker uses that form now. `agc_eq_demap_chk` samples slices of its ports, which Verilator keeps per turn, and `agc_cfo_sco_est_chk` and `agc_cordic_chk` use no sampled-value function inside a loop.
 - `.ci/run` needs about 136 CPU-minutes, above the aim of about 100: mostly the coverage benches' C++ compiles, the simulations and the M20 proof.
 - Layout covers 49 units and sub-units of the small build. Ten of them, every laid-out unit whose RTL this release changed, were laid out on this release's RTL, and ten small units keep rows laid out with the port delays on the ideal clock edge (`doc/implementation.rst` gives each run's tree). Not run: the whole top, the large build, the units past 40,000 cells as whole units (covered through their sub-units, though `agc_fw_track_edge`'s own control is not), and the FFT stages at the engines' widths.
 - `fakeregfile_128x64` is not used because the router leaves violations at its pins. Arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the macro area. `agc_ram_1rw` has no instance, and its SRAM mapping has not been laid out.
