@@ -460,7 +460,10 @@ writes that fall due in reset. In the first cycle after reset it offers a write 
 FRAME0's reset value and a read of ID at once, and all three handshakes must complete
 in that cycle. It then reads FRAME0 back. The same access follows the initial reset.
 Output accepted before the reset is counted as ignored, and comparison starts again at
-beat 0 and record 0.
+beat 0 and record 0. Gain requests are compared on both sides of the reset. The windows,
+the DC estimate and the skip rule start again at the first line processed after it, and
+a window that closes on one of the eight lines before ``reset_beat`` raises no request,
+because its request would fall in reset. Every reset case sets ``check_gain``.
 
 In a measuring run (``measure 1``) nothing is compared. The run ends ``drain_cycles``
 after the last ADC line, the protocol checks and the counter read-back still run, and
@@ -1216,7 +1219,7 @@ Not covered yet
 - a tone between -10 and +20 dB, whose outcome the specification leaves open,
 - clipping that starts before a frame and lasts into it, because whether the clipped
   L-STF verifies before the first saturation event is not fixed,
-- gain requests and counters across a reset (the reset cases check neither),
+- counters across a reset (the reset cases do not check them),
 - random cases with an SCO, until ``RESAMPLER`` is set,
 - exact hard decisions of 16-QAM and 64-QAM frames with an SCO or a fractional delay,
   which the model itself decodes with errors (``selftest_sco``).

@@ -384,12 +384,15 @@ class Stimulus:
         profile = np.array([agc_impair.gain_profile(total, chain_steps) for chain_steps in steps])
         return signal, scale, profile, zeroed
 
-    def activity(self, records):
-        """State of frame_active at a sample, from the frames that start."""
+    def activity(self, records, planned=None, restart=False):
+        """State of frame_active at a sample, from the frames that start. With restart, a
+        frame found again after a reset starts where the search after the reset verifies it."""
         spans = []
-        for plan, record in zip(self.planned, records):
+        for plan, record in zip(self.planned if planned is None else planned, records):
             times = self.field_times(plan)
             start, end = times["start"], times["end"]
+            if restart and "restart_start" in plan:
+                start = plan["restart_start"]
             if record["error"] != agc_rx.ERR_NONE:
                 spans.append((start - agc_impair.ACTIVE_LEAD, end + agc_impair.ACTIVE_TAIL, "unsure"))
             else:
@@ -408,12 +411,31 @@ class Stimulus:
         return state
 
     def gain_lines(self, records):
-        state = self.activity(records)
+        reset_beat = int(self.case["reset_beat"])
+        if reset_beat < 0:
+            return self.gain_part(self.activity(records), 0, None)
+
+        # The windows, the DC estimate and the skip rule start again on the first line after
+        # a reset. A window that closes on one of the GAIN_DELAY - 1 lines before the reset
+        # would raise its request in reset, so it is left out.
+        for name in ("IN0", "IN1"):
+            if self.cfg.words[name] != self.cfg.defaults[name]:
+                raise ValueError("gain requests across a reset need %s at its reset value" % name)
+        plans, records_before = zip(*self.before_reset) if self.before_reset else ((), ())
+        state = self.activity(list(records_before), list(plans))
+        lines = [line for line in self.gain_part(state, 0, reset_beat)
+                 if line[0] <= reset_beat - agc_impair.GAIN_DELAY]
+        return lines + self.gain_part(self.activity(records, restart=True), self.first_line(), None)
+
+    def gain_part(self, state, first, end):
+        """Possible requests of the beats from first up to end, windows counted from first."""
         lines = []
         for chain, samples in enumerate(self.samples):
-            conditioner = agc_impair.Conditioner(self.cfg, samples)
-            for beat, step, certain in agc_impair.gain_requests(conditioner, state):
-                lines.append((beat, chain, step, int(certain)))
+            part = samples[LANES * first:None if end is None else LANES * end]
+            conditioner = agc_impair.Conditioner(self.cfg, part)
+            shifted = lambda sample: state(sample + LANES * first)
+            for beat, step, certain in agc_impair.gain_requests(conditioner, shifted):
+                lines.append((beat + first, chain, step, int(certain)))
         return sorted(lines)
 
     def register_writes(self):
@@ -1329,6 +1351,7 @@ class Stimulus:
         if reset_beat < 0:
             return records
         first_line = reset_beat + int(self.case["reset_len"]) + 1
+        self.before_reset = list(zip(self.planned, records))
         kept_plans, kept = [], []
         for plan, record in zip(self.planned, records):
             # An L-STF that goes on long enough after the reset is found again
@@ -1456,8 +1479,6 @@ class Stimulus:
                     record["blocks"], record["warn_mask"], record["warn_value"], record["cfo"],
                     record["cfo_tol"]))
         if int(self.case["check_gain"]):
-            if int(self.case["reset_beat"]) >= 0:
-                raise ValueError("gain requests are not predicted across a reset")
             with open(os.path.join(out_dir, "gain.txt"), "w") as handle:
                 for beat, chain, step, certain in self.gain_lines(records):
                     handle.write("%d %d %d %d\n" % (beat, chain, step, certain))
