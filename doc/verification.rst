@@ -1220,6 +1220,8 @@ Not covered yet
 - clipping that starts before a frame and lasts into it, because whether the clipped
   L-STF verifies before the first saturation event is not fixed,
 - counters across a reset (the reset cases do not check them),
+- the loss of a gain request whose window closes in the eight lines before a reset,
+  because no reset case closes such a window outside a frame,
 - random cases with an SCO, until ``RESAMPLER`` is set,
 - exact hard decisions of 16-QAM and 64-QAM frames with an SCO or a fractional delay,
   which the model itself decodes with errors (``selftest_sco``).

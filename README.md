@@ -154,4 +154,4 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - Mutant M28 is waived (a reset value read only when it cannot differ); M20 and M24 are proved equivalent in every run.
 - `FALSE_START` is checked against an upper bound only, `GI_ERROR` in most records only within a range, and event counters within 8 counts.
 - `irq_clear_collision` meets the clear-and-set collision twice in each build only through the back end's timing, so a latency change can leave it without one.
-- Gain requests are compared only in the bad-input, random and reset cases. A request lost because its window closes in the eight lines before a reset is met only in `reset_status_record` (large build), where that window lies near a frame, so its request was uncertain even without the reset.
+- Gain requests are compared only in the bad-input, random and reset cases. The loss of a request whose window closes in the eight lines before a reset is not exercised. The only such window (`reset_status_record`, large build) closes inside a frame, where no request is raised anyway.
