@@ -417,6 +417,17 @@ bind agc_top agc_cover #(
     .eqb_valid       (eqb_valid),
     .eqb_first       (eqb_first),
     .eqb_ctx         (eqb_ctx),
+`ifdef AGC_NO_FRONT_END_PROBES
+    // a netlist of the front end has none of these, and the gate-level runs collect no
+    // cover points
+    .seq_state       (3'd0),
+    .data_idx        (32'd0),
+    .data_blocks     (13'd0),
+    .slip_valid      (1'b0),
+    .slip_tag        (32'd0),
+    .slip_ins        (1'b0),
+    .slip_del        (1'b0)
+`else
     .seq_state       (u_front_end.u_frame_seq.state_reg),
     .data_idx        (u_front_end.u_frame_seq.data_idx_reg),
     .data_blocks     (u_front_end.u_frame_seq.cfg_nb),
@@ -424,4 +435,5 @@ bind agc_top agc_cover #(
     .slip_tag        (u_front_end.derot_tag[31:0]),
     .slip_ins        (u_front_end.derot_ins[0]),
     .slip_del        (u_front_end.derot_del[0])
+`endif
 );
