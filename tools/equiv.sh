@@ -1,7 +1,8 @@
 #!/bin/sh
 # Proves a netlist equal to its RTL with eqcheck. The environment names the inputs:
 # EQ_TOP, EQ_PARAMS, EQ_FILES, EQ_LIBS, EQ_NETLIST, EQ_STAGES, EQ_OUT, EQ_BUDGET_S,
-# and EQ_RSS_GB if the check may use more than 7 GB.
+# EQ_RSS_GB if the check may use more than 7 GB, and EQ_BLACKBOXES for sub-units that
+# the netlist holds as blocks of their own layout.
 # The exit code is eqcheck's, so only 0 is a pass.
 set -e
 
@@ -22,9 +23,13 @@ param_flags=""
 for param in $EQ_PARAMS; do
   param_flags="$param_flags -G $param"
 done
+box_flags=""
+for box in $EQ_BLACKBOXES; do
+  box_flags="$box_flags --blackbox $box"
+done
 
 # REFERENCE
-gatesyn ref --top "$EQ_TOP" $lib_flags $param_flags -I rtl -y rtl \
+gatesyn ref --top "$EQ_TOP" $lib_flags $param_flags $box_flags -I rtl -y rtl \
   --findings "$EQ_OUT/in/ref.findings" -o "$EQ_OUT/in/ref.v" $EQ_FILES \
   > "$EQ_OUT/ref.log" 2>&1
 
