@@ -39,7 +39,23 @@ PNR_VARS_agc_frame_seq = CORE_UTILIZATION=15
 # an input captured straight into a flop, so repair keeps 10 ps in hand.
 PNR_VARS_agc_chan_est = HOLD_SLACK_MARGIN=10
 
-.PHONY: pnr pnr-unit pnr-check pnr-report
+# SUB-UNITS AS BLOCKS
+# A unit can take sub-units from their own layouts as blocks. Synthesis and the
+# equivalence check keep them as black boxes, and the flow reads the abstract of each
+# (LEF and one Liberty model per corner), which make pnr-abstract writes into the
+# sub-unit's folder once it is laid out. A block is the sub-unit at its default
+# parameters, so it comes earlier in PNR_UNITS.
+PNR_BLOCKS_agc_fw_track_edge = agc_fw_track_factor agc_fw_weight_cell
+
+PNR_BLOCK_FILES = $(foreach block,$(PNR_BLOCKS_$(UNIT)), \
+                    $(CURDIR)/$(PNR_ROOT)/$(block)/results/asap7/$(block)/base/$(block))
+PNR_BLOCK_VARS  = $(if $(PNR_BLOCKS_$(UNIT)), \
+                    'PNR_BLOCK_LEFS=$(addsuffix .lef,$(PNR_BLOCK_FILES))' \
+                    'PNR_BLOCK_WC_LIBS=$(addsuffix _WC.lib,$(PNR_BLOCK_FILES))' \
+                    'PNR_BLOCK_BC_LIBS=$(addsuffix _BC.lib,$(PNR_BLOCK_FILES))' \
+                    'PNR_BLOCK_GDS=$(addsuffix /6_final.gds,$(dir $(PNR_BLOCK_FILES)))')
+
+.PHONY: pnr pnr-unit pnr-check pnr-report pnr-abstract
 
 # ALL UNITS
 # One layout at a time, so the machine is not overloaded. A unit that fails does not stop
@@ -63,11 +79,15 @@ pnr:
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<module> [PARAMS='NAME=VALUE ...']"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	@for block in $(PNR_BLOCKS_$(UNIT)); do \
+	  test -f $(PNR_ROOT)/$$block/results/asap7/$$block/base/$${block}_BC.lib || \
+	    $(MAKE) --no-print-directory pnr-abstract UNIT=$$block || exit 1; \
+	done
 	@mkdir -p $(PNR_DIR)/syn
 	@{ git rev-parse --short HEAD; git diff --quiet HEAD -- rtl syn tools || echo "changed"; } > $(PNR_DIR)/tree.txt
 	@echo "synthesizing $(UNIT) for layout into $(PNR_DIR)/syn"
 	@ulimit -v $(PNR_MEM_KB); $(SYNTH_CMD) top=$(UNIT) out=$(PNR_DIR)/syn sdc=$(SYN_SDC) threads=$(SYN_THREADS) \
-	  'libs=$(PNR_SYN_LIBS)' 'dont_use=$(SYN_DONT_USE)' 'blackboxes=' \
+	  'libs=$(PNR_SYN_LIBS)' 'dont_use=$(SYN_DONT_USE)' 'blackboxes=$(PNR_BLOCKS_$(UNIT))' \
 	  'params=$(UNIT_PARAMS)' 'files=rtl/$(UNIT).v' 'libdir=rtl' 'keep=' log=$(PNR_DIR)/syn/synth.log incdir=rtl \
 	  > $(PNR_DIR)/syn/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/syn/synth.log; exit 1; }
 	@cat $(PNR_DIR)/syn/summary.txt
@@ -76,7 +96,7 @@ pnr-unit:
 	@ulimit -v $(PNR_MEM_KB); $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR) DESIGN_NAME=$(UNIT) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/syn/$(UNIT).v NUM_CORES=$(PNR_CORES) \
-	  $(PNR_FLOW_VARS) $(PNR_VARS_$(UNIT)) > $(PNR_DIR)/flow.log 2>&1; \
+	  $(PNR_FLOW_VARS) $(PNR_VARS_$(UNIT)) $(PNR_BLOCK_VARS) > $(PNR_DIR)/flow.log 2>&1; \
 	  echo "exit $$?" > $(PNR_DIR)/flow.txt
 	@tail -n 3 $(PNR_DIR)/flow.log
 	@$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT) $(if $(UNIT_PARAMS),PARAMS='$(UNIT_PARAMS)')
@@ -88,6 +108,7 @@ pnr-check:
 	@echo "checking the routed netlist of $(UNIT) against the RTL"
 	@if [ -f $(PNR_RESULTS)/6_final.v ]; then \
 	  ulimit -v $(PNR_MEM_KB); EQ_TOP=$(UNIT) EQ_PARAMS='$(UNIT_PARAMS)' EQ_FILES='rtl/$(UNIT).v' \
+	  EQ_BLACKBOXES='$(PNR_BLOCKS_$(UNIT))' \
 	  EQ_LIBS='$(PNR_EQ_LIBS)' EQ_NETLIST=$(PNR_RESULTS)/6_final.v EQ_STAGES=$(PNR_DIR)/syn/stages \
 	  EQ_OUT=$(CURDIR)/$(PNR_DIR)/equivalence EQ_BUDGET_S=$(EQ_BUDGET_S) $(EQ_CMD); \
 	  echo "exit $$?" > $(PNR_DIR)/equivalence.txt; \
@@ -95,6 +116,20 @@ pnr-check:
 	  echo "no routed netlist" > $(PNR_DIR)/equivalence.txt; \
 	fi
 	@python3 syn/pnr_report.py $(PNR_DIR)
+
+# ABSTRACT
+# LEF and one Liberty timing model per corner of a finished layout, for a unit that
+# uses it as a block. The models are written with the clock propagated and the
+# parasitics of the routed design.
+pnr-abstract:
+	@test -n "$(UNIT)" || { echo "usage: make pnr-abstract UNIT=<module>"; exit 1; }
+	@test -f $(PNR_RESULTS)/6_final.odb || { echo "no finished layout of $(UNIT) in $(PNR_DIR)"; exit 1; }
+	@ulimit -v $(PNR_MEM_KB); $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR) DESIGN_NAME=$(UNIT) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/syn/$(UNIT).v NUM_CORES=$(PNR_CORES) \
+	  $(PNR_FLOW_VARS) $(PNR_VARS_$(UNIT)) do-generate_abstract > $(PNR_DIR)/abstract.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/abstract.log; exit 1; }
+	@ls $(PNR_RESULTS)/$(UNIT).lef $(PNR_RESULTS)/$(UNIT)_WC.lib $(PNR_RESULTS)/$(UNIT)_BC.lib
 
 # REPORT
 # One line per unit laid out under build/pnr; a missing report or figure fails it.
