@@ -667,7 +667,7 @@ Layout per unit
      - 0
      - pass
      - yes
-     - 300a646
+     - aeba0c7
    * - ``agc_denoise_gain``
      - 146
      - 169
@@ -681,7 +681,7 @@ Layout per unit
      - 0
      - pass
      - yes
-     - 300a646
+     - aeba0c7
    * - ``agc_chan_est_recip``
      - 523
      - 556
@@ -695,7 +695,7 @@ Layout per unit
      - 0
      - pass
      - yes
-     - c99efb3
+     - aeba0c7
    * - ``agc_fft_lanes``
      - 1,127
      - 1,659
@@ -751,49 +751,49 @@ Layout per unit
      - 0
      - pass
      - yes
-     - c99efb3
+     - aeba0c7
    * - ``agc_fw_beta_inv``
      - 2,094
-     - 2,284
+     - 2,233
      - 0
-     - 292
+     - 288
      - 42
-     - 2431
-     - 37
-     - 2975
+     - 2326
+     - 41
+     - 2944
      - 25
      - 0
      - pass
      - yes
-     - c99efb3
+     - aeba0c7
    * - ``agc_eq_cordic``
      - 2,780
-     - 3,030
+     - 2,939
      - 0
-     - 423
-     - 43
-     - 1998
-     - 55
-     - 2781
-     - 27
+     - 416
+     - 42
+     - 1999
+     - 44
+     - 2825
+     - 28
      - 0
      - pass
      - yes
-     - 2c56775
+     - aeba0c7
    * - ``agc_eq_cordic`` ``VECTORING=0``
      - 2,808
-     - 3,111
+     - 2,979
      - 0
-     - 453
-     - 43
-     - 2162
-     - 36
-     - 2808
-     - 19
+     - 441
+     - 42
+     - 2161
+     - 38
+     - 2830
+     - 25
      - 0
      - pass
      - yes
-     - 2c56775
+     - aeba0c7
    * - ``agc_fft_sdf``
      - 2,939
      - 3,978
@@ -838,18 +838,18 @@ Layout per unit
      - e6c8be8
    * - ``agc_eq_noise``
      - 3,380
-     - 3,658
+     - 3,589
      - 0
-     - 485
+     - 479
      - 42
-     - 2027
-     - 54
-     - 2634
-     - 27
+     - 1950
+     - 33
+     - 2594
+     - 25
      - 0
      - pass
      - yes
-     - c99efb3
+     - aeba0c7
    * - ``agc_cordic``
      - 6,034
      - 6,536
@@ -880,18 +880,18 @@ Layout per unit
      - 60ab33e
    * - ``agc_eq_llr_lane``
      - 7,794
-     - 8,253
+     - 8,156
      - 0
-     - 1,097
-     - 42
-     - 1227
-     - 65
-     - 2243
-     - 30
+     - 1,090
+     - 41
+     - 1134
+     - 61
+     - 2186
+     - 33
      - 0
      - pass
      - yes
-     - c99efb3
+     - aeba0c7
    * - ``agc_frame_seq``
      - 8,039
      - 10,990
@@ -1361,11 +1361,12 @@ entry, with the port delays counted from a register of the unit (see Constraints
 trees differ from e6c8be8 only in the hold margin of ``agc_chan_est``, in the
 memory budget of the equivalence check and in this note. The run of ``agc_detector`` marked
 "changed" started while the budget was being made a variable, at its old value.
-Rows on older trees were laid out with the port delays counted from the ideal clock
-edge. Their cells and areas include hold buffers behind the inputs that the present
-constraints do not ask for, and their port paths were timed against the ideal edge,
-so their slacks are not comparable either. Those units have not been laid out
-again yet.
+Rows on aeba0c7 were laid out with ``make pnr-unit`` on two cores, two units at a
+time. They replace the last rows that had been laid out with the port delays on the
+ideal clock edge (trees 300a646, c99efb3 and 2c56775). ``agc_denoise_index``,
+``agc_denoise_gain``, ``agc_chan_est_recip`` and ``agc_eq_golay`` have no registers,
+so they keep the ideal edge, and their figures came out as before. The other five
+lost their padding at the inputs and are in the list below.
 
 With the port delays on the ideal edge, hold padding made up much of the cell count
 of units with many input bits or RAM macros. We reran first the units that had grown
@@ -1391,6 +1392,18 @@ delays on the ideal edge and on the tree, were:
      - 1,664
      - 3,135
      - 2,231
+   * - ``agc_fw_beta_inv``
+     - 2,094
+     - 2,284
+     - 2,233
+   * - ``agc_eq_cordic``
+     - 2,780
+     - 3,030
+     - 2,939
+   * - ``agc_eq_cordic`` ``VECTORING=0``
+     - 2,808
+     - 3,111
+     - 2,979
    * - ``agc_fft_sdf``
      - 2,939
      - 5,606
@@ -1403,6 +1416,10 @@ delays on the ideal edge and on the tree, were:
      - 3,350
      - 11,480
      - 7,007
+   * - ``agc_eq_noise``
+     - 3,380
+     - 3,658
+     - 3,589
    * - ``agc_cordic``
      - 6,034
      - 6,645
@@ -1411,6 +1428,10 @@ delays on the ideal edge and on the tree, were:
      - 6,145
      - 9,793
      - 7,699
+   * - ``agc_eq_llr_lane``
+     - 7,794
+     - 8,253
+     - 8,156
    * - ``agc_frame_seq``
      - 8,083
      - 17,307
@@ -1536,7 +1557,7 @@ of ``fakeregfile_64x64``.
 Three units miss the timer of synthesis alone and meet setup after layout, where
 repair sizes and buffers their paths: ``agc_fw_apply`` (-217 ps in the timer, 1100 ps
 at WC after layout), ``agc_eq_record`` (-195 ps and 1254 ps on cd838e2, -109 ps and 1184 ps on 60ab33e) and ``agc_eq_llr_lane``
-(-190 ps, 1227 ps). The timer of synthesis uses wire loads from the area and no
+(-190 ps, 1134 ps). The timer of synthesis uses wire loads from the area and no
 buffering of wide nets, which the layout estimate of synthesis already met (8, 80
 and 9 ps).
 
