@@ -47,6 +47,13 @@ PNR_VARS_agc_chan_est = HOLD_SLACK_MARGIN=10
 # parameters, so it comes earlier in PNR_UNITS.
 PNR_BLOCKS_agc_fw_track_edge = agc_fw_track_factor agc_fw_weight_cell
 
+# A block is routed up to M6, with its supply pins on M6, so that the unit around it can
+# cross it on M7 and reach those pins from there. The unit's grid adds the M7 stripes.
+PNR_VARS_agc_fw_track_factor = MAX_ROUTING_LAYER=M6
+PNR_VARS_agc_fw_weight_cell  = MAX_ROUTING_LAYER=M6
+PNR_VARS_agc_fw_track_edge   = PDN_TCL=$(CURDIR)/syn/pnr_pdn_blocks.tcl \
+                               POST_PDN_TCL=$(CURDIR)/syn/pnr_pdn_check.tcl
+
 PNR_BLOCK_FILES = $(foreach block,$(PNR_BLOCKS_$(UNIT)), \
                     $(CURDIR)/$(PNR_ROOT)/$(block)/results/asap7/$(block)/base/$(block))
 PNR_BLOCK_VARS  = $(if $(PNR_BLOCKS_$(UNIT)), \

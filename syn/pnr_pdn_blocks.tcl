@@ -1,0 +1,46 @@
+# GLOBAL CONNECTIONS
+add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDD$} -power
+add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDDPE$}
+add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDDCE$}
+add_global_connection -net {VSS} -inst_pattern {.*} -pin_pattern {^VSS$} -ground
+add_global_connection -net {VSS} -inst_pattern {.*} -pin_pattern {^VSSE$}
+global_connect
+
+set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
+
+# CORE GRID
+# The standard grid on M1, M2, M5 and M6, and one more on M7. A block is routed up to
+# M6 and has its supply pins on M6, so the M7 stripes are the only ones that cross it.
+define_pdn_grid -name {core} -voltage_domains {CORE} -pins {M7}
+add_pdn_stripe -grid {core} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
+add_pdn_stripe -grid {core} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
+add_pdn_stripe -grid {core} -layer {M5} -width {0.12} -spacing {0.072} -pitch {5.4} -offset {0.300}
+add_pdn_stripe -grid {core} -layer {M6} -width {0.288} -spacing {0.096} -pitch {5.4} -offset {0.513}
+add_pdn_stripe -grid {core} -layer {M7} -width {0.288} -spacing {0.096} -pitch {10.8} -offset {2.0}
+add_pdn_connect -grid {core} -layers {M1 M2}
+add_pdn_connect -grid {core} -layers {M2 M5}
+add_pdn_connect -grid {core} -layers {M5 M6}
+add_pdn_connect -grid {core} -layers {M6 M7}
+
+# BLOCKS
+set block_masters {}
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock] && ![string match fake* [$master getName]]} {
+    lappend block_masters [$master getName]
+  }
+}
+set block_masters [lsort -unique $block_masters]
+if {[llength $block_masters] > 0} {
+  define_pdn_grid -name {blocks} -voltage_domains {CORE} -macro -cells $block_masters \
+    -halo {2.0 2.0 2.0 2.0}
+  add_pdn_connect -grid {blocks} -layers {M6 M7}
+}
+
+# RAM MACROS
+define_pdn_grid -name {rams_r0} -voltage_domains {CORE} -macro \
+  -orient {R0 R180 MX MY} -halo {2.0 2.0 2.0 2.0} -default
+add_pdn_connect -grid {rams_r0} -layers {M4 M5}
+define_pdn_grid -name {rams_r90} -voltage_domains {CORE} -macro \
+  -orient {R90 R270 MXR90 MYR90} -halo {2.0 2.0 2.0 2.0} -default
+add_pdn_connect -grid {rams_r90} -layers {M4 M5}

@@ -1,0 +1,9 @@
+# SUPPLY CHECK
+# The flow does not check the grid, and a block whose pins the grid misses would float.
+foreach net {VDD VSS} {
+  if {[catch {check_power_grid -net $net} message]} {
+    puts "supply check of $net failed: $message"
+  } else {
+    puts "supply check of $net passed"
+  }
+}
