@@ -44,7 +44,9 @@ PNR_VARS_agc_chan_est = HOLD_SLACK_MARGIN=10
 # equivalence check keep them as black boxes, and the flow reads the abstract of each
 # (LEF and one Liberty model per corner), which make pnr-abstract writes into the
 # sub-unit's folder once it is laid out. A block is the sub-unit at its default
-# parameters, so it comes earlier in PNR_UNITS.
+# parameters, so it comes earlier in PNR_UNITS. The flow's netlist reader takes no
+# parameters on an instance, so syn/pnr_blocks.py drops them from the block instances
+# once it has found them equal to the defaults.
 PNR_BLOCKS_agc_fw_track_edge = agc_fw_track_factor agc_fw_weight_cell
 
 # A block is routed up to M6, with its supply pins on M6, so that the unit around it can
@@ -97,6 +99,7 @@ pnr-unit:
 	  'libs=$(PNR_SYN_LIBS)' 'dont_use=$(SYN_DONT_USE)' 'blackboxes=$(PNR_BLOCKS_$(UNIT))' \
 	  'params=$(UNIT_PARAMS)' 'files=rtl/$(UNIT).v' 'libdir=rtl' 'keep=' log=$(PNR_DIR)/syn/synth.log incdir=rtl \
 	  > $(PNR_DIR)/syn/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/syn/synth.log; exit 1; }
+	@$(if $(PNR_BLOCKS_$(UNIT)),python3 syn/pnr_blocks.py $(PNR_DIR)/syn/$(UNIT).v $(PNR_BLOCKS_$(UNIT)))
 	@cat $(PNR_DIR)/syn/summary.txt
 	@echo "laying out $(UNIT) in $(PNR_DIR)"
 	@rm -rf $(PNR_DIR)/logs $(PNR_DIR)/objects $(PNR_DIR)/reports $(PNR_DIR)/results
