@@ -316,6 +316,35 @@ because its first run on the tree met hold after CTS on placement estimates and
 then missed it by 0.5 ps at WC after routing, on an input that is captured
 straight into a flop. No unit raises the cap now.
 
+Sub-units as blocks
+~~~~~~~~~~~~~~~~~~~
+
+A unit past 40,000 cells can also be laid out with its large sub-units as blocks,
+taken from their own layouts. ``PNR_BLOCKS_<unit>`` in ``syn/pnr.mk`` names them.
+Synthesis and the equivalence check keep the blocks as black boxes, and the flow
+places the abstract of each block, which holds the outline, pins and obstructions
+of its layout (LEF) and a timing model per corner (Liberty). ``make pnr-abstract``
+writes the abstract from the routed block with the clock propagated and the
+extracted parasitics, and ``make pnr-unit`` runs it for a block that has none. The
+routed netlist of the unit is proved equal to its RTL with the blocks compared at
+their pins, and each block is proved in its own row.
+
+- A block is the sub-unit at its default parameters, laid out before the unit. The
+  flow's netlist reader refuses parameters on an instance, so ``syn/pnr_blocks.py``
+  checks those of every block instance against the defaults in the RTL and drops
+  them. A mismatch stops the run.
+- A block is routed up to M6 (``MAX_ROUTING_LAYER``), and its supply pins are the
+  M6 stripes of its own grid. The unit's grid (``syn/pnr_pdn_blocks.tcl``) is the
+  standard one with M7 stripes added, which cross the blocks and drop onto those
+  pins. Signals of the unit cross a block on M7 only.
+- After the grid is built, ``syn/pnr_pdn_check.tcl`` checks both supplies for parts
+  cut off from the grid, in the check's floorplan mode because the cells are not yet
+  placed. The result is in the log of the grid step (``2_4_floorplan_pdn.log``).
+
+Timing across a block border uses the block's model, whose clock-to-output delays
+and input checks contain the block's own clock tree. The paths inside a block are
+those of its own row.
+
 Results
 -------
 
@@ -1060,6 +1089,20 @@ Layout per unit
      - pass
      - yes
      - 60ab33e
+   * - ``agc_fw_track_edge``
+     - 23,593
+     - 30,070
+     - 8
+     - 81,334
+     - 40
+     - 2066
+     - 25
+     - 2803
+     - 19
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
    * - ``agc_regs``
      - 29,446
      - 32,680
@@ -1188,18 +1231,18 @@ Layout per unit
      - 60ab33e
    * - ``agc_fw_weight_cell``
      - 74,807
-     - 80,354
+     - 80,144
      - 0
-     - 11,647
+     - 11,649
      - 42
-     - 1180
-     - 19
-     - 2840
-     - 17
+     - 1181
+     - 37
+     - 2842
+     - 15
      - 0
      - pass
      - yes
-     - 60ab33e
+     - 0feb290
    * - ``agc_denoise``
      - 74,824
      - 87,672
@@ -1315,18 +1358,18 @@ Layout per unit
      - 52a14fc
    * - ``agc_fw_track_factor``
      - 51,485
-     - 55,107
+     - 55,129
      - 0
-     - 7,644
+     - 7,649
      - 42
-     - 2251
-     - 39
-     - 2790
-     - 21
+     - 2258
+     - 40
+     - 2780
+     - 20
      - 0
      - pass
      - yes
-     - 52a14fc
+     - 0feb290
 Cells after synthesis are those of layout synthesis, with the RAM wrappers built.
 Cells are standard cells after layout, without fill, tap and decap cells, so they
 include the buffers of repair and of the clock tree. The area is that of these cells
@@ -1339,8 +1382,8 @@ Rows on a7b524a, 52a14fc, b1a24bb and d538e43 come from this release's RTL, laid
 with ``make pnr-unit`` on two cores, two units at a time: ``agc_frame_seq``,
 ``agc_detector``, ``agc_cfo_sco_est`` (now proved without treating the reference's x as
 don't-care, since its index stays inside ``pk_idx``), ``agc_regs``, ``agc_fw_control``,
-``agc_derot_resamp``, ``agc_resamp_buffer`` and the new ``agc_fw_track_start``,
-``agc_fw_track_factor`` and ``agc_regs_fold``. Those trees differ from each other only
+``agc_derot_resamp``, ``agc_resamp_buffer`` and the new ``agc_fw_track_start`` and
+``agc_regs_fold``. Those trees differ from each other only
 outside ``rtl/`` and ``syn/``. The RTL of every other row is unchanged in this release.
 
 Every other row comes from ``make pnr`` on the tree named in the last column, on three cores
@@ -1367,6 +1410,25 @@ ideal clock edge (trees 300a646, c99efb3 and 2c56775). ``agc_denoise_index``,
 ``agc_denoise_gain``, ``agc_chan_est_recip`` and ``agc_eq_golay`` have no registers,
 so they keep the ideal edge, and their figures came out as before. The other five
 lost their padding at the inputs and are in the list below.
+
+Rows on 0feb290 and 07ab5c6 (``agc_fw_track_factor``, ``agc_fw_weight_cell`` and
+``agc_fw_track_edge``) were laid out in the same way. These trees differ from aeba0c7
+only in the block settings under ``syn/`` and in the equivalence script, which can
+name black boxes. The factor and the weight cell were laid out with routing up to M6,
+as blocks of ``agc_fw_track_edge``. On aeba0c7 with routing up to M7 they had closed
+with 55,107 and 80,354 cells and slacks within 18 ps of these.
+
+``agc_fw_track_edge`` has 192,813 cells in ``make synth-unit UNIT=agc_fw_track_edge``
+on 07ab5c6. Its parameters come from the build. They choose between the 2x2 and the
+4x4 weight cell and set the number of H banks, and both builds keep two weight cells
+and the factor, so neither set takes the unit below 40,000 cells. It was laid out with the factor and its two
+weight cells as blocks (see Sub-units as blocks). Its row counts its own logic, 23,593
+cells after synthesis: the H memory and its write control, the block settings, the
+products and rounding of the block's channel, the noise of the pass and the output
+lines. The eight macros are the three blocks and the five register files of the H
+memory. The blocks' outlines, which include the free core of their own layouts, make
+up most of the area. The supply check found no part of either supply cut off from the
+grid, and the equivalence check compared the eight macros at their pins.
 
 With the port delays on the ideal edge, hold padding made up much of the cell count
 of units with many input bits or RAM macros. We reran first the units that had grown
@@ -1596,6 +1658,9 @@ Coverage of the top
    * - ``agc_regs``
      - 22,305
      - closed
+   * - -- ``agc_regs_fold``
+     - 8,466
+     - closed
    * - ``agc_front_end``
      - 743,258
      - through its sub-units
@@ -1716,6 +1781,18 @@ Coverage of the top
    * - -- -- ``agc_fw_delay``
      - 16
      - closed
+   * - -- ``agc_fw_track_start``
+     - 1,457
+     - closed
+   * - -- ``agc_fw_track_edge``
+     - 192,813
+     - closed, with its sub-units as blocks
+   * - -- -- ``agc_fw_track_factor``
+     - 51,485
+     - closed, routed up to M6
+   * - -- -- ``agc_fw_weight_cell``
+     - 74,807
+     - closed, routed up to M6
    * - ``agc_eq_demap``
      - 472,858
      - through its sub-units
@@ -1863,8 +1940,8 @@ Not yet run
   through their sub-units (see Coverage of the top).
 - Layout of the FFT stages at the widths and options with which the two engines
   instantiate them.
-- Layout of ``agc_fw_track_edge`` (187,000 cells in the small build) whole. Its factor
-  and the weight cell are laid out, its own control and H memory are not.
+- Layout of ``agc_fw_track_edge`` whole. It is laid out with its factor and weight
+  cells as blocks.
 - Layout of the large build.
 - Gate-level simulation of the routed netlists.
 - A DRC or LVS deck beyond the router's own checks, which ASAP7 lacks here.
