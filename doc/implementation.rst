@@ -879,6 +879,20 @@ Layout per unit
      - pass
      - yes
      - aeba0c7
+   * - ``agc_fw_track_start`` ``NUM_CHAINS=4``
+     - 4,475
+     - 4,733
+     - 0
+     - 518
+     - 42
+     - 1121
+     - 14
+     - 2196
+     - 15
+     - 0
+     - pass
+     - yes
+     - c5c7387
    * - ``agc_cordic``
      - 6,034
      - 6,536
@@ -1005,6 +1019,20 @@ Layout per unit
      - pass
      - yes
      - bf94c6d
+   * - ``agc_eq_record`` ``NUM_STREAMS=4``
+     - 11,884
+     - 13,403
+     - 0
+     - 1,825
+     - 43
+     - 1219
+     - 30
+     - 2230
+     - 19
+     - 0
+     - pass
+     - yes
+     - c5c7387
    * - ``agc_eq_output``
      - 11,993
      - 27,945
@@ -1019,6 +1047,20 @@ Layout per unit
      - pass
      - yes
      - e6c8be8
+   * - ``agc_eq_packer`` ``NUM_STREAMS=4``
+     - 12,680
+     - 15,938
+     - 0
+     - 2,029
+     - 46
+     - 2592
+     - 45
+     - 2889
+     - 28
+     - 0
+     - pass
+     - yes
+     - c5c7387
    * - ``agc_eq_gi_track``
      - 12,719
      - 13,479
@@ -1646,6 +1688,708 @@ check raised to 16 GB, and it passed in about two minutes:
 
 Its row is that of the layout on e6c8be8, with this check.
 
+FFT stages at the engines' widths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three FFT engines build their stages from the same modules, each instance with
+its own widths, halving, rotation and conjugation. No instance uses the defaults at
+which the modules are laid out above, and no two instances share a parameter set. We
+read the sets from the elaborated engines, with the parameters that the design gives
+the engines: ``agc_fft512`` with ``IN_W=12 OUT_W=18 SCALE_LOG2=2`` (as in
+``agc_fft_weights``), ``agc_ifft512`` with ``IN_W=18 OUT_W=16`` (as in
+``agc_eq_demap``) and ``agc_cir_fft`` with ``IN_W=16 OUT_W=18`` (as in
+``agc_fw_cir``). These are the same in both builds. Each set was laid out with
+``make pnr-unit`` on two cores, two units at a time, and the parameters that differ
+from the module's defaults are given with the module. The CIR engine replaces
+stages 1 to 3 with its own pruned input logic, so it has no instance of them. The
+twiddle ROM is laid out inside its twiddle stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - engine
+     - instance
+     - module and parameters
+     - cells after synthesis
+     - cells
+     - macros
+     - area (um^2)
+     - utilization (%)
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - equivalence
+     - closed
+     - tree
+   * - ``agc_fft512``
+     - ``u_stage1``
+     - ``agc_fft_sdf`` ``ROT_BIT=7``
+     - 3,423
+     - 4,519
+     - 6
+     - 1,152
+     - 43
+     - 1968
+     - 27
+     - 2586
+     - 3
+     - 0
+     - pass
+     - yes
+     - 0e75512
+   * - ``agc_fft512``
+     - ``u_stage2``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=4 IN_DW=17 OUT_DW=18``
+     - 3,024
+     - 4,240
+     - 7
+     - 1,212
+     - 43
+     - 2066
+     - 31
+     - 2632
+     - 4
+     - 0
+     - pass
+     - yes
+     - 0e75512
+   * - ``agc_fft512``
+     - ``u_rot2``
+     - ``agc_fft_w8`` ``DW=18 A_BIT=6``
+     - 5,084
+     - 5,844
+     - 0
+     - 772
+     - 44
+     - 2017
+     - 36
+     - 2612
+     - 24
+     - 0
+     - pass
+     - yes
+     - 81f5108
+   * - ``agc_fft512``
+     - ``u_stage3``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=3 IN_DW=18 OUT_DW=19``
+     - 7,056
+     - 7,810
+     - 0
+     - 1,193
+     - 43
+     - 2019
+     - 26
+     - 2612
+     - 18
+     - 0
+     - pass
+     - yes
+     - 0e75512
+   * - ``agc_fft512``
+     - ``u_twiddle3``
+     - ``agc_fft_twiddle`` ``DW=19``
+     - 24,565
+     - 26,713
+     - 0
+     - 3,754
+     - 42
+     - 2315
+     - 16
+     - 2790
+     - 15
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_fft512``
+     - ``u_stage4``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=19 OUT_DW=20 ROT_BIT=4``
+     - 5,521
+     - 6,271
+     - 0
+     - 881
+     - 43
+     - 1834
+     - 29
+     - 2522
+     - 19
+     - 0
+     - pass
+     - yes
+     - 0e75512
+   * - ``agc_fft512``
+     - ``u_stage5``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=20 OUT_DW=21``
+     - 3,814
+     - 4,544
+     - 0
+     - 623
+     - 45
+     - 1903
+     - 25
+     - 2546
+     - 20
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_fft512``
+     - ``u_rot5``
+     - ``agc_fft_w8`` ``DW=21 A_BIT=3``
+     - 6,176
+     - 7,126
+     - 0
+     - 923
+     - 44
+     - 1839
+     - 36
+     - 2524
+     - 24
+     - 0
+     - pass
+     - yes
+     - 81f5108
+   * - ``agc_fft512``
+     - ``u_stage6``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=21 OUT_DW=22``
+     - 3,202
+     - 3,963
+     - 0
+     - 528
+     - 45
+     - 1822
+     - 25
+     - 2525
+     - 20
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_fft512``
+     - ``u_twiddle6``
+     - ``agc_fft_twiddle`` ``DW=22 FINE=1``
+     - 22,711
+     - 24,786
+     - 0
+     - 3,543
+     - 42
+     - 2162
+     - 8
+     - 2712
+     - 11
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_fft512``
+     - ``u_stage7``
+     - ``agc_fft_lanes`` ``IN_DW=22 OUT_DW=23 ROT_BIT=1``
+     - 1,534
+     - 2,265
+     - 0
+     - 268
+     - 51
+     - 1883
+     - 33
+     - 2555
+     - 26
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_fft512``
+     - ``u_stage8``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=23 OUT_DW=23 HALVE=1``
+     - 1,830
+     - 2,591
+     - 0
+     - 306
+     - 49
+     - 1886
+     - 33
+     - 2545
+     - 25
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_fft512``
+     - ``u_rot8``
+     - ``agc_fft_w8`` ``DW=23``
+     - 2,438
+     - 3,259
+     - 0
+     - 443
+     - 47
+     - 1935
+     - 8
+     - 2568
+     - 11
+     - 0
+     - pass
+     - yes
+     - 81f5108
+   * - ``agc_fft512``
+     - ``u_stage9``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=23 OUT_DW=23 HALVE=1``
+     - 1,831
+     - 2,589
+     - 0
+     - 306
+     - 49
+     - 1887
+     - 32
+     - 2546
+     - 24
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_fft512``
+     - ``u_round``
+     - ``agc_fft_round`` ``IN_DW=23``
+     - 1,481
+     - 2,138
+     - 0
+     - 230
+     - 52
+     - 2434
+     - 39
+     - 2815
+     - 28
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_ifft512``
+     - ``u_stage1``
+     - ``agc_fft_sdf`` ``IN_DW=22 OUT_DW=22 HALVE=1``
+     - 4,329
+     - 5,981
+     - 8
+     - 1,520
+     - 44
+     - 1834
+     - 29
+     - 2534
+     - 8
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_ifft512``
+     - ``u_stage2``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=4 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=7 CONJ=1``
+     - 5,002
+     - 6,844
+     - 8
+     - 1,602
+     - 44
+     - 1812
+     - 33
+     - 2510
+     - 13
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_ifft512``
+     - ``u_rot2``
+     - ``agc_fft_w8`` ``DW=22 A_BIT=6 CONJ=1``
+     - 6,718
+     - 7,704
+     - 0
+     - 1,001
+     - 44
+     - 1788
+     - 35
+     - 2496
+     - 23
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_ifft512``
+     - ``u_stage3``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=3 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 8,801
+     - 9,671
+     - 0
+     - 1,448
+     - 42
+     - 1924
+     - 37
+     - 2563
+     - 20
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
+   * - ``agc_ifft512``
+     - ``u_twiddle3``
+     - ``agc_fft_twiddle`` ``DW=22 CONJ=1``
+     - 27,827
+     - 30,358
+     - 0
+     - 4,272
+     - 42
+     - 2163
+     - 13
+     - 2684
+     - 12
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_ifft512``
+     - ``u_stage4``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 5,964
+     - 6,776
+     - 0
+     - 961
+     - 43
+     - 1909
+     - 31
+     - 2557
+     - 20
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
+   * - ``agc_ifft512``
+     - ``u_stage5``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=4 CONJ=1``
+     - 5,284
+     - 6,107
+     - 0
+     - 798
+     - 44
+     - 1788
+     - 34
+     - 2499
+     - 21
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
+   * - ``agc_ifft512``
+     - ``u_rot5``
+     - ``agc_fft_w8`` ``DW=22 A_BIT=3 CONJ=1``
+     - 6,564
+     - 7,530
+     - 0
+     - 982
+     - 44
+     - 1849
+     - 32
+     - 2521
+     - 21
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_ifft512``
+     - ``u_stage6``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 3,836
+     - 4,611
+     - 0
+     - 596
+     - 45
+     - 1853
+     - 31
+     - 2542
+     - 23
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
+   * - ``agc_ifft512``
+     - ``u_twiddle6``
+     - ``agc_fft_twiddle`` ``DW=22 FINE=1 CONJ=1``
+     - 22,032
+     - 24,173
+     - 0
+     - 3,473
+     - 42
+     - 2203
+     - 9
+     - 2950
+     - 12
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_ifft512``
+     - ``u_stage7``
+     - ``agc_fft_lanes`` ``IN_DW=22 OUT_DW=22 HALVE=1``
+     - 1,754
+     - 2,476
+     - 0
+     - 292
+     - 50
+     - 1924
+     - 38
+     - 2568
+     - 26
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
+   * - ``agc_ifft512``
+     - ``u_stage8``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=1 CONJ=1``
+     - 1,690
+     - 2,416
+     - 0
+     - 285
+     - 50
+     - 1912
+     - 33
+     - 2570
+     - 26
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
+   * - ``agc_ifft512``
+     - ``u_rot8``
+     - ``agc_fft_w8`` ``DW=22 CONJ=1``
+     - 2,338
+     - 3,114
+     - 0
+     - 423
+     - 47
+     - 1944
+     - 7
+     - 2569
+     - 11
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_ifft512``
+     - ``u_stage9``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 1,756
+     - 2,477
+     - 0
+     - 292
+     - 50
+     - 1934
+     - 37
+     - 2570
+     - 26
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
+   * - ``agc_ifft512``
+     - ``u_round``
+     - ``agc_fft_round`` ``IN_DW=22 OUT_W=16``
+     - 1,319
+     - 1,914
+     - 0
+     - 206
+     - 52
+     - 2539
+     - 40
+     - 2868
+     - 28
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_stage4``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=23 OUT_DW=24 ROT_BIT=4``
+     - 6,623
+     - 7,514
+     - 0
+     - 1,057
+     - 43
+     - 1616
+     - 30
+     - 2408
+     - 19
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_twiddle3``
+     - ``agc_fft_twiddle`` ``DW=23``
+     - 28,752
+     - 31,367
+     - 0
+     - 4,410
+     - 42
+     - 2061
+     - 10
+     - 2747
+     - 10
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_stage5``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=24 OUT_DW=25``
+     - 4,511
+     - 5,395
+     - 0
+     - 741
+     - 44
+     - 1692
+     - 24
+     - 2456
+     - 19
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_rot5``
+     - ``agc_fft_w8`` ``DW=25 A_BIT=3``
+     - 7,789
+     - 8,904
+     - 0
+     - 1,142
+     - 44
+     - 1660
+     - 36
+     - 2427
+     - 24
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_stage6``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=25 OUT_DW=26``
+     - 3,887
+     - 4,780
+     - 0
+     - 628
+     - 46
+     - 1628
+     - 25
+     - 2415
+     - 20
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_twiddle6``
+     - ``agc_fft_twiddle`` ``DW=26 FINE=1``
+     - 26,384
+     - 28,889
+     - 0
+     - 4,144
+     - 43
+     - 2050
+     - 8
+     - 2747
+     - 10
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_stage7``
+     - ``agc_fft_lanes`` ``IN_DW=26 OUT_DW=26 ROT_BIT=1``
+     - 1,759
+     - 2,603
+     - 0
+     - 308
+     - 51
+     - 1725
+     - 32
+     - 2472
+     - 25
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_stage8``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=26 OUT_DW=26``
+     - 1,759
+     - 2,603
+     - 0
+     - 308
+     - 51
+     - 1723
+     - 30
+     - 2473
+     - 23
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_rot8``
+     - ``agc_fft_w8`` ``DW=26``
+     - 2,744
+     - 3,666
+     - 0
+     - 500
+     - 47
+     - 1764
+     - 4
+     - 2484
+     - 10
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_stage9``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=26 OUT_DW=26``
+     - 1,758
+     - 2,602
+     - 0
+     - 308
+     - 51
+     - 1695
+     - 32
+     - 2466
+     - 25
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_round``
+     - ``agc_fft_round`` ``IN_DW=26``
+     - 1,547
+     - 2,255
+     - 0
+     - 236
+     - 52
+     - 2519
+     - 40
+     - 2857
+     - 29
+     - 0
+     - pass
+     - yes
+     - c5c7387
+
+Every set closed, with at least 1616 ps of setup slack at WC (stage 4 of the CIR
+engine). The least hold slack is 4 ps at WC, on the last eighth-root rotation of the
+CIR engine, and 3 ps at BC, on stage 1 of the forward engine, as in the default
+``agc_fft_sdf`` row above. The twiddle stages are the largest, with 22,032 to 28,752
+cells after synthesis. Stages 1 and 2 of the forward and inverse engines keep their
+delay lines of 32 and 16 beats in register files, which are their macros. The rows
+were laid out on five trees (0e75512, 0feb290, 81f5108, 07ab5c6 and c5c7387), which
+differ only in the block settings under ``syn/``, in the equivalence script and in
+this note. None of these units uses blocks.
+
 Coverage of the top
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1735,7 +2479,8 @@ Coverage of the top
      - through its sub-units
    * - -- ``agc_fft512``
      - 89,245
-     - through its sub-units
+     - through its 15 stages at its own parameters, all closed (see FFT stages at
+       the engines' widths), and the stage modules below at their defaults
    * - -- -- ``agc_fft_lanes``
      - 1,127
      - closed
@@ -1762,7 +2507,7 @@ Coverage of the top
      - through its sub-unit
    * - -- -- ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
      - 80,926
-     - closed (check with 14 GB)
+     - closed (check with 14 GB), and through its 11 stages, all closed
    * - -- ``agc_fw_control``
      - 19,778
      - closed
@@ -1798,7 +2543,7 @@ Coverage of the top
      - through its sub-units
    * - -- ``agc_ifft512``
      - 101,522
-     - through the FFT sub-units above, at their default parameters
+     - through its 15 stages at its own parameters, all closed
    * - -- ``agc_eq_golay``
      - 2,048
      - closed
@@ -1832,10 +2577,11 @@ Coverage of the top
 
 A unit laid out through its sub-units is covered only in those sub-units. The logic
 of the unit around them, such as the glue of ``agc_front_end`` and the alignment
-and RAM lines of ``agc_fft_weights``, was not laid out. Sub-units
-that the design instantiates with other parameters were laid out at their defaults
-only, so for example one slot correlator stage (``agc_golay_stage``) stands for all
-of them. The figures in the cells column come from ``make synth-unit`` with the RAM
+and RAM lines of ``agc_fft_weights``, was not laid out. ``agc_fw_track_edge`` is
+the exception, because its own logic was laid out around its sub-units as blocks.
+Apart from the FFT stages, sub-units that the design instantiates with other
+parameters were laid out at their defaults only, so for example one slot correlator
+stage (``agc_golay_stage``) stands for all of them. The figures in the cells column come from ``make synth-unit`` with the RAM
 wrappers as black boxes, from the table above or from runs made for this list.
 
 Of the units that had not been laid out, only ``agc_fw_delay`` is under 40,000
@@ -1843,8 +2589,8 @@ cells, and it is now closed. ``agc_front_end``, ``agc_fft_weights``,
 ``agc_eq_demap``, ``agc_fft512``, ``agc_ifft512``, ``agc_fw_cir`` and
 ``agc_fw_weights`` are past that size and are covered through their sub-units as
 listed. The cells of ``agc_fw_weights`` come from ``make synth-unit`` on e6c8be8.
-The two FFT engines instantiate their stages with their own widths and options, and
-those stages were laid out at their defaults only.
+The stages of the three FFT engines are laid out at the parameters that each engine
+gives them, and the glue of each engine between its stages is not laid out.
 
 Failing paths
 -------------
@@ -1938,8 +2684,6 @@ Not yet run
 
 - Layout of the whole top, and of the units past 40,000 cells that are covered
   through their sub-units (see Coverage of the top).
-- Layout of the FFT stages at the widths and options with which the two engines
-  instantiate them.
 - Layout of ``agc_fw_track_edge`` whole. It is laid out with its factor and weight
   cells as blocks.
 - Layout of the large build.
