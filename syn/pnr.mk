@@ -18,7 +18,7 @@ PNR_EQ_LIBS    = $(PNR_SYN_LIBS)
 
 # UNITS
 # Each entry is a module, with its parameters after a colon and joined by commas. The
-# list runs smallest first. Units past about 40,000 cells are laid out through their
+# first list runs smallest first. Units past about 40,000 cells are laid out through their
 # sub-units, and some also whole (see doc/implementation.rst).
 PNR_UNITS ?= agc_denoise_index agc_denoise_gain agc_chan_est_recip agc_fft_lanes agc_fft_round \
              agc_fft_w8 agc_eq_golay agc_fw_beta_inv agc_fw_buffer agc_fft_sdf agc_eq_cordic \
@@ -30,6 +30,37 @@ PNR_UNITS ?= agc_denoise_index agc_denoise_gain agc_chan_est_recip agc_fft_lanes
              agc_golay_corr:MAX_LOG2=6 agc_chan_est_stats agc_denoise agc_fw_weight_cell \
              agc_derot_resamp agc_cir_fft:IN_W=16,OUT_W=18 agc_golay_corr:MAX_LOG2=8 agc_fw_apply \
              agc_chan_est agc_fw_track_start agc_regs_fold agc_fw_track_factor
+
+# Stages of the three FFT engines at the parameters that each engine gives them, in the
+# order of agc_fft512, agc_ifft512 and agc_cir_fft.
+PNR_UNITS += agc_fft_sdf:ROT_BIT=7 agc_fft_sdf:STRIDE_LOG2=4,IN_DW=17,OUT_DW=18 \
+             agc_fft_w8:DW=18,A_BIT=6 agc_fft_sdf:STRIDE_LOG2=3,IN_DW=18,OUT_DW=19 \
+             agc_fft_twiddle:DW=19 agc_fft_sdf:STRIDE_LOG2=2,IN_DW=19,OUT_DW=20,ROT_BIT=4 \
+             agc_fft_sdf:STRIDE_LOG2=1,IN_DW=20,OUT_DW=21 agc_fft_w8:DW=21,A_BIT=3 \
+             agc_fft_sdf:STRIDE_LOG2=0,IN_DW=21,OUT_DW=22 agc_fft_twiddle:DW=22,FINE=1 \
+             agc_fft_lanes:IN_DW=22,OUT_DW=23,ROT_BIT=1 agc_fft_lanes:SPAN_LOG2=1,IN_DW=23,OUT_DW=23,HALVE=1 \
+             agc_fft_w8:DW=23 agc_fft_lanes:SPAN_LOG2=0,IN_DW=23,OUT_DW=23,HALVE=1 agc_fft_round:IN_DW=23
+PNR_UNITS += agc_fft_sdf:IN_DW=22,OUT_DW=22,HALVE=1 \
+             agc_fft_sdf:STRIDE_LOG2=4,IN_DW=22,OUT_DW=22,HALVE=1,ROT_BIT=7,CONJ=1 \
+             agc_fft_w8:DW=22,A_BIT=6,CONJ=1 agc_fft_sdf:STRIDE_LOG2=3,IN_DW=22,OUT_DW=22,HALVE=1 \
+             agc_fft_twiddle:DW=22,CONJ=1 agc_fft_sdf:STRIDE_LOG2=2,IN_DW=22,OUT_DW=22,HALVE=1 \
+             agc_fft_sdf:STRIDE_LOG2=1,IN_DW=22,OUT_DW=22,HALVE=1,ROT_BIT=4,CONJ=1 \
+             agc_fft_w8:DW=22,A_BIT=3,CONJ=1 agc_fft_sdf:STRIDE_LOG2=0,IN_DW=22,OUT_DW=22,HALVE=1 \
+             agc_fft_twiddle:DW=22,FINE=1,CONJ=1 agc_fft_lanes:IN_DW=22,OUT_DW=22,HALVE=1 \
+             agc_fft_lanes:SPAN_LOG2=1,IN_DW=22,OUT_DW=22,HALVE=1,ROT_BIT=1,CONJ=1 agc_fft_w8:DW=22,CONJ=1 \
+             agc_fft_lanes:SPAN_LOG2=0,IN_DW=22,OUT_DW=22,HALVE=1 agc_fft_round:IN_DW=22,OUT_W=16
+PNR_UNITS += agc_fft_sdf:STRIDE_LOG2=2,IN_DW=23,OUT_DW=24,ROT_BIT=4 agc_fft_twiddle:DW=23 \
+             agc_fft_sdf:STRIDE_LOG2=1,IN_DW=24,OUT_DW=25 agc_fft_w8:DW=25,A_BIT=3 \
+             agc_fft_sdf:STRIDE_LOG2=0,IN_DW=25,OUT_DW=26 agc_fft_twiddle:DW=26,FINE=1 \
+             agc_fft_lanes:IN_DW=26,OUT_DW=26,ROT_BIT=1 agc_fft_lanes:SPAN_LOG2=1,IN_DW=26,OUT_DW=26 \
+             agc_fft_w8:DW=26 agc_fft_lanes:SPAN_LOG2=0,IN_DW=26,OUT_DW=26 agc_fft_round:IN_DW=26
+
+# Units of the large build whose parameters differ from the small build's.
+PNR_UNITS += agc_fw_track_start:NUM_CHAINS=4 agc_eq_packer:NUM_STREAMS=4 agc_eq_record:NUM_STREAMS=4 \
+             agc_fw_buffer:NUM_CHAINS=4,BUF_BLOCKS=8 agc_timing_regress:NUM_CHAINS=4
+
+# A unit with blocks comes after them.
+PNR_UNITS += agc_fw_track_edge
 
 # Settings of the flow for one unit. The die of agc_frame_seq is set by its 2,633 port
 # bits, which do not fit the perimeter at the default utilization.
