@@ -240,7 +240,10 @@ on our machines, so we lay it out unit by unit. A unit of up to about 40,000 cel
 laid out whole, and a larger one through its sub-units or at reduced parameters.
 Several larger units were also laid out whole, because one run of the flow still took
 them in a few minutes, up to ``agc_chan_est`` with 111,542 cells after synthesis. ``make pnr`` lays out every entry of ``PNR_UNITS`` in
-``syn/pnr.mk`` in turn, smallest first, and prints the figures of every unit folder.
+``syn/pnr.mk`` in turn and prints the figures of every unit folder. The list holds the
+units of the small build, smallest first, then the FFT stages at the engines'
+parameters, the units at the large build's parameters and last the units with
+blocks.
 ``make pnr-unit`` lays out one unit, ``make pnr-check`` repeats the equivalence check
 and the figures of a finished layout, and ``make pnr-report`` prints the figures
 again.
@@ -949,6 +952,20 @@ Layout per unit
      - pass
      - yes
      - a7b524a
+   * - ``agc_fw_buffer`` ``NUM_CHAINS=4 BUF_BLOCKS=8``
+     - 8,191
+     - 20,766
+     - 96
+     - 24,478
+     - 42
+     - 2543
+     - 24
+     - 2835
+     - 6
+     - 0
+     - pass
+     - yes
+     - a2a66c0
    * - ``agc_eq_record``
      - 8,477
      - 9,695
@@ -1229,6 +1246,20 @@ Layout per unit
      - pass
      - yes
      - 60ab33e
+   * - ``agc_timing_regress`` ``NUM_CHAINS=4``
+     - 45,474
+     - 48,342
+     - 0
+     - 7,054
+     - 42
+     - 843
+     - 26
+     - 2032
+     - 20
+     - 0
+     - pass
+     - yes
+     - a2a66c0
    * - ``agc_golay_corr`` ``MAX_LOG2=6``
      - 46,328
      - 49,236
@@ -1472,6 +1503,15 @@ memory. The blocks' outlines, which include the free core of their own layouts, 
 up most of the area. The supply check found no part of either supply cut off from the
 grid, and the equivalence check compared the eight macros at their pins.
 
+Five units were also laid out at the parameters of the large build, where these
+differ from the small build's: ``agc_fw_track_start`` with ``NUM_CHAINS=4``,
+``agc_eq_packer`` and ``agc_eq_record`` with ``NUM_STREAMS=4``, ``agc_fw_buffer``
+with ``NUM_CHAINS=4 BUF_BLOCKS=8`` and ``agc_timing_regress`` with ``NUM_CHAINS=4``.
+The last has 45,474 cells after synthesis, a little past the usual limit, and took
+about five minutes. These rows are on c5c7387 and a2a66c0, which differ from
+0feb290 only in the block settings under ``syn/`` and in this note. The other units whose parameters differ in the large build were not laid out
+at them.
+
 With the port delays on the ideal edge, hold padding made up much of the cell count
 of units with many input bits or RAM macros. We reran first the units that had grown
 most in layout, then the others in turn. Their cells after layout, with the port
@@ -1658,12 +1698,12 @@ supply rails, and extraction then refused the layout. Its setup and hold were me
 routed netlist was proved equal to the RTL. The row above is the run with four banks
 of ``fakeregfile_64x64``.
 
-Three units miss the timer of synthesis alone and meet setup after layout, where
+Four units miss the timer of synthesis alone and meet setup after layout, where
 repair sizes and buffers their paths: ``agc_fw_apply`` (-217 ps in the timer, 1100 ps
-at WC after layout), ``agc_eq_record`` (-195 ps and 1254 ps on cd838e2, -109 ps and 1184 ps on 60ab33e) and ``agc_eq_llr_lane``
-(-190 ps, 1134 ps). The timer of synthesis uses wire loads from the area and no
-buffering of wide nets, which the layout estimate of synthesis already met (8, 80
-and 9 ps).
+at WC after layout), ``agc_eq_record`` (-195 ps and 1254 ps on cd838e2, -109 ps and 1184 ps on 60ab33e), ``agc_eq_llr_lane``
+(-190 ps, 1134 ps) and ``agc_timing_regress`` with ``NUM_CHAINS=4`` (-88 ps, 843 ps).
+The timer of synthesis uses wire loads from the area and no buffering of wide nets,
+which the layout estimate of synthesis already met (8, 80, 9 and 1 ps).
 
 ``agc_chan_est_acc`` misses the timer alone by 220 ps in layout synthesis, from the
 ``slot_tag`` input with its 30 % budget into ``a_neg``. Inside ``agc_chan_est`` that
