@@ -1494,23 +1494,24 @@ with 55,107 and 80,354 cells and slacks within 18 ps of these.
 ``agc_fw_track_edge`` has 192,813 cells in ``make synth-unit UNIT=agc_fw_track_edge``
 on 07ab5c6. Its parameters come from the build. They choose between the 2x2 and the
 4x4 weight cell and set the number of H banks, and both builds keep two weight cells
-and the factor, so neither set takes the unit below 40,000 cells. It was laid out with the factor and its two
-weight cells as blocks (see Sub-units as blocks). Its row counts its own logic, 23,593
-cells after synthesis: the H memory and its write control, the block settings, the
-products and rounding of the block's channel, the noise of the pass and the output
-lines. The eight macros are the three blocks and the five register files of the H
-memory. The blocks' outlines, which include the free core of their own layouts, make
-up most of the area. The supply check found no part of either supply cut off from the
-grid, and the equivalence check compared the eight macros at their pins.
+and the factor, so neither set takes the unit below 40,000 cells. It was laid out with
+the factor and its two weight cells as blocks (see Sub-units as blocks). Its row
+counts its own logic, 23,593 cells after synthesis: the H memory and its write
+control, the block settings, the products and rounding of the block's channel, the
+noise of the pass and the output lines. The eight macros are the three blocks and the
+five register files of the H memory. The blocks' outlines, which include the free core
+of their own layouts, make up most of the area. The supply check found no part of
+either supply cut off from the grid, and the equivalence check compared the eight
+macros at their pins.
 
-Five units were also laid out at the parameters of the large build, where these
-differ from the small build's: ``agc_fw_track_start`` with ``NUM_CHAINS=4``,
-``agc_eq_packer`` and ``agc_eq_record`` with ``NUM_STREAMS=4``, ``agc_fw_buffer``
-with ``NUM_CHAINS=4 BUF_BLOCKS=8`` and ``agc_timing_regress`` with ``NUM_CHAINS=4``.
-The last has 45,474 cells after synthesis, a little past the usual limit, and took
-about five minutes. These rows are on c5c7387 and a2a66c0, which differ from
-0feb290 only in the block settings under ``syn/`` and in this note. The other units whose parameters differ in the large build were not laid out
-at them.
+Five units were also laid out at the parameters of the large build, where these differ
+from the small build's: ``agc_fw_track_start`` with ``NUM_CHAINS=4``,
+``agc_eq_packer`` and ``agc_eq_record`` with ``NUM_STREAMS=4``, ``agc_fw_buffer`` with
+``NUM_CHAINS=4 BUF_BLOCKS=8`` and ``agc_timing_regress`` with ``NUM_CHAINS=4``. The
+last has 45,474 cells after synthesis, a little past the usual limit, and took about
+five minutes. These rows are on c5c7387 and a2a66c0, which differ from 0feb290 only in
+the block settings under ``syn/`` and in this note. The other units whose parameters
+differ in the large build were not laid out at them.
 
 With the port delays on the ideal edge, hold padding made up much of the cell count
 of units with many input bits or RAM macros. We reran first the units that had grown
@@ -2615,14 +2616,15 @@ Coverage of the top
      - 2,478
      - closed
 
-A unit laid out through its sub-units is covered only in those sub-units. The logic
-of the unit around them, such as the glue of ``agc_front_end`` and the alignment
-and RAM lines of ``agc_fft_weights``, was not laid out. ``agc_fw_track_edge`` is
-the exception, because its own logic was laid out around its sub-units as blocks.
-Apart from the FFT stages, sub-units that the design instantiates with other
-parameters were laid out at their defaults only, so for example one slot correlator
-stage (``agc_golay_stage``) stands for all of them. The figures in the cells column come from ``make synth-unit`` with the RAM
-wrappers as black boxes, from the table above or from runs made for this list.
+A unit laid out through its sub-units is covered only in those sub-units. The logic of
+the unit around them, such as the glue of ``agc_front_end`` and the alignment and RAM
+lines of ``agc_fft_weights``, was not laid out. ``agc_fw_track_edge`` is the
+exception, because its own logic was laid out around its sub-units as blocks. Apart
+from the FFT stages, sub-units that the design instantiates with other parameters were
+laid out at their defaults only, so for example one slot correlator stage
+(``agc_golay_stage``) stands for all of them. The figures in the cells column come
+from ``make synth-unit`` with the RAM wrappers as black boxes, from the table above or
+from runs made for this list.
 
 Of the units that had not been laid out, only ``agc_fw_delay`` is under 40,000
 cells, and it is now closed. ``agc_front_end``, ``agc_fft_weights``,
@@ -2726,6 +2728,6 @@ Not yet run
   through their sub-units (see Coverage of the top).
 - Layout of ``agc_fw_track_edge`` whole. It is laid out with its factor and weight
   cells as blocks.
-- Layout of the large build.
+- Layout of the large build, apart from the five units at its parameters.
 - Gate-level simulation of the routed netlists.
 - A DRC or LVS deck beyond the router's own checks, which ASAP7 lacks here.
