@@ -1443,6 +1443,7 @@ Layout per unit
      - pass
      - yes
      - 0feb290
+
 Cells after synthesis are those of layout synthesis, with the RAM wrappers built.
 Cells are standard cells after layout, without fill, tap and decap cells, so they
 include the buffers of repair and of the clock tree. The area is that of these cells
