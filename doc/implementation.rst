@@ -235,18 +235,18 @@ would have made outputs harder to meet for hold at BC.
 Layout
 ------
 
-The small top has about 2.6 million cells, far more than one run of the flow takes
-on our machines, so we lay it out unit by unit. A unit of up to about 40,000 cells is
-laid out whole, and a larger one through its sub-units or at reduced parameters.
-Several larger units were also laid out whole, because one run of the flow still took
-them in a few minutes, up to ``agc_chan_est`` with 111,542 cells after synthesis. ``make pnr`` lays out every entry of ``PNR_UNITS`` in
-``syn/pnr.mk`` in turn and prints the figures of every unit folder. The list holds the
-units of the small build, smallest first, then the FFT stages at the engines'
-parameters, the units at the large build's parameters and last the units with
-blocks.
-``make pnr-unit`` lays out one unit, ``make pnr-check`` repeats the equivalence check
-and the figures of a finished layout, and ``make pnr-report`` prints the figures
-again.
+The small top has about 2.6 million cells, far more than one run of the flow takes on
+our machines, so we lay it out unit by unit. A unit of up to about 40,000 cells is
+laid out whole, and a larger one through its sub-units, with them as blocks (see
+Sub-units as blocks) or at reduced parameters. Several larger units were also laid out
+whole, because one run of the flow still took them in a few minutes, up to
+``agc_chan_est`` with 111,542 cells after synthesis. ``make pnr`` lays out every entry
+of ``PNR_UNITS`` in ``syn/pnr.mk`` in turn and prints the figures of every unit
+folder. The list holds the units of the small build, smallest first, then the FFT
+stages at the engines' parameters, the units at the large build's parameters and last
+the units with blocks. ``make pnr-unit`` lays out one unit, ``make pnr-check`` repeats
+the equivalence check and the figures of a finished layout, and ``make pnr-report``
+prints the figures again.
 
 .. code-block:: sh
 
