@@ -235,15 +235,18 @@ would have made outputs harder to meet for hold at BC.
 Layout
 ------
 
-The small top has about 2.6 million cells, far more than one run of the flow takes
-on our machines, so we lay it out unit by unit. A unit of up to about 40,000 cells is
-laid out whole, and a larger one through its sub-units or at reduced parameters.
-Several larger units were also laid out whole, because one run of the flow still took
-them in a few minutes, up to ``agc_chan_est`` with 111,542 cells after synthesis. ``make pnr`` lays out every entry of ``PNR_UNITS`` in
-``syn/pnr.mk`` in turn, smallest first, and prints the figures of every unit folder.
-``make pnr-unit`` lays out one unit, ``make pnr-check`` repeats the equivalence check
-and the figures of a finished layout, and ``make pnr-report`` prints the figures
-again.
+The small top has about 2.6 million cells, far more than one run of the flow takes on
+our machines, so we lay it out unit by unit. A unit of up to about 40,000 cells is
+laid out whole, and a larger one through its sub-units, with them as blocks (see
+Sub-units as blocks) or at reduced parameters. Several larger units were also laid out
+whole, because one run of the flow still took them in a few minutes, up to
+``agc_chan_est`` with 111,542 cells after synthesis. ``make pnr`` lays out every entry
+of ``PNR_UNITS`` in ``syn/pnr.mk`` in turn and prints the figures of every unit
+folder. The list holds the units of the small build, smallest first, then the FFT
+stages at the engines' parameters, the units at the large build's parameters and last
+the units with blocks. ``make pnr-unit`` lays out one unit, ``make pnr-check`` repeats
+the equivalence check and the figures of a finished layout, and ``make pnr-report``
+prints the figures again.
 
 .. code-block:: sh
 
@@ -315,6 +318,35 @@ with the reason beside it. ``agc_chan_est`` repairs hold with 10 ps in hand,
 because its first run on the tree met hold after CTS on placement estimates and
 then missed it by 0.5 ps at WC after routing, on an input that is captured
 straight into a flop. No unit raises the cap now.
+
+Sub-units as blocks
+~~~~~~~~~~~~~~~~~~~
+
+A unit past 40,000 cells can also be laid out with its large sub-units as blocks,
+taken from their own layouts. ``PNR_BLOCKS_<unit>`` in ``syn/pnr.mk`` names them.
+Synthesis and the equivalence check keep the blocks as black boxes, and the flow
+places the abstract of each block, which holds the outline, pins and obstructions
+of its layout (LEF) and a timing model per corner (Liberty). ``make pnr-abstract``
+writes the abstract from the routed block with the clock propagated and the
+extracted parasitics, and ``make pnr-unit`` runs it for a block that has none. The
+routed netlist of the unit is proved equal to its RTL with the blocks compared at
+their pins, and each block is proved in its own row.
+
+- A block is the sub-unit at its default parameters, laid out before the unit. The
+  flow's netlist reader refuses parameters on an instance, so ``syn/pnr_blocks.py``
+  checks those of every block instance against the defaults in the RTL and drops
+  them. A mismatch stops the run.
+- A block is routed up to M6 (``MAX_ROUTING_LAYER``), and its supply pins are the
+  M6 stripes of its own grid. The unit's grid (``syn/pnr_pdn_blocks.tcl``) is the
+  standard one with M7 stripes added, which cross the blocks and drop onto those
+  pins. Signals of the unit cross a block on M7 only.
+- After the grid is built, ``syn/pnr_pdn_check.tcl`` checks both supplies for parts
+  cut off from the grid, in the check's floorplan mode because the cells are not yet
+  placed. The result is in the log of the grid step (``2_4_floorplan_pdn.log``).
+
+Timing across a block border uses the block's model, whose clock-to-output delays
+and input checks contain the block's own clock tree. The paths inside a block are
+those of its own row.
 
 Results
 -------
@@ -667,7 +699,7 @@ Layout per unit
      - 0
      - pass
      - yes
-     - 300a646
+     - aeba0c7
    * - ``agc_denoise_gain``
      - 146
      - 169
@@ -681,7 +713,7 @@ Layout per unit
      - 0
      - pass
      - yes
-     - 300a646
+     - aeba0c7
    * - ``agc_chan_est_recip``
      - 523
      - 556
@@ -695,7 +727,7 @@ Layout per unit
      - 0
      - pass
      - yes
-     - c99efb3
+     - aeba0c7
    * - ``agc_fft_lanes``
      - 1,127
      - 1,659
@@ -751,49 +783,49 @@ Layout per unit
      - 0
      - pass
      - yes
-     - c99efb3
+     - aeba0c7
    * - ``agc_fw_beta_inv``
      - 2,094
-     - 2,284
+     - 2,233
      - 0
-     - 292
+     - 288
      - 42
-     - 2431
-     - 37
-     - 2975
+     - 2326
+     - 41
+     - 2944
      - 25
      - 0
      - pass
      - yes
-     - c99efb3
+     - aeba0c7
    * - ``agc_eq_cordic``
      - 2,780
-     - 3,030
+     - 2,939
      - 0
-     - 423
-     - 43
-     - 1998
-     - 55
-     - 2781
-     - 27
+     - 416
+     - 42
+     - 1999
+     - 44
+     - 2825
+     - 28
      - 0
      - pass
      - yes
-     - 2c56775
+     - aeba0c7
    * - ``agc_eq_cordic`` ``VECTORING=0``
      - 2,808
-     - 3,111
+     - 2,979
      - 0
-     - 453
-     - 43
-     - 2162
-     - 36
-     - 2808
-     - 19
+     - 441
+     - 42
+     - 2161
+     - 38
+     - 2830
+     - 25
      - 0
      - pass
      - yes
-     - 2c56775
+     - aeba0c7
    * - ``agc_fft_sdf``
      - 2,939
      - 3,978
@@ -838,18 +870,32 @@ Layout per unit
      - e6c8be8
    * - ``agc_eq_noise``
      - 3,380
-     - 3,658
+     - 3,589
      - 0
-     - 485
+     - 479
      - 42
-     - 2027
-     - 54
-     - 2634
-     - 27
+     - 1950
+     - 33
+     - 2594
+     - 25
      - 0
      - pass
      - yes
-     - c99efb3
+     - aeba0c7
+   * - ``agc_fw_track_start`` ``NUM_CHAINS=4``
+     - 4,475
+     - 4,733
+     - 0
+     - 518
+     - 42
+     - 1121
+     - 14
+     - 2196
+     - 15
+     - 0
+     - pass
+     - yes
+     - c5c7387
    * - ``agc_cordic``
      - 6,034
      - 6,536
@@ -880,18 +926,18 @@ Layout per unit
      - 60ab33e
    * - ``agc_eq_llr_lane``
      - 7,794
-     - 8,253
+     - 8,156
      - 0
-     - 1,097
-     - 42
-     - 1227
-     - 65
-     - 2243
-     - 30
+     - 1,090
+     - 41
+     - 1134
+     - 61
+     - 2186
+     - 33
      - 0
      - pass
      - yes
-     - c99efb3
+     - aeba0c7
    * - ``agc_frame_seq``
      - 8,039
      - 10,990
@@ -906,6 +952,20 @@ Layout per unit
      - pass
      - yes
      - a7b524a
+   * - ``agc_fw_buffer`` ``NUM_CHAINS=4 BUF_BLOCKS=8``
+     - 8,191
+     - 20,766
+     - 96
+     - 24,478
+     - 42
+     - 2543
+     - 24
+     - 2835
+     - 6
+     - 0
+     - pass
+     - yes
+     - a2a66c0
    * - ``agc_eq_record``
      - 8,477
      - 9,695
@@ -976,6 +1036,20 @@ Layout per unit
      - pass
      - yes
      - bf94c6d
+   * - ``agc_eq_record`` ``NUM_STREAMS=4``
+     - 11,884
+     - 13,403
+     - 0
+     - 1,825
+     - 43
+     - 1219
+     - 30
+     - 2230
+     - 19
+     - 0
+     - pass
+     - yes
+     - c5c7387
    * - ``agc_eq_output``
      - 11,993
      - 27,945
@@ -990,6 +1064,20 @@ Layout per unit
      - pass
      - yes
      - e6c8be8
+   * - ``agc_eq_packer`` ``NUM_STREAMS=4``
+     - 12,680
+     - 15,938
+     - 0
+     - 2,029
+     - 46
+     - 2592
+     - 45
+     - 2889
+     - 28
+     - 0
+     - pass
+     - yes
+     - c5c7387
    * - ``agc_eq_gi_track``
      - 12,719
      - 13,479
@@ -1060,6 +1148,20 @@ Layout per unit
      - pass
      - yes
      - 60ab33e
+   * - ``agc_fw_track_edge``
+     - 23,593
+     - 30,070
+     - 8
+     - 81,334
+     - 40
+     - 2066
+     - 25
+     - 2803
+     - 19
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
    * - ``agc_regs``
      - 29,446
      - 32,680
@@ -1144,6 +1246,20 @@ Layout per unit
      - pass
      - yes
      - 60ab33e
+   * - ``agc_timing_regress`` ``NUM_CHAINS=4``
+     - 45,474
+     - 48,342
+     - 0
+     - 7,054
+     - 42
+     - 843
+     - 26
+     - 2032
+     - 20
+     - 0
+     - pass
+     - yes
+     - a2a66c0
    * - ``agc_golay_corr`` ``MAX_LOG2=6``
      - 46,328
      - 49,236
@@ -1188,18 +1304,18 @@ Layout per unit
      - 60ab33e
    * - ``agc_fw_weight_cell``
      - 74,807
-     - 80,354
+     - 80,144
      - 0
-     - 11,647
+     - 11,649
      - 42
-     - 1180
-     - 19
-     - 2840
-     - 17
+     - 1181
+     - 37
+     - 2842
+     - 15
      - 0
      - pass
      - yes
-     - 60ab33e
+     - 0feb290
    * - ``agc_denoise``
      - 74,824
      - 87,672
@@ -1315,18 +1431,19 @@ Layout per unit
      - 52a14fc
    * - ``agc_fw_track_factor``
      - 51,485
-     - 55,107
+     - 55,129
      - 0
-     - 7,644
+     - 7,649
      - 42
-     - 2251
-     - 39
-     - 2790
-     - 21
+     - 2258
+     - 40
+     - 2780
+     - 20
      - 0
      - pass
      - yes
-     - 52a14fc
+     - 0feb290
+
 Cells after synthesis are those of layout synthesis, with the RAM wrappers built.
 Cells are standard cells after layout, without fill, tap and decap cells, so they
 include the buffers of repair and of the clock tree. The area is that of these cells
@@ -1339,8 +1456,8 @@ Rows on a7b524a, 52a14fc, b1a24bb and d538e43 come from this release's RTL, laid
 with ``make pnr-unit`` on two cores, two units at a time: ``agc_frame_seq``,
 ``agc_detector``, ``agc_cfo_sco_est`` (now proved without treating the reference's x as
 don't-care, since its index stays inside ``pk_idx``), ``agc_regs``, ``agc_fw_control``,
-``agc_derot_resamp``, ``agc_resamp_buffer`` and the new ``agc_fw_track_start``,
-``agc_fw_track_factor`` and ``agc_regs_fold``. Those trees differ from each other only
+``agc_derot_resamp``, ``agc_resamp_buffer`` and the new ``agc_fw_track_start`` and
+``agc_regs_fold``. Those trees differ from each other only
 outside ``rtl/`` and ``syn/``. The RTL of every other row is unchanged in this release.
 
 Every other row comes from ``make pnr`` on the tree named in the last column, on three cores
@@ -1361,11 +1478,41 @@ entry, with the port delays counted from a register of the unit (see Constraints
 trees differ from e6c8be8 only in the hold margin of ``agc_chan_est``, in the
 memory budget of the equivalence check and in this note. The run of ``agc_detector`` marked
 "changed" started while the budget was being made a variable, at its old value.
-Rows on older trees were laid out with the port delays counted from the ideal clock
-edge. Their cells and areas include hold buffers behind the inputs that the present
-constraints do not ask for, and their port paths were timed against the ideal edge,
-so their slacks are not comparable either. Those units have not been laid out
-again yet.
+Rows on aeba0c7 were laid out with ``make pnr-unit`` on two cores, two units at a
+time. They replace the last rows that had been laid out with the port delays on the
+ideal clock edge (trees 300a646, c99efb3 and 2c56775). ``agc_denoise_index``,
+``agc_denoise_gain``, ``agc_chan_est_recip`` and ``agc_eq_golay`` have no registers,
+so they keep the ideal edge, and their figures came out as before. The other five
+lost their padding at the inputs and are in the list below.
+
+Rows on 0feb290 and 07ab5c6 (``agc_fw_track_factor``, ``agc_fw_weight_cell`` and
+``agc_fw_track_edge``) were laid out in the same way. These trees differ from aeba0c7
+only in the block settings under ``syn/`` and in the equivalence script, which can
+name black boxes. The factor and the weight cell were laid out with routing up to M6,
+as blocks of ``agc_fw_track_edge``. On aeba0c7 with routing up to M7 they had closed
+with 55,107 and 80,354 cells and slacks within 18 ps of these.
+
+``agc_fw_track_edge`` has 192,813 cells in ``make synth-unit UNIT=agc_fw_track_edge``
+on 07ab5c6. Its parameters come from the build. They choose between the 2x2 and the
+4x4 weight cell and set the number of H banks, and both builds keep two weight cells
+and the factor, so neither set takes the unit below 40,000 cells. It was laid out with
+the factor and its two weight cells as blocks (see Sub-units as blocks). Its row
+counts its own logic, 23,593 cells after synthesis: the H memory and its write
+control, the block settings, the products and rounding of the block's channel, the
+noise of the pass and the output lines. The eight macros are the three blocks and the
+five register files of the H memory. The blocks' outlines, which include the free core
+of their own layouts, make up most of the area. The supply check found no part of
+either supply cut off from the grid, and the equivalence check compared the eight
+macros at their pins.
+
+Five units were also laid out at the parameters of the large build, where these differ
+from the small build's: ``agc_fw_track_start`` with ``NUM_CHAINS=4``,
+``agc_eq_packer`` and ``agc_eq_record`` with ``NUM_STREAMS=4``, ``agc_fw_buffer`` with
+``NUM_CHAINS=4 BUF_BLOCKS=8`` and ``agc_timing_regress`` with ``NUM_CHAINS=4``. The
+last has 45,474 cells after synthesis, a little past the usual limit, and took about
+five minutes. These rows are on c5c7387 and a2a66c0, which differ from 0feb290 only in
+the block settings under ``syn/`` and in this note. The other units whose parameters
+differ in the large build were not laid out at them.
 
 With the port delays on the ideal edge, hold padding made up much of the cell count
 of units with many input bits or RAM macros. We reran first the units that had grown
@@ -1391,6 +1538,18 @@ delays on the ideal edge and on the tree, were:
      - 1,664
      - 3,135
      - 2,231
+   * - ``agc_fw_beta_inv``
+     - 2,094
+     - 2,284
+     - 2,233
+   * - ``agc_eq_cordic``
+     - 2,780
+     - 3,030
+     - 2,939
+   * - ``agc_eq_cordic`` ``VECTORING=0``
+     - 2,808
+     - 3,111
+     - 2,979
    * - ``agc_fft_sdf``
      - 2,939
      - 5,606
@@ -1403,6 +1562,10 @@ delays on the ideal edge and on the tree, were:
      - 3,350
      - 11,480
      - 7,007
+   * - ``agc_eq_noise``
+     - 3,380
+     - 3,658
+     - 3,589
    * - ``agc_cordic``
      - 6,034
      - 6,645
@@ -1411,6 +1574,10 @@ delays on the ideal edge and on the tree, were:
      - 6,145
      - 9,793
      - 7,699
+   * - ``agc_eq_llr_lane``
+     - 7,794
+     - 8,253
+     - 8,156
    * - ``agc_frame_seq``
      - 8,083
      - 17,307
@@ -1533,12 +1700,12 @@ supply rails, and extraction then refused the layout. Its setup and hold were me
 routed netlist was proved equal to the RTL. The row above is the run with four banks
 of ``fakeregfile_64x64``.
 
-Three units miss the timer of synthesis alone and meet setup after layout, where
+Four units miss the timer of synthesis alone and meet setup after layout, where
 repair sizes and buffers their paths: ``agc_fw_apply`` (-217 ps in the timer, 1100 ps
-at WC after layout), ``agc_eq_record`` (-195 ps and 1254 ps on cd838e2, -109 ps and 1184 ps on 60ab33e) and ``agc_eq_llr_lane``
-(-190 ps, 1227 ps). The timer of synthesis uses wire loads from the area and no
-buffering of wide nets, which the layout estimate of synthesis already met (8, 80
-and 9 ps).
+at WC after layout), ``agc_eq_record`` (-195 ps and 1254 ps on cd838e2, -109 ps and 1184 ps on 60ab33e), ``agc_eq_llr_lane``
+(-190 ps, 1134 ps) and ``agc_timing_regress`` with ``NUM_CHAINS=4`` (-88 ps, 843 ps).
+The timer of synthesis uses wire loads from the area and no buffering of wide nets,
+which the layout estimate of synthesis already met (8, 80, 9 and 1 ps).
 
 ``agc_chan_est_acc`` misses the timer alone by 220 ps in layout synthesis, from the
 ``slot_tag`` input with its 30 % budget into ``a_neg``. Inside ``agc_chan_est`` that
@@ -1563,6 +1730,708 @@ check raised to 16 GB, and it passed in about two minutes:
 
 Its row is that of the layout on e6c8be8, with this check.
 
+FFT stages at the engines' widths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three FFT engines build their stages from the same modules, each instance with
+its own widths, halving, rotation and conjugation. No instance uses the defaults at
+which the modules are laid out above, and no two instances share a parameter set. We
+read the sets from the elaborated engines, with the parameters that the design gives
+the engines: ``agc_fft512`` with ``IN_W=12 OUT_W=18 SCALE_LOG2=2`` (as in
+``agc_fft_weights``), ``agc_ifft512`` with ``IN_W=18 OUT_W=16`` (as in
+``agc_eq_demap``) and ``agc_cir_fft`` with ``IN_W=16 OUT_W=18`` (as in
+``agc_fw_cir``). These are the same in both builds. Each set was laid out with
+``make pnr-unit`` on two cores, two units at a time, and the parameters that differ
+from the module's defaults are given with the module. The CIR engine replaces
+stages 1 to 3 with its own pruned input logic, so it has no instance of them. The
+twiddle ROM is laid out inside its twiddle stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - engine
+     - instance
+     - module and parameters
+     - cells after synthesis
+     - cells
+     - macros
+     - area (um^2)
+     - utilization (%)
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - equivalence
+     - closed
+     - tree
+   * - ``agc_fft512``
+     - ``u_stage1``
+     - ``agc_fft_sdf`` ``ROT_BIT=7``
+     - 3,423
+     - 4,519
+     - 6
+     - 1,152
+     - 43
+     - 1968
+     - 27
+     - 2586
+     - 3
+     - 0
+     - pass
+     - yes
+     - 0e75512
+   * - ``agc_fft512``
+     - ``u_stage2``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=4 IN_DW=17 OUT_DW=18``
+     - 3,024
+     - 4,240
+     - 7
+     - 1,212
+     - 43
+     - 2066
+     - 31
+     - 2632
+     - 4
+     - 0
+     - pass
+     - yes
+     - 0e75512
+   * - ``agc_fft512``
+     - ``u_rot2``
+     - ``agc_fft_w8`` ``DW=18 A_BIT=6``
+     - 5,084
+     - 5,844
+     - 0
+     - 772
+     - 44
+     - 2017
+     - 36
+     - 2612
+     - 24
+     - 0
+     - pass
+     - yes
+     - 81f5108
+   * - ``agc_fft512``
+     - ``u_stage3``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=3 IN_DW=18 OUT_DW=19``
+     - 7,056
+     - 7,810
+     - 0
+     - 1,193
+     - 43
+     - 2019
+     - 26
+     - 2612
+     - 18
+     - 0
+     - pass
+     - yes
+     - 0e75512
+   * - ``agc_fft512``
+     - ``u_twiddle3``
+     - ``agc_fft_twiddle`` ``DW=19``
+     - 24,565
+     - 26,713
+     - 0
+     - 3,754
+     - 42
+     - 2315
+     - 16
+     - 2790
+     - 15
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_fft512``
+     - ``u_stage4``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=19 OUT_DW=20 ROT_BIT=4``
+     - 5,521
+     - 6,271
+     - 0
+     - 881
+     - 43
+     - 1834
+     - 29
+     - 2522
+     - 19
+     - 0
+     - pass
+     - yes
+     - 0e75512
+   * - ``agc_fft512``
+     - ``u_stage5``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=20 OUT_DW=21``
+     - 3,814
+     - 4,544
+     - 0
+     - 623
+     - 45
+     - 1903
+     - 25
+     - 2546
+     - 20
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_fft512``
+     - ``u_rot5``
+     - ``agc_fft_w8`` ``DW=21 A_BIT=3``
+     - 6,176
+     - 7,126
+     - 0
+     - 923
+     - 44
+     - 1839
+     - 36
+     - 2524
+     - 24
+     - 0
+     - pass
+     - yes
+     - 81f5108
+   * - ``agc_fft512``
+     - ``u_stage6``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=21 OUT_DW=22``
+     - 3,202
+     - 3,963
+     - 0
+     - 528
+     - 45
+     - 1822
+     - 25
+     - 2525
+     - 20
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_fft512``
+     - ``u_twiddle6``
+     - ``agc_fft_twiddle`` ``DW=22 FINE=1``
+     - 22,711
+     - 24,786
+     - 0
+     - 3,543
+     - 42
+     - 2162
+     - 8
+     - 2712
+     - 11
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_fft512``
+     - ``u_stage7``
+     - ``agc_fft_lanes`` ``IN_DW=22 OUT_DW=23 ROT_BIT=1``
+     - 1,534
+     - 2,265
+     - 0
+     - 268
+     - 51
+     - 1883
+     - 33
+     - 2555
+     - 26
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_fft512``
+     - ``u_stage8``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=23 OUT_DW=23 HALVE=1``
+     - 1,830
+     - 2,591
+     - 0
+     - 306
+     - 49
+     - 1886
+     - 33
+     - 2545
+     - 25
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_fft512``
+     - ``u_rot8``
+     - ``agc_fft_w8`` ``DW=23``
+     - 2,438
+     - 3,259
+     - 0
+     - 443
+     - 47
+     - 1935
+     - 8
+     - 2568
+     - 11
+     - 0
+     - pass
+     - yes
+     - 81f5108
+   * - ``agc_fft512``
+     - ``u_stage9``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=23 OUT_DW=23 HALVE=1``
+     - 1,831
+     - 2,589
+     - 0
+     - 306
+     - 49
+     - 1887
+     - 32
+     - 2546
+     - 24
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_fft512``
+     - ``u_round``
+     - ``agc_fft_round`` ``IN_DW=23``
+     - 1,481
+     - 2,138
+     - 0
+     - 230
+     - 52
+     - 2434
+     - 39
+     - 2815
+     - 28
+     - 0
+     - pass
+     - yes
+     - 0feb290
+   * - ``agc_ifft512``
+     - ``u_stage1``
+     - ``agc_fft_sdf`` ``IN_DW=22 OUT_DW=22 HALVE=1``
+     - 4,329
+     - 5,981
+     - 8
+     - 1,520
+     - 44
+     - 1834
+     - 29
+     - 2534
+     - 8
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_ifft512``
+     - ``u_stage2``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=4 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=7 CONJ=1``
+     - 5,002
+     - 6,844
+     - 8
+     - 1,602
+     - 44
+     - 1812
+     - 33
+     - 2510
+     - 13
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_ifft512``
+     - ``u_rot2``
+     - ``agc_fft_w8`` ``DW=22 A_BIT=6 CONJ=1``
+     - 6,718
+     - 7,704
+     - 0
+     - 1,001
+     - 44
+     - 1788
+     - 35
+     - 2496
+     - 23
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_ifft512``
+     - ``u_stage3``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=3 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 8,801
+     - 9,671
+     - 0
+     - 1,448
+     - 42
+     - 1924
+     - 37
+     - 2563
+     - 20
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
+   * - ``agc_ifft512``
+     - ``u_twiddle3``
+     - ``agc_fft_twiddle`` ``DW=22 CONJ=1``
+     - 27,827
+     - 30,358
+     - 0
+     - 4,272
+     - 42
+     - 2163
+     - 13
+     - 2684
+     - 12
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_ifft512``
+     - ``u_stage4``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 5,964
+     - 6,776
+     - 0
+     - 961
+     - 43
+     - 1909
+     - 31
+     - 2557
+     - 20
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
+   * - ``agc_ifft512``
+     - ``u_stage5``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=4 CONJ=1``
+     - 5,284
+     - 6,107
+     - 0
+     - 798
+     - 44
+     - 1788
+     - 34
+     - 2499
+     - 21
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
+   * - ``agc_ifft512``
+     - ``u_rot5``
+     - ``agc_fft_w8`` ``DW=22 A_BIT=3 CONJ=1``
+     - 6,564
+     - 7,530
+     - 0
+     - 982
+     - 44
+     - 1849
+     - 32
+     - 2521
+     - 21
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_ifft512``
+     - ``u_stage6``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 3,836
+     - 4,611
+     - 0
+     - 596
+     - 45
+     - 1853
+     - 31
+     - 2542
+     - 23
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
+   * - ``agc_ifft512``
+     - ``u_twiddle6``
+     - ``agc_fft_twiddle`` ``DW=22 FINE=1 CONJ=1``
+     - 22,032
+     - 24,173
+     - 0
+     - 3,473
+     - 42
+     - 2203
+     - 9
+     - 2950
+     - 12
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_ifft512``
+     - ``u_stage7``
+     - ``agc_fft_lanes`` ``IN_DW=22 OUT_DW=22 HALVE=1``
+     - 1,754
+     - 2,476
+     - 0
+     - 292
+     - 50
+     - 1924
+     - 38
+     - 2568
+     - 26
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
+   * - ``agc_ifft512``
+     - ``u_stage8``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=1 CONJ=1``
+     - 1,690
+     - 2,416
+     - 0
+     - 285
+     - 50
+     - 1912
+     - 33
+     - 2570
+     - 26
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
+   * - ``agc_ifft512``
+     - ``u_rot8``
+     - ``agc_fft_w8`` ``DW=22 CONJ=1``
+     - 2,338
+     - 3,114
+     - 0
+     - 423
+     - 47
+     - 1944
+     - 7
+     - 2569
+     - 11
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_ifft512``
+     - ``u_stage9``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 1,756
+     - 2,477
+     - 0
+     - 292
+     - 50
+     - 1934
+     - 37
+     - 2570
+     - 26
+     - 0
+     - pass
+     - yes
+     - 07ab5c6
+   * - ``agc_ifft512``
+     - ``u_round``
+     - ``agc_fft_round`` ``IN_DW=22 OUT_W=16``
+     - 1,319
+     - 1,914
+     - 0
+     - 206
+     - 52
+     - 2539
+     - 40
+     - 2868
+     - 28
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_stage4``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=23 OUT_DW=24 ROT_BIT=4``
+     - 6,623
+     - 7,514
+     - 0
+     - 1,057
+     - 43
+     - 1616
+     - 30
+     - 2408
+     - 19
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_twiddle3``
+     - ``agc_fft_twiddle`` ``DW=23``
+     - 28,752
+     - 31,367
+     - 0
+     - 4,410
+     - 42
+     - 2061
+     - 10
+     - 2747
+     - 10
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_stage5``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=24 OUT_DW=25``
+     - 4,511
+     - 5,395
+     - 0
+     - 741
+     - 44
+     - 1692
+     - 24
+     - 2456
+     - 19
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_rot5``
+     - ``agc_fft_w8`` ``DW=25 A_BIT=3``
+     - 7,789
+     - 8,904
+     - 0
+     - 1,142
+     - 44
+     - 1660
+     - 36
+     - 2427
+     - 24
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_stage6``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=25 OUT_DW=26``
+     - 3,887
+     - 4,780
+     - 0
+     - 628
+     - 46
+     - 1628
+     - 25
+     - 2415
+     - 20
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_twiddle6``
+     - ``agc_fft_twiddle`` ``DW=26 FINE=1``
+     - 26,384
+     - 28,889
+     - 0
+     - 4,144
+     - 43
+     - 2050
+     - 8
+     - 2747
+     - 10
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_stage7``
+     - ``agc_fft_lanes`` ``IN_DW=26 OUT_DW=26 ROT_BIT=1``
+     - 1,759
+     - 2,603
+     - 0
+     - 308
+     - 51
+     - 1725
+     - 32
+     - 2472
+     - 25
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_stage8``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=26 OUT_DW=26``
+     - 1,759
+     - 2,603
+     - 0
+     - 308
+     - 51
+     - 1723
+     - 30
+     - 2473
+     - 23
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_rot8``
+     - ``agc_fft_w8`` ``DW=26``
+     - 2,744
+     - 3,666
+     - 0
+     - 500
+     - 47
+     - 1764
+     - 4
+     - 2484
+     - 10
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_stage9``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=26 OUT_DW=26``
+     - 1,758
+     - 2,602
+     - 0
+     - 308
+     - 51
+     - 1695
+     - 32
+     - 2466
+     - 25
+     - 0
+     - pass
+     - yes
+     - c5c7387
+   * - ``agc_cir_fft``
+     - ``u_round``
+     - ``agc_fft_round`` ``IN_DW=26``
+     - 1,547
+     - 2,255
+     - 0
+     - 236
+     - 52
+     - 2519
+     - 40
+     - 2857
+     - 29
+     - 0
+     - pass
+     - yes
+     - c5c7387
+
+Every set closed, with at least 1616 ps of setup slack at WC (stage 4 of the CIR
+engine). The least hold slack is 4 ps at WC, on the last eighth-root rotation of the
+CIR engine, and 3 ps at BC, on stage 1 of the forward engine, as in the default
+``agc_fft_sdf`` row above. The twiddle stages are the largest, with 22,032 to 28,752
+cells after synthesis. Stages 1 and 2 of the forward and inverse engines keep their
+delay lines of 32 and 16 beats in register files, which are their macros. The rows
+were laid out on five trees (0e75512, 0feb290, 81f5108, 07ab5c6 and c5c7387), which
+differ only in the block settings under ``syn/``, in the equivalence script and in
+this note. None of these units uses blocks.
+
 Coverage of the top
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1574,6 +2443,9 @@ Coverage of the top
      - layout
    * - ``agc_regs``
      - 22,305
+     - closed
+   * - -- ``agc_regs_fold``
+     - 8,466
      - closed
    * - ``agc_front_end``
      - 743,258
@@ -1649,7 +2521,8 @@ Coverage of the top
      - through its sub-units
    * - -- ``agc_fft512``
      - 89,245
-     - through its sub-units
+     - through its 15 stages at its own parameters, all closed (see FFT stages at
+       the engines' widths), and the stage modules below at their defaults
    * - -- -- ``agc_fft_lanes``
      - 1,127
      - closed
@@ -1676,7 +2549,7 @@ Coverage of the top
      - through its sub-unit
    * - -- -- ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
      - 80,926
-     - closed (check with 14 GB)
+     - closed (check with 14 GB), and through its 11 stages, all closed
    * - -- ``agc_fw_control``
      - 19,778
      - closed
@@ -1695,12 +2568,24 @@ Coverage of the top
    * - -- -- ``agc_fw_delay``
      - 16
      - closed
+   * - -- ``agc_fw_track_start``
+     - 1,457
+     - closed
+   * - -- ``agc_fw_track_edge``
+     - 192,813
+     - closed, with its sub-units as blocks
+   * - -- -- ``agc_fw_track_factor``
+     - 51,485
+     - closed, routed up to M6
+   * - -- -- ``agc_fw_weight_cell``
+     - 74,807
+     - closed, routed up to M6
    * - ``agc_eq_demap``
      - 472,858
      - through its sub-units
    * - -- ``agc_ifft512``
      - 101,522
-     - through the FFT sub-units above, at their default parameters
+     - through its 15 stages at its own parameters, all closed
    * - -- ``agc_eq_golay``
      - 2,048
      - closed
@@ -1732,21 +2617,23 @@ Coverage of the top
      - 2,478
      - closed
 
-A unit laid out through its sub-units is covered only in those sub-units. The logic
-of the unit around them, such as the glue of ``agc_front_end`` and the alignment
-and RAM lines of ``agc_fft_weights``, was not laid out. Sub-units
-that the design instantiates with other parameters were laid out at their defaults
-only, so for example one slot correlator stage (``agc_golay_stage``) stands for all
-of them. The figures in the cells column come from ``make synth-unit`` with the RAM
-wrappers as black boxes, from the table above or from runs made for this list.
+A unit laid out through its sub-units is covered only in those sub-units. The logic of
+the unit around them, such as the glue of ``agc_front_end`` and the alignment and RAM
+lines of ``agc_fft_weights``, was not laid out. ``agc_fw_track_edge`` is the
+exception, because its own logic was laid out around its sub-units as blocks. Apart
+from the FFT stages, sub-units that the design instantiates with other parameters were
+laid out at their defaults only, so for example one slot correlator stage
+(``agc_golay_stage``) stands for all of them. The figures in the cells column come
+from ``make synth-unit`` with the RAM wrappers as black boxes, from the table above or
+from runs made for this list.
 
 Of the units that had not been laid out, only ``agc_fw_delay`` is under 40,000
 cells, and it is now closed. ``agc_front_end``, ``agc_fft_weights``,
 ``agc_eq_demap``, ``agc_fft512``, ``agc_ifft512``, ``agc_fw_cir`` and
 ``agc_fw_weights`` are past that size and are covered through their sub-units as
 listed. The cells of ``agc_fw_weights`` come from ``make synth-unit`` on e6c8be8.
-The two FFT engines instantiate their stages with their own widths and options, and
-those stages were laid out at their defaults only.
+The stages of the three FFT engines are laid out at the parameters that each engine
+gives them, and the glue of each engine between its stages is not laid out.
 
 Failing paths
 -------------
@@ -1840,10 +2727,8 @@ Not yet run
 
 - Layout of the whole top, and of the units past 40,000 cells that are covered
   through their sub-units (see Coverage of the top).
-- Layout of the FFT stages at the widths and options with which the two engines
-  instantiate them.
-- Layout of ``agc_fw_track_edge`` (187,000 cells in the small build) whole. Its factor
-  and the weight cell are laid out, its own control and H memory are not.
-- Layout of the large build.
+- Layout of ``agc_fw_track_edge`` whole. It is laid out with its factor and weight
+  cells as blocks.
+- Layout of the large build, apart from the five units at its parameters.
 - Gate-level simulation of the routed netlists.
 - A DRC or LVS deck beyond the router's own checks, which ASAP7 lacks here.

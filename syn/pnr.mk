@@ -18,7 +18,7 @@ PNR_EQ_LIBS    = $(PNR_SYN_LIBS)
 
 # UNITS
 # Each entry is a module, with its parameters after a colon and joined by commas. The
-# list runs smallest first. Units past about 40,000 cells are laid out through their
+# first list runs smallest first. Units past about 40,000 cells are laid out through their
 # sub-units, and some also whole (see doc/implementation.rst).
 PNR_UNITS ?= agc_denoise_index agc_denoise_gain agc_chan_est_recip agc_fft_lanes agc_fft_round \
              agc_fft_w8 agc_eq_golay agc_fw_beta_inv agc_fw_buffer agc_fft_sdf agc_eq_cordic \
@@ -31,6 +31,37 @@ PNR_UNITS ?= agc_denoise_index agc_denoise_gain agc_chan_est_recip agc_fft_lanes
              agc_derot_resamp agc_cir_fft:IN_W=16,OUT_W=18 agc_golay_corr:MAX_LOG2=8 agc_fw_apply \
              agc_chan_est agc_fw_track_start agc_regs_fold agc_fw_track_factor
 
+# Stages of the three FFT engines at the parameters that each engine gives them, in the
+# order of agc_fft512, agc_ifft512 and agc_cir_fft.
+PNR_UNITS += agc_fft_sdf:ROT_BIT=7 agc_fft_sdf:STRIDE_LOG2=4,IN_DW=17,OUT_DW=18 \
+             agc_fft_w8:DW=18,A_BIT=6 agc_fft_sdf:STRIDE_LOG2=3,IN_DW=18,OUT_DW=19 \
+             agc_fft_twiddle:DW=19 agc_fft_sdf:STRIDE_LOG2=2,IN_DW=19,OUT_DW=20,ROT_BIT=4 \
+             agc_fft_sdf:STRIDE_LOG2=1,IN_DW=20,OUT_DW=21 agc_fft_w8:DW=21,A_BIT=3 \
+             agc_fft_sdf:STRIDE_LOG2=0,IN_DW=21,OUT_DW=22 agc_fft_twiddle:DW=22,FINE=1 \
+             agc_fft_lanes:IN_DW=22,OUT_DW=23,ROT_BIT=1 agc_fft_lanes:SPAN_LOG2=1,IN_DW=23,OUT_DW=23,HALVE=1 \
+             agc_fft_w8:DW=23 agc_fft_lanes:SPAN_LOG2=0,IN_DW=23,OUT_DW=23,HALVE=1 agc_fft_round:IN_DW=23
+PNR_UNITS += agc_fft_sdf:IN_DW=22,OUT_DW=22,HALVE=1 \
+             agc_fft_sdf:STRIDE_LOG2=4,IN_DW=22,OUT_DW=22,HALVE=1,ROT_BIT=7,CONJ=1 \
+             agc_fft_w8:DW=22,A_BIT=6,CONJ=1 agc_fft_sdf:STRIDE_LOG2=3,IN_DW=22,OUT_DW=22,HALVE=1 \
+             agc_fft_twiddle:DW=22,CONJ=1 agc_fft_sdf:STRIDE_LOG2=2,IN_DW=22,OUT_DW=22,HALVE=1 \
+             agc_fft_sdf:STRIDE_LOG2=1,IN_DW=22,OUT_DW=22,HALVE=1,ROT_BIT=4,CONJ=1 \
+             agc_fft_w8:DW=22,A_BIT=3,CONJ=1 agc_fft_sdf:STRIDE_LOG2=0,IN_DW=22,OUT_DW=22,HALVE=1 \
+             agc_fft_twiddle:DW=22,FINE=1,CONJ=1 agc_fft_lanes:IN_DW=22,OUT_DW=22,HALVE=1 \
+             agc_fft_lanes:SPAN_LOG2=1,IN_DW=22,OUT_DW=22,HALVE=1,ROT_BIT=1,CONJ=1 agc_fft_w8:DW=22,CONJ=1 \
+             agc_fft_lanes:SPAN_LOG2=0,IN_DW=22,OUT_DW=22,HALVE=1 agc_fft_round:IN_DW=22,OUT_W=16
+PNR_UNITS += agc_fft_sdf:STRIDE_LOG2=2,IN_DW=23,OUT_DW=24,ROT_BIT=4 agc_fft_twiddle:DW=23 \
+             agc_fft_sdf:STRIDE_LOG2=1,IN_DW=24,OUT_DW=25 agc_fft_w8:DW=25,A_BIT=3 \
+             agc_fft_sdf:STRIDE_LOG2=0,IN_DW=25,OUT_DW=26 agc_fft_twiddle:DW=26,FINE=1 \
+             agc_fft_lanes:IN_DW=26,OUT_DW=26,ROT_BIT=1 agc_fft_lanes:SPAN_LOG2=1,IN_DW=26,OUT_DW=26 \
+             agc_fft_w8:DW=26 agc_fft_lanes:SPAN_LOG2=0,IN_DW=26,OUT_DW=26 agc_fft_round:IN_DW=26
+
+# Units of the large build whose parameters differ from the small build's.
+PNR_UNITS += agc_fw_track_start:NUM_CHAINS=4 agc_eq_packer:NUM_STREAMS=4 agc_eq_record:NUM_STREAMS=4 \
+             agc_fw_buffer:NUM_CHAINS=4,BUF_BLOCKS=8 agc_timing_regress:NUM_CHAINS=4
+
+# A unit with blocks comes after them.
+PNR_UNITS += agc_fw_track_edge
+
 # Settings of the flow for one unit. The die of agc_frame_seq is set by its 2,633 port
 # bits, which do not fit the perimeter at the default utilization.
 PNR_VARS_agc_frame_seq = CORE_UTILIZATION=15
@@ -39,7 +70,32 @@ PNR_VARS_agc_frame_seq = CORE_UTILIZATION=15
 # an input captured straight into a flop, so repair keeps 10 ps in hand.
 PNR_VARS_agc_chan_est = HOLD_SLACK_MARGIN=10
 
-.PHONY: pnr pnr-unit pnr-check pnr-report
+# SUB-UNITS AS BLOCKS
+# A unit can take sub-units from their own layouts as blocks. Synthesis and the
+# equivalence check keep them as black boxes, and the flow reads the abstract of each
+# (LEF and one Liberty model per corner), which make pnr-abstract writes into the
+# sub-unit's folder once it is laid out. A block is the sub-unit at its default
+# parameters, so it comes earlier in PNR_UNITS. The flow's netlist reader takes no
+# parameters on an instance, so syn/pnr_blocks.py drops them from the block instances
+# once it has found them equal to the defaults.
+PNR_BLOCKS_agc_fw_track_edge = agc_fw_track_factor agc_fw_weight_cell
+
+# A block is routed up to M6, with its supply pins on M6, so that the unit around it can
+# cross it on M7 and reach those pins from there. The unit's grid adds the M7 stripes.
+PNR_VARS_agc_fw_track_factor = MAX_ROUTING_LAYER=M6
+PNR_VARS_agc_fw_weight_cell  = MAX_ROUTING_LAYER=M6
+PNR_VARS_agc_fw_track_edge   = PDN_TCL=$(CURDIR)/syn/pnr_pdn_blocks.tcl \
+                               POST_PDN_TCL=$(CURDIR)/syn/pnr_pdn_check.tcl
+
+PNR_BLOCK_FILES = $(foreach block,$(PNR_BLOCKS_$(UNIT)), \
+                    $(CURDIR)/$(PNR_ROOT)/$(block)/results/asap7/$(block)/base/$(block))
+PNR_BLOCK_VARS  = $(if $(PNR_BLOCKS_$(UNIT)), \
+                    'PNR_BLOCK_LEFS=$(addsuffix .lef,$(PNR_BLOCK_FILES))' \
+                    'PNR_BLOCK_WC_LIBS=$(addsuffix _WC.lib,$(PNR_BLOCK_FILES))' \
+                    'PNR_BLOCK_BC_LIBS=$(addsuffix _BC.lib,$(PNR_BLOCK_FILES))' \
+                    'PNR_BLOCK_GDS=$(addsuffix /6_final.gds,$(dir $(PNR_BLOCK_FILES)))')
+
+.PHONY: pnr pnr-unit pnr-check pnr-report pnr-abstract
 
 # ALL UNITS
 # One layout at a time, so the machine is not overloaded. A unit that fails does not stop
@@ -63,20 +119,25 @@ pnr:
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<module> [PARAMS='NAME=VALUE ...']"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	@for block in $(PNR_BLOCKS_$(UNIT)); do \
+	  test -f $(PNR_ROOT)/$$block/results/asap7/$$block/base/$${block}_BC.lib || \
+	    $(MAKE) --no-print-directory pnr-abstract UNIT=$$block || exit 1; \
+	done
 	@mkdir -p $(PNR_DIR)/syn
 	@{ git rev-parse --short HEAD; git diff --quiet HEAD -- rtl syn tools || echo "changed"; } > $(PNR_DIR)/tree.txt
 	@echo "synthesizing $(UNIT) for layout into $(PNR_DIR)/syn"
 	@ulimit -v $(PNR_MEM_KB); $(SYNTH_CMD) top=$(UNIT) out=$(PNR_DIR)/syn sdc=$(SYN_SDC) threads=$(SYN_THREADS) \
-	  'libs=$(PNR_SYN_LIBS)' 'dont_use=$(SYN_DONT_USE)' 'blackboxes=' \
+	  'libs=$(PNR_SYN_LIBS)' 'dont_use=$(SYN_DONT_USE)' 'blackboxes=$(PNR_BLOCKS_$(UNIT))' \
 	  'params=$(UNIT_PARAMS)' 'files=rtl/$(UNIT).v' 'libdir=rtl' 'keep=' log=$(PNR_DIR)/syn/synth.log incdir=rtl \
 	  > $(PNR_DIR)/syn/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/syn/synth.log; exit 1; }
+	@$(if $(PNR_BLOCKS_$(UNIT)),python3 syn/pnr_blocks.py $(PNR_DIR)/syn/$(UNIT).v $(PNR_BLOCKS_$(UNIT)))
 	@cat $(PNR_DIR)/syn/summary.txt
 	@echo "laying out $(UNIT) in $(PNR_DIR)"
 	@rm -rf $(PNR_DIR)/logs $(PNR_DIR)/objects $(PNR_DIR)/reports $(PNR_DIR)/results
 	@ulimit -v $(PNR_MEM_KB); $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR) DESIGN_NAME=$(UNIT) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/syn/$(UNIT).v NUM_CORES=$(PNR_CORES) \
-	  $(PNR_FLOW_VARS) $(PNR_VARS_$(UNIT)) > $(PNR_DIR)/flow.log 2>&1; \
+	  $(PNR_FLOW_VARS) $(PNR_VARS_$(UNIT)) $(PNR_BLOCK_VARS) > $(PNR_DIR)/flow.log 2>&1; \
 	  echo "exit $$?" > $(PNR_DIR)/flow.txt
 	@tail -n 3 $(PNR_DIR)/flow.log
 	@$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT) $(if $(UNIT_PARAMS),PARAMS='$(UNIT_PARAMS)')
@@ -88,6 +149,7 @@ pnr-check:
 	@echo "checking the routed netlist of $(UNIT) against the RTL"
 	@if [ -f $(PNR_RESULTS)/6_final.v ]; then \
 	  ulimit -v $(PNR_MEM_KB); EQ_TOP=$(UNIT) EQ_PARAMS='$(UNIT_PARAMS)' EQ_FILES='rtl/$(UNIT).v' \
+	  EQ_BLACKBOXES='$(PNR_BLOCKS_$(UNIT))' \
 	  EQ_LIBS='$(PNR_EQ_LIBS)' EQ_NETLIST=$(PNR_RESULTS)/6_final.v EQ_STAGES=$(PNR_DIR)/syn/stages \
 	  EQ_OUT=$(CURDIR)/$(PNR_DIR)/equivalence EQ_BUDGET_S=$(EQ_BUDGET_S) $(EQ_CMD); \
 	  echo "exit $$?" > $(PNR_DIR)/equivalence.txt; \
@@ -95,6 +157,20 @@ pnr-check:
 	  echo "no routed netlist" > $(PNR_DIR)/equivalence.txt; \
 	fi
 	@python3 syn/pnr_report.py $(PNR_DIR)
+
+# ABSTRACT
+# LEF and one Liberty timing model per corner of a finished layout, for a unit that
+# uses it as a block. The models are written with the clock propagated and the
+# parasitics of the routed design.
+pnr-abstract:
+	@test -n "$(UNIT)" || { echo "usage: make pnr-abstract UNIT=<module>"; exit 1; }
+	@test -f $(PNR_RESULTS)/6_final.odb || { echo "no finished layout of $(UNIT) in $(PNR_DIR)"; exit 1; }
+	@ulimit -v $(PNR_MEM_KB); $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR) DESIGN_NAME=$(UNIT) \
+	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/syn/$(UNIT).v NUM_CORES=$(PNR_CORES) \
+	  $(PNR_FLOW_VARS) $(PNR_VARS_$(UNIT)) do-generate_abstract > $(PNR_DIR)/abstract.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/abstract.log; exit 1; }
+	@ls $(PNR_RESULTS)/$(UNIT).lef $(PNR_RESULTS)/$(UNIT)_WC.lib $(PNR_RESULTS)/$(UNIT)_BC.lib
 
 # REPORT
 # One line per unit laid out under build/pnr; a missing report or figure fails it.
