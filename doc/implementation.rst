@@ -939,19 +939,19 @@ Layout per unit
      - yes
      - aeba0c7
    * - ``agc_frame_seq``
-     - 8,039
-     - 10,990
+     - 8,222
+     - 11,219
      - 0
-     - 1,328
+     - 1,365
      - 18
-     - 173
-     - 25
-     - 1203
-     - 19
+     - 286
+     - 20
+     - 1189
+     - 14
      - 0
      - pass
      - yes
-     - a7b524a
+     - f97e07a
    * - ``agc_fw_buffer`` ``NUM_CHAINS=4 BUF_BLOCKS=8``
      - 8,191
      - 20,766
