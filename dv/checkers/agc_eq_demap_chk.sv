@@ -1,4 +1,6 @@
 // Handshake, ordering and timing rules of the equalizer output and demapper.
+`include "agc_defs.vh"
+
 module agc_eq_demap_chk #(
     parameter NUM_STREAMS = 2
 ) (
@@ -246,4 +248,60 @@ bind agc_eq_output agc_eq_output_chk #(
     .term_write       (term_write),
     .blk_admit        (blk_admit),
     .blk_admit_beats  (blk_admit_beats)
+);
+
+module agc_eq_record_chk (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  tok_take,
+    input logic                  aborted,
+    input logic [`AGC_REC_W-1:0] tok_rec,
+    input logic                  rec_valid,
+    input logic [`AGC_REC_W-1:0] rec_data
+);
+
+  localparam int LATENCY = 5;  // token taken to record pushed
+  localparam logic [7:0] ADDED_WARN = (8'd1 << `AGC_WARN_TRUNCATED) | (8'd1 << `AGC_WARN_GI_ERROR);
+
+  // TOKENS TAKEN
+  logic [       LATENCY-1:0] taken;
+  logic [       LATENCY-1:0] taken_aborted;
+  logic [`AGC_REC_W-1:0] taken_rec[LATENCY];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken <= '0;
+    end else begin
+      taken <= {taken[LATENCY-2:0], tok_take};
+    end
+    taken_aborted <= {taken_aborted[LATENCY-2:0], aborted};
+    taken_rec[0]  <= tok_rec;
+    for (int stage = 1; stage < LATENCY; stage++) taken_rec[stage] <= taken_rec[stage-1];
+  end
+
+  wire [`AGC_REC_W-1:0] own = taken_rec[LATENCY-1];
+  wire [           7:0] own_code = taken_aborted[LATENCY-1] ? `AGC_ERR_TRUNCATED : own[`AGC_REC_ERROR];
+
+  // ONE RECORD PER TOKEN, ITS OWN
+  a_record_push :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid == taken[LATENCY-1]);
+  a_record_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid |-> (rec_data[95:0] == own[95:0]) && (rec_data[319:112] == own[319:112]) &&
+      (rec_data[`AGC_REC_ERROR] == own_code));
+  a_record_warnings :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid |-> ((rec_data[`AGC_REC_WARN] & ~ADDED_WARN) == (own[`AGC_REC_WARN] & ~ADDED_WARN)) &&
+      ((rec_data[`AGC_REC_WARN] & own[`AGC_REC_WARN]) == own[`AGC_REC_WARN]));
+
+endmodule
+
+bind agc_eq_demap agc_eq_record_chk u_agc_eq_record_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .tok_take (u_output.tok_take),
+    .aborted  (u_output.aborted_reg),
+    .tok_rec  (tok_head[`AGC_REC_W-1:0]),
+    .rec_valid(rec_valid),
+    .rec_data (rec_data)
 );
