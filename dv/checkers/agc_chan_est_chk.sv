@@ -25,7 +25,10 @@ module agc_chan_est_chk #(
     input logic [           5:0] pre_lags_reg,
     input logic                  cut_known,
     input logic                  out_beat,
-    input logic                  noise_done
+    input logic                  noise_done,
+    input logic                  pop,
+    input logic [           2:0] queue_count,
+    input logic [          31:0] head_frame
 );
 
   localparam logic [2:0] STATE_CAPTURE = 3'd1;
@@ -60,6 +63,39 @@ module agc_chan_est_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {cir_valid, cir_first, cir_last, ce_fail}
   ));
+
+  // ONE BURST PER DESCRIPTOR
+  // A descriptor leaves the queue in the cycle before its burst's last beat, and every
+  // burst has one first beat, which carries the frame of the head of the queue.
+  int          taken;
+  int          ended;
+  logic        in_burst;
+  logic        popped;
+  logic [31:0] head_frame_before;
+
+  always_ff @(posedge clk) begin
+    popped            <= rst_n && pop;
+    head_frame_before <= head_frame;
+    if (!rst_n) begin
+      taken    <= 0;
+      ended    <= 0;
+      in_burst <= 1'b0;
+    end else begin
+      if (fe_ctx_valid) taken <= taken + 1;
+      if (cir_valid && cir_last) ended <= ended + 1;
+      if (cir_valid) in_burst <= !cir_last;
+    end
+  end
+
+  a_burst_per_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n) taken - ended == int'(queue_count) + int'(popped));
+  a_last_after_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) (cir_valid && cir_last) == popped);
+  a_first_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cir_valid |-> (cir_first == !in_burst));
+  a_burst_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cir_valid && cir_first) |-> cir_ctx[`AGC_REC_FRAME_NUM] == head_frame_before);
 
   // CAPTURE AND READS
   a_tag_aligned :
@@ -122,5 +158,8 @@ bind agc_chan_est agc_chan_est_chk #(
     .pre_lags_reg(pre_lags_reg),
     .cut_known   (u_stats.cut_known),
     .out_beat    (out_beat),
-    .noise_done  (noise_done)
+    .noise_done  (noise_done),
+    .pop         (pop),
+    .queue_count (queue_count),
+    .head_frame  (head_ctx[`AGC_REC_FRAME_NUM])
 );
