@@ -645,8 +645,9 @@ give the figures the model measured.
      - low
      - The sequencer then takes the levels as they are, which hold the frame's values
        because its CEF has passed.
-     - not reached by the ``weights`` unit test, and not looked for in the top-level
-       cases
+     - ``weights`` unit test, frame 5, whose CIR burst comes 50 beats before its first
+       data beat. The testbench compares the held phase and residual delay of every
+       frame start with the frame's own values.
    * - R5-18
      - The factor scales ``H_0`` by up to 16 near the folded null, so the channel
        estimate's own error in the weak bins near Nyquist reaches the band-edge weights.

@@ -17,7 +17,7 @@ _spec.loader.exec_module(track_gen)
 BUILDS = [("small", 2, 2), ("large", 4, 4)]
 LANES = 8
 N = 512
-BEATS = 1400
+BEATS = 1760
 TAG_BASE = (1 << 32) - 8 * 300
 CTX_W = 592
 BIN_W = 18
@@ -37,6 +37,7 @@ FRAMES = [
     dict(num=3, ctx_beat=850, data_beat=900, cir_beat=905, nb=4, error=0, nt=-16,
          abort=(900 + 180, 4)),
     dict(num=4, ctx_beat=1110, data_beat=1150, cir_beat=1160, nb=2, error=0, nt=-9, abort=None),
+    dict(num=5, ctx_beat=1450, data_beat=1520, cir_beat=1470, nb=2, error=0, nt=-3, abort=None),
 ]
 MOD_QAM16 = 1
 
@@ -44,7 +45,7 @@ MOD_QAM16 = 1
 # writer takes it from the frame's beat 40 + 64 b, and every other beat carries a value at
 # least SPREAD away, so a delay taken from another beat is seen.
 DRIFT_ONE = 1 << 14
-BLOCK_DRIFT = {1: [0, 4931, -9013], 3: [9007, -4919, 2311, -1207], 4: [-6977, 7411]}
+BLOCK_DRIFT = {1: [0, 4931, -9013], 3: [9007, -4919, 2311, -1207], 4: [-6977, 7411], 5: [3119, -7507]}
 SPREAD = DRIFT_ONE // 10
 DRIFT_BEAT = 40
 
@@ -62,7 +63,8 @@ PHASE_ERROR = 2 * math.sin(math.pi / 2048)
 # with data. The other beats carry random values, so a hold taken from another beat fails.
 HOLD = {1: (0x5A3C6E1, -3411201, 9120, [1210, -1830, 377, -2047]),
         3: (0xE0F1234, 8123456, -15234, [-95, 2001, -1333, 640]),
-        4: (0x7FF0000, -12000, 0, [2047, 1024, -2048, -512])}
+        4: (0x7FF0000, -12000, 0, [2047, 1024, -2048, -512]),
+        5: (0x2B4D3C5, 5123401, -7011, [-1500, 733, 1999, -222])}
 EDGE_FIRST = 205
 
 
@@ -173,8 +175,15 @@ def make_hold(rng):
     """Per-beat held phase and residual delay with each frame's on its first data beat."""
     hold = [(int(rng.integers(0, 1 << 28)), int(rng.integers(-(1 << 26), 1 << 26))) for _ in range(BEATS)]
     for frame in FRAMES:
-        if frame["num"] in HOLD:
-            hold[frame["data_beat"]] = HOLD[frame["num"]][:2]
+        if frame["num"] not in HOLD:
+            continue
+        hold[frame["data_beat"]] = HOLD[frame["num"]][:2]
+        # The resampler holds a frame's values from its first CEF chip, where the
+        # descriptor comes. A frame whose CIR burst comes before its data starts on
+        # these, so they are written from the descriptor on.
+        if frame["cir_beat"] < frame["data_beat"]:
+            for beat in range(frame["ctx_beat"], frame["data_beat"]):
+                hold[beat] = HOLD[frame["num"]][:2]
     return hold
 
 
@@ -320,11 +329,13 @@ def write_build(out_dir, NC, NS):
         nvar_word = sum(value << (24 * chain) for chain, value in enumerate(nvar))
         abort_beat, abort_code = frame["abort"] if frame["abort"] else (0xFFFF, 0)
         beta_inv = [min(0xFFFF, int(round(2 ** 14 / b))) for b in expected_beta[-1]]
+        held_phase, held_drift = HOLD[frame["num"]][:2] if frame["num"] in HOLD else (0, 0)
         frame_lines.append(" ".join([
             hexline(ctx, CTX_W), hexline(nvar_word, 24 * NC), f"{frame['ctx_beat']:04x}",
             f"{frame['cir_beat']:04x}", f"{1 if frame['error'] else 8:04x}",
             f"{abort_beat:04x}", f"{abort_code:02x}",
-            hexline(sum(v << (16 * s) for s, v in enumerate(beta_inv)), 16 * NS)]))
+            hexline(sum(v << (16 * s) for s, v in enumerate(beta_inv)), 16 * NS),
+            f"{(held_drift & 0x3FFFFFFF) << 28 | held_phase:015x}"]))
 
     est_lines = []
     for beat in range(BEATS):
@@ -351,7 +362,8 @@ def write_build(out_dir, NC, NS):
         handle.write("\n".join(expected_bins) + "\n")
     # frame table, one field per file for $readmemh
     columns = list(zip(*[line.split() for line in frame_lines]))
-    names = ["ctx", "nvar", "ctx_beat", "cir_beat", "cir_len", "abort_beat", "abort_code", "beta"]
+    names = ["ctx", "nvar", "ctx_beat", "cir_beat", "cir_len", "abort_beat", "abort_code", "beta",
+             "hold"]
     for name, column in zip(names, columns):
         with open(os.path.join(out_dir, f"frame_{name}.hex"), "w") as handle:
             handle.write("\n".join(column) + "\n")

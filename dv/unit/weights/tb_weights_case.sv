@@ -13,9 +13,9 @@ module tb_weights_case #(
     output reg  passed
 );
 
-  localparam BEATS = 1400;
-  localparam FRAMES = 4;
-  localparam BLOCKS = 7;  // 3 from frame 1, 2 from frame 3 and 2 from frame 4
+  localparam BEATS = 1760;
+  localparam FRAMES = 5;
+  localparam BLOCKS = 9;  // 3 from frame 1, 2 each from frames 3, 4 and 5
   localparam BIN_BEATS = 64 * BLOCKS;
   localparam STALL_END = 420;  // admission held off until this beat
 
@@ -36,6 +36,7 @@ module tb_weights_case #(
   reg [15:0] abort_beat_mem[0:FRAMES-1];
   reg [7:0] abort_code_mem[0:FRAMES-1];
   reg [NS*16-1:0] beta_mem[0:FRAMES-1];
+  reg [57:0] held_mem[0:FRAMES-1];  // held residual delay and phase of the frame
   reg [31:0] tag_base_mem[0:0];
   string vec_dir;
 
@@ -58,6 +59,7 @@ module tb_weights_case #(
     $readmemh({vec_dir, "/frame_abort_beat.hex"}, abort_beat_mem);
     $readmemh({vec_dir, "/frame_abort_code.hex"}, abort_code_mem);
     $readmemh({vec_dir, "/frame_beta.hex"}, beta_mem);
+    $readmemh({vec_dir, "/frame_hold.hex"}, held_mem);
     $readmemh({vec_dir, "/tag_base.hex"}, tag_base_mem);
   end
 
@@ -180,6 +182,7 @@ module tb_weights_case #(
 
   // EXPECTED SEQUENCE: frame 1 blocks 0..2, its terminator, frame 2 terminator, frame 3
   // blocks 0 and 1, its terminator with the abort code, frame 4 blocks 0 and 1, its
+  // terminator, frame 5 (CIR burst before its first data beat) blocks 0 and 1, its
   // terminator
   integer errors = 0;
   integer bin_beat = 0;
@@ -199,21 +202,56 @@ module tb_weights_case #(
     expect_frame[1]  = 2;
     expect_frame[2]  = 3;
     expect_frame[3]  = 4;
+    expect_frame[4]  = 5;
     expect_code[0]   = 0;
     expect_code[1]   = 3;
     expect_code[2]   = 4;
     expect_code[3]   = 0;
+    expect_code[4]   = 0;
     expect_blocks[0] = 3;
     expect_blocks[1] = 0;
     expect_blocks[2] = 2;
     expect_blocks[3] = 2;
+    expect_blocks[4] = 2;
     expect_nb[0]     = 3;
     expect_nb[1]     = 2;
     expect_nb[2]     = 4;
     expect_nb[3]     = 2;
+    expect_nb[4]     = 2;
     first_block[0]   = 0;
     for (int frame = 1; frame < FRAMES; frame++)
       first_block[frame] = first_block[frame-1] + expect_blocks[frame-1];
+  end
+
+  // HELD PHASE AT EACH FRAME START
+  // Frames without an error code start in order. Frame 5 starts before its first data
+  // beat, so it takes the held values from the stream rather than from the writer.
+  integer starts = 0;
+
+  always @(posedge clk) begin
+    integer frame_index;
+    integer seen;
+    if (u_dut.u_control.frame_start) begin
+      frame_index = -1;
+      seen = 0;
+      for (int frame = 0; frame < FRAMES; frame++) begin
+        if (ctx_mem[frame][`AGC_REC_ERROR] == `AGC_ERR_NONE) begin
+          if (seen == starts) frame_index = frame;
+          seen = seen + 1;
+        end
+      end
+      if (frame_index < 0) begin
+        $error("FAIL: %s frame start %0d without a frame", NAME, starts);
+        errors = errors + 1;
+      end else if ({u_dut.u_control.frame_hold_drift, u_dut.u_control.frame_hold_phase} !==
+                   held_mem[frame_index]) begin
+        $error("FAIL: %s frame %0d starts with held drift %h phase %h, want %h", NAME,
+               frame_index + 1, u_dut.u_control.frame_hold_drift,
+               u_dut.u_control.frame_hold_phase, held_mem[frame_index]);
+        errors = errors + 1;
+      end
+      starts = starts + 1;
+    end
   end
 
   // Each bin has its own tolerance from the vectors, because the rounding of the forward
