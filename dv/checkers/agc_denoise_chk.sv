@@ -101,6 +101,39 @@ module agc_denoise_chk (
       {m_cir_valid, m_cir_first, m_cir_last}
   ));
 
+  // BEAT ORDER
+  // Every input beat leaves once, in order, with its first and last flags and its frame.
+  logic [33:0] beats[$];  // first, last, frame number
+  logic        out_burst;
+  logic        order_match;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats.delete();
+      out_burst <= 1'b0;
+    end else begin
+      if (m_cir_valid && beats.size() > 0) void'(beats.pop_front());
+      if (s_cir_valid) beats.push_back({s_cir_first, s_cir_last, s_cir_ctx[`AGC_REC_FRAME_NUM]});
+      if (m_cir_valid) out_burst <= !m_cir_last;
+    end
+  end
+
+  always_comb begin
+    order_match = 1'b1;
+    if (m_cir_valid) begin
+      if (beats.size() == 0) begin
+        order_match = 1'b0;
+      end else if (beats[0] != {m_cir_first, m_cir_last, m_cir_ctx[`AGC_REC_FRAME_NUM]}) begin
+        order_match = 1'b0;
+      end
+    end
+  end
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_match);
+  a_out_first_once :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cir_valid |-> (m_cir_first == !out_burst));
+
   c_queue_full :
   cover property (@(posedge clk) lambda_count_reg == 2'd2);
   c_error_behind_burst :
