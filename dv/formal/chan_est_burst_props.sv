@@ -100,8 +100,8 @@ module chan_est_burst_props #(
   end
 
   // PROPERTIES
-  // A burst starts only outside a burst, carries no beat outside one and ends in the
-  // cycle after its descriptor leaves the queue, so every descriptor taken has exactly
+  // A burst starts only outside a burst, carries no beat outside one, has no gap and
+  // ends in the cycle after its descriptor leaves the queue, so every descriptor taken has exactly
   // one burst. The first beat carries the descriptor at the head of the queue.
   logic [31:0] head_frame_before;
 
@@ -112,6 +112,7 @@ module chan_est_burst_props #(
       assert (!cir_first || cir_valid);
       assert (!cir_last || cir_valid);
       assert (!cir_valid || (cir_first == !in_burst));
+      assert (!in_burst || cir_valid);
       assert (burst_end == popped);
       assert (taken - ended == 3'(dut.queue_count) + 3'(popped));
       if (cir_valid && cir_first) assert (cir_ctx[`AGC_REC_FRAME_NUM] == head_frame_before);
