@@ -1306,7 +1306,10 @@ proof counts as failed. Each job reads the RTL and a property module, and each p
 property also runs in simulation as a concurrent assertion of a bound checker. The
 times below are wall-clock times of one run of all fifteen jobs in sequence
 (430 s, and 596 s for ``make formal`` with the planted faults) on the shared machine
-at a load average of 20 to 36 on 8 cores.
+at a load average of 20 to 36 on 8 cores. The four newer jobs (``fw_table``,
+``chan_est_burst``, ``denoise_burst`` and ``eq_record``) were timed in a later run of
+all nineteen jobs in sequence (627 s, and 1,018 s for ``make formal JOBS=1`` with the
+planted faults) at a load average of about 15.
 
 ====================  ==================================  =====================  ========
 job                   design, sizes                       method                 result
@@ -1341,6 +1344,17 @@ job                   design, sizes                       method                
                       blocks, one chain                   Bitwuzla               141 s
 ``fw_progress``       ``agc_fw_control``, 2 buffered      k-induction, depth 2,  proved,
                       blocks, one chain                   Yices                  1 s
+``fw_table``          ``agc_fw_control`` as in            k-induction, depth 2,  proved,
+                      ``fw_progress``, status FIFO of 8   Yices                  1 s
+                      records
+``chan_est_burst``    ``agc_chan_est``, 2 chains, 2       k-induction, depth 4,  proved,
+                      streams, statistics and RAM data    Yices                  5 s
+                      cut
+``denoise_burst``     ``agc_denoise``, 2 chains, 2        k-induction, depth 4,  proved,
+                      streams, thresholds and buffer      Bitwuzla               8 s
+                      data cut
+``eq_record``         ``agc_eq_output`` and               k-induction, depth 6,  proved,
+                      ``agc_eq_record``, 2 streams        Yices                  4 s
 ====================  ==================================  =====================  ========
 
 ``dv/formal/notes.rst`` gives each job's assumptions, abstractions and bounds.
@@ -1349,7 +1363,7 @@ to a copy of the RTL (never the product) and runs the job named in its row by BM
 A fault counts as caught only by a counterexample. A fault that needs a long
 counterexample names ABC's ``bmc3`` in its row, and the back end's faults B1 to B5 also
 turn the property module's induction helpers off, so that only the properties can
-catch them. All 48 rows are caught, in 166 s with two jobs at a time.
+catch them. All 56 rows are caught, in 370 s one at a time in the later run.
 
 The back end's progress is proved from the moment each state's exit rule holds: IDLE
 is left in the next cycle, TERM in the first cycle with room in the token queue and
@@ -1369,12 +1383,19 @@ tokens as rules on its inputs.
 One record and one TLAST per stream for every started frame is composed from
 ``fs_progress`` (a frame starts only with both slots free and sends exactly one
 descriptor), ``fw_progress`` (one terminator token per table entry), ``eq_output`` and
-``status_fifo``. Three links are rules on the inputs of these jobs and are not proved:
-that a descriptor always finds a free table entry in the back end, that each
-descriptor gets exactly one CIR burst, and that a token's record request is the push of
-its reserved record (``dv/formal/notes.rst``). The bound of the front end's L-STF rests
-on the estimator's period tests and boundary report. The top-level checks of record and TLAST
-counts and the watchdog of 20000 cycles without output cover these in simulation.
+``status_fifo``. Four jobs prove the links that those take as rules on their inputs.
+``fw_table`` runs the back end against the status FIFO and shows that a descriptor
+always finds a free table entry, because every table entry holds an open reservation.
+``chan_est_burst`` shows that the channel estimator sends exactly one CIR burst per
+descriptor, in queue order, ``denoise_burst`` that the denoiser passes every burst on
+as one burst, in order, and ``eq_record`` that every token taken pushes exactly one
+record, its own, 5 cycles later. Each proof takes the proved behaviour of its neighbours
+as rules on its inputs (``dv/formal/notes.rst``). The room rules of the estimator's
+descriptor queue and of the denoiser's beat buffer and threshold queue remain unproved,
+and the unit checkers assert them in simulation. The bound of the front end's L-STF
+rests on units that no job covers, the reference chain's detector and the estimator's
+period tests and boundary report. The top-level checks of record and TLAST counts and
+the watchdog of 20000 cycles without output cover these in simulation.
 
 The FIFO and status FIFO proofs follow one word (record) picked by a free input at its
 push. Its position behind the words already stored is counted down on every pop, and at
@@ -1439,9 +1460,15 @@ module ``agc_fw_control_term_chk`` holds one terminator per table entry
 (``a_entry_count``, ``a_terminator_per_entry``, ``a_release_terminates``).
 ``agc_frame_seq_progress_chk``, in ``agc_frame_seq_chk.sv``, holds the properties of
 ``fs_progress`` (``a_state_left``, ``a_stf_chips``, ``a_cef_chips``, ``a_data_chips``,
-``a_one_descriptor``). The order checker ``agc_fifo_order_chk`` holds those of
-``fifo_ram`` and ``fifo_ram512`` in the top-level testbench, and
-``agc_resamp_buffer_inv_chk`` those of ``resamp_identity``.
+``a_one_descriptor``). ``agc_chan_est_chk`` holds those of ``chan_est_burst``
+(``a_burst_per_descriptor``, ``a_last_after_pop``, ``a_first_once``, ``a_no_gap``,
+``a_burst_frame``), ``agc_denoise_chk`` those of ``denoise_burst`` (``a_beat_order``,
+``a_out_first_once``), and ``agc_eq_record_chk``, in ``agc_eq_demap_chk.sv``, those of
+``eq_record`` (``a_record_push``, ``a_record_fields``, ``a_record_warnings``). The
+properties of ``fw_table`` are ``a_table`` of ``agc_fft_weights_chk`` and
+``a_reserve_free`` and ``a_push_reserved`` of ``agc_regs_chk``. The order checker
+``agc_fifo_order_chk`` holds those of ``fifo_ram`` and ``fifo_ram512`` in the top-level
+testbench, and ``agc_resamp_buffer_inv_chk`` those of ``resamp_identity``.
 
 The denoiser checker sorts the counted taps of every burst (up to 64) and reads the
 ranks off the sorted list, so it covers the bursts longer than the proofs. The
