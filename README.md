@@ -112,7 +112,7 @@ layout figures are in `doc/implementation.rst`.
 | mutants (46 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 43 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
 | line and branch coverage, top-level cases and unit tests | 99.4 % lines, 98.2 % branches (top-level cases alone 89.8 %, 97.9 %), 16 unit tests | 99.6 % lines, 98.8 % branches (top-level cases alone 90.6 %, 98.4 %), 16 unit tests | 90 % | `make coverage` |
 | test plan cover points, hits summed over the build's cases | 52 of 52 | 52 of 52 | all | `make coverage` |
-| formal proofs and their planted faults (`dv/formal/faults.tsv`) | 15 jobs proved, 12 by k-induction and 3 by BMC over the whole burst; 48 of 48 planted faults caught | | all proved, all caught | `make formal` |
+| formal proofs and their planted faults (`dv/formal/faults.tsv`) | 19 jobs proved, 16 by k-induction and 3 by BMC over the whole burst; 56 of 56 planted faults caught | | all proved, all caught | `make formal` |
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | not run | one test passes, outputs known | `make gate` (earlier tree) |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 2,632,802 cells, 390,302 um^2, +53 ps, +208 ps | 5,583,533 cells, 824,185 um^2, +57 ps, +129 ps (two runs) | 220 MHz | `make synth` (earlier tree) |
 | layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 49 units and sub-units closed: setup at least +173 ps (WC) and +1,081 ps (BC), hold at least +6 ps (WC) and +3 ps (BC), 0 DRC, every routed netlist proved equal | not run | no negative slack, 0 DRC, equivalent | `make pnr` |
@@ -141,7 +141,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - A new preamble one or two samples before a locked L-STF phase, or one after it, does not preempt (the detector's exclusion). The frame usually ends NO_BOUNDARY. Nothing in the record or counters tells such a loss from any other NO_BOUNDARY.
 - In the small build the line target is met only with the unit tests counted. Its top-level cases alone reach 89.8 % of lines (`make coverage`), missing mostly constant-table rows.
 - Detection at -5 dB meets 99 % but still misses 12 of 2,000 frames on some stream in the small build and 9 in the large build (`make measure`, earlier tree). Detection at `N_L = 32` is not specified at -5 dB: the model receiver detects 61.5 % per stream there and 100 % at -2 dB (200 frames each, `dv/model/agc_stats.py`, no make target). The model receiver now searches the conditioned samples, and its detection rate was not measured again.
-- Not proved formally, checked by simulation checkers only: that a descriptor always finds a free back-end table entry, that each descriptor gets exactly one CIR burst and that a token's record request is its reserved record (the three input rules of the end-to-end composition in `dv/formal/notes.rst`), and the front end's L-STF bound. The back-end writer's room check has not been seen to fail on a planted fault. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
+- Not proved formally, checked by simulation checkers only: the front end's L-STF bound, and the room rules of the channel estimator's descriptor queue and of the denoiser's beat buffer and threshold queue, which the proofs of the end-to-end composition take on their inputs (`dv/formal/notes.rst`). The L-STF bound rests on the reference chain's detector reporting once per period and on the estimator's period tests and boundary report. Read from the RTL and not run: after a passed period test the estimator waits for the coarse angle of that period, which exists only if the reference chain also reported in the period before, so a missing reference report could hold a frame in LSTF until another abort. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
 - Checkers that use `$past` or `$stable` inside a generate loop (`agc_eq_demap_chk`, `agc_cfo_sco_est_chk`, `agc_cordic_chk`) are checked correctly by the simulator in `make test`, but under Verilator in `make coverage` every loop turn shares the first turn's `$past` register.
 - `.ci/run` needs about 136 CPU-minutes, above the aim of about 100: mostly the coverage benches' C++ compiles, the simulations and the M20 proof.
 - Layout covers 49 units and sub-units of the small build. Ten of them, every laid-out unit whose RTL this release changed, were laid out on this release's RTL, and ten small units keep rows laid out with the port delays on the ideal clock edge (`doc/implementation.rst` gives each run's tree). Not run: the whole top, the large build, the units past 40,000 cells as whole units (covered through their sub-units, though `agc_fw_track_edge`'s own control is not), and the FFT stages at the engines' widths.
