@@ -141,7 +141,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - A new preamble one or two samples before a locked L-STF phase, or one after it, does not preempt (the detector's exclusion). The frame usually ends NO_BOUNDARY. Nothing in the record or counters tells such a loss from any other NO_BOUNDARY.
 - In the small build the line target is met only with the unit tests counted. Its top-level cases alone reach 89.8 % of lines (`make coverage`), missing mostly constant-table rows.
 - Detection at -5 dB meets 99 % but still misses 12 of 2,000 frames on some stream in the small build and 9 in the large build (`make measure`, earlier tree). Detection at `N_L = 32` is not specified at -5 dB: the model receiver detects 61.5 % per stream there and 100 % at -2 dB (200 frames each, `dv/model/agc_stats.py`, no make target). The model receiver now searches the conditioned samples, and its detection rate was not measured again.
-- Not proved formally, checked by simulation checkers only: the front end's L-STF bound, and the room rules of the channel estimator's descriptor queue and of the denoiser's beat buffer and threshold queue, which the proofs of the end-to-end composition take on their inputs (`dv/formal/notes.rst`). The L-STF bound rests on the reference chain's detector reporting once per period and on the estimator's period tests and boundary report. Read from the RTL and not run: after a passed period test the estimator waits for the coarse angle of that period, which exists only if the reference chain also reported in the period before, so a missing reference report could hold a frame in LSTF until another abort. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
+- Not proved formally, checked by simulation checkers only: the front end's L-STF bound, and the room rules of the channel estimator's descriptor queue and of the denoiser's beat buffer and threshold queue, which the proofs of the end-to-end composition take on their inputs (`dv/formal/notes.rst`). The L-STF bound rests on the reference chain's detector reporting once per period and on the estimator's period tests and boundary report. After a passed period test the estimator waits for the coarse angle of that period, which exists only if the reference chain also reported in the period before. A cover probe of the estimator alone (`dv/formal/open/lstf_wait.sby`) shows that one missing reference report can leave that wait unserved, which would hold the frame in LSTF until another abort. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
 - Checkers that use `$past` or `$stable` inside a generate loop (`agc_eq_demap_chk`, `agc_cfo_sco_est_chk`, `agc_cordic_chk`) are checked correctly by the simulator in `make test`, but under Verilator in `make coverage` every loop turn shares the first turn's `$past` register.
 - `.ci/run` needs about 136 CPU-minutes, above the aim of about 100: mostly the coverage benches' C++ compiles, the simulations and the M20 proof.
 - Layout covers 49 units and sub-units of the small build. Ten of them, every laid-out unit whose RTL this release changed, were laid out on this release's RTL, and ten small units keep rows laid out with the port delays on the ideal clock edge (`doc/implementation.rst` gives each run's tree). Not run: the whole top, the large build, the units past 40,000 cells as whole units (covered through their sub-units, though `agc_fw_track_edge`'s own control is not), and the FFT stages at the engines' widths.
