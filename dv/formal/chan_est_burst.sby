@@ -9,7 +9,7 @@ smtbmc yices
 read_slang ram_1r1w_contract.v agc_fifo_flop.v agc_fifo_ram.v agc_fifo.v agc_chan_est_recip.v agc_chan_est_acc.v agc_chan_est_stats.v agc_chan_est.v chan_est_burst_props.sv --top chan_est_burst_props
 prep -top chan_est_burst_props
 flatten
-cutpoint w:dut.timing w:dut.cut_start w:dut.early_end w:dut.spread w:dut.early_known w:dut.cef_fail w:dut.noise_done w:dut.nvar w:dut.u_acc.ram_rd_data
+cutpoint w:dut.timing w:dut.cut_start w:dut.early_end w:dut.early_known w:dut.cef_fail w:dut.noise_done w:dut.u_acc.ram_rd_data
 opt_clean
 
 [files]

@@ -8,9 +8,6 @@ smtbmc bitwuzla
 [script]
 read_slang ram_1r1w_contract.v agc_denoise_index.v agc_denoise_gain.v agc_denoise_thresh.v agc_denoise_cir.v agc_denoise.v denoise_burst_props.sv --top denoise_burst_props
 prep -top denoise_burst_props
-flatten
-cutpoint w:dut.index w:dut.lambda w:dut.power w:dut.rd_taps w:dut.rd_power w:dut.rd_desc
-opt_clean
 
 [files]
 rtl/agc_defs.vh
