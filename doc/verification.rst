@@ -1348,11 +1348,10 @@ job                   design, sizes                       method                
                       ``fw_progress``, status FIFO of 8   Yices                  1 s
                       records
 ``chan_est_burst``    ``agc_chan_est``, 2 chains, 2       k-induction, depth 4,  proved,
-                      streams, statistics and RAM data    Yices                  5 s
-                      cut
+                      streams, statistics results and     Yices                  5 s
+                      RAM data cut
 ``denoise_burst``     ``agc_denoise``, 2 chains, 2        k-induction, depth 4,  proved,
-                      streams, thresholds and buffer      Bitwuzla               8 s
-                      data cut
+                      streams, zero taps                  Bitwuzla               8 s
 ``eq_record``         ``agc_eq_output`` and               k-induction, depth 6,  proved,
                       ``agc_eq_record``, 2 streams        Yices                  4 s
 ====================  ==================================  =====================  ========
