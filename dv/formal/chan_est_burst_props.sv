@@ -101,8 +101,8 @@ module chan_est_burst_props #(
 
   // PROPERTIES
   // A burst starts only outside a burst, carries no beat outside one, has no gap and
-  // ends in the cycle after its descriptor leaves the queue, so every descriptor taken has exactly
-  // one burst. The first beat carries the descriptor at the head of the queue.
+  // ends in the cycle after its descriptor leaves the queue, so every descriptor taken
+  // has exactly one burst. The first beat carries the descriptor at the head of the queue.
   logic [31:0] head_frame_before;
 
   always_ff @(posedge clk) head_frame_before <= dut.head_ctx[`AGC_REC_FRAME_NUM];
@@ -120,9 +120,10 @@ module chan_est_burst_props #(
   end
 
   // INDUCTION HELPERS
-  // The capture pipeline is empty outside CAPTURE and behind its last beat. In OUTPUT the reads issued are the
-  // reads and taps in flight, the first tap kept as the previous one and the beats sent,
-  // and the last read carries the last flag. An open burst is an OUTPUT with beats sent.
+  // The capture pipeline is empty outside CAPTURE and behind its last beat. In OUTPUT
+  // the reads issued are the reads and taps in flight, the first tap kept as the previous
+  // one and the beats sent, and the last read carries the last flag. An open burst is an
+  // OUTPUT with beats sent.
   localparam logic [2:0] STATE_CAPTURE = 3'd1;
   localparam logic [1:0] KIND_OUTPUT = 2'd2;
 
@@ -137,7 +138,9 @@ module chan_est_burst_props #(
       assert (dut.state_reg <= STATE_OUTPUT);
       if (dut.state_reg != STATE_IDLE) assert (dut.head_valid);
       assert (!(dut.u_acc.cap_active_reg && dut.u_acc.cap_pending_reg));
-      if (dut.u_acc.a_valid && dut.u_acc.a_last) assert (!dut.u_acc.cap_active_reg && !dut.u_acc.cap_pending_reg);
+      if (dut.u_acc.a_valid && dut.u_acc.a_last) begin
+        assert (!dut.u_acc.cap_active_reg && !dut.u_acc.cap_pending_reg);
+      end
       if (dut.u_acc.d_valid && dut.u_acc.d_last) begin
         assert (!dut.u_acc.cap_active_reg && !dut.u_acc.cap_pending_reg && !dut.u_acc.a_valid);
       end
