@@ -1308,8 +1308,8 @@ times below are wall-clock times of one run of all fifteen jobs in sequence
 (430 s, and 596 s for ``make formal`` with the planted faults) on the shared machine
 at a load average of 20 to 36 on 8 cores. The four newer jobs (``fw_table``,
 ``chan_est_burst``, ``denoise_burst`` and ``eq_record``) were timed in a later run of
-all nineteen jobs in sequence (627 s, and 1,018 s for ``make formal JOBS=1`` with the
-planted faults) at a load average of about 15.
+all nineteen jobs in sequence (640 s, and 1,078 s for ``make formal JOBS=1`` with the
+planted faults) at a load average of about 14.
 
 ====================  ==================================  =====================  ========
 job                   design, sizes                       method                 result
@@ -1345,15 +1345,15 @@ job                   design, sizes                       method                
 ``fw_progress``       ``agc_fw_control``, 2 buffered      k-induction, depth 2,  proved,
                       blocks, one chain                   Yices                  1 s
 ``fw_table``          ``agc_fw_control`` as in            k-induction, depth 2,  proved,
-                      ``fw_progress``, status FIFO of 8   Yices                  1 s
+                      ``fw_progress``, status FIFO of 8   Yices                  2 s
                       records
 ``chan_est_burst``    ``agc_chan_est``, 2 chains, 2       k-induction, depth 4,  proved,
                       streams, statistics results and     Yices                  5 s
                       RAM data cut
 ``denoise_burst``     ``agc_denoise``, 2 chains, 2        k-induction, depth 4,  proved,
-                      streams, zero taps                  Bitwuzla               8 s
+                      streams, zero taps                  Bitwuzla               9 s
 ``eq_record``         ``agc_eq_output`` and               k-induction, depth 6,  proved,
-                      ``agc_eq_record``, 2 streams        Yices                  4 s
+                      ``agc_eq_record``, 2 streams        Yices                  2 s
 ====================  ==================================  =====================  ========
 
 ``dv/formal/notes.rst`` gives each job's assumptions, abstractions and bounds.
@@ -1362,7 +1362,7 @@ to a copy of the RTL (never the product) and runs the job named in its row by BM
 A fault counts as caught only by a counterexample. A fault that needs a long
 counterexample names ABC's ``bmc3`` in its row, and the back end's faults B1 to B5 also
 turn the property module's induction helpers off, so that only the properties can
-catch them. All 56 rows are caught, in 370 s one at a time in the later run.
+catch them. All 56 rows are caught, in 412 s one at a time in the later run.
 
 The back end's progress is proved from the moment each state's exit rule holds: IDLE
 is left in the next cycle, TERM in the first cycle with room in the token queue and
