@@ -571,8 +571,8 @@ and the sum of the rotation. The apply array misses in the timer in both runs. I
 worst paths all run from the registered forward bins, which drive every stream's
 products, through one 18 x 18 product into its register. That stage is unchanged, and
 it also missed before (by 293 ps in the small build). The estimate, which buffers the
-wide nets, meets it. The row of ``agc_fft_weights`` and the whole-top figures below
-contain neither change yet.
+wide nets, meets it. The row of ``agc_fft_weights`` contains neither change yet,
+and the whole-top figures below contain both.
 
 Whole top
 ~~~~~~~~~
@@ -606,49 +606,54 @@ has not been timed as one netlist.
      - peak memory
    * - ``synth BUILD=small``
      - whole top
-     - 2,632,802
-     - 446,748
-     - 390,302
-     - 53
-     - 208
-     - not recorded
+     - 2,872,068
+     - 479,672
+     - 425,285
+     - -151
+     - 224
+     - 9.3 GB
    * - ``synth BUILD=large``
      - ``agc_fft_weights``
-     - 2,694,233
-     - 414,573
-     - 400,496
-     - 213
-     - 175
-     - not recorded
+     - 4,111,699
+     - 624,968
+     - 608,241
+     - 233
+     - 3
+     - 11.2 GB (both runs)
    * - ``synth BUILD=large``
      - rest of the top
-     - 2,889,300
-     - 516,524
-     - 423,689
-     - 57
-     - 129
-     - not recorded
+     - 2,904,292
+     - 518,505
+     - 425,712
+     - 16
+     - 117
+     - 11.2 GB (both runs)
    * - ``synth BUILD=large``
      - sum of both runs
-     - 5,583,533
-     - 931,097
-     - 824,185
-     - 57
-     - 129
+     - 7,015,991
+     - 1,143,473
+     - 1,033,953
+     - 16
+     - 3
      - --
 
 The cells, flops and area of a large build are the sum of its two runs. RAM macros
-are not in the area. The small run took about 6 minutes and each large run about 4
-minutes, on a machine shared with other jobs. The large build meets the clock in both
-runs. Its worst path in the timer runs in the rest of the top, from the Farrow phase
-``mu_reg`` of a resampler through the tap select into the Farrow's coefficient
-registers (57 ps), and in the back end it is the alignment of ``R'`` in the 4x4 cells
-(213 ps). The earlier runs took 7.3 GB (back end) and 9.4 GB (rest). Both build rows
-were rerun on the tree with the held resampler phase. The small row was rerun on the tree with the held resampler
-phase, the delay correction, the radix-8 divider of the timing regression and the held
-DC estimate. It meets the timer with 53 ps, on the channel estimator's capture
-accumulator (``slot_tag_reg`` to ``u_acc.a_neg``), and the divider is no longer among
-the worst paths. The peak memory of that run was not recorded (the earlier run took 8.7 GB).
+are not in the area. All rows were run on tree f97e07a, whose RTL is that of the
+release. The small run took 7 minutes and the two large runs 16 minutes together, on
+a machine shared with other jobs. The back end grew by 1.4 million cells in the large
+build since the last run, most of it the band-edge unit's own weight cells.
+
+The small top misses the timer by 151 ps. The ten worst paths all run in chain 0's
+resampler, from the Farrow phase ``mu_reg`` of the buffer through the tap select into
+the Farrow's coefficient registers. The timer sees them before any repair, with wires
+by fan-out alone, and the tap select drives nets of 98 to 113 loads unbuffered. The
+layout estimate of the same run meets the clock with 224 ps, and
+``agc_derot_resamp``, which holds this path, meets setup with 940 ps at the slow
+corner after layout (Layout per unit). The same path met the timer by 57 ps in the
+large build's earlier run and is not among the worst paths of this one, so synthesis
+places its fan-out differently from run to run. We did not replicate ``mu_reg`` for
+this release. In the large build the worst timer path is in the rest of the top
+(16 ps), and the back end's layout estimate is the smaller one (3 ps).
 
 A flat run of the small top had run out of memory after 7.5 minutes at 14.4 GB.
 
