@@ -1683,30 +1683,31 @@ Results
 
 We ran ``make gate BUILD=small`` on ``clean_qpsk`` (one QPSK frame of 8 blocks, 3787
 cycles out of reset, 112 LLR beats per stream, one record, 266 transfers in the trace)
-and with ``GATE_CASE=clean_qam16`` (one 16-QAM frame, 4285 cycles out of reset, 448 LLR
-beats per stream, one record, 936 transfers). Every run of both passed. The netlists
-were synthesized under ``SYN_MEM_KB=8000000`` with four threads. The simulations ran one
-at a time on a shared machine, so their times vary by up to a factor of two between
-runs.
+with the netlists of the release RTL (tree f97e07a), synthesized under the default
+14 GB limit with four threads. Every run passed. The first attempt failed the
+front-end run and the run of all six at elaboration, because the cover points bound
+into ``agc_top`` read the frame sequencer's state and the slip strobes inside the front
+end. They are now tied off under ``AGC_NO_FRONT_END_PROBES`` as well, and the cover
+points are not collected in gate-level runs. The simulations ran one at a time on a
+shared machine, so their times vary by up to a factor of two between runs.
 
-======================  =========  =======  ==============  ==========  ===========
-run                     cells      flops    synthesis,      clean_qpsk  clean_qam16
-                                            peak memory
-======================  =========  =======  ==============  ==========  ===========
-RTL alone                                                   7 s         9 s
-``agc_regs``            22,491     5,799    4 s, 0.2 GB     12 s        14 s
-``agc_front_end``       697,411    149,842  139 s, 4.7 GB   52 s        54 s
-``agc_chan_est``        111,542    19,400   19 s, 1.0 GB    27 s        16 s
-``agc_denoise``         74,729     10,892   9 s, 0.5 GB     15 s        12 s
-``agc_fft_weights``     1,264,152  192,571  112 s, 3.8 GB   65 s        65 s
-``agc_eq_demap``        415,929    57,531   81 s, 2.0 GB    36 s        26 s
-all six together        2,586,254  436,035                  121 s       74 s
-======================  =========  =======  ==============  ==========  ===========
+======================  =========  =======  ==========
+run                     cells      flops    clean_qpsk
+======================  =========  =======  ==========
+RTL alone                                   7 s
+``agc_regs``            29,446     7,463    10 s
+``agc_front_end``       701,548    150,046  70 s
+``agc_chan_est``        110,477    19,413   36 s
+``agc_denoise``         74,729     10,892   30 s
+``agc_fft_weights``     1,491,389  223,572  99 s
+``agc_eq_demap``        415,911    57,570   58 s
+all six together        2,823,500  468,956  192 s
+======================  =========  =======  ==========
 
-With the netlists present, ``make gate`` took 6 min 23 s on ``clean_qpsk`` (335 s of it
-in the simulator) and 5 min 15 s on ``clean_qam16`` (270 s). The rest is the case
-generation and the netlist copies.
-
+With the netlists present, ``make gate`` took 10 min 2 s. The runs below were made on
+an earlier tree, before the band-edge tracker and the fold-ratio registers, and were
+not repeated. ``GATE_CASE=clean_qam16`` (one 16-QAM frame, 4285 cycles out of reset,
+448 LLR beats per stream, one record, 936 transfers) passed every run.
 ``GATE_CASE=reset_mid_traffic`` and ``GATE_CASE=reset_lstf`` reset the receiver during
 traffic and during an L-STF, so the netlists also leave a reset from a known state with
 a frame in flight. Every run of both passed, with 4874 and 4624 cycles out of reset.
@@ -1728,7 +1729,8 @@ Not run:
 - the large build (``GATE_UNITS_large`` names its units, none was synthesized or run),
 - the whole-top netlist of ``make synth``, whose synthesis needs up to 14 GB,
 - timing, because the cells run with zero delay and no SDF is annotated,
-- any other case, among them the other bad-input and reset cases.
+- any other case, among them the other bad-input and reset cases, and on the release
+  RTL any case but ``clean_qpsk``.
 
 Continuous integration
 ----------------------
