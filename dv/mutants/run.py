@@ -19,8 +19,8 @@ OPEN = os.path.join(ROOT, "dv/mutants/open.txt")
 PROVED = os.path.join(ROOT, "dv/mutants/proved.txt")
 EQUIV = os.path.join(ROOT, "dv/mutants/equiv")
 PROOF_JOBS = 2
-# M20's proof needs about ten CPU-minutes in 1,687 partitions; the limit leaves room for
-# a two-core machine that runs the test suites beside it.
+# M20's proof needs about five CPU-minutes in 191 partitions; the limit leaves room for a
+# two-core machine that runs the test suites beside it.
 PROOF_TIMEOUT = 3600
 LINKED_ITEMS = ["dv", "tools", "Makefile"]
 INPUTS = "build/mutants/inputs"

@@ -6,18 +6,20 @@ prep -top agc_detector
 read_slang gate/agc_detector.v --top agc_detector
 prep -top agc_detector
 
+# One partition per signal rather than per bit: 191 solver runs instead of 1,687.
+[collect agc_detector]
+join *
+
 # Keep the state register unmatched so that the recurred_reg partition carries its own state
 # machine. As a free cut point it would let the candidate state start with the flags apart.
 [match agc_detector]
 gold-nomatch recurred_reg
 gold-nomatch state_reg
 
-[strategy simple]
-use sat
-depth 5
-
-# PDR is needed because the candidate state can hold for any number of beats, which no
-# induction depth covers.
+# PDR decides every partition. The candidate state can hold for any number of beats, which
+# no induction depth covers. The SAT induction of the sat strategy starts the registers
+# undefined and passed the inverted load enable of M05 and the reset value of M37, which
+# the tests kill, so it is not used.
 [strategy pdr]
 use sby
 engine abc pdr
