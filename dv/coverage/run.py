@@ -26,6 +26,7 @@ UNIT_PREFIX = "coverage:"
 
 
 CPU = defaultdict(float)
+REUSED = set()
 
 
 # The CPU time of each command is summed by the kind of its log, for the closing line.
@@ -61,13 +62,21 @@ def top_cases(build, only):
 # BUILD
 # The ROM and FFT tables give functions of several megabytes. Split functions and -O1
 # keep the C++ compile near four minutes, where -Os had not finished after 25.
+# coverage.vlt keeps the table ROMs out of line, so that their case rows are compiled once
+# per module and not once per instance.
 VERILATOR_OPTIONS = [
     "--binary", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--output-split-cfuncs", "2000", "-MAKEFLAGS", "OPT_FAST=-O1",
+    "--output-split-cfuncs", "2000", "dv/coverage/coverage.vlt",
 ]
+TESTBENCH_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O1"]
+
+# The unit benches run for seconds each, so their model code is compiled without
+# optimization. That took a fifth less CPU time to build the weights bench, and its run
+# took 9 s longer.
+UNIT_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O0"]
 
 # Every bench is built with the same options, so Verilator's runtime objects come out the
 # same in each. The testbench build keeps them, and each later build copies them into its
@@ -113,7 +122,7 @@ def keep_runtime(obj):
 def build_model(args):
     nc, ns = BUILD_SHAPE[args.build]
     obj = f"{OUT}/obj"
-    command = ["verilator"] + VERILATOR_OPTIONS + reuse_runtime(obj) + [
+    command = ["verilator"] + VERILATOR_OPTIONS + TESTBENCH_OPTIONS + reuse_runtime(obj) + [
         "-j", str(args.jobs), "--build-jobs", str(args.jobs),
         "--top-module", "tb_top", "-f", args.flist,
         f"-DAGC_NC={nc}", f"-DAGC_NS={ns}",
@@ -130,37 +139,70 @@ def build_model(args):
 
 
 # UNIT TESTS
-# A unit bench does not depend on the build, so its object is shared by both builds and
-# rebuilt only when a file it can read has changed.
+# A unit bench does not depend on the build, so its object and its run are shared by both
+# builds. The object is rebuilt only when a file it can read has changed, and the run is
+# repeated only when the object or a file of its vectors is newer than its last run.
+UNIT_SOURCES = ["rtl", "dv/checkers", "dv/coverage"]
+UNIT_INPUTS = ["dv/unit", "dv/model", "rtl"]
+
+
 def newest_source(folders):
     newest = 0.0
     for folder in folders:
-        for base, _, files in os.walk(os.path.join(ROOT, folder)):
+        for base, subfolders, files in os.walk(os.path.join(ROOT, folder)):
+            # Python writes its byte code beside a module that a generator imports.
+            if "__pycache__" in subfolders:
+                subfolders.remove("__pycache__")
             for file_name in files:
                 newest = max(newest, os.path.getmtime(os.path.join(base, file_name)))
     return newest
+
+
+def unit_run_dir(name):
+    return f"{UNIT_OUT}/{name}/run"
 
 
 def build_unit(args, name):
     obj = f"{UNIT_OUT}/{name}/obj"
     binary = os.path.join(ROOT, obj, "Vtb")
     os.makedirs(os.path.join(ROOT, obj), exist_ok=True)
-    sources = newest_source(["rtl", "dv/checkers", f"dv/unit/{name}"])
+    sources = newest_source(UNIT_SOURCES + [f"dv/unit/{name}"])
     if os.path.exists(binary) and os.path.getmtime(binary) > sources:
         return 0
-    command = ["verilator"] + VERILATOR_OPTIONS + reuse_runtime(obj) + [
+    command = ["verilator"] + VERILATOR_OPTIONS + UNIT_OPTIONS + reuse_runtime(obj) + [
         "--top-module", f"tb_{name}", "-f", f"dv/unit/{name}/tb.f",
         "-Mdir", obj, "-o", "Vtb",
     ]
     return run(command, f"{UNIT_OUT}/{name}/build.log")
 
 
+def unit_verdict(unit_dir, status):
+    with open(os.path.join(ROOT, unit_dir, "sim.log")) as log:
+        text = log.read()
+    if status is None:
+        return "time-out"
+    if status == 0 and re.search(r"\bPASS\b", text) and not re.search(r"\bFAIL\b", text):
+        return "PASS"
+    return "FAIL"
+
+
 def run_unit(args, name):
-    unit_dir = f"{OUT}/units/{name}"
+    unit_dir = unit_run_dir(name)
     os.makedirs(os.path.join(ROOT, unit_dir), exist_ok=True)
     start = time.time()
     if build_unit(args, name) != 0:
         return name, "build failed", time.time() - start
+    log = os.path.join(ROOT, unit_dir, "sim.log")
+    status_path = os.path.join(ROOT, unit_dir, "status.txt")
+    binary = os.path.join(ROOT, UNIT_OUT, name, "obj", "Vtb")
+    if os.path.exists(status_path) and os.path.exists(log) and \
+            os.path.getmtime(status_path) > max(os.path.getmtime(binary), newest_source(UNIT_INPUTS)):
+        with open(status_path) as handle:
+            status = handle.read().split()
+        REUSED.add(name)
+        return name, unit_verdict(unit_dir, None if status[0] == "none" else int(status[0])), 0.0
+    if os.path.exists(status_path):
+        os.remove(status_path)
     plusargs = []
     if os.path.exists(os.path.join(ROOT, "dv/unit", name, "gen.py")):
         generate = ["python3", f"dv/unit/{name}/gen.py", unit_dir]
@@ -174,15 +216,9 @@ def run_unit(args, name):
     simulate = [f"{UNIT_OUT}/{name}/obj/Vtb"] + plusargs + [
         "+verilator+rand+reset+0", f"+verilator+coverage+file+{data}"]
     status = run(simulate, f"{unit_dir}/sim.log", args.timeout)
-    with open(os.path.join(ROOT, unit_dir, "sim.log")) as log:
-        text = log.read()
-    if status is None:
-        verdict = "time-out"
-    elif status == 0 and re.search(r"\bPASS\b", text) and not re.search(r"\bFAIL\b", text):
-        verdict = "PASS"
-    else:
-        verdict = "FAIL"
-    return name, verdict, time.time() - start
+    with open(status_path, "w") as handle:
+        handle.write(f"{'none' if status is None else status}\n")
+    return name, unit_verdict(unit_dir, status), time.time() - start
 
 
 # CASES
@@ -423,12 +459,14 @@ def main():
         print(f"{verdict:8} {name}  {seconds:.0f} s")
     for name, verdict, seconds in unit_results:
         note = f"  [{known[UNIT_PREFIX + name]}]" if UNIT_PREFIX + name in known else ""
+        if name in REUSED:
+            note = f"  (run of {unit_run_dir(name)}, unchanged since){note}"
         print(f"{verdict:8} unit {name}  {seconds:.0f} s{note}")
 
     data = [f"{OUT}/cases/{name}/coverage.dat" for name, _, _ in results
             if os.path.exists(os.path.join(ROOT, OUT, "cases", name, "coverage.dat"))]
-    unit_data = [f"{OUT}/units/{name}/coverage.dat" for name, _, _ in unit_results
-                 if os.path.exists(os.path.join(ROOT, OUT, "units", name, "coverage.dat"))]
+    unit_data = [f"{unit_run_dir(name)}/coverage.dat" for name, _, _ in unit_results
+                 if os.path.exists(os.path.join(ROOT, unit_run_dir(name), "coverage.dat"))]
     if not data:
         print("no coverage data")
         return 1
