@@ -6,7 +6,8 @@ prep -top agc_detector
 read_slang gate/agc_detector.v --top agc_detector
 prep -top agc_detector
 
-# One partition per signal rather than per bit: 191 solver runs instead of 1,687.
+# One partition per signal rather than per bit, which takes the proof from 1,687 solver
+# runs to 191.
 [collect agc_detector]
 join *
 
