@@ -1631,35 +1631,82 @@ as failures. Each mutant then gets a copy of ``rtl/`` alone, with the rest of th
 linked, and runs only its named test. The coverage benches share Verilator's runtime
 objects, which the common options compile alike in every bench.
 
+A unit bench does not depend on the build, so its coverage run is shared by both builds
+as its object is (``build/cov/units/<bench>/run``). ``make coverage`` of the second
+build reads that run while it is newer than the bench and than every file under
+``rtl``, ``dv/unit`` and ``dv/model``, and its line names the folder. Otherwise the
+bench runs again. Python's byte-code folders are left out of these age checks, because
+a generator that imports another unit's module writes one.
+
+The C++ of the coverage benches is compiled as follows:
+
+- the testbench at ``-O1``, because its cases run for minutes,
+- the unit benches without optimization, because each runs for seconds. The
+  ``weights`` bench then ran 9 s longer, and its C++ compile took a fifth less CPU
+  time,
+- the three table ROMs out of line in every bench (``dv/coverage/coverage.vlt``), so
+  that their case rows are compiled once per module and not once per instance. The
+  small testbench shrank from 148 MB to 95 MB of C++, and the ``fft`` bench compile
+  from 199 s to 73 s of CPU time.
+
+Neither setting changes the coverage data. The ``weights`` bench wrote the same coverage
+file with each setting, and ``make coverage BUILD=small`` wrote the same summary before
+and after the change. ``make coverage BUILD=large`` passed after the change, with every
+cover point hit and every unit run read from the small build, but it was not run before
+it, so its summary was not compared. Keeping the FFT engines out of line as well cut the
+large testbench's C++ by only 7 %, and the register-file macros the small one's by 3 %,
+so we left both inlined.
+
+The mutant proofs (``dv/mutants/equiv``) run PDR alone, on one partition per signal.
+With one partition per bit, M20 needed 1,687 solver runs, and eight of them, the
+detector's magnitude squares, took about a minute each in SAT. The SAT induction that
+the proofs ran first also starts every register undefined, and it passed the
+partitions of M05 (the inverted load enable of ``tag4_reg`` and its neighbours) and of
+M37 (a reset value), which the unit tests kill. This was seen with one partition per
+signal, and the per-bit proof of M05 was not run to its end. PDR rejects both and
+proves M20 and M24.
+
 The test, mutant and measuring runs hold each simulation to one thread
 (``SIM_BATCH_TEMPLATE``, see ``tools/``). With every core busy, the simulator's default
-build threads cost about a third more CPU time for the same wall time.
+build threads cost about a third more CPU time for the same wall time. None of the
+other simulator options that we tried lowered the CPU time of ``make test``
+(``tools/README.rst``).
 
 ``make test`` prints the CPU time (user and system, with children) of every test and
 the sum, and ``make coverage`` the CPU time of its builds, case runs and unit runs.
 
-We measured the stages one at a time on a shared 8-core machine whose load average
-stayed between 30 and 40, with 4 jobs unless noted. CPU time under such a load is
-higher than on an idle machine, so the two columns compare with each other only.
+Each stage was measured alone with 2 jobs on a shared 8-core machine, the coverage of
+the small build from a fresh build folder with the case folders of ``make test`` in
+place. The load average from other work lay between 5 and 21. The before and after runs
+of each coverage stage ran at the same time, so that they met the same load. The before
+run of the small build ended 6 minutes later, on a lighter machine. CPU time under such
+a load is higher than on an idle machine, so the columns compare with each other only.
 
-=============================  ==========  ==========================================
-stage                          CPU before  CPU after
-=============================  ==========  ==========================================
-``make test BUILD=small``      20.9 min    17.6 min (2 jobs), 15.4 min in the lanes
-``make test BUILD=large``      not run     24.1 min (2 jobs)
-``make coverage BUILD=small``  41.0 min    not run fresh, runtime compiles 4.8 min less
-``make coverage BUILD=large``  not run     13.9 min build (2 jobs), 13.1 min runs
-``make mutants``, 34 rows      2.9 min     2.2 min
-``make mutants``, all rows     not run     16.2 min (2 jobs, 461 s)
-lint and elab, both builds     1.7 min     unchanged
-``make formal``                not run     3.6 min (2 jobs, 223 s)
-=============================  ==========  ==========================================
+==============================  ====================  ================================
+stage                           CPU before            CPU after
+==============================  ====================  ================================
+``make test BUILD=small``       27.7 min (846 s)      unchanged
+``make test BUILD=large``       not run               unchanged
+``make coverage BUILD=small``   48.3 min (2538 s)     38.6 min (2163 s)
+of it the testbench compile     7.8 min               5.9 min
+of it the unit bench compiles   28.4 min              18.9 min
+of it the cases                 11.0 min              11.6 min
+of it the unit runs             0.9 min               1.9 min
+large testbench compile         20.9 min (1346 s)     15.1 min (973 s)
+unit runs of the large build    as the small build    none, read from the small build
+``make coverage BUILD=large``   not run               27.9 min (845 s)
+``make mutants``, all rows      not run whole         11.8 min (400 s)
+M20 proof alone                 11.2 min (589 s)      5.4 min (395 s)
+M24 proof alone                 4.1 min (240 s)       2.2 min (314 s)
+lint, elab and ``make formal``  not run               unchanged
+==============================  ====================  ================================
 
-In the small build's coverage, the unit bench compiles took 25.0 min of CPU time
-(``weights`` 373 s, ``denoise`` 212 s, ``fft`` 207 s), the testbench compile 7.2 min
-and the cases 7.9 min. Verilator's runtime objects take 19 s to compile in each bench.
-The 34 mutant rows are those without a proof. In the whole mutant run the proof of
-M20 took 9.9 min of CPU time and 433 s, and that of M24 3.8 min. Eight partitions of
-the detector's magnitude squares take about 60 s each in the M20 proof. Beside the test
-suites at normal priority, that proof had reached only 722 of its 1687 partitions at
-its 1200 s limit, which is why the other lanes run at a lower priority.
+Wall times are in parentheses. ``make coverage BUILD=large`` ran on its compiled
+testbench and generated its own case folders (4.2 min). The proofs ran with eqy's 2 jobs
+(``PROOF_JOBS``), but the M24 proof after the change with 1 job. From these figures we
+expect ``.ci/run`` to need about 113 CPU-minutes on eight cores instead of 136 (about 10
+minutes less in the small build's coverage, 6 in the large testbench compile and 8 in
+the two proofs), which is still above the aim of about 100. Most of the rest is the
+simulations of ``make test``. Their longest case (``ber_qam16``) takes 28 s of the small
+build's 27.7 minutes, so moving single cases to ``measure.txt`` would gain little, and
+none was moved.

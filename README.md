@@ -116,7 +116,7 @@ layout figures are in `doc/implementation.rst`.
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | not run | one test passes, outputs known | `make gate` (earlier tree) |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 2,632,802 cells, 390,302 um^2, +53 ps, +208 ps | 5,583,533 cells, 824,185 um^2, +57 ps, +129 ps (two runs) | 220 MHz | `make synth` (earlier tree) |
 | layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 49 units and sub-units closed: setup at least +173 ps (WC) and +1,081 ps (BC), hold at least +6 ps (WC) and +3 ps (BC), 0 DRC, every routed netlist proved equal | not run | no negative slack, 0 DRC, equivalent | `make pnr` |
-| `.ci/run` on a fresh clone, eight cores | 28 min 0 s and 136 CPU-minutes (known issue) | | about 30 min, 100 CPU-min | `.ci/run` |
+| `.ci/run` on a fresh clone, eight cores | 28 min 0 s and 136 CPU-minutes before the CI changes of `doc/verification.rst`, about 113 CPU-minutes expected from its stages, not run whole since (known issue) | | about 30 min, 100 CPU-min | `.ci/run` |
 
 The BER figures come from a few hundred to a few thousand bit errors each, so they show
 the order of the loss, not a tight bound. Detection and false starts are counted on
@@ -143,7 +143,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - Detection at -5 dB meets 99 % but still misses 12 of 2,000 frames on some stream in the small build and 9 in the large build (`make measure`, earlier tree). Detection at `N_L = 32` is not specified at -5 dB: the model receiver detects 61.5 % per stream there and 100 % at -2 dB (200 frames each, `dv/model/agc_stats.py`, no make target). The model receiver now searches the conditioned samples, and its detection rate was not measured again.
 - Not proved formally, checked by simulation checkers only: that a descriptor always finds a free back-end table entry, that each descriptor gets exactly one CIR burst and that a token's record request is its reserved record (the three input rules of the end-to-end composition in `dv/formal/notes.rst`), and the front end's L-STF bound. The back-end writer's room check has not been seen to fail on a planted fault. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
 - Checkers that use `$past` or `$stable` inside a generate loop (`agc_eq_demap_chk`, `agc_cfo_sco_est_chk`, `agc_cordic_chk`) are checked correctly by the simulator in `make test`, but under Verilator in `make coverage` every loop turn shares the first turn's `$past` register.
-- `.ci/run` needs about 136 CPU-minutes, above the aim of about 100: mostly the coverage benches' C++ compiles, the simulations and the M20 proof.
+- `.ci/run` needed 136 CPU-minutes, above the aim of about 100. The stage measurements in `doc/verification.rst` put it at about 113 after the cheaper coverage compiles and mutant proofs, and most of the rest is the simulations of `make test`, for which no simulator setting helped.
 - Layout covers 49 units and sub-units of the small build. Ten of them, every laid-out unit whose RTL this release changed, were laid out on this release's RTL, and ten small units keep rows laid out with the port delays on the ideal clock edge (`doc/implementation.rst` gives each run's tree). Not run: the whole top, the large build, the units past 40,000 cells as whole units (covered through their sub-units, though `agc_fw_track_edge`'s own control is not), and the FFT stages at the engines' widths.
 - `fakeregfile_128x64` is not used because the router leaves violations at its pins. Arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the macro area. `agc_ram_1rw` has no instance, and its SRAM mapping has not been laid out.
 - Gate-level simulation runs the unit netlists in the RTL top, one at a time and all six together, not the whole-top netlist of `make synth` (its synthesis needs 14 GB). It runs with zero delay, on five cases, and not in the large build.
