@@ -18,7 +18,7 @@ gold-nomatch quiet_*
 gold-nomatch ver_early
 gold-nomatch reached*
 
-# PDR alone, as in M20.eqy: the sat strategy passed mutants that the tests kill.
+# PDR alone, as in M20.eqy, because the sat strategy passed mutants that the tests kill.
 [strategy pdr]
 use sby
 engine abc pdr
