@@ -1372,8 +1372,10 @@ as long in the large build) and, in the first build only, of the unit benches.
 
 The top-level cases alone miss mostly rows of three constant tables (252 reciprocal
 rows, 27 denoiser gain rows and 33 dB rows), which the ``tables`` unit test reaches.
-The ``timing_regress`` unit bench stops at a checker assertion under Verilator, so it
-is not counted (known issue ``coverage:timing_regress``).
+The ``timing_regress`` unit bench stopped at a checker assertion under Verilator in
+that run, so it was not counted then. Since the checker keeps its previous values in
+registers of its own (review row R3-14), it passes in both coverage builds and is
+counted.
 
 Four cover points stayed unhit in each build in the run above, each listed as a known
 issue with its reason:
