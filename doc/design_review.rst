@@ -680,3 +680,17 @@ give the figures the model measured.
        APPLY and on RUN rising, the ``fold_table`` output every cycle);
        ``sco_qam16_9mhz`` (small build) with the zero table; ``drift_qam16_9mhz`` and
        ``drift_plus60_qam64`` with the reset table
+   * - R5-20
+     - The reference chain misses one L-STF report and the estimator passes the next
+       period's test with no coarse angle to wait for, so it never sends the boundary
+       report. The sequencer has seen the passed test and stays in LSTF until an
+       unrelated abort. The probe ``dv/formal/open/lstf_wait.sby`` reaches this on the
+       estimator alone.
+     - high
+     - A watchdog on the estimation stream ends LSTF with NO_BOUNDARY one cycle after the
+       beat at ``s + (R_L + R_X) N_L + 512``, whatever the tests and reports
+       (``units/frame_seq.rst``). The margin lies past every boundary report of a working
+       detector and estimator.
+     - ``fs_progress`` (the bound with every input free, planted fault G10);
+       ``a_lstf_deadline`` in ``agc_frame_seq_progress_chk``; ``unit-front_end`` and the
+       L-STF cases of ``make test`` with records unchanged

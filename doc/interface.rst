@@ -223,7 +223,8 @@ cycle, the one listed first below (the lower code) is recorded.
 code  name                cause
 ====  ==================  ==============================================================
 0     ``NONE``            frame completed
-1     ``NO_BOUNDARY``     no sign inversion within ``R_L + R_X`` L-STF periods
+1     ``NO_BOUNDARY``     no sign inversion within ``R_L + R_X`` L-STF periods, or the
+                          L-STF still running 512 samples past those periods
 2     ``STREAM_COUNT``    an STF peak below its threshold (``STF_MASK`` shows which)
 3     ``INPUT``           clipping or dropout on a chain during the frame
 4     ``TRUNCATED``       a dropped input cycle in the frame, or ``K_G`` GIs in a row not

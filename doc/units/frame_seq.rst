@@ -113,6 +113,44 @@ If a period test at period ``R_L + R_X`` or later gives no accepted boundary, th
 aborts with NO_BOUNDARY. Periods are counted from the start index, so this is
 ``R_L + R_X + K_V`` periods into the L-STF.
 
+Both exits rest on reports from other units. If the reference chain misses one period's
+report, the estimator can pass the next period's test with no coarse angle to wait for
+and never send the boundary report, and the test-driven NO_BOUNDARY needs a test in
+every period. LSTF therefore also ends on the estimation stream. At every start,
+including a restart after preemption, the sequencer registers the deadline
+
+.. code-block:: text
+
+   d_L = s + (R_L + R_X) N_L + 512
+
+When an estimation beat in LSTF holds or passes ``d_L``, the frame aborts with
+NO_BOUNDARY in the next cycle, whether or not a test has passed. The comparison is
+registered because the path from ``est_tag`` into the quiet window's index already
+misses the synthesis timer.
+
+The 512 samples are 16 periods at ``N_L = 32`` and 8 at ``N_L = 64``, and they are
+counted past the last period test so that no frame with a working detector and
+estimator is cut:
+
+- a boundary report comes at most 31 cycles after the search correlator output the
+  beat that holds ``p_b`` (the boundary loads follow one cycle later), which is
+  ``AGC_CORR_LAT`` (9) cycles after the conditioned stream carried it,
+- the estimation stream carries a sample later than the conditioned stream, and a
+  frame in LSTF has no gaps because a cycle without ``all_valid`` aborts it,
+- so the beat at ``d_L`` comes at least 64 cycles after the conditioned beat of
+  ``p_b = s + (R_L + R_X) N_L``, against at most 40 for the boundary report.
+
+A boundary from a test two periods past ``R_L + R_X`` (after missed reports) is still
+taken, and a failed test of period ``R_L + R_X`` arrives before the boundary report of
+that period would. The watchdog abort sends the same descriptor as any other
+NO_BOUNDARY abort and opens the same quiet window.
+
+The model receiver has no watchdog. It makes a test in every period and takes a
+boundary only up to period ``R_L + R_X``, so no stimulus that it can express reaches
+``d_L`` in LSTF. The checker ``agc_frame_seq_progress_chk`` asserts that LSTF is left
+within two cycles of the estimation beat at ``d_L`` (``a_lstf_deadline``), and the
+formal job ``fs_progress`` proves it with every input free.
+
 STF
 ---
 
@@ -267,6 +305,7 @@ Every cause is evaluated in every cycle of a frame, in the fields listed below.
 cause                                         fields           code  message
 ============================================  ===============  ====  ====================================
 no accepted boundary by period ``R_L + R_X``  LSTF             1     descriptor with the code
+estimation stream at ``d_L``                  LSTF             1     descriptor with the code
 failed STF power check at ``fine_valid``      STF              2     descriptor, STF mask from the check
 ``in_abort`` from any chain                   LSTF, STF        3     descriptor with the code
 ``in_abort`` from any chain                   CEF              3     ``fe_ce_abort``
