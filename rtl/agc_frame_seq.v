@@ -202,6 +202,12 @@ module agc_frame_seq #(
   wire [3:0] act_ks = `AGC_CFG(cfg_active, `AGC_CW_FRAME0, 7, 4);
   wire [IDX_W-1:0] preamble_len = ({24'd0, act_rl} << act_kl) + ({24'd0, act_rs} << act_ks) + 32'd128;
 
+  // The window end is picked by state alone, which keeps the abort decision off its adder.
+  wire [IDX_W-1:0] quiet_base = (state_reg == ST_IDLE) ?
+      (restart_reg ? restart_idx_reg : ver_idx) : start_reg;
+  wire [IDX_W-1:0] quiet_idx_new = (state_reg == ST_IDLE || state_reg == ST_LSTF) ?
+      quiet_base + preamble_len : cef_idx_reg + 32'd64;
+
   wire slots_free = run && rec_slot_free && term_slot_free;
   wire ver_new = ver_any && !ver_quiet;
   wire start_normal = (state_reg == ST_IDLE) && !restart_reg && ver_new && slots_free;
@@ -323,16 +329,40 @@ module agc_frame_seq #(
   wire preempt_now = pre_any && ((state_reg == ST_LSTF && lstf_lost) ||
       state_reg == ST_CEF || state_reg == ST_DATA);
 
+  // L-STF WATCHDOG
+  // LSTF also ends on the estimation stream, 512 samples past period R_L + R_X, because a
+  // passed test whose boundary report never comes would hold the frame there. The compare
+  // is registered to keep est_tag off the abort decision.
+  localparam [IDX_W-1:0] LSTF_SLACK = 512;
+
+  wire [7:0] act_rx = `AGC_CFG(cfg_active, `AGC_CW_FRAME1, 23, 16);
+  wire [IDX_W-1:0] lstf_periods = {24'd0, act_rl} + {24'd0, act_rx};
+  wire [IDX_W-1:0] lstf_span = (short_lstf ? (lstf_periods << 5) : (lstf_periods << 6)) +
+      LSTF_SLACK;
+  reg [IDX_W-1:0] lstf_deadline_reg;
+  reg lstf_expired_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lstf_deadline_reg <= {IDX_W{1'b0}};
+      lstf_expired_reg  <= 1'b0;
+    end else begin
+      if (start_now) lstf_deadline_reg <= start_idx_now + lstf_span;
+      lstf_expired_reg <= (state_reg == ST_LSTF) && reached(est_valid, est_tag, lstf_deadline_reg);
+    end
+  end
+
   // ABORT CAUSES, LOWEST CODE FIRST
   wire no_boundary_now = (state_reg == ST_LSTF) && per_valid && !per_bnd && !bnd_seen_reg &&
       ({1'b0, per_num} >= {3'd0, cfg_rl} + {3'd0, cfg_rx});
+  wire lstf_timeout_now = (state_reg == ST_LSTF) && lstf_expired_reg;
   wire stream_count_now = (state_reg == ST_STF) && fine_valid && (stf_pass != {NC{1'b1}});
   wire gi_abort_now = (state_reg == ST_DATA) && eq_gi_abort && (eq_gi_abort_frame == frame_num_reg);
   reg [ERR_W-1:0] abort_code;
 
   always @(*) begin
     if (!in_frame) abort_code = `AGC_ERR_NONE;
-    else if (no_boundary_now) abort_code = `AGC_ERR_NO_BOUNDARY;
+    else if (no_boundary_now || lstf_timeout_now) abort_code = `AGC_ERR_NO_BOUNDARY;
     else if (stream_count_now) abort_code = `AGC_ERR_STREAM_COUNT;
     else if (|in_abort) abort_code = `AGC_ERR_INPUT;
     else if (!all_valid || gi_abort_now) abort_code = `AGC_ERR_TRUNCATED;
@@ -701,13 +731,9 @@ module agc_frame_seq #(
       // quiet window, so that the STF of a missed or ended frame never starts another
       if (quiet_over) quiet_reg <= 1'b0;
       if (quiet_drop) drop_reg <= det_ver;
-      if (missed_now) begin
+      if (missed_now || (in_frame && (abort_now || end_now || ce_end_now))) begin
         quiet_reg     <= 1'b1;
-        quiet_idx_reg <= (restart_reg ? restart_idx_reg : ver_idx) + preamble_len;
-      end
-      if (in_frame && (abort_now || end_now || ce_end_now)) begin
-        quiet_reg     <= 1'b1;
-        quiet_idx_reg <= (state_reg == ST_LSTF) ? start_reg + preamble_len : cef_idx_reg + 32'd64;
+        quiet_idx_reg <= quiet_idx_new;
       end
       member_reg <= member_now;
 

@@ -147,6 +147,8 @@ module agc_frame_seq_progress_chk #(
     input logic [ 2:0] state,
     input logic        start_now,
     input logic        abort_now,
+    input logic [31:0] start_idx,
+    input logic        short_lstf,
     input logic        per_valid,
     input logic [ 9:0] per_num,
     input logic        per_bnd,
@@ -207,6 +209,29 @@ module agc_frame_seq_progress_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       field_state |-> end_idx == data_idx + ({19'd0, cfg_nb} << 9) + 32'd64);
 
+  // L-STF WATCHDOG
+  // LSTF is left by the second cycle after the estimation beat at s + (R_L + R_X) N_L + 512,
+  // whatever the period tests and boundary reports.
+  logic        lstf_short;
+  logic [31:0] lstf_deadline;
+  logic [31:0] lstf_ahead;
+  logic        lstf_due;
+
+  always_ff @(posedge clk) begin
+    if (start_now) lstf_short <= short_lstf;
+  end
+
+  always_comb begin
+    lstf_deadline = start_idx + (({24'd0, cfg_rl} + {24'd0, cfg_rx}) << (lstf_short ? 5 : 6)) +
+        32'd512;
+    lstf_ahead = lstf_deadline - est_tag - 32'd8;
+    lstf_due = (state == ST_LSTF) && est_valid && lstf_ahead[31];
+  end
+
+  a_lstf_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lstf_due |-> ##2 ($past(state) != ST_LSTF || state != ST_LSTF));
+
   // ONE DESCRIPTOR PER FRAME
   // Sent at the CEF start, or with the abort of a frame that ends before it.
   int undescribed;
@@ -231,6 +256,8 @@ bind agc_frame_seq agc_frame_seq_progress_chk #(
     .state         (state_reg),
     .start_now     (start_now),
     .abort_now     (abort_now),
+    .start_idx     (start_reg),
+    .short_lstf    (short_lstf),
     .per_valid     (per_valid),
     .per_num       (per_num),
     .per_bnd       (per_bnd),
