@@ -1552,8 +1552,8 @@ every write (``a_tlast_per_token``, ``a_record_per_token``, ``a_write_room``).
 module ``agc_fw_control_term_chk`` holds one terminator per table entry
 (``a_entry_count``, ``a_terminator_per_entry``, ``a_release_terminates``).
 ``agc_frame_seq_progress_chk``, in ``agc_frame_seq_chk.sv``, holds the properties of
-``fs_progress`` (``a_state_left``, ``a_stf_chips``, ``a_cef_chips``, ``a_data_chips``,
-``a_one_descriptor``). ``agc_chan_est_chk`` holds those of ``chan_est_burst``
+``fs_progress`` (``a_state_left``, ``a_lstf_deadline``, ``a_stf_chips``, ``a_cef_chips``,
+``a_data_chips``, ``a_one_descriptor``). ``agc_chan_est_chk`` holds those of ``chan_est_burst``
 (``a_burst_per_descriptor``, ``a_last_after_pop``, ``a_first_once``, ``a_no_gap``,
 ``a_burst_frame``), ``agc_denoise_chk`` those of ``denoise_burst`` (``a_beat_order``,
 ``a_out_first_once``), and ``agc_eq_record_chk``, in ``agc_eq_demap_chk.sv``, those of

@@ -2,7 +2,8 @@
 `include "agc_defs.vh"
 
 module fs_progress_props #(
-    parameter int NC = 2
+    parameter int NC      = 2,
+    parameter bit HELPERS = 1  // off for the BMC of a planted fault
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -219,11 +220,28 @@ module fs_progress_props #(
                          (state == ST_CEF) ? dut.data_idx_reg : dut.end_idx_reg;
   wire field_state = (state == ST_STF) || (state == ST_CEF) || (state == ST_DATA);
 
+  // L-STF WATCHDOG
+  // The deadline uses N_L as it was at the frame start.
+  logic lstf_short;
+  logic lstf_overdue;  // estimation beat at the deadline in the cycle before
+
+  always_ff @(posedge clk) begin
+    if (dut.start_now) lstf_short <= short_lstf;
+  end
+
+  wire [31:0] lstf_periods = {24'd0, dut.cfg_rl} + {24'd0, dut.cfg_rx};
+  wire [31:0] lstf_deadline = dut.start_reg + (lstf_short ? (lstf_periods << 5) : (lstf_periods << 6)) +
+      32'd512;
+  wire lstf_due = (state == ST_LSTF) && est_valid && at_or_past(est_tag, lstf_deadline);
+
+  always_ff @(posedge clk) lstf_overdue <= rst_n && lstf_due;
+
   // EXIT RULES
   // IDLE is left on a start, LSTF on the test of period R_L + R_X without a passed
   // boundary test or on the boundary report after one, and STF, CEF and DATA on the first
   // estimation beat at or past the next field's start. Any abort leaves every state but
-  // IDLE too.
+  // IDLE too. Whatever the tests and reports, LSTF is also left in the cycle after the
+  // one that follows an estimation beat at s + (R_L + R_X) N_L + 512.
   wire idle_exit = (state == ST_IDLE) && dut.start_now;
   wire lstf_exit = (state == ST_LSTF) &&
       ((per_valid && !per_bnd && !dut.bnd_seen_reg &&
@@ -231,13 +249,14 @@ module fs_progress_props #(
        (bnd_valid && dut.bnd_seen_reg));
   wire field_exit = field_state && est_valid && at_or_past(est_tag, deadline);
   wire abort_exit = (state != ST_IDLE) && dut.abort_now;
+  wire watchdog_exit = (state == ST_LSTF) && lstf_overdue;
 
   logic exit_due;
   logic [2:0] state_before;
   logic slots_before;
 
   always_ff @(posedge clk) begin
-    exit_due     <= rst_n && (idle_exit || lstf_exit || field_exit || abort_exit);
+    exit_due     <= rst_n && (idle_exit || lstf_exit || field_exit || abort_exit || watchdog_exit);
     state_before <= state;
     slots_before <= run && rec_slot_free && term_slot_free;
   end
@@ -271,6 +290,9 @@ module fs_progress_props #(
       assert (undescribed == 2'(before_cef));
       if (frame_reserve) assert (state == ST_LSTF && slots_before);
       if (fe_ctx_valid) assert (state == ST_CEF || state == ST_IDLE);
+
+      // the watchdog's deadline is the one registered at the start
+      if (HELPERS && state == ST_LSTF) assert (dut.lstf_deadline_reg == lstf_deadline);
 
       // fields last R_S N_S + 1, 10 N_C and 512 N_B + 64 chips from the boundary
       if (field_state) begin
