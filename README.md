@@ -141,7 +141,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - A new preamble one or two samples before a locked L-STF phase, or one after it, does not preempt (the detector's exclusion). The frame usually ends NO_BOUNDARY. Its record carries the `LONG_LSTF` warning, which also counts in `WARN`, when the new L-STF starts four periods or more after the old one (`preempt_near_lock`, `preempt_near_lock_after`). A preamble that joins earlier is still not told from an L-STF cut short.
 - In the small build the line target is met only with the unit tests counted. Its top-level cases alone reach 89.8 % of lines (`make coverage`), missing mostly constant-table rows.
 - Detection at -5 dB meets 99 % but still misses 12 of 2,000 frames on some stream in the small build and 9 in the large build (`make measure`, earlier tree). Detection at `N_L = 32` is not specified at -5 dB: the model receiver detects 61.5 % per stream there and 100 % at -2 dB (200 frames each, `dv/model/agc_stats.py`, no make target). The model receiver now searches the conditioned samples, and its detection rate was not measured again.
-- Not proved formally, checked by simulation checkers only: the front end's L-STF bound, and the room rules of the channel estimator's descriptor queue and of the denoiser's beat buffer and threshold queue, which the proofs of the end-to-end composition take on their inputs (`dv/formal/notes.rst`). The L-STF bound rests on the reference chain's detector reporting once per period and on the estimator's period tests and boundary report. After a passed period test the estimator waits for the coarse angle of that period, which exists only if the reference chain also reported in the period before. A cover probe of the estimator alone (`dv/formal/open/lstf_wait.sby`) shows that one missing reference report can leave that wait unserved, which would hold the frame in LSTF until another abort. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
+- Not proved formally, checked by simulation checkers only: the room rules of the channel estimator's descriptor queue and of the denoiser's beat buffer and threshold queue, which the proofs of the end-to-end composition take on their inputs (`dv/formal/notes.rst`). The front end's L-STF is bounded by a watchdog on the estimation stream, proved with every input free (`fs_progress`), but its normal exits by period R_L + R_X still rest on the reference chain's detector reporting once per period and on the estimator's period tests and boundary report. A cover probe of the estimator alone (`dv/formal/open/lstf_wait.sby`) shows that one missing reference report can leave the boundary report unsent after a passed test, and such a frame then ends with NO_BOUNDARY through the watchdog, 512 samples past period R_L + R_X. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
 - Under Verilator (`make coverage`), `$past` and `$stable` of a signal declared inside a generate loop read the first turn's register in every turn, so a checker must sample module-level signals there or keep its own registers. No checker uses that form now. `agc_eq_demap_chk` samples slices of its ports, which Verilator keeps per turn, and `agc_cfo_sco_est_chk` and `agc_cordic_chk` use no sampled-value function inside a loop.
 - `.ci/run` needs about 136 CPU-minutes, above the aim of about 100: mostly the coverage benches' C++ compiles, the simulations and the M20 proof.
 - Layout covers 91 units, sub-units and FFT stage sets of the small build and five units at the large build's parameters, all under the present constraints (`doc/implementation.rst` gives each run's tree). `agc_fw_track_edge` is laid out with its factor and weight cells as blocks from their own layouts, which are routed up to M6 for that. Not run: the whole top, the rest of the large build, and the other units past 40,000 cells as whole units (covered through their sub-units, without the logic between them).
