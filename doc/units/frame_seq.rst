@@ -115,8 +115,8 @@ aborts with NO_BOUNDARY. Periods are counted from the start index, so this is
 
 Both exits rest on reports from other units. If the reference chain misses one period's
 report, the estimator can pass the next period's test with no coarse angle to wait for
-and never send the boundary report, and the test-driven NO_BOUNDARY needs a test in
-every period. LSTF therefore also ends on the estimation stream. At every start,
+and never send the boundary report, and the test-driven NO_BOUNDARY needs a test at
+or after period ``R_L + R_X``. LSTF therefore also ends on the estimation stream. At every start,
 including a restart after preemption, the sequencer registers the deadline
 
 .. code-block:: text
@@ -125,8 +125,8 @@ including a restart after preemption, the sequencer registers the deadline
 
 When an estimation beat in LSTF holds or passes ``d_L``, the frame aborts with
 NO_BOUNDARY in the next cycle, whether or not a test has passed. The comparison is
-registered because the path from ``est_tag`` into the quiet window's index already
-misses the synthesis timer.
+registered to keep ``est_tag`` off the abort decision, which also sets the quiet
+window.
 
 The 512 samples are 16 periods at ``N_L = 32`` and 8 at ``N_L = 64``, and they are
 counted past the last period test so that no frame with a working detector and
@@ -146,8 +146,8 @@ that period would. The watchdog abort sends the same descriptor as any other
 NO_BOUNDARY abort and opens the same quiet window.
 
 The model receiver has no watchdog. It makes a test in every period and takes a
-boundary only up to period ``R_L + R_X``, so no stimulus that it can express reaches
-``d_L`` in LSTF. The checker ``agc_frame_seq_progress_chk`` asserts that LSTF is left
+boundary only up to period ``R_L + R_X``, so no frame that it can express is still in
+LSTF at ``d_L``. The checker ``agc_frame_seq_progress_chk`` asserts that LSTF is left
 within two cycles of the estimation beat at ``d_L`` (``a_lstf_deadline``), and the
 formal job ``fs_progress`` proves it with every input free.
 
