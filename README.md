@@ -112,7 +112,7 @@ layout figures are in `doc/implementation.rst`.
 | mutants (46 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 43 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
 | line and branch coverage, top-level cases and unit tests | 99.4 % lines, 98.2 % branches (top-level cases alone 89.8 %, 97.9 %), 16 unit tests | 99.6 % lines, 98.8 % branches (top-level cases alone 90.6 %, 98.4 %), 16 unit tests | 90 % | `make coverage` |
 | test plan cover points, hits summed over the build's cases | 52 of 52 | 52 of 52 | all | `make coverage` |
-| formal proofs and their planted faults (`dv/formal/faults.tsv`) | 19 jobs proved, 16 by k-induction and 3 by BMC over the whole burst; 56 of 56 planted faults caught | | all proved, all caught | `make formal` |
+| formal proofs and their planted faults (`dv/formal/faults.tsv`) | 19 jobs proved, 16 by k-induction and 3 by BMC over the whole burst; 58 of 58 planted faults caught | | all proved, all caught | `make formal` |
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | not run | one test passes, outputs known | `make gate` |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 2,872,068 cells, 425,285 um^2, -151 ps (known issue), +224 ps | 7,015,991 cells, 1,033,953 um^2, +16 ps, +3 ps (two runs) | 220 MHz | `make synth` |
 | layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed: setup at least +286 ps (WC) and +1,081 ps (BC), hold at least +4 ps (WC) and +3 ps (BC), 0 DRC, every routed netlist proved equal | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
