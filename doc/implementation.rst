@@ -447,10 +447,10 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 1321
    * - ``synth-unit``
      - ``agc_frame_seq``
-     - 6,284
-     - 1,505
-     - 69
-     - 14
+     - 8,461
+     - 1,945
+     - 387
+     - 149
    * - ``synth-unit``
      - ``agc_front_end``
      - 743,258
@@ -606,12 +606,12 @@ has not been timed as one netlist.
      - peak memory
    * - ``synth BUILD=small``
      - whole top
-     - 2,872,068
-     - 479,672
-     - 425,285
-     - -151
+     - 2,869,900
+     - 479,700
+     - 425,289
+     - 65
      - 224
-     - 9.3 GB
+     - 9.6 GB
    * - ``synth BUILD=large``
      - ``agc_fft_weights``
      - 4,111,699
@@ -622,38 +622,39 @@ has not been timed as one netlist.
      - 11.2 GB (both runs)
    * - ``synth BUILD=large``
      - rest of the top
-     - 2,904,292
-     - 518,505
-     - 425,712
-     - 16
+     - 2,905,161
+     - 518,533
+     - 425,775
+     - -34
      - 117
      - 11.2 GB (both runs)
    * - ``synth BUILD=large``
      - sum of both runs
-     - 7,015,991
-     - 1,143,473
-     - 1,033,953
-     - 16
+     - 7,016,860
+     - 1,143,501
+     - 1,034,016
+     - -34
      - 3
      - --
 
 The cells, flops and area of a large build are the sum of its two runs. RAM macros
-are not in the area. All rows were run on tree f97e07a, whose RTL is that of the
-release. The small run took 7 minutes and the two large runs 16 minutes together, on
+are not in the area. All rows were run on tree b9c83aa, the RTL of the release. The
+small run took 5 minutes and the two large runs 10 minutes together, on
 a machine shared with other jobs. The back end grew by 1.4 million cells in the large
 build since the last run, most of it the band-edge unit's own weight cells.
 
-The small top misses the timer by 151 ps. The ten worst paths all run in chain 0's
-resampler, from the Farrow phase ``mu_reg`` of the buffer through the tap select into
-the Farrow's coefficient registers. The timer sees them before any repair, with wires
-by fan-out alone, and the tap select drives nets of 98 to 113 loads unbuffered. The
-layout estimate of the same run meets the clock with 224 ps, and
-``agc_derot_resamp``, which holds this path, meets setup with 940 ps at the slow
-corner after layout (Layout per unit). The same path met the timer by 57 ps in the
-large build's earlier run and is not among the worst paths of this one, so synthesis
-places its fan-out differently from run to run. We did not replicate ``mu_reg`` for
-this release. In the large build the worst timer path is in the rest of the top
-(16 ps), and the back end's layout estimate is the smaller one (3 ps).
+The small top meets the timer with 65 ps, on the channel estimator's capture
+accumulator (``slot_tag_reg`` to ``u_acc.a_neg``), as in the earlier runs. The rest of
+the large top misses it by 34 ps on five paths in the resamplers of chains 0 and 2,
+from the Farrow phase ``mu_reg`` of the buffer through the tap select into the
+Farrow's coefficient registers. The tap select drives nets of about 100 loads, which
+the timer sees unbuffered and before any repair. The same path missed by 151 ps in the
+small top in the run before the L-STF watchdog, whose netlist differs only in the
+frame sequencer, and met by 57 ps in the large build's earlier run, so synthesis
+places that fan-out differently from run to run and the path has little margin in the
+timer. The layout estimate of every run meets the clock (117 ps here), and
+``agc_derot_resamp``, which holds the path, meets setup with 940 ps at the slow corner
+after layout (Layout per unit). We did not replicate the tap select for this release.
 
 A flat run of the small top had run out of memory after 7.5 minutes at 14.4 GB.
 
@@ -944,19 +945,19 @@ Layout per unit
      - yes
      - aeba0c7
    * - ``agc_frame_seq``
-     - 8,222
-     - 11,219
+     - 8,461
+     - 11,415
      - 0
-     - 1,365
+     - 1,380
      - 18
-     - 286
+     - 804
+     - 23
+     - 1324
      - 20
-     - 1189
-     - 14
      - 0
      - pass
      - yes
-     - f97e07a
+     - b9c83aa
    * - ``agc_fw_buffer`` ``NUM_CHAINS=4 BUF_BLOCKS=8``
      - 8,191
      - 20,766

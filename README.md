@@ -114,8 +114,8 @@ layout figures are in `doc/implementation.rst`.
 | test plan cover points, hits summed over the build's cases | 52 of 52 | 52 of 52 | all | `make coverage` |
 | formal proofs and their planted faults (`dv/formal/faults.tsv`) | 19 jobs proved, 16 by k-induction and 3 by BMC over the whole burst; 58 of 58 planted faults caught | | all proved, all caught | `make formal` |
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | not run | one test passes, outputs known | `make gate` |
-| synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 2,872,068 cells, 425,285 um^2, -151 ps (known issue), +224 ps | 7,015,991 cells, 1,033,953 um^2, +16 ps, +3 ps (two runs) | 220 MHz | `make synth` |
-| layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed: setup at least +286 ps (WC) and +1,081 ps (BC), hold at least +4 ps (WC) and +3 ps (BC), 0 DRC, every routed netlist proved equal | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
+| synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 2,869,900 cells, 425,289 um^2, +65 ps, +224 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps (known issue), +3 ps (two runs) | 220 MHz | `make synth` |
+| layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed: setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +4 ps (WC) and +3 ps (BC), 0 DRC, every routed netlist proved equal | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
 | `.ci/run` on a fresh clone, eight cores | 28 min 0 s and 136 CPU-minutes (known issue) | | about 30 min, 100 CPU-min | `.ci/run` |
 
 The BER figures come from a few hundred to a few thousand bit errors each, so they show
@@ -148,7 +148,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - `fakeregfile_128x64` is not used because the router leaves violations at its pins. Arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the macro area. `agc_ram_1rw` has no instance, and its SRAM mapping has not been laid out.
 - Gate-level simulation runs the unit netlists in the RTL top, one at a time and all six together, not the whole-top netlist of `make synth` (its synthesis needs 14 GB). It runs with zero delay, on five cases, and not in the large build.
 - The band-edge unit `agc_fw_track_edge` has weight cells of its own (187,000 cells in the small build and 1.3 million in the large build in synthesis alone), rather than sharing the frame's weight cells between frames.
-- The small top synthesized whole misses the timer by 151 ps on chain 0's Farrow tap select (`mu_reg` to the coefficient registers, nets of about 100 loads unbuffered before repair). Its layout estimate meets the clock with 224 ps, and `agc_derot_resamp` meets setup with 940 ps after layout. `agc_frame_seq` synthesized alone misses the timer by 129 ps (`est_tag` to `quiet_idx_reg`), and the apply array, `agc_eq_record` and `agc_eq_llr_lane` alone by up to 217 ps. Each meets timing after layout.
+- Synthesis of the whole top meets the clock in the layout estimate, but the timer, which sees the netlist before any repair, misses by 34 ps in the large build on the Farrow tap select (`mu_reg` to the coefficient registers, nets of about 100 loads), and by 151 ps in a small-build run one frame-sequencer change earlier. `agc_derot_resamp` meets setup with 940 ps after layout. The apply array, `agc_eq_record` and `agc_eq_llr_lane` synthesized alone miss the timer by up to 217 ps and meet it after layout.
 - Large top: synthesized in two runs (the back end apart) because one run exceeds 14 GB, so paths between the back end and the rest are timed only at each side's port budget.
 - A new `S_L` or `N_L` applied during a frame loads only while every detector is idle or at the frame's end, so a preamble of the new format during that frame may not preempt it. A fold-ratio table applied while a frame is in the front end can reach that frame, so software changes it between frames.
 - Mutant M28 is waived (a reset value read only when it cannot differ); M20 and M24 are proved equivalent in every run.
