@@ -1685,7 +1685,7 @@ Results
 
 We ran ``make gate BUILD=small`` on ``clean_qpsk`` (one QPSK frame of 8 blocks, 3787
 cycles out of reset, 112 LLR beats per stream, one record, 266 transfers in the trace)
-with the netlists of the release RTL (tree f97e07a), synthesized under the default
+with the netlists of the release RTL (tree b9c83aa), synthesized under the default
 14 GB limit with four threads. Every run passed. The first attempt failed the
 front-end run and the run of all six at elaboration, because the cover points bound
 into ``agc_top`` read the frame sequencer's state and the slip strobes inside the front
@@ -1696,19 +1696,19 @@ shared machine, so their times vary by up to a factor of two between runs.
 ======================  =========  =======  ==========
 run                     cells      flops    clean_qpsk
 ======================  =========  =======  ==========
-RTL alone                                   7 s
-``agc_regs``            29,446     7,463    10 s
-``agc_front_end``       701,548    150,046  70 s
-``agc_chan_est``        110,477    19,413   36 s
-``agc_denoise``         74,729     10,892   30 s
-``agc_fft_weights``     1,491,389  223,572  99 s
-``agc_eq_demap``        415,911    57,570   58 s
-all six together        2,823,500  468,956  192 s
+RTL alone                                   4 s
+``agc_regs``            29,446     7,463    6 s
+``agc_front_end``       701,960    150,074  28 s
+``agc_chan_est``        110,477    19,413   13 s
+``agc_denoise``         74,729     10,892   9 s
+``agc_fft_weights``     1,491,389  223,572  33 s
+``agc_eq_demap``        415,911    57,570   22 s
+all six together        2,823,912  468,984  65 s
 ======================  =========  =======  ==========
 
-With the netlists present, ``make gate`` took 10 min 2 s. The runs below were made on
-an earlier tree, before the band-edge tracker and the fold-ratio registers, and were
-not repeated. ``GATE_CASE=clean_qam16`` (one 16-QAM frame, 4285 cycles out of reset,
+With the netlists synthesized first, ``make gate`` took 7 min 37 s. The runs below
+were made on an earlier tree, before the band-edge tracker and the fold-ratio
+registers, and were not repeated. ``GATE_CASE=clean_qam16`` (one 16-QAM frame, 4285 cycles out of reset,
 448 LLR beats per stream, one record, 936 transfers) passed every run.
 ``GATE_CASE=reset_mid_traffic`` and ``GATE_CASE=reset_lstf`` reset the receiver during
 traffic and during an L-STF, so the netlists also leave a reset from a known state with
