@@ -276,8 +276,13 @@ Detection rate
 ``make measure`` counts detection at -5 dB on 2,000 QPSK frames per build, with the CFO
 drawn within +-9 MHz, a delay of up to seven samples and the sparse channel of the
 top-level cases. A frame counts for a stream when its record carries the boundary
-within two samples and the stream's STF bit. In the small build 13 frames are missed,
-and each goes back to the verification or the lock:
+within two samples and the stream's STF bit.
+
+On the release RTL (tree b9c83aa) ``make measure`` gave 99.40 % on the worst stream of
+the small build (95 % bound 99.03 %), with 12 frames missed on some stream, and
+99.80 % in the large build (99.54 %), with 9. The causes below were traced on an
+earlier tree, and the frames of the release run were not traced again. There the small
+build missed 13 frames, and each goes back to the verification or the lock:
 
 - 5 frames never start. The L-STF metric at -5 dB is about 1000 against a verify
   threshold of 512, so single periods fall below it, and neither chain saw ``K_V + 1``
