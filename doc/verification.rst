@@ -650,9 +650,11 @@ chain nearest to half a sample lies to it: within 0.05 sample (floor), from 0.05
 Results
 ~~~~~~~
 
-We ran the loss step of ``make measure`` over the whole grid in both builds on commit
-9c59390, whose RTL and models are those of aeba0c7. The small build took 19 CPU-minutes
-and the large build 29, simulator included. The table gives the SNR at the target BER,
+We ran the loss step of ``make measure`` over the whole grid in both builds on tree
+b9c83aa, the release RTL and models. The small build took 19 CPU-minutes and the
+large build 27, simulator included. A run on an earlier tree (aeba0c7), before the
+frame sequencer's ``LONG_LSTF`` warning and L-STF watchdog, gave the same bit errors at
+every point. The table gives the SNR at the target BER,
 with the smaller bit-error count of the two bracketing points in parentheses. The model
 side was rerun on the same tree.
 

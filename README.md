@@ -105,8 +105,8 @@ layout figures are in `doc/implementation.rst`.
 | output under sink backpressure (87 % random ready, 128 of 1024 cycles stalled, always ready), 64-QAM | lossless, no gap, no overflow | lossless, no gap, no overflow | lossless | `make test` |
 | one-point BER, RTL against the model's BER 0.5 dB lower: 64-QAM at 25.1 dB without drift; 16-QAM at 20.4 dB and 64-QAM at 25.1 dB with +-60 ppm and a random delay per chain | 265 / 463 ppm; 500 / 702 ppm; 3,438 / 4,223 ppm | not run | RTL not above model | `make test` |
 | implementation loss at +-60 ppm, SNR at BER 1.96e-4, model / RTL / difference | 16-QAM 21.27 / 21.53 dB / 0.26 dB (pass); 64-QAM not reached by either, floor 3.9e-4 / 5.1e-4 at 40 dB | 16-QAM 21.40 dB / not reached by 24.0 dB (2.04e-4 there) / over 2.6 dB (fail); 64-QAM not reached by either, floor 2.7e-4 / 2.2e-3 at 40 dB | at most 0.5 dB loss | loss step of `make measure` |
-| noise-only input: frames started | 0 in 10^6 samples; 0 in 3x10^7 per chain (95 % bound 1.0 per 10^7) | the same | at most 1 per 10^7 | `make test`; `make measure` (earlier tree) |
-| detection at -5 dB, 2,000 QPSK frames, worst stream | 99.40 % (95 % bound 99.03 %) | 99.80 % (95 % bound 99.54 %) | at least 99 % | `make measure` (earlier tree) |
+| noise-only input: frames started | 0 in 10^6 samples; 0 in 3x10^7 per chain (95 % bound 1.0 per 10^7) | the same | at most 1 per 10^7 | `make test`; `make measure` |
+| detection at -5 dB, 2,000 QPSK frames, worst stream | 99.40 % (95 % bound 99.03 %) | 99.80 % (95 % bound 99.54 %) | at least 99 % | `make measure` |
 | bad input and aborts: tones, clipping, dropout, level steps, Golay rewrite, resets in every frame phase, RUN cleared, dropped input cycles, overflow, truncation (51 cases) | all pass | all pass | clean abort or flagged record | `make test` |
 | restart, preemption, stop and cut cases again from a four-state start (16 cases), seeded random regression (3 seeds) | all pass, no unknown bit | all pass, no unknown bit | all pass | `make test` |
 | mutants (46 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 43 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
@@ -120,11 +120,9 @@ layout figures are in `doc/implementation.rst`.
 
 The BER figures come from a few hundred to a few thousand bit errors each, so they show
 the order of the loss, not a tight bound. Detection and false starts are counted on
-the RTL with a one-sided 95 % bound beside each rate (`doc/verification.rst`). Figures
-marked "earlier tree" were not rerun on this release: the detection and false-start
-runs predate the late-preemption fix in the detector, the loss model and the gate-level
-runs predate the band-edge tracker, and `doc/implementation.rst` gives the tree of each
-synthesis and layout run.
+the RTL with a one-sided 95 % bound beside each rate (`doc/verification.rst`). The
+detection, false-start, loss, gate-level and whole-top synthesis runs were made on the
+release RTL, and `doc/implementation.rst` gives the tree of each layout run.
 
 ## Known issues
 
@@ -140,7 +138,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - `half_sample_timing` (large): stream 2's record SNR is 0.04 dB below its bound. The equalized bins are about 32 dB below the signal in error near the folded band edge, and the last 1.5 dB was not traced.
 - A new preamble one or two samples before a locked L-STF phase, or one after it, does not preempt (the detector's exclusion). The frame usually ends NO_BOUNDARY. Its record carries the `LONG_LSTF` warning, which also counts in `WARN`, when the new L-STF starts four periods or more after the old one (`preempt_near_lock`, `preempt_near_lock_after`). A preamble that joins earlier is still not told from an L-STF cut short.
 - In the small build the line target is met only with the unit tests counted. Its top-level cases alone reach 89.8 % of lines (`make coverage`), missing mostly constant-table rows.
-- Detection at -5 dB meets 99 % but still misses 12 of 2,000 frames on some stream in the small build and 9 in the large build (`make measure`, earlier tree). Detection at `N_L = 32` is not specified at -5 dB: the model receiver detects 61.5 % per stream there and 100 % at -2 dB (200 frames each, `dv/model/agc_stats.py`, no make target). The model receiver now searches the conditioned samples, and its detection rate was not measured again.
+- Detection at -5 dB meets 99 % but still misses 12 of 2,000 frames on some stream in the small build and 9 in the large build (`make measure`). Detection at `N_L = 32` is not specified at -5 dB: the model receiver detects 61.5 % per stream there and 100 % at -2 dB (200 frames each, `dv/model/agc_stats.py`, no make target). The model receiver now searches the conditioned samples, and its detection rate was not measured again.
 - Not proved formally, checked by simulation checkers only: the room rules of the channel estimator's descriptor queue and of the denoiser's beat buffer and threshold queue, which the proofs of the end-to-end composition take on their inputs (`dv/formal/notes.rst`). The front end's L-STF is bounded by a watchdog on the estimation stream, proved with every input free (`fs_progress`), but its normal exits by period R_L + R_X still rest on the reference chain's detector reporting once per period and on the estimator's period tests and boundary report. A cover probe of the estimator alone (`dv/formal/open/lstf_wait.sby`) shows that one missing reference report can leave the boundary report unsent after a passed test, and such a frame then ends with NO_BOUNDARY through the watchdog, 512 samples past period R_L + R_X. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
 - Under Verilator (`make coverage`), `$past` and `$stable` of a signal declared inside a generate loop read the first turn's register in every turn, so a checker must sample module-level signals there or keep its own registers. No checker uses that form now. `agc_eq_demap_chk` samples slices of its ports, which Verilator keeps per turn, and `agc_cfo_sco_est_chk` and `agc_cordic_chk` use no sampled-value function inside a loop.
 - `.ci/run` needed 136 CPU-minutes, above the aim of about 100. The stage measurements in `doc/verification.rst` put it at about 113 after the cheaper coverage compiles and mutant proofs, and most of the rest is the simulations of `make test`, for which no simulator setting helped.
