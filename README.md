@@ -144,8 +144,8 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - `.ci/run` needed 136 CPU-minutes, above the aim of about 100. The stage measurements in `doc/verification.rst` put it at about 113 after the cheaper coverage compiles and mutant proofs, and most of the rest is the simulations of `make test`, for which no simulator setting helped.
 - Layout covers 91 units, sub-units and FFT stage sets of the small build and five units at the large build's parameters, all under the present constraints (`doc/implementation.rst` gives each run's tree). `agc_fw_track_edge` is laid out with its factor and weight cells as blocks from their own layouts, which are routed up to M6 for that. Not run: the whole top, the rest of the large build, and the other units past 40,000 cells as whole units (covered through their sub-units, without the logic between them).
 - `fakeregfile_128x64` is not used because the router leaves violations at its pins. Arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the macro area. `agc_ram_1rw` has no instance, and its SRAM mapping has not been laid out.
-- Gate-level simulation runs the unit netlists in the RTL top, one at a time and all six together, not the whole-top netlist of `make synth` (its synthesis needs 14 GB). It runs with zero delay, on five cases, and not in the large build.
-- The band-edge unit `agc_fw_track_edge` has weight cells of its own (187,000 cells in the small build and 1.3 million in the large build in synthesis alone), rather than sharing the frame's weight cells between frames.
+- Gate-level simulation runs the unit netlists in the RTL top, one at a time and all six together, not the whole-top netlist of `make synth` (its synthesis needs 14 GB). It runs with zero delay and not in the large build. On the release RTL it ran `clean_qpsk` only; four more cases passed on an earlier tree, before the band-edge tracker.
+- The band-edge unit `agc_fw_track_edge` has weight cells of its own (192,813 cells in the small build and about 1.3 million in an earlier large-build run, in synthesis alone), rather than sharing the frame's weight cells between frames.
 - Synthesis of the whole top meets the clock in the layout estimate, but the timer, which sees the netlist before any repair, misses by 34 ps in the large build on the Farrow tap select (`mu_reg` to the coefficient registers, nets of about 100 loads), and by 151 ps in a small-build run one frame-sequencer change earlier. `agc_derot_resamp` meets setup with 940 ps after layout. The apply array, `agc_eq_record` and `agc_eq_llr_lane` synthesized alone miss the timer by up to 217 ps and meet it after layout.
 - Large top: synthesized in two runs (the back end apart) because one run exceeds 14 GB, so paths between the back end and the rest are timed only at each side's port budget.
 - A new `S_L` or `N_L` applied during a frame loads only while every detector is idle or at the frame's end, so a preamble of the new format during that frame may not preempt it. A fold-ratio table applied while a frame is in the front end can reach that frame, so software changes it between frames.
