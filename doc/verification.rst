@@ -1843,3 +1843,12 @@ the two proofs), which is still above the aim of about 100. Most of the rest is 
 simulations of ``make test``. Their longest case (``ber_qam16``) takes 28 s of the small
 build's 27.7 minutes, so moving single cases to ``measure.txt`` would gain little, and
 none was moved.
+
+The whole ``.ci/run`` on a fresh clone with an empty HOME then took 26 min 47 s and
+152 CPU-minutes on an otherwise idle eight-core machine (user 8601 s, system 539 s).
+It ran four more formal jobs, 8 more planted faults and two more mutants than the
+stage figures above, and ``make test`` took 29.3 CPU-minutes (small) and 34.3 (large)
+with 8 jobs beside the other two lanes, against 27.7 minutes with 2 jobs. The coverage
+builds took 34.9 CPU-minutes (22.7 in the small build with the unit benches, 12.2 in
+the large one). The aim of about 100 CPU-minutes is therefore not met. The simulations
+of ``make test`` and the C++ compiles of the coverage benches are most of the rest.
