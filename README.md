@@ -149,7 +149,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - Synthesis of the whole top meets the clock in the layout estimate, but the timer, which sees the netlist before any repair, misses by 34 ps in the large build on the Farrow tap select (`mu_reg` to the coefficient registers, nets of about 100 loads), and by 151 ps in a small-build run one frame-sequencer change earlier. `agc_derot_resamp` meets setup with 940 ps after layout. The apply array, `agc_eq_record` and `agc_eq_llr_lane` synthesized alone miss the timer by up to 217 ps and meet it after layout.
 - Large top: synthesized in two runs (the back end apart) because one run exceeds 14 GB, so paths between the back end and the rest are timed only at each side's port budget.
 - A new `S_L` or `N_L` applied during a frame loads only while every detector is idle or at the frame's end, so a preamble of the new format during that frame may not preempt it. A fold-ratio table applied while a frame is in the front end can reach that frame, so software changes it between frames.
-- Mutant M28 is waived (a reset value read only when it cannot differ); M20 and M24 are proved equivalent in every run.
+- Mutant M28 is waived (a reset value read only when it cannot differ); M20 and M24 are proved equivalent in every run, by PDR alone, because the SAT induction used before also passed two mutants (M05, M37) that the tests kill.
 - `FALSE_START` is checked against an upper bound only, `GI_ERROR` in most records only within a range, and event counters within 8 counts.
 - `irq_clear_collision` meets the clear-and-set collision twice in each build only through the back end's timing, so a latency change can leave it without one.
 - Gain requests are compared only in the bad-input, random and reset cases. The loss of a request whose window closes in the eight lines before a reset is not exercised. The only such window (`reset_status_record`, large build) closes inside a frame, where no request is raised anyway.
