@@ -213,6 +213,12 @@ LANES = 8
 HOLD_LAG = 24
 
 
+def reports_after_boundary(period):
+    """Reference reports after the boundary period that still count towards LONG_LSTF. The
+    boundary mark follows the next report, and the one after that at N_L = 32."""
+    return 2 if period == 32 else 1
+
+
 def long_lstf(count, start, period, cfg, last):
     """LONG_LSTF of the frame sequencer: three reference reports in a row with the peak in
     periods R_L - K_V + 2 to R_L + R_X after the start index, up to report period last."""
@@ -819,12 +825,10 @@ class Receiver:
             accumulated += product
             terms += added
             periods += 1 if added else 0
-        # The boundary mark follows the report after the boundary period, and the one after
-        # that at N_L = 32, so these reports still count towards LONG_LSTF
         offset = (start - n_m) // period
         last_report = cfg.r_l + cfg.r_x
         if boundary is not None:
-            last_report = (boundary - n_m) // period - offset + (2 if period == 32 else 1)
+            last_report = (boundary - n_m) // period - offset + reports_after_boundary(period)
         if long_lstf(self.search(cfg)[1][first].count, start, period, cfg, last_report):
             result.warn(WARN_LONG_LSTF)
         if boundary is None:

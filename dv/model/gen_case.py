@@ -151,6 +151,14 @@ def hz_to_record(cfo_hz):
     return int(round(cfo_hz / agc_config.CHIP_RATE / agc_config.CFO_UNIT))
 
 
+def check_long_lstf(index, result, record, source):
+    """The model's LONG_LSTF must equal the record's expected bit."""
+    if (result.warnings ^ record["warn_value"]) & LONG_LSTF:
+        raise ValueError("frame %d: the model gives LONG_LSTF %d, %s %d" % (
+            index, result.warnings >> agc_rx.WARN_LONG_LSTF & 1, source,
+            record["warn_value"] >> agc_rx.WARN_LONG_LSTF & 1))
+
+
 class Stimulus:
     """The received stream of one case with the expectations of every frame."""
 
@@ -668,7 +676,8 @@ class Stimulus:
         plan["joined_inversion"] = following["boundary"] - offset
         last_report = cfg.r_l + cfg.r_x
         if code != agc_rx.ERR_NO_BOUNDARY:
-            last_report = (plan["joined_inversion"] - start) // cfg.n_l + (2 if cfg.n_l == 32 else 1)
+            last_report = ((plan["joined_inversion"] - start) // cfg.n_l
+                           + agc_rx.reports_after_boundary(cfg.n_l))
         plan["joined_long_lstf"] = self.joined_long_lstf(plan, following, offset, last_report)
         if code == agc_rx.ERR_NO_BOUNDARY:
             peak = plan["first"] + cfg.n_l - 1
@@ -705,10 +714,7 @@ class Stimulus:
             raise ValueError("frame %d: the model finds no frame started near %d" % (index, start))
         result = match[0]
         boundary = 0 if result.boundary is None else result.boundary
-        if (result.warnings ^ record["warn_value"]) & LONG_LSTF:
-            raise ValueError("frame %d: the model gives LONG_LSTF %d, the transmit timing %d"
-                             % (index, result.warnings >> agc_rx.WARN_LONG_LSTF & 1,
-                                record["warn_value"] >> agc_rx.WARN_LONG_LSTF & 1))
+        check_long_lstf(index, result, record, "the transmit timing")
         if boundary != record["boundary"] or result.error != record["error"]:
             raise ValueError("frame %d: the model ends the joined frame at boundary %d with code %d, expected "
                              "%d with code %d" % (index, boundary, result.error, record["boundary"],
@@ -874,10 +880,7 @@ class Stimulus:
                     index, result.boundary, record["boundary"]))
                 record["boundary"] = result.boundary
             plan["model"] = result
-            if (result.warnings ^ record["warn_value"]) & LONG_LSTF:
-                raise ValueError("frame %d: the model gives LONG_LSTF %d, expected %d" % (
-                    index, result.warnings >> agc_rx.WARN_LONG_LSTF & 1,
-                    record["warn_value"] >> agc_rx.WARN_LONG_LSTF & 1))
+            check_long_lstf(index, result, record, "expected")
             self.check_half_sample(plan, result)
             if plan["spec"]["mask_boundary"]:
                 self.check_masked_peaks(plan, result)
