@@ -256,37 +256,30 @@ module agc_frame_seq #(
     end
   end
 
-  // REFERENCE PERIOD
-  // Numbered from the start index like the estimator's periods.
-  // verilator lint_off UNUSEDSIGNAL
-  reg [7:0] ref_rel;  // only the period bits are used
-  // verilator lint_on UNUSEDSIGNAL
-  reg [1:0] ref_per;
+  // REFERENCE REPORT INDEX
+  // The period and the LONG_LSTF lead need only the low 16 bits.
+  reg [15:0] ref_idx;
 
   always @(*) begin
-    ref_rel = 8'd0;
+    ref_idx = det_pk_idx[15:0];
     for (chain = 0; chain < NC; chain = chain + 1) begin
-      if (chain[1:0] == ref_reg) begin
-        ref_rel = det_pk_idx[IDX_W*chain+:8] - start_reg[7:0] + (short_lstf ? 8'd16 : 8'd32);
-      end
+      if (chain[1:0] == ref_reg) ref_idx = det_pk_idx[IDX_W*chain+:16];
     end
-    ref_per = short_lstf ? ref_rel[6:5] : ref_rel[7:6];
   end
+
+  // REFERENCE PERIOD
+  // Numbered from the start index like the estimator's periods. Only the period bits of
+  // ref_rel are used.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [ 7:0] ref_rel = ref_idx[7:0] - start_reg[7:0] + (short_lstf ? 8'd16 : 8'd32);
+  // verilator lint_on UNUSEDSIGNAL
+  wire [ 1:0] ref_per = short_lstf ? ref_rel[6:5] : ref_rel[7:6];
 
   // LONG L-STF
   // A preamble joined at the locked phase keeps the reference hit past the periods that one
   // L-STF gives. The period comes from pk_idx - s of a registered report, and three reports
   // in a row with the peak inside the window set LONG_LSTF one cycle later. Reports lie whole
   // periods after s, so the difference is taken from bit 5 up.
-  reg [15:5] ref_idx_high;
-
-  always @(*) begin
-    ref_idx_high = det_pk_idx[15:5];
-    for (chain = 0; chain < NC; chain = chain + 1) begin
-      if (chain[1:0] == ref_reg) ref_idx_high = det_pk_idx[IDX_W*chain+5+:11];
-    end
-  end
-
   reg         long_report_reg;  // reference report in LSTF before a boundary
   reg         long_hit_reg;
   reg  [10:0] long_lead_reg;  // pk_idx - s in units of 32 samples
@@ -310,7 +303,7 @@ module agc_frame_seq #(
     end else begin
       long_report_reg <= (state_reg == ST_LSTF) && !bnd_seen_reg && ref_report;
       long_hit_reg    <= ref_hit;
-      long_lead_reg   <= ref_idx_high - start_reg[15:5];
+      long_lead_reg   <= ref_idx[15:5] - start_reg[15:5];
       long_first_reg  <= long_first_new[10] ? 10'd0 : long_first_new[9:0];
       long_last_reg   <= {2'd0, cfg_rl} + {2'd0, cfg_rx};
 
