@@ -38,6 +38,8 @@ class FrameResult:
         self.start = None
         self.main_tone = None
         self.boundary = None
+        self.shift = 0                          # boundary on the main path after the reference chain's report
+        self.tones = None                       # member locks after the start index, MAIN_TONE
         self.cfo_coarse = 0.0                   # cycle per chip
         self.cfo_fine = 0.0
         self.sco = 0.0
@@ -231,6 +233,13 @@ def long_lstf(count, start, period, cfg, last):
         if run >= 3:
             return True
     return False
+
+
+def main_path_shift(offsets, window):
+    """Samples from the reference chain's lock to the frame's main path: the latest member
+    lock 2 to W_P samples after it, or 0."""
+    later = [offset for offset in offsets if 2 <= offset <= window]
+    return max(later, default=0)
 
 
 def dc_offsets(values, shift, held, first=0):
@@ -837,6 +846,19 @@ class Receiver:
             return result
         if result.det_mask != (1 << self.num_chains) - 1:
             result.warn(WARN_CHAIN_MISSING)
+
+        # MAIN PATH
+        # A reference chain that locked on a precursor lies ahead of the members locked on
+        # the main path, so the frame's timing follows the latest member lock in the
+        # precursor window. The reference chain's report stays the stage-1 limit, and
+        # every chain's STF peaks stay at its own lock.
+        tones = np.array([tone - n_m for tone in main_tones])
+        result.tones = tones
+        members = [tones[chain] for chain in range(self.num_chains) if result.det_mask >> chain & 1]
+        shift = main_path_shift(members, cfg.w_p)
+        reference_boundary = boundary
+        boundary += shift
+        result.shift = shift
         result.boundary = boundary
         coarse = np.angle(accumulated) / (2.0 * np.pi * period)
         result.cfo_coarse = coarse
@@ -849,7 +871,7 @@ class Receiver:
             for chain in range(self.num_chains):
                 reports = []
                 first_report = stage1_first_report(found[chain][1], start, period, result.det_mask >> chain & 1)
-                for number in range((boundary + period // 2 - main_tones[chain]) // period + 1):
+                for number in range((reference_boundary + period // 2 - main_tones[chain]) // period + 1):
                     index = main_tones[chain] + period * number
                     if first_report is None or index < first_report:
                         continue
@@ -872,9 +894,11 @@ class Receiver:
         for chain in range(self.num_chains):
             stream = chain
             xs = agc_golay.correlate(corrected[chain, :cef_offset + n_s], self.golay.stf[stream].astype(float))
-            peaks = np.array([xs[n_s * p] for p in range(1, cfg.r_s + 1)])
+            lock = tones[chain] - shift
+            peaks = np.array([xs[n_s * p + lock] for p in range(1, cfg.r_s + 1)])
             if self.regression:
-                reports = [(xs[n_s * p - 1], xs[n_s * p], xs[n_s * p + 1]) for p in range(4, cfg.r_s - 2)]
+                reports = [(xs[n_s * p + lock - 1], xs[n_s * p + lock], xs[n_s * p + lock + 1])
+                           for p in range(4, cfg.r_s - 2)]
                 frac[chain] += regression_fit(reports, cfg.timing_weights)
             segment = corrected[chain, 1:cfg.r_s * n_s + 1]
             mean_power = max(np.mean(np.abs(segment) ** 2), 1e-12)

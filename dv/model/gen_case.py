@@ -76,6 +76,7 @@ FRAME_DEFAULTS = {
     "snr_db": 40.0,
     "channel": "sparse",
     "precursor": None,
+    "precursor_chains": None,        # chains whose diagonal CIR keeps the precursor, None for all
     "echo": None,                    # [lag, dB] on every diagonal CIR
     "cross_db": -15.0,
     "gap": 1200,                     # noise samples before the frame
@@ -238,6 +239,8 @@ class Stimulus:
             taps = agc_channel.random_sparse_channel(
                 self.rng, self.num_chains, self.num_streams, cross_db=spec["cross_db"],
                 precursor=spec["precursor"], echo=spec["echo"])
+            if spec["precursor"] is not None and spec["precursor_chains"] is not None:
+                self.keep_precursor(taps, spec["precursor"][0], spec["precursor_chains"])
         cfo_hz = spec["cfo_mhz"] * 1e6
         sco = None if spec["sco_ppm"] is None else spec["sco_ppm"] * 1e-6
         return agc_channel.Channel(taps, delay=spec["delay"], frac=self.frame_frac(spec), cfo_hz=cfo_hz,
@@ -245,6 +248,19 @@ class Stimulus:
                                    rms_fraction=self.case["rms_fraction"],
                                    phase=2 * np.pi * self.rng.random(), pulse=spec["pulse"],
                                    roll_off=self.case["roll_off"])
+
+    def keep_precursor(self, taps, lag, chains):
+        """Takes the precursor off the diagonal CIRs of the other chains, whose energy is
+        then brought back to one."""
+        for chain in range(self.num_chains):
+            if chain in chains:
+                continue
+            diagonal = taps[chain][chain]
+            keep = diagonal.delays != lag
+            norm = np.sqrt(np.sum(np.abs(diagonal.gains[keep]) ** 2) +
+                           sum(abs(gain) ** 2 for _, gain in diagonal.off_grid))
+            taps[chain][chain] = agc_channel.Taps(diagonal.delays[keep], diagonal.gains[keep] / norm,
+                                                  [(delay, gain / norm) for delay, gain in diagonal.off_grid])
 
     def frame_frac(self, spec):
         """Per-chain fractional delay: as given (one value for every chain, or a list), or
@@ -1036,7 +1052,7 @@ class Stimulus:
         receiver.valid_length = self.samples.shape[1]
         receiver.samples = self.samples
         receiver.searches = {}
-        start = self.start_index(plan)
+        start = self.start_index(plan, main_path=True)
         n_m = start - cfg.n_l * cfg.k_v
         self.hold_for(receiver, start)
         return receiver.frame(receiver.samples, [(n_m, start)] * self.num_chains)
@@ -1101,18 +1117,19 @@ class Stimulus:
                 return result.start + offset
         raise ValueError("the model does not find the L-STF again after the reset")
 
-    def start_index(self, plan):
+    def start_index(self, plan, main_path=False):
         if "restart_start" in plan:
             return plan["restart_start"]
         layout, cfg, stretch = plan["layout"], plan["cfg"], 1.0 + plan["channel"].sco
         verified = cfg.n_l - 1 + cfg.n_l * cfg.k_v
         start = int(round(plan["boundary"] - (layout.boundary - verified) / stretch))
 
-        # Near half a sample the main tone is the neighbour the model locked to
+        # Near half a sample the main tone is the neighbour the model locked to, and a
+        # reference chain locked on a precursor starts the frame on that path
         model = plan.get("model")
         if model is not None and model.start is not None:
             step = (model.start - start + cfg.n_l // 2) % cfg.n_l - cfg.n_l // 2
-            if abs(step) == 1:
+            if abs(step) == 1 or (step == -model.shift and not main_path):
                 start += step
         return start
 
@@ -1173,7 +1190,14 @@ class Stimulus:
                 continue
 
             # BOUNDARY ON
+            # MAIN_TONE holds each member's lock after START_IDX. The record file has one bound
+            # around 0, so a frame whose reference chain locked on a precursor is checked within
+            # the model's largest member offset.
             row["tone_tol"] = 0
+            model = plan.get("model")
+            if model is not None and model.shift:
+                row["tone_tol"] = max(abs(int(model.tones[chain])) for chain in range(self.num_chains)
+                                      if model.det_mask >> chain & 1)
             # The regression fit is biased toward zero, so the reference is the model's own
             # estimate where it has one and the channel's delay otherwise
             # estimate where it has one and the channel's delay otherwise. The model's value is
