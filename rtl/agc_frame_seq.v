@@ -146,7 +146,10 @@ module agc_frame_seq #(
   reg              lost_tested_reg;  // the test awaited by the lost mark has come
   reg  [      1:0] lost_per_reg;  // period of the report that set the mark
   reg              bnd_seen_reg;
-  reg  [IDX_W-1:0] pb_reg;
+  reg  [IDX_W-1:0] pb_reg;  // boundary on the main path
+  reg  [IDX_W-1:0] ref_pb_reg;  // reference chain's report of the boundary period
+  reg  [      4:0] main_shift_reg;  // boundary less the reference report, set under MAIN PATH
+  reg  [IDX_W-1:0] cef_lead_reg;  // R_S N_S + 1 + main_shift_reg
   reg  [IDX_W-1:0] cef_idx_reg;
   reg  [IDX_W-1:0] data_idx_reg;
   reg  [IDX_W-1:0] end_idx_reg;
@@ -377,7 +380,8 @@ module agc_frame_seq #(
   wire             ce_end_now = ce_fail_now;
   wire             boundary_now = (state_reg == ST_LSTF) && bnd_valid;
 
-  wire [IDX_W-1:0] cef_idx_new = bnd_idx + 32'd1 + ({24'd0, cfg_rs} << cfg_ks);
+  wire [IDX_W-1:0] pb_main = bnd_idx + {27'd0, main_shift_reg};
+  wire [IDX_W-1:0] cef_idx_new = bnd_idx + cef_lead_reg;
   wire [IDX_W-1:0] cef_len = (32'd10 << cfg_kc) << LARGE_CEF;
   wire [IDX_W-1:0] data_len = ({19'd0, cfg_nb} << 9) + 32'd64;
   reg  [     63:0] main_tone_new;
@@ -633,6 +637,7 @@ module agc_frame_seq #(
       lost_per_reg      <= 2'd0;
       bnd_seen_reg      <= 1'b0;
       pb_reg            <= {IDX_W{1'b0}};
+      ref_pb_reg        <= {IDX_W{1'b0}};
       cef_idx_reg       <= {IDX_W{1'b0}};
       data_idx_reg      <= {IDX_W{1'b0}};
       end_idx_reg       <= {IDX_W{1'b0}};
@@ -703,6 +708,7 @@ module agc_frame_seq #(
         lost_reg          <= 1'b0;
         bnd_seen_reg      <= 1'b0;
         pb_reg            <= {IDX_W{1'b0}};
+        ref_pb_reg        <= {IDX_W{1'b0}};
         cef_idx_reg       <= {IDX_W{1'b0}};
         data_idx_reg      <= {IDX_W{1'b0}};
         end_idx_reg       <= {IDX_W{1'b0}};
@@ -749,7 +755,8 @@ module agc_frame_seq #(
       if (state_reg == ST_LSTF && per_valid && per_bnd) bnd_seen_reg <= 1'b1;
       if (boundary_now && bnd_seen_reg && !abort_now) begin
         state_reg                         <= ST_STF;
-        pb_reg                            <= bnd_idx;
+        pb_reg                            <= pb_main;
+        ref_pb_reg                        <= bnd_idx;
         cef_idx_reg                       <= cef_idx_new;
         data_idx_reg                      <= cef_idx_new + cef_len;
         end_idx_reg                       <= cef_idx_new + cef_len + data_len;
@@ -758,7 +765,7 @@ module agc_frame_seq #(
         freq_load_reg                     <= 1'b1;
         freq_reg                          <= coarse_cfo;
         align_load_reg                    <= 1'b1;
-        align_phase_reg                   <= bnd_idx[2:0] + 3'd1;
+        align_phase_reg                   <= pb_main[2:0] + 3'd1;
         slot_a_load_reg                   <= 1'b1;
         slot_a_cef_reg                    <= 1'b0;
         stf_start_reg                     <= 1'b1;
@@ -828,6 +835,33 @@ module agc_frame_seq #(
     end
   end
 
+  // MAIN PATH
+  // A reference chain locked on a precursor reports ahead of the members locked on the main
+  // path, so the boundary moves to the latest member lock 2 to W_P samples after the
+  // reference report. The move and the lead of T are registered from the offsets of the
+  // cycle before, which keeps the compares off the field adders.
+  wire [5:0] cfg_wp = `AGC_CFG(cfg_reg, `AGC_CW_FRAME2, 29, 24);
+  reg  [4:0] main_shift_new;
+
+  always @(*) begin
+    main_shift_new = 5'd0;
+    for (chain = 0; chain < NC; chain = chain + 1) begin
+      if (member_reg[chain] && !chain_off[6*chain+5] && chain_off[6*chain+:5] >= 5'd2 &&
+          {1'b0, chain_off[6*chain+:5]} <= cfg_wp && chain_off[6*chain+:5] > main_shift_new)
+        main_shift_new = chain_off[6*chain+:5];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      main_shift_reg <= 5'd0;
+      cef_lead_reg   <= {IDX_W{1'b0}};
+    end else begin
+      main_shift_reg <= main_shift_new;
+      cef_lead_reg   <= ({24'd0, cfg_rs} << cfg_ks) + 32'd1 + {27'd0, main_shift_new};
+    end
+  end
+
   assign frame_cfg          = cfg_reg;
   assign frame_active       = in_frame;
   assign frame_reserve      = frame_reserve_reg;
@@ -841,7 +875,7 @@ module agc_frame_seq #(
   assign est_member         = member_now;
   assign est_stf_start      = stf_start_reg;
   assign lstf_active        = (state_reg == ST_LSTF);
-  assign est_pb             = pb_reg;
+  assign est_pb             = ref_pb_reg;
   assign freq_load          = freq_load_reg;
   assign freq               = freq_reg;
   assign phase_clear        = phase_clear_reg;

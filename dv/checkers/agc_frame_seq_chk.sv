@@ -364,3 +364,55 @@ bind agc_frame_seq agc_frame_seq_long_chk #(
     .cfg_kv    (cfg_kv),
     .long_lstf (warn_reg[`AGC_WARN_LONG_LSTF])
 );
+
+module agc_frame_seq_main_chk #(
+    parameter int NUM_CHAINS = 2
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    align_load,
+    input logic [  NUM_CHAINS-1:0] member,
+    input logic [NUM_CHAINS*6-1:0] chain_off,
+    input logic [             5:0] cfg_wp,
+    input logic [            31:0] ref_pb,
+    input logic [            31:0] pb
+);
+
+  // LATEST MEMBER LOCK IN THE PRECURSOR WINDOW
+  int latest;
+  int offset;
+
+  always_comb begin
+    latest = 0;
+    offset = 0;
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      offset = int'($signed(chain_off[6*chain+:6]));
+      if (member[chain] && offset >= 2 && offset <= int'(cfg_wp) && offset > latest)
+        latest = offset;
+    end
+  end
+
+  // The boundary loads follow the boundary report by a cycle, and the move is taken from
+  // the offsets of the cycle before that report.
+  a_main_path :
+  assert property (@(posedge clk) disable iff (!rst_n) align_load |-> pb - ref_pb == 32'($past(
+      latest, 2
+  )));
+
+  c_main_path_moved :
+  cover property (@(posedge clk) disable iff (!rst_n) align_load && pb != ref_pb);
+
+endmodule
+
+bind agc_frame_seq agc_frame_seq_main_chk #(
+    .NUM_CHAINS(NUM_CHAINS)
+) u_agc_frame_seq_main_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .align_load(align_load),
+    .member    (member_reg),
+    .chain_off (chain_off),
+    .cfg_wp    (cfg_wp),
+    .ref_pb    (ref_pb_reg),
+    .pb        (pb_reg)
+);

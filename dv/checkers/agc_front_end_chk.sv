@@ -175,7 +175,7 @@ bind agc_front_end agc_front_end_chk #(
     .resamp_chip     (g_chain[0].u_derot_resamp.u_buffer.chip_reg),
     .stage_chip      (g_chain[0].u_derot_resamp.u_buffer.stage_chip_reg),
     .resamp_drift    (g_chain[0].u_derot_resamp.u_buffer.drift_beat),
-    .boundary_idx    (u_frame_seq.pb_reg),
+    .boundary_idx    (u_frame_seq.ref_pb_reg),
     .search_tag      (g_chain[0].search_tag),
     .frame_active    (frame_active),
     .all_valid       (all_valid),
