@@ -694,3 +694,18 @@ give the figures the model measured.
      - ``fs_progress`` (the bound with every input free, planted fault G10);
        ``a_lstf_deadline`` in ``agc_frame_seq_progress_chk``; ``unit-front_end`` and the
        L-STF cases of ``make test`` with records unchanged
+   * - R5-21
+     - ``slip_grid_boundary``, large build, with the raised-cosine pulse: chain 3's
+       detector verifies frame 1 on its -8 dB precursor at lag -6, one beat before the
+       other chains, and becomes the reference. The boundary, ``T`` and the CEF then lie
+       6 samples ahead of the main path. The model took boundary 30988 against the
+       transmitted 30994 with ``n_t = 0``, so the case writer found no frame there and the
+       case stopped before the RTL ran. With the precursor on chain 0 alone the RTL ended
+       the frame with NO_CEF.
+     - high
+     - The boundary moves to the latest member lock 2 to ``W_P`` samples after the
+       reference report (``units/frame_seq.rst``). ``T``, the alignment and BOUNDARY_IDX
+       follow it, while the STF captures and the stage-1 pick keep the reference report.
+       The model follows the same rule and takes each chain's STF peaks at its own lock.
+     - ``slip_grid_boundary`` and ``precursor_lock_chain0`` (precursor on chain 0 alone)
+       in both builds; ``a_main_path`` in ``agc_frame_seq_main_chk``

@@ -186,6 +186,13 @@ field                 bits         meaning
 Bits 399:397 and 447:424 are zero, as are the fields of chains and streams that the
 build does not have. Fields that an aborted frame never reached are not defined.
 
+The chain that verifies first can have locked on a precursor path. ``START_IDX`` and
+``MAIN_TONE`` then give the locks as they are, and ``BOUNDARY_IDX`` lies on the main
+path, the latest member lock 2 to ``W_P`` samples after the first chain's
+(``units/frame_seq.rst``). The members locked on the main path then have that distance
+as their ``MAIN_TONE``, and ``BOUNDARY_IDX`` lies as far past a whole number of L-STF
+periods after ``START_IDX``.
+
 A new preamble whose main path lies one or two samples before the locked L-STF phase
 of a frame, or one after it, does not preempt that frame (``units/detector.rst``), and
 ``PREEMPT`` does not count. The frame goes on with the new L-STF, which the boundary

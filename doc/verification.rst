@@ -888,8 +888,18 @@ the frame sequencer's checker or the sinks.
    * - ``slip_grid_boundary``
      - +60 and -60 ppm QPSK frames with ``n_t = -6``: a free-mode insertion at
        ``p_b + 513``, then one held-mode slip each on a window start of the grid, slip
-       counts without tolerance (``slip_exact``), exact bits
-     - slip on a block boundary, staged loads, grid from ``n_t``
+       counts without tolerance (``slip_exact``), exact bits. In the large build chain
+       3 locks frame 1 on its precursor and verifies first, so the boundary is taken 6
+       samples after the reference report, and the other chains' MAIN_TONE entries of 6
+       are checked within 6 of 0
+     - slip on a block boundary, staged loads, grid from ``n_t``, boundary on the main
+       path
+     - both
+   * - ``precursor_lock_chain0``
+     - 16-QAM frame with a -8 dB precursor at lag -6 on chain 0 alone, which locks on
+       it and verifies one beat before the other chains: boundary on the main path,
+       ``n_t = -6``, START_IDX on the precursor, MAIN_TONE within 6 of 0, exact bits
+     - boundary on the main path after a precursor lock
      - both
    * - ``half_sample_sco_qam64``
      - 64-QAM at +60 and -60 ppm, every chain exactly half a sample late at the boundary

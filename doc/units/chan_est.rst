@@ -156,7 +156,10 @@ which is eq. 24 without the logarithm. ``n_r(s)`` is the smallest flagged lag, o
 no lag is flagged. Lag -1 is never flagged. The margin keeps it in the cut whatever
 ``n_t`` is, and near half a sample the pulse's tail there lies at about the precursor
 ratio, where the model's floating-point powers and the RTL's integer ones could fall on
-either side of the rule (``half_sample_sco_qam64``). The joint timing is ``n_t = min_s n_r(s)`` (eq. 25), so
+either side of the rule (``half_sample_sco_qam64``). The sequencer places ``T`` from
+the main path even when the reference chain's detector locked on a precursor
+(``units/frame_seq.rst``), so lag 0 holds the main path and the precursor lies at a
+negative lag. The joint timing is ``n_t = min_s n_r(s)`` (eq. 25), so
 ``-W_P <= n_t <= 0``. The search window is not widened by the margin. Every CIR is cut
 to ``L_CIR`` taps starting ``M_P`` lags ahead of ``n_t``, so tap ``k`` of the cut is
 ``h_cs(n_t - M_P + k)`` and the cut is the lag set ``n_t - M_P .. n_t - M_P + L_CIR - 1``.

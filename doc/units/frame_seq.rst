@@ -88,10 +88,11 @@ When an accepted boundary arrives (``bnd_valid``, index ``p_b``) the sequencer, 
 next cycle:
 
 - pulses ``freq_load`` with the coarse CFO and ``align_load`` with
-  ``align_phase = (p_b + 1) mod 8``,
+  ``align_phase = (p_m + 1) mod 8``, where ``p_m`` is the boundary on the main path
+  (see Main path),
 - loads slot A of chain ``c`` with ``S_{c+1}`` (word GOLAY_S1 + c, length ``N_S``),
 - starts the STF captures,
-- fixes ``T = p_b + 1 + R_S N_S``, ``T_data = T + 10 N_C`` (``20 N_C`` when
+- fixes ``T = p_m + 1 + R_S N_S``, ``T_data = T + 10 N_C`` (``20 N_C`` when
   ``NUM_STREAMS > 2``) and ``T_end = T_data + 512 N_B + 64``,
 - records the main tone of each member chain (its offset ``off(c)``, 0 for others),
   CFO_RANGE from the coarse CFO and CHAIN_MISSING if a chain is not a member.
@@ -99,7 +100,7 @@ next cycle:
 These loads come at most 32 cycles after the search correlator output the beat that
 holds ``p_b``, which the front-end checker asserts. The estimator's SCO follows its CFO
 by two cycles, so the coarse SCO is loaded as the resampler rate two cycles after the
-other boundary loads, as a staged load (``load_at``) for the chip ``p_b + 513``, 64
+other boundary loads, as a staged load (``load_at``) for the chip ``p_m + 513``, 64
 beats into the STF. It therefore takes effect exactly there whatever the resampler's
 backlog, and the read point is still before that chip when it arrives. The stage-1
 fractional timing is loaded into every chain's resampler at once when the regression
@@ -150,6 +151,54 @@ boundary only up to period ``R_L + R_X``, so no frame that it can express is sti
 LSTF at ``d_L``. The checker ``agc_frame_seq_progress_chk`` asserts that LSTF is left
 within two cycles of the estimation beat at ``d_L`` (``a_lstf_deadline``), and the
 formal job ``fs_progress`` proves it with every input free.
+
+Main path
+---------
+
+A detector can lock on a precursor path. Its scan then ended between the precursor and
+the main path of the first L-STF period, so the precursor had the largest ``P`` it saw
+(``units/detector.rst``). That chain verifies first and becomes the reference, while
+the other members lock on the main path a few samples later. A precursor inside the
+precursor window is part of the channel that the CEF's precursor search is made for
+(``units/chan_est.rst``), so the frame must be received, with its CEF and FFT windows
+placed from the main path.
+
+At the boundary the sequencer therefore takes ``d``, the largest member offset
+``off(c)`` from 2 to ``W_P`` (FRAME2[29:24]), or 0 when no member offset lies there,
+and sets the boundary on the main path
+
+.. code-block:: text
+
+   p_m = p_b + d
+
+``p_m`` is the record's BOUNDARY_IDX, and ``T``, the alignment phase and the staged
+coarse rate are counted from it. What the estimator and the timing regression take from
+the reference report stays with ``p_b``:
+
+- the STF captures lie at each chain's own lock, ``p_b + (k + 1) N_S + off(c)``
+  (``units/cfo_sco_est.rst``), so a chain locked on the precursor checks its STF power
+  and adds its fine-CFO terms there,
+- stage 1 of the timing regression picks each chain's reports by ``p_b``,
+- START_IDX and MAIN_TONE keep the locks as they are, so BOUNDARY_IDX lies ``d``
+  samples past a whole number of periods after START_IDX.
+
+The limits follow the precursor search. It never flags lag -1, and a member one sample
+after the reference sees the same path near half a sample, so that member does not move
+the boundary. A lock more than ``W_P`` samples after the reference cannot be a precursor
+that the search keeps, and it does not move the boundary either.
+
+``d`` and the lead ``R_S N_S + 1 + d`` of ``T`` are registered in every cycle from the
+member mask and offsets of the cycle before, which keeps the compares off the adders of
+the field indices. A chain that verifies in the cycle before the boundary report, or
+later, joins the member mask but does not move the boundary. The model receiver takes
+the offsets of every chain that it counts as a member, which includes a chain that
+verifies after the boundary and before the L-STF timeout. The checker
+``agc_frame_seq_main_chk`` asserts ``p_m - p_b`` at every boundary load.
+
+In ``slip_grid_boundary`` (large build) chain 3 verifies frame 1 on its -8 dB precursor
+at lag -6, one beat before the other chains, and the boundary moves by 6 samples.
+``precursor_lock_chain0`` puts the precursor on chain 0 alone, which locks on it in both
+builds.
 
 STF
 ---
@@ -273,7 +322,7 @@ field                          value
 =============================  ================================================
 ``AGC_REC_FRAME_NUM``          frame number
 ``AGC_REC_START_IDX``          start index ``s``
-``AGC_REC_BOUNDARY_IDX``       ``p_b``, 0 before the boundary
+``AGC_REC_BOUNDARY_IDX``       ``p_m``, 0 before the boundary
 ``AGC_REC_ERROR``              0, or the abort code of a frame ending before T
 ``AGC_REC_WARN``               CFO_RANGE, CHAIN_MISSING, LONG_LSTF
 ``AGC_REC_DET_MASK``           member chains
@@ -428,7 +477,7 @@ at 40 dB SNR and a 1.5 MHz CFO. ``gen.py`` writes a cycle script per case (ADC b
 the expected messages, taken from the transmit timing. The testbench checks one
 descriptor per started frame, at most one abort message in the right port, the
 boundary, CEF and data indices, the masks, the CFO within 50 units, ``frame_active``
-at the end, ``ev_missed_det`` and ``ev_preempt``, and ``est_tag mod 8 = (p_b + 1) mod 8``
+at the end, ``ev_missed_det`` and ``ev_preempt``, and ``est_tag mod 8 = (p_m + 1) mod 8``
 from 512 samples after the boundary to the end of the frame. No case joins a preamble
 at the locked phase, so ``LONG_LSTF`` must stay clear in every descriptor, which
 ``no_boundary`` and ``no_boundary_lstf32`` test with an STF that runs on into the lock.
