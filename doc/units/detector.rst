@@ -115,17 +115,17 @@ In CAND, every update of the candidate's counter is a check:
   the state is SEARCH.
 
 Because the re-armed candidate lies in the period ending with the check, its next
-update comes in a later beat and no check is lost.
+update comes in a later beat and no check is lost. A candidate is moved only by a
+failed check or at a first check with a count of at most 2, so a one-sample step of
+the peak later in the L-STF leaves its phase as it was. The scan spans more than a
+period, so a candidate taken on the first L-STF peak is often first checked two periods
+after it, with a count of 3, and a step after the second period is kept as well.
 
 A scan that starts on noise just before the L-STF can end between a precursor path and
 the main path of the first L-STF period. The precursor is then the largest ``P`` of the
 scan, and because it recurs in every period the candidate verifies there, ahead of the
 chains that locked on the main path. The sequencer then takes the frame's boundary from
-the main path (``units/frame_seq.rst``), so the lock is kept as it is. A candidate is moved only by a
-failed check or at a first check with a count of at most 2, so a one-sample step of
-the peak later in the L-STF leaves its phase as it was. The scan spans more than a
-period, so a candidate taken on the first L-STF peak is often first checked two periods
-after it, with a count of 3, and a step after the second period is kept as well.
+the main path (``units/frame_seq.rst``), so the lock is kept as it is.
 
 Locked state and reports
 ------------------------

@@ -155,8 +155,8 @@ formal job ``fs_progress`` proves it with every input free.
 Main path
 ---------
 
-A detector can lock on a precursor path. Its scan then ended between the precursor and
-the main path of the first L-STF period, so the precursor had the largest ``P`` it saw
+A detector can lock on a precursor path, when its scan ends between the precursor and
+the main path of the first L-STF period and the precursor has the largest ``P`` it saw
 (``units/detector.rst``). That chain verifies first and becomes the reference, while
 the other members lock on the main path a few samples later. A precursor inside the
 precursor window is part of the channel that the CEF's precursor search is made for
