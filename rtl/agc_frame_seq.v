@@ -146,7 +146,10 @@ module agc_frame_seq #(
   reg              lost_tested_reg;  // the test awaited by the lost mark has come
   reg  [      1:0] lost_per_reg;  // period of the report that set the mark
   reg              bnd_seen_reg;
-  reg  [IDX_W-1:0] pb_reg;
+  reg  [IDX_W-1:0] pb_reg;  // boundary on the main path
+  reg  [IDX_W-1:0] ref_pb_reg;  // reference chain's report of the boundary period
+  reg  [      4:0] main_shift_reg;  // boundary less the reference report, set under MAIN PATH
+  reg  [IDX_W-1:0] cef_lead_reg;  // R_S N_S + 1 + main_shift_reg
   reg  [IDX_W-1:0] cef_idx_reg;
   reg  [IDX_W-1:0] data_idx_reg;
   reg  [IDX_W-1:0] end_idx_reg;
@@ -256,37 +259,30 @@ module agc_frame_seq #(
     end
   end
 
-  // REFERENCE PERIOD
-  // Numbered from the start index like the estimator's periods.
-  // verilator lint_off UNUSEDSIGNAL
-  reg [7:0] ref_rel;  // only the period bits are used
-  // verilator lint_on UNUSEDSIGNAL
-  reg [1:0] ref_per;
+  // REFERENCE REPORT INDEX
+  // The period and the LONG_LSTF lead need only the low 16 bits.
+  reg [15:0] ref_idx;
 
   always @(*) begin
-    ref_rel = 8'd0;
+    ref_idx = det_pk_idx[15:0];
     for (chain = 0; chain < NC; chain = chain + 1) begin
-      if (chain[1:0] == ref_reg) begin
-        ref_rel = det_pk_idx[IDX_W*chain+:8] - start_reg[7:0] + (short_lstf ? 8'd16 : 8'd32);
-      end
+      if (chain[1:0] == ref_reg) ref_idx = det_pk_idx[IDX_W*chain+:16];
     end
-    ref_per = short_lstf ? ref_rel[6:5] : ref_rel[7:6];
   end
+
+  // REFERENCE PERIOD
+  // Numbered from the start index like the estimator's periods. Only the period bits of
+  // ref_rel are used.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [ 7:0] ref_rel = ref_idx[7:0] - start_reg[7:0] + (short_lstf ? 8'd16 : 8'd32);
+  // verilator lint_on UNUSEDSIGNAL
+  wire [ 1:0] ref_per = short_lstf ? ref_rel[6:5] : ref_rel[7:6];
 
   // LONG L-STF
   // A preamble joined at the locked phase keeps the reference hit past the periods that one
   // L-STF gives. The period comes from pk_idx - s of a registered report, and three reports
   // in a row with the peak inside the window set LONG_LSTF one cycle later. Reports lie whole
   // periods after s, so the difference is taken from bit 5 up.
-  reg [15:5] ref_idx_high;
-
-  always @(*) begin
-    ref_idx_high = det_pk_idx[15:5];
-    for (chain = 0; chain < NC; chain = chain + 1) begin
-      if (chain[1:0] == ref_reg) ref_idx_high = det_pk_idx[IDX_W*chain+5+:11];
-    end
-  end
-
   reg         long_report_reg;  // reference report in LSTF before a boundary
   reg         long_hit_reg;
   reg  [10:0] long_lead_reg;  // pk_idx - s in units of 32 samples
@@ -310,7 +306,7 @@ module agc_frame_seq #(
     end else begin
       long_report_reg <= (state_reg == ST_LSTF) && !bnd_seen_reg && ref_report;
       long_hit_reg    <= ref_hit;
-      long_lead_reg   <= ref_idx_high - start_reg[15:5];
+      long_lead_reg   <= ref_idx[15:5] - start_reg[15:5];
       long_first_reg  <= long_first_new[10] ? 10'd0 : long_first_new[9:0];
       long_last_reg   <= {2'd0, cfg_rl} + {2'd0, cfg_rx};
 
@@ -384,7 +380,8 @@ module agc_frame_seq #(
   wire             ce_end_now = ce_fail_now;
   wire             boundary_now = (state_reg == ST_LSTF) && bnd_valid;
 
-  wire [IDX_W-1:0] cef_idx_new = bnd_idx + 32'd1 + ({24'd0, cfg_rs} << cfg_ks);
+  wire [IDX_W-1:0] pb_main = bnd_idx + {27'd0, main_shift_reg};
+  wire [IDX_W-1:0] cef_idx_new = bnd_idx + cef_lead_reg;
   wire [IDX_W-1:0] cef_len = (32'd10 << cfg_kc) << LARGE_CEF;
   wire [IDX_W-1:0] data_len = ({19'd0, cfg_nb} << 9) + 32'd64;
   reg  [     63:0] main_tone_new;
@@ -640,6 +637,7 @@ module agc_frame_seq #(
       lost_per_reg      <= 2'd0;
       bnd_seen_reg      <= 1'b0;
       pb_reg            <= {IDX_W{1'b0}};
+      ref_pb_reg        <= {IDX_W{1'b0}};
       cef_idx_reg       <= {IDX_W{1'b0}};
       data_idx_reg      <= {IDX_W{1'b0}};
       end_idx_reg       <= {IDX_W{1'b0}};
@@ -710,6 +708,7 @@ module agc_frame_seq #(
         lost_reg          <= 1'b0;
         bnd_seen_reg      <= 1'b0;
         pb_reg            <= {IDX_W{1'b0}};
+        ref_pb_reg        <= {IDX_W{1'b0}};
         cef_idx_reg       <= {IDX_W{1'b0}};
         data_idx_reg      <= {IDX_W{1'b0}};
         end_idx_reg       <= {IDX_W{1'b0}};
@@ -756,7 +755,8 @@ module agc_frame_seq #(
       if (state_reg == ST_LSTF && per_valid && per_bnd) bnd_seen_reg <= 1'b1;
       if (boundary_now && bnd_seen_reg && !abort_now) begin
         state_reg                         <= ST_STF;
-        pb_reg                            <= bnd_idx;
+        pb_reg                            <= pb_main;
+        ref_pb_reg                        <= bnd_idx;
         cef_idx_reg                       <= cef_idx_new;
         data_idx_reg                      <= cef_idx_new + cef_len;
         end_idx_reg                       <= cef_idx_new + cef_len + data_len;
@@ -765,7 +765,7 @@ module agc_frame_seq #(
         freq_load_reg                     <= 1'b1;
         freq_reg                          <= coarse_cfo;
         align_load_reg                    <= 1'b1;
-        align_phase_reg                   <= bnd_idx[2:0] + 3'd1;
+        align_phase_reg                   <= pb_main[2:0] + 3'd1;
         slot_a_load_reg                   <= 1'b1;
         slot_a_cef_reg                    <= 1'b0;
         stf_start_reg                     <= 1'b1;
@@ -835,6 +835,33 @@ module agc_frame_seq #(
     end
   end
 
+  // MAIN PATH
+  // A reference chain locked on a precursor reports ahead of the members locked on the main
+  // path, so the boundary moves to the latest member lock 2 to W_P samples after the
+  // reference report. The move and the lead of T are registered from the offsets of the
+  // cycle before, which keeps the compares off the field adders.
+  wire [5:0] cfg_wp = `AGC_CFG(cfg_reg, `AGC_CW_FRAME2, 29, 24);
+  reg  [4:0] main_shift_new;
+
+  always @(*) begin
+    main_shift_new = 5'd0;
+    for (chain = 0; chain < NC; chain = chain + 1) begin
+      if (member_reg[chain] && !chain_off[6*chain+5] && chain_off[6*chain+:5] >= 5'd2 &&
+          {1'b0, chain_off[6*chain+:5]} <= cfg_wp && chain_off[6*chain+:5] > main_shift_new)
+        main_shift_new = chain_off[6*chain+:5];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      main_shift_reg <= 5'd0;
+      cef_lead_reg   <= {IDX_W{1'b0}};
+    end else begin
+      main_shift_reg <= main_shift_new;
+      cef_lead_reg   <= ({24'd0, cfg_rs} << cfg_ks) + 32'd1 + {27'd0, main_shift_new};
+    end
+  end
+
   assign frame_cfg          = cfg_reg;
   assign frame_active       = in_frame;
   assign frame_reserve      = frame_reserve_reg;
@@ -848,7 +875,7 @@ module agc_frame_seq #(
   assign est_member         = member_now;
   assign est_stf_start      = stf_start_reg;
   assign lstf_active        = (state_reg == ST_LSTF);
-  assign est_pb             = pb_reg;
+  assign est_pb             = ref_pb_reg;
   assign freq_load          = freq_load_reg;
   assign freq               = freq_reg;
   assign phase_clear        = phase_clear_reg;
