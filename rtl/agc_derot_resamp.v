@@ -253,13 +253,17 @@ module agc_derot_resamp (
   wire                           emit_valid;
   wire [              IDX_W-1:0] emit_tag;
   wire [14*2*`AGC_RESAMP_GW-1:0] emit_window;
-  wire [                    1:0] emit_offset;
   wire [                   11:0] emit_mu;
   wire                           emit_ins;
   wire                           emit_del;
+  wire [                   15:0] emit_drift;
+  wire [          LANES*2*5-1:0] emit_taps;
+  // verilator lint_off UNUSEDSIGNAL
+  // The tap selects carry the offset and the slip lane to the Farrow.
+  wire [                    1:0] emit_offset;
   wire                           emit_shift;
   wire [                    2:0] emit_lane;
-  wire [                   15:0] emit_drift;
+  // verilator lint_on UNUSEDSIGNAL
 
   agc_resamp_buffer u_buffer (
       .clk        (clk),
@@ -290,6 +294,7 @@ module agc_derot_resamp (
       .emit_shift (emit_shift),
       .emit_lane  (emit_lane),
       .emit_drift (emit_drift),
+      .emit_taps  (emit_taps),
       .held_mu    (hold_phase),
       .overflow   (overflow)
   );
@@ -301,12 +306,10 @@ module agc_derot_resamp (
       .s_valid (emit_valid),
       .s_tag   (emit_tag),
       .s_window(emit_window),
-      .s_offset(emit_offset),
+      .s_taps  (emit_taps),
       .s_mu    (emit_mu),
       .s_ins   (emit_ins),
       .s_del   (emit_del),
-      .s_shift (emit_shift),
-      .s_lane  (emit_lane),
       .s_drift (emit_drift),
       .m_valid (m_valid),
       .m_tag   (m_tag),

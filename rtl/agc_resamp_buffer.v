@@ -30,6 +30,7 @@ module agc_resamp_buffer (
     output wire                           emit_shift,
     output wire [                    2:0] emit_lane,
     output wire [                   15:0] emit_drift,
+    output wire [     `AGC_LANES*2*5-1:0] emit_taps,
     output wire [                   27:0] held_mu,
     output reg                            overflow
 );
@@ -54,6 +55,8 @@ module agc_resamp_buffer (
   localparam [IDX_W-1:0] GRID_LEAD = 8;
   localparam signed [15:0] FRAC_MAX = 16'sd4095;
   localparam signed [15:0] FRAC_MIN = -16'sd4096;
+  localparam TAPS = 5;  // one-hot tap offsets -2 .. 2
+  localparam [TAPS-1:0] TAP_CENTRE = 5'b00100;
 
   // CONTROLS IN FORCE
   reg signed [23:0] rate_reg;
@@ -268,6 +271,69 @@ module agc_resamp_buffer (
   wire ins_next = emit_held_next ? (slip_beat_next && below_half) : step_next[STEP_W-1];
   wire del_next = emit_held_next ? (slip_beat_next && above_half) :
       (!step_next[STEP_W-1] && step_next[MU_W]);
+
+  // TAP SELECT
+  // Each lane's one-hot tap offset is registered from the next emit state, as the offset
+  // of the phase plus the lane's turn on a held slip beat. The select of the I half and
+  // that of the Q half are separate registers under keep, because synthesis joins equal
+  // registers otherwise and the tap multiplexers then hang on nets of over 100 loads.
+  wire signed [PHASE_W-1:0] whole_next = $signed({3'b000, mu_next[MU_W-1:MU_W-12]});
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the integer part of the phase selects taps.
+  wire signed [PHASE_W-1:0] phase_plain = whole_next + $signed(
+      {{(PHASE_W - FRAC_W) {frac_next[FRAC_W-1]}}, frac_next}
+  );
+  wire signed [PHASE_W-1:0] phase_staged = whole_next + $signed(
+      {{(PHASE_W - FRAC_W) {frac_staged[FRAC_W-1]}}, frac_staged}
+  );
+  // verilator lint_on UNUSEDSIGNAL
+  wire [1:0] offset_next = due_next ? phase_staged[13:12] : phase_plain[13:12];
+  reg [TAPS-1:0] level_next;
+
+  // The phase lies in -4096 .. 8190, so the offset is -1, 0 or 1.
+  always @(*) begin
+    case (offset_next)
+      2'b11:   level_next = TAP_CENTRE >> 1;
+      2'b00:   level_next = TAP_CENTRE;
+      2'b01:   level_next = TAP_CENTRE << 1;
+      default: level_next = TAP_CENTRE >> 2;
+    endcase
+  end
+
+  wire slip_next = emit_held_next && (ins_next || del_next);
+  wire [TAPS-1:0] level_down = {1'b0, level_next[TAPS-1:1]};
+  wire [TAPS-1:0] level_up = {level_next[TAPS-2:0], 1'b0};
+
+  genvar lane;
+  genvar part;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_tap_lane
+      localparam [2:0] LANE_INDEX = lane;
+      wire late;
+
+      if (lane == 0) begin : g_first
+        assign late = 1'b0;
+      end else begin : g_later
+        assign late = slip_next && (grid_ahead[2:0] < LANE_INDEX);
+      end
+
+      wire [TAPS-1:0] select_next = late ? (ins_next ? level_down : level_up) : level_next;
+
+      for (part = 0; part < 2; part = part + 1) begin : g_part
+        (* keep *) reg [TAPS-1:0] select_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            select_reg <= TAP_CENTRE;
+          end else begin
+            select_reg <= select_next;
+          end
+        end
+
+        assign emit_taps[(lane*2+part)*TAPS+:TAPS] = select_reg;
+      end
+    end
+  endgenerate
 
   // REGISTERS
   always @(posedge clk) begin

@@ -7,12 +7,10 @@ module agc_resamp_farrow (
     input  wire                           s_valid,
     input  wire [         `AGC_IDX_W-1:0] s_tag,
     input  wire [14*2*`AGC_RESAMP_GW-1:0] s_window,
-    input  wire [                    1:0] s_offset,
+    input  wire [     `AGC_LANES*2*5-1:0] s_taps,
     input  wire [                   11:0] s_mu,
     input  wire                           s_ins,
     input  wire                           s_del,
-    input  wire                           s_shift,
-    input  wire [                    2:0] s_lane,
     input  wire [                   15:0] s_drift,
     output reg                            m_valid,
     output reg  [         `AGC_IDX_W-1:0] m_tag,
@@ -36,6 +34,7 @@ module agc_resamp_farrow (
   localparam STAGES = 4;
   localparam LANE_DW = 2 * 4 * DW;
   localparam DRIFT_W = 16;
+  localparam TAPS = 5;  // one-hot tap offsets -2 .. 2
   localparam signed [EW-1:0] OUT_MAX = (1 <<< (SW - 1 + OUT_SHIFT)) - 1;
   localparam signed [EW-1:0] OUT_MIN = -(1 <<< (SW - 1 + OUT_SHIFT));
 
@@ -77,6 +76,7 @@ module agc_resamp_farrow (
 
   genvar lane;
   genvar part;
+  genvar tap;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       for (part = 0; part < 2; part = part + 1) begin : g_part
@@ -84,64 +84,36 @@ module agc_resamp_farrow (
         localparam S2 = (lane * 2 + part) * 3 * EW;
         localparam S3 = (lane * 2 + part) * 2 * EW;
 
-        // taps at window entries lane + k + 1 .. lane + k + 4, with k moved by one after the
-        // slip lane of a held slip beat
+        // taps at window entries lane + k + 1 .. lane + k + 4, the offset k coming one-hot
+        // from the buffer with the slip lane's turn already applied
         localparam FIRST_M2 = (lane > 0) ? lane - 1 : 0;
         localparam FIRST_M1 = lane;
         localparam FIRST_0 = lane + 1;
         localparam FIRST_P1 = lane + 2;
         localparam FIRST_P2 = lane + 3;
 
-        localparam [2:0] LANE_INDEX = lane;
-        wire late;
+        wire [TAPS-1:0] select = s_taps[(lane*2+part)*TAPS+:TAPS];
+        wire [4*GW-1:0] taps_m2;
+        wire [4*GW-1:0] taps_m1;
+        wire [4*GW-1:0] taps_0;
+        wire [4*GW-1:0] taps_p1;
+        wire [4*GW-1:0] taps_p2;
 
-        if (lane == 0) begin : g_first
-          assign late = 1'b0;
-        end else begin : g_later
-          assign late = s_shift && (s_lane < LANE_INDEX);
+        for (tap = 0; tap < 4; tap = tap + 1) begin : g_tap
+          assign taps_m2[tap*GW+:GW] = s_window[(FIRST_M2+tap)*GS+part*GW+:GW];
+          assign taps_m1[tap*GW+:GW] = s_window[(FIRST_M1+tap)*GS+part*GW+:GW];
+          assign taps_0[tap*GW+:GW]  = s_window[(FIRST_0+tap)*GS+part*GW+:GW];
+          assign taps_p1[tap*GW+:GW] = s_window[(FIRST_P1+tap)*GS+part*GW+:GW];
+          assign taps_p2[tap*GW+:GW] = s_window[(FIRST_P2+tap)*GS+part*GW+:GW];
         end
 
-        wire signed [   2:0] lane_turn = late ? (s_ins ? -3'sd1 : 3'sd1) : 3'sd0;
-        wire signed [   2:0] lane_offset = $signed({s_offset[1], s_offset}) + lane_turn;
-        reg signed  [GW-1:0] tap_a;
-        reg signed  [GW-1:0] tap_b;
-        reg signed  [GW-1:0] tap_c;
-        reg signed  [GW-1:0] tap_d;
-
-        always @(*) begin
-          case (lane_offset)
-            -3'sd2: begin
-              tap_a = s_window[(FIRST_M2+0)*GS+part*GW+:GW];
-              tap_b = s_window[(FIRST_M2+1)*GS+part*GW+:GW];
-              tap_c = s_window[(FIRST_M2+2)*GS+part*GW+:GW];
-              tap_d = s_window[(FIRST_M2+3)*GS+part*GW+:GW];
-            end
-            -3'sd1: begin
-              tap_a = s_window[(FIRST_M1+0)*GS+part*GW+:GW];
-              tap_b = s_window[(FIRST_M1+1)*GS+part*GW+:GW];
-              tap_c = s_window[(FIRST_M1+2)*GS+part*GW+:GW];
-              tap_d = s_window[(FIRST_M1+3)*GS+part*GW+:GW];
-            end
-            3'sd1: begin
-              tap_a = s_window[(FIRST_P1+0)*GS+part*GW+:GW];
-              tap_b = s_window[(FIRST_P1+1)*GS+part*GW+:GW];
-              tap_c = s_window[(FIRST_P1+2)*GS+part*GW+:GW];
-              tap_d = s_window[(FIRST_P1+3)*GS+part*GW+:GW];
-            end
-            3'sd2: begin
-              tap_a = s_window[(FIRST_P2+0)*GS+part*GW+:GW];
-              tap_b = s_window[(FIRST_P2+1)*GS+part*GW+:GW];
-              tap_c = s_window[(FIRST_P2+2)*GS+part*GW+:GW];
-              tap_d = s_window[(FIRST_P2+3)*GS+part*GW+:GW];
-            end
-            default: begin
-              tap_a = s_window[(FIRST_0+0)*GS+part*GW+:GW];
-              tap_b = s_window[(FIRST_0+1)*GS+part*GW+:GW];
-              tap_c = s_window[(FIRST_0+2)*GS+part*GW+:GW];
-              tap_d = s_window[(FIRST_0+3)*GS+part*GW+:GW];
-            end
-          endcase
-        end
+        wire [4*GW-1:0] taps = ({4 * GW{select[0]}} & taps_m2) | ({4 * GW{select[1]}} & taps_m1) |
+            ({4 * GW{select[2]}} & taps_0) | ({4 * GW{select[3]}} & taps_p1) |
+            ({4 * GW{select[4]}} & taps_p2);
+        wire signed [GW-1:0] tap_a = taps[0+:GW];
+        wire signed [GW-1:0] tap_b = taps[GW+:GW];
+        wire signed [GW-1:0] tap_c = taps[2*GW+:GW];
+        wire signed [GW-1:0] tap_d = taps[3*GW+:GW];
 
         wire signed [DW-1:0] wa = {{(DW - GW) {tap_a[GW-1]}}, tap_a};
         wire signed [DW-1:0] wb = {{(DW - GW) {tap_b[GW-1]}}, tap_b};

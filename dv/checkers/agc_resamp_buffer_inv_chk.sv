@@ -18,7 +18,11 @@ module agc_resamp_buffer_inv_chk (
     input logic [                   5:0] fifo_count,
     input logic                          fifo_valid,
     input logic [`AGC_RESAMP_BEAT_W-1:0] fifo_data,
-    input logic [       32*2*`AGC_RESAMP_GW-1:0] window
+    input logic [       32*2*`AGC_RESAMP_GW-1:0] window,
+    input logic [                   1:0] offset,
+    input logic                          slip_shift,
+    input logic [                   2:0] slip_lane,
+    input logic [     `AGC_LANES*2*5-1:0] taps
 );
 
   localparam int GS = 2 * `AGC_RESAMP_GW;
@@ -118,6 +122,34 @@ module agc_resamp_buffer_inv_chk (
   a_fifo_samples :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_match);
 
+  // TAP SELECTS
+  // The I and Q copies of a lane's select must agree, and both must be the one-hot
+  // offset that the phase and the slip lane of the registered emit state give.
+  localparam int TAPS = 5;
+
+  logic copies_match;
+  logic selects_match;
+  int   lane_offset;
+
+  always_comb begin
+    copies_match  = 1'b1;
+    selects_match = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_offset = int'($signed(offset));
+      if (slip_shift && int'(slip_lane) < lane) lane_offset += ins ? -1 : 1;
+      if (taps[lane*2*TAPS+:TAPS] != taps[(lane*2+1)*TAPS+:TAPS]) copies_match = 1'b0;
+      if (lane_offset < -2 || lane_offset > 2 ||
+          taps[lane*2*TAPS+:TAPS] != TAPS'(1 << (lane_offset + 2))) begin
+        selects_match = 1'b0;
+      end
+    end
+  end
+
+  a_tap_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) copies_match);
+  a_tap_select :
+  assert property (@(posedge clk) disable iff (!rst_n) selects_match);
+
 endmodule
 
 bind agc_resamp_buffer agc_resamp_buffer_inv_chk u_agc_resamp_buffer_inv_chk (
@@ -138,5 +170,9 @@ bind agc_resamp_buffer agc_resamp_buffer_inv_chk u_agc_resamp_buffer_inv_chk (
     .fifo_count(fifo_count),
     .fifo_valid(fifo_m_valid),
     .fifo_data (fifo_m_data),
-    .window    (window_reg)
+    .window    (window_reg),
+    .offset    (emit_offset),
+    .slip_shift(emit_shift),
+    .slip_lane (emit_lane),
+    .taps      (emit_taps)
 );
