@@ -1,6 +1,5 @@
 +incdir+rtl
 rtl/agc_ram_1r1w.v
-rtl/agc_ram_1rw.v
 rtl/macros/agc_macro_regfile.v
 rtl/macros/fakeregfile_32x46.v
 rtl/macros/fakeregfile_64x64.v

@@ -18,8 +18,8 @@ SYN_LIBS      = $(addprefix $(ASAP7_LIB_DIR)/, \
 # The same cells are barred as in the layout flow, so resizing has little to undo.
 SYN_DONT_USE  = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# RAM wrappers are kept as empty instances and become macros in layout.
-SYN_BLACKBOXES = agc_ram_1r1w agc_ram_1rw
+# The RAM wrapper is kept as an empty instance and becomes macros in layout.
+SYN_BLACKBOXES = agc_ram_1r1w
 SYN_BOX_FILES  = $(foreach box,$(SYN_BLACKBOXES),rtl/$(box).v)
 
 # Modules that are built on their own and kept in the top netlist: the units of the top
