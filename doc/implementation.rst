@@ -5,7 +5,7 @@ The receiver is implemented on ASAP7 with one clock, ``clk``, at 220 MHz (4545 p
 Synthesis maps the RTL onto the RVT standard cells at the slow corner (SS, 0.63 V,
 100 C) and writes a netlist in which every RAM wrapper is left as an empty
 instance. Layout is done unit by unit. Each unit is synthesized again with its RAM
-wrappers built from the platform's register-file and SRAM macros, and the OpenROAD
+wrappers built from the platform's register-file macros, and the OpenROAD
 flow scripts place and route it on ASAP7, with the slow corner for setup and the fast
 corner for hold. The routed netlist is then proved equal to the RTL. The commands of
 the synthesis tool, the router and the equivalence checker are kept in ``tools/``
@@ -61,8 +61,8 @@ equivalence check needs.
 RAM wrappers
 ~~~~~~~~~~~~
 
-Every array of more than 4,096 bits sits behind ``agc_ram_1r1w`` or ``agc_ram_1rw``.
-Both wrappers instantiate ASAP7 macros chosen by their ``ADDR_W``. Macros are placed
+Every array of more than 4,096 bits sits behind ``agc_ram_1r1w``, which instantiates
+ASAP7 register-file macros chosen by its ``ADDR_W``. Macros are placed
 side by side to cover ``DATA_W``, and deeper arrays are split into banks by the upper
 address bits. Where no macro has the exact shape, the nearest larger one is used. The
 upper address bits are then tied to 0, and the spare data bits are written as 0 and
@@ -86,26 +86,6 @@ never read.
      - ``fakeregfile_64x64``
      - ``DATA_W`` / 64, rounded up
      - words / 64
-   * - ``agc_ram_1rw``
-     - up to 64
-     - ``fakeram7_64x28``
-     - ``DATA_W`` / 28, rounded up
-     - 1
-   * - ``agc_ram_1rw``
-     - 128
-     - ``fakeram7_128x64``
-     - ``DATA_W`` / 64, rounded up
-     - 1
-   * - ``agc_ram_1rw``
-     - 256
-     - ``fakeram7_256x32``
-     - ``DATA_W`` / 32, rounded up
-     - 1
-   * - ``agc_ram_1rw``
-     - 512 and more
-     - ``fakeram7_2048x39``
-     - ``DATA_W`` / 39, rounded up
-     - words / 2048, at least 1
 
 The register files are one-read one-write, so ``agc_ram_1r1w`` needs one macro per
 column. Their write mask is tied high. The platform also has ``fakeregfile_128x64``,
@@ -115,18 +95,20 @@ The other two register files keep 72 nm there and route clean, so arrays of 128 
 and more take banks of ``fakeregfile_64x64`` instead, at about 1.7 times the macro
 area. Where there are several banks, the read port
 keeps the bank of the last read in a register, so ``rd_data`` holds while ``rd_en`` is
-low, as before. ``agc_ram_1rw`` has no instance in the design yet.
+low, as before.
 
 The macros are modelled for simulation in ``rtl/macros/``, one file per macro under
 its platform name, on two shared cores (``agc_macro_regfile``, ``agc_macro_sram``).
 A register-file read of the row written in the same cycle returns X, which keeps the
 old contract of ``agc_ram_1r1w``. A read port that is not enabled holds its output,
-and an SRAM write cycle leaves ``rd_out`` unchanged. The models are listed in
+and an SRAM write cycle leaves ``rd_out`` unchanged. No wrapper uses the SRAM macros
+now, and the one-port wrapper that was built from them has been removed, because it
+had no instance. The models are listed in
 ``rtl/agc.f`` and in the ``tb.f`` of every unit test that uses a wrapper, and those
 unit tests pass with them in both builds (fifo, golay_corr, derot, chan_est,
 eq_demap, fft, detector, weights, front_end and denoise).
 
-``make synth`` and ``make synth-unit`` still keep both wrappers as black boxes, so
+``make synth`` and ``make synth-unit`` still keep the wrapper as a black box, so
 their figures contain no macro. Layout synthesis (see Layout) builds the wrappers
 and reads the macros' Liberty files after the cells, so the macros are leaf cells of
 the netlist. Each macro has a single Liberty view, which serves both corners. The

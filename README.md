@@ -54,7 +54,7 @@ frequency domain into 6-bit LLRs per stream. One Verilog-2005 source gives a 2x2
 - Credit-based block admission, output FIFOs with reserved terminator beats, one
   status record and one TLAST per started frame. A missed final GI is flagged and kept
   out of the record SNR.
-- Arrays over 4,096 bits sit behind two RAM wrappers that are built from the ASAP7
+- Arrays over 4,096 bits sit behind a RAM wrapper that is built from the ASAP7
   register-file macros by shape.
 - Pending and active configuration sets, per-frame snapshots, event counters and a
   masked interrupt.
@@ -143,7 +143,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - Under Verilator (`make coverage`), `$past` and `$stable` of a signal declared inside a generate loop read the first turn's register in every turn, so a checker must sample module-level signals there or keep its own registers. No checker uses that form now. `agc_eq_demap_chk` samples slices of its ports, which Verilator keeps per turn, and `agc_cfo_sco_est_chk` and `agc_cordic_chk` use no sampled-value function inside a loop.
 - `.ci/run` takes 26 min 47 s but 152 CPU-minutes on eight cores, above the aim of about 100, so on two cores it would need at least 76 minutes of the two-hour limit. Most of it is the simulations of `make test` (64 CPU-minutes for both builds) and the C++ compiles of the coverage benches (35), for which no simulator or compiler setting tried helped further (`doc/verification.rst`).
 - Layout covers 91 units, sub-units and FFT stage sets of the small build and five units at the large build's parameters, all under the present constraints (`doc/implementation.rst` gives each run's tree). `agc_fw_track_edge` is laid out with its factor and weight cells as blocks from their own layouts, which are routed up to M6 for that. Not run: the whole top, the rest of the large build, and the other units past 40,000 cells as whole units (covered through their sub-units, without the logic between them).
-- `fakeregfile_128x64` is not used because the router leaves violations at its pins. Arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the macro area. `agc_ram_1rw` has no instance, and its SRAM mapping has not been laid out.
+- `fakeregfile_128x64` is not used because the router leaves violations at its pins. Arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the macro area.
 - Gate-level simulation runs the unit netlists in the RTL top, one at a time and all six together, not the whole-top netlist of `make synth` (its synthesis needs 14 GB). It runs with zero delay and not in the large build. On the release RTL it ran `clean_qpsk` only; four more cases passed on an earlier tree, before the band-edge tracker.
 - The band-edge unit `agc_fw_track_edge` has weight cells of its own (192,813 cells in the small build and about 1.3 million in an earlier large-build run, in synthesis alone), rather than sharing the frame's weight cells between frames.
 - Synthesis of the whole top meets the clock in the layout estimate, but the timer, which sees the netlist before any repair, misses by 34 ps in the large build on the Farrow tap select (`mu_reg` to the coefficient registers, nets of about 100 loads), and by 151 ps in a small-build run one frame-sequencer change earlier. `agc_derot_resamp` meets setup with 940 ps after layout. The apply array, `agc_eq_record` and `agc_eq_llr_lane` synthesized alone miss the timer by up to 217 ps and meet it after layout.
