@@ -369,10 +369,10 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 1063
    * - ``synth-unit``
      - ``agc_derot_resamp``
-     - 80,490
-     - 9,030
-     - 422
-     - 362
+     - 80,053
+     - 9,118
+     - 293
+     - 431
    * - ``synth-unit``
      - ``agc_regs``
      - 22,305
@@ -545,6 +545,14 @@ under Failing paths, and so were the rows of ``agc_cordic`` and ``agc_cfo_sco_es
 after the CORDIC change. The two rows of ``agc_eq_cordic`` (the equalizer's own CORDIC,
 vectoring and rotating) were added then.
 
+The row of ``agc_derot_resamp`` was rerun on 468c05b, after every lane's Farrow tap
+select was registered in the buffer (``units/derot_resamp.rst``). On the tree before
+that change (ce12022) the same run gave 80,602 cells, 9,042 flops, 149 ps in the timer
+and 245 ps in the estimate. Its worst timer path then ran from the ``load_at`` port to
+the buffer's insertion flag, and it now runs from that port to a lane's tap select.
+The unit has no parameters, so the four instances of the large build are the same
+netlist, and a run with the large build's parameters stops at the unknown parameter.
+
 The delay correction ``agc_fw_delay_rot`` was added to the back end later, with a
 row per build, and the apply array ``agc_fw_apply`` lost a stage at the same time (see
 ``doc/units/fft_weights.rst``). The worst path of the delay correction in both runs
@@ -635,8 +643,15 @@ small top in the run before the L-STF watchdog, whose netlist differs only in th
 frame sequencer, and met by 57 ps in the large build's earlier run, so synthesis
 places that fan-out differently from run to run and the path has little margin in the
 timer. The layout estimate of every run meets the clock (117 ps here), and
-``agc_derot_resamp``, which holds the path, meets setup with 940 ps at the slow corner
-after layout (Layout per unit). We did not replicate the tap select for this release.
+``agc_derot_resamp``, which holds the path, met setup with 940 ps at the slow corner
+after layout.
+
+Each lane's tap select is now registered in the buffer, with one copy for the I and
+one for the Q multiplexers, which synthesis keeps apart (``units/derot_resamp.rst``).
+No path runs from ``mu_reg`` to the coefficient registers any more, and
+``agc_derot_resamp`` meets setup with 1179 ps after layout (Layout per unit). The whole
+top has not been synthesized again since, so the rows above are those of the release
+RTL.
 
 A flat run of the small top had run out of memory after 7.5 minutes at 14.4 GB.
 
@@ -997,19 +1012,19 @@ Layout per unit
      - yes
      - bf94c6d
    * - ``agc_resamp_buffer``
-     - 11,688
-     - 13,437
+     - 11,870
+     - 13,721
      - 5
-     - 2,174
+     - 2,215
      - 43
-     - 1208
-     - 23
-     - 1659
-     - 18
+     - 1074
+     - 33
+     - 1691
+     - 24
      - 0
      - pass
      - yes
-     - d538e43
+     - 468c05b
    * - ``agc_nco``
      - 11,154
      - 11,713
@@ -1179,19 +1194,19 @@ Layout per unit
      - yes
      - 60ab33e
    * - ``agc_resamp_farrow``
-     - 28,497
-     - 30,940
+     - 28,336
+     - 30,681
      - 0
-     - 4,407
+     - 4,413
      - 42
-     - 1341
-     - 18
-     - 2284
-     - 16
+     - 1573
+     - 11
+     - 2402
+     - 13
      - 0
      - pass
      - yes
-     - 60ab33e
+     - 468c05b
    * - ``agc_chan_est_acc``
      - 29,490
      - 40,718
@@ -1319,19 +1334,19 @@ Layout per unit
      - yes
      - e6c8be8
    * - ``agc_derot_resamp``
-     - 80,550
-     - 85,889
+     - 80,046
+     - 85,418
      - 5
-     - 12,104
+     - 12,114
      - 42
-     - 940
-     - 34
-     - 2082
-     - 18
+     - 1179
+     - 31
+     - 2202
+     - 15
      - 0
      - pass
      - yes
-     - d538e43
+     - 57f6eb8
    * - ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
      - 80,926
      - 86,893
@@ -1443,10 +1458,17 @@ routed.
 Rows on a7b524a, 52a14fc, b1a24bb and d538e43 come from this release's RTL, laid out
 with ``make pnr-unit`` on two cores, two units at a time: ``agc_frame_seq``,
 ``agc_detector``, ``agc_cfo_sco_est`` (now proved without treating the reference's x as
-don't-care, since its index stays inside ``pk_idx``), ``agc_regs``, ``agc_fw_control``,
-``agc_derot_resamp``, ``agc_resamp_buffer`` and the new ``agc_fw_track_start`` and
-``agc_regs_fold``. Those trees differ from each other only
-outside ``rtl/`` and ``syn/``. The RTL of every other row is unchanged in this release.
+don't-care, since its index stays inside ``pk_idx``), ``agc_regs``, ``agc_fw_control``
+and the new ``agc_fw_track_start`` and ``agc_regs_fold``. Those trees differ from each
+other only outside ``rtl/`` and ``syn/``.
+
+Rows on 57f6eb8 and 468c05b (``agc_derot_resamp``, ``agc_resamp_buffer`` and
+``agc_resamp_farrow``) were laid out again with ``make pnr-unit`` on two cores, one unit
+at a time, after the Farrow tap select moved into the buffer. The two trees differ only
+in the documents. The whole resampler gained 239 ps of setup slack at WC over d538e43,
+the Farrow alone 232 ps over 60ab33e, and the buffer alone lost 134 ps. The worst WC
+path of the resampler and of the buffer now runs from the ``load_at`` port to a lane's
+tap select. The RTL of every other row is unchanged in this release.
 
 Every other row comes from ``make pnr`` on the tree named in the last column, on three cores
 of a shared machine, and each unit was laid out at its default parameters, which are
@@ -2451,7 +2473,7 @@ Coverage of the top
      - 12,950
      - closed
    * - -- ``agc_derot_resamp``
-     - 80,490
+     - 80,053
      - closed (whole), and through its sub-units
    * - -- -- ``agc_nco``
      - 11,154
@@ -2460,10 +2482,10 @@ Coverage of the top
      - 13,877
      - closed
    * - -- -- ``agc_resamp_buffer``
-     - 11,706
+     - 12,062
      - closed
    * - -- -- ``agc_resamp_farrow``
-     - 28,497
+     - 28,336
      - closed
    * - -- ``agc_detector``
      - 46,441
