@@ -293,10 +293,9 @@ module agc_resamp_buffer (
   // The phase lies in -4096 .. 8190, so the offset is -1, 0 or 1.
   always @(*) begin
     case (offset_next)
-      2'b11:   level_next = TAP_CENTRE >> 1;
       2'b00:   level_next = TAP_CENTRE;
       2'b01:   level_next = TAP_CENTRE << 1;
-      default: level_next = TAP_CENTRE >> 2;
+      default: level_next = TAP_CENTRE >> 1;
     endcase
   end
 
