@@ -369,10 +369,10 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 1063
    * - ``synth-unit``
      - ``agc_derot_resamp``
-     - 80,053
+     - 80,072
      - 9,118
-     - 293
-     - 431
+     - 290
+     - 352
    * - ``synth-unit``
      - ``agc_regs``
      - 22,305
@@ -545,7 +545,7 @@ under Failing paths, and so were the rows of ``agc_cordic`` and ``agc_cfo_sco_es
 after the CORDIC change. The two rows of ``agc_eq_cordic`` (the equalizer's own CORDIC,
 vectoring and rotating) were added then.
 
-The row of ``agc_derot_resamp`` was rerun on 468c05b, after every lane's Farrow tap
+The row of ``agc_derot_resamp`` was rerun on e212ea8, after every lane's Farrow tap
 select was registered in the buffer (``units/derot_resamp.rst``). On the tree before
 that change (ce12022) the same run gave 80,602 cells, 9,042 flops, 149 ps in the timer
 and 245 ps in the estimate. Its worst timer path then ran from the ``load_at`` port to
@@ -649,7 +649,7 @@ after layout.
 Each lane's tap select is now registered in the buffer, with one copy for the I and
 one for the Q multiplexers, which synthesis keeps apart (``units/derot_resamp.rst``).
 No path runs from ``mu_reg`` to the coefficient registers any more, and
-``agc_derot_resamp`` meets setup with 1179 ps after layout (Layout per unit). The whole
+``agc_derot_resamp`` meets setup with 1114 ps after layout (Layout per unit). The whole
 top has not been synthesized again since, so the rows above are those of the release
 RTL.
 
@@ -1012,19 +1012,19 @@ Layout per unit
      - yes
      - bf94c6d
    * - ``agc_resamp_buffer``
-     - 11,870
-     - 13,721
+     - 11,833
+     - 13,703
      - 5
-     - 2,215
+     - 2,214
      - 43
-     - 1074
-     - 33
-     - 1691
+     - 982
+     - 31
+     - 1676
      - 24
      - 0
      - pass
      - yes
-     - 468c05b
+     - e212ea8
    * - ``agc_nco``
      - 11,154
      - 11,713
@@ -1206,7 +1206,7 @@ Layout per unit
      - 0
      - pass
      - yes
-     - 468c05b
+     - e212ea8
    * - ``agc_chan_est_acc``
      - 29,490
      - 40,718
@@ -1334,19 +1334,19 @@ Layout per unit
      - yes
      - e6c8be8
    * - ``agc_derot_resamp``
-     - 80,046
-     - 85,418
+     - 80,080
+     - 85,616
      - 5
-     - 12,114
+     - 12,120
      - 42
-     - 1179
-     - 31
-     - 2202
-     - 15
+     - 1114
+     - 30
+     - 2160
+     - 20
      - 0
      - pass
      - yes
-     - 57f6eb8
+     - e212ea8
    * - ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
      - 80,926
      - 86,893
@@ -1462,13 +1462,13 @@ don't-care, since its index stays inside ``pk_idx``), ``agc_regs``, ``agc_fw_con
 and the new ``agc_fw_track_start`` and ``agc_regs_fold``. Those trees differ from each
 other only outside ``rtl/`` and ``syn/``.
 
-Rows on 57f6eb8 and 468c05b (``agc_derot_resamp``, ``agc_resamp_buffer`` and
+Rows on e212ea8 (``agc_derot_resamp``, ``agc_resamp_buffer`` and
 ``agc_resamp_farrow``) were laid out again with ``make pnr-unit`` on two cores, one unit
-at a time, after the Farrow tap select moved into the buffer. The two trees differ only
-in the documents. The whole resampler gained 239 ps of setup slack at WC over d538e43,
-the Farrow alone 232 ps over 60ab33e, and the buffer alone lost 134 ps. The worst WC
-path of the resampler and of the buffer now runs from the ``load_at`` port to a lane's
-tap select. The RTL of every other row is unchanged in this release.
+at a time, after the Farrow tap select moved into the buffer. The whole resampler
+gained 174 ps of setup slack at WC over d538e43 and the Farrow alone 232 ps over
+60ab33e, while the buffer alone lost 226 ps. The worst WC path of the resampler now
+runs from the ``load_at`` port to a lane's tap select, and that of the buffer alone from
+``s_valid`` to a tap select. The RTL of every other row is unchanged in this release.
 
 Every other row comes from ``make pnr`` on the tree named in the last column, on three cores
 of a shared machine, and each unit was laid out at its default parameters, which are
@@ -2473,7 +2473,7 @@ Coverage of the top
      - 12,950
      - closed
    * - -- ``agc_derot_resamp``
-     - 80,053
+     - 80,072
      - closed (whole), and through its sub-units
    * - -- -- ``agc_nco``
      - 11,154
@@ -2482,7 +2482,7 @@ Coverage of the top
      - 13,877
      - closed
    * - -- -- ``agc_resamp_buffer``
-     - 12,062
+     - 11,865
      - closed
    * - -- -- ``agc_resamp_farrow``
      - 28,336

@@ -146,7 +146,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - `fakeregfile_128x64` is not used because the router leaves violations at its pins. Arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the macro area.
 - Gate-level simulation runs the unit netlists in the RTL top, one at a time and all six together, not the whole-top netlist of `make synth` (its synthesis needs 14 GB). It runs with zero delay and not in the large build. On the release RTL it ran `clean_qpsk` only; four more cases passed on an earlier tree, before the band-edge tracker.
 - The band-edge unit `agc_fw_track_edge` has weight cells of its own (192,813 cells in the small build and about 1.3 million in an earlier large-build run, in synthesis alone), rather than sharing the frame's weight cells between frames.
-- Synthesis of the whole top meets the clock in the layout estimate, but the timer, which sees the netlist before any repair, missed by 34 ps in the large build on the Farrow tap select (`mu_reg` to the coefficient registers, nets of about 100 loads), and by 151 ps in a small-build run one frame-sequencer change earlier. Each lane's tap select is now registered in the buffer, in two copies that synthesis keeps apart, and `agc_derot_resamp` meets the timer with 293 ps alone (`make synth-unit`) and setup with 1179 ps after layout (`make pnr-unit`), but the whole top has not been synthesized again since. The apply array, `agc_eq_record` and `agc_eq_llr_lane` synthesized alone miss the timer by up to 217 ps and meet it after layout.
+- Synthesis of the whole top meets the clock in the layout estimate, but the timer, which sees the netlist before any repair, missed by 34 ps in the large build on the Farrow tap select (`mu_reg` to the coefficient registers, nets of about 100 loads), and by 151 ps in a small-build run one frame-sequencer change earlier. Each lane's tap select is now registered in the buffer, in two copies that synthesis keeps apart, and `agc_derot_resamp` meets the timer with 290 ps alone (`make synth-unit`) and setup with 1114 ps after layout (`make pnr-unit`), but the whole top has not been synthesized again since. The apply array, `agc_eq_record` and `agc_eq_llr_lane` synthesized alone miss the timer by up to 217 ps and meet it after layout.
 - Large top: synthesized in two runs (the back end apart) because one run exceeds 14 GB, so paths between the back end and the rest are timed only at each side's port budget.
 - A new `S_L` or `N_L` applied during a frame loads only while every detector is idle or at the frame's end, so a preamble of the new format during that frame may not preempt it. A fold-ratio table applied while a frame is in the front end can reach that frame, so software changes it between frames.
 - Mutant M28 is waived (a reset value read only when it cannot differ); M20 and M24 are proved equivalent in every run, by PDR alone, because the SAT induction used before also passed two mutants (M05, M37) that the tests kill.
