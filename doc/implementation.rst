@@ -5,7 +5,7 @@ The receiver is implemented on ASAP7 with one clock, ``clk``, at 220 MHz (4545 p
 Synthesis maps the RTL onto the RVT standard cells at the slow corner (SS, 0.63 V,
 100 C) and writes a netlist in which every RAM wrapper is left as an empty
 instance. Layout is done unit by unit. Each unit is synthesized again with its RAM
-wrappers built from the platform's register-file and SRAM macros, and the OpenROAD
+wrappers built from the platform's register-file macros, and the OpenROAD
 flow scripts place and route it on ASAP7, with the slow corner for setup and the fast
 corner for hold. The routed netlist is then proved equal to the RTL. The commands of
 the synthesis tool, the router and the equivalence checker are kept in ``tools/``
@@ -61,8 +61,8 @@ equivalence check needs.
 RAM wrappers
 ~~~~~~~~~~~~
 
-Every array of more than 4,096 bits sits behind ``agc_ram_1r1w`` or ``agc_ram_1rw``.
-Both wrappers instantiate ASAP7 macros chosen by their ``ADDR_W``. Macros are placed
+Every array of more than 4,096 bits sits behind ``agc_ram_1r1w``, which instantiates
+ASAP7 register-file macros chosen by its ``ADDR_W``. Macros are placed
 side by side to cover ``DATA_W``, and deeper arrays are split into banks by the upper
 address bits. Where no macro has the exact shape, the nearest larger one is used. The
 upper address bits are then tied to 0, and the spare data bits are written as 0 and
@@ -86,26 +86,6 @@ never read.
      - ``fakeregfile_64x64``
      - ``DATA_W`` / 64, rounded up
      - words / 64
-   * - ``agc_ram_1rw``
-     - up to 64
-     - ``fakeram7_64x28``
-     - ``DATA_W`` / 28, rounded up
-     - 1
-   * - ``agc_ram_1rw``
-     - 128
-     - ``fakeram7_128x64``
-     - ``DATA_W`` / 64, rounded up
-     - 1
-   * - ``agc_ram_1rw``
-     - 256
-     - ``fakeram7_256x32``
-     - ``DATA_W`` / 32, rounded up
-     - 1
-   * - ``agc_ram_1rw``
-     - 512 and more
-     - ``fakeram7_2048x39``
-     - ``DATA_W`` / 39, rounded up
-     - words / 2048, at least 1
 
 The register files are one-read one-write, so ``agc_ram_1r1w`` needs one macro per
 column. Their write mask is tied high. The platform also has ``fakeregfile_128x64``,
@@ -115,18 +95,20 @@ The other two register files keep 72 nm there and route clean, so arrays of 128 
 and more take banks of ``fakeregfile_64x64`` instead, at about 1.7 times the macro
 area. Where there are several banks, the read port
 keeps the bank of the last read in a register, so ``rd_data`` holds while ``rd_en`` is
-low, as before. ``agc_ram_1rw`` has no instance in the design yet.
+low, as before.
 
 The macros are modelled for simulation in ``rtl/macros/``, one file per macro under
 its platform name, on two shared cores (``agc_macro_regfile``, ``agc_macro_sram``).
 A register-file read of the row written in the same cycle returns X, which keeps the
 old contract of ``agc_ram_1r1w``. A read port that is not enabled holds its output,
-and an SRAM write cycle leaves ``rd_out`` unchanged. The models are listed in
+and an SRAM write cycle leaves ``rd_out`` unchanged. No wrapper uses the SRAM macros
+now, and the one-port wrapper that was built from them has been removed, because it
+had no instance. The models are listed in
 ``rtl/agc.f`` and in the ``tb.f`` of every unit test that uses a wrapper, and those
 unit tests pass with them in both builds (fifo, golay_corr, derot, chan_est,
 eq_demap, fft, detector, weights, front_end and denoise).
 
-``make synth`` and ``make synth-unit`` still keep both wrappers as black boxes, so
+``make synth`` and ``make synth-unit`` still keep the wrapper as a black box, so
 their figures contain no macro. Layout synthesis (see Layout) builds the wrappers
 and reads the macros' Liberty files after the cells, so the macros are leaf cells of
 the netlist. Each macro has a single Liberty view, which serves both corners. The
@@ -387,10 +369,10 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 1063
    * - ``synth-unit``
      - ``agc_derot_resamp``
-     - 80,490
-     - 9,030
-     - 422
-     - 362
+     - 80,072
+     - 9,118
+     - 290
+     - 352
    * - ``synth-unit``
      - ``agc_regs``
      - 22,305
@@ -563,6 +545,14 @@ under Failing paths, and so were the rows of ``agc_cordic`` and ``agc_cfo_sco_es
 after the CORDIC change. The two rows of ``agc_eq_cordic`` (the equalizer's own CORDIC,
 vectoring and rotating) were added then.
 
+The row of ``agc_derot_resamp`` was rerun on e212ea8, after every lane's Farrow tap
+select was registered in the buffer (``units/derot_resamp.rst``). On the tree before
+that change (ce12022) the same run gave 80,602 cells, 9,042 flops, 149 ps in the timer
+and 245 ps in the estimate. Its worst timer path then ran from the ``load_at`` port to
+the buffer's insertion flag, and it now runs from that port to a lane's tap select.
+The unit has no parameters, so the four instances of the large build are the same
+netlist, and a run with the large build's parameters stops at the unknown parameter.
+
 The delay correction ``agc_fw_delay_rot`` was added to the back end later, with a
 row per build, and the apply array ``agc_fw_apply`` lost a stage at the same time (see
 ``doc/units/fft_weights.rst``). The worst path of the delay correction in both runs
@@ -653,8 +643,15 @@ small top in the run before the L-STF watchdog, whose netlist differs only in th
 frame sequencer, and met by 57 ps in the large build's earlier run, so synthesis
 places that fan-out differently from run to run and the path has little margin in the
 timer. The layout estimate of every run meets the clock (117 ps here), and
-``agc_derot_resamp``, which holds the path, meets setup with 940 ps at the slow corner
-after layout (Layout per unit). We did not replicate the tap select for this release.
+``agc_derot_resamp``, which holds the path, met setup with 940 ps at the slow corner
+after layout.
+
+Each lane's tap select is now registered in the buffer, with one copy for the I and
+one for the Q multiplexers, which synthesis keeps apart (``units/derot_resamp.rst``).
+No path runs from ``mu_reg`` to the coefficient registers any more, and
+``agc_derot_resamp`` meets setup with 1114 ps after layout (Layout per unit). The whole
+top has not been synthesized again since, so the rows above are those of the release
+RTL.
 
 A flat run of the small top had run out of memory after 7.5 minutes at 14.4 GB.
 
@@ -1015,19 +1012,19 @@ Layout per unit
      - yes
      - bf94c6d
    * - ``agc_resamp_buffer``
-     - 11,688
-     - 13,437
+     - 11,833
+     - 13,703
      - 5
-     - 2,174
+     - 2,214
      - 43
-     - 1208
-     - 23
-     - 1659
-     - 18
+     - 982
+     - 31
+     - 1676
+     - 24
      - 0
      - pass
      - yes
-     - d538e43
+     - e212ea8
    * - ``agc_nco``
      - 11,154
      - 11,713
@@ -1197,19 +1194,19 @@ Layout per unit
      - yes
      - 60ab33e
    * - ``agc_resamp_farrow``
-     - 28,497
-     - 30,940
+     - 28,336
+     - 30,681
      - 0
-     - 4,407
+     - 4,413
      - 42
-     - 1341
-     - 18
-     - 2284
-     - 16
+     - 1573
+     - 11
+     - 2402
+     - 13
      - 0
      - pass
      - yes
-     - 60ab33e
+     - e212ea8
    * - ``agc_chan_est_acc``
      - 29,490
      - 40,718
@@ -1337,19 +1334,19 @@ Layout per unit
      - yes
      - e6c8be8
    * - ``agc_derot_resamp``
-     - 80,550
-     - 85,889
+     - 80,080
+     - 85,616
      - 5
-     - 12,104
+     - 12,120
      - 42
-     - 940
-     - 34
-     - 2082
-     - 18
+     - 1114
+     - 30
+     - 2160
+     - 20
      - 0
      - pass
      - yes
-     - d538e43
+     - e212ea8
    * - ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
      - 80,926
      - 86,893
@@ -1461,10 +1458,17 @@ routed.
 Rows on a7b524a, 52a14fc, b1a24bb and d538e43 come from this release's RTL, laid out
 with ``make pnr-unit`` on two cores, two units at a time: ``agc_frame_seq``,
 ``agc_detector``, ``agc_cfo_sco_est`` (now proved without treating the reference's x as
-don't-care, since its index stays inside ``pk_idx``), ``agc_regs``, ``agc_fw_control``,
-``agc_derot_resamp``, ``agc_resamp_buffer`` and the new ``agc_fw_track_start`` and
-``agc_regs_fold``. Those trees differ from each other only
-outside ``rtl/`` and ``syn/``. The RTL of every other row is unchanged in this release.
+don't-care, since its index stays inside ``pk_idx``), ``agc_regs``, ``agc_fw_control``
+and the new ``agc_fw_track_start`` and ``agc_regs_fold``. Those trees differ from each
+other only outside ``rtl/`` and ``syn/``.
+
+Rows on e212ea8 (``agc_derot_resamp``, ``agc_resamp_buffer`` and
+``agc_resamp_farrow``) were laid out again with ``make pnr-unit`` on two cores, one unit
+at a time, after the Farrow tap select moved into the buffer. The whole resampler
+gained 174 ps of setup slack at WC over d538e43 and the Farrow alone 232 ps over
+60ab33e, while the buffer alone lost 226 ps. The worst WC path of the resampler now
+runs from the ``load_at`` port to a lane's tap select, and that of the buffer alone from
+``s_valid`` to a tap select. The RTL of every other row is unchanged in this release.
 
 Every other row comes from ``make pnr`` on the tree named in the last column, on three cores
 of a shared machine, and each unit was laid out at its default parameters, which are
@@ -2469,7 +2473,7 @@ Coverage of the top
      - 12,950
      - closed
    * - -- ``agc_derot_resamp``
-     - 80,490
+     - 80,072
      - closed (whole), and through its sub-units
    * - -- -- ``agc_nco``
      - 11,154
@@ -2478,10 +2482,10 @@ Coverage of the top
      - 13,877
      - closed
    * - -- -- ``agc_resamp_buffer``
-     - 11,706
+     - 11,865
      - closed
    * - -- -- ``agc_resamp_farrow``
-     - 28,497
+     - 28,336
      - closed
    * - -- ``agc_detector``
      - 46,441
