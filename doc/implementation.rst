@@ -97,16 +97,13 @@ area. Where there are several banks, the read port
 keeps the bank of the last read in a register, so ``rd_data`` holds while ``rd_en`` is
 low, as before.
 
-The macros are modelled for simulation in ``rtl/macros/``, one file per macro under
-its platform name, on two shared cores (``agc_macro_regfile``, ``agc_macro_sram``).
-A register-file read of the row written in the same cycle returns X, which keeps the
-old contract of ``agc_ram_1r1w``. A read port that is not enabled holds its output,
-and an SRAM write cycle leaves ``rd_out`` unchanged. No wrapper uses the SRAM macros
-now, and the one-port wrapper that was built from them has been removed, because it
-had no instance. The models are listed in
-``rtl/agc.f`` and in the ``tb.f`` of every unit test that uses a wrapper, and those
-unit tests pass with them in both builds (fifo, golay_corr, derot, chan_est,
-eq_demap, fft, detector, weights, front_end and denoise).
+The register-file macros are modelled for simulation in ``rtl/macros/``, one file per
+macro under its platform name, on one shared core (``agc_macro_regfile``). A read of
+the row written in the same cycle returns X, which keeps the old contract of
+``agc_ram_1r1w``, and a read port that is not enabled holds its output. The SRAM
+macros are not used, and their models were removed with the one-port wrapper, which had
+no instance. The models are listed in ``rtl/agc.f`` and in the ``tb.f`` of every unit
+test that uses a wrapper.
 
 ``make synth`` and ``make synth-unit`` still keep the wrapper as a black box, so
 their figures contain no macro. Layout synthesis (see Layout) builds the wrappers

@@ -3,11 +3,6 @@ rtl/agc_ram_1r1w.v
 rtl/macros/agc_macro_regfile.v
 rtl/macros/fakeregfile_32x46.v
 rtl/macros/fakeregfile_64x64.v
-rtl/macros/agc_macro_sram.v
-rtl/macros/fakeram7_64x28.v
-rtl/macros/fakeram7_128x64.v
-rtl/macros/fakeram7_256x32.v
-rtl/macros/fakeram7_2048x39.v
 rtl/agc_fifo.v
 rtl/agc_fifo_flop.v
 rtl/agc_fifo_ram.v
