@@ -99,6 +99,27 @@ def run_step(command, log, timeout, cwd=ROOT):
     return (None if expired.is_set() else process.returncode), seconds
 
 
+# A case compared block by block reports the model's bit errors as figures of the algorithm,
+# beside the RTL's, whatever its verdict.
+def bit_error_figures(out_dir):
+    path = os.path.join(ROOT, out_dir, "result.txt")
+    if not os.path.exists(path):
+        return ""
+    values = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 2:
+                values[fields[0]] = fields[1]
+    streams = int(values.get("ns", 0))
+    if "model_bit_errors_s0" not in values:
+        return ""
+    model = sum(int(values["model_bit_errors_s%d" % s]) for s in range(streams))
+    rtl = sum(int(values["bit_errors_s%d" % s]) for s in range(streams))
+    misses = sum(int(values["bound_misses_s%d" % s]) for s in range(streams))
+    return f"model {model}, RTL {rtl} bit errors in {values['bits']}, {misses} blocks over their bound"
+
+
 def run_name(row):
     return row[0] + ".x" if row[1] == "top-x" else row[0]
 
@@ -164,7 +185,8 @@ def run_one(args, row, shared):
             text = log.read()
         if not re.search(r"\bPASS\b", text) or re.search(r"\bFAIL\b", text):
             status, reason = "FAIL", "no PASS line, or a FAIL line, in the log"
-    return run_name(row), status, reason, time.time() - start, cpu, log_path
+    figures = bit_error_figures(out_dir) if kind in ("top", "top-x") else ""
+    return run_name(row), status, reason, time.time() - start, cpu, log_path, figures
 
 
 def main():
@@ -194,7 +216,7 @@ def main():
         results = [jobs[id(row)].result() for row in rows]
 
     passed = failed = known_failed = 0
-    for name, status, reason, seconds, cpu, log_path in results:
+    for name, status, reason, seconds, cpu, log_path, figures in results:
         if status == "PASS":
             passed += 1
             note = "  (listed as a known issue, now passes)" if name in known else ""
@@ -205,6 +227,8 @@ def main():
         else:
             failed += 1
             print(f"FAIL  {name}  {reason}  log: {log_path}")
+        if figures:
+            print(f"      {name}: {figures}")
     if not results:
         print("no test ran")
         return 1

@@ -12,7 +12,7 @@ module agc_llr_sink #(
     input  int                          ready_pct,
     input  int                          stall_period,
     input  int                          stall_len,
-    input  int                          exact,
+    input  int                          exact,          // 1 every beat, 2 block by block, 0 BER only
     input  int                          expected_beats,
 
     input  logic [`AGC_LLR_BEAT_W-1:0]  tdata,
@@ -27,11 +27,16 @@ module agc_llr_sink #(
     output longint                      bit_errors,
     output longint                      bits,
     output int                          mismatches,
+    output longint                      model_bit_errors,
+    output int                          bounded_blocks, // blocks in which the model errs
+    output longint                      bounded_bit_errors,
+    output int                          bound_misses,
     output logic                        moved           // a beat was accepted this cycle
 );
   import agc_tb_pkg::*;
 
   localparam int SLOTS = `AGC_LLR_PER_BEAT;
+  localparam int BY_BLOCK = 2;
 
   int unsigned                  prng;
   longint                       cycle;
@@ -41,6 +46,14 @@ module agc_llr_sink #(
   logic [SLOTS-1:0]             differ;
   int                           errors_here;
   string                        name;
+
+  int                           block_fd;
+  int                           block_index;    // within the frame
+  int                           block_beats;    // beats left in the block
+  int                           block_model;    // model bit errors in the block
+  int                           block_limit;
+  int                           block_errors;
+  int                           trace_fd;       // blocks with bit errors, beside result.txt
 
   logic                         held;           // valid and not ready last cycle
   logic [`AGC_LLR_BEAT_W+1:0]   held_beat;
@@ -58,13 +71,43 @@ module agc_llr_sink #(
     bit_errors    = 0;
     bits          = 0;
     mismatches    = 0;
+    model_bit_errors   = 0;
+    bounded_blocks     = 0;
+    bounded_bit_errors = 0;
+    bound_misses       = 0;
     moved         = 1'b0;
     cycle         = 0;
     fd            = 0;
     held          = 1'b0;
     held_beat     = '0;
     name          = $sformatf("llr_s%0d", STREAM);
+    block_fd      = 0;
+    block_index   = -1;
+    block_beats   = 0;
+    block_model   = 0;
+    block_limit   = 0;
+    block_errors  = 0;
+    trace_fd      = 0;
   end
+
+  // BLOCK LIMITS
+  // Each llr_blocks line covers one data block or terminator beat: beats, the model's bit
+  // errors and the most RTL bit errors that pass, 0 where the model decodes every bit.
+  task automatic next_block();
+    if (block_fd == 0) begin
+      block_fd = $fopen(case_path({"llr_blocks_s", $sformatf("%0d", STREAM), ".txt"}), "r");
+      if (block_fd == 0)
+        $fatal(1, "cannot open %s", case_path({"llr_blocks_s", $sformatf("%0d", STREAM), ".txt"}));
+    end
+    block_errors = 0;
+    block_index++;
+    if ($fscanf(block_fd, "%d %d %d", block_beats, block_model, block_limit) != 3) begin
+      tb_error(name, $sformatf("llr_blocks_s%0d.txt ends before beat %0d", STREAM, beats));
+      block_beats = 1 << 30;
+      block_model = 0;
+      block_limit = 0;
+    end
+  endtask
 
   // READY PATTERN
   // tready follows ready_pct in every cycle, and is also dropped for stall_len cycles out of
@@ -95,6 +138,21 @@ module agc_llr_sink #(
       count += value[i];
     return count;
   endfunction
+
+  task automatic trace_block();
+    string path;
+    if (trace_fd == 0) begin
+      if ($value$plusargs("result=%s", path) && path.len() > 10)
+        path = {path.substr(0, path.len() - 11), "block_errors_s", $sformatf("%0d", STREAM), ".txt"};
+      else
+        path = case_path({"block_errors_s", $sformatf("%0d", STREAM), ".txt"});
+      trace_fd = $fopen(path, "w");
+      if (trace_fd == 0)
+        $fatal(1, "cannot write %s", path);
+      $fdisplay(trace_fd, "# frame block model_errors limit rtl_errors");
+    end
+    $fdisplay(trace_fd, "%0d %0d %0d %0d %0d", frames, block_index, block_model, block_limit, block_errors);
+  endtask
 
   // AXI4-STREAM RULES
   always @(posedge clk) begin
@@ -144,18 +202,42 @@ module agc_llr_sink #(
         bit_errors <= bit_errors + longint'(errors_here);
         bits       <= bits + longint'(SLOTS);
 
+        if (exact == BY_BLOCK) begin
+          if (block_beats == 0)
+            next_block();
+          block_errors += errors_here;
+          block_beats--;
+        end
+
         if ({tlast, tuser} !== expected[SLOTS+1:SLOTS]) begin
           mismatches <= mismatches + 1;
           tb_error(name, $sformatf("beat %0d tlast/tuser %b%b, expected %b%b", beats, tlast, tuser,
                                    expected[SLOTS+1], expected[SLOTS]));
-        end else if (exact != 0 && errors_here != 0) begin
+        end else if ((exact == 1 || (exact == BY_BLOCK && block_limit == 0)) && errors_here != 0) begin
           mismatches <= mismatches + 1;
           tb_error(name, $sformatf("beat %0d hard bits %h, expected %h (%0d differ)", beats, hard,
                                    expected[SLOTS-1:0], errors_here));
         end
 
-        if (tlast === 1'b1)
+        if (exact == BY_BLOCK && block_beats == 0 && (block_model != 0 || block_errors != 0))
+          trace_block();
+
+        // Blocks in which the model errs
+        if (exact == BY_BLOCK && block_beats == 0 && block_limit != 0) begin
+          model_bit_errors   <= model_bit_errors + longint'(block_model);
+          bounded_blocks     <= bounded_blocks + 1;
+          bounded_bit_errors <= bounded_bit_errors + longint'(block_errors);
+          if (block_errors > block_limit) begin
+            bound_misses <= bound_misses + 1;
+            tb_error(name, $sformatf("frame %0d block %0d: %0d bit errors, the model makes %0d, the limit is %0d",
+                                     frames, block_index, block_errors, block_model, block_limit));
+          end
+        end
+
+        if (tlast === 1'b1) begin
           frames <= frames + 1;
+          block_index = -1;
+        end
         beats <= beats + 1;
       end
     end
@@ -164,6 +246,10 @@ module agc_llr_sink #(
   final begin
     if (fd != 0)
       $fclose(fd);
+    if (block_fd != 0)
+      $fclose(block_fd);
+    if (trace_fd != 0)
+      $fclose(trace_fd);
   end
 
 endmodule

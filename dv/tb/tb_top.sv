@@ -228,34 +228,42 @@ module tb_top #(
   longint llr_bit_errors    [NUM_STREAMS];
   longint llr_bits          [NUM_STREAMS];
   int     llr_mismatches    [NUM_STREAMS];
+  longint llr_model_errors  [NUM_STREAMS];
+  int     llr_bounded_blocks[NUM_STREAMS];
+  longint llr_bounded_errors[NUM_STREAMS];
+  int     llr_bound_misses  [NUM_STREAMS];
   logic   llr_moved         [NUM_STREAMS];
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_llr
     agc_llr_sink #(
         .STREAM(s)
     ) sink (
-        .clk           (clk),
-        .in_reset      (in_reset),
-        .enable        (enable),
-        .compare       (compare),
-        .seed          (meta_seed),
-        .ready_pct     (meta_ready_pct),
-        .stall_period  (meta_stall_period),
-        .stall_len     (meta_stall_len),
-        .exact         (meta_exact),
-        .expected_beats(meta_llr_beats[s]),
-        .tdata         (llr_tdata[s*`AGC_LLR_BEAT_W +: `AGC_LLR_BEAT_W]),
-        .tvalid        (llr_tvalid[s]),
-        .tready        (llr_tready[s]),
-        .tlast         (llr_tlast[s]),
-        .tuser         (llr_tuser[s]),
-        .beats         (llr_beats[s]),
-        .beats_ignored (llr_beats_ignored[s]),
-        .frames        (llr_frames[s]),
-        .bit_errors    (llr_bit_errors[s]),
-        .bits          (llr_bits[s]),
-        .mismatches    (llr_mismatches[s]),
-        .moved         (llr_moved[s])
+        .clk                (clk),
+        .in_reset           (in_reset),
+        .enable             (enable),
+        .compare            (compare),
+        .seed               (meta_seed),
+        .ready_pct          (meta_ready_pct),
+        .stall_period       (meta_stall_period),
+        .stall_len          (meta_stall_len),
+        .exact              (meta_exact),
+        .expected_beats     (meta_llr_beats[s]),
+        .tdata              (llr_tdata[s*`AGC_LLR_BEAT_W +: `AGC_LLR_BEAT_W]),
+        .tvalid             (llr_tvalid[s]),
+        .tready             (llr_tready[s]),
+        .tlast              (llr_tlast[s]),
+        .tuser              (llr_tuser[s]),
+        .beats              (llr_beats[s]),
+        .beats_ignored      (llr_beats_ignored[s]),
+        .frames             (llr_frames[s]),
+        .bit_errors         (llr_bit_errors[s]),
+        .bits               (llr_bits[s]),
+        .mismatches         (llr_mismatches[s]),
+        .model_bit_errors   (llr_model_errors[s]),
+        .bounded_blocks     (llr_bounded_blocks[s]),
+        .bounded_bit_errors (llr_bounded_errors[s]),
+        .bound_misses       (llr_bound_misses[s]),
+        .moved              (llr_moved[s])
     );
   end
 
@@ -864,7 +872,7 @@ module tb_top #(
         tb_error("latency", $sformatf("first LLR of frame %0d came %0d cycles after its last CEF sample, the limit is %0d",
                                       f, frame_latency[f], LATENCY_LIMIT));
     ber_ppm = bits_total == 0 ? 0.0 : 1.0e6 * real'(errors_total) / real'(bits_total);
-    if (meta_exact == 0 && ber_ppm > real'(meta_max_ber_ppm))
+    if ((meta_exact == 0 || (meta_exact == 2 && meta_max_ber_ppm > 0)) && ber_ppm > real'(meta_max_ber_ppm))
       tb_error("end", $sformatf("BER %0.3f ppm above the limit of %0d ppm", ber_ppm, meta_max_ber_ppm));
     check_gain();
     check_premises();
@@ -911,6 +919,12 @@ module tb_top #(
       $fdisplay(fd, "llr_beats_ignored_s%0d %0d", s, llr_beats_ignored[s]);
       $fdisplay(fd, "bit_errors_s%0d %0d", s, llr_bit_errors[s]);
       $fdisplay(fd, "llr_mismatches_s%0d %0d", s, llr_mismatches[s]);
+      if (meta_exact == 2) begin
+        $fdisplay(fd, "model_bit_errors_s%0d %0d", s, llr_model_errors[s]);
+        $fdisplay(fd, "bounded_blocks_s%0d %0d", s, llr_bounded_blocks[s]);
+        $fdisplay(fd, "bounded_bit_errors_s%0d %0d", s, llr_bounded_errors[s]);
+        $fdisplay(fd, "bound_misses_s%0d %0d", s, llr_bound_misses[s]);
+      end
     end
     $fdisplay(fd, "bits %0d", bits_total);
     $fdisplay(fd, "bit_errors %0d", errors_total);
