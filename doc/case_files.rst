@@ -5,37 +5,42 @@ The reference model writes one folder per test case and the top-level testbench 
 it. Numbers in ``.txt`` files are decimal and separated by white space. Hex files hold
 one value per line, most significant digit first, for ``$readmemh``.
 
-==================  ==========================================================================
-file                content
-==================  ==========================================================================
-meta.txt            ``key value`` lines (below)
-adc.hex             one line per ADC cycle: ``{valid[NC-1:0], data[NC*160-1:0]}``, chain 0 lowest.
-                    A line with a valid bit low is a dropped cycle, which carries no sample,
-                    so every later line is one line after its sample beat
-axil.hex            one line per register write: ``{beat[31:0], addr[15:0], data[31:0]}``. The
-                    write is issued when ADC cycle ``beat`` is presented, in beat order and in
-                    file order within a beat; beat 0 writes happen before the ADC stream
-                    starts. A write that falls due while ``rst_n`` is low is dropped
-llr_s<k>.hex        expected LLR beats of stream ``k``: ``{tlast, tuser, hard[63:0]}``, where
-                    ``hard[i]`` is the expected hard decision (sign bit) of slot ``i``
-status.txt          one line per expected record: ``frame error det_mask boundary nt blocks
-                    warn_mask warn_value cfo cfo_tol``; ``cfo_tol < 0`` skips the CFO check
-fields.txt          one line per expected record with the remaining fields (below)
-counters.txt        expected event counters, IRQ_STATUS and STATUS at the end of the case
-                    (below)
-slips.txt           one line per expected record: ``ins del slip_tol frac_tol f0 f1 f2 f3``, the
-                    expected SLIP_INS and SLIP_DEL with their tolerance and the expected
-                    FRAC_TIMING per chain (2^-12 sample, compared modulo one sample) with its
-                    tolerance; a tolerance below 0 skips that check
-frames.txt          one line per transmitted frame: ``first_beat last_cef_beat``
-gain.txt            with ``check_gain``, one line per possible gain request: ``line chain step
-                    certain``, where ``line`` is the ADC line of the window's last beat and
-                    ``certain`` is 1 when the request must come
-case.json           a random case as drawn from its seed, in the form of ``cases.json``
-records.txt         written by the testbench in a measuring run: one record per line, 448
-                    bits in hex
-result.txt          written by the testbench: ``key value`` lines of what it measured
-==================  ==========================================================================
+=====================  ==========================================================================
+file                   content
+=====================  ==========================================================================
+meta.txt               ``key value`` lines (below)
+adc.hex                one line per ADC cycle: ``{valid[NC-1:0], data[NC*160-1:0]}``, chain 0 lowest.
+                       A line with a valid bit low is a dropped cycle, which carries no sample,
+                       so every later line is one line after its sample beat
+axil.hex               one line per register write: ``{beat[31:0], addr[15:0], data[31:0]}``. The
+                       write is issued when ADC cycle ``beat`` is presented, in beat order and in
+                       file order within a beat; beat 0 writes happen before the ADC stream
+                       starts. A write that falls due while ``rst_n`` is low is dropped
+llr_s<k>.hex           expected LLR beats of stream ``k``: ``{tlast, tuser, hard[63:0]}``, where
+                       ``hard[i]`` is the transmitted bit of slot ``i``
+llr_blocks_s<k>.txt    one line per data block and terminator beat of ``llr_s<k>.hex``, in its
+                       order: ``beats model_errors limit``, the model's bit errors in that block
+                       and the most RTL bit errors that pass, read with ``exact = 2``
+status.txt             one line per expected record: ``frame error det_mask boundary nt blocks
+                       warn_mask warn_value cfo cfo_tol``; ``cfo_tol < 0`` skips the CFO check
+fields.txt             one line per expected record with the remaining fields (below)
+counters.txt           expected event counters, IRQ_STATUS and STATUS at the end of the case
+                       (below)
+slips.txt              one line per expected record: ``ins del slip_tol frac_tol f0 f1 f2 f3``, the
+                       expected SLIP_INS and SLIP_DEL with their tolerance and the expected
+                       FRAC_TIMING per chain (2^-12 sample, compared modulo one sample) with its
+                       tolerance; a tolerance below 0 skips that check
+frames.txt             one line per transmitted frame: ``first_beat last_cef_beat``
+gain.txt               with ``check_gain``, one line per possible gain request: ``line chain step
+                       certain``, where ``line`` is the ADC line of the window's last beat and
+                       ``certain`` is 1 when the request must come
+case.json              a random case as drawn from its seed, in the form of ``cases.json``
+records.txt            written by the testbench in a measuring run: one record per line, 448
+                       bits in hex
+result.txt             written by the testbench: ``key value`` lines of what it measured
+block_errors_s<k>.txt  written by the testbench with ``exact = 2``: ``frame block model_errors
+                       limit rtl_errors`` for every block in which the model or the RTL errs
+=====================  ==========================================================================
 
 Keys of ``meta.txt``:
 
@@ -47,10 +52,12 @@ beats               lines in adc.hex
 axil_writes         lines in axil.hex
 llr_beats_s<k>      lines in llr_s<k>.hex
 records             lines in status.txt
-exact               1: every LLR beat's hard decisions, TLAST and TUSER must match; 0: beat
-                    structure must match and hard-decision errors are counted
-max_ber_ppm         with ``exact = 0``, the highest bit error rate that passes, in parts per
-                    million
+exact               1: every LLR beat's hard decisions, TLAST and TUSER must match; 2: the
+                    same, but the hard decisions of a block with a nonzero limit in
+                    ``llr_blocks_s<k>.txt`` only by their count; 0: beat structure must
+                    match and hard-decision errors are counted
+max_ber_ppm         with ``exact = 0``, and with ``exact = 2`` when above 0, the highest bit
+                    error rate that passes, in parts per million
 ready_pct           LLR sink: probability in percent that ``tready`` is high in a cycle
 stall_period        LLR sink: every ``stall_period`` cycles ``tready`` drops for
 stall_len           ``stall_len`` cycles (0 for none), on top of ``ready_pct``
@@ -137,11 +144,14 @@ A case with ``"fold_table": "default"`` writes no table and keeps the reset one 
 its pulse. A frame's ``"echo": [lag, dB]`` may have a lag between chips (10.5), and such
 an echo is rendered through the overall pulse at that delay.
 
-A case entry with ``"exact": "floor"`` is written with
-``exact = 1`` unless a 64-QAM block of the model has a chain within 0.05 sample of half
-a sample, and then with ``exact = 0`` and the model's BER times ``ber_margin``. The
-generator fails such a case when the model makes a bit error in any other block. A case that needs ``SCO_K = 0`` or
-``frac = 0`` says why in its ``note``.
+A case entry with ``"exact": 1`` or ``"exact": "floor"`` is written with ``exact = 1``
+when the model decodes every bit, and otherwise with ``exact = 2`` and the block limits
+of ``verification.rst``. A floor case in which a 64-QAM block of the model has a chain
+within 0.05 sample of half a sample also writes the model's BER times ``ber_margin`` as
+``max_ber_ppm``. With ``exact = 2`` the testbench adds ``model_bit_errors_s<k>``,
+``bounded_blocks_s<k>`` (blocks with a nonzero limit), ``bounded_bit_errors_s<k>`` (the
+RTL's bit errors in them) and ``bound_misses_s<k>`` to ``result.txt``. A case that needs
+``SCO_K = 0`` or ``frac = 0`` says why in its ``note``.
 
 A frame with ``"mask_boundary": a`` has ``j a`` times ``S_L`` with every other chip negated
 added to its inverted L-STF period on every stream. The sequence is orthogonal to ``S_L``

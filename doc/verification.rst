@@ -97,10 +97,9 @@ lies within 0.05 sample of half a sample can make bit errors at any SNR, because
 the folded null of the pulse. With the chain phase known exactly, the model's 64-QAM
 errors at 40 dB stayed within 0.03 sample of it. With the tracked phase, a few blocks of
 the large build and of the 4096-block cases have errors 0.05 to 0.105 sample from it,
-which the band leaves out (known issues). A case with ``"exact": "floor"`` is written exact when
-the model meets no such block, and otherwise with ``exact = 0`` and the model's BER
-times ``ber_margin`` as its limit. The generator fails such a case when the model makes
-a bit error outside those blocks.
+which the band leaves out (known issues). Cases with exact bits and cases with
+``"exact": "floor"`` in which the model makes bit errors are compared block by block
+(below).
 
 The model is floating point and does not follow the RTL's integer rules bit for bit:
 
@@ -364,8 +363,11 @@ compared exactly                       compared statistically
 =====================================  ================================================
 number of LLR beats, TLAST, TUSER      hard decisions of cases with ``exact = 0``,
 per stream                             against ``max_ber_ppm``
-hard decisions of ``exact = 1`` cases  fine and coarse CFO, fractional timing and SNR,
-record count and order, frame number,  against the tolerances above
+hard decisions of ``exact = 1`` cases  bit errors of a block in which the model errs
+hard decisions of a block in which     (``exact = 2``), against the block bound below
+the model decodes every bit            fine and coarse CFO, fractional timing and SNR,
+(``exact = 2``)                        against the tolerances above
+record count and order, frame number,
 error code, detection and STF masks,   ``MISSED_GI`` within its uncertain GIs
 start index, boundary, ``n_t``, main   slips, within one each way
 tones, delivered blocks, masked        ``WARN`` counter and IRQ_STATUS WARNING, within
@@ -380,6 +382,77 @@ IRQ_STATUS RECORD and ERROR, STATUS    10^7 noise samples (model level, see belo
 For the implementation-loss cases the generator decodes the same frames, channels and
 bits with the SNR lowered by 0.5 dB and writes that BER as ``max_ber_ppm``. The case
 SNR is chosen so that the model is near 1.96e-4 on these frames.
+
+Hard decisions block by block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A case with exact bits or with ``"exact": "floor"`` is written with ``exact = 1`` when
+the model as built decodes every bit. When the model makes bit errors, they are figures
+of the algorithm and do not fail the case. The case is then written with ``exact = 2``,
+and the testbench compares the RTL's hard decisions with the model's block by block. A
+block is one stream's data block of one frame, and a terminator beat counts as a block.
+
+- In a block where the model's hard decisions equal the transmitted bits, every RTL hard
+  decision must equal them too.
+- In a block where the model makes ``k`` bit errors against the transmitted bits, the
+  RTL may make at most ``q(k) + 2``, where ``q(k)`` is the smallest ``n`` with
+  ``P(X <= n) >= 0.999`` for a Poisson variable ``X`` of mean ``k``. The 2 is an
+  allowance for the RTL's own rounding. The limit is 7 for ``k = 1``, 23 for
+  ``k = 10`` and 134 for ``k = 100``.
+- A floor case that meets a floor block also keeps its limit on the whole case, the
+  model's BER times ``ber_margin``.
+
+Record fields, counters, TLAST, TUSER and every other check stay as for any case. The
+case writer computes each block's limit (``block_limit`` in ``gen_case.py``) into
+``llr_blocks_s<k>.txt``. The testbench writes the model's and the RTL's bit errors per
+stream to ``result.txt`` and every block in which either errs to
+``block_errors_s<k>.txt`` (case file note).
+
+We ran every case that used to stop at the model's own bit errors with
+``make unit-<case>``, and ``drift_plus60_qam64_long`` (small) and
+``random_long_108`` to ``random_long_110`` (large) with the runner on
+``dv/tests/measure.txt``, on tree fd343ec. The table gives the bit errors of the model as
+built and of the RTL, the blocks in which the model decodes every bit and the RTL does
+not (with their bit errors), and the blocks over their bound.
+
+================================  =====  ======  ======  ============  ====  ======
+case                              build  model   RTL     clean blocks  over  result
+================================  =====  ======  ======  ============  ====  ======
+``echo_off_grid_qam16``           small  524     496     1 (1)         0     fail
+``drift_beta010_table020_qam16``  small  100     101     0             0     pass
+``sco_plus60_qam64``              small  21,611  22,023  8 (10)        0     fail
+``sco_minus60_qam64``             small  998     1,207   35 (53)       0     fail
+``drift_plus60_qam64``            small  315     271     1 (1)         0     fail
+``drift_minus60_qam64``           small  302     310     6 (7)         0     fail
+``drift_qam64_9mhz``              small  45      43      1 (1)         0     fail
+``drift_plus60_qam64_long``       small  10,169  9,799   50 (68)       2     fail
+``echo_off_grid_qam16``           large  1,144   1,149   1 (1)         0     fail
+``drift_plus60_qam64``            large  4,181   4,463   75 (89)       1     fail
+``drift_minus60_qam64``           large  6,170   6,492   75 (86)       1     fail
+``drift_qam16_9mhz``              large  35      43      7 (7)         0     fail
+``drift_qam64_9mhz``              large  925     1,011   26 (38)       0     fail
+``drift_slip_block_qam16``        large  69      62      4 (4)         0     fail
+``drift_beta010_qam16``           large  38      30      1 (1)         0     fail
+``drift_beta010_table020_qam16``  large  269     272     5 (5)         0     fail
+``sco_qam16_9mhz``                large  5       8       3 (3)         0     fail
+``sco_plus60_qam64``              large  75,323  77,334  0             0     pass
+``sco_minus60_qam64``             large  75,528  84,727  0             18    fail
+``random_long_108``               large  474     509     9 (12)        0     fail
+``random_long_109``               large  385     389     5 (7)         0     fail
+``random_long_110``               large  799     816     5 (5)         0     fail
+================================  =====  ======  ======  ============  ====  ======
+
+- Most failures are bit errors in blocks that the model decodes without error, 1 to 4
+  per block. We looked up the model's LLR of every such bit that the logs show (up to
+  20 per case, in seven cases). Each lay among the weakest 1 % of its block's model
+  decisions, most were the weakest of the block, and none had a magnitude above a fifth
+  of the block's median. This points to the RTL's rounding of marginal decisions rather
+  than to a fault in one block, but the RTL's own LLRs were not read. Over a case the RTL
+  makes from 21 % fewer to 23 % more bit errors than the model, and 8 against 5 in
+  ``sco_qam16_9mhz`` (large).
+- The blocks over their bound are few, by 1 to 7 bit errors, except in
+  ``sco_minus60_qam64`` (large). There the RTL makes 13 % more bit errors than the model
+  on stream 2 (59,695 against 52,903), and 16 of its blocks miss the bound by 1 to 10.
 
 Top-level testbench
 -------------------
@@ -773,7 +846,8 @@ decoded ``random_1`` to ``random_3`` and 37 of the 40 long runs as their cases e
 ``random_long_108`` to ``random_long_110`` of the large build had one or two bit errors
 outside the 64-QAM blocks near half a sample (known issues). With the case writer
 running the model as the RTL is built, ``random_1`` to ``random_3`` pass against the
-RTL in both builds. The long runs were not rerun.
+RTL in both builds. Of the long runs, ``random_long_108`` to ``random_long_110`` of the
+large build were run against the RTL block by block (above). The others were not rerun.
 
 A draw that the case writer refuses (an abort too close to a block end) moves to the
 next draw of the same seed. The expanded case is written to ``case.json`` in the case
