@@ -101,9 +101,9 @@ def run_step(command, log, timeout, cwd=ROOT):
 
 # A case compared block by block reports the model's bit errors as figures of the algorithm,
 # beside the RTL's, whatever its verdict.
-def bit_error_figures(out_dir):
+def bit_error_figures(out_dir, start):
     path = os.path.join(ROOT, out_dir, "result.txt")
-    if not os.path.exists(path):
+    if not os.path.exists(path) or os.path.getmtime(path) < start:
         return ""
     values = {}
     with open(path) as handle:
@@ -185,7 +185,7 @@ def run_one(args, row, shared):
             text = log.read()
         if not re.search(r"\bPASS\b", text) or re.search(r"\bFAIL\b", text):
             status, reason = "FAIL", "no PASS line, or a FAIL line, in the log"
-    figures = bit_error_figures(out_dir) if kind in ("top", "top-x") else ""
+    figures = bit_error_figures(out_dir, start) if kind in ("top", "top-x") else ""
     return run_name(row), status, reason, time.time() - start, cpu, log_path, figures
 
 
