@@ -471,7 +471,9 @@ module                 role
 ``agc_adc_bfm``        one ``adc.hex`` line per cycle, never stalls
 ``agc_axil_bfm``       AXI4-Lite master for ``axil.hex``, read-back, post-reset access,
                        counter reads at the end
-``agc_llr_sink``       one per stream, random ``tready``, compares ``llr_s<k>.hex``
+``agc_llr_sink``       one per stream, random ``tready``, compares ``llr_s<k>.hex``,
+                       and with ``exact = 2`` counts each block's bit errors against
+                       ``llr_blocks_s<k>.txt``
 ``agc_status_sink``    random ``tready``, compares ``status.txt`` and ``fields.txt``
 ``agc_irq_monitor``    replays IRQ_STATUS and IRQ_ENABLE and checks ``irq`` in every cycle
 ``agc_slip_monitor``   watches the status stream and chain 0's resampler, compares the
