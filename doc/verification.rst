@@ -391,6 +391,7 @@ the model as built decodes every bit. When the model makes bit errors, they are 
 of the algorithm and do not fail the case. The case is then written with ``exact = 2``,
 and the testbench compares the RTL's hard decisions with the model's block by block. A
 block is one stream's data block of one frame, and a terminator beat counts as a block.
+A block that the model does not deliver is compared with the transmitted bits.
 
 - In a block where the model's hard decisions equal the transmitted bits, every RTL hard
   decision must equal them too.
