@@ -443,11 +443,31 @@ case                              build  model   RTL     clean blocks  over  res
 ``random_long_110``               large  799     816     5 (5)         0     fail
 ================================  =====  ======  ======  ============  ====  ======
 
+We also ran the other long random seeds of ``dv/tests/measure.txt`` in both builds.
+Under the block rule ``random_long_110`` and ``random_long_119`` fail in the small
+build, and ``random_long_118`` to ``random_long_120`` in the large build. The other 32
+runs pass.
+
+================================  =====  ======  ======  ============  ====  ======
+case                              build  model   RTL     clean blocks  over  result
+================================  =====  ======  ======  ============  ====  ======
+``random_long_110``               small  275     249     2 (3)         0     fail
+``random_long_119``               small  36      42      1 (1)         0     fail
+``random_long_118``               large  19      24      1 (1)         0     fail
+``random_long_119``               large  1,026   1,072   9 (10)        0     fail
+``random_long_120``               large  0       1       1 (1)         0     fail
+================================  =====  ======  ======  ============  ====  ======
+
+Of these, ``random_long_119`` (small) passed under the floor rule's BER limit before,
+and ``random_long_120`` (large), which the model decodes without error but with two
+floor blocks, failed that limit of 1 ppm as well. The model stopped the other three at
+its bit errors outside the floor blocks.
+
 - Most failures are bit errors in blocks that the model decodes without error, 1 to 4
-  per block. We looked up the model's LLR of every such bit that the logs show (up to
-  20 per case, in seven cases). Each lay among the weakest 1 % of its block's model
-  decisions, most were the weakest of the block, and none had a magnitude above a fifth
-  of the block's median. This points to the RTL's rounding of marginal decisions rather
+  per block. We looked up the model's LLR of every such bit that the logs show in every
+  failing run, 177 bits (the log keeps the first 20 errors of a run). Each lay among the
+  weakest 1 % of its block's model decisions, 96 were the weakest of their block, and
+  none had a magnitude above 0.17 of the block's median. This points to the RTL's rounding of marginal decisions rather
   than to a fault in one block, but the RTL's own LLRs were not read. Over a case the RTL
   makes from 21 % fewer to 23 % more bit errors than the model, and 8 against 5 in
   ``sco_qam16_9mhz`` (large).
@@ -849,8 +869,8 @@ decoded ``random_1`` to ``random_3`` and 37 of the 40 long runs as their cases e
 ``random_long_108`` to ``random_long_110`` of the large build had one or two bit errors
 outside the 64-QAM blocks near half a sample (known issues). With the case writer
 running the model as the RTL is built, ``random_1`` to ``random_3`` pass against the
-RTL in both builds. Of the long runs, ``random_long_108`` to ``random_long_110`` of the
-large build were run against the RTL block by block (above). The others were not rerun.
+RTL in both builds. The long runs were run against the RTL block by block in both
+builds (above), and 8 of the 40 fail.
 
 A draw that the case writer refuses (an abort too close to a block end) moves to the
 next draw of the same seed. The expanded case is written to ``case.json`` in the case
