@@ -460,17 +460,18 @@ case                              build  model   RTL     clean blocks  over  res
 
 Of these, ``random_long_119`` (small) passed under the floor rule's BER limit before,
 and ``random_long_120`` (large), which the model decodes without error but with two
-floor blocks, failed that limit of 1 ppm as well. The model stopped the other three at
-its bit errors outside the floor blocks.
+floor blocks, failed that limit of 1 ppm as well. The case writer used to stop the
+other three at the model's bit errors outside the floor blocks.
 
 - Most failures are bit errors in blocks that the model decodes without error, 1 to 4
   per block. We looked up the model's LLR of every such bit that the logs show in every
   failing run, 177 bits (the log keeps the first 20 errors of a run). Each lay among the
   weakest 1 % of its block's model decisions, 96 were the weakest of their block, and
-  none had a magnitude above 0.17 of the block's median. This points to the RTL's rounding of marginal decisions rather
-  than to a fault in one block, but the RTL's own LLRs were not read. Over a case the RTL
-  makes from 21 % fewer to 23 % more bit errors than the model, and 8 against 5 in
-  ``sco_qam16_9mhz`` (large).
+  none had a magnitude above 0.17 of the block's median. This points to the RTL's
+  rounding of marginal decisions rather than to a fault in one block, but the RTL's own
+  LLRs were not read. Over a case the RTL makes from 21 % fewer to 26 % more bit errors
+  than the model, 8 against 5 in ``sco_qam16_9mhz`` (large) and 1 against 0 in
+  ``random_long_120`` (large).
 - The blocks over their bound are few, by 1 to 7 bit errors, except in
   ``sco_minus60_qam64`` (large). There the RTL makes 13 % more bit errors than the model
   on stream 2 (59,695 against 52,903), and 16 of its blocks miss the bound by 1 to 10.
