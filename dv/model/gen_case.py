@@ -850,16 +850,19 @@ class Stimulus:
 
     def blocks(self, records):
         """Per stream, one (beats, model bit errors, limit) entry for every data block and
-        terminator beat of the expected LLR stream, in its order."""
+        terminator beat of the expected LLR stream, in its order. A limit of 0 compares
+        the block exactly."""
         streams = [[] for _ in range(self.num_streams)]
         for plan, record in zip(self.planned, records):
             per_block = agc_tx.DATA_LEN * 2 * plan["cfg"].bits_per_axis
             beats = per_block // agc_rx.LLR_PER_BEAT
             model = plan.get("block_errors")
+            floor = plan.get("floor_blocks", set()) if self.case["exact"] == "floor" else set()
             for stream in range(self.num_streams):
                 for block in range(record["blocks"]):
                     errors = int(model[stream, block]) if model is not None and block < model.shape[1] else 0
-                    streams[stream].append((beats, errors, block_limit(errors)))
+                    limit = block_limit(errors) if errors or block in floor else 0
+                    streams[stream].append((beats, errors, limit))
                 if record["error"] != agc_rx.ERR_NONE:
                     streams[stream].append((1, 0, 0))
         return streams
@@ -928,6 +931,7 @@ class Stimulus:
                 errors += int(np.sum(wrong))
                 total += count * self.num_streams
                 floor = self.floor_blocks(plan, result)
+                plan["floor_blocks"] = floor
                 per_block = agc_tx.DATA_LEN * 2 * plan["cfg"].bits_per_axis
                 decoded = count // per_block
                 plan["block_errors"] = wrong[:, :decoded * per_block].reshape(
@@ -1507,10 +1511,11 @@ class Stimulus:
         if exact == "floor":
             exact = 1
         exact = int(exact)
-        # The model's own bit errors are figures of the algorithm. Such a case is compared
-        # block by block, and a floor case also keeps its limit on the whole case's BER.
+        # The model's own bit errors are figures of the algorithm. Such a case, and a floor
+        # case that meets a floor block, is compared block by block, and a floor case also
+        # keeps its limit on the whole case's BER.
         max_ber_ppm = int(self.case["max_ber_ppm"])
-        if exact and errors:
+        if exact and (errors or floor):
             exact = BY_BLOCK
             max_ber_ppm = int(np.ceil(max(ber_ppm * self.case["ber_margin"], 1.0))) if floor else 0
         self.case["exact_resolved"] = exact
@@ -1832,9 +1837,8 @@ def slip_expectation(plan, record, end_sample, exact=0):
 
 
 def block_limit(model_errors):
-    """Most RTL bit errors that pass in a block where the model makes model_errors."""
-    if model_errors == 0:
-        return 0
+    """Most RTL bit errors that pass in a block compared by count, where the model makes
+    model_errors."""
     return int(stats.poisson.ppf(BLOCK_CONFIDENCE, model_errors)) + BLOCK_ALLOWANCE
 
 
@@ -1900,7 +1904,8 @@ def main():
     print("case %s: %d beats, %d records, model %d bit errors in %d bits" % (
         args.case, stimulus.samples.shape[1] // LANES, len(stimulus.planned), errors, total))
     if stimulus.case["exact_resolved"] == BY_BLOCK:
-        print("hard decisions compared block by block")
+        print("hard decisions compared block by block, %d floor blocks by count" % (
+            getattr(stimulus, "floor_count", 0) if stimulus.case["exact"] == "floor" else 0))
     return 0
 
 

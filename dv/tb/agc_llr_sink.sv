@@ -28,7 +28,7 @@ module agc_llr_sink #(
     output longint                      bits,
     output int                          mismatches,
     output longint                      model_bit_errors,
-    output int                          bounded_blocks, // blocks in which the model errs
+    output int                          bounded_blocks, // blocks compared by count
     output longint                      bounded_bit_errors,
     output int                          bound_misses,
     output logic                        moved           // a beat was accepted this cycle
@@ -92,7 +92,7 @@ module agc_llr_sink #(
 
   // BLOCK LIMITS
   // Each llr_blocks line covers one data block or terminator beat: beats, the model's bit
-  // errors and the most RTL bit errors that pass, 0 where the model decodes every bit.
+  // errors and the most RTL bit errors that pass, 0 where the block is compared exactly.
   task automatic next_block();
     if (block_fd == 0) begin
       block_fd = $fopen(case_path({"llr_blocks_s", $sformatf("%0d", STREAM), ".txt"}), "r");
@@ -222,7 +222,7 @@ module agc_llr_sink #(
         if (exact == BY_BLOCK && block_beats == 0 && (block_model != 0 || block_errors != 0))
           trace_block();
 
-        // Blocks in which the model errs
+        // Blocks compared by count
         if (exact == BY_BLOCK && block_beats == 0 && block_limit != 0) begin
           model_bit_errors   <= model_bit_errors + longint'(block_model);
           bounded_blocks     <= bounded_blocks + 1;
