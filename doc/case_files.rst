@@ -145,9 +145,11 @@ its pulse. A frame's ``"echo": [lag, dB]`` may have a lag between chips (10.5), 
 an echo is rendered through the overall pulse at that delay.
 
 A case entry with ``"exact": 1`` or ``"exact": "floor"`` is written with ``exact = 1``
-when the model decodes every bit, and otherwise with ``exact = 2`` and the block limits
-of ``verification.rst``. A floor case in which a 64-QAM block of the model has a chain
-within 0.05 sample of half a sample also writes the model's BER times ``ber_margin`` as
+when the model decodes every bit and a floor case meets no floor block, and otherwise
+with ``exact = 2`` and the block limits of ``verification.rst``. A floor block is a
+64-QAM block of a floor case in which the model has a chain within 0.05 sample of half a
+sample. Its limit is nonzero even where the model decodes it without error. A floor case
+that meets a floor block also writes the model's BER times ``ber_margin`` as
 ``max_ber_ppm``. With ``exact = 2`` the testbench adds ``model_bit_errors_s<k>``,
 ``bounded_blocks_s<k>`` (blocks with a nonzero limit), ``bounded_bit_errors_s<k>`` (the
 RTL's bit errors in them) and ``bound_misses_s<k>`` to ``result.txt``. A case that needs

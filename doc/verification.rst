@@ -97,9 +97,9 @@ lies within 0.05 sample of half a sample can make bit errors at any SNR, because
 the folded null of the pulse. With the chain phase known exactly, the model's 64-QAM
 errors at 40 dB stayed within 0.03 sample of it. With the tracked phase, a few blocks of
 the large build and of the 4096-block cases have errors 0.05 to 0.105 sample from it,
-which the band leaves out (known issues). Cases with exact bits and cases with
-``"exact": "floor"`` in which the model makes bit errors are compared block by block
-(below).
+which the band leaves out (known issues). Cases with exact bits in which the model
+makes bit errors, and cases with ``"exact": "floor"`` in which it makes bit errors or
+meets such a block, are compared block by block (below).
 
 The model is floating point and does not follow the RTL's integer rules bit for bit:
 
@@ -387,19 +387,25 @@ Hard decisions block by block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A case with exact bits or with ``"exact": "floor"`` is written with ``exact = 1`` when
-the model as built decodes every bit. When the model makes bit errors, they are figures
-of the algorithm and do not fail the case. The case is then written with ``exact = 2``,
-and the testbench compares the RTL's hard decisions with the model's block by block. A
-block is one stream's data block of one frame, and a terminator beat counts as a block.
-A block that the model does not deliver is compared with the transmitted bits.
+the model as built decodes every bit and, for a floor case, meets no floor block. A
+floor block is a 64-QAM block of a floor case in which a chain's sampling phase lies
+within 0.05 sample of half a sample (``floor_blocks`` in ``gen_case.py``), and it
+covers every stream of its frame. The model's bit errors are figures of the algorithm
+and do not fail the case. Otherwise the case is written with ``exact = 2``, and the
+testbench compares the RTL's hard decisions with the model's block by block. A block is
+one stream's data block of one frame, and a terminator beat counts as a block. A block
+that the model does not deliver is compared with the transmitted bits.
 
-- In a block where the model's hard decisions equal the transmitted bits, every RTL hard
-  decision must equal them too.
-- In a block where the model makes ``k`` bit errors against the transmitted bits, the
-  RTL may make at most ``q(k) + 2``, where ``q(k)`` is the smallest ``n`` with
-  ``P(X <= n) >= 0.999`` for a Poisson variable ``X`` of mean ``k``. The 2 is an
-  allowance for the RTL's own rounding. The limit is 7 for ``k = 1``, 23 for
-  ``k = 10`` and 134 for ``k = 100``.
+The bound of a block in which the model makes ``k`` bit errors against the transmitted
+bits is ``q(k) + 2`` RTL bit errors, where ``q(k)`` is the smallest ``n`` with
+``P(X <= n) >= 0.999`` for a Poisson variable ``X`` of mean ``k``. The 2 is an
+allowance for the RTL's own rounding. The bound is 2 for ``k = 0``, 7 for ``k = 1``,
+23 for ``k = 10`` and 134 for ``k = 100``.
+
+- A floor block is always compared by its count against the bound, also when the model
+  decodes it without error.
+- Every other block is compared exactly when the model's hard decisions in it equal the
+  transmitted bits, and by its count against the bound when they do not.
 - A floor case that meets a floor block also keeps its limit on the whole case, the
   model's BER times ``ber_margin``.
 
@@ -410,61 +416,67 @@ stream to ``result.txt`` and every block in which either errs to
 ``block_errors_s<k>.txt`` (case file note).
 
 We ran every case that used to stop at the model's own bit errors with
-``make unit-<case>``, and ``drift_plus60_qam64_long`` (small) and
-``random_long_108`` to ``random_long_110`` (large) with the runner on
-``dv/tests/measure.txt``, on tree fd343ec. The table gives the bit errors of the model as
-built and of the RTL, the blocks in which the model decodes every bit and the RTL does
-not (with their bit errors), and the blocks over their bound.
+``make unit-<case>``, ``drift_plus60_qam64_long`` (small) and the long random seeds of
+``dv/tests/measure.txt`` (both builds) with the runner, first on tree fd343ec, where a
+floor block was compared exactly when the model decoded it without error. The floor
+cases among them were run again on tree eea08a0, which compares every floor block by
+count. The other cases meet no floor block and their case files did not change, so
+their figures are from fd343ec. The table gives the bit errors of the model as built
+and of the RTL, the blocks outside the floor blocks that the model decodes without
+error and the RTL does not (with their RTL bit errors), the same for floor blocks, the
+blocks over their bound, and the result.
 
-================================  =====  ======  ======  ============  ====  ======
-case                              build  model   RTL     clean blocks  over  result
-================================  =====  ======  ======  ============  ====  ======
-``echo_off_grid_qam16``           small  524     496     1 (1)         0     fail
-``drift_beta010_table020_qam16``  small  100     101     0             0     pass
-``sco_plus60_qam64``              small  21,611  22,023  8 (10)        0     fail
-``sco_minus60_qam64``             small  998     1,207   35 (53)       0     fail
-``drift_plus60_qam64``            small  315     271     1 (1)         0     fail
-``drift_minus60_qam64``           small  302     310     6 (7)         0     fail
-``drift_qam64_9mhz``              small  45      43      1 (1)         0     fail
-``drift_plus60_qam64_long``       small  10,169  9,799   50 (68)       2     fail
-``echo_off_grid_qam16``           large  1,144   1,149   1 (1)         0     fail
-``drift_plus60_qam64``            large  4,181   4,463   75 (89)       1     fail
-``drift_minus60_qam64``           large  6,170   6,492   75 (86)       1     fail
-``drift_qam16_9mhz``              large  35      43      7 (7)         0     fail
-``drift_qam64_9mhz``              large  925     1,011   26 (38)       0     fail
-``drift_slip_block_qam16``        large  69      62      4 (4)         0     fail
-``drift_beta010_qam16``           large  38      30      1 (1)         0     fail
-``drift_beta010_table020_qam16``  large  269     272     5 (5)         0     fail
-``sco_qam16_9mhz``                large  5       8       3 (3)         0     fail
-``sco_plus60_qam64``              large  75,323  77,334  0             0     pass
-``sco_minus60_qam64``             large  75,528  84,727  0             18    fail
-``random_long_108``               large  474     509     9 (12)        0     fail
-``random_long_109``               large  385     389     5 (7)         0     fail
-``random_long_110``               large  799     816     5 (5)         0     fail
-================================  =====  ======  ======  ============  ====  ======
+================================  =====  ======  ======  ========  =======  ====  ======  =======
+case                              build  model   RTL     clean     floor    over  result  tree
+================================  =====  ======  ======  ========  =======  ====  ======  =======
+``drift_plus60_qam64``            small  315     271     0         1 (1)    0     pass    eea08a0
+``drift_minus60_qam64``           small  302     310     1 (1)     5 (6)    0     fail    eea08a0
+``drift_qam64_9mhz``              small  45      43      0         1 (1)    0     pass    eea08a0
+``drift_plus60_qam64_long``       small  10,169  9,799   20 (27)   30 (41)  5     fail    eea08a0
+``random_long_110``               small  275     249     1 (2)     1 (1)    0     fail    eea08a0
+``random_long_119``               small  36      42      1 (1)     0        0     fail    eea08a0
+``echo_off_grid_qam16``           small  524     496     1 (1)              0     fail    fd343ec
+``drift_beta010_table020_qam16``  small  100     101     0                  0     pass    fd343ec
+``sco_plus60_qam64``              small  21,611  22,023  8 (10)             0     fail    fd343ec
+``sco_minus60_qam64``             small  998     1,207   35 (53)            0     fail    fd343ec
+``drift_plus60_qam64``            large  4,181   4,463   73 (87)   2 (2)    1     fail    eea08a0
+``drift_minus60_qam64``           large  6,170   6,492   65 (72)   10 (14)  2     fail    eea08a0
+``drift_qam64_9mhz``              large  925     1,011   23 (32)   3 (6)    1     fail    eea08a0
+``random_long_108``               large  474     509     5 (8)     4 (4)    0     fail    eea08a0
+``random_long_109``               large  385     389     2 (3)     3 (4)    0     fail    eea08a0
+``random_long_110``               large  799     816     0         5 (5)    0     pass    eea08a0
+``random_long_118``               large  19      24      0         1 (1)    0     pass    eea08a0
+``random_long_119``               large  1,026   1,072   1 (1)     8 (9)    0     fail    eea08a0
+``random_long_120``               large  0       1       0         1 (1)    0     fail    eea08a0
+``echo_off_grid_qam16``           large  1,144   1,149   1 (1)              0     fail    fd343ec
+``drift_qam16_9mhz``              large  35      43      7 (7)              0     fail    fd343ec
+``drift_slip_block_qam16``        large  69      62      4 (4)              0     fail    fd343ec
+``drift_beta010_qam16``           large  38      30      1 (1)              0     fail    fd343ec
+``drift_beta010_table020_qam16``  large  269     272     5 (5)              0     fail    fd343ec
+``sco_qam16_9mhz``                large  5       8       3 (3)              0     fail    fd343ec
+``sco_plus60_qam64``              large  75,323  77,334  0                  0     pass    fd343ec
+``sco_minus60_qam64``             large  75,528  84,727  0                  18    fail    fd343ec
+================================  =====  ======  ======  ========  =======  ====  ======  =======
 
-We also ran the other long random seeds of ``dv/tests/measure.txt`` in both builds.
-Under the block rule ``random_long_110`` and ``random_long_119`` fail in the small
-build, and ``random_long_118`` to ``random_long_120`` in the large build. The other 32
-runs pass.
+The other 32 runs of ``random_long_101`` to ``random_long_120`` passed on fd343ec
+(``random_long_104_directed`` was not run). The floor rule only turns exact floor blocks
+into counted ones, so they were not run again. ``random_long_120``
+(large) fails only the floor case's BER limit over the whole case. The model decodes it
+without error, so that limit is 1 ppm, and the RTL's single bit error, within its floor
+block's bound, gives 9.97 ppm.
 
-================================  =====  ======  ======  ============  ====  ======
-case                              build  model   RTL     clean blocks  over  result
-================================  =====  ======  ======  ============  ====  ======
-``random_long_110``               small  275     249     2 (3)         0     fail
-``random_long_119``               small  36      42      1 (1)         0     fail
-``random_long_118``               large  19      24      1 (1)         0     fail
-``random_long_119``               large  1,026   1,072   9 (10)        0     fail
-``random_long_120``               large  0       1       1 (1)         0     fail
-================================  =====  ======  ======  ============  ====  ======
-
-Of these, ``random_long_119`` (small) passed under the floor rule's BER limit before,
-and ``random_long_120`` (large), which the model decodes without error but with two
-floor blocks, failed that limit of 1 ppm as well. The case writer used to stop the
-other three at the model's bit errors outside the floor blocks.
-
-- Most failures are bit errors in blocks that the model decodes without error, 1 to 4
-  per block. We looked up the model's LLR of every such bit that the logs show in every
+- Every RTL bit error of the fd343ec runs in a block that the model decodes without
+  error was in the same block on eea08a0, and 75 of those 267 blocks in the floor cases
+  are floor blocks. The 16-QAM cases have none. ``sco_plus60_qam64`` and
+  ``sco_minus60_qam64`` are exact cases with the full-band pulse, so their blocks are
+  compared exactly, but 1 of 8 and 9 of 35 of the blocks with RTL bit errors (small)
+  have a chain within 0.05 sample of half a sample.
+- In the small build every remaining RTL bit error outside the floor blocks lies in a
+  block with a chain 0.051 to 0.065 sample from half a sample in the short cases, and
+  0.050 to 0.102 sample in ``drift_plus60_qam64_long``. That is just outside the floor
+  band, where the model errs in the 4096-block cases as well (above). In the large build
+  they lie at chain phases from 0.06 to 0.46 sample from it.
+- We looked up the model's LLR of every such bit that the fd343ec logs show in every
   failing run, 177 bits (the log keeps the first 20 errors of a run). Each lay among the
   weakest 1 % of its block's model decisions, 96 were the weakest of their block, and
   none had a magnitude above 0.17 of the block's median. This points to the RTL's
@@ -475,6 +487,8 @@ other three at the model's bit errors outside the floor blocks.
 - The blocks over their bound are few, by 1 to 7 bit errors, except in
   ``sco_minus60_qam64`` (large). There the RTL makes 13 % more bit errors than the model
   on stream 2 (59,695 against 52,903), and 16 of its blocks miss the bound by 1 to 10.
+  Five of them are floor blocks that the model decodes without error, with 3 to 5 RTL
+  bit errors against the bound of 2.
 
 Top-level testbench
 -------------------
