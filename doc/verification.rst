@@ -474,8 +474,10 @@ block's bound, gives 9.97 ppm.
 - In the small build every remaining RTL bit error outside the floor blocks lies in a
   block with a chain 0.051 to 0.065 sample from half a sample in the short cases, and
   0.050 to 0.102 sample in ``drift_plus60_qam64_long``. That is just outside the floor
-  band, where the model errs in the 4096-block cases as well (above). In the large build
-  they lie at chain phases from 0.06 to 0.46 sample from it.
+  band, where the model errs in the 4096-block cases as well (above). We looked up the
+  model's LLR at the four such bits of the short cases, and each was among the 6 weakest
+  of its block's 2,688 decisions. In the large build they lie at chain phases from 0.06
+  to 0.46 sample from it.
 - We looked up the model's LLR of every such bit that the fd343ec logs show in every
   failing run, 177 bits (the log keeps the first 20 errors of a run). Each lay among the
   weakest 1 % of its block's model decisions, 96 were the weakest of their block, and
