@@ -390,9 +390,9 @@ A case with exact bits or with ``"exact": "floor"`` is written with ``exact = 1`
 the model as built decodes every bit and, for a floor case, meets no floor block. A
 floor block is a 64-QAM block of a floor case in which a chain's sampling phase lies
 within 0.05 sample of half a sample (``floor_blocks`` in ``gen_case.py``), and it
-covers every stream of its frame. The model's bit errors are figures of the algorithm
-and do not fail the case. Otherwise the case is written with ``exact = 2``, and the
-testbench compares the RTL's hard decisions with the model's block by block. A block is
+covers every stream of its frame. Otherwise the case is written with ``exact = 2``, and
+the testbench compares the RTL's hard decisions with the model's block by block. The
+model's bit errors are figures of the algorithm and do not fail the case. A block is
 one stream's data block of one frame, and a terminator beat counts as a block. A block
 that the model does not deliver is compared with the transmitted bits.
 
@@ -460,10 +460,10 @@ case                              build  model   RTL     clean     floor    over
 
 The other 32 runs of ``random_long_101`` to ``random_long_120`` passed on fd343ec
 (``random_long_104_directed`` was not run). The floor rule only turns exact floor blocks
-into counted ones, so they were not run again. ``random_long_120``
-(large) fails only the floor case's BER limit over the whole case. The model decodes it
-without error, so that limit is 1 ppm, and the RTL's single bit error, within its floor
-block's bound, gives 9.97 ppm.
+into counted ones, so they were not run again. ``random_long_120`` (large) fails only
+the floor case's BER limit over the whole case. The model decodes it without error, so
+that limit is 1 ppm, and the RTL's single bit error, within its floor block's bound,
+gives 9.97 ppm.
 
 - Every RTL bit error of the fd343ec runs in a block that the model decodes without
   error was in the same block on eea08a0, and 75 of those 267 blocks in the floor cases
@@ -478,8 +478,8 @@ block's bound, gives 9.97 ppm.
   model's LLR at the four such bits of the short cases, and each was among the 6 weakest
   of its block's 2,688 decisions. In the large build they lie at chain phases from 0.06
   to 0.46 sample from it.
-- We looked up the model's LLR of every such bit that the fd343ec logs show in every
-  failing run, 177 bits (the log keeps the first 20 errors of a run). Each lay among the
+- On fd343ec we looked up the model's LLR of every RTL bit error in a block without
+  model errors that the logs show in every failing run, 177 bits (the log keeps the first 20 errors of a run). Each lay among the
   weakest 1 % of its block's model decisions, 96 were the weakest of their block, and
   none had a magnitude above 0.17 of the block's median. This points to the RTL's
   rounding of marginal decisions rather than to a fault in one block, but the RTL's own
@@ -489,8 +489,9 @@ block's bound, gives 9.97 ppm.
 - The blocks over their bound are few, by 1 to 7 bit errors, except in
   ``sco_minus60_qam64`` (large). There the RTL makes 13 % more bit errors than the model
   on stream 2 (59,695 against 52,903), and 16 of its blocks miss the bound by 1 to 10.
-  Five of them are floor blocks that the model decodes without error, with 3 to 5 RTL
-  bit errors against the bound of 2.
+  Five blocks over their bound are floor blocks that the model decodes without error,
+  three in ``drift_plus60_qam64_long`` and one each in ``drift_minus60_qam64`` and
+  ``drift_qam64_9mhz`` (large), with 3 to 5 RTL bit errors against the bound of 2.
 
 Top-level testbench
 -------------------
