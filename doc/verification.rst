@@ -97,10 +97,9 @@ lies within 0.05 sample of half a sample can make bit errors at any SNR, because
 the folded null of the pulse. With the chain phase known exactly, the model's 64-QAM
 errors at 40 dB stayed within 0.03 sample of it. With the tracked phase, a few blocks of
 the large build and of the 4096-block cases have errors 0.05 to 0.105 sample from it,
-which the band leaves out (known issues). A case with ``"exact": "floor"`` is written exact when
-the model meets no such block, and otherwise with ``exact = 0`` and the model's BER
-times ``ber_margin`` as its limit. The generator fails such a case when the model makes
-a bit error outside those blocks.
+which the band leaves out (known issues). Cases with exact bits in which the model
+makes bit errors, and cases with ``"exact": "floor"`` in which it makes bit errors or
+meets such a block, are compared block by block (below).
 
 The model is floating point and does not follow the RTL's integer rules bit for bit:
 
@@ -364,8 +363,11 @@ compared exactly                       compared statistically
 =====================================  ================================================
 number of LLR beats, TLAST, TUSER      hard decisions of cases with ``exact = 0``,
 per stream                             against ``max_ber_ppm``
-hard decisions of ``exact = 1`` cases  fine and coarse CFO, fractional timing and SNR,
-record count and order, frame number,  against the tolerances above
+hard decisions of ``exact = 1`` cases  bit errors of a block in which the model errs
+hard decisions of a block in which     (``exact = 2``), against the block bound below
+the model decodes every bit            fine and coarse CFO, fractional timing and SNR,
+(``exact = 2``)                        against the tolerances above
+record count and order, frame number,
 error code, detection and STF masks,   ``MISSED_GI`` within its uncertain GIs
 start index, boundary, ``n_t``, main   slips, within one each way
 tones, delivered blocks, masked        ``WARN`` counter and IRQ_STATUS WARNING, within
@@ -380,6 +382,116 @@ IRQ_STATUS RECORD and ERROR, STATUS    10^7 noise samples (model level, see belo
 For the implementation-loss cases the generator decodes the same frames, channels and
 bits with the SNR lowered by 0.5 dB and writes that BER as ``max_ber_ppm``. The case
 SNR is chosen so that the model is near 1.96e-4 on these frames.
+
+Hard decisions block by block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A case with exact bits or with ``"exact": "floor"`` is written with ``exact = 1`` when
+the model as built decodes every bit and, for a floor case, meets no floor block. A
+floor block is a 64-QAM block of a floor case in which a chain's sampling phase lies
+within 0.05 sample of half a sample (``floor_blocks`` in ``gen_case.py``), and it
+covers every stream of its frame. Otherwise the case is written with ``exact = 2``, and
+the testbench compares the RTL's hard decisions with the model's block by block. The
+model's bit errors are figures of the algorithm and do not fail the case. A block is
+one stream's data block of one frame, and a terminator beat counts as a block. A block
+that the model does not deliver is compared with the transmitted bits.
+
+The bound of a block in which the model makes ``k`` bit errors against the transmitted
+bits is ``q(k) + 2`` RTL bit errors, where ``q(k)`` is the smallest ``n`` with
+``P(X <= n) >= 0.999`` for a Poisson variable ``X`` of mean ``k``. The 2 is an
+allowance for the RTL's own rounding. The bound is 2 for ``k = 0``, 7 for ``k = 1``,
+23 for ``k = 10`` and 134 for ``k = 100``.
+
+- A floor block is always compared by its count against the bound, also when the model
+  decodes it without error.
+- Every other block is compared exactly when the model's hard decisions in it equal the
+  transmitted bits, and by its count against the bound when they do not.
+- A floor case that meets a floor block also keeps its limit on the whole case, the
+  model's BER times ``ber_margin``.
+
+Record fields, counters, TLAST, TUSER and every other check stay as for any case. The
+case writer computes each block's limit (``block_limit`` in ``gen_case.py``) into
+``llr_blocks_s<k>.txt``. The testbench writes the model's and the RTL's bit errors per
+stream to ``result.txt`` and every block in which either errs to
+``block_errors_s<k>.txt`` (case file note).
+
+We ran every case that used to stop at the model's own bit errors with
+``make unit-<case>``, ``drift_plus60_qam64_long`` (small) and the long random seeds of
+``dv/tests/measure.txt`` (both builds) with the runner, first on tree fd343ec, where a
+floor block was compared exactly when the model decoded it without error. The floor
+cases among them were run again on tree eea08a0, which compares every floor block by
+count. The other cases meet no floor block and their case files did not change, so
+their figures are from fd343ec. The table gives the bit errors of the model as built
+and of the RTL, the blocks outside the floor blocks that the model decodes without
+error and the RTL does not (with their RTL bit errors), the same for floor blocks, the
+blocks over their bound, and the result.
+
+================================  =====  ======  ======  ========  =======  ====  ======  =======
+case                              build  model   RTL     clean     floor    over  result  tree
+================================  =====  ======  ======  ========  =======  ====  ======  =======
+``drift_plus60_qam64``            small  315     271     0         1 (1)    0     pass    eea08a0
+``drift_minus60_qam64``           small  302     310     1 (1)     5 (6)    0     fail    eea08a0
+``drift_qam64_9mhz``              small  45      43      0         1 (1)    0     pass    eea08a0
+``drift_plus60_qam64_long``       small  10,169  9,799   20 (27)   30 (41)  5     fail    eea08a0
+``random_long_110``               small  275     249     1 (2)     1 (1)    0     fail    eea08a0
+``random_long_119``               small  36      42      1 (1)     0        0     fail    eea08a0
+``echo_off_grid_qam16``           small  524     496     1 (1)              0     fail    fd343ec
+``drift_beta010_table020_qam16``  small  100     101     0                  0     pass    fd343ec
+``sco_plus60_qam64``              small  21,611  22,023  8 (10)             0     fail    fd343ec
+``sco_minus60_qam64``             small  998     1,207   35 (53)            0     fail    fd343ec
+``drift_plus60_qam64``            large  4,181   4,463   73 (87)   2 (2)    1     fail    eea08a0
+``drift_minus60_qam64``           large  6,170   6,492   65 (72)   10 (14)  2     fail    eea08a0
+``drift_qam64_9mhz``              large  925     1,011   23 (32)   3 (6)    1     fail    eea08a0
+``random_long_108``               large  474     509     5 (8)     4 (4)    0     fail    eea08a0
+``random_long_109``               large  385     389     2 (3)     3 (4)    0     fail    eea08a0
+``random_long_110``               large  799     816     0         5 (5)    0     pass    eea08a0
+``random_long_118``               large  19      24      0         1 (1)    0     pass    eea08a0
+``random_long_119``               large  1,026   1,072   1 (1)     8 (9)    0     fail    eea08a0
+``random_long_120``               large  0       1       0         1 (1)    0     fail    eea08a0
+``echo_off_grid_qam16``           large  1,144   1,149   1 (1)              0     fail    fd343ec
+``drift_qam16_9mhz``              large  35      43      7 (7)              0     fail    fd343ec
+``drift_slip_block_qam16``        large  69      62      4 (4)              0     fail    fd343ec
+``drift_beta010_qam16``           large  38      30      1 (1)              0     fail    fd343ec
+``drift_beta010_table020_qam16``  large  269     272     5 (5)              0     fail    fd343ec
+``sco_qam16_9mhz``                large  5       8       3 (3)              0     fail    fd343ec
+``sco_plus60_qam64``              large  75,323  77,334  0                  0     pass    fd343ec
+``sco_minus60_qam64``             large  75,528  84,727  0                  18    fail    fd343ec
+================================  =====  ======  ======  ========  =======  ====  ======  =======
+
+The other 32 runs of ``random_long_101`` to ``random_long_120`` passed on fd343ec
+(``random_long_104_directed`` was not run). The floor rule only turns exact floor blocks
+into counted ones, so they were not run again. ``random_long_120`` (large) fails only
+the floor case's BER limit over the whole case. The model decodes it without error, so
+that limit is 1 ppm, and the RTL's single bit error, within its floor block's bound,
+gives 9.97 ppm.
+
+- Every RTL bit error of the fd343ec runs in a block that the model decodes without
+  error was in the same block on eea08a0, and 75 of those 267 blocks in the floor cases
+  are floor blocks. The 16-QAM cases have none. ``sco_plus60_qam64`` and
+  ``sco_minus60_qam64`` are exact cases with the full-band pulse, so their blocks are
+  compared exactly, but 1 of 8 and 9 of 35 of the blocks with RTL bit errors (small)
+  have a chain within 0.05 sample of half a sample.
+- In the small build every remaining RTL bit error outside the floor blocks lies in a
+  block with a chain 0.051 to 0.065 sample from half a sample in the short cases, and
+  0.050 to 0.102 sample in ``drift_plus60_qam64_long``. That is just outside the floor
+  band, where the model errs in the 4096-block cases as well (above). We looked up the
+  model's LLR at the four such bits of the short cases, and each was among the 6 weakest
+  of its block's 2,688 decisions. In the large build they lie at chain phases from 0.06
+  to 0.46 sample from it.
+- On fd343ec we looked up the model's LLR of every RTL bit error in a block without
+  model errors that the logs show in every failing run, 177 bits (the log keeps the first 20 errors of a run). Each lay among the
+  weakest 1 % of its block's model decisions, 96 were the weakest of their block, and
+  none had a magnitude above 0.17 of the block's median. This points to the RTL's
+  rounding of marginal decisions rather than to a fault in one block, but the RTL's own
+  LLRs were not read. Over a case the RTL makes from 21 % fewer to 26 % more bit errors
+  than the model, 8 against 5 in ``sco_qam16_9mhz`` (large) and 1 against 0 in
+  ``random_long_120`` (large).
+- The blocks over their bound are few, by 1 to 7 bit errors, except in
+  ``sco_minus60_qam64`` (large). There the RTL makes 13 % more bit errors than the model
+  on stream 2 (59,695 against 52,903), and 16 of its blocks miss the bound by 1 to 10.
+  Five blocks over their bound are floor blocks that the model decodes without error,
+  three in ``drift_plus60_qam64_long`` and one each in ``drift_minus60_qam64`` and
+  ``drift_qam64_9mhz`` (large), with 3 to 5 RTL bit errors against the bound of 2.
 
 Top-level testbench
 -------------------
@@ -398,7 +510,9 @@ module                 role
 ``agc_adc_bfm``        one ``adc.hex`` line per cycle, never stalls
 ``agc_axil_bfm``       AXI4-Lite master for ``axil.hex``, read-back, post-reset access,
                        counter reads at the end
-``agc_llr_sink``       one per stream, random ``tready``, compares ``llr_s<k>.hex``
+``agc_llr_sink``       one per stream, random ``tready``, compares ``llr_s<k>.hex``,
+                       and with ``exact = 2`` counts each block's bit errors against
+                       ``llr_blocks_s<k>.txt``
 ``agc_status_sink``    random ``tready``, compares ``status.txt`` and ``fields.txt``
 ``agc_irq_monitor``    replays IRQ_STATUS and IRQ_ENABLE and checks ``irq`` in every cycle
 ``agc_slip_monitor``   watches the status stream and chain 0's resampler, compares the
@@ -773,7 +887,8 @@ decoded ``random_1`` to ``random_3`` and 37 of the 40 long runs as their cases e
 ``random_long_108`` to ``random_long_110`` of the large build had one or two bit errors
 outside the 64-QAM blocks near half a sample (known issues). With the case writer
 running the model as the RTL is built, ``random_1`` to ``random_3`` pass against the
-RTL in both builds. The long runs were not rerun.
+RTL in both builds. The long runs were run against the RTL block by block in both
+builds (above), and 8 of the 40 fail.
 
 A draw that the case writer refuses (an abort too close to a block end) moves to the
 next draw of the same seed. The expanded case is written to ``case.json`` in the case
