@@ -131,8 +131,9 @@ module chan_est_pace_props #(
 
   // PROPERTIES
   // Bursts keep the stream rules, an error burst is one beat and a good one at most 8.
-  // A burst ends only for a descriptor accepted two cycles or more before, the queue holds
-  // at most 4, and a good burst starts at least GAP cycles after the last good one ended.
+  // A burst ends only for a descriptor accepted two cycles or more before. The queue holds
+  // at most 4, and at most 3 in the cycle of a burst's last beat. A good burst starts at
+  // least GAP cycles after the last good one ended.
   always_comb begin
     if (reset_seen && rst_n) begin
       assert (!cir_first || cir_valid);
@@ -143,6 +144,7 @@ module chan_est_pace_props #(
       assert (!(cir_valid && !cir_first) || burst_beats < 4'd8);
       assert (owed == 3'(dut.queue_count) + 3'(popped));
       assert (!burst_end || owed - 3'(taken_before) != 3'd0);
+      assert (!burst_end || owed <= 3'd4);
       assert (owed - 3'(burst_end) <= 3'd4);
       assert (!accepted || owed - 3'(burst_end) < 3'd4);
       assert (!good_first || since_good >= 5'(GAP));

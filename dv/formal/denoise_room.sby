@@ -3,7 +3,7 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang ram_1r1w_contract.v agc_denoise_index.v agc_denoise_gain.v agc_denoise_thresh.v agc_denoise_cir.v agc_denoise.v denoise_room_props.sv --top denoise_room_props

@@ -154,19 +154,19 @@ module denoise_room_props #(
     end
   end
 
-  wire [5:0] front = 6'(m_cir_valid) + 6'(dut.o_valid_reg);
-  wire [2:0] avail = owed - 3'(desc_before);
-  wire blocked = stored != 5'd0 && dut.head_waits && dut.lambda_count_reg == 2'd0;
+  wire  [5:0] front = 6'(m_cir_valid) + 6'(dut.o_valid_reg);
+  wire  [2:0] avail = owed - 3'(desc_before);
+  wire        blocked = stored != 5'd0 && dut.head_waits && dut.lambda_count_reg == 2'd0;
   logic [4:0] good_first_held;
   logic [3:0] offset;
 
   // Place of the first beat of the last good burst, counted from the buffer's head
-  wire [5:0] held = 6'(stored) + 6'(dut.p_valid_reg);
-  wire [5:0] behind = in_burst ? 6'(burst_beats) : 6'(good_beats) + 6'(after_good);
-  wire [5:0] good_place = held - behind;
-  wire       good_known = in_burst ? good_burst : (since_good != 5'd0 && since_good != 5'd31);
-  wire       good_held = good_known && held >= behind;
-  wire [3:0] good_slot = 4'(dut.rd_ptr_reg) + 4'(good_place);
+  wire  [5:0] held = 6'(stored) + 6'(dut.p_valid_reg);
+  wire  [5:0] behind = in_burst ? 6'(burst_beats) : 6'(good_beats) + 6'(after_good);
+  wire  [5:0] good_place = held - behind;
+  wire        good_known = in_burst ? good_burst : (since_good != 5'd0 && since_good != 5'd31);
+  wire        good_held = good_known && held >= behind;
+  wire  [3:0] good_slot = 4'(dut.rd_ptr_reg) + 4'(good_place);
 
   logic       newer_good;  // a good first beat behind that of the last good burst
   logic [4:0] oldest_place;  // place of the oldest good first beat in the buffer
@@ -244,7 +244,8 @@ module denoise_room_props #(
       assert (!newer_good);
       if (!in_burst && !good_held) assert (dut.lambda_count_reg == 2'd0 && good_first_held == 5'd0);
       if (dut.lambda_count_reg != 2'd0) assert (since_good >= 5'd1 && since_good <= 5'(DEPTH));
-      if (dut.lambda_count_reg != 2'd0 && in_burst) assert (6'(oldest_place) + 6'(since_good) <= 6'(DEPTH));
+      if (dut.lambda_count_reg != 2'd0 && in_burst)
+        assert (6'(oldest_place) + 6'(since_good) <= 6'(DEPTH));
       if (dut.lambda_count_reg != 2'd0 && !in_burst && since_good <= 5'd11) begin
         assert (6'(oldest_place) + 6'(since_good) <= 6'd4);
       end
