@@ -127,6 +127,52 @@ module agc_chan_est_chk #(
   a_cut_before_output :
   assert property (@(posedge clk) disable iff (!rst_n) noise_done |-> cut_known);
 
+  // CIR STREAM PACING
+  // The rules that the denoiser's room rests on: a burst ends only for a descriptor taken
+  // two cycles or more before, the queue keeps at most 3 once a burst has ended, a burst
+  // has at most 8 beats, and a good burst starts at least GOOD_GAP cycles after the last
+  // good one ended.
+  localparam int GOOD_GAP = 12;
+
+  int   accepted_count;
+  int   accepted_before;
+  int   burst_beats;
+  int   since_good;
+  logic good_burst;
+
+  wire accepted = fe_ctx_valid && queue_ready;
+  wire cir_good = cir_ctx[`AGC_REC_ERROR] == `AGC_ERR_NONE;
+  wire good_last = cir_valid && cir_last && (cir_first ? cir_good : good_burst);
+
+  always_ff @(posedge clk) begin
+    accepted_before <= (rst_n && accepted) ? 1 : 0;
+    if (!rst_n) begin
+      accepted_count <= 0;
+      burst_beats    <= 0;
+      since_good     <= GOOD_GAP;
+      good_burst     <= 1'b0;
+    end else begin
+      if (accepted) accepted_count <= accepted_count + 1;
+      if (cir_valid) begin
+        burst_beats <= cir_first ? 1 : burst_beats + 1;
+        if (cir_first) good_burst <= cir_good;
+      end
+      if (good_last) since_good <= 1;
+      else if (since_good < GOOD_GAP) since_good <= since_good + 1;
+    end
+  end
+
+  a_end_after_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cir_valid && cir_last) |-> accepted_count - accepted_before - ended >= 1);
+  a_room_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) (cir_valid && cir_last) |-> queue_count <= 3'd3);
+  a_burst_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) (cir_valid && !cir_first) |-> burst_beats < 8);
+  a_good_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cir_valid && cir_first && cir_good) |-> since_good >= GOOD_GAP);
+
   c_fail :
   cover property (@(posedge clk) ce_fail);
   c_abort :

@@ -77,6 +77,12 @@ module agc_frame_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_data_abort |-> fe_data_abort_code inside {[8'd1 : 8'd8]});
 
+  // descriptor pacing, taken by the channel estimator as its input rule
+  a_descriptor_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_ctx_valid |=> !fe_ctx_valid);
+  a_descriptor_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_ctx_valid |-> !fe_ce_abort);
+
   // a preempted frame always sends its abort message in the same cycle
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_preempt |-> fe_ce_abort || fe_data_abort || (fe_ctx_valid && fe_ctx[`AGC_REC_ERROR] == 8'd6));
