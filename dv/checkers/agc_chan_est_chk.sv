@@ -140,9 +140,9 @@ module agc_chan_est_chk #(
   int   since_good;
   logic good_burst;
 
-  wire accepted = fe_ctx_valid && queue_ready;
-  wire cir_good = cir_ctx[`AGC_REC_ERROR] == `AGC_ERR_NONE;
-  wire good_last = cir_valid && cir_last && (cir_first ? cir_good : good_burst);
+  wire  accepted = fe_ctx_valid && queue_ready;
+  wire  cir_good = cir_ctx[`AGC_REC_ERROR] == `AGC_ERR_NONE;
+  wire  good_last = cir_valid && cir_last && (cir_first ? cir_good : good_burst);
 
   always_ff @(posedge clk) begin
     accepted_before <= (rst_n && accepted) ? 1 : 0;
