@@ -1407,7 +1407,9 @@ times below are wall-clock times of one run of all fifteen jobs in sequence
 at a load average of 20 to 36 on 8 cores. The four newer jobs (``fw_table``,
 ``chan_est_burst``, ``denoise_burst`` and ``eq_record``) were timed in a later run of
 all nineteen jobs in sequence (640 s, and 1,078 s for ``make formal JOBS=1`` with the
-planted faults) at a load average of about 14.
+planted faults) at a load average of about 14. The three newest (``fs_descriptors``,
+``chan_est_pace`` and ``denoise_room``) were timed in a run of ``make formal JOBS=2``,
+two jobs side by side, at a load average of about 13.
 
 ====================  ==================================  =====================  ========
 job                   design, sizes                       method                 result
@@ -1452,6 +1454,14 @@ job                   design, sizes                       method                
                       streams, zero taps                  Bitwuzla               9 s
 ``eq_record``         ``agc_eq_output`` and               k-induction, depth 6,  proved,
                       ``agc_eq_record``, 2 streams        Yices                  2 s
+``fs_descriptors``    ``agc_frame_seq``, 2 chains, 2      k-induction, depth 2,  proved,
+                      streams                             Yices                  2 s
+``chan_est_pace``     ``agc_chan_est`` as in              k-induction, depth     proved,
+                      ``chan_est_burst``, queue room not  14, Yices              21 s
+                      assumed
+``denoise_room``      ``agc_denoise``, 2 chains, 2        k-induction, depth 4,  proved,
+                      streams, zero taps, the             Bitwuzla               26 s
+                      estimator's queue as a count
 ====================  ==================================  =====================  ========
 
 ``dv/formal/notes.rst`` gives each job's assumptions, abstractions and bounds.
@@ -1460,7 +1470,9 @@ to a copy of the RTL (never the product) and runs the job named in its row by BM
 A fault counts as caught only by a counterexample. A fault that needs a long
 counterexample names ABC's ``bmc3`` in its row, and the back end's faults B1 to B5 also
 turn the property module's induction helpers off, so that only the properties can
-catch them. All 56 rows are caught, in 412 s one at a time in the later run.
+catch them. All 56 rows of that table were caught, in 412 s one at a time in the later
+run. With the rows of the three newest jobs the table has 63, and ``make formal JOBS=2``
+proved all 22 jobs in 403 s and caught all 63 rows in 236 s more.
 
 The back end's progress is proved from the moment each state's exit rule holds: IDLE
 is left in the next cycle, TERM in the first cycle with room in the token queue and
@@ -1487,9 +1499,19 @@ always finds a free table entry, because every table entry holds an open reserva
 descriptor, in queue order, ``denoise_burst`` that the denoiser passes every burst on
 as one burst, in order, and ``eq_record`` that every token taken pushes exactly one
 record, its own, 5 cycles later. Each proof takes the proved behaviour of its neighbours
-as rules on its inputs (``dv/formal/notes.rst``). The room rules of the estimator's
-descriptor queue and of the denoiser's beat buffer and threshold queue remain unproved,
-and the unit checkers assert them in simulation. The bound of the front end's L-STF
+as rules on its inputs (``dv/formal/notes.rst``).
+
+Three jobs prove the room rules of the denoiser, which ``denoise_burst`` takes on
+trust. ``fs_descriptors`` shows that the front end never sends descriptors in two
+cycles in a row, never with a capture abort, and never aborts a capture with a zero
+code. ``chan_est_pace`` shows from these that the channel estimator ends a burst only
+for a descriptor taken two cycles or more before, keeps at most 3 descriptors queued
+after a burst, sends good bursts of at most 8 beats and starts a good burst at least 12
+cycles after the last one ended. ``denoise_room`` shows from these that no beat finds
+the denoiser's 16-beat buffer full and no threshold its two-entry queue full. The room
+rule of the estimator's descriptor queue remains unproved. It rests on how soon the
+detectors can start or preempt frames after a frame's data field, which no job bounds,
+and ``a_queue_room`` of the estimator's checker asserts it in simulation. The bound of the front end's L-STF
 rests on units that no job covers, the reference chain's detector and the estimator's
 period tests and boundary report. The top-level checks of record and TLAST counts and
 the watchdog of 20000 cycles without output cover these in simulation.
@@ -1560,7 +1582,11 @@ module ``agc_fw_control_term_chk`` holds one terminator per table entry
 ``a_data_chips``, ``a_one_descriptor``). ``agc_chan_est_chk`` holds those of ``chan_est_burst``
 (``a_burst_per_descriptor``, ``a_last_after_pop``, ``a_first_once``, ``a_no_gap``,
 ``a_burst_frame``), ``agc_denoise_chk`` those of ``denoise_burst`` (``a_beat_order``,
-``a_out_first_once``), and ``agc_eq_record_chk``, in ``agc_eq_demap_chk.sv``, those of
+``a_out_first_once``) and of ``denoise_room`` (``a_buffer_room``, ``a_queue_room``),
+``agc_frame_seq_chk`` those of ``fs_descriptors`` (``a_descriptor_gap``,
+``a_descriptor_alone`` and the check of the abort codes), ``agc_chan_est_chk`` also those
+of ``chan_est_pace`` (``a_end_after_descriptor``, ``a_room_after_end``,
+``a_burst_beats``, ``a_good_gap``), and ``agc_eq_record_chk``, in ``agc_eq_demap_chk.sv``, those of
 ``eq_record`` (``a_record_push``, ``a_record_fields``, ``a_record_warnings``). The
 properties of ``fw_table`` are ``a_table`` of ``agc_fft_weights_chk`` and
 ``a_reserve_free`` and ``a_push_reserved`` of ``agc_regs_chk``. The order checker

@@ -112,7 +112,7 @@ layout figures are in `doc/implementation.rst`.
 | mutants (48 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 45 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
 | line and branch coverage, top-level cases and unit tests | 99.4 % lines, 98.2 % branches (top-level cases alone 89.8 %, 97.9 %), 16 unit tests | 99.6 % lines, 98.7 % branches (top-level cases alone 90.6 %, 98.4 %), 16 unit tests | 90 % | `make coverage` |
 | test plan cover points, hits summed over the build's cases | 52 of 52 | 52 of 52 | all | `make coverage` |
-| formal proofs and their planted faults (`dv/formal/faults.tsv`) | 19 jobs proved, 16 by k-induction and 3 by BMC over the whole burst; 58 of 58 planted faults caught | | all proved, all caught | `make formal` |
+| formal proofs and their planted faults (`dv/formal/faults.tsv`) | 22 jobs proved, 19 by k-induction and 3 by BMC over the whole burst; 63 of 63 planted faults caught; the room of the channel estimator's descriptor queue not proved (known issue) | | all proved, all caught | `make formal` |
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | not run | one test passes, outputs known | `make gate` |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 2,869,900 cells, 425,289 um^2, +65 ps, +224 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps (known issue), +3 ps (two runs) | 220 MHz | `make synth` |
 | layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed: setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +4 ps (WC) and +3 ps (BC), 0 DRC, every routed netlist proved equal | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
@@ -139,7 +139,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - A new preamble one or two samples before a locked L-STF phase, or one after it, does not preempt (the detector's exclusion). The frame usually ends NO_BOUNDARY. Its record carries the `LONG_LSTF` warning, which also counts in `WARN`, when the new L-STF starts four periods or more after the old one (`preempt_near_lock`, `preempt_near_lock_after`). A preamble that joins earlier is still not told from an L-STF cut short.
 - In the small build the line target is met only with the unit tests counted. Its top-level cases alone reach 89.8 % of lines (`make coverage`), missing mostly constant-table rows.
 - Detection at -5 dB meets 99 % but still misses 12 of 2,000 frames on some stream in the small build and 9 in the large build (`make measure`). Detection at `N_L = 32` is not specified at -5 dB: the model receiver detects 61.5 % per stream there and 100 % at -2 dB (200 frames each, `dv/model/agc_stats.py`, no make target). The model receiver now searches the conditioned samples, and its detection rate was not measured again.
-- Not proved formally, checked by simulation checkers only: the room rules of the channel estimator's descriptor queue and of the denoiser's beat buffer and threshold queue, which the proofs of the end-to-end composition take on their inputs (`dv/formal/notes.rst`). The front end's L-STF is bounded by a watchdog on the estimation stream, proved with every input free (`fs_progress`), but its normal exits by period R_L + R_X still rest on the reference chain's detector reporting once per period and on the estimator's period tests and boundary report. A cover probe of the estimator alone (`dv/formal/open/lstf_wait.sby`) shows that one missing reference report can leave the boundary report unsent after a passed test, and such a frame then ends with NO_BOUNDARY through the watchdog, 512 samples past period R_L + R_X. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
+- Not proved formally, checked by simulation checkers only: the room rule of the channel estimator's four-entry descriptor queue, which the proofs of the end-to-end composition take on their inputs. After a frame's data field the front end can send a descriptor every second cycle (`fs_descriptors`) while the estimator still works on that frame, so the rule rests on how soon the detectors can start or preempt frames, which no job bounds (`dv/formal/notes.rst`). The denoiser's beat buffer and threshold queue are proved to have room (`denoise_room`). The front end's L-STF is bounded by a watchdog on the estimation stream, proved with every input free (`fs_progress`), but its normal exits by period R_L + R_X still rest on the reference chain's detector reporting once per period and on the estimator's period tests and boundary report. A cover probe of the estimator alone (`dv/formal/open/lstf_wait.sby`) shows that one missing reference report can leave the boundary report unsent after a passed test, and such a frame then ends with NO_BOUNDARY through the watchdog, 512 samples past period R_L + R_X. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
 - Under Verilator (`make coverage`), `$past` and `$stable` of a signal declared inside a generate loop read the first turn's register in every turn, so a checker must sample module-level signals there or keep its own registers. No checker uses that form now. `agc_eq_demap_chk` samples slices of its ports, which Verilator keeps per turn, and `agc_cfo_sco_est_chk` and `agc_cordic_chk` use no sampled-value function inside a loop.
 - `.ci/run` takes 26 min 47 s but 152 CPU-minutes on eight cores, above the aim of about 100, so on two cores it would need at least 76 minutes of the two-hour limit. Most of it is the simulations of `make test` (64 CPU-minutes for both builds) and the C++ compiles of the coverage benches (35), for which no simulator or compiler setting tried helped further (`doc/verification.rst`).
 - Layout covers 91 units, sub-units and FFT stage sets of the small build and five units at the large build's parameters, all under the present constraints (`doc/implementation.rst` gives each run's tree). `agc_fw_track_edge` is laid out with its factor and weight cells as blocks from their own layouts, which are routed up to M6 for that. Not run: the whole top, the rest of the large build, and the other units past 40,000 cells as whole units (covered through their sub-units, without the logic between them).
