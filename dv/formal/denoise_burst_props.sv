@@ -63,8 +63,8 @@ module denoise_burst_props #(
   // INPUT RULES
   // Bursts as the channel estimator sends them (chan_est_burst): a first beat only
   // outside a burst, no beat outside one and no gap inside one. The buffer and the
-  // threshold queue are never offered more than they hold, which a_buffer_room and
-  // a_queue_room check in simulation.
+  // threshold queue are never offered more than they hold, which denoise_room proves
+  // and a_buffer_room and a_queue_room check in simulation.
   logic in_burst;
   wire  buffer_full = 5'(dut.wr_ptr_reg - dut.rd_ptr_reg) >= 5'(DEPTH);
 
