@@ -62,6 +62,11 @@ module denoise_room_props #(
   end
 
   // INPUT RULES
+  // The CIR stream as chan_est_pace proves it of the estimator. A free input marks a
+  // descriptor that the estimator's queue accepts, never in two cycles in a row. A burst
+  // ends only for one accepted two cycles or more before, at most 4 are owed a burst and
+  // at most 3 once a burst has ended. A good burst has at most 8 beats and starts GAP
+  // cycles or more after the last good one ended.
   logic in_burst;
   logic [3:0] burst_beats;
   logic [2:0] owed;  // descriptors taken minus bursts ended
@@ -70,7 +75,7 @@ module denoise_room_props #(
   logic good_burst;
   logic [3:0] good_beats;  // beats of the last good burst
   logic [4:0] after_good;  // beats since its last one
-  logic [3:0] old_descs;  // descriptors since then, less the one of the cycle before
+  logic [3:0] old_descs;  // descriptors accepted from that cycle on, less the newest
 
   wire good_first = s_cir_valid && s_cir_first && s_cir_error == `AGC_ERR_NONE;
   wire good_last = s_cir_valid && s_cir_last && (s_cir_first ? s_cir_error == `AGC_ERR_NONE : good_burst);
@@ -125,6 +130,8 @@ module denoise_room_props #(
   end
 
   // PROPERTIES
+  // No beat is written into a full buffer, and no threshold is pushed into a full queue
+  // unless one leaves in the same cycle.
   wire [4:0] stored = 5'(dut.wr_ptr_reg - dut.rd_ptr_reg);
 
   always_comb begin
