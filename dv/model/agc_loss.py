@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import numpy as np  # noqa: E402
 
+import agc_bound  # noqa: E402
 import agc_measure  # noqa: E402
 import agc_tx  # noqa: E402
 import gen_case  # noqa: E402
@@ -90,7 +91,7 @@ def measure(args, modulation):
     settings = SETTINGS[modulation]
     frames = args.frames or settings["frames"]
     blocks = args.blocks or settings["blocks"]
-    model_points, built_points, rtl_points = [], [], []
+    model_points, bound_points, built_points, rtl_points = [], [], [], []
     lines = []
     # Every point uses the same seed, so only the noise level changes along the curve
     for snr_db in settings["snrs"]:
@@ -102,6 +103,12 @@ def measure(args, modulation):
         model_points.append((snr_db, errors / total, errors))
         line = "%s snr %.1f model_errors %d bits %d model_ber %.3e" % (modulation, snr_db, errors, total,
                                                                           errors / total)
+        # The known-channel bound decides nothing
+        bound, bound_total = agc_bound.bound_errors(case, args.build)
+        if bound_total != total:
+            raise ValueError("%s: %d bits from the bound, %d from the model" % (case["name"], bound_total, total))
+        bound_points.append((snr_db, bound / total, bound))
+        line += " bound_errors %d bound_ber %.3e" % (bound, bound / total)
         if not args.model_only:
             # The model side is the receiver as specified, and the RTL run is checked
             # against the model of what the RTL builds
@@ -123,6 +130,9 @@ def measure(args, modulation):
         print(line, flush=True)
     model_snr, model_count = crossing(model_points)
     passed = model_snr is not None and model_count >= MIN_ERRORS
+    bound_snr, bound_count = crossing(bound_points)
+    lines.append("%s bound_snr_at_target %s (fewest errors at the bracketing points %d)" % (
+        modulation, "none" if bound_snr is None else "%.2f" % bound_snr, bound_count))
     lines.append("%s model_snr_at_target %s (fewest errors at the bracketing points %d)" % (
         modulation, "none" if model_snr is None else "%.2f" % model_snr, model_count))
     if args.model_only:
