@@ -40,6 +40,7 @@ measure:
 	  $(MEASURE_SIM) || status=1; \
 	python3 dv/model/agc_measure.py --build $(BUILD) --what false $(MEASURE_SIM) || status=1; \
 	python3 dv/model/agc_loss.py --build $(BUILD) $(MEASURE_SIM) || status=1; \
+	python3 dv/model/agc_bound.py --build $(BUILD) --modulation qam64 --snrs 40 || status=1; \
 	exit $$status
 
 unit-%:

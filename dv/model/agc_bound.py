@@ -15,7 +15,6 @@ import agc_tx  # noqa: E402
 import gen_case  # noqa: E402
 
 BLOCK = agc_tx.BLOCK_LEN
-PROBE_ROOT = 1                          # Zadoff-Chu root of the channel probe
 QUANTIZATION_VAR = 1.0 / 6.0            # rounding of I and Q at the ADC, in LSB^2
 
 # Every estimate the equalizer uses, true or as the receiver takes it
@@ -59,6 +58,14 @@ def held_phase(tracker, block):
     return tracker.history[max([b for b in tracker.history if b <= block - tracker.latency], default=-1)]
 
 
+def weighted_mmse(channel, variance):
+    """MMSE weights (bin, stream, chain) with a noise variance per bin and chain."""
+    inverse = 1.0 / variance[:, :, None]
+    adjoint = np.conj(np.transpose(channel * inverse, (0, 2, 1)))
+    identity = np.eye(channel.shape[2])[None]
+    return np.linalg.solve(adjoint @ channel + identity, adjoint)
+
+
 def wrapped(value):
     return (np.asarray(value, dtype=float) + 0.5) % 1.0 - 0.5
 
@@ -69,9 +76,11 @@ class KnownStimulus(gen_case.Stimulus):
     noise from a periodic probe on that stream alone. The probes pass the receiver's own
     derotation and interpolator, so a block window of a probe gives the block's channel."""
 
-    def __init__(self, case, build, settings, receiver_options=None, interpolator="spline", edge_noise=1.0):
+    def __init__(self, case, build, settings, receiver_options=None, interpolator="spline", edge_noise=1.0,
+                 drift_noise=False):
         super().__init__(case, build, receiver_options or gen_case.SPECIFIED_RECEIVER)
         self.settings = settings
+        self.drift_noise = drift_noise
         self.interpolator = interpolator
         self.edge_noise = edge_noise
         self.block_log = []
@@ -250,6 +259,15 @@ class KnownReceiver(agc_rx.Receiver):
             else:
                 block_weights = mmse(used)
                 block_weights[edge] = mmse(used[edge], self.stimulus.edge_noise)
+            if self.stimulus.drift_noise:
+                # Band-edge channel change across the block, from the fold model, as noise
+                phase = true_phase if settings["phase"] == "true" else held_phase(tracker, block)
+                middle = delay + (wrapped(true_delay[block] - delay) if settings["drift"] == "true" else 0.0)
+                half = 0.5 * BLOCK * self.correct_args[0].fine_rate
+                change = tracker.factor(np.asarray(phase), middle + half) - \
+                    tracker.factor(np.asarray(phase), middle - half)
+                spread = np.sum(np.abs(h[edge]) ** 2, axis=2) * np.abs(change) ** 2 / 12.0
+                block_weights[edge] = weighted_mmse(used[edge], sigma2 + spread)
             if settings["bias"] == "true":
                 reference = exact if settings["gi"] == "true" else exact * np.conj(common)
                 beta = np.real(np.mean(np.einsum("ksc,kct->kst", block_weights, reference), axis=0)).diagonal()
@@ -285,18 +303,9 @@ class KnownReceiver(agc_rx.Receiver):
                            np.fft.fft(decided, axis=1).T * np.exp(1j * np.angle(gain))[None, :])
             error_var = np.maximum(np.mean(np.abs(guard) ** 2, axis=1) - np.abs(gain) ** 2, 1e-6)
 
-            # Model error of the band edge against the block's own channel, per chain
-            model = h * common
-            model = model.copy()
-            model[edge] = model[edge] * tracker.factor(true_phase, true_delay[block])[:, :, None]
-            error = np.sum(np.abs(model[edge] - exact[edge]) ** 2, axis=(0, 2))
-            power = np.sum(np.abs(exact[edge]) ** 2, axis=(0, 2))
             self.stimulus.block_log.append({
                 "boundary": result.boundary, "block": block,
-                "margin": float(0.5 - np.max(np.abs(wrapped(true_phase + true_delay[block])))),
-                "phase_error": float(np.max(np.abs(wrapped(
-held_phase(tracker, block) - true_phase)))),
-                "fold_error_db": float(10.0 * np.log10(np.max(error / np.maximum(power, 1e-30)) + 1e-30))})
+                "margin": float(0.5 - np.max(np.abs(wrapped(true_phase + true_delay[block]))))})
             if missed_run >= cfg.k_g > 0 and block < cfg.n_b - 1:
                 result.error = agc_rx.ERR_TRUNCATED
                 break
@@ -336,6 +345,9 @@ VARIANTS = {
     "bound_noise_estimate": (dict(BOUND, noise="estimate"), {}),
     "bound_ideal_interpolator": (BOUND, {"interpolator": "ideal"}),
     "model_edge_noise_4": ({name: "estimate" for name in ESTIMATES}, {"edge_noise": 4.0}),
+    "model_drift_noise": ({name: "estimate" for name in ESTIMATES}, {"drift_noise": True}),
+    "bound_drift_noise": (BOUND, {"drift_noise": True}),
+    "bound_noise_estimate_drift_noise": (dict(BOUND, noise="estimate"), {"drift_noise": True}),
 }
 
 
@@ -345,7 +357,7 @@ def main():
     parser.add_argument("--modulation", choices=sorted(agc_loss.SETTINGS), default="qam64")
     parser.add_argument("--snrs", default="40", help="comma-separated SNR points in dB")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--steps", default=",".join(name for name, _ in LADDER),
+    parser.add_argument("--steps", default=",".join([name for name, _ in LADDER] + list(VARIANTS)),
                         help="ladder steps and variants (%s)" % ", ".join(sorted(VARIANTS)))
     args = parser.parse_args()
     settings = agc_loss.SETTINGS[args.modulation]
