@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Implementation loss: BER against SNR of the RTL and of the double-precision model on the
-same stimulus, 16-QAM and 64-QAM at +-60 ppm with a random delay per chain."""
+same stimulus, 16-QAM and 64-QAM at +-60 ppm with a random delay per chain, and the
+known-channel bound of agc_bound.py beside them."""
 import argparse
 import math
 import os
@@ -130,11 +131,11 @@ def measure(args, modulation):
         print(line, flush=True)
     model_snr, model_count = crossing(model_points)
     passed = model_snr is not None and model_count >= MIN_ERRORS
+    lines.append("%s model_snr_at_target %s (fewest errors at the bracketing points %d)" % (
+        modulation, "none" if model_snr is None else "%.2f" % model_snr, model_count))
     bound_snr, bound_count = crossing(bound_points)
     lines.append("%s bound_snr_at_target %s (fewest errors at the bracketing points %d)" % (
         modulation, "none" if bound_snr is None else "%.2f" % bound_snr, bound_count))
-    lines.append("%s model_snr_at_target %s (fewest errors at the bracketing points %d)" % (
-        modulation, "none" if model_snr is None else "%.2f" % model_snr, model_count))
     if args.model_only:
         lines.append("%s rtl not run" % modulation)
         return lines, False
