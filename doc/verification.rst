@@ -647,6 +647,64 @@ chain nearest to half a sample lies to it: within 0.05 sample (floor), from 0.05
 0.105 sample (near), and further (other). The trace goes to
 ``build/<build>/measure/trace_<modulation>_<SNR>.txt``.
 
+Every point is also decoded with the known-channel bound of ``agc_bound.py``, which
+decides nothing. For each frame and stream the script renders the same channel once
+more without noise, from a probe of one chip in every 512 on that stream alone. The
+receiver derotates and interpolates the probe with its own timing, CFO and held
+phase, so a 512-chip window centred on a probe chip gives the channel of that instant
+in every bin, folded band edge and interpolator included. The bound equalizes each
+block with the channel at the block's centre, the noise variance of the channel model
+(the thermal noise at the ADC scale plus the ADC's rounding), the bias of its own
+weights on that channel and no GI phase. Detection, timing, CFO and the interpolator
+stay the receiver's own. Each point's line gives ``bound_errors`` and the run gives the
+bound's SNR at the target.
+
+The floor ladder (``agc_bound.py``, the last step of ``make measure``) takes the
+equalizer's estimates back one at a time, from the bound to the receiver as specified.
+Each step keeps the estimates taken back before it.
+
+=========  ==================================================================
+step       estimate taken back
+=========  ==================================================================
+``cef``    channel at the CEF: the denoised CEF estimate, carried to the block
+           by the true change of each chain
+``fold``   fold model: the tracker's factor ``q`` with the true chain phase and
+           the true residual delay, in place of the true change
+``delay``  residual delay: the block's ``d_b`` from the fine SCO and the slips
+``phase``  chain phase: the tracker's ``psi_c``, starting phase and decision
+           update
+``bias``   bias: the frame's ``beta``
+``gi``     GI phase: the GI phase loop in place of the true common phase
+``noise``  noise: the frame's ``sigma^2`` from the CIR lags outside the cut
+=========  ==================================================================
+
+After the last step the script runs the model receiver itself. At 64-QAM and 40 dB its
+bit errors equal those of the model side of the loss step in both builds, and in the small
+build its decisions were compared bit for bit. The variants below change one thing against the bound or the model and are
+named by ``--steps``.
+
+=====================================  ============================================
+variant                                change
+=====================================  ============================================
+``bound_noise_estimate``               bound with the frame's ``sigma^2`` estimate
+``bound_ideal_interpolator``           bound with a windowed sinc of 128 taps in
+                                       place of the spline, at the same positions
+``bound_drift_noise``                  bound with the band-edge drift noise of the
+                                       tracker note's proposal
+``bound_noise_estimate_drift_noise``   both of the above
+``model_drift_noise``                  model receiver with the drift noise
+``model_drift_phase_noise``            the same with the chain-phase term at a
+                                       spread of 0.01 sample
+``model_edge_noise_4``                 model receiver with ``sigma^2`` four times
+                                       larger in the band-edge bins
+=====================================  ============================================
+
+``make measure`` runs every step and variant at 64-QAM and 40 dB
+(``--modulation qam64 --snrs 40``) and writes ``build/<build>/measure/bound_qam64.txt``,
+with the bit errors of every step split into floor, near and other blocks by the true
+phase of the chain nearest to half a sample. The SNR at the target of a step is taken
+as in the loss step from the points given in ``--snrs``.
+
 Results
 ~~~~~~~
 

@@ -323,9 +323,67 @@ Limits
   BER of 1.96 x 10^-4. The RTL levels off near 5.1 x 10^-4 and 2.2 x 10^-3. With the chain
   phase set to its true value the model's 64-QAM errors stayed within 0.03 sample of
   half a sample, and ``drift_slip_block_qam16`` decoded without error.
+- Most of that floor is not caused by an estimate. The known-channel bound of the test
+  plan, which equalizes every block with its own channel at the block's centre and the
+  true noise variance, still leaves a BER of 4.42 x 10^-4 (small build) and 2.29 x 10^-4 (large build) at
+  40 dB, all in floor blocks. At 60 ppm a chain's phase moves by 0.031 sample within one
+  block, and near half a sample the folded band-edge bins pass through their null in
+  that time. No weight of one block fits both ends of it, and the weak bins, which the
+  weights raise most, take the change as interference. The smaller the noise term of
+  the weights, the more they raise it, so the bound's BER grows again above 33.5 dB
+  (small build). This is a limit of one linear equalizer per block at one sample per
+  chip, not of the spline, whose replacement by a windowed sinc did not lower the bound.
+- Of the estimates, only the chain phase adds much to the floor. In the floor ladder of
+  the test plan (``agc_bound.py``, 64-QAM at 40 dB) the tracker's ``psi_c`` in place of
+  the true phase raises the bit errors from 447 to 630 (small build) and from 505 to
+  1,229 (large build). The CEF estimate, the fold model, the residual delay, the bias
+  and the GI phase each move them by less than 5 %. The frame's noise estimate, 3.5 to
+  4.8 times the thermal noise at 40 dB in the small build (not traced further), brings
+  them down to the model's 407 and 564, below the bound with the true noise.
 - Blocks 0 to 7 use the starting phase. Near half a sample the band-edge prediction is
   most sensitive to the phase, and delays within 0.1 sample of half a sample, where the
   main tone can move by one sample, leave the fitted correction up to 0.06 sample off.
+
+Proposal: drift noise in the band-edge weights
+----------------------------------------------
+
+This change is proposed and not built. Neither the model receiver (``agc_rx.py``) nor
+the RTL has it. ``dv/model/agc_bound.py`` implements it as an option
+(``--steps model_drift_noise``), and the default receiver is unchanged.
+
+The band-edge channel of chain ``c`` changes across block ``b`` from its value at
+``d_b + r / 2`` to the one at ``d_b - r / 2``, where ``r = 512 rho`` is the drift over
+one block. We take that change as noise of the chain in the band-edge weights. With
+``psi_c`` and ``d_b`` as the tracker uses them,
+
+.. code-block:: text
+
+   v_c(k) = |q(psi_c, d_b - r/2) - q(psi_c, d_b + r/2)|^2 * sum_s |H_0(k)[c, s]|^2 / 12
+   S(k)   = diag(sigma^2 + v_c(k))
+   W      = (H_b^H S^-1 H_b + I)^-1 H_b^H S^-1
+
+for ``k`` in ``E``. The factor 1/12 is the mean square of a linear change about its
+middle. At 40 dB ``v`` exceeds ``sigma^2`` in the bins next to Nyquist of every block,
+because the folded part turns within each block. Near half a sample it limits the gain
+of the bins that pass through the null.
+
+=====================================  ==================  ==================
+64-QAM at 40 dB, BER                   small build         large build
+=====================================  ==================  ==================
+model receiver as specified            3.94 x 10^-4        2.73 x 10^-4
+model with the drift noise             3.42 x 10^-4        1.93 x 10^-4
+known-channel bound                    4.42 x 10^-4        2.29 x 10^-4
+bound with the drift noise             1.73 x 10^-4        1.03 x 10^-4
+=====================================  ==================  ==================
+
+The figures come from the floor ladder of the test plan, where the table of the known-channel
+bound gives their bit counts and the SNR at the target. The drift noise lowers the bound
+below the target BER in both builds. The model with it reaches the target in the large build
+only, because the chain phase's own error remains (Limits). The weight cell can keep its
+form, because ``W`` equals the MMSE weights with ``sigma^2 = 1`` of the rows of ``H_b`` scaled
+by ``(sigma^2 + v_c)^-1/2``, with the same scaling applied to the columns of the result.
+This needs ``q`` at two more delays, one reciprocal square root per bin and chain, and
+one more multiplier per weight. We have not sized it.
 
 Model figures
 -------------

@@ -18,7 +18,7 @@ BLOCK = agc_tx.BLOCK_LEN
 QUANTIZATION_VAR = 1.0 / 6.0            # rounding of I and Q at the ADC, in LSB^2
 
 # Every estimate the equalizer uses, true or as the receiver takes it
-ESTIMATES = ("cef", "phase", "fold", "drift", "bias", "gi", "noise")
+ESTIMATES = ("cef", "phase", "fold", "delay", "bias", "gi", "noise")
 BOUND = {name: "true" for name in ESTIMATES}
 
 # Estimates taken back one at a time, from the bound to the receiver as specified
@@ -26,7 +26,7 @@ LADDER = (
     ("bound", {}),
     ("cef", {"cef": "estimate"}),
     ("fold", {"fold": "estimate"}),
-    ("drift", {"drift": "estimate"}),
+    ("delay", {"delay": "estimate"}),
     ("phase", {"phase": "estimate"}),
     ("bias", {"bias": "estimate"}),
     ("gi", {"gi": "estimate"}),
@@ -77,10 +77,11 @@ class KnownStimulus(gen_case.Stimulus):
     derotation and interpolator, so a block window of a probe gives the block's channel."""
 
     def __init__(self, case, build, settings, receiver_options=None, interpolator="spline", edge_noise=1.0,
-                 drift_noise=False):
+                 drift_noise=False, phase_spread=0.0):
         super().__init__(case, build, receiver_options or gen_case.SPECIFIED_RECEIVER)
         self.settings = settings
         self.drift_noise = drift_noise
+        self.phase_spread = phase_spread
         self.interpolator = interpolator
         self.edge_noise = edge_noise
         self.block_log = []
@@ -243,7 +244,7 @@ class KnownReceiver(agc_rx.Receiver):
                 phase = true_phase if settings["phase"] == "true" else held_phase(tracker, block)
                 block_delay = delay
                 used = h.copy()
-                if settings["drift"] == "true":
+                if settings["delay"] == "true":
                     offset = wrapped(true_delay[block] - delay)
                     used = used * np.exp(-2j * np.pi * signed_bins * offset / BLOCK)[:, None, None]
                     block_delay = delay + offset
@@ -252,7 +253,7 @@ class KnownReceiver(agc_rx.Receiver):
                     used = used * common
 
             if settings["fold"] == "estimate" and settings["bias"] == "estimate" and settings["noise"] == \
-                    "estimate" and settings["phase"] == "estimate" and settings["drift"] == "estimate":
+                    "estimate" and settings["phase"] == "estimate" and settings["delay"] == "estimate":
                 # The receiver as specified: frame weights outside the band edge
                 block_weights = weights.copy()
                 block_weights[edge] = mmse(used[edge], self.stimulus.edge_noise)
@@ -262,11 +263,18 @@ class KnownReceiver(agc_rx.Receiver):
             if self.stimulus.drift_noise:
                 # Band-edge channel change across the block, from the fold model, as noise
                 phase = true_phase if settings["phase"] == "true" else held_phase(tracker, block)
-                middle = delay + (wrapped(true_delay[block] - delay) if settings["drift"] == "true" else 0.0)
+                middle = delay + (wrapped(true_delay[block] - delay) if settings["delay"] == "true" else 0.0)
                 half = 0.5 * BLOCK * self.correct_args[0].fine_rate
                 change = tracker.factor(np.asarray(phase), middle + half) - \
                     tracker.factor(np.asarray(phase), middle - half)
-                spread = np.sum(np.abs(h[edge]) ** 2, axis=2) * np.abs(change) ** 2 / 12.0
+                power = np.sum(np.abs(h[edge]) ** 2, axis=2)
+                spread = power * np.abs(change) ** 2 / 12.0
+                if self.stimulus.phase_spread > 0.0:
+                    # The chain phase's own error, as its slope times its spread
+                    step = 1e-3
+                    slope = (tracker.factor(np.asarray(phase) + step, middle) -
+                             tracker.factor(np.asarray(phase) - step, middle)) / (2.0 * step)
+                    spread = spread + power * np.abs(slope) ** 2 * self.stimulus.phase_spread ** 2
                 block_weights[edge] = weighted_mmse(used[edge], sigma2 + spread)
             if settings["bias"] == "true":
                 reference = exact if settings["gi"] == "true" else exact * np.conj(common)
@@ -348,6 +356,11 @@ VARIANTS = {
     "model_drift_noise": ({name: "estimate" for name in ESTIMATES}, {"drift_noise": True}),
     "bound_drift_noise": (BOUND, {"drift_noise": True}),
     "bound_noise_estimate_drift_noise": (dict(BOUND, noise="estimate"), {"drift_noise": True}),
+    "model_drift_phase_noise": ({name: "estimate" for name in ESTIMATES}, {"drift_noise": True,
+                                                                           "phase_spread": 0.01}),
+    "model_true_phase": (dict({name: "estimate" for name in ESTIMATES}, phase="true"), {}),
+    "model_true_phase_drift_noise": (dict({name: "estimate" for name in ESTIMATES}, phase="true"),
+                                     {"drift_noise": True}),
 }
 
 
