@@ -697,6 +697,10 @@ variant                                change
                                        spread of 0.01 sample
 ``model_edge_noise_4``                 model receiver with ``sigma^2`` four times
                                        larger in the band-edge bins
+``model_true_phase``                   model receiver with the true chain phase
+``model_true_phase_drift_noise``       the same with the drift noise
+``model_track_latency_1``              model receiver with a tracker latency of one
+                                       block
 =====================================  ============================================
 
 ``make measure`` runs every step and variant at 64-QAM and 40 dB
@@ -784,6 +788,94 @@ large   64-QAM 36.0 dB  67 / 39 / 86   556 / 9 / 0   1,418 / 66 / 1   3,181 / 56
 - The RTL's own share cannot be split by block, because the testbench counts bit errors
   per stream only. In the large build the RTL makes 3 to 10 % more bit errors than the
   model as built at every point, and in the small build from 5 % fewer to 12 % more.
+
+Known-channel bound and the 64-QAM floor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the model side of the loss step with the bound (``agc_loss.py --model-only``,
+the same code and seeds as ``make measure``) over the whole grid in both builds, and
+``agc_bound.py`` with the options given below. The model figures equal those of the
+run above at every point. The RTL was not run again, and its figures are those of tree
+b9c83aa. Each cell gives the figure with the bit errors behind it in parentheses, the
+fewer of the two bracketing points for an SNR at the target. A point holds 917,504 bits
+(16-QAM) or 1,032,192 bits (64-QAM) in the small build and twice as many in the large build.
+
+========================================  ======  ==============  ==============  =================  =================
+figure                                    source  small 16-QAM    large 16-QAM    small 64-QAM       large 64-QAM
+========================================  ======  ==============  ==============  =================  =================
+model, SNR at target                      A       21.27 dB (151)  21.40 dB (332)  not reached        not reached
+RTL, SNR at target                        A       21.53 dB (138)  not reached     not reached        not reached
+                                                                  by 24.0 dB
+bound, SNR at target                      A       21.04 dB (127)  20.86 dB (315)  not reached,       34.06 dB (379),
+                                                                                  least 3.20e-4      above the target
+                                                                                  at 33.5 dB         again from 38 dB
+bound, BER at 40 dB                       B, D    0 (0)           0 (0)           4.42e-4 (456)      2.29e-4 (473)
+``cef`` taken back                        B, C    21.14 dB (136)  not run         4.47e-4 (461)      2.38e-4 (491)
+``fold`` taken back                       B, C    21.15 dB (138)  not run         4.30e-4 (444)      2.42e-4 (499)
+``delay`` taken back                      B, C    21.15 dB (137)  not run         4.33e-4 (447)      2.45e-4 (505)
+``phase`` taken back                      B, C    21.21 dB (149)  not run         6.10e-4 (630)      5.95e-4 (1,229)
+``bias`` taken back                       B, C    21.17 dB (153)  not run         6.08e-4 (628)      5.94e-4 (1,226)
+``gi`` taken back                         B, C    21.30 dB (156)  not run         6.20e-4 (640)      5.91e-4 (1,220)
+``noise`` taken back, the model           B, C    21.27 dB (151)  not run         3.94e-4 (407)      2.73e-4 (564)
+model, BER at 40 dB                       B, D    1.1e-5 (10)     0 (0)           3.94e-4 (407)      2.73e-4 (564)
+``bound_noise_estimate``                  B, C    21.03 dB (123)  not run         2.09e-4 (216)      1.14e-4 (236),
+                                                                                                     LBNE
+``bound_ideal_interpolator``              B, C    below at 21 dB  not run         6.16e-4 (636)      not run
+``bound_drift_noise``                     B, C,   21.04 dB (129)  not run         1.73e-4 (179),     1.03e-4 (212),
+                                          E                                       38.74 dB (199)     LBDN
+``bound_noise_estimate_drift_noise``      B, C    21.03 dB (126)  not run         1.85e-4 (191)      not run
+``model_drift_noise``                     B, C,   21.27 dB (155)  not run         3.42e-4 (353)      1.93e-4 (399),
+                                          E                                                          38.88 dB (402)
+``model_drift_phase_noise``               B, C    21.28 dB (155)  not run         3.40e-4 (351)      not run
+``model_edge_noise_4``                    B, C    over at 21.5    not run         3.30e-4 (341)      not run
+                                                  dB (476)
+``model_true_phase``                      B, C    21.25 dB (147)  not run         2.27e-4 (234)      1.22e-4 (251)
+``model_true_phase_drift_noise``          B, C    21.27 dB (151)  not run         2.17e-4 (224)      1.12e-4 (231)
+``model_track_latency_1``                 B       not run         not run         3.38e-4 (349)      not run
+========================================  ======  ==============  ==============  =================  =================
+
+The sources name the commands. ``<build>`` is ``small`` or ``large``.
+
+- A: the loss step of ``make measure`` (``agc_loss.py``). The model and the bound were
+  taken with ``--model-only``.
+- B: the bound step of ``make measure``,
+  ``agc_bound.py --build <build> --modulation qam64 --snrs 40``, which runs every step
+  and variant of the table at 40 dB. We ran the same command in parts, with ``--steps``
+  naming some of them, rather than the whole of ``make measure``.
+- C: ``agc_bound.py --build small --modulation qam16 --snrs 21,21.5`` (no make target).
+- D: ``agc_bound.py --build <build> --modulation qam16 --snrs 40 --steps bound,noise``
+  (no make target).
+- E: ``agc_bound.py --build <build> --modulation qam64 --snrs 34,35,36,37,38,39 --steps
+  <variant>`` for the SNR at the target of a variant that is below it at 40 dB (no make
+  target).
+
+Bit counts under 100 are those of points without or with few errors. The figures show:
+
+- At 16-QAM the bound lies 0.23 dB (small build) and 0.54 dB (large build) below the
+  model. In the small build's ladder no single step moves the SNR at the target by more
+  than 0.13 dB, which is about the spread of 130 to 160 bit errors per point.
+- At 64-QAM the bound does not remove the floor. In the small build it stays above the
+  target at every point and is least at 33.5 dB. In the large build it reaches the
+  target at 34.06 dB but rises above it again from 38 dB, to 2.29e-4 at 40 dB. Every
+  bit error of the bound at 40 dB lies in a floor block. Its cause, the change of the
+  folded band edge within a block, is given in the tracker note (``units/tracker.rst``,
+  Limits).
+- Of the estimates, the chain phase adds most to the 64-QAM floor, 41 % (small build)
+  and 143 % (large build) of the bit errors before it. The CEF estimate, the fold
+  model, the residual delay, the bias and the GI phase each move them by less than 5 %.
+  The frame's noise estimate, larger than the thermal noise, then takes more away than
+  the chain phase added, so the model lies below the bound with the true noise. The
+  bound with the noise estimate gives 2.09e-4 and 1.14e-4 at 40 dB.
+- The drift noise that the tracker note proposes takes the bound below the target at
+  40 dB in both builds, and the model to 3.42e-4 and 1.93e-4. The large build's model
+  then reaches the target at 38.88 dB, the small build's does not. At 16-QAM the drift
+  noise leaves the model's SNR at the target unchanged.
+- With the true chain phase the model makes 2.27e-4 (small build) and 1.22e-4 (large build) at
+  40 dB, and 2.17e-4 and 1.12e-4 with the drift noise as well. A tracker latency of one block
+  in place of eight gives 3.38e-4 in the small build.
+- The windowed sinc in place of the spline raises the bound at 64-QAM, so the spline is
+  not a cause. A band-edge ``sigma^2`` four times larger lowers the model's 64-QAM BER at
+  40 dB but raises its 16-QAM BER 3-fold at 21.5 dB, so it is no remedy.
 
 Detection and false starts on the RTL
 -------------------------------------

@@ -325,21 +325,29 @@ Limits
   half a sample, and ``drift_slip_block_qam16`` decoded without error.
 - Most of that floor is not caused by an estimate. The known-channel bound of the test
   plan, which equalizes every block with its own channel at the block's centre and the
-  true noise variance, still leaves a BER of 4.42 x 10^-4 (small build) and 2.29 x 10^-4 (large build) at
-  40 dB, all in floor blocks. At 60 ppm a chain's phase moves by 0.031 sample within one
-  block, and near half a sample the folded band-edge bins pass through their null in
-  that time. No weight of one block fits both ends of it, and the weak bins, which the
-  weights raise most, take the change as interference. The smaller the noise term of
-  the weights, the more they raise it, so the bound's BER grows again above 33.5 dB
-  (small build). This is a limit of one linear equalizer per block at one sample per
-  chip, not of the spline, whose replacement by a windowed sinc did not lower the bound.
+  true noise variance, still leaves a BER of 4.42 x 10^-4 (small build) and
+  2.29 x 10^-4 (large build) at 40 dB, all in floor blocks. The large build's bound is
+  below the target BER only from 34.06 to 37.5 dB. At 60 ppm a chain's phase moves by
+  0.031 sample within one block, and near half a sample the folded band-edge bins pass
+  through their null in that time. No weight of one block fits both ends of it, and
+  the weak bins, which the weights raise most, take the change as interference. The
+  smaller the noise term of the weights, the more they raise it, so the bound's BER
+  grows again above 33.5 dB (small build). Taking the predicted change as noise (the
+  proposal below) lowers the bound to 1.73 x 10^-4 and 1.03 x 10^-4 at 40 dB, which
+  supports this cause. It is a limit of one linear equalizer per block at one sample
+  per chip, not of the spline, whose replacement by a windowed sinc did not lower the
+  bound.
 - Of the estimates, only the chain phase adds much to the floor. In the floor ladder of
   the test plan (``agc_bound.py``, 64-QAM at 40 dB) the tracker's ``psi_c`` in place of
   the true phase raises the bit errors from 447 to 630 (small build) and from 505 to
   1,229 (large build). The CEF estimate, the fold model, the residual delay, the bias
   and the GI phase each move them by less than 5 %. The frame's noise estimate, 3.5 to
   4.8 times the thermal noise at 40 dB in the small build (not traced further), brings
-  them down to the model's 407 and 564, below the bound with the true noise.
+  them down to the model's 407 and 564, below the bound with the true noise. With the
+  true chain phase the model makes 2.27 x 10^-4 and 1.22 x 10^-4 at 40 dB. We have no
+  change to the phase estimate to propose yet. A decision update one block after its
+  block, in place of eight, gives 3.38 x 10^-4 in the small build, and the latency is
+  set by the RTL's pipeline (Latency and frame start).
 - Blocks 0 to 7 use the starting phase. Near half a sample the band-edge prediction is
   most sensitive to the phase, and delays within 0.1 sample of half a sample, where the
   main tone can move by one sample, leave the fitted correction up to 0.06 sample off.
@@ -376,14 +384,17 @@ known-channel bound                    4.42 x 10^-4        2.29 x 10^-4
 bound with the drift noise             1.73 x 10^-4        1.03 x 10^-4
 =====================================  ==================  ==================
 
-The figures come from the floor ladder of the test plan, where the table of the known-channel
-bound gives their bit counts and the SNR at the target. The drift noise lowers the bound
-below the target BER in both builds. The model with it reaches the target in the large build
-only, because the chain phase's own error remains (Limits). The weight cell can keep its
-form, because ``W`` equals the MMSE weights with ``sigma^2 = 1`` of the rows of ``H_b`` scaled
-by ``(sigma^2 + v_c)^-1/2``, with the same scaling applied to the columns of the result.
-This needs ``q`` at two more delays, one reciprocal square root per bin and chain, and
-one more multiplier per weight. We have not sized it.
+The figures come from the floor ladder of the test plan, whose table gives their bit
+counts and the SNR at the target. The drift noise lowers the bound
+below the target BER at 40 dB in both builds. The model with it reaches the target at
+38.88 dB in the large build and not in the small build, because the chain phase's own
+error remains (Limits).
+
+The weight cell can keep its form, because ``W`` equals the MMSE weights with
+``sigma^2 = 1`` of the rows of ``H_b`` scaled by ``(sigma^2 + v_c)^-1/2``, with the same
+scaling applied to the columns of the result. This needs ``q`` at two more delays, one
+reciprocal square root per bin and chain, and one more multiplier per weight. We have
+not sized it.
 
 Model figures
 -------------

@@ -361,6 +361,8 @@ VARIANTS = {
     "model_true_phase": (dict({name: "estimate" for name in ESTIMATES}, phase="true"), {}),
     "model_true_phase_drift_noise": (dict({name: "estimate" for name in ESTIMATES}, phase="true"),
                                      {"drift_noise": True}),
+    "model_track_latency_1": ({name: "estimate" for name in ESTIMATES},
+                              {"receiver_options": dict(gen_case.SPECIFIED_RECEIVER, track_latency=1)}),
 }
 
 

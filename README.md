@@ -104,7 +104,7 @@ layout figures are in `doc/implementation.rst`.
 | record fields, event counters, IRQ_STATUS, STATUS and `irq` against the model | every case but those listed below, 2 clear-and-set collisions | the same | all match | `make test` |
 | output under sink backpressure (87 % random ready, 128 of 1024 cycles stalled, always ready), 64-QAM | lossless, no gap, no overflow | lossless, no gap, no overflow | lossless | `make test` |
 | one-point BER, RTL against the model's BER 0.5 dB lower: 64-QAM at 25.1 dB without drift; 16-QAM at 20.4 dB and 64-QAM at 25.1 dB with +-60 ppm and a random delay per chain | 265 / 463 ppm; 500 / 702 ppm; 3,438 / 4,223 ppm | not run | RTL not above model | `make test` |
-| implementation loss at +-60 ppm, SNR at BER 1.96e-4, model / RTL / difference, and the known-channel bound | 16-QAM 21.27 / 21.53 dB / 0.26 dB (pass), bound 21.04 dB; 64-QAM not reached by either, floor 3.9e-4 / 5.1e-4 at 40 dB, bound not reached either (4.4e-4 at 40 dB) | 16-QAM 21.40 dB / not reached by 24.0 dB (2.04e-4 there) / over 2.6 dB (fail), bound 20.86 dB; 64-QAM not reached by either, floor 2.7e-4 / 2.2e-3 at 40 dB, bound not reached either (2.3e-4 at 40 dB) | at most 0.5 dB loss | loss step of `make measure` |
+| implementation loss at +-60 ppm, SNR at BER 1.96e-4, model / RTL / difference, and the known-channel bound | 16-QAM 21.27 / 21.53 dB / 0.26 dB (pass), bound 21.04 dB; 64-QAM not reached by either, floor 3.9e-4 / 5.1e-4 at 40 dB, bound not reached either (4.4e-4 at 40 dB) | 16-QAM 21.40 dB / not reached by 24.0 dB (2.04e-4 there) / over 2.6 dB (fail), bound 20.86 dB; 64-QAM not reached by either, floor 2.7e-4 / 2.2e-3 at 40 dB, bound 34.06 dB but above the target again from 38 dB (2.3e-4 at 40 dB) | at most 0.5 dB loss | loss step of `make measure` |
 | noise-only input: frames started | 0 in 10^6 samples; 0 in 3x10^7 per chain (95 % bound 1.0 per 10^7) | the same | at most 1 per 10^7 | `make test`; `make measure` |
 | detection at -5 dB, 2,000 QPSK frames, worst stream | 99.40 % (95 % bound 99.03 %) | 99.80 % (95 % bound 99.54 %) | at least 99 % | `make measure` |
 | bad input and aborts: tones, clipping, dropout, level steps, Golay rewrite, resets in every frame phase, RUN cleared, dropped input cycles, overflow, truncation (51 cases) | all pass | all pass | clean abort or flagged record | `make test` |
@@ -131,7 +131,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 
 - The band-edge tracker's decision-directed phase update (`doc/units/tracker.rst`) and the large-CEF copy alignment (`doc/units/chan_est.rst`) are not built. The RTL tracks with the starting phase alone. The small build decodes every raised-cosine drift case exactly outside the floor blocks, but the large build's drift cases (`drift_plus60_qam64`, `drift_minus60_qam64`, `drift_qam16_9mhz`, `drift_qam64_9mhz`, `drift_slip_block_qam16`) stop at the model's own bit errors without the copy alignment.
 - `drift_half_sample_qpsk` and `drift_half_sample_qam16` (small) decode without bit errors, but record SNRs fall 0.3 to 1.0 dB below their bounds. The CEF lies near the folded null there, and the RTL's channel estimate, 40 dB below the channel, is 20 dB below it in the weak bins that the tracker scales up.
-- Implementation loss at +-60 ppm (`make measure`, `doc/verification.rst`) meets 0.5 dB only for 16-QAM in the small build (0.26 dB). The large build's RTL stays above BER 1.96e-4 up to 24.0 dB, the end of the grid, against 21.40 dB for the model, a loss of more than 2.6 dB (over the limit by more than 2.1 dB), because the copy alignment and the decision update are not built (the model without them needs 23.89 dB). 64-QAM cannot be measured, because the model levels off near 4e-4 (small) and 2.7e-4 (large), above the target BER, from blocks whose chains lie within 0.05 sample of half a sample, and the RTL near 5.1e-4 and 2.2e-3. The known-channel bound levels off there as well (4.4e-4 and 2.3e-4 at 40 dB), because the folded band edge changes within a block at 60 ppm, and of the estimates the chain phase adds most (`doc/verification.rst`). The drift noise in the band-edge weights that the tracker note proposes is not built. In the model it brings the bound to 1.7e-4 and 1.0e-4 and the model to 3.4e-4 and 1.9e-4 at 40 dB. In the 4096-block drift cases and three long random seeds (large) the model still errs in blocks 0.05 to 0.105 sample from half a sample, and `selftest_drift` fails one of its 15 checks for the same reason.
+- Implementation loss at +-60 ppm (`make measure`, `doc/verification.rst`) meets 0.5 dB only for 16-QAM in the small build (0.26 dB). The large build's RTL stays above BER 1.96e-4 up to 24.0 dB, the end of the grid, against 21.40 dB for the model, a loss of more than 2.6 dB (over the limit by more than 2.1 dB), because the copy alignment and the decision update are not built (the model without them needs 23.89 dB). 64-QAM cannot be measured, because the model levels off near 4e-4 (small) and 2.7e-4 (large), above the target BER, from blocks whose chains lie within 0.05 sample of half a sample, and the RTL near 5.1e-4 and 2.2e-3. The known-channel bound also stays above the target at 40 dB (4.4e-4 and 2.3e-4, the large build's below it only from 34.1 to 37.5 dB), because the folded band edge changes within a block at 60 ppm, and of the estimates the chain phase adds most (`doc/verification.rst`). The drift noise in the band-edge weights that the tracker note proposes is not built. In the model it brings the bound to 1.7e-4 and 1.0e-4 and the model to 3.4e-4 and 1.9e-4 at 40 dB. In the 4096-block drift cases and three long random seeds (large) the model still errs in blocks 0.05 to 0.105 sample from half a sample, and `selftest_drift` fails one of its 15 checks for the same reason.
 - The tracker assumes that every path into a chain lies on the chip grid of its main path and that the loaded table fits the radio's pulse. `echo_off_grid_qam16` (a -15 dB echo at 10.5 chips) stops at the model's own 524 (small) and 1,144 (large) bit errors, and `drift_beta010_table020_qam16` (a 0.1 pulse with the 0.2 table) at 100 and 269. With its matching table the 0.1 pulse decodes exactly in the small build, while `drift_beta010_qam16` (large) stops at the model's 38 bit errors without the copy alignment.
 - The full-band `sco_*` cases keep their pulse and fail in the model as listed (`sco_qam16_9mhz` large, `sco_plus60_qam64`, `sco_minus60_qam64`, their 4096-block variants, `selftest_sco`).
 - `slip_grid_boundary` (large): with the raised-cosine pulse chain 3 verifies frame 1 on its -8 dB precursor path six samples early, and the model ends that frame with STREAM_COUNT, so the case stops before the RTL runs.
