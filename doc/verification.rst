@@ -657,7 +657,8 @@ block with the channel at the block's centre, the noise variance of the channel 
 (the thermal noise at the ADC scale plus the ADC's rounding), the bias of its own
 weights on that channel and no GI phase. Detection, timing, CFO and the interpolator
 stay the receiver's own. Each point's line gives ``bound_errors`` and the run gives the
-bound's SNR at the target.
+bound's SNR at the target. The bound made our model-only runs of the grid about 15
+(small build) and 47 (large build) CPU-minutes longer.
 
 The floor ladder (``agc_bound.py``, the last step of ``make measure``) takes the
 equalizer's estimates back one at a time, from the bound to the receiver as specified.
@@ -795,7 +796,7 @@ Known-channel bound and the 64-QAM floor
 We ran the model side of the loss step with the bound (``agc_loss.py --model-only``,
 the same code and seeds as ``make measure``) over the whole grid in both builds, and
 ``agc_bound.py`` with the options given below. The model figures equal those of the
-run above at every point. The RTL was not run again, and its figures are those of tree
+run above at every point that it lists. The RTL was not run again, and its figures are those of tree
 b9c83aa. Each cell gives the figure with the bit errors behind it in parentheses, the
 fewer of the two bracketing points for an SNR at the target. A point holds 917,504 bits
 (16-QAM) or 1,032,192 bits (64-QAM) in the small build and twice as many in the large build.
@@ -819,17 +820,18 @@ bound, BER at 40 dB                       B, D    0 (0)           0 (0)         
 ``noise`` taken back, the model           B, C    21.27 dB (151)  not run         3.94e-4 (407)      2.73e-4 (564)
 model, BER at 40 dB                       B, D    1.1e-5 (10)     0 (0)           3.94e-4 (407)      2.73e-4 (564)
 ``bound_noise_estimate``                  B, C    21.03 dB (123)  not run         2.09e-4 (216)      1.14e-4 (236),
-                                                                                                     LBNE
+                                                                                                     33.16 dB (353)
 ``bound_ideal_interpolator``              B, C    below at 21 dB  not run         6.16e-4 (636)      not run
 ``bound_drift_noise``                     B, C,   21.04 dB (129)  not run         1.73e-4 (179),     1.03e-4 (212),
-                                          E                                       38.74 dB (199)     LBDN
+                                          E                                       38.74 dB (199)     32.82 dB (395)
 ``bound_noise_estimate_drift_noise``      B, C    21.03 dB (126)  not run         1.85e-4 (191)      not run
 ``model_drift_noise``                     B, C,   21.27 dB (155)  not run         3.42e-4 (353)      1.93e-4 (399),
                                           E                                                          38.88 dB (402)
 ``model_drift_phase_noise``               B, C    21.28 dB (155)  not run         3.40e-4 (351)      not run
 ``model_edge_noise_4``                    B, C    over at 21.5    not run         3.30e-4 (341)      not run
                                                   dB (476)
-``model_true_phase``                      B, C    21.25 dB (147)  not run         2.27e-4 (234)      1.22e-4 (251)
+``model_true_phase``                      B, C,   21.25 dB (147)  not run         2.27e-4 (234)      1.22e-4 (251)
+                                          E                                                          33.41 dB (377)
 ``model_true_phase_drift_noise``          B, C    21.27 dB (151)  not run         2.17e-4 (224)      1.12e-4 (231)
 ``model_track_latency_1``                 B       not run         not run         3.38e-4 (349)      not run
 ========================================  ======  ==============  ==============  =================  =================
@@ -845,11 +847,11 @@ The sources name the commands. ``<build>`` is ``small`` or ``large``.
 - C: ``agc_bound.py --build small --modulation qam16 --snrs 21,21.5`` (no make target).
 - D: ``agc_bound.py --build <build> --modulation qam16 --snrs 40 --steps bound,noise``
   (no make target).
-- E: ``agc_bound.py --build <build> --modulation qam64 --snrs 34,35,36,37,38,39 --steps
-  <variant>`` for the SNR at the target of a variant that is below it at 40 dB (no make
-  target).
+- E: ``agc_bound.py --build <build> --modulation qam64 --snrs <points> --steps
+  <variant>`` for the SNR at the target of a variant that is below it at 40 dB, with
+  points 1 dB apart between 30 and 39 dB that bracket the crossing (no make target).
 
-Bit counts under 100 are those of points without or with few errors. The figures show:
+The 16-QAM figures at 40 dB rest on 10 bit errors or none. The figures show:
 
 - At 16-QAM the bound lies 0.23 dB (small build) and 0.54 dB (large build) below the
   model. In the small build's ladder no single step moves the SNR at the target by more
@@ -870,9 +872,10 @@ Bit counts under 100 are those of points without or with few errors. The figures
   40 dB in both builds, and the model to 3.42e-4 and 1.93e-4. The large build's model
   then reaches the target at 38.88 dB, the small build's does not. At 16-QAM the drift
   noise leaves the model's SNR at the target unchanged.
-- With the true chain phase the model makes 2.27e-4 (small build) and 1.22e-4 (large build) at
-  40 dB, and 2.17e-4 and 1.12e-4 with the drift noise as well. A tracker latency of one block
-  in place of eight gives 3.38e-4 in the small build.
+- With the true chain phase the model makes 2.27e-4 (small build) and 1.22e-4 (large
+  build) at 40 dB, and 2.17e-4 and 1.12e-4 with the drift noise as well. The large
+  build's model then reaches the target at 33.41 dB. A tracker latency of one block in
+  place of eight gives 3.38e-4 in the small build.
 - The windowed sinc in place of the spline raises the bound at 64-QAM, so the spline is
   not a cause. A band-edge ``sigma^2`` four times larger lowers the model's 64-QAM BER at
   40 dB but raises its 16-QAM BER 3-fold at 21.5 dB, so it is no remedy.
