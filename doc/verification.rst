@@ -679,7 +679,10 @@ step       estimate taken back
 ``noise``  noise: the frame's ``sigma^2`` from the CIR lags outside the cut
 =========  ==================================================================
 
-After the last step the script runs the model receiver itself. At 64-QAM and 40 dB its
+Two causes are not estimates and stay in the bound. The change of the channel within
+a block is measured by the drift-noise variants below, and the spline at its held
+phase by the windowed-sinc variant. After the last step the script runs the model
+receiver itself. At 64-QAM and 40 dB its
 bit errors equal those of the model side of the loss step in both builds, and in the small
 build its decisions were compared bit for bit. The variants below change one thing against the bound or the model and are
 named by ``--steps``.
