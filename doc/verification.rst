@@ -824,19 +824,19 @@ bound, BER at 40 dB                       B, D    0 (0)           0 (0)         
 model, BER at 40 dB                       B, D    1.1e-5 (10)     0 (0)           3.94e-4 (407)      2.73e-4 (564)
 ``bound_noise_estimate``                  B, C    21.03 dB (123)  not run         2.09e-4 (216)      1.14e-4 (236),
                                                                                                      33.16 dB (353)
-``bound_ideal_interpolator``              B, C    below at 21 dB  not run         6.16e-4 (636)      not run
+``bound_ideal_interpolator``              B, C    below at 21 dB  not run         6.16e-4 (636)      2.35e-4 (485)
 ``bound_drift_noise``                     B, C,   21.04 dB (129)  not run         1.73e-4 (179),     1.03e-4 (212),
                                           E                                       38.74 dB (199)     32.82 dB (395)
-``bound_noise_estimate_drift_noise``      B, C    21.03 dB (126)  not run         1.85e-4 (191)      not run
+``bound_noise_estimate_drift_noise``      B, C    21.03 dB (126)  not run         1.85e-4 (191)      1.04e-4 (215)
 ``model_drift_noise``                     B, C,   21.27 dB (155)  not run         3.42e-4 (353)      1.93e-4 (399),
                                           E                                                          38.88 dB (402)
-``model_drift_phase_noise``               B, C    21.28 dB (155)  not run         3.40e-4 (351)      not run
-``model_edge_noise_4``                    B, C    over at 21.5    not run         3.30e-4 (341)      not run
+``model_drift_phase_noise``               B, C    21.28 dB (155)  not run         3.40e-4 (351)      1.92e-4 (397)
+``model_edge_noise_4``                    B, C    over at 21.5    not run         3.30e-4 (341)      1.83e-4 (378)
                                                   dB (476)
 ``model_true_phase``                      B, C,   21.25 dB (147)  not run         2.27e-4 (234)      1.22e-4 (251)
                                           E                                                          33.41 dB (377)
 ``model_true_phase_drift_noise``          B, C    21.27 dB (151)  not run         2.17e-4 (224)      1.12e-4 (231)
-``model_track_latency_1``                 B       not run         not run         3.38e-4 (349)      not run
+``model_track_latency_1``                 B       not run         not run         3.38e-4 (349)      1.35e-4 (279)
 ========================================  ======  ==============  ==============  =================  =================
 
 The sources name the commands. ``<build>`` is ``small`` or ``large``.
@@ -845,8 +845,8 @@ The sources name the commands. ``<build>`` is ``small`` or ``large``.
   taken with ``--model-only``.
 - B: the bound step of ``make measure``,
   ``agc_bound.py --build <build> --modulation qam64 --snrs 40``, which runs every step
-  and variant of the table at 40 dB. We ran the same command in parts, with ``--steps``
-  naming some of them, rather than the whole of ``make measure``.
+  and variant of the table at 40 dB. We ran this command in both builds, outside
+  ``make measure``.
 - C: ``agc_bound.py --build small --modulation qam16 --snrs 21,21.5`` (no make target).
 - D: ``agc_bound.py --build <build> --modulation qam16 --snrs 40 --steps bound,noise``
   (no make target).
@@ -878,7 +878,7 @@ The 16-QAM figures at 40 dB rest on 10 bit errors or none. The figures show:
 - With the true chain phase the model makes 2.27e-4 (small build) and 1.22e-4 (large
   build) at 40 dB, and 2.17e-4 and 1.12e-4 with the drift noise as well. The large
   build's model then reaches the target at 33.41 dB. A tracker latency of one block in
-  place of eight gives 3.38e-4 in the small build.
+  place of eight gives 3.38e-4 (small build) and 1.35e-4 (large build).
 - The windowed sinc in place of the spline raises the bound at 64-QAM, so the spline is
   not a cause. A band-edge ``sigma^2`` four times larger lowers the model's 64-QAM BER at
   40 dB but raises its 16-QAM BER 3-fold at 21.5 dB, so it is no remedy.

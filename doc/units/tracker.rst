@@ -345,9 +345,10 @@ Limits
   4.8 times the thermal noise at 40 dB in the small build (not traced further), brings
   them down to the model's 407 and 564, below the bound with the true noise. With the
   true chain phase the model makes 2.27 x 10^-4 and 1.22 x 10^-4 at 40 dB. We have no
-  change to the phase estimate to propose yet. A decision update one block after its
-  block, in place of eight, gives 3.38 x 10^-4 in the small build, and the latency is
-  set by the RTL's pipeline (Latency and frame start).
+  change to the phase estimate to propose yet. A decision update used one block after
+  its block, in place of eight, gives 3.38 x 10^-4 (small build) and 1.35 x 10^-4
+  (large build), but the eight blocks follow from the RTL's pipeline (Latency and frame
+  start).
 - Blocks 0 to 7 use the starting phase. Near half a sample the band-edge prediction is
   most sensitive to the phase, and delays within 0.1 sample of half a sample, where the
   main tone can move by one sample, leave the fitted correction up to 0.06 sample off.
