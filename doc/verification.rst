@@ -761,6 +761,72 @@ chain nearest to half a sample lies to it: within 0.05 sample (floor), from 0.05
 0.105 sample (near), and further (other). The trace goes to
 ``build/<build>/measure/trace_<modulation>_<SNR>.txt``.
 
+Every point is also decoded with the known-channel bound of ``agc_bound.py``, which
+decides nothing. For each frame and stream the script renders the same channel once
+more without noise, from a probe of one chip in every 512 on that stream alone. The
+receiver derotates and interpolates the probe with its own timing, CFO and held
+phase, so a 512-chip window centred on a probe chip gives the channel of that instant
+in every bin, folded band edge and interpolator included. The bound equalizes each
+block with the channel at the block's centre, the noise variance of the channel model
+(the thermal noise at the ADC scale plus the ADC's rounding), the bias of its own
+weights on that channel and no GI phase. Detection, timing, CFO and the interpolator
+stay the receiver's own. Each point's line gives ``bound_errors`` and the run gives the
+bound's SNR at the target. The bound made our model-only runs of the grid about 15
+(small build) and 47 (large build) CPU-minutes longer.
+
+The floor ladder (``agc_bound.py``, the last step of ``make measure``) takes the
+equalizer's estimates back one at a time, from the bound to the receiver as specified.
+Each step keeps the estimates taken back before it.
+
+=========  ==================================================================
+step       estimate taken back
+=========  ==================================================================
+``cef``    channel at the CEF: the denoised CEF estimate, carried to the block
+           by the true change of each chain
+``fold``   fold model: the tracker's factor ``q`` with the true chain phase and
+           the true residual delay, in place of the true change
+``delay``  residual delay: the block's ``d_b`` from the fine SCO and the slips
+``phase``  chain phase: the tracker's ``psi_c``, starting phase and decision
+           update
+``bias``   bias: the frame's ``beta``
+``gi``     GI phase: the GI phase loop in place of the true common phase
+``noise``  noise: the frame's ``sigma^2`` from the CIR lags outside the cut
+=========  ==================================================================
+
+Two causes are not estimates and stay in the bound. The change of the channel within
+a block is measured by the drift-noise variants below, and the spline at its held
+phase by the windowed-sinc variant. After the last step the script runs the model
+receiver itself. At 64-QAM and 40 dB its
+bit errors equal those of the model side of the loss step in both builds, and in the small
+build its decisions were compared bit for bit. The variants below change one thing against the bound or the model and are
+named by ``--steps``.
+
+=====================================  ============================================
+variant                                change
+=====================================  ============================================
+``bound_noise_estimate``               bound with the frame's ``sigma^2`` estimate
+``bound_ideal_interpolator``           bound with a windowed sinc of 128 taps in
+                                       place of the spline, at the same positions
+``bound_drift_noise``                  bound with the band-edge drift noise of the
+                                       tracker note's proposal
+``bound_noise_estimate_drift_noise``   both of the above
+``model_drift_noise``                  model receiver with the drift noise
+``model_drift_phase_noise``            the same with the chain-phase term at a
+                                       spread of 0.01 sample
+``model_edge_noise_4``                 model receiver with ``sigma^2`` four times
+                                       larger in the band-edge bins
+``model_true_phase``                   model receiver with the true chain phase
+``model_true_phase_drift_noise``       the same with the drift noise
+``model_track_latency_1``              model receiver with a tracker latency of one
+                                       block
+=====================================  ============================================
+
+``make measure`` runs every step and variant at 64-QAM and 40 dB
+(``--modulation qam64 --snrs 40``) and writes ``build/<build>/measure/bound_qam64.txt``,
+with the bit errors of every step split into floor, near and other blocks by the true
+phase of the chain nearest to half a sample. The SNR at the target of a step is taken
+as in the loss step from the points given in ``--snrs``.
+
 Results
 ~~~~~~~
 
@@ -840,6 +906,96 @@ large   64-QAM 36.0 dB  67 / 39 / 86   556 / 9 / 0   1,418 / 66 / 1   3,181 / 56
 - The RTL's own share cannot be split by block, because the testbench counts bit errors
   per stream only. In the large build the RTL makes 3 to 10 % more bit errors than the
   model as built at every point, and in the small build from 5 % fewer to 12 % more.
+
+Known-channel bound and the 64-QAM floor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the model side of the loss step with the bound (``agc_loss.py --model-only``,
+the same code and seeds as ``make measure``) over the whole grid in both builds, and
+``agc_bound.py`` with the options given below. The model figures equal those of the
+run above at every point that it lists. The RTL was not run again, and its figures are those of tree
+b9c83aa. Each cell gives the figure with the bit errors behind it in parentheses, the
+fewer of the two bracketing points for an SNR at the target. A point holds 917,504 bits
+(16-QAM) or 1,032,192 bits (64-QAM) in the small build and twice as many in the large build.
+
+========================================  ======  ==============  ==============  =================  =================
+figure                                    source  small 16-QAM    large 16-QAM    small 64-QAM       large 64-QAM
+========================================  ======  ==============  ==============  =================  =================
+model, SNR at target                      A       21.27 dB (151)  21.40 dB (332)  not reached        not reached
+RTL, SNR at target                        A       21.53 dB (138)  not reached     not reached        not reached
+                                                                  by 24.0 dB
+bound, SNR at target                      A       21.04 dB (127)  20.86 dB (315)  not reached,       34.06 dB (379),
+                                                                                  least 3.20e-4      above the target
+                                                                                  at 33.5 dB         again from 38 dB
+bound, BER at 40 dB                       B, D    0 (0)           0 (0)           4.42e-4 (456)      2.29e-4 (473)
+``cef`` taken back                        B, C    21.14 dB (136)  not run         4.47e-4 (461)      2.38e-4 (491)
+``fold`` taken back                       B, C    21.15 dB (138)  not run         4.30e-4 (444)      2.42e-4 (499)
+``delay`` taken back                      B, C    21.15 dB (137)  not run         4.33e-4 (447)      2.45e-4 (505)
+``phase`` taken back                      B, C    21.21 dB (149)  not run         6.10e-4 (630)      5.95e-4 (1,229)
+``bias`` taken back                       B, C    21.17 dB (153)  not run         6.08e-4 (628)      5.94e-4 (1,226)
+``gi`` taken back                         B, C    21.30 dB (156)  not run         6.20e-4 (640)      5.91e-4 (1,220)
+``noise`` taken back, the model           B, C    21.27 dB (151)  not run         3.94e-4 (407)      2.73e-4 (564)
+model, BER at 40 dB                       B, D    1.1e-5 (10)     0 (0)           3.94e-4 (407)      2.73e-4 (564)
+``bound_noise_estimate``                  B, C    21.03 dB (123)  not run         2.09e-4 (216)      1.14e-4 (236),
+                                                                                                     33.16 dB (353)
+``bound_ideal_interpolator``              B, C    below at 21 dB  not run         6.16e-4 (636)      2.35e-4 (485)
+``bound_drift_noise``                     B, C,   21.04 dB (129)  not run         1.73e-4 (179),     1.03e-4 (212),
+                                          E                                       38.74 dB (199)     32.82 dB (395)
+``bound_noise_estimate_drift_noise``      B, C    21.03 dB (126)  not run         1.85e-4 (191)      1.04e-4 (215)
+``model_drift_noise``                     B, C,   21.27 dB (155)  not run         3.42e-4 (353)      1.93e-4 (399),
+                                          E                                                          38.88 dB (402)
+``model_drift_phase_noise``               B, C    21.28 dB (155)  not run         3.40e-4 (351)      1.92e-4 (397)
+``model_edge_noise_4``                    B, C    over at 21.5    not run         3.30e-4 (341)      1.83e-4 (378)
+                                                  dB (476)
+``model_true_phase``                      B, C,   21.25 dB (147)  not run         2.27e-4 (234)      1.22e-4 (251)
+                                          E                                                          33.41 dB (377)
+``model_true_phase_drift_noise``          B, C    21.27 dB (151)  not run         2.17e-4 (224)      1.12e-4 (231)
+``model_track_latency_1``                 B       not run         not run         3.38e-4 (349)      1.35e-4 (279)
+========================================  ======  ==============  ==============  =================  =================
+
+The sources name the commands. ``<build>`` is ``small`` or ``large``.
+
+- A: the loss step of ``make measure`` (``agc_loss.py``). The model and the bound were
+  taken with ``--model-only``.
+- B: the bound step of ``make measure``,
+  ``agc_bound.py --build <build> --modulation qam64 --snrs 40``, which runs every step
+  and variant of the table at 40 dB. We ran this command in both builds, outside
+  ``make measure``.
+- C: ``agc_bound.py --build small --modulation qam16 --snrs 21,21.5`` (no make target).
+- D: ``agc_bound.py --build <build> --modulation qam16 --snrs 40 --steps bound,noise``
+  (no make target).
+- E: ``agc_bound.py --build <build> --modulation qam64 --snrs <points> --steps
+  <variant>`` for the SNR at the target of a variant that is below it at 40 dB, with
+  points 1 dB apart between 30 and 39 dB that bracket the crossing (no make target).
+
+The 16-QAM figures at 40 dB rest on 10 bit errors or none. The figures show:
+
+- At 16-QAM the bound lies 0.23 dB (small build) and 0.54 dB (large build) below the
+  model. In the small build's ladder no single step moves the SNR at the target by more
+  than 0.13 dB, which is about the spread of 130 to 160 bit errors per point.
+- At 64-QAM the bound does not remove the floor. In the small build it stays above the
+  target at every point and is least at 33.5 dB. In the large build it reaches the
+  target at 34.06 dB but rises above it again from 38 dB, to 2.29e-4 at 40 dB. Every
+  bit error of the bound at 40 dB lies in a floor block. Its cause, the change of the
+  folded band edge within a block, is given in the tracker note (``units/tracker.rst``,
+  Limits).
+- Of the estimates, the chain phase adds most to the 64-QAM floor, 41 % (small build)
+  and 143 % (large build) of the bit errors before it. The CEF estimate, the fold
+  model, the residual delay, the bias and the GI phase each move them by less than 5 %.
+  The frame's noise estimate, larger than the thermal noise, then takes more away than
+  the chain phase added, so the model lies below the bound with the true noise. The
+  bound with the noise estimate gives 2.09e-4 and 1.14e-4 at 40 dB.
+- The drift noise that the tracker note proposes takes the bound below the target at
+  40 dB in both builds, and the model to 3.42e-4 and 1.93e-4. The large build's model
+  then reaches the target at 38.88 dB, the small build's does not. At 16-QAM the drift
+  noise leaves the model's SNR at the target unchanged.
+- With the true chain phase the model makes 2.27e-4 (small build) and 1.22e-4 (large
+  build) at 40 dB, and 2.17e-4 and 1.12e-4 with the drift noise as well. The large
+  build's model then reaches the target at 33.41 dB. A tracker latency of one block in
+  place of eight gives 3.38e-4 (small build) and 1.35e-4 (large build).
+- The windowed sinc in place of the spline raises the bound at 64-QAM, so the spline is
+  not a cause. A band-edge ``sigma^2`` four times larger lowers the model's 64-QAM BER at
+  40 dB but raises its 16-QAM BER 3-fold at 21.5 dB, so it is no remedy.
 
 Detection and false starts on the RTL
 -------------------------------------
