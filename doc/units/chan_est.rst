@@ -126,7 +126,105 @@ The RTL may realize the correction as a cyclic filter over the lags, provided th
 taps stay within the tolerance of the unit test. The small capture is not changed.
 
 The alignment is not built yet. The RTL combines the copies as captured, and the case
-writer takes the large build's expectations from the model without the alignment.
+writer takes the large build's expectations from the model without the alignment. The
+design below is the one we intend to build.
+
+Cyclic filter
+~~~~~~~~~~~~~
+
+We realize the correction of copy ``i`` as a cyclic filter of ``K = 17`` complex taps
+over the positions, lags ``-8 .. 8`` of the inverse DFT of the correction above.
+
+.. code-block:: text
+
+   A'_i(p) = sum_k g_i(k) A_i((p - k) mod N_C),      k = -8 .. 8
+   g_i(k)  = IDFT_NC(H_i)(k),   H_i(m) = exp(j 2 pi m_s delta_i / N_C)
+             * (1 + R_N(m) e(psi_c)) inv(1 + R_N(m) e(psi_c + delta_i))
+
+The design rule is the error of one aligned copy against the exact correction, relative
+to the channel, for a single path of the raised-cosine pulse captured at phase
+``psi_c + delta_i``, over 512 chain phases at 60 ppm. The floor band is the phases
+within 0.105 sample of half a sample, which the 64-QAM floor blocks already cover.
+``K = 1`` is no alignment.
+
+=====  ========  ====  ========  ====================
+N_C    delta_1   K     mean      worst off the floor
+=====  ========  ====  ========  ====================
+128    0.0384    1     -23.4 dB  -22.8 dB
+128    0.0384    9     -32.2 dB  -29.6 dB
+128    0.0384    17    -35.2 dB  -34.1 dB
+128    0.0384    33    -38.8 dB  -43.6 dB
+256    0.0768    17    -29.2 dB  -28.3 dB
+256    0.0768    33    -32.8 dB  -37.8 dB
+=====  ========  ====  ========  ====================
+
+The taps decay slowly because ``inv`` is sharp near the folded null. We take 17 taps,
+which the large build's drift cases need. The model with the 17-tap filter in place of
+the exact alignment decodes them as follows (large build, starting phase alone).
+
+======================  =====================  =====================  =====================
+case                    exact alignment        17 taps                9 taps
+======================  =====================  =====================  =====================
+``drift_qam16_9mhz``    0                      0                      1 (1)
+``drift_qam64_9mhz``    0 (360)                0 (359)                0 (372)
+``drift_plus60_qam64``  0 (1,487)              0 (1,457)              0 (1,454)
+``sco_qam16_9mhz``      1 (1)                  1 (1)                  1 (1)
+======================  =====================  =====================  =====================
+
+The figures are bit errors outside the floor blocks, with all bit errors in
+parentheses. With the delay factor alone the model makes 1 and 5 bit errors outside
+the floor blocks in ``drift_qam64_9mhz`` and ``drift_plus60_qam64``, so the fold factor
+is needed as well. Taps rounded to 2^-12 changed no decision. Against the exact alignment
+the worst aligned lag of the 17-tap filter lies 36.2 dB below the largest tap of its CIR
+(``drift_qam16_9mhz``) and 50 dB below it in the other cases. At ``N_C = 256`` the same
+rule asks for 33 taps, and 17 taps there leave -29 dB, which no case has measured yet.
+Both tables come from ``dv/unit/chan_est/align_study.py`` (no make target, the
+second with ``--cases``).
+
+The unit test will compare every aligned lag with the model's 17-tap filter within the
+rounding of the taps and the products, and with the exact alignment within -34 dB of the
+largest tap of the CIR. The model's as-built option must be the 17-tap filter with the
+RTL's tap rounding, so that the case writer predicts ``n_t`` and the warnings. It must
+also take ``R`` from the loaded fold-ratio table at ``|k| = 512 |m_s| / N_C``, as the RTL
+will, where the model now uses the raised cosine's own ratio. A full-band pulse then
+loads zeros and keeps the delay factor alone.
+
+Schedule and latency
+~~~~~~~~~~~~~~~~~~~~
+
+``delta_1 = 5 N_C rho`` is the same for every chain and is known when the resampler holds
+its phase. ``psi_c`` is the tracker's starting phase, computed from the held phase, the
+residual delay at ``T``, the fractional timing and ``rho`` as ``agc_fw_track_start``
+does. These four values must be wired from the front end to the unit.
+
+- During copy 1 the taps are formed. The delay factor is common to all chains, and the
+  fold factor differs from one only in the 25 band-edge bins (``N_C = 128``), so the
+  taps of the eight chain and copy pairs take about 7,800 complex products and 200
+  reciprocals, which the filter's multipliers can do in the ``N_C`` beats of copy 1.
+- The first segment of copy 2 starts its accumulators from zero. The last segment of
+  copy 1 writes ``A1`` into a second RAM per chain, of the same shape.
+- During the gap and copy 2 (``1.25 N_C`` beats) the filter aligns ``A1`` of both pairs
+  over the window below and keeps the result.
+- After copy 2 the filter aligns ``A2`` over the window, and ``A'_1 + A'_2`` and
+  ``A'_1 - A'_2`` pass to the statistics in lag order, eight lags a beat.
+
+Only the window ``tau = -W_P - M_P .. L_CIR - M_P - 1`` is aligned (86 lags with the
+defaults, 102 at most), because the precursor search, ``n_t`` and every possible cut
+lie inside it. The search therefore runs after the alignment, as in the model. Lags
+outside the window keep the copies as captured and go into the noise variance and the
+delay-spread check unaligned, and the as-built model must do the same. The model with
+the 17-tap filter over the window alone gave the same bit errors outside the floor
+blocks as in the table above (``--cases --window``). How far its noise variance moved
+was not measured.
+
+The filter has four chains times two pairs of 17 complex taps (136 complex products)
+and aligns one lag of every pair in a cycle. After the last captured sample it needs
+the window's length plus about six pipeline cycles, so the first CIR beat would leave
+about 112 cycles after the last sample instead of 20 with the defaults (128 at most).
+That adds about 92 cycles to the large build's first LLR (528 cycles), within the 700
+of the requirement. Aligning two lags a cycle would halve the added latency at twice
+the multipliers. These are estimates, since nothing of the design is built or
+synthesized.
 
 Taps and powers
 ---------------
