@@ -193,9 +193,12 @@ Schedule and latency
 ~~~~~~~~~~~~~~~~~~~~
 
 ``delta_1 = 5 N_C rho`` is the same for every chain and is known when the resampler holds
-its phase. ``psi_c`` is the tracker's starting phase, computed from the held phase, the
-residual delay at ``T``, the fractional timing and ``rho`` as ``agc_fw_track_start``
-does. These four values must be wired from the front end to the unit.
+its phase. ``psi_c`` is the tracker's starting phase, which a second instance of
+``agc_fw_track_start`` can form from the same inputs. The fractional timing and ``rho``
+are fields of the descriptor (``AGC_REC_FRAC_TIMING``, ``AGC_REC_SCO``). The held phase
+and the residual delay at ``T`` (``est_hold_phase``, ``est_hold_drift``) and the
+fold-ratio table must be wired to the unit in ``agc_top``. The held values belong to
+the frame in capture, because the resampler holds at ``T``, before copy 1.
 
 - During copy 1 the taps are formed. The delay factor is common to all chains, and the
   fold factor differs from one only in the 25 band-edge bins (``N_C = 128``), so the
