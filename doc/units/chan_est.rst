@@ -176,8 +176,11 @@ parentheses. With the delay factor alone the model makes 1 and 5 bit errors outs
 the floor blocks in ``drift_qam64_9mhz`` and ``drift_plus60_qam64``, so the fold factor
 is needed as well. Taps rounded to 2^-12 changed no decision. Against the exact alignment
 the worst aligned lag of the 17-tap filter lies 36.2 dB below the largest tap of its CIR
-(``drift_qam16_9mhz``) and 50 dB below it in the other cases. At ``N_C = 256`` the same
-rule asks for 33 taps, and 17 taps there leave -29 dB, which no case has measured yet.
+(``drift_qam16_9mhz``) and 50 dB below it in the other cases. Every drift case has
+``N_C = 128``. At ``N_C = 256`` the copies lie twice as far apart, and 17 taps leave
+-29 dB, 6 dB above the error at 128. Matching that needs 33 taps, which the filter below
+can take only at two cycles a lag, over the latency limit. This choice is still open,
+and no case with ``N_C = 256`` and a drift has been decoded with either filter.
 Both tables come from ``dv/unit/chan_est/align_study.py`` (no make target, the
 second with ``--cases``).
 
