@@ -203,16 +203,23 @@ and the residual delay at ``T`` (``est_hold_phase``, ``est_hold_drift``) and the
 fold-ratio table must be wired to the unit in ``agc_top``. The held values belong to
 the frame in capture, because the resampler holds at ``T``, before copy 1.
 
+The accumulation is not changed. After both copies the RAM holds ``S = A1 + A2`` and
+``D = A1 - A2`` of each slot pair, so ``A2 = (S - D) / 2`` is exact in integers.
+
 - During copy 1 the taps are formed. The delay factor is common to all chains, and the
   fold factor differs from one only in the 25 band-edge bins (``N_C = 128``), so the
   taps of the eight chain and copy pairs take about 7,800 complex products and 200
   reciprocals, which the filter's multipliers can do in the ``N_C`` beats of copy 1.
-- The first segment of copy 2 starts its accumulators from zero. The last segment of
-  copy 1 writes ``A1`` into a second RAM per chain, of the same shape.
-- During the gap and copy 2 (``1.25 N_C`` beats) the filter aligns ``A1`` of both pairs
-  over the window below and keeps the result.
-- After copy 2 the filter aligns ``A2`` over the window, and ``A'_1 + A'_2`` and
-  ``A'_1 - A'_2`` pass to the statistics in lag order, eight lags a beat.
+- The last segment of copy 1 also writes ``A1`` of both pairs into a second RAM per
+  chain, half the width of the accumulator RAM.
+- During the gap and copy 2 (``1.25 N_C`` beats) the filter turns ``A1`` into ``A'_1``
+  over the window below, in place.
+- After copy 2 the filter forms ``A'_2`` from ``(S - D) / 2`` over the window and writes
+  ``A'_1 + A'_2`` and ``A'_1 - A'_2`` back over ``S`` and ``D``. It reads one word ahead
+  and keeps the first two words it read, so it never reads a word that it has
+  overwritten, also across the wrap.
+- In the large capture the statistics skip the last segment's stream. The whole window
+  is then read back through them, as the lags before ``n_t`` are today.
 
 Only the window ``tau = -W_P - M_P .. L_CIR - M_P - 1`` is aligned (86 lags with the
 defaults, 102 at most), because the precursor search, ``n_t`` and every possible cut
@@ -225,12 +232,12 @@ was not measured.
 
 The filter has four chains times two pairs of 17 complex taps (136 complex products)
 and aligns one lag of every pair in a cycle. After the last captured sample it needs
-the window's length plus about six pipeline cycles, so the first CIR beat would leave
-about 112 cycles after the last sample instead of 20 with the defaults (128 at most).
-That adds about 92 cycles to the large build's first LLR (528 cycles), within the 700
-of the requirement. Aligning two lags a cycle would halve the added latency at twice
-the multipliers. These are estimates, since nothing of the design is built or
-synthesized.
+the window's length and about six pipeline cycles, then ``N_C / 8`` beats of read-back
+and the present 20 cycles, so the first CIR beat would leave about 128 cycles after the
+last sample with the defaults (144 at most) instead of 20. That adds about 108 cycles
+to the large build's first LLR (528 cycles), within the 700 of the requirement.
+Aligning two lags a cycle would save about 50 cycles at twice the multipliers. These
+are estimates, since nothing of the design is built or synthesized.
 
 Taps and powers
 ---------------
