@@ -218,8 +218,8 @@ The accumulation is not changed. After both copies the RAM holds ``S = A1 + A2``
   ``A'_1 + A'_2`` and ``A'_1 - A'_2`` back over ``S`` and ``D``. It reads one word ahead
   and keeps the first two words it read, so it never reads a word that it has
   overwritten, also across the wrap.
-- In the large capture the statistics skip the last segment's stream. The whole window
-  is then read back through them, as the lags before ``n_t`` are today.
+- In the large capture the statistics skip the last segment's stream. Every lag is then
+  read back through them in lag order, as the lags before ``n_t`` are today.
 
 Only the window ``tau = -W_P - M_P .. L_CIR - M_P - 1`` is aligned (86 lags with the
 defaults, 102 at most), because the precursor search, ``n_t`` and every possible cut
