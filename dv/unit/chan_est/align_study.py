@@ -5,7 +5,7 @@ chain phase. With --cases, the large build's drift cases decoded by the model wi
 truncated filter in place of the exact alignment, and with --window only over the lags
 of the precursor search and every possible cut.
 
-Usage: align_study.py [--cases [--window]] [--taps K ...]
+Usage: align_study.py [--cases [--window] [--tap-bits N]] [--taps K ...]
 """
 import argparse
 import os
@@ -34,13 +34,17 @@ def response(length, phase, delay):
             / np.maximum(np.abs(moved) ** 2, agc_rx.FOLD_FLOOR))
 
 
-def truncated(exact, taps):
-    """The cyclic impulse response of a correction, cut to lags -(K-1)/2 .. (K-1)/2."""
+def truncated(exact, taps, bits=None):
+    """The cyclic impulse response of a correction, cut to lags -(K-1)/2 .. (K-1)/2 and
+    rounded to 2^-bits when bits is given."""
     length = len(exact)
     impulse = np.fft.ifft(exact)
     kept = np.arange(-(taps // 2), taps - taps // 2) % length
     cut = np.zeros(length, dtype=complex)
     cut[kept] = impulse[kept]
+    if bits is not None:
+        step = 2.0 ** -bits
+        cut = step * (np.floor(cut.real / step + 0.5) + 1j * np.floor(cut.imag / step + 0.5))
     return np.fft.fft(cut)
 
 
@@ -74,13 +78,14 @@ def rule_table(tap_counts):
                                                          10.0 * np.log10(np.max(errors[far]))))
 
 
-def case_table(tap_counts, window):
+def case_table(tap_counts, window, bits):
     import drift_floor
     import gen_case
     cases = gen_case.load_cases()
     options = {"tracking": True, "track_step": 0.0, "align_copies": "full"}
-    print("bit errors outside the floor blocks (in all), large build, starting phase alone%s"
-          % (", lags past the cut window unaligned" if window else ""))
+    print("bit errors outside the floor blocks (in all), large build, starting phase alone%s%s"
+          % (", lags past the cut window unaligned" if window else "",
+             ", taps rounded to 2^-%d" % bits if bits is not None else ""))
     for taps in tap_counts:
         worst = []
 
@@ -88,7 +93,7 @@ def case_table(tap_counts, window):
             delay = receiver.residual[centre] - receiver.residual[reference]
             exact = response(len(estimate), receiver.cef_phase[chain], delay)
             spectrum = np.fft.fft(estimate)
-            aligned = np.fft.ifft(spectrum * truncated(exact, taps))
+            aligned = np.fft.ifft(spectrum * truncated(exact, taps, bits))
             if window:
                 cfg = receiver.cfg
                 aligned[cfg.w_p + receiver.margin + cfg.l_cir:] = estimate[cfg.w_p + receiver.margin + cfg.l_cir:]
@@ -109,10 +114,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--cases", action="store_true")
     parser.add_argument("--window", action="store_true", help="align the search and cut window only")
+    parser.add_argument("--tap-bits", type=int, help="round the taps to 2^-N")
     parser.add_argument("--taps", type=int, nargs="+", default=[1, 9, 17, 33])
     arguments = parser.parse_args()
     if arguments.cases:
-        case_table(arguments.taps, arguments.window)
+        case_table(arguments.taps, arguments.window, arguments.tap_bits)
     else:
         rule_table(arguments.taps)
     return 0
