@@ -129,7 +129,7 @@ release RTL, and `doc/implementation.rst` gives the tree of each layout run.
 Every failing test, missed target and feature not yet built, one line each. The failing
 cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 
-- The band-edge tracker's decision-directed phase update (`doc/units/tracker.rst`) and the large-CEF copy alignment (`doc/units/chan_est.rst`) are not built. The RTL tracks with the starting phase alone. The alignment is designed in the note as a 17-tap cyclic filter over the aligned lags, which the model decoded the large drift cases with, and its tap count at `N_C = 256` is still open. The small build decodes every raised-cosine drift case exactly outside the floor blocks, but the large build's drift cases (`drift_plus60_qam64`, `drift_minus60_qam64`, `drift_qam16_9mhz`, `drift_qam64_9mhz`, `drift_slip_block_qam16`) stop at the model's own bit errors without the copy alignment.
+- The band-edge tracker's decision-directed phase update (`doc/units/tracker.rst`) and the large-CEF copy alignment (`doc/units/chan_est.rst`) are not built. The RTL tracks with the starting phase alone. The alignment is designed in the note as a 17-tap cyclic filter, with which the model decodes the large build's drift cases without bit errors outside the floor blocks, as with the exact alignment. Its tap count at `N_C = 256` is still open. The small build decodes every raised-cosine drift case exactly outside the floor blocks, but the large build's drift cases (`drift_plus60_qam64`, `drift_minus60_qam64`, `drift_qam16_9mhz`, `drift_qam64_9mhz`, `drift_slip_block_qam16`) stop at the model's own bit errors without the copy alignment.
 - `drift_half_sample_qpsk` and `drift_half_sample_qam16` (small) decode without bit errors, but record SNRs fall 0.3 to 1.0 dB below their bounds. The CEF lies near the folded null there, and the RTL's channel estimate, 40 dB below the channel, is 20 dB below it in the weak bins that the tracker scales up.
 - Implementation loss at +-60 ppm (`make measure`, `doc/verification.rst`) meets 0.5 dB only for 16-QAM in the small build (0.26 dB). The large build's RTL stays above BER 1.96e-4 up to 24.0 dB, the end of the grid, against 21.40 dB for the model, a loss of more than 2.6 dB (over the limit by more than 2.1 dB), because the copy alignment and the decision update are not built (the model without them needs 23.89 dB). 64-QAM cannot be measured, because the model levels off near 4e-4 (small) and 2.7e-4 (large), above the target BER, from blocks whose chains lie within 0.05 sample of half a sample, and the RTL near 5.1e-4 and 2.2e-3. In the 4096-block drift cases and three long random seeds (large) the model still errs in blocks 0.05 to 0.105 sample from half a sample, and `selftest_drift` fails one of its 15 checks for the same reason.
 - The tracker assumes that every path into a chain lies on the chip grid of its main path and that the loaded table fits the radio's pulse. `echo_off_grid_qam16` (a -15 dB echo at 10.5 chips) stops at the model's own 524 (small) and 1,144 (large) bit errors, and `drift_beta010_table020_qam16` (a 0.1 pulse with the 0.2 table) at 100 and 269. With its matching table the 0.1 pulse decodes exactly in the small build, while `drift_beta010_qam16` (large) stops at the model's 38 bit errors without the copy alignment.
