@@ -176,9 +176,8 @@ parentheses. With the delay factor alone the model makes 1 and 5 bit errors outs
 the floor blocks in ``drift_qam64_9mhz`` and ``drift_plus60_qam64``, so the fold factor
 is needed as well. Taps rounded to 2^-10 or 2^-12 changed no count outside the floor
 blocks, also with the window alone below (``--cases --window --tap-bits 10``). Against
-the exact alignment
-the worst aligned lag of the 17-tap filter lies 36.2 dB below the largest tap of its CIR
-(``drift_qam16_9mhz``) and 50 dB below it in the other cases. Every drift case has
+the exact alignment the worst aligned lag of the 17-tap filter lies 36.2 dB below the
+largest tap of its CIR (``drift_qam16_9mhz``) and 50 dB below it in the other cases. Every drift case has
 ``N_C = 128``. At ``N_C = 256`` the copies lie twice as far apart, and 17 taps leave
 -29 dB, 6 dB above the error at 128. Matching that needs 33 taps, which the filter below
 can take only at two cycles a lag, over the latency limit. This choice is still open,

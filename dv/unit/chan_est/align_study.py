@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Copy alignment of the large CEF realized as a cyclic filter of K taps over the lags.
 Without options, the error of the truncated filter against the exact alignment over the
-chain phase. With --cases, the large build's drift cases decoded by the model with the
-truncated filter in place of the exact alignment, and with --window only over the lags
-of the precursor search and every possible cut.
+chain phase. With --cases, the large build's drift cases decoded by the model with its
+own alignment, exact and with the delay factor alone, then with the truncated filter in
+its place, and with --window only over the lags of the precursor search and every
+possible cut.
 
 Usage: align_study.py [--cases [--window] [--tap-bits N]] [--taps K ...]
 """
@@ -83,6 +84,11 @@ def case_table(tap_counts, window, bits):
     import gen_case
     cases = gen_case.load_cases()
     options = {"tracking": True, "track_step": 0.0, "align_copies": "full"}
+    for name in CASES:
+        for mode in ("full", "delay"):
+            errors, off_floor = drift_floor.case_errors(cases[name], "large", dict(options, align_copies=mode))
+            print("model's own alignment, %-5s %-22s %d (%d) bit errors outside the floor blocks (in all)"
+                  % (mode, name, off_floor, errors))
     print("bit errors outside the floor blocks (in all), large build, starting phase alone%s%s"
           % (", lags past the cut window unaligned" if window else "",
              ", taps rounded to 2^-%d" % bits if bits is not None else ""))
