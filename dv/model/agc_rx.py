@@ -979,11 +979,15 @@ class Receiver:
 
     def align_copy(self, estimate, chain, centre, reference, lags):
         """One copy of the large CEF moved to the sampling phase of the CEF's centre: its
-        residual delay removed as a linear phase and its folded band edge turned back."""
+        residual delay removed as a linear phase and its folded band edge turned back. The
+        option "filter" is the RTL's form, a cyclic filter of 17 rounded taps over the lags
+        of the precursor search and every possible cut, with R from the loaded table."""
         length = len(estimate)
         delay = self.residual[centre] - self.residual[reference]
         bins = np.fft.fftfreq(length, 1.0 / length)
         side = np.where(bins > 0, 1.0, -1.0)
+        if self.align_copies == "filter":
+            return self.align_filter(estimate, self.align_taps(length, self.cef_phase[chain], delay))
         # lag lags[0] is position 0 of the transform
         spectrum = np.fft.fft(estimate) * np.exp(2j * np.pi * bins * lags[0] / length)
         spectrum = spectrum * np.exp(2j * np.pi * bins * delay / length)
@@ -994,6 +998,39 @@ class Receiver:
             spectrum = spectrum * ((1.0 + ratio * np.exp(2j * np.pi * side * phase))
                                    * np.conj(moved) / np.maximum(np.abs(moved) ** 2, FOLD_FLOOR))
         return np.fft.ifft(spectrum * np.exp(-2j * np.pi * bins * lags[0] / length))
+
+    ALIGN_HALF = 8                      # taps -8 .. 8
+    ALIGN_TAP_BITS = 12                 # taps rounded to 2^-12
+
+    def align_taps(self, length, phase, delay):
+        """Taps -8 .. 8 of the copy's correction, R(m) taken from the table at
+        |k| = 512 |m_s| / N_C and zero below the table."""
+        bins = np.fft.fftfreq(length, 1.0 / length)
+        side = np.where(bins > 0, 1.0, -1.0)
+        if self.fold_table is None:
+            table = [np.floor(value * 32768.0 + 0.5)
+                     for value in fold_ratio(np.arange(EDGE_FIRST, 257))]
+        else:
+            table = self.fold_table
+        index = (np.abs(bins) * 512 // length).astype(int)
+        ratio = np.where(index >= EDGE_FIRST, table_ratio(np.maximum(index, EDGE_FIRST), table), 0.0)
+        moved = 1.0 + ratio * np.exp(2j * np.pi * side * (phase + delay))
+        response = (np.exp(2j * np.pi * bins * delay / length)
+                    * (1.0 + ratio * np.exp(2j * np.pi * side * phase))
+                    * np.conj(moved) / np.maximum(np.abs(moved) ** 2, FOLD_FLOOR))
+        taps = np.fft.ifft(response)[np.arange(-self.ALIGN_HALF, self.ALIGN_HALF + 1)]
+        step = 2.0 ** -self.ALIGN_TAP_BITS
+        return step * (np.floor(taps.real / step + 0.5) + 1j * np.floor(taps.imag / step + 0.5))
+
+    def align_filter(self, estimate, taps):
+        """A'(p) = sum_k g(k) A((p - k) mod N_C) at the positions of the search and cut
+        window, position p at lag p - W_P - M_P. The other positions keep the capture."""
+        window = self.cfg.w_p + self.margin + self.cfg.l_cir
+        aligned = estimate.astype(complex)
+        for position in range(window):
+            source = (position - np.arange(-self.ALIGN_HALF, self.ALIGN_HALF + 1)) % len(estimate)
+            aligned[position] = np.sum(taps * estimate[source])
+        return aligned
 
     def correct(self, samples, timing, coarse, fine, length, frac_stage1, frac_held):
         """Derotated, resampled copy of the first length chips of the frame in transmitter
