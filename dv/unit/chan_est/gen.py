@@ -583,11 +583,63 @@ def build(name, chains, streams, out_dir):
     bench.write(out_dir)
 
 
+def align_tables():
+    """The reset table, all zeros and the table of a 0.1 raised cosine, UQ1.15."""
+    import agc_rx
+    bins = np.arange(agc_rx.EDGE_FIRST, 257)
+    return [[int(np.floor(value * 32768.0 + 0.5)) for value in agc_rx.fold_ratio(bins, roll_off)]
+            if roll_off else [0] * len(bins) for roll_off in (0.2, 0.0, 0.1)]
+
+
+def align_vectors(out_dir):
+    """Settings and the model's rounded taps of both copies for the tap generator."""
+    import types
+    sys.path.insert(0, os.path.join(ROOT, "dv/model"))
+    import agc_rx
+    rng = np.random.default_rng(7)
+    tables = align_tables()
+    holder = types.SimpleNamespace(ALIGN_HALF=agc_rx.Receiver.ALIGN_HALF,
+                                   ALIGN_TAP_BITS=agc_rx.Receiver.ALIGN_TAP_BITS)
+    settings = []
+    for log2 in (7, 8, 6):
+        for rate in (16106, -16106, 0, 26844, 32767, -32768, int(rng.integers(-16384, 16384))):
+            for phase in (int(rng.integers(0, 65536)), 32768, 32768 - (5 * rate << log2 >> 12), 61440):
+                for table in range(len(tables)):
+                    settings.append((log2, rate, phase & 0xFFFF, table))
+    lines = {"set": [], "fold": [], "taps1": [], "taps2": []}
+    for log2, rate, phase, table in settings:
+        holder.fold_table = tables[table]
+        length = 1 << log2
+        delay = 5.0 * length * rate * 2.0 ** -28
+        words = []
+        for copy_delay in (delay, -delay):
+            taps = agc_rx.Receiver.align_taps(holder, length, phase / 65536.0, copy_delay)
+            word = 0
+            for index, tap in enumerate(taps):
+                real = int(round(tap.real * 4096)) & 0xFFFF
+                imag = int(round(tap.imag * 4096)) & 0xFFFF
+                word |= (real | imag << 16) << (32 * index)
+            words.append(word)
+        fold = 0
+        for index, value in enumerate(tables[table]):
+            fold |= value << (16 * index)
+        lines["set"].append(hex_line(log2 << 32 | (rate & 0xFFFF) << 16 | phase, 40))
+        lines["fold"].append(hex_line(fold, 832))
+        lines["taps1"].append(hex_line(words[0], 544))
+        lines["taps2"].append(hex_line(words[1], 544))
+    for name, rows in lines.items():
+        with open(os.path.join(out_dir, f"align_{name}.hex"), "w") as handle:
+            handle.write("\n".join(rows) + "\n")
+    with open(os.path.join(out_dir, "align_count.hex"), "w") as handle:
+        handle.write("%08x\n" % len(settings))
+
+
 def main():
     out_dir = sys.argv[1]
     os.makedirs(out_dir, exist_ok=True)
     build("small", 2, 2, out_dir)
     build("large", 4, 4, out_dir)
+    align_vectors(out_dir)
 
 
 if __name__ == "__main__":

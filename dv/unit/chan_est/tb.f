@@ -7,6 +7,11 @@ rtl/agc_fifo.v
 rtl/agc_fifo_flop.v
 rtl/agc_fifo_ram.v
 rtl/agc_chan_est_recip.v
+rtl/agc_sincos_rom.v
+rtl/agc_recip_seed_rom.v
+rtl/agc_recip.v
+rtl/agc_chan_est_sincos.v
+rtl/agc_chan_est_taps.v
 rtl/agc_chan_est_acc.v
 rtl/agc_chan_est_stats.v
 rtl/agc_chan_est.v

@@ -272,16 +272,139 @@ module chan_est_bench #(
 
 endmodule
 
+module align_taps_bench (
+    input  logic clk,
+    input  logic rst_n,
+    output logic done,
+    output int   errors
+);
+
+  localparam int TAPS = 17;
+  localparam int TAPS_W = TAPS * 32;
+  localparam int MAX_SETS = 512;
+  localparam int TOLERANCE = 1;  // LSB of 2^-12 against the model's rounded taps
+  localparam int TIMEOUT = 2000;
+  localparam int REPORT_LIMIT = 10;
+
+  logic  [           31:0] count_mem[       1];
+  logic  [           39:0] set_mem  [MAX_SETS];
+  logic  [`AGC_FOLD_W-1:0] fold_mem [MAX_SETS];
+  logic  [     TAPS_W-1:0] taps1_mem[MAX_SETS];
+  logic  [     TAPS_W-1:0] taps2_mem[MAX_SETS];
+  string                   dir;
+
+  logic                    start;
+  logic  [            3:0] cef_log2;
+  logic  [           15:0] phase;
+  logic  [           15:0] rate;
+  logic  [`AGC_FOLD_W-1:0] fold;
+  logic                    ready;
+  logic  [     TAPS_W-1:0] taps1;
+  logic  [     TAPS_W-1:0] taps2;
+
+  agc_chan_est_taps #(
+      .TAPS(TAPS)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_valid   (start),
+      .s_cef_log2(cef_log2),
+      .s_phase   (phase),
+      .s_rate    (rate),
+      .fold_table(fold),
+      .m_valid   (ready),
+      .m_taps1   (taps1),
+      .m_taps2   (taps2)
+  );
+
+  function automatic int compare(input logic [TAPS_W-1:0] got, input logic [TAPS_W-1:0] want,
+                                 input int set, input int copy);
+    int worst;
+    int diff;
+    worst = 0;
+    for (int part = 0; part < 2 * TAPS; part++) begin
+      diff = int'($signed(got[part*16+:16])) - int'($signed(want[part*16+:16]));
+      if (diff < 0) diff = -diff;
+      if (diff > worst) worst = diff;
+      if (diff > TOLERANCE && errors < REPORT_LIMIT) begin
+        $display("[align] set %0d copy %0d tap %0d %s: %0d, model %0d", set, copy, part / 2 - 8,
+                 part % 2 ? "Q" : "I", $signed(got[part*16+:16]), $signed(want[part*16+:16]));
+      end
+    end
+    return worst;
+  endfunction
+
+  initial begin
+    int worst;
+    int diff;
+    int cycles;
+    int latency_max;
+    errors = 0;
+    done = 1'b0;
+    start = 1'b0;
+    worst = 0;
+    latency_max = 0;
+    if (!$value$plusargs("vec_dir=%s", dir)) begin
+      dir = ".";
+    end
+    $readmemh({dir, "/align_count.hex"}, count_mem);
+    $readmemh({dir, "/align_set.hex"}, set_mem);
+    $readmemh({dir, "/align_fold.hex"}, fold_mem);
+    $readmemh({dir, "/align_taps1.hex"}, taps1_mem);
+    $readmemh({dir, "/align_taps2.hex"}, taps2_mem);
+    @(posedge rst_n);
+    repeat (2) @(posedge clk);
+    for (int set = 0; set < int'(count_mem[0]); set++) begin
+      phase <= set_mem[set][15:0];
+      rate <= set_mem[set][31:16];
+      cef_log2 <= set_mem[set][35:32];
+      fold <= fold_mem[set];
+      start <= 1'b1;
+      @(posedge clk);
+      start <= 1'b0;
+      cycles = 0;
+      @(posedge clk);
+      while (!ready && cycles < TIMEOUT) begin
+        @(posedge clk);
+        cycles++;
+      end
+      if (cycles > latency_max) latency_max = cycles;
+      if (!ready) begin
+        errors++;
+        $display("[align] set %0d: no taps after %0d cycles", set, TIMEOUT);
+      end else begin
+        diff = compare(taps1, taps1_mem[set], set, 1);
+        if (diff > TOLERANCE) errors++;
+        if (diff > worst) worst = diff;
+        diff = compare(taps2, taps2_mem[set], set, 2);
+        if (diff > TOLERANCE) errors++;
+        if (diff > worst) worst = diff;
+      end
+    end
+    $display(
+        "[align] %0d tap sets checked, worst tap %0d LSB from the model (limit %0d), %0d cycles at most",
+        count_mem[0], worst, TOLERANCE, latency_max);
+    if (count_mem[0] == 0) begin
+      errors++;
+      $display("[align] no tap sets");
+    end
+    done = 1'b1;
+  end
+
+endmodule
+
 module tb_chan_est;
 
-  localparam int WATCHDOG_CYCLES = 40000;
+  localparam int WATCHDOG_CYCLES = 80000;
 
   logic clk;
   logic rst_n;
   logic small_done;
   logic large_done;
+  logic align_done;
   int   small_errors;
   int   large_errors;
+  int   align_errors;
   int   cycles;
 
   initial begin
@@ -317,20 +440,27 @@ module tb_chan_est;
       .errors(large_errors)
   );
 
+  align_taps_bench u_align (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (align_done),
+      .errors(align_errors)
+  );
+
   // WATCHDOG AND VERDICT
   initial begin
     cycles = 0;
     @(posedge rst_n);
-    while (!(small_done && large_done) && cycles < WATCHDOG_CYCLES) begin
+    while (!(small_done && large_done && align_done) && cycles < WATCHDOG_CYCLES) begin
       @(posedge clk);
       cycles++;
     end
     if (cycles >= WATCHDOG_CYCLES) begin
       $error("watchdog: no verdict after %0d cycles", WATCHDOG_CYCLES);
       $display("tb_chan_est FAIL");
-    end else if (small_errors != 0 || large_errors != 0) begin
-      $error("%0d mismatches in the small build, %0d in the large build", small_errors,
-             large_errors);
+    end else if (small_errors != 0 || large_errors != 0 || align_errors != 0) begin
+      $error("%0d mismatches in the small build, %0d in the large build, %0d in the alignment taps",
+             small_errors, large_errors, align_errors);
       $display("tb_chan_est FAIL");
     end else begin
       $display("tb_chan_est PASS");
