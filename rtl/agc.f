@@ -33,6 +33,9 @@ rtl/agc_regs_status_fifo.v
 rtl/agc_regs_fold.v
 rtl/agc_regs.v
 rtl/agc_chan_est_recip.v
+rtl/agc_chan_est_sincos.v
+rtl/agc_chan_est_taps.v
+rtl/agc_chan_est_align.v
 rtl/agc_chan_est_acc.v
 rtl/agc_chan_est_stats.v
 rtl/agc_chan_est.v

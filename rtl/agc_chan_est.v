@@ -19,6 +19,14 @@ module agc_chan_est #(
     input wire                     fe_ce_abort,
     input wire [   `AGC_ERR_W-1:0] fe_ce_abort_code,
 
+    // Held resampler phase and fold-ratio table, for the copy alignment
+    // Bits below 2^-17 sample and above one turn do not move the phase.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [           27:0] est_hold_phase,  // 2^-28 sample
+    input wire [           29:0] est_hold_drift,  // signed, 2^-28 sample
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`AGC_FOLD_W-1:0] fold_table,
+
     // Slot stream
     input wire                                 slot_valid,
     input wire [               `AGC_IDX_W-1:0] slot_tag,
@@ -119,6 +127,9 @@ module agc_chan_est #(
   reg     [     NS*48-1:0] cef_floor_reg;
   reg     [          24:0] recip_reg;
   reg     [           4:0] nvar_shift_reg;
+  reg     [     NC*16-1:0] frac_reg;
+  reg     [          15:0] rate_reg;
+  reg     [           6:0] align_window_reg;
   wire    [          24:0] recip;
   wire    [           5:0] search_lags = `AGC_CFG(frame_cfg, `AGC_CW_FRAME2, 29, 24);
   wire    [           8:0] cef_len = 9'd1 << cef_log2_reg;
@@ -154,6 +165,18 @@ module agc_chan_est #(
     end
   end
 
+  // The record has room for four chains.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] frac_field = head_ctx[`AGC_REC_FRAC_TIMING];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (arm) begin
+      frac_reg <= frac_field[NC*16-1:0];
+      rate_reg <= head_ctx[`AGC_REC_SCO];
+    end
+  end
+
   agc_chan_est_recip u_recip (
       .count(noise_lags),
       .recip(recip)
@@ -165,6 +188,41 @@ module agc_chan_est #(
     end
     recip_reg <= recip;
     nvar_shift_reg <= 5'd21 + STREAMS_LOG2[4:0] - {1'b0, cef_log2_reg} - {4'd0, large_reg};
+    align_window_reg <= (large_reg && cef_log2_reg >= 4'd7) ? lead_lags_reg + cir_len_reg : 7'd0;
+  end
+
+  // PHASE OF EVERY CHAIN AT T
+  // The chain phase of the alignment is the held phase without the tracker's fitted
+  // correction, taken with the first captured beat, when the resampler holds.
+  wire                cap_begin;
+  reg                 align_start_reg;
+  reg     [NC*16-1:0] align_phase_reg;
+  reg     [NC*16-1:0] align_phase;
+  /* verilator lint_off UNUSEDSIGNAL */  // bit 0 only carries the rounding
+  reg     [     16:0] phase_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer             chain;
+
+  always @* begin
+    for (chain = 0; chain < NC; chain = chain + 1) begin
+      phase_sum = est_hold_phase[27:11] - est_hold_drift[27:11] +
+          {frac_reg[chain*16+:12], 5'd0} + 17'd1;
+      align_phase[chain*16+:16] = phase_sum[16:1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      align_start_reg <= 1'b0;
+    end else begin
+      align_start_reg <= cap_begin && large_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cap_begin) begin
+      align_phase_reg <= align_phase;
+    end
   end
 
   // ACCUMULATION
@@ -204,30 +262,36 @@ module agc_chan_est #(
       .NUM_CHAINS (NC),
       .NUM_STREAMS(NS)
   ) u_acc (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cap_arm   (arm),
-      .cap_flush (flush),
-      .cef_idx   (cef_idx_reg),
-      .cef_log2  (cef_log2_reg),
-      .lead_lags (lead_lags_reg),
-      .large_cef (large_reg),
-      .cap_late  (cap_late),
-      .cap_done  (cap_done),
-      .slot_valid(slot_valid_reg),
-      .slot_tag  (slot_tag_reg),
-      .slot_xc   (slot_xc_reg),
-      .rd_req    (rd_req),
-      .rd_kind   (rd_kind),
-      .rd_last   (rd_last),
-      .rd_word   (rd_word),
-      .tap_valid (tap_valid),
-      .tap_kind  (tap_kind),
-      .tap_last  (tap_last),
-      .tap_word  (tap_word),
-      .tap_lag0  (tap_lag0),
-      .tap_final (tap_final),
-      .tap_data  (tap_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cap_arm         (arm),
+      .cap_flush       (flush),
+      .cef_idx         (cef_idx_reg),
+      .cef_log2        (cef_log2_reg),
+      .lead_lags       (lead_lags_reg),
+      .large_cef       (large_reg),
+      .cap_late        (cap_late),
+      .cap_begin       (cap_begin),
+      .cap_done        (cap_done),
+      .align_taps_start(align_start_reg),
+      .align_phase     (align_phase_reg),
+      .align_rate      (rate_reg),
+      .fold_table      (fold_table),
+      .align_window    (align_window_reg),
+      .slot_valid      (slot_valid_reg),
+      .slot_tag        (slot_tag_reg),
+      .slot_xc         (slot_xc_reg),
+      .rd_req          (rd_req),
+      .rd_kind         (rd_kind),
+      .rd_last         (rd_last),
+      .rd_word         (rd_word),
+      .tap_valid       (tap_valid),
+      .tap_kind        (tap_kind),
+      .tap_last        (tap_last),
+      .tap_word        (tap_word),
+      .tap_lag0        (tap_lag0),
+      .tap_final       (tap_final),
+      .tap_data        (tap_data)
   );
 
   // STATISTICS

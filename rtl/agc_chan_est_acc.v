@@ -16,7 +16,15 @@ module agc_chan_est_acc #(
     input  wire [           6:0] lead_lags,
     input  wire                  large_cef,
     output reg                   cap_late,
+    output reg                   cap_begin,
     output reg                   cap_done,
+
+    // Copy alignment of the large capture
+    input wire                     align_taps_start,
+    input wire [NUM_CHAINS*16-1:0] align_phase,
+    input wire [             15:0] align_rate,
+    input wire [  `AGC_FOLD_W-1:0] fold_table,
+    input wire [              6:0] align_window,
 
     // Slot stream
     input wire                                 slot_valid,
@@ -189,9 +197,11 @@ module agc_chan_est_acc #(
 
   always @(posedge clk) begin
     if (!rst_n || cap_flush) begin
-      cap_late <= 1'b0;
+      cap_late  <= 1'b0;
+      cap_begin <= 1'b0;
     end else begin
-      cap_late <= late;
+      cap_late  <= late;
+      cap_begin <= accept && !late && !cap_started_reg;
     end
   end
 
@@ -243,12 +253,22 @@ module agc_chan_est_acc #(
     r_word <= rd_word;
   end
 
-  // ACCUMULATOR RAMS
-  // The read select uses the capture flag, not the lane decode, to keep the tag-to-address
-  // path short. A capture beat outside the window reads a word and leaves it unwritten.
-  wire                 ram_rd_en = (cap_active_reg && slot_valid) || rd_req;
-  wire [   ADDR_W-1:0] ram_rd_addr = cap_active_reg ? cap_addr : rd_word;
+  // COPY ALIGNMENT
+  // In the large capture the last segment is not streamed. The alignment replays every lag
+  // from the RAMs once the capture is written, with the window aligned in place.
+  wire                 replay = (NS > 2) && large_cef;
+  wire                 align_rd_en;
+  wire [   ADDR_W-1:0] align_rd_addr;
+  wire                 align_wr_en;
+  wire [   ADDR_W-1:0] align_wr_addr;
+  wire [NC*WORD_W-1:0] align_wr_data;
+  wire                 align_valid;
+  wire                 align_last;
+  wire [    LAG_W-1:0] align_lag0;
+  wire [    LANES-1:0] align_final;
+  wire [NC*WORD_W-1:0] align_data;
   wire [NC*WORD_W-1:0] ram_rd_data;
+  reg                  replay_start_reg;
   reg                  d_valid;
   reg                  d_last;
   reg                  d_stream;
@@ -256,6 +276,77 @@ module agc_chan_est_acc #(
   reg  [    LAG_W-1:0] d_lag0;
   reg  [    LANES-1:0] d_final;
   reg  [NC*WORD_W-1:0] d_acc;
+
+  always @(posedge clk) begin
+    if (!rst_n || cap_flush) begin
+      replay_start_reg <= 1'b0;
+    end else begin
+      replay_start_reg <= replay && d_valid && d_last;
+    end
+  end
+
+  generate
+    if (NS > 2) begin : g_align
+      /* verilator lint_off UNUSEDSIGNAL */  // lags are taken modulo N_C
+      wire [POS_W-1:0] first_pos = 16'd0 - {9'd0, lead_lags} - 16'd1;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      agc_chan_est_align #(
+          .NUM_CHAINS(NC)
+      ) u_align (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .flush     (cap_flush),
+          .taps_start(align_taps_start),
+          .cef_log2  (cef_log2),
+          .phase     (align_phase),
+          .rate      (align_rate),
+          .fold_table(fold_table),
+          .start     (replay_start_reg),
+          .first_word(first_pos[7:3] & word_mask_reg),
+          .first_lane(first_pos[2:0]),
+          .word_mask (word_mask_reg),
+          .window    (align_window),
+          .lead_lags (lead_lags),
+          .rd_en     (align_rd_en),
+          .rd_addr   (align_rd_addr),
+          .rd_data   (ram_rd_data),
+          .wr_en     (align_wr_en),
+          .wr_addr   (align_wr_addr),
+          .wr_data   (align_wr_data),
+          .m_valid   (align_valid),
+          .m_last    (align_last),
+          .m_lag0    (align_lag0),
+          .m_final   (align_final),
+          .m_data    (align_data)
+      );
+    end else begin : g_no_align
+      // The small build has no alignment, and its settings are unused.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused = align_taps_start ^ (^align_phase) ^ (^align_rate) ^ (^fold_table) ^
+          (^align_window) ^ replay_start_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign align_rd_en   = 1'b0;
+      assign align_rd_addr = {ADDR_W{1'b0}};
+      assign align_wr_en   = 1'b0;
+      assign align_wr_addr = {ADDR_W{1'b0}};
+      assign align_wr_data = {NC * WORD_W{1'b0}};
+      assign align_valid   = 1'b0;
+      assign align_last    = 1'b0;
+      assign align_lag0    = {LAG_W{1'b0}};
+      assign align_final   = {LANES{1'b0}};
+      assign align_data    = {NC * WORD_W{1'b0}};
+    end
+  endgenerate
+
+  // ACCUMULATOR RAMS
+  // The read select uses the capture flag, not the lane decode, to keep the tag-to-address
+  // path short. A capture beat outside the window reads a word and leaves it unwritten.
+  wire ram_rd_en = (cap_active_reg && slot_valid) || rd_req || align_rd_en;
+  wire [ADDR_W-1:0] ram_rd_addr = cap_active_reg ? cap_addr : align_rd_en ? align_rd_addr : rd_word;
+  wire ram_wr_en = d_valid || align_wr_en;
+  wire [ADDR_W-1:0] ram_wr_addr = align_wr_en ? align_wr_addr : d_addr;
+  wire [NC*WORD_W-1:0] ram_wr_data = align_wr_en ? align_wr_data : d_acc;
 
   genvar c;
   generate
@@ -265,9 +356,9 @@ module agc_chan_est_acc #(
           .ADDR_W(ADDR_W)
       ) u_ram (
           .clk    (clk),
-          .wr_en  (d_valid),
-          .wr_addr(d_addr),
-          .wr_data(d_acc[c*WORD_W+:WORD_W]),
+          .wr_en  (ram_wr_en),
+          .wr_addr(ram_wr_addr),
+          .wr_data(ram_wr_data[c*WORD_W+:WORD_W]),
           .rd_en  (ram_rd_en),
           .rd_addr(ram_rd_addr),
           .rd_data(ram_rd_data[c*WORD_W+:WORD_W])
@@ -320,19 +411,19 @@ module agc_chan_est_acc #(
     if (!rst_n || cap_flush) begin
       cap_done <= 1'b0;
     end else begin
-      cap_done <= d_valid && d_last;
+      cap_done <= replay ? align_valid && align_last : d_valid && d_last;
     end
   end
 
   // STAGE E: ROUND TO TAPS
-  wire                                        from_capture = d_valid && d_stream;
-  wire       [                 NC*WORD_W-1:0] round_src = from_capture ? d_acc : ram_rd_data;
-  wire       [                           3:0] round_shift = cef_log2 + {3'd0, large_cef};
-  reg        [NC*NS*LANES*`AGC_CIR_TAP_W-1:0] taps;
-  reg signed [                       ACC_W:0] biased;
-  reg signed [                       ACC_W:0] shifted;
-  reg        [                       ACC_W:0] half;
-  integer                                     idx;
+  wire from_capture = d_valid && d_stream && !replay;
+  wire [NC*WORD_W-1:0] round_src = from_capture ? d_acc : align_valid ? align_data : ram_rd_data;
+  wire [3:0] round_shift = cef_log2 + {3'd0, large_cef};
+  reg [NC*NS*LANES*`AGC_CIR_TAP_W-1:0] taps;
+  reg signed [ACC_W:0] biased;
+  reg signed [ACC_W:0] shifted;
+  reg [ACC_W:0] half;
+  integer idx;
 
   always @* begin
     half = {{ACC_W{1'b0}}, 1'b1} << (round_shift - 4'd1);
@@ -354,16 +445,16 @@ module agc_chan_est_acc #(
     if (!rst_n || cap_flush) begin
       tap_valid <= 1'b0;
     end else begin
-      tap_valid <= from_capture || r_valid;
+      tap_valid <= from_capture || r_valid || align_valid;
     end
   end
 
   always @(posedge clk) begin
-    tap_kind  <= from_capture ? KIND_STREAM : r_kind;
-    tap_last  <= from_capture ? d_last : r_last;
+    tap_kind  <= (from_capture || align_valid) ? KIND_STREAM : r_kind;
+    tap_last  <= from_capture ? d_last : align_valid ? align_last : r_last;
     tap_word  <= from_capture ? d_addr : r_word;
-    tap_lag0  <= d_lag0;
-    tap_final <= from_capture ? d_final : {LANES{1'b1}};
+    tap_lag0  <= align_valid ? align_lag0 : d_lag0;
+    tap_final <= from_capture ? d_final : align_valid ? align_final : {LANES{1'b1}};
     tap_data  <= taps;
   end
 

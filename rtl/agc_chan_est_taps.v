@@ -169,13 +169,16 @@ module agc_chan_est_taps #(
   wire [8:0] bin_abs = bin_wide[8:0];
   wire [8:0] entry = bin_abs - EDGE_FIRST[8:0];
   wire on_edge = (bin_abs >= EDGE_FIRST[8:0]);
+  // Padded to 64 entries, so that no index can pass its end
+  wire [64*RATIO_W-1:0] table_padded = {{((64 - EDGE_ENTRIES) * RATIO_W) {1'b0}}, fold_table};
   reg [RATIO_W-1:0] ratio0_reg;
   reg edge0_reg;
   reg nyquist0_reg;
   reg [8:0] bin0_reg;
 
   always @(posedge clk) begin
-    ratio0_reg <= (on_edge && entry < EDGE_ENTRIES) ? fold_table[entry*RATIO_W+:RATIO_W] : {RATIO_W{1'b0}};
+    ratio0_reg <= (on_edge && entry < EDGE_ENTRIES) ? table_padded[entry[5:0]*RATIO_W+:RATIO_W] :
+        {RATIO_W{1'b0}};
     edge0_reg <= on_edge;
     nyquist0_reg <= (bin_reg == half_len);
     bin0_reg <= bin_reg;

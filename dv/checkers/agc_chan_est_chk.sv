@@ -163,3 +163,73 @@ bind agc_chan_est agc_chan_est_chk #(
     .queue_count (queue_count),
     .head_frame  (head_ctx[`AGC_REC_FRAME_NUM])
 );
+
+// Copy alignment of the large capture: taps, window and RAM access of the replay.
+module agc_chan_est_align_chk #(
+    parameter NUM_CHAINS = 4
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  flush,
+    input logic                  start,
+    input logic [           6:0] window,
+    input logic [           4:0] word_mask,
+    input logic [NUM_CHAINS-1:0] taps_ready,
+    input logic                  rd_en,
+    input logic [           4:0] rd_addr,
+    input logic                  wr_en,
+    input logic [           4:0] wr_addr,
+    input logic                  m_valid,
+    input logic                  m_last,
+    input logic [           9:0] m_lag0
+);
+
+  // The filter span of 8 lags on either side of the window must stay clear of the wrap.
+  a_taps_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (start && window != 0) |-> &taps_ready);
+  a_window_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (start && window != 0) |-> (int'(window) + 16 <= 8 * (int'(word_mask) + 1)));
+  a_no_read_of_write :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_en && wr_en) |-> rd_addr != wr_addr);
+
+  // Replayed beats follow in lag order, eight lags apart.
+  logic       replaying;
+  logic [9:0] next_lag0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      replaying <= 1'b0;
+    end else if (m_valid) begin
+      replaying <= !m_last;
+      next_lag0 <= m_lag0 + 10'd8;
+    end
+  end
+
+  a_lag_order :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (m_valid && replaying) |-> m_lag0 == next_lag0);
+
+  c_aligned :
+  cover property (@(posedge clk) start && window != 0);
+
+endmodule
+
+bind agc_chan_est_align agc_chan_est_align_chk #(
+    .NUM_CHAINS(NUM_CHAINS)
+) u_agc_chan_est_align_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .start     (start),
+    .window    (window),
+    .word_mask (word_mask),
+    .taps_ready(taps_ready),
+    .rd_en     (rd_en),
+    .rd_addr   (rd_addr),
+    .wr_en     (wr_en),
+    .wr_addr   (wr_addr),
+    .m_valid   (m_valid),
+    .m_last    (m_last),
+    .m_lag0    (m_lag0)
+);

@@ -18,6 +18,7 @@ ADC_MAX = 2047
 PRE_BEATS = 8
 POST_BEATS = 8
 GAP_BEATS = 16
+LARGE_GAP_BEATS = 112                   # the copy alignment keeps the large build busy longer
 STEADY = 1 << 18
 MARGIN = 6
 
@@ -37,6 +38,10 @@ WORD_INDEX = {
 REC_ERROR = 96
 REC_WARN = 104
 REC_NT = 120
+REC_SCO = 176
+REC_FRAC = 256
+ACC_W = 24
+ALIGN_TOLERANCE = 1 << 9                # bit of exp_info: taps and nvar compared within tolerance
 CTX_CEF_IDX = 480
 CTX_LARGE_CEF = 575
 
@@ -125,12 +130,20 @@ class Build:
         self.ctl.append(ctl)
         self.tag = (self.tag + LANES) & 0xFFFFFFFF
 
-    def gap(self, count=GAP_BEATS):
+    def gap(self, count=None):
+        if count is None:
+            count = GAP_BEATS if self.ns <= 2 else LARGE_GAP_BEATS
         for _ in range(count):
             self.add_beat(self.junk_beat())
 
-    def descriptor(self, cfg, stf, cef_idx, large, code=0):
+    def descriptor(self, cfg, stf, cef_idx, large, code=0, sco=0, frac=None):
         ctx = int.from_bytes(self.rng.bytes(CTX_W // 8), "little")
+        if self.ns > 2:
+            # The SCO and the fractional timing set the copy alignment of the large build.
+            ctx &= ~(0xFFFF << REC_SCO) & ~(((1 << (16 * self.nc)) - 1) << REC_FRAC)
+            ctx |= (sco & 0xFFFF) << REC_SCO
+            for chain, value in enumerate(frac or [0] * self.nc):
+                ctx |= (value & 0xFFFF) << (REC_FRAC + 16 * chain)
         ctx &= ~(0xFF << REC_ERROR)
         ctx |= code << REC_ERROR
         ctx &= ~(0xFF << REC_NT)
@@ -150,12 +163,12 @@ class Build:
         self.desc_stf.append(stf_value)
         return len(self.desc_ctx) - 1, ctx
 
-    def expect(self, ctx, nvar, taps_lines, ce_fail):
+    def expect(self, ctx, nvar, taps_lines, ce_fail, tolerance=False):
         nvar_value = 0
         for chain, value in enumerate(nvar):
             nvar_value |= int(value) << (NVAR_W * chain)
         self.exp_info.append((len(taps_lines) & 0xFF) | (int(ce_fail) << 8) |
-                             (len(self.exp_taps) << 16))
+                             (ALIGN_TOLERANCE if tolerance else 0) | (len(self.exp_taps) << 16))
         self.exp_ctx.append(ctx)
         self.exp_nvar.append(nvar_value)
         self.exp_taps.extend(taps_lines)
@@ -168,7 +181,7 @@ class Build:
     def frame(self, cef_log2=7, pre_lags=16, cir_len=64, large=False, channel=None,
               sigma=0.0, stf_scale=0.0, abort_at=None, extra_error_at=None, late=False,
               check_invariant=False, golay_words=None, desc_at=None, abort_after_last=None,
-              pre_ratio=None):
+              pre_ratio=None, sco=0, frac=None):
         nc, ns = self.nc, self.ns
         large = large and ns > 2
         cfg = list(self.defaults)
@@ -246,15 +259,47 @@ class Build:
                                          - xb[f[2] + lags] - xa[f[3] + lags])
                         copy_sums.append(parts)
                     per_slot.append(copy_sums)
+                aligned = None
+                if large and cef_log2 >= 7:
+                    aligned = [align_copies(sums, chain, lead + cir_len) for sums in per_slot]
                 for stream in range(ns):
                     sums = per_slot[stream % 2]
-                    if large:
+                    if aligned is not None:
+                        value = aligned[stream % 2][0 if stream < 2 else 1]
+                    elif large:
                         sign = 1 if stream < 2 else -1
                         value = [sums[0][p] + sign * sums[1][p] for p in range(2)]
                     else:
                         value = sums[0]
                     result[chain, stream] = value
             return result
+
+        def align_copies(sums, chain, window):
+            """Copy sums with the window positions moved by the RTL's filter, its taps those
+            of the model within one LSB."""
+            phase = ((frac or [0] * nc)[chain] & 0xFFF) / 4096.0
+            delay = 5.0 * n * sco * 2.0 ** -28
+            result = []
+            for copy, copy_delay in enumerate((delay, -delay)):
+                taps = align_taps(n, phase, copy_delay) * 4096
+                real = np.rint(taps.real).astype(np.int64)
+                nyquist = int(np.rint(taps[9].imag))
+                data = sums[copy][0] + 1j * sums[copy][1]
+                moved = [sums[copy][0].copy(), sums[copy][1].copy()]
+                for position in range(window):
+                    total_re = 0
+                    total_im = 0
+                    for k in range(-8, 9):
+                        value = data[(position - k) % n]
+                        sign = 1 if k % 2 else -1
+                        total_re += int(real[k + 8]) * int(value.real) - sign * nyquist * int(value.imag)
+                        total_im += int(real[k + 8]) * int(value.imag) + sign * nyquist * int(value.real)
+                    moved[0][position] = (total_re + 2048) >> 12
+                    moved[1][position] = (total_im + 2048) >> 12
+                result.append(moved)
+            limit = (1 << (ACC_W - 1)) - 1
+            return [[np.clip(result[0][p] + result[1][p], -limit - 1, limit) for p in range(2)],
+                    [np.clip(result[0][p] - result[1][p], -limit - 1, limit) for p in range(2)]]
 
         gain_total = 16 * n if large else 8 * n
         if check_invariant:
@@ -335,7 +380,7 @@ class Build:
         last_beat = ((last_sample - first_tag) & 0xFFFFFFFF) // LANES
         if abort_after_last is not None:
             abort_at = last_beat + abort_after_last
-        desc, ctx = self.descriptor(cfg, stf, cef_idx, large)
+        desc, ctx = self.descriptor(cfg, stf, cef_idx, large, sco=sco, frac=frac)
         if desc_at is not None:
             self.ctl[desc_at] |= 1 | (desc << 8) | STEADY
             desc_beat = None
@@ -386,7 +431,7 @@ class Build:
                                 word = (to_bits(at(tap_q, cut + k), 16) << 16) | to_bits(at(tap_i, cut + k), 16)
                                 line |= word << (32 * (8 * (chain * ns + s) + lane))
                 lines.append(line)
-            self.expect(out_ctx, nvar, lines, False)
+            self.expect(out_ctx, nvar, lines, False, tolerance=large and (sco != 0 or any(frac or [])))
         if error_desc is not None:
             self.expect(error_ctx, [0] * self.nc, [0], False)
         summary = f"{self.name}: N_C {n} W_P {pre_lags} L_CIR {cir_len} n_t {timing} spread {int(spread)}"
@@ -420,6 +465,16 @@ class Build:
         with open(os.path.join(out_dir, f"{self.name}_count.hex"), "w") as handle:
             for value in (len(self.beats), len(self.desc_ctx), len(self.exp_ctx), len(self.exp_taps)):
                 handle.write(hex_line(value, 32) + "\n")
+
+
+def align_taps(length, phase, delay):
+    """The model's rounded alignment taps of one copy with the reset fold-ratio table."""
+    import types
+    sys.path.insert(0, os.path.join(ROOT, "dv/model"))
+    import agc_rx
+    holder = types.SimpleNamespace(ALIGN_HALF=agc_rx.Receiver.ALIGN_HALF,
+                                   ALIGN_TAP_BITS=agc_rx.Receiver.ALIGN_TAP_BITS, fold_table=None)
+    return agc_rx.Receiver.align_taps(holder, length, phase, delay)
 
 
 def sparse_channel(rng, chains, streams, extra=None):
@@ -579,6 +634,24 @@ def build(name, chains, streams, out_dir):
                 sigma=5.0, check_invariant=True,
                 golay_words=(0x12000000 | short_delays, 0x13000000 | short_delays))
     bench.gap()
+
+    # Copy alignment at +60 and -100 ppm, with the chains spread over the sampling phase, and
+    # one chain's moved phase on the folded null
+    if large:
+        phases = [int(value) for value in rng.integers(-2048, 2048, size=chains)]
+        channel = sparse_channel(rng, chains, streams, [(0, 0, -5, complex(70, 10))])
+        bench.frame(channel=channel, large=large, sigma=6.0, sco=16106, frac=phases)
+        bench.gap()
+        channel = sparse_channel(rng, chains, streams)
+        bench.frame(channel=channel, large=large, cef_log2=8, sigma=6.0, sco=-26844,
+                    frac=[int(value) for value in rng.integers(-2048, 2048, size=chains)],
+                    golay_words=(0x32000000 | long_delays, 0x33000000 | long_delays))
+        bench.gap()
+        null = 2048 - ((5 * 16106 << 7) >> 16)
+        channel = sparse_channel(rng, chains, streams)
+        bench.frame(channel=channel, large=large, pre_lags=32, sigma=6.0, sco=16106,
+                    frac=[null, 0, 1024, -1024])
+        bench.gap()
     bench.gap(40)
     bench.write(out_dir)
 

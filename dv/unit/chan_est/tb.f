@@ -12,6 +12,7 @@ rtl/agc_recip_seed_rom.v
 rtl/agc_recip.v
 rtl/agc_chan_est_sincos.v
 rtl/agc_chan_est_taps.v
+rtl/agc_chan_est_align.v
 rtl/agc_chan_est_acc.v
 rtl/agc_chan_est_stats.v
 rtl/agc_chan_est.v

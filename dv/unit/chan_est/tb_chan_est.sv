@@ -1,4 +1,5 @@
 `include "agc_defs.vh"
+`include "agc_fold_ratio.vh"
 
 module chan_est_bench #(
     parameter int    NUM_CHAINS  = 2,
@@ -20,7 +21,9 @@ module chan_est_bench #(
   localparam int MAX_DESC = 64;
   localparam int MAX_BURSTS = 64;
   localparam int MAX_TAP_LINES = 1024;
-  localparam int LATENCY_LIMIT = 24;
+  // The copy alignment of the large build may add 150 cycles to the 20 of the design.
+  localparam int LATENCY_LIMIT = (NS > 2) ? 174 : 24;
+  localparam int TAP_TOLERANCE = 1;  // LSB, frames with a copy alignment
   localparam int REPORT_LIMIT = 10;
   localparam int DRAIN_CYCLES = 200;
 
@@ -91,6 +94,9 @@ module chan_est_bench #(
       .fe_stf_power    (fe_stf_power),
       .fe_ce_abort     (fe_ce_abort),
       .fe_ce_abort_code(fe_ce_abort_code),
+      .est_hold_phase  (28'd0),
+      .est_hold_drift  (30'd0),
+      .fold_table      (`AGC_DEF_FOLD_TABLE),
       .slot_valid      (slot_valid),
       .slot_tag        (slot_tag),
       .slot_xc         (slot_xc),
@@ -102,6 +108,27 @@ module chan_est_bench #(
       .cir_nvar        (cir_nvar),
       .cir_ctx         (cir_ctx)
   );
+
+  // The taps of the alignment filter come from the model within one LSB, so the CIR taps of
+  // an aligned frame may differ from it by one LSB and the noise variance by a little more.
+  function automatic logic taps_close(input logic [TAPS_W-1:0] got, input logic [TAPS_W-1:0] want);
+    int diff;
+    taps_close = 1'b1;
+    for (int part = 0; part < TAPS_W / 16; part++) begin
+      diff = int'($signed(got[part*16+:16])) - int'($signed(want[part*16+:16]));
+      if (diff > TAP_TOLERANCE || diff < -TAP_TOLERANCE) taps_close = 1'b0;
+    end
+  endfunction
+
+  function automatic logic nvar_close(input logic [NVAR_W-1:0] got, input logic [NVAR_W-1:0] want);
+    longint diff;
+    nvar_close = 1'b1;
+    for (int chain = 0; chain < NC; chain++) begin
+      diff = longint'(got[chain*`AGC_NVAR_W+:`AGC_NVAR_W]) - longint'(want[chain*`AGC_NVAR_W+:`AGC_NVAR_W]);
+      if (diff < 0) diff = -diff;
+      if (diff > 2 + longint'(want[chain*`AGC_NVAR_W+:`AGC_NVAR_W]) / 64) nvar_close = 1'b0;
+    end
+  endfunction
 
   task automatic report(input string text);
     errors++;
@@ -218,7 +245,15 @@ module chan_est_bench #(
                      exp_ctx_mem[burst][`AGC_REC_WARN]
                      ));
             end
-            if (cir_nvar !== exp_nvar_mem[burst]) begin
+            if (info[9] && !nvar_close(cir_nvar, exp_nvar_mem[burst])) begin
+              report($sformatf(
+                     "burst %0d: nvar %h, expected %h within 1/64",
+                     burst,
+                     cir_nvar,
+                     exp_nvar_mem[burst]
+                     ));
+            end
+            if (!info[9] && cir_nvar !== exp_nvar_mem[burst]) begin
               report($sformatf(
                      "burst %0d: nvar %h, expected %h", burst, cir_nvar, exp_nvar_mem[burst]));
             end
@@ -236,7 +271,9 @@ module chan_est_bench #(
               end
             end
           end
-          if (cir_taps !== exp_taps_mem[int'(info[31:16])+index]) begin
+          if (info[9] ? !taps_close(
+                  cir_taps, exp_taps_mem[int'(info[31:16])+index]
+              ) : cir_taps !== exp_taps_mem[int'(info[31:16])+index]) begin
             report($sformatf("burst %0d beat %0d: taps differ", burst, index));
             for (int k = 0; k < NC * NS * 8; k++) begin
               if (cir_taps[32*k+:32] !== exp_taps_mem[int'(info[31:16])+index][32*k+:32]) begin
