@@ -39,7 +39,11 @@ module agc_chan_est #(
     output reg                                               cir_last,
     output reg [NUM_CHAINS*NUM_STREAMS*8*`AGC_CIR_TAP_W-1:0] cir_taps,
     output reg [                 NUM_CHAINS*`AGC_NVAR_W-1:0] cir_nvar,
-    output reg [                             `AGC_CTX_W-1:0] cir_ctx
+    output reg [                             `AGC_CTX_W-1:0] cir_ctx,
+
+    // n_t of the frame, for the slip grid
+    output wire                  nt_valid,
+    output wire [`AGC_CTX_W-1:0] nt_ctx
 );
 
   localparam NC = NUM_CHAINS;
@@ -303,6 +307,7 @@ module agc_chan_est #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire                      spread;
   wire                      early_known;
+  wire                      timing_new;
   wire [NC*`AGC_NVAR_W-1:0] nvar;
 
   agc_chan_est_stats #(
@@ -334,6 +339,7 @@ module agc_chan_est #(
       .cut_start     (cut_start),
       .spread        (spread),
       .early_known   (early_known),
+      .timing_new    (timing_new),
       .early_end     (early_end),
       .cef_fail      (cef_fail),
       .noise_done    (noise_done),
@@ -496,6 +502,25 @@ module agc_chan_est #(
     error_ctx = head_ctx;
     error_ctx[`AGC_REC_ERROR] = error_code;
   end
+
+  // N_T REPORT
+  // The copy alignment delays the first CIR beat of the large build past the time that the
+  // slip grid needs n_t, so that build reports n_t as soon as it is known. An error burst
+  // reports its record as before.
+  reg nt_early_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nt_early_reg <= 1'b0;
+    end else begin
+      nt_early_reg <= (NS > 2) && timing_new && busy && !flush;
+    end
+  end
+
+  assign nt_valid = (NS > 2) ? nt_early_reg ||
+      (cir_valid && cir_first && cir_ctx[`AGC_REC_ERROR] != `AGC_ERR_NONE) :
+      cir_valid && cir_first;
+  assign nt_ctx = nt_early_reg ? result_ctx : cir_ctx;
 
   always @(posedge clk) begin
     if (!rst_n) begin

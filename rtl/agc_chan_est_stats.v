@@ -32,14 +32,15 @@ module agc_chan_est_stats #(
     input wire [NUM_CHAINS*NUM_STREAMS*8*`AGC_CIR_TAP_W-1:0] tap_data,
 
     // Results
-    output reg [                       9:0] timing,
-    output reg [                       9:0] cut_start,
-    output reg                              spread,
-    output reg                              early_known,
-    output reg [                       9:0] early_end,
-    output reg                              cef_fail,
-    output reg                              noise_done,
-    output reg [NUM_CHAINS*`AGC_NVAR_W-1:0] nvar
+    output reg  [                       9:0] timing,
+    output reg  [                       9:0] cut_start,
+    output reg                               spread,
+    output reg                               early_known,
+    output wire                              timing_new,
+    output reg  [                       9:0] early_end,
+    output reg                               cef_fail,
+    output reg                               noise_done,
+    output reg  [NUM_CHAINS*`AGC_NVAR_W-1:0] nvar
 );
 
   localparam NC = NUM_CHAINS;
@@ -265,6 +266,8 @@ module agc_chan_est_stats #(
       precursor_reg <= first_precursor;
     end
   end
+
+  assign timing_new = precursor_new;
 
   // SPREAD FLOOR
   // The 32 x 16 product is formed as two halves in the main_new cycle and summed in the

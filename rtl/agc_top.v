@@ -90,6 +90,8 @@ module agc_top #(
   wire [            `AGC_IDX_W-1:0] est_tag;
   wire [        NC*`AGC_BEAT_W-1:0] est_data;
   wire [                      15:0] est_drift;
+  wire                              ce_nt_valid;
+  wire [            `AGC_CTX_W-1:0] ce_nt_ctx;
   wire [                      27:0] est_hold_phase;
   wire [                      29:0] est_hold_drift;
   wire                              fe_data_abort;
@@ -214,8 +216,8 @@ module agc_top #(
       .fe_ce_abort       (fe_ce_abort),
       .fe_ce_abort_code  (fe_ce_abort_code),
       .ce_fail           (ce_fail),
-      .ce_ctx_valid      (raw_valid && raw_first),
-      .ce_ctx            (raw_ctx),
+      .ce_ctx_valid      (ce_nt_valid),
+      .ce_ctx            (ce_nt_ctx),
       .slot_valid        (slot_valid),
       .slot_tag          (slot_tag),
       .slot_xc           (slot_xc),
@@ -264,7 +266,9 @@ module agc_top #(
       .cir_last        (raw_last),
       .cir_taps        (raw_taps),
       .cir_nvar        (raw_nvar),
-      .cir_ctx         (raw_ctx)
+      .cir_ctx         (raw_ctx),
+      .nt_valid        (ce_nt_valid),
+      .nt_ctx          (ce_nt_ctx)
   );
 
   // DENOISER
