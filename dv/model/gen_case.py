@@ -62,7 +62,7 @@ COUNTERS = 24
 # not the large-CEF copy alignment, so the cases' expectations come from the model receiver
 # built the same way. Model-only figures pass SPECIFIED_RECEIVER to see the receiver as
 # specified.
-BUILT_RECEIVER = {"tracking": True, "track_step": 0.0, "align_copies": "none"}
+BUILT_RECEIVER = {"tracking": True, "track_step": 0.0, "align_copies": "filter"}
 SPECIFIED_RECEIVER = {"tracking": True, "align_copies": "full"}
 
 FRAME_DEFAULTS = {
