@@ -482,6 +482,12 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 430
      - 308
    * - ``synth-unit``
+     - ``agc_chan_est_align`` ``NUM_CHAINS=4``
+     - 896,112
+     - 112,845
+     - 677
+     - 48
+   * - ``synth-unit``
      - ``agc_denoise``
      - 74,729
      - 10,892
@@ -562,6 +568,13 @@ figures below are the current ones for them. The rows of ``agc_chan_est``,
 under Failing paths, and so were the rows of ``agc_cordic`` and ``agc_cfo_sco_est``
 after the CORDIC change. The two rows of ``agc_eq_cordic`` (the equalizer's own CORDIC,
 vectoring and rotating) were added then.
+
+The copy alignment of the large build, ``agc_chan_est_align`` with its four tap
+generators, was synthesized alone on two threads in 4.8 GB. It has 131,374 um^2 of
+cells, nearly three times the cells of the large ``agc_chan_est`` row above, which
+predates it and was not synthesized again with it. Most of it is the replay's 576
+products and the 17-lag windows of all chains and streams in flops. Its worst path in the timer runs from
+``log2_reg`` of a tap generator through the twiddle index into the table.
 
 The delay correction ``agc_fw_delay_rot`` was added to the back end later, with a
 row per build, and the apply array ``agc_fw_apply`` lost a stage at the same time (see

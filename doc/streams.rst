@@ -123,9 +123,10 @@ delay ``r`` in 2^-14 sample, 0 before the CEF. The block buffer writer takes one
 per data block from it.
 
 Two levels carry the hold of the frame in progress to the back end's band-edge tracker
-(``units/tracker.rst``). They are not tied to a beat. Each is constant from the beat
-that holds the first CEF chip ``T`` to the last beat of the frame's data, and the block
-buffer writer takes both with the frame's first data beat.
+(``units/tracker.rst``) and to the copy alignment of the channel estimator. They are not
+tied to a beat. Each is constant from the beat that holds the first CEF chip ``T`` to
+the last beat of the frame's data. The block buffer writer takes both with the frame's
+first data beat, and the channel estimator with its first captured slot beat.
 
 ==============  =====  ==============================================================
 signal          width  meaning
@@ -203,6 +204,12 @@ variance is the per-sample variance of the received noise, in the units of the d
 A descriptor with a nonzero error code travels on the same bus as a one-beat burst
 with ``cir_first`` and ``cir_last`` both high and zero taps; the back end then emits
 the frame's terminator and record only.
+
+The front end's slip grid takes ``n_t`` and the frame number from the channel
+estimator's report (``nt_valid``, ``nt_ctx``), not from the CIR stream. In the small
+build the report is the first beat of every burst. In the large build it is a pulse in
+the cycle after ``n_t`` is found, ahead of the burst by the copy alignment's replay,
+and an error burst is reported with its beat.
 
 Data abort (agc_front_end to agc_fft_weights)
 ---------------------------------------------

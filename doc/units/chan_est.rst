@@ -20,9 +20,14 @@ port                   width              meaning
 ``fe_stf_power``       NC x 32            STF main-tone power per chain, with the descriptor
 ``fe_ce_abort``        1                  the frame in capture ended, pulse
 ``fe_ce_abort_code``   8                  error code of that abort
+``est_hold_phase``     28                 held Farrow phase at ``T``, streams note
+``est_hold_drift``     30                 residual delay at ``T``, streams note
+``fold_table``         832                loaded fold-ratio table, tracker note
 ``slot_*``             streams note       slot stream (slot A = CEF pair, slot B = mate)
 ``ce_fail``            1                  CEF power check failed, pulse
 ``cir_*``              streams note       CIR stream, no backpressure
+``nt_valid``           1                  ``n_t`` report for the slip grid, pulse
+``nt_ctx``             ``AGC_CTX_W``      descriptor with ``n_t``, with ``nt_valid``
 =====================  =================  ================================================
 
 The widths of the buses and the meaning of the descriptor fields are those of the
@@ -125,9 +130,9 @@ the EVM at -23 dB, because the leakage of a fractional delay spreads over every 
 The RTL may realize the correction as a cyclic filter over the lags, provided that its
 taps stay within the tolerance of the unit test. The small capture is not changed.
 
-The alignment is not built yet. The RTL combines the copies as captured, and the case
-writer takes the large build's expectations from the model without the alignment. The
-design below is the one we intend to build.
+The RTL realizes the correction as the cyclic filter below. The case writer takes the
+large build's expectations from the model's form of it (``align_copies`` set to
+``"filter"`` in ``dv/model/agc_rx.py``), which uses the same taps, window and table.
 
 Cyclic filter
 ~~~~~~~~~~~~~
@@ -179,66 +184,97 @@ blocks, also with the window alone below (``--cases --window --tap-bits 10``). A
 the exact alignment the worst aligned lag of the 17-tap filter lies 36.2 dB below the
 largest tap of its CIR (``drift_qam16_9mhz``) and 50 dB below it in the other cases. Every drift case has
 ``N_C = 128``. At ``N_C = 256`` the copies lie twice as far apart, and 17 taps leave
--29 dB, 6 dB above the error at 128. Matching that needs 33 taps, which the filter below
-can take only at two cycles a lag, over the latency limit. This choice is still open,
-and no case with ``N_C = 256`` and a drift has been decoded with either filter.
+-29 dB, 6 dB above the error at 128. Matching that needs 33 taps, which the replay below
+could take only with twice its multipliers or at two cycles a lag, over the latency
+limit. This choice is still open, and no case with ``N_C = 256`` and a drift has been
+decoded with either filter.
 Both tables come from ``dv/unit/chan_est/align_study.py`` (no make target, the
-second with ``--cases``).
+second with ``--cases``). The model as built, over the window alone with the table's
+ratio and taps rounded to 2^-12, makes 0, 0 (362), 0 (1,466) and 1 (1) bit errors in
+the four cases (case writer of ``make unit-<case> BUILD=large``).
 
-The unit test will compare every aligned lag with the model's 17-tap filter within the
-rounding of the taps and the products, and with the exact alignment within -34 dB of the
-largest tap of the CIR. The model's as-built option must be the 17-tap filter with the
-RTL's tap rounding, so that the case writer predicts ``n_t`` and the warnings. It must
-also take ``R`` from the loaded fold-ratio table at ``|k| = 512 |m_s| / N_C``, as the RTL
-will, where the model now uses the raised cosine's own ratio. A full-band pulse then
-loads zeros and keeps the delay factor alone.
+The filter is accepted when every tap of the tap generator lies within one LSB
+(2^-12) of the model's rounded taps, and when every CIR tap of an aligned frame lies
+within one LSB of the model's. The noise variance of an aligned frame must lie within
+1/64 of the model's, plus 2 LSB. The model's taps take ``R`` from the loaded fold-ratio
+table at ``|k| = 512 |m_s| / N_C``, as the RTL does, and zero below the table. A
+full-band pulse loads zeros, which keeps the delay factor alone.
+
+Taps
+~~~~
+
+The correction is conjugate-symmetric except in the Nyquist bin, so each copy's taps
+are formed from bins ``m = 1 .. N_C / 2`` alone:
+
+.. code-block:: text
+
+   g(k) = ( 1 + sum_{m=1}^{N_C/2-1} 2 Re(H(m) e^{j 2 pi m k / N_C})
+              + (-1)^k conj(H(N_C / 2)) ) / N_C
+
+with ``H(m)`` the positive-side correction above. The imaginary part of every tap comes
+from the Nyquist bin, with the sign of ``(-1)^(k+1)``, and is zero for the reset table,
+whose ratio there is one. ``agc_chan_est_taps`` evaluates one bin a cycle for the 17
+taps of one chain, copy 1 and then copy 2, in an 18-stage pipeline. The factors
+``e(psi)``, ``e(psi + delta)`` and the delay factor come from the NCO's sine table with a
+first-order step below its resolution (``agc_chan_est_sincos``), the twiddles
+``e^{j 2 pi m k / N_C}`` from the sum of the two table entries around their grid point,
+and ``1 / max(|1 + R e(psi + delta)|^2, 2^-6)`` from ``agc_recip``. The taps are rounded
+to 2^-12 and kept as 16 bits. One generator per chain starts with the first captured
+beat and needs ``2 (N_C / 2 + 26)`` cycles, 180 at ``N_C = 128`` and 308 at 256, so the
+taps are ready long before the 288 or more beats of the capture end. A checker asserts
+that they are.
+
+The chain phase ``psi_c`` is the held phase at ``T`` less the held residual delay plus
+the chain's fractional timing (``est_hold_phase``, ``est_hold_drift`` and
+``AGC_REC_FRAC_TIMING``), rounded to 2^-16 sample. It is the phase that the model's
+alignment uses, without the tracker's fitted starting correction, so no second
+``agc_fw_track_start`` is needed. ``delta_1 = 5 N_C rho`` comes from ``AGC_REC_SCO``.
+The held values are taken with the first captured beat, when the resampler already
+holds the frame's phase.
 
 Schedule and latency
 ~~~~~~~~~~~~~~~~~~~~
 
-``delta_1 = 5 N_C rho`` is the same for every chain and is known when the resampler holds
-its phase. ``psi_c`` is the tracker's starting phase, which a second instance of
-``agc_fw_track_start`` can form from the same inputs. The fractional timing and ``rho``
-are fields of the descriptor (``AGC_REC_FRAC_TIMING``, ``AGC_REC_SCO``). The held phase
-and the residual delay at ``T`` (``est_hold_phase``, ``est_hold_drift``) and the
-fold-ratio table must be wired to the unit in ``agc_top``. The held values belong to
-the frame in capture, because the resampler holds at ``T``, before copy 1.
+The accumulation is not changed. After copy 2 the RAM holds ``S = A1 + A2`` and
+``D = A1 - A2`` of each slot pair, so ``A1 = (S + D) / 2`` and ``A2 = (S - D) / 2`` are
+exact in integers, and no second RAM is needed. In the large capture the last segment
+is not streamed to the statistics. Once the capture is written, ``agc_chan_est_align``
+replays every word of the RAMs in lag order, starting with the word of the first
+captured lag, as the last segment did:
 
-The accumulation is not changed. After both copies the RAM holds ``S = A1 + A2`` and
-``D = A1 - A2`` of each slot pair, so ``A2 = (S - D) / 2`` is exact in integers.
-
-- During copy 1 the taps are formed. The delay factor is common to all chains, and the
-  fold factor differs from one only in the 25 band-edge bins (``N_C = 128``), so the
-  taps of the eight chain and copy pairs take about 7,800 complex products and 200
-  reciprocals, which the filter's multipliers can do in the ``N_C`` beats of copy 1.
-- The last segment of copy 1 also writes ``A1`` of both pairs into a second RAM per
-  chain, half the width of the accumulator RAM.
-- During the gap and copy 2 (``1.25 N_C`` beats) the filter turns ``A1`` into ``A'_1``
-  over the window below, in place.
-- After copy 2 the filter forms ``A'_2`` from ``(S - D) / 2`` over the window and writes
-  ``A'_1 + A'_2`` and ``A'_1 - A'_2`` back over ``S`` and ``D``. It reads one word ahead
-  and keeps the first two words it read, so it never reads a word that it has
-  overwritten, also across the wrap.
-- In the large capture the statistics skip the last segment's stream. Every lag is then
-  read back through them in lag order, as the lags before ``n_t`` are today.
+- It reads the words before, at and after the first beat, then one word two beats
+  ahead during every aligned beat.
+- A beat that holds window lags takes eight cycles, one lag a cycle, with the 17 lags
+  around it taken from the three buffered words. All chains and both pairs are filtered
+  in parallel (16 filters of 17 real taps plus one Nyquist product each).
+- Lanes outside the window keep the capture. The aligned word is written back and
+  streamed to the statistics in the same cycle.
+- The beats after the window are read and streamed one a cycle.
+- The statistics then run as before, with the re-read and the cut read from the RAMs.
 
 Only the window ``tau = -W_P - M_P .. L_CIR - M_P - 1`` is aligned (86 lags with the
-defaults, 102 at most), because the precursor search, ``n_t`` and every possible cut
-lie inside it. The search therefore runs after the alignment, as in the model. Lags
+defaults, 102 at most), because the precursor search, ``n_t`` and every possible cut lie
+inside it. The search therefore runs after the alignment, as in the model. Lags
 outside the window keep the copies as captured and go into the noise variance and the
-delay-spread check unaligned, and the as-built model must do the same. The model with
-the 17-tap filter over the window alone gave the same bit errors outside the floor
-blocks as in the table above (``--cases --window``). How far its noise variance moved
-was not measured.
+delay-spread check unaligned, and the model does the same. The window and the filter
+span of 8 lags on either side must stay clear of the wrap, ``W_P + M_P + L_CIR + 16 <=
+N_C``, which holds for ``N_C`` of 128 and 256. A large capture with a shorter CEF, which
+the register ranges do not allow, is replayed without alignment.
 
-The filter has four chains times two pairs of 17 complex taps (136 complex products)
-and aligns one lag of every pair in a cycle. After the last captured sample it needs
-the window's length and about six pipeline cycles, then ``N_C / 8`` beats of read-back
-and the present 20 cycles, so the first CIR beat would leave about 128 cycles after the
-last sample with the defaults (144 at most) instead of 20. That adds about 108 cycles
-to the large build's first LLR (528 cycles), within the 700 of the requirement.
-Aligning two lags a cycle would save about 50 cycles at twice the multipliers. These
-are estimates, since nothing of the design is built or synthesized.
+We give up the plan of aligning copy 1 during the gap and copy 2, because the replay
+after the capture needs neither a second RAM nor a schedule across the capture. It
+costs twice the multipliers (``doc/implementation.rst``). The first CIR beat leaves 127
+cycles after the last captured sample with the defaults, against 20 in the small
+capture, and 143 at most in the unit test (``W_P = 32`` or ``N_C = 256``). The first
+LLR of the large build's top-level cases that were run came 632 to 635 cycles after the
+last CEF sample, against 528 before, within the limit of 700.
+
+The slip grid needs ``n_t`` before the resampler reads ``grid_chip - 8`` (frame
+sequencer note), which the first CIR beat of the large build now comes too late for.
+The unit therefore reports ``n_t`` on ``nt_valid`` and ``nt_ctx`` in the cycle after it
+is found, about 40 cycles after the last captured sample, and ``agc_top`` passes that
+report to the front end in place of the first CIR beat. An error burst is reported
+with its beat as before. The small build keeps the first CIR beat as its report.
 
 Taps and powers
 ---------------
@@ -323,9 +359,13 @@ descriptor with ``AGC_REC_NT`` set to ``n_t`` (8 bits, two's complement) and the
 bit above.
 
 The first CIR beat leaves 20 cycles after the slot beat that holds the last captured
-sample, with the default ``W_P = 16`` and a slot stream without bubbles. The unit test
+sample, with the default ``W_P = 16`` and a slot stream without bubbles. In the large
+capture the copy alignment adds the replay, and the first CIR beat leaves 127 cycles
+after it (see above). The unit test
 measured 19 to 22 cycles over its settings (``W_P`` from 8 to 32, ``N_C`` of 64, 128
-and 256), with and without bubbles, and it fails above 24. These figures hold while
+and 256), with and without bubbles, and it fails above 24. For the large build it
+measured 31 to 143 cycles and fails above 174, the 20 cycles of the small capture plus
+the 150 that the first-LLR budget leaves for the alignment and the same 4 for bubbles. These figures hold while
 ``n_t`` is known before the capture ends, which is the case for ``N_C >= 64``. A longer
 CEF lengthens the capture, not the time from its last sample to the CIR.
 
@@ -391,7 +431,8 @@ The capture start, the lag of every tap beat and the re-read all use the lead
 covers ``-W_P .. 0`` only, and the flags leave out lag -1. The cut start ``n_t - M_P``
 is registered in the same cycle as ``n_t``, and the record keeps ``n_t``. With the
 defaults the re-read now covers about 46 lags, and the first CIR beat still leaves 20
-cycles after the last captured sample.
+cycles after the last captured sample. In the large capture the lags come from the
+alignment's replay instead of the last segment (copy alignment above).
 
 Verification
 ------------
@@ -402,7 +443,12 @@ channel per chain and stream, correlates both slots exactly and derives every ex
 value from the rules above. On noiseless input the model checks ``C = 8 N_C g``
 (``16 N_C g`` in the large capture) at every captured lag, precursor lags included, with
 each stream sent alone, and zero from the other streams. The slot stream carries random
-bubbles, and its tags wrap through zero.
+bubbles, and its tags wrap through zero. The large build's descriptors carry no SCO
+and no fractional timing, for which the alignment leaves the capture as it is, except
+in the three aligned frames at the end. Their expected taps come from the model's
+rounded taps applied to the exact copy sums, and they are compared within the
+tolerance of the copy alignment. Frames of the large build lie 112 beats apart,
+because the replay keeps the unit busy longer.
 
 ==============================================  ===========================================
 frame                                           checked
@@ -432,10 +478,24 @@ precursor at -8, tap at -14                     on the first captured lag
 strong taps at -1 on both diagonals and at -2   ``n_t = -2``, lag -1 not flagged
 on one
 strong tap at -1 alone (last clean frame)       ``n_t = 0``
+large build, +60 ppm, random chain phases       aligned CIR and noise, precursor at -5
+large build, ``N_C = 256``, -100 ppm            aligned CIR and noise over the longer window
+large build, +60 ppm, ``W_P = 32``, one chain   floored fold factor, widest window
+on the folded null
 ==============================================  ===========================================
 
-Both builds pass. The first CIR beat left 19 to 22 cycles after the last captured
-sample over these frames, and 20 with the default settings.
+The same test runs the tap generator alone against the model's rounded taps over 252
+settings: ``N_C`` of 64, 128 and 256, SCO of 0, +-60, +100, +-122 ppm and one random
+value, chain phases at random, at half a sample and with the moved phase on the folded
+null, and the reset, all-zero and 0.1 raised-cosine tables. The checker
+``agc_chan_est_align_chk`` asserts the taps ready and the window clear of the wrap at
+the start of every replay, no RAM read of the word written in the same cycle, and
+replayed beats in lag order.
+
+Both builds pass (``make unit-chan_est``). The first CIR beat left 19 to 22 cycles
+after the last captured sample over these frames in the small build, and 20 with the
+default settings. In the large build it left 31 to 143 cycles, 127 with the defaults.
+Every tap of the tap generator lay within one LSB of the model's.
 
 Synthesis of the unit at the slow corner, with the RAMs as black boxes, meets the
 220 MHz clock in both builds, in the timer and in the layout estimate

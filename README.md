@@ -99,7 +99,7 @@ layout figures are in `doc/implementation.rst`.
 
 | figure | small build | large build | target | make target |
 | --- | --- | --- | --- | --- |
-| first LLR after the last CEF sample, worst frame of every top-level case | 289 cycles | 528 cycles | 300 / 700 | `make test` |
+| first LLR after the last CEF sample, worst frame of every top-level case | 289 cycles | 528 cycles before the copy alignment, 635 in the five cases rerun with it | 300 / 700 | `make test`; `make unit-<case>` |
 | input beats lost, `tready` low outside reset (every top-level case) | 0 | 0 | 0 | `make test` |
 | record fields, event counters, IRQ_STATUS, STATUS and `irq` against the model | every case but those listed below, 2 clear-and-set collisions | the same | all match | `make test` |
 | output under sink backpressure (87 % random ready, 128 of 1024 cycles stalled, always ready), 64-QAM | lossless, no gap, no overflow | lossless, no gap, no overflow | lossless | `make test` |
@@ -129,13 +129,13 @@ release RTL, and `doc/implementation.rst` gives the tree of each layout run.
 Every failing test, missed target and feature not yet built, one line each. The failing
 cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 
-- The band-edge tracker's decision-directed phase update (`doc/units/tracker.rst`) and the large-CEF copy alignment (`doc/units/chan_est.rst`) are not built. The RTL tracks with the starting phase alone. The alignment is designed in the note as a 17-tap cyclic filter, with which the model decodes the large build's drift cases without bit errors outside the floor blocks, as with the exact alignment. Its tap count at `N_C = 256` is still open. The small build decodes every raised-cosine drift case exactly outside the floor blocks, but the large build's drift cases (`drift_plus60_qam64`, `drift_minus60_qam64`, `drift_qam16_9mhz`, `drift_qam64_9mhz`, `drift_slip_block_qam16`) stop at the model's own bit errors without the copy alignment.
+- The band-edge tracker's decision-directed phase update (`doc/units/tracker.rst`) is not built. The RTL tracks with the starting phase alone. The large-CEF copy alignment is built as a 17-tap cyclic filter over the search and cut window (`doc/units/chan_est.rst`). Its tap count at `N_C = 256` is still open, it adds 107 cycles to the large build's first LLR, and it was synthesized alone (896,112 cells), not yet in the whole large top. With it `drift_plus60_qam64` and `drift_qam64_9mhz` pass in the large build, `drift_minus60_qam64` and `drift_slip_block_qam16` stop at the model's own bit errors without the decision update, and in `drift_qam16_9mhz` the RTL makes 2 bit errors near the folded null where the model makes none. The small build decodes every raised-cosine drift case exactly outside the floor blocks.
 - `drift_half_sample_qpsk` and `drift_half_sample_qam16` (small) decode without bit errors, but record SNRs fall 0.3 to 1.0 dB below their bounds. The CEF lies near the folded null there, and the RTL's channel estimate, 40 dB below the channel, is 20 dB below it in the weak bins that the tracker scales up.
-- Implementation loss at +-60 ppm (`make measure`, `doc/verification.rst`) meets 0.5 dB only for 16-QAM in the small build (0.26 dB). The large build's RTL stays above BER 1.96e-4 up to 24.0 dB, the end of the grid, against 21.40 dB for the model, a loss of more than 2.6 dB (over the limit by more than 2.1 dB), because the copy alignment and the decision update are not built (the model without them needs 23.89 dB). 64-QAM cannot be measured, because the model levels off near 4e-4 (small) and 2.7e-4 (large), above the target BER, from blocks whose chains lie within 0.05 sample of half a sample, and the RTL near 5.1e-4 and 2.2e-3. In the 4096-block drift cases and three long random seeds (large) the model still errs in blocks 0.05 to 0.105 sample from half a sample, and `selftest_drift` fails one of its 15 checks for the same reason.
-- The tracker assumes that every path into a chain lies on the chip grid of its main path and that the loaded table fits the radio's pulse. `echo_off_grid_qam16` (a -15 dB echo at 10.5 chips) stops at the model's own 524 (small) and 1,144 (large) bit errors, and `drift_beta010_table020_qam16` (a 0.1 pulse with the 0.2 table) at 100 and 269. With its matching table the 0.1 pulse decodes exactly in the small build, while `drift_beta010_qam16` (large) stops at the model's 38 bit errors without the copy alignment.
+- Implementation loss at +-60 ppm (`make measure`, `doc/verification.rst`) meets 0.5 dB only for 16-QAM in the small build (0.26 dB). The large build's RTL stays above BER 1.96e-4 up to 24.0 dB, the end of the grid, against 21.40 dB for the model, a loss of more than 2.6 dB (over the limit by more than 2.1 dB), because the decision update is not built and the figure predates the copy alignment (the model without either needs 23.89 dB). 64-QAM cannot be measured, because the model levels off near 4e-4 (small) and 2.7e-4 (large), above the target BER, from blocks whose chains lie within 0.05 sample of half a sample, and the RTL near 5.1e-4 and 2.2e-3. In the 4096-block drift cases and three long random seeds (large) the model still errs in blocks 0.05 to 0.105 sample from half a sample, and `selftest_drift` fails one of its 15 checks for the same reason.
+- The tracker assumes that every path into a chain lies on the chip grid of its main path and that the loaded table fits the radio's pulse. `echo_off_grid_qam16` (a -15 dB echo at 10.5 chips) stops at the model's own 524 (small) and 1,144 (large) bit errors, and `drift_beta010_table020_qam16` (a 0.1 pulse with the 0.2 table) at 100 and 269. With its matching table the 0.1 pulse decodes exactly in the small build, while `drift_beta010_qam16` (large) stops at the model's 2 bit errors with the copy alignment.
 - The full-band `sco_*` cases keep their pulse and fail in the model as listed (`sco_qam16_9mhz` large, `sco_plus60_qam64`, `sco_minus60_qam64`, their 4096-block variants, `selftest_sco`).
 - `slip_grid_boundary` (large): with the raised-cosine pulse chain 3 verifies frame 1 on its -8 dB precursor path six samples early, and the model ends that frame with STREAM_COUNT, so the case stops before the RTL runs.
-- `half_sample_timing` (large): stream 2's record SNR is 0.04 dB below its bound. The equalized bins are about 32 dB below the signal in error near the folded band edge, and the last 1.5 dB was not traced.
+- `half_sample_timing` (large): stream 2's record SNR is 0.96 dB below its bound with the copy alignment (0.04 dB before it), while its CIR taps match the model's. The equalized bins are about 32 dB below the signal in error near the folded band edge, and the last 1.5 dB was not traced.
 - A new preamble one or two samples before a locked L-STF phase, or one after it, does not preempt (the detector's exclusion). The frame usually ends NO_BOUNDARY. Its record carries the `LONG_LSTF` warning, which also counts in `WARN`, when the new L-STF starts four periods or more after the old one (`preempt_near_lock`, `preempt_near_lock_after`). A preamble that joins earlier is still not told from an L-STF cut short.
 - In the small build the line target is met only with the unit tests counted. Its top-level cases alone reach 89.8 % of lines (`make coverage`), missing mostly constant-table rows.
 - Detection at -5 dB meets 99 % but still misses 12 of 2,000 frames on some stream in the small build and 9 in the large build (`make measure`). Detection at `N_L = 32` is not specified at -5 dB: the model receiver detects 61.5 % per stream there and 100 % at -2 dB (200 frames each, `dv/model/agc_stats.py`, no make target). The model receiver now searches the conditioned samples, and its detection rate was not measured again.
