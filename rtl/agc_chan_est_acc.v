@@ -197,10 +197,16 @@ module agc_chan_est_acc #(
 
   always @(posedge clk) begin
     if (!rst_n || cap_flush) begin
-      cap_late  <= 1'b0;
+      cap_late <= 1'b0;
+    end else begin
+      cap_late <= late;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || cap_flush) begin
       cap_begin <= 1'b0;
     end else begin
-      cap_late  <= late;
       cap_begin <= accept && !late && !cap_started_reg;
     end
   end
