@@ -42,7 +42,9 @@ frequency domain into 6-bit LLRs per stream. One Verilog-2005 source gives a 2x2
   residual delay is removed as a linear phase across its bins.
 - CEF channel estimation with prefix and postfix (exact zero-correlation window),
   power-ratio precursor search, joint ISI-free timing, a CIR cut and FFT window that
-  start a six-lag precursor margin ahead of it, and counted-rank denoising.
+  start a six-lag precursor margin ahead of it, and counted-rank denoising. In the
+  large build the two copies of the CEF are moved to the sampling phase of its centre
+  by a 17-tap cyclic filter before they are combined.
 - Eight-lane 512-point FFT engines, a pruned 512-point transform for the 64-tap CIRs,
   2x2 and 4x4 MMSE weights per subcarrier, GI-based phase and noise tracking, max-log
   LLRs for Gray QPSK, 16-QAM and 64-QAM.
