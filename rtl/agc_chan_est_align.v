@@ -229,20 +229,35 @@ module agc_chan_est_align #(
     end
   end
 
-  // One lag of every chain and stream, lanes of the three buffered beats in order. A fourth,
-  // empty beat keeps every index inside the vector.
-  function [LANE_W-1:0] buffer_lane;
-    input [4*ALL_W-1:0] words;
-    input [4:0] index;
-    integer fc;
-    integer fs;
-    begin
-      for (fc = 0; fc < NC; fc = fc + 1) begin
-        for (fs = 0; fs < NS; fs = fs + 1) begin
-          buffer_lane[(fc*NS+fs)*ACC_C_W+:ACC_C_W] = words[(index[4:3]*ALL_W) +
-              fc*WORD_W + (fs*LANES+{29'd0, index[2:0]})*ACC_C_W+:ACC_C_W];
-        end
+  // LANES OF THE BUFFER
+  // Lane l of the 24 buffered lanes holds one lag of every chain and stream, wired at
+  // constant positions, so that the window below needs only an 8-way select per lag.
+  wire [24*LANE_W-1:0] buffer_lanes;
+
+  for (gi = 0; gi < 24; gi = gi + 1) begin : g_lane
+    for (gc = 0; gc < NC; gc = gc + 1) begin : g_lane_chain
+      for (gp = 0; gp < NS; gp = gp + 1) begin : g_lane_stream
+        assign buffer_lanes[gi*LANE_W+(gc*NS+gp)*ACC_C_W+:ACC_C_W] =
+            buffer_reg[(gi/LANES)*ALL_W+gc*WORD_W+(gp*LANES+gi%LANES)*ACC_C_W+:ACC_C_W];
       end
+    end
+  end
+
+  // Lag i of the window for lane j is buffer lane i + j, one of the eight from lane i on.
+  function [LANE_W-1:0] window_lag;
+    input [8*LANE_W-1:0] lanes;
+    input [2:0] lane;
+    begin
+      case (lane)
+        3'd0: window_lag = lanes[0*LANE_W+:LANE_W];
+        3'd1: window_lag = lanes[1*LANE_W+:LANE_W];
+        3'd2: window_lag = lanes[2*LANE_W+:LANE_W];
+        3'd3: window_lag = lanes[3*LANE_W+:LANE_W];
+        3'd4: window_lag = lanes[4*LANE_W+:LANE_W];
+        3'd5: window_lag = lanes[5*LANE_W+:LANE_W];
+        3'd6: window_lag = lanes[6*LANE_W+:LANE_W];
+        default: window_lag = lanes[7*LANE_W+:LANE_W];
+      endcase
     end
   endfunction
 
@@ -259,8 +274,7 @@ module agc_chan_est_align #(
   always @(posedge clk) begin
     if (issue) begin
       for (i = 0; i < TAPS; i = i + 1) begin
-        window_lags_reg[i*LANE_W+:LANE_W] <=
-            buffer_lane({{ALL_W{1'b0}}, buffer_reg}, {2'd0, lane_reg} + i[4:0]);
+        window_lags_reg[i*LANE_W+:LANE_W] <= window_lag(buffer_lanes[i*LANE_W+:8*LANE_W], lane_reg);
       end
     end
   end
