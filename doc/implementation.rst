@@ -483,10 +483,10 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 308
    * - ``synth-unit``
      - ``agc_chan_est_align`` ``NUM_CHAINS=4``
-     - 896,112
-     - 112,845
-     - 677
-     - 48
+     - 821,938
+     - 112,851
+     - 292
+     - 320
    * - ``synth-unit``
      - ``agc_denoise``
      - 74,729
@@ -570,11 +570,12 @@ after the CORDIC change. The two rows of ``agc_eq_cordic`` (the equalizer's own 
 vectoring and rotating) were added then.
 
 The copy alignment of the large build, ``agc_chan_est_align`` with its four tap
-generators, was synthesized alone on two threads in 4.8 GB. It has 131,374 um^2 of
+generators, was synthesized alone on two threads in 4.2 GB. It has 122,494 um^2 of
 cells, nearly three times the cells of the large ``agc_chan_est`` row above, which
-predates it and was not synthesized again with it. Most of it is the replay's 576
-products and the 17-lag windows of all chains and streams in flops. Its worst path in the timer runs from
-``log2_reg`` of a tap generator through the twiddle index into the table.
+predates it. Most of it is the replay's 576 products, the 17-lag windows of all chains
+and streams in flops and the 76 copies of the NCO's sine table in the tap generators.
+Its worst path in the timer runs from ``log2_reg`` of a tap generator through the
+twiddle index into the table.
 
 The delay correction ``agc_fw_delay_rot`` was added to the back end later, with a
 row per build, and the apply array ``agc_fw_apply`` lost a stage at the same time (see

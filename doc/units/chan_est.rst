@@ -516,6 +516,5 @@ holds only the shift and the saturation.
 
 The table predates the copy alignment. ``agc_chan_est_align`` with its four tap
 generators was synthesized alone (``make synth-unit UNIT=agc_chan_est_align
-PARAMS='NUM_CHAINS=4'``): 896,112 cells, 112,845 registers and 131,374 um^2, with
-677 ps in the timer and 48 ps in the layout estimate. The large ``agc_chan_est`` has
-not been synthesized again with it.
+PARAMS='NUM_CHAINS=4'``): 821,938 cells, 112,851 registers and 122,494 um^2, with
+292 ps in the timer and 320 ps in the layout estimate.

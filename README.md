@@ -131,7 +131,7 @@ release RTL, and `doc/implementation.rst` gives the tree of each layout run.
 Every failing test, missed target and feature not yet built, one line each. The failing
 cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 
-- The band-edge tracker's decision-directed phase update (`doc/units/tracker.rst`) is not built. The RTL tracks with the starting phase alone. The large-CEF copy alignment is built as a 17-tap cyclic filter over the search and cut window (`doc/units/chan_est.rst`). Its tap count at `N_C = 256` is still open, it adds 107 cycles to the large build's first LLR, and it was synthesized alone (896,112 cells), not yet in the whole large top. With it `drift_plus60_qam64` and `drift_qam64_9mhz` pass in the large build, `drift_minus60_qam64` and `drift_slip_block_qam16` stop at the model's own bit errors without the decision update, and in `drift_qam16_9mhz` the RTL makes 2 bit errors near the folded null where the model makes none. `random_2_sco` (large) now misses a record-SNR bound by 0.12 dB, because the alignment raised the model's SNR more than the RTL's. The small build decodes every raised-cosine drift case exactly outside the floor blocks.
+- The band-edge tracker's decision-directed phase update (`doc/units/tracker.rst`) is not built. The RTL tracks with the starting phase alone. The large-CEF copy alignment is built as a 17-tap cyclic filter over the search and cut window (`doc/units/chan_est.rst`). Its tap count at `N_C = 256` is still open, it adds 107 cycles to the large build's first LLR, and it was synthesized alone (821,938 cells), not yet in the whole large top. With it `drift_plus60_qam64` and `drift_qam64_9mhz` pass in the large build, `drift_minus60_qam64` and `drift_slip_block_qam16` stop at the model's own bit errors without the decision update, and in `drift_qam16_9mhz` the RTL makes 2 bit errors near the folded null where the model makes none. `random_2_sco` (large) now misses a record-SNR bound by 0.12 dB, because the alignment raised the model's SNR more than the RTL's. The small build decodes every raised-cosine drift case exactly outside the floor blocks.
 - `drift_half_sample_qpsk` and `drift_half_sample_qam16` (small) decode without bit errors, but record SNRs fall 0.3 to 1.0 dB below their bounds. The CEF lies near the folded null there, and the RTL's channel estimate, 40 dB below the channel, is 20 dB below it in the weak bins that the tracker scales up.
 - Implementation loss at +-60 ppm (`make measure`, `doc/verification.rst`) meets 0.5 dB only for 16-QAM in the small build (0.26 dB). The large build's RTL stays above BER 1.96e-4 up to 24.0 dB, the end of the grid, against 21.40 dB for the model, a loss of more than 2.6 dB (over the limit by more than 2.1 dB), because the decision update is not built and the figure predates the copy alignment (the model without either needs 23.89 dB). 64-QAM cannot be measured, because the model levels off near 4e-4 (small) and 2.7e-4 (large), above the target BER, from blocks whose chains lie within 0.05 sample of half a sample, and the RTL near 5.1e-4 and 2.2e-3. In the 4096-block drift cases and three long random seeds (large) the model still errs in blocks 0.05 to 0.105 sample from half a sample, and `selftest_drift` fails one of its 15 checks for the same reason.
 - The tracker assumes that every path into a chain lies on the chip grid of its main path and that the loaded table fits the radio's pulse. `echo_off_grid_qam16` (a -15 dB echo at 10.5 chips) stops at the model's own 524 (small) and 1,144 (large) bit errors, and `drift_beta010_table020_qam16` (a 0.1 pulse with the 0.2 table) at 100 and 269. With its matching table the 0.1 pulse decodes exactly in the small build, while `drift_beta010_qam16` (large) stops at the model's 2 bit errors with the copy alignment.
