@@ -572,7 +572,8 @@ vectoring and rotating) were added then.
 The copy alignment of the large build, ``agc_chan_est_align`` with its four tap
 generators, was synthesized alone on two threads in 4.2 GB. It has 122,494 um^2 of
 cells, nearly three times the cells of the large ``agc_chan_est`` row above, which
-predates it. Most of it is the replay's 576 products, the 17-lag windows of all chains
+predates it. A run of that unit with the alignment inside stopped at a 6 GB memory
+limit on two threads. Most of it is the replay's 576 products, the 17-lag windows of all chains
 and streams in flops and the 76 copies of the NCO's sine table in the tap generators.
 Its worst path in the timer runs from ``log2_reg`` of a tap generator through the
 twiddle index into the table.

@@ -517,4 +517,6 @@ holds only the shift and the saturation.
 The table predates the copy alignment. ``agc_chan_est_align`` with its four tap
 generators was synthesized alone (``make synth-unit UNIT=agc_chan_est_align
 PARAMS='NUM_CHAINS=4'``): 821,938 cells, 112,851 registers and 122,494 um^2, with
-292 ps in the timer and 320 ps in the layout estimate.
+292 ps in the timer and 320 ps in the layout estimate. A run of the large
+``agc_chan_est`` with it stopped at the memory limit of 6 GB that we keep for a run on
+the shared machine, so the unit has not been synthesized whole with the alignment.
