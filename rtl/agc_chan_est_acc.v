@@ -173,14 +173,10 @@ module agc_chan_est_acc #(
   wire last_beat = accept && (pos_ext >= $signed(last_from_reg));
 
   always @(posedge clk) begin
-    if (!rst_n || cap_flush) begin
+    if (!rst_n || cap_flush || cap_arm) begin
       cap_started_reg <= 1'b0;
       cap_active_reg  <= 1'b0;
-      cap_pending_reg <= 1'b0;
-    end else if (cap_arm) begin
-      cap_started_reg <= 1'b0;
-      cap_active_reg  <= 1'b0;
-      cap_pending_reg <= 1'b1;
+      cap_pending_reg <= rst_n && !cap_flush;
     end else if (cap_pending_reg) begin
       // The window bounds reach start_idx_reg two cycles after the arm, so the capture
       // opens one cycle late. Opening at once would test that cycle's beat against the
