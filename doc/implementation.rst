@@ -461,6 +461,12 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 430
      - 308
    * - ``synth-unit``
+     - ``agc_chan_est_align`` ``NUM_CHAINS=4``
+     - 821,938
+     - 112,851
+     - 292
+     - 320
+   * - ``synth-unit``
      - ``agc_denoise``
      - 74,729
      - 10,892
@@ -549,6 +555,15 @@ and 245 ps in the estimate. Its worst timer path then ran from the ``load_at`` p
 the buffer's insertion flag, and it now runs from that port to a lane's tap select.
 The unit has no parameters, so the four instances of the large build are the same
 netlist, and a run with the large build's parameters stops at the unknown parameter.
+
+The copy alignment of the large build, ``agc_chan_est_align`` with its four tap
+generators, was synthesized alone on two threads in 4.2 GB. It has 122,494 um^2 of
+cells, nearly three times the cells of the large ``agc_chan_est`` row above, which
+predates it. A run of that unit with the alignment inside stopped at a 6 GB memory
+limit on two threads. Most of it is the replay's 576 products, the 17-lag windows of all chains
+and streams in flops and the 76 copies of the NCO's sine table in the tap generators.
+Its worst path in the timer runs from ``log2_reg`` of a tap generator through the
+twiddle index into the table.
 
 The delay correction ``agc_fw_delay_rot`` was added to the back end later, with a
 row per build, and the apply array ``agc_fw_apply`` lost a stage at the same time (see

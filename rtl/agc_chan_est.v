@@ -19,6 +19,14 @@ module agc_chan_est #(
     input wire                     fe_ce_abort,
     input wire [   `AGC_ERR_W-1:0] fe_ce_abort_code,
 
+    // Held resampler phase and fold-ratio table, for the copy alignment
+    // Bits below 2^-17 sample and above one turn do not move the phase.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [           27:0] est_hold_phase,  // 2^-28 sample
+    input wire [           29:0] est_hold_drift,  // signed, 2^-28 sample
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`AGC_FOLD_W-1:0] fold_table,
+
     // Slot stream
     input wire                                 slot_valid,
     input wire [               `AGC_IDX_W-1:0] slot_tag,
@@ -31,7 +39,11 @@ module agc_chan_est #(
     output reg                                               cir_last,
     output reg [NUM_CHAINS*NUM_STREAMS*8*`AGC_CIR_TAP_W-1:0] cir_taps,
     output reg [                 NUM_CHAINS*`AGC_NVAR_W-1:0] cir_nvar,
-    output reg [                             `AGC_CTX_W-1:0] cir_ctx
+    output reg [                             `AGC_CTX_W-1:0] cir_ctx,
+
+    // n_t of the frame, for the slip grid
+    output wire                  nt_valid,
+    output wire [`AGC_CTX_W-1:0] nt_ctx
 );
 
   localparam NC = NUM_CHAINS;
@@ -119,6 +131,9 @@ module agc_chan_est #(
   reg     [     NS*48-1:0] cef_floor_reg;
   reg     [          24:0] recip_reg;
   reg     [           4:0] nvar_shift_reg;
+  reg     [     NC*16-1:0] frac_reg;
+  reg     [          15:0] rate_reg;
+  reg     [           6:0] align_window_reg;
   wire    [          24:0] recip;
   wire    [           5:0] search_lags = `AGC_CFG(frame_cfg, `AGC_CW_FRAME2, 29, 24);
   wire    [           8:0] cef_len = 9'd1 << cef_log2_reg;
@@ -154,6 +169,18 @@ module agc_chan_est #(
     end
   end
 
+  // The record has room for four chains.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] frac_field = head_ctx[`AGC_REC_FRAC_TIMING];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (arm) begin
+      frac_reg <= frac_field[NC*16-1:0];
+      rate_reg <= head_ctx[`AGC_REC_SCO];
+    end
+  end
+
   agc_chan_est_recip u_recip (
       .count(noise_lags),
       .recip(recip)
@@ -165,6 +192,41 @@ module agc_chan_est #(
     end
     recip_reg <= recip;
     nvar_shift_reg <= 5'd21 + STREAMS_LOG2[4:0] - {1'b0, cef_log2_reg} - {4'd0, large_reg};
+    align_window_reg <= (large_reg && cef_log2_reg >= 4'd7) ? lead_lags_reg + cir_len_reg : 7'd0;
+  end
+
+  // PHASE OF EVERY CHAIN AT T
+  // The chain phase of the alignment is the held phase without the tracker's fitted
+  // correction, taken with the first captured beat, when the resampler holds.
+  wire                cap_begin;
+  reg                 align_start_reg;
+  reg     [NC*16-1:0] align_phase_reg;
+  reg     [NC*16-1:0] align_phase;
+  /* verilator lint_off UNUSEDSIGNAL */  // bit 0 only carries the rounding
+  reg     [     16:0] phase_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer             chain;
+
+  always @* begin
+    for (chain = 0; chain < NC; chain = chain + 1) begin
+      phase_sum = est_hold_phase[27:11] - est_hold_drift[27:11] +
+          {frac_reg[chain*16+:12], 5'd0} + 17'd1;
+      align_phase[chain*16+:16] = phase_sum[16:1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      align_start_reg <= 1'b0;
+    end else begin
+      align_start_reg <= cap_begin && large_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cap_begin) begin
+      align_phase_reg <= align_phase;
+    end
   end
 
   // ACCUMULATION
@@ -204,30 +266,36 @@ module agc_chan_est #(
       .NUM_CHAINS (NC),
       .NUM_STREAMS(NS)
   ) u_acc (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cap_arm   (arm),
-      .cap_flush (flush),
-      .cef_idx   (cef_idx_reg),
-      .cef_log2  (cef_log2_reg),
-      .lead_lags (lead_lags_reg),
-      .large_cef (large_reg),
-      .cap_late  (cap_late),
-      .cap_done  (cap_done),
-      .slot_valid(slot_valid_reg),
-      .slot_tag  (slot_tag_reg),
-      .slot_xc   (slot_xc_reg),
-      .rd_req    (rd_req),
-      .rd_kind   (rd_kind),
-      .rd_last   (rd_last),
-      .rd_word   (rd_word),
-      .tap_valid (tap_valid),
-      .tap_kind  (tap_kind),
-      .tap_last  (tap_last),
-      .tap_word  (tap_word),
-      .tap_lag0  (tap_lag0),
-      .tap_final (tap_final),
-      .tap_data  (tap_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cap_arm         (arm),
+      .cap_flush       (flush),
+      .cef_idx         (cef_idx_reg),
+      .cef_log2        (cef_log2_reg),
+      .lead_lags       (lead_lags_reg),
+      .large_cef       (large_reg),
+      .cap_late        (cap_late),
+      .cap_begin       (cap_begin),
+      .cap_done        (cap_done),
+      .align_taps_start(align_start_reg),
+      .align_phase     (align_phase_reg),
+      .align_rate      (rate_reg),
+      .fold_table      (fold_table),
+      .align_window    (align_window_reg),
+      .slot_valid      (slot_valid_reg),
+      .slot_tag        (slot_tag_reg),
+      .slot_xc         (slot_xc_reg),
+      .rd_req          (rd_req),
+      .rd_kind         (rd_kind),
+      .rd_last         (rd_last),
+      .rd_word         (rd_word),
+      .tap_valid       (tap_valid),
+      .tap_kind        (tap_kind),
+      .tap_last        (tap_last),
+      .tap_word        (tap_word),
+      .tap_lag0        (tap_lag0),
+      .tap_final       (tap_final),
+      .tap_data        (tap_data)
   );
 
   // STATISTICS
@@ -239,6 +307,7 @@ module agc_chan_est #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire                      spread;
   wire                      early_known;
+  wire                      timing_new;
   wire [NC*`AGC_NVAR_W-1:0] nvar;
 
   agc_chan_est_stats #(
@@ -270,6 +339,7 @@ module agc_chan_est #(
       .cut_start     (cut_start),
       .spread        (spread),
       .early_known   (early_known),
+      .timing_new    (timing_new),
       .early_end     (early_end),
       .cef_fail      (cef_fail),
       .noise_done    (noise_done),
@@ -432,6 +502,25 @@ module agc_chan_est #(
     error_ctx = head_ctx;
     error_ctx[`AGC_REC_ERROR] = error_code;
   end
+
+  // N_T REPORT
+  // The copy alignment delays the first CIR beat of the large build past the time that the
+  // slip grid needs n_t, so that build reports n_t as soon as it is known. An error burst
+  // reports its record as before.
+  reg nt_early_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      nt_early_reg <= 1'b0;
+    end else begin
+      nt_early_reg <= (NS > 2) && timing_new && busy && !flush;
+    end
+  end
+
+  assign nt_valid = (NS > 2) ? nt_early_reg ||
+      (cir_valid && cir_first && cir_ctx[`AGC_REC_ERROR] != `AGC_ERR_NONE) :
+      cir_valid && cir_first;
+  assign nt_ctx = nt_early_reg ? result_ctx : cir_ctx;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -1,4 +1,5 @@
 `include "agc_defs.vh"
+`include "agc_fold_ratio.vh"
 
 module chan_est_bench #(
     parameter int    NUM_CHAINS  = 2,
@@ -20,7 +21,9 @@ module chan_est_bench #(
   localparam int MAX_DESC = 64;
   localparam int MAX_BURSTS = 64;
   localparam int MAX_TAP_LINES = 1024;
-  localparam int LATENCY_LIMIT = 24;
+  // The copy alignment of the large build may add 150 cycles to the 20 of the design.
+  localparam int LATENCY_LIMIT = (NS > 2) ? 174 : 24;
+  localparam int TAP_TOLERANCE = 1;  // LSB, frames with a copy alignment
   localparam int REPORT_LIMIT = 10;
   localparam int DRAIN_CYCLES = 200;
 
@@ -91,6 +94,9 @@ module chan_est_bench #(
       .fe_stf_power    (fe_stf_power),
       .fe_ce_abort     (fe_ce_abort),
       .fe_ce_abort_code(fe_ce_abort_code),
+      .est_hold_phase  (28'd0),
+      .est_hold_drift  (30'd0),
+      .fold_table      (`AGC_DEF_FOLD_TABLE),
       .slot_valid      (slot_valid),
       .slot_tag        (slot_tag),
       .slot_xc         (slot_xc),
@@ -102,6 +108,27 @@ module chan_est_bench #(
       .cir_nvar        (cir_nvar),
       .cir_ctx         (cir_ctx)
   );
+
+  // The taps of the alignment filter come from the model within one LSB, so the CIR taps of
+  // an aligned frame may differ from it by one LSB and the noise variance by a little more.
+  function automatic logic taps_close(input logic [TAPS_W-1:0] got, input logic [TAPS_W-1:0] want);
+    int diff;
+    taps_close = 1'b1;
+    for (int part = 0; part < TAPS_W / 16; part++) begin
+      diff = int'($signed(got[part*16+:16])) - int'($signed(want[part*16+:16]));
+      if (diff > TAP_TOLERANCE || diff < -TAP_TOLERANCE) taps_close = 1'b0;
+    end
+  endfunction
+
+  function automatic logic nvar_close(input logic [NVAR_W-1:0] got, input logic [NVAR_W-1:0] want);
+    longint diff;
+    nvar_close = 1'b1;
+    for (int chain = 0; chain < NC; chain++) begin
+      diff = longint'(got[chain*`AGC_NVAR_W+:`AGC_NVAR_W]) - longint'(want[chain*`AGC_NVAR_W+:`AGC_NVAR_W]);
+      if (diff < 0) diff = -diff;
+      if (diff > 2 + longint'(want[chain*`AGC_NVAR_W+:`AGC_NVAR_W]) / 64) nvar_close = 1'b0;
+    end
+  endfunction
 
   task automatic report(input string text);
     errors++;
@@ -218,7 +245,15 @@ module chan_est_bench #(
                      exp_ctx_mem[burst][`AGC_REC_WARN]
                      ));
             end
-            if (cir_nvar !== exp_nvar_mem[burst]) begin
+            if (info[9] && !nvar_close(cir_nvar, exp_nvar_mem[burst])) begin
+              report($sformatf(
+                     "burst %0d: nvar %h, expected %h within 1/64",
+                     burst,
+                     cir_nvar,
+                     exp_nvar_mem[burst]
+                     ));
+            end
+            if (!info[9] && cir_nvar !== exp_nvar_mem[burst]) begin
               report($sformatf(
                      "burst %0d: nvar %h, expected %h", burst, cir_nvar, exp_nvar_mem[burst]));
             end
@@ -236,7 +271,9 @@ module chan_est_bench #(
               end
             end
           end
-          if (cir_taps !== exp_taps_mem[int'(info[31:16])+index]) begin
+          if (info[9] ? !taps_close(
+                  cir_taps, exp_taps_mem[int'(info[31:16])+index]
+              ) : cir_taps !== exp_taps_mem[int'(info[31:16])+index]) begin
             report($sformatf("burst %0d beat %0d: taps differ", burst, index));
             for (int k = 0; k < NC * NS * 8; k++) begin
               if (cir_taps[32*k+:32] !== exp_taps_mem[int'(info[31:16])+index][32*k+:32]) begin
@@ -272,16 +309,139 @@ module chan_est_bench #(
 
 endmodule
 
+module align_taps_bench (
+    input  logic clk,
+    input  logic rst_n,
+    output logic done,
+    output int   errors
+);
+
+  localparam int TAPS = 17;
+  localparam int TAPS_W = TAPS * 32;
+  localparam int MAX_SETS = 512;
+  localparam int TOLERANCE = 1;  // LSB of 2^-12 against the model's rounded taps
+  localparam int TIMEOUT = 2000;
+  localparam int REPORT_LIMIT = 10;
+
+  logic  [           31:0] count_mem[       1];
+  logic  [           39:0] set_mem  [MAX_SETS];
+  logic  [`AGC_FOLD_W-1:0] fold_mem [MAX_SETS];
+  logic  [     TAPS_W-1:0] taps1_mem[MAX_SETS];
+  logic  [     TAPS_W-1:0] taps2_mem[MAX_SETS];
+  string                   dir;
+
+  logic                    start;
+  logic  [            3:0] cef_log2;
+  logic  [           15:0] phase;
+  logic  [           15:0] rate;
+  logic  [`AGC_FOLD_W-1:0] fold;
+  logic                    ready;
+  logic  [     TAPS_W-1:0] taps1;
+  logic  [     TAPS_W-1:0] taps2;
+
+  agc_chan_est_taps #(
+      .TAPS(TAPS)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_valid   (start),
+      .s_cef_log2(cef_log2),
+      .s_phase   (phase),
+      .s_rate    (rate),
+      .fold_table(fold),
+      .m_valid   (ready),
+      .m_taps1   (taps1),
+      .m_taps2   (taps2)
+  );
+
+  function automatic int compare(input logic [TAPS_W-1:0] got, input logic [TAPS_W-1:0] want,
+                                 input int set, input int copy);
+    int worst;
+    int diff;
+    worst = 0;
+    for (int part = 0; part < 2 * TAPS; part++) begin
+      diff = int'($signed(got[part*16+:16])) - int'($signed(want[part*16+:16]));
+      if (diff < 0) diff = -diff;
+      if (diff > worst) worst = diff;
+      if (diff > TOLERANCE && errors < REPORT_LIMIT) begin
+        $display("[align] set %0d copy %0d tap %0d %s: %0d, model %0d", set, copy, part / 2 - 8,
+                 part % 2 ? "Q" : "I", $signed(got[part*16+:16]), $signed(want[part*16+:16]));
+      end
+    end
+    return worst;
+  endfunction
+
+  initial begin
+    int worst;
+    int diff;
+    int cycles;
+    int latency_max;
+    errors = 0;
+    done = 1'b0;
+    start = 1'b0;
+    worst = 0;
+    latency_max = 0;
+    if (!$value$plusargs("vec_dir=%s", dir)) begin
+      dir = ".";
+    end
+    $readmemh({dir, "/align_count.hex"}, count_mem);
+    $readmemh({dir, "/align_set.hex"}, set_mem);
+    $readmemh({dir, "/align_fold.hex"}, fold_mem);
+    $readmemh({dir, "/align_taps1.hex"}, taps1_mem);
+    $readmemh({dir, "/align_taps2.hex"}, taps2_mem);
+    @(posedge rst_n);
+    repeat (2) @(posedge clk);
+    for (int set = 0; set < int'(count_mem[0]); set++) begin
+      phase <= set_mem[set][15:0];
+      rate <= set_mem[set][31:16];
+      cef_log2 <= set_mem[set][35:32];
+      fold <= fold_mem[set];
+      start <= 1'b1;
+      @(posedge clk);
+      start <= 1'b0;
+      cycles = 0;
+      @(posedge clk);
+      while (!ready && cycles < TIMEOUT) begin
+        @(posedge clk);
+        cycles++;
+      end
+      if (cycles > latency_max) latency_max = cycles;
+      if (!ready) begin
+        errors++;
+        $display("[align] set %0d: no taps after %0d cycles", set, TIMEOUT);
+      end else begin
+        diff = compare(taps1, taps1_mem[set], set, 1);
+        if (diff > TOLERANCE) errors++;
+        if (diff > worst) worst = diff;
+        diff = compare(taps2, taps2_mem[set], set, 2);
+        if (diff > TOLERANCE) errors++;
+        if (diff > worst) worst = diff;
+      end
+    end
+    $display(
+        "[align] %0d tap sets checked, worst tap %0d LSB from the model (limit %0d), %0d cycles at most",
+        count_mem[0], worst, TOLERANCE, latency_max);
+    if (count_mem[0] == 0) begin
+      errors++;
+      $display("[align] no tap sets");
+    end
+    done = 1'b1;
+  end
+
+endmodule
+
 module tb_chan_est;
 
-  localparam int WATCHDOG_CYCLES = 40000;
+  localparam int WATCHDOG_CYCLES = 80000;
 
   logic clk;
   logic rst_n;
   logic small_done;
   logic large_done;
+  logic align_done;
   int   small_errors;
   int   large_errors;
+  int   align_errors;
   int   cycles;
 
   initial begin
@@ -317,20 +477,27 @@ module tb_chan_est;
       .errors(large_errors)
   );
 
+  align_taps_bench u_align (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (align_done),
+      .errors(align_errors)
+  );
+
   // WATCHDOG AND VERDICT
   initial begin
     cycles = 0;
     @(posedge rst_n);
-    while (!(small_done && large_done) && cycles < WATCHDOG_CYCLES) begin
+    while (!(small_done && large_done && align_done) && cycles < WATCHDOG_CYCLES) begin
       @(posedge clk);
       cycles++;
     end
     if (cycles >= WATCHDOG_CYCLES) begin
       $error("watchdog: no verdict after %0d cycles", WATCHDOG_CYCLES);
       $display("tb_chan_est FAIL");
-    end else if (small_errors != 0 || large_errors != 0) begin
-      $error("%0d mismatches in the small build, %0d in the large build", small_errors,
-             large_errors);
+    end else if (small_errors != 0 || large_errors != 0 || align_errors != 0) begin
+      $error("%0d mismatches in the small build, %0d in the large build, %0d in the alignment taps",
+             small_errors, large_errors, align_errors);
       $display("tb_chan_est FAIL");
     end else begin
       $display("tb_chan_est PASS");

@@ -42,7 +42,9 @@ frequency domain into 6-bit LLRs per stream. One Verilog-2005 source gives a 2x2
   residual delay is removed as a linear phase across its bins.
 - CEF channel estimation with prefix and postfix (exact zero-correlation window),
   power-ratio precursor search, joint ISI-free timing, a CIR cut and FFT window that
-  start a six-lag precursor margin ahead of it, and counted-rank denoising.
+  start a six-lag precursor margin ahead of it, and counted-rank denoising. In the
+  large build the two copies of the CEF are moved to the sampling phase of its centre
+  by a 17-tap cyclic filter before they are combined.
 - Eight-lane 512-point FFT engines, a pruned 512-point transform for the 64-tap CIRs,
   2x2 and 4x4 MMSE weights per subcarrier, GI-based phase and noise tracking, max-log
   LLRs for Gray QPSK, 16-QAM and 64-QAM.
@@ -99,7 +101,7 @@ layout figures are in `doc/implementation.rst`.
 
 | figure | small build | large build | target | make target |
 | --- | --- | --- | --- | --- |
-| first LLR after the last CEF sample, worst frame of every top-level case | 289 cycles | 528 cycles | 300 / 700 | `make test` |
+| first LLR after the last CEF sample, worst frame of every top-level case | 289 cycles | 528 cycles before the copy alignment, 635 in the five cases rerun with it | 300 / 700 | `make test`; `make unit-<case>` |
 | input beats lost, `tready` low outside reset (every top-level case) | 0 | 0 | 0 | `make test` |
 | record fields, event counters, IRQ_STATUS, STATUS and `irq` against the model | every case but those listed below, 2 clear-and-set collisions | the same | all match | `make test` |
 | output under sink backpressure (87 % random ready, 128 of 1024 cycles stalled, always ready), 64-QAM | lossless, no gap, no overflow | lossless, no gap, no overflow | lossless | `make test` |
@@ -129,13 +131,13 @@ release RTL, and `doc/implementation.rst` gives the tree of each layout run.
 Every failing test, missed target and feature not yet built, one line each. The failing
 cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 
-- The band-edge tracker's decision-directed phase update (`doc/units/tracker.rst`) and the large-CEF copy alignment (`doc/units/chan_est.rst`) are not built. The RTL tracks with the starting phase alone. Without the copy alignment the model as built makes 35 to 6,170 bit errors in the large build's drift cases (`drift_plus60_qam64`, `drift_minus60_qam64`, `drift_qam16_9mhz`, `drift_qam64_9mhz`, `drift_slip_block_qam16`). These are figures of the algorithm, and the cases now run on the RTL and are compared block by block (next item).
+- The band-edge tracker's decision-directed phase update (`doc/units/tracker.rst`) is not built. The RTL tracks with the starting phase alone. The large-CEF copy alignment is built as a 17-tap cyclic filter over the search and cut window (`doc/units/chan_est.rst`). Its tap count at `N_C = 256` is still open, it adds 107 cycles to the large build's first LLR, and it was synthesized alone (821,938 cells), not yet in the whole large top. With it `drift_plus60_qam64` and `drift_qam64_9mhz` pass in the large build, `drift_minus60_qam64` and `drift_slip_block_qam16` stop at the model's own bit errors without the decision update, and in `drift_qam16_9mhz` the RTL makes 2 bit errors near the folded null where the model makes none. `random_2_sco` (large) now misses a record-SNR bound by 0.12 dB, because the alignment raised the model's SNR more than the RTL's. The small build decodes every raised-cosine drift case exactly outside the floor blocks.
 - A case in which the model makes bit errors, or a floor case that meets a floor block (64-QAM with a chain within 0.05 sample of half a sample), is compared with the RTL block by block (`doc/verification.rst`). A floor block is always compared by its count against a 99.9 % Poisson bound of the model's count plus 2, and every other block exactly where the model's block has no bit error and against that bound elsewhere. Under this rule `drift_plus60_qam64` and `drift_qam64_9mhz` (small), `random_long_110` and `random_long_118` (large), `drift_beta010_table020_qam16` (small) and `sco_plus60_qam64` (large) pass. `drift_minus60_qam64`, `random_long_110` and `random_long_119` (small) still fail by 1 or 2 RTL bit errors in one block that the model decodes without error, with a chain 0.051 to 0.065 sample from half a sample, just outside the floor band, and `drift_plus60_qam64_long` (small) by 20 such blocks 0.050 to 0.102 sample from it and five floor blocks over their bound. The large build's 64-QAM drift cases and `random_long_108`, `random_long_109` and `random_long_119` fail by RTL bit errors in such blocks at any chain phase, and `random_long_120` (large) only by the floor case's BER limit of 1 ppm. The 16-QAM cases, `echo_off_grid_qam16` and the full-band `sco_*` cases, which have no floor blocks, fail as before. Nearly every RTL bit error of this kind lies at one of the model's weakest decisions of its block. The figures of each case are in `dv/tests/known_issues.txt`.
 - `drift_half_sample_qpsk` and `drift_half_sample_qam16` (small) decode without bit errors, but record SNRs fall 0.3 to 1.0 dB below their bounds. The CEF lies near the folded null there, and the RTL's channel estimate, 40 dB below the channel, is 20 dB below it in the weak bins that the tracker scales up.
 - Implementation loss at +-60 ppm (`make measure`, `doc/verification.rst`) meets 0.5 dB only for 16-QAM in the small build (0.26 dB). The large build's RTL stays above BER 1.96e-4 up to 24.0 dB, the end of the grid, against 21.40 dB for the model, a loss of more than 2.6 dB (over the limit by more than 2.1 dB), because the copy alignment and the decision update are not built (the model without them needs 23.89 dB). 64-QAM cannot be measured, because the model levels off near 4e-4 (small) and 2.7e-4 (large), above the target BER, from blocks whose chains lie within 0.05 sample of half a sample, and the RTL near 5.1e-4 and 2.2e-3. The known-channel bound also stays above the target at 40 dB (4.4e-4 and 2.3e-4, the large build's below it only from 34.1 to 37.5 dB), because the folded band edge changes within a block at 60 ppm, and of the estimates the chain phase adds most (`doc/verification.rst`). The drift noise in the band-edge weights that the tracker note proposes is not built. In the model it brings the bound to 1.7e-4 and 1.0e-4 and the model to 3.4e-4 and 1.9e-4 at 40 dB. In the 4096-block drift cases and three long random seeds (large) the model still errs in blocks 0.05 to 0.105 sample from half a sample, and `selftest_drift` fails one of its 15 checks for the same reason.
 - The tracker assumes that every path into a chain lies on the chip grid of its main path and that the loaded table fits the radio's pulse. On `echo_off_grid_qam16` (a -15 dB echo at 10.5 chips) the model as built makes 524 (small) and 1,144 (large) bit errors, and on `drift_beta010_table020_qam16` (a 0.1 pulse with the 0.2 table) 100 and 269. With its matching table the 0.1 pulse decodes exactly in the small build, while on `drift_beta010_qam16` (large) the model makes 38 bit errors without the copy alignment.
 - The full-band `sco_*` cases keep their pulse, with the band-edge correction off, and the model as built errs on them (`sco_qam16_9mhz` large, `sco_plus60_qam64`, `sco_minus60_qam64` and their 4096-block variants, 5 bit errors to 4.3 %). `selftest_sco` fails in the model for the same reason. The 4096-block `sco_*` cases and `drift_minus60_qam64_long`, and `drift_plus60_qam64_long` in the large build, were not run against the RTL since the block-by-block comparison.
-- `half_sample_timing` (large): stream 2's record SNR is 0.04 dB below its bound. The equalized bins are about 32 dB below the signal in error near the folded band edge, and the last 1.5 dB was not traced.
+- `half_sample_timing` (large): stream 2's record SNR is 0.96 dB below its bound with the copy alignment (0.04 dB before it), while its CIR taps match the model's. The equalized bins are about 32 dB below the signal in error near the folded band edge, and the last 1.5 dB was not traced.
 - A new preamble one or two samples before a locked L-STF phase, or one after it, does not preempt (the detector's exclusion). The frame usually ends NO_BOUNDARY. Its record carries the `LONG_LSTF` warning, which also counts in `WARN`, when the new L-STF starts four periods or more after the old one (`preempt_near_lock`, `preempt_near_lock_after`). A preamble that joins earlier is still not told from an L-STF cut short.
 - In the small build the line target is met only with the unit tests counted. Its top-level cases alone reach 89.8 % of lines (`make coverage`), missing mostly constant-table rows.
 - Detection at -5 dB meets 99 % but still misses 12 of 2,000 frames on some stream in the small build and 9 in the large build (`make measure`). Detection at `N_L = 32` is not specified at -5 dB: the model receiver detects 61.5 % per stream there and 100 % at -2 dB (200 frames each, `dv/model/agc_stats.py`, no make target). The model receiver now searches the conditioned samples, and its detection rate was not measured again.
