@@ -23,12 +23,29 @@ GATE_CELLS    = $(addprefix $(GATE_CELL_DIR)/, \
 gate_module   = $(firstword $(subst ., ,$(1)))
 GATE_NETLISTS = $(foreach unit,$(GATE_UNITS),$(SYN_ROOT)/$(unit)/$(call gate_module,$(unit)).v)
 
-.PHONY: gate
+.PHONY: gate gate-top
 
 gate: $(GATE_NETLISTS)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
 	python3 dv/gate/run.py --build $(BUILD) --case $(GATE_CASE) --out $(GATE_OUT) \
 	  --units $(GATE_UNITS) --together --cells $(GATE_CELLS) \
+	  --sim-template='$(SIM_TEMPLATE)' --sim-define='$(SIM_DEFINE)' \
+	  --sim-library='$(SIM_LIBRARY)' --sim-gate='$(SIM_GATE_OPTIONS)'
+
+# WHOLE TOP
+# The netlist of make synth replaces agc_top, and the RAM wrappers, black boxes there, run
+# as their RTL models. The whole top needs up to 14 GB to synthesize, so a missing or
+# stale netlist stops the run instead of starting make synth.
+GATE_TOP_TAG     = agc_top.$(BUILD)
+GATE_TOP_NETLIST = $(SYN_ROOT)/$(GATE_TOP_TAG)/agc_top.v
+
+gate-top:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
+	@test -f $(GATE_TOP_NETLIST) || { echo "missing $(GATE_TOP_NETLIST), run make synth BUILD=$(BUILD)"; exit 1; }
+	@stale="$$(find $(GATE_RTL_DEPS) -newer $(GATE_TOP_NETLIST))"; \
+	  test -z "$$stale" || { echo "$(GATE_TOP_NETLIST) is older than $$stale"; exit 1; }
+	python3 dv/gate/run.py --build $(BUILD) --case $(GATE_CASE) --out $(GATE_OUT) \
+	  --units $(GATE_TOP_TAG) --known-units $(GATE_TOP_UNITS) --cells $(GATE_CELLS) \
 	  --sim-template='$(SIM_TEMPLATE)' --sim-define='$(SIM_DEFINE)' \
 	  --sim-library='$(SIM_LIBRARY)' --sim-gate='$(SIM_GATE_OPTIONS)'
 

@@ -12,8 +12,10 @@ BUILD_SHAPE = {"small": (2, 2), "large": (4, 4)}
 CONTROL_NAME = re.compile(
     r"(valid|ready|last|first|irq|resp|apply|run|free|reserve|active|abort|fail|admit|tuser)$|^ev_")
 MAX_CONTROL_WIDTH = 8
+TOP = "agc_top"
 TOP_CHECKER = "dv/gate/agc_known_chk.sv"
 PORT_TRACE = "dv/gate/agc_port_trace.sv"
+COVER_BIND = "dv/tb/agc_cover.sv"
 SLIP_MONITOR_KEYS = {"slips", "slip_mismatches", "slip_edge_hits"}
 
 
@@ -130,7 +132,8 @@ def binds_on_ports(statement, ports, params):
 def prepare_checkers(items, out_dir, gate_modules, ports, params, notes):
     result = []
     for item in items:
-        if not item.startswith("dv/checkers/"):
+        # The cover points bind to wires inside agc_top, which a netlist of the top lacks.
+        if not (item.startswith("dv/checkers/") or item == COVER_BIND):
             result.append(item)
             continue
         with open(os.path.join(ROOT, item)) as handle:
@@ -211,6 +214,11 @@ def file_list(args, out_dir, tags):
     sources = []
     for tag in tags:
         module, tag_params = parse_tag(tag)
+        if module == TOP:
+            # The whole top's folder is named after the build, whose shape synthesis used.
+            if tag != f"{TOP}.{args.build}":
+                raise GateError(f"{tag} is not the whole top of the {args.build} build")
+            tag_params = dict(zip(("NUM_CHAINS", "NUM_STREAMS"), map(str, BUILD_SHAPE[args.build])))
         netlist = os.path.join(ROOT, args.syn_root, tag, module + ".v")
         if not os.path.exists(netlist):
             raise GateError(f"missing netlist {os.path.relpath(netlist, ROOT)}")
@@ -243,7 +251,12 @@ def file_list(args, out_dir, tags):
     items.extend([TOP_CHECKER, PORT_TRACE])
     with open(os.path.join(ROOT, TOP_CHECKER)) as handle:
         checks = re.findall(r'\.NAME \("([^"]+)"\)', handle.read())
-    for module in units:
+    # The top's ports are checked by TOP_CHECKER, and the units kept in a whole-top netlist
+    # are checked at their ports like unit netlists.
+    known_units = [module for module in units if module != TOP]
+    if TOP in units:
+        known_units += [module for module in args.known_units if module in gate_modules]
+    for module in known_units:
         bind = os.path.join(out_dir, module + "_known_bind.sv")
         names, outputs = write_unit_bind(bind, module, ports[module])
         checks.extend(names)
@@ -263,7 +276,7 @@ def file_list(args, out_dir, tags):
     flist = os.path.join(out_dir, "files.f")
     with open(flist, "w") as handle:
         handle.write("\n".join(items) + "\n")
-    return os.path.relpath(flist, ROOT), units, checks, notes
+    return os.path.relpath(flist, ROOT), sorted(gate_modules), checks, notes
 
 
 def instantiated(path, netlist):
@@ -314,7 +327,8 @@ def run_one(args, name, tags, case_dir, reference):
 
     nc, ns = BUILD_SHAPE[args.build]
     defines = [("AGC_NC", nc), ("AGC_NS", ns)]
-    if "agc_front_end" in modules:
+    front_end_cells = "agc_front_end" in modules or TOP in modules
+    if front_end_cells:
         defines.append(("AGC_NO_FRONT_END_PROBES", 1))
     define_text = " ".join(args.sim_define.format(name=n, value=v) for n, v in defines)
     plusargs = (f"+case_dir={case_dir} +result={os.path.relpath(result_path, ROOT)} "
@@ -371,7 +385,7 @@ def run_one(args, name, tags, case_dir, reference):
     measured = read_result(result_path)
     if reference is not None:
         reference_result, reference_trace = reference
-        skipped = SLIP_MONITOR_KEYS if "agc_front_end" in modules else set()
+        skipped = SLIP_MONITOR_KEYS if front_end_cells else set()
         differ = [key for key in sorted(reference_result)
                   if key not in skipped and reference_result[key] != measured.get(key)]
         if differ:
@@ -405,6 +419,8 @@ def main():
                         help="synthesis folder names under --syn-root")
     parser.add_argument("--together", action="store_true",
                         help="also run every listed netlist in one top")
+    parser.add_argument("--known-units", nargs="*", default=[],
+                        help="units kept in a whole-top netlist whose control outputs are checked")
     parser.add_argument("--syn-root", default="build/syn")
     parser.add_argument("--out", required=True)
     parser.add_argument("--cells", nargs="+", required=True)
