@@ -27,7 +27,7 @@ synthesized before it joins the file list.
 A flat run of the small top needed more than 14 GB. In a whole-top run the units of
 the top and the engines that repeat inside them (``SYN_TOP_KEEP`` in ``syn/syn.mk``)
 are therefore kept as modules with their own ports. Each is built once per parameter
-set and its instances share that netlist, which holds the small top to 7.8 GB. The
+set and its instances share that netlist, which holds the small top to 9.7 GB. The
 top is still timed as one netlist with the one SDC, including the paths across the
 kept ports, and the figures of the summary are those of the whole top. The large top
 needs two runs (see Results).
@@ -593,12 +593,12 @@ has not been timed as one netlist.
      - peak memory
    * - ``synth BUILD=small``
      - whole top
-     - 2,869,900
-     - 479,700
-     - 425,289
-     - 65
-     - 224
-     - 9.6 GB
+     - 2,874,075
+     - 479,912
+     - 425,581
+     - 19
+     - 259
+     - 9.7 GB
    * - ``synth BUILD=large``
      - ``agc_fft_weights``
      - 4,111,699
@@ -624,31 +624,43 @@ has not been timed as one netlist.
      - 3
      - --
 
-The cells, flops and area of a large build are the sum of its two runs. RAM macros
-are not in the area. All rows were run on tree b9c83aa, the RTL of the release. The
-small run took 5 minutes and the two large runs 10 minutes together, on
-a machine shared with other jobs. The back end grew by 1.4 million cells in the large
-build since the last run, most of it the band-edge unit's own weight cells.
+The cells, flops and area of a large build are the sum of its two runs. RAM macros are
+not in the area. The small row was run on tree 47c6daa, which has each lane's Farrow
+tap select registered in the buffer. It took 5 min 17 s with four threads. Its peak
+memory is the largest resident size that ``/usr/bin/time -v`` gave for the run of
+``make synth``. The large rows were run on tree b9c83aa, the RTL of the release, and
+took 10 minutes together. All runs were made on a machine shared with other jobs. The
+back end grew by 1.4 million cells in the large build before its run, most of it the
+band-edge unit's own weight cells.
 
-The small top meets the timer with 65 ps, on the channel estimator's capture
-accumulator (``slot_tag_reg`` to ``u_acc.a_neg``), as in the earlier runs. The rest of
-the large top misses it by 34 ps on five paths in the resamplers of chains 0 and 2,
-from the Farrow phase ``mu_reg`` of the buffer through the tap select into the
-Farrow's coefficient registers. The tap select drives nets of about 100 loads, which
-the timer sees unbuffered and before any repair. The same path missed by 151 ps in the
-small top in the run before the L-STF watchdog, whose netlist differs only in the
-frame sequencer, and met by 57 ps in the large build's earlier run, so synthesis
-places that fan-out differently from run to run and the path has little margin in the
-timer. The layout estimate of every run meets the clock (117 ps here), and
-``agc_derot_resamp``, which holds the path, met setup with 940 ps at the slow corner
-after layout.
+The small top meets the timer with 19 ps, on the channel estimator's capture
+accumulator (``slot_tag_reg[0]`` to ``u_acc.a_neg[5]``), as in the earlier runs. That
+path runs through two carry chains of full-adder cells. On the release RTL the same
+path kept 65 ps (2,869,900 cells, 425,289 um^2, 224 ps in the estimate). The channel
+estimator has not changed since, so the loss of 46 ps comes from synthesis, which maps
+the same logic differently when the rest of the top changes. The ten worst paths of
+the timer all end in the accumulator's ``a_neg`` and ``a_xb`` registers, with 19 ps to
+180 ps, and none of them runs through a resampler. The estimate meets the clock with
+259 ps, and its latest path runs from ``u_stats.pre_ratio_reg`` to
+``u_stats.head_scaled``, also in the channel estimator.
+
+On the release RTL the rest of the large top missed the timer by 34 ps on five paths
+in the resamplers of chains 0 and 2, from the Farrow phase ``mu_reg`` of the buffer
+through the tap select into the Farrow's coefficient registers. The tap select drives
+nets of about 100 loads, which the timer sees unbuffered and before any repair. The
+same path missed by 151 ps in the small top in the run before the L-STF watchdog,
+whose netlist differs only in the frame sequencer, and met by 57 ps in the large
+build's earlier run, so synthesis places that fan-out differently from run to run and
+the path has little margin in the timer. The layout estimate of every run meets the
+clock (117 ps here), and ``agc_derot_resamp``, which holds the path, met setup with
+940 ps at the slow corner after layout.
 
 Each lane's tap select is now registered in the buffer, with one copy for the I and
 one for the Q multiplexers, which synthesis keeps apart (``units/derot_resamp.rst``).
 No path runs from ``mu_reg`` to the coefficient registers any more, and
-``agc_derot_resamp`` meets setup with 1114 ps after layout (Layout per unit). The whole
-top has not been synthesized again since, so the rows above are those of the release
-RTL.
+``agc_derot_resamp`` meets setup with 1114 ps after layout (Layout per unit). The
+small top of 47c6daa has no resampler path among its ten worst. The large top has not
+been synthesized again since, so its rows are those of the release RTL.
 
 A flat run of the small top had run out of memory after 7.5 minutes at 14.4 GB.
 
