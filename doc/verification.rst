@@ -1619,12 +1619,13 @@ Gate-level simulation
 ``make gate BUILD=small`` runs one top-level case (``GATE_CASE``, by default
 ``clean_qpsk``) on the synthesized netlists with the top-level testbench and the
 expected transactions of ``make test``. The whole top of ``make synth`` needs up to
-14 GB to synthesize, more than a shared machine can give beside other runs, so we take
-the top per unit. Each unit's netlist replaces its RTL in the otherwise RTL top for one
-run. A last run puts all six netlists into one top, where only the wiring of
-``agc_top`` and the multiplexer that inserts the slip counts into a record stay RTL, so
-every flop outside the RAM wrappers is a cell. The RAM wrappers are black boxes in
-synthesis and run as their RTL models in every run.
+14 GB to synthesize, more than a shared machine can always give beside other runs,
+so ``make gate`` takes the top per unit, and ``make gate-top`` runs the whole-top netlist
+once it has been synthesized (see Whole top). Each unit's netlist replaces its RTL in
+the otherwise RTL top for one run. A last run puts all six netlists into one top,
+where only the wiring of ``agc_top`` and the multiplexer that inserts the slip counts
+into a record stay RTL, so every flop outside the RAM wrappers is a cell. The RAM
+wrappers are black boxes in synthesis and run as their RTL models in every run.
 
 ``dv/gate/run.py`` does the following:
 
@@ -1738,12 +1739,62 @@ failed the trace comparison at the first beat of stream 0. A missing netlist and
 missing cell model file each failed the run before the simulator started. The
 comparison of ``result.txt`` alone has not been tried on a fault of its own.
 
+Whole top
+~~~~~~~~~
+
+``make gate-top BUILD=small`` runs the netlist of ``make synth``
+(``build/syn/agc_top.small/agc_top.v``) in place of ``agc_top``, with the RTL run first
+as the reference and the same checks as above. A missing netlist, or one older than
+any RTL file or the SDC, stops the target, because synthesis of the whole top is left
+to ``make synth``. The RAM wrappers are black boxes in that netlist and run as their
+RTL models. Every flop of the top is a cell and starts at X. The checks differ from
+those of the unit runs in two ways:
+
+- ``agc_known_chk`` is bound to the ports of ``agc_top`` and of the six units, which
+  the netlist keeps as modules with their own ports (``SYN_TOP_KEEP``).
+- Every checker of ``dv/checkers`` but ``agc_fft_chk`` is left out, and so are the
+  slip monitor and the cover points, which read wires inside ``agc_top`` that the
+  netlist does not have.
+
+We ran ``make gate-top BUILD=small`` on ``clean_qpsk`` with the netlist of ``make
+synth`` on tree 47c6daa (2,874,075 cells, 479,912 flops, ``doc/implementation.rst``),
+under ``/usr/bin/time -v``, with the simulator held to four threads. Both runs passed:
+
+==================  ==========================================================
+figure              ``clean_qpsk``, whole-top netlist
+==================  ==========================================================
+result              pass, 3787 cycles out of reset, 266 transfers, trace and
+                    ``result.txt`` equal to the RTL run
+known-checks        17 of 17 ran, no unknown value in any cycle or beat
+RTL run             5.0 s
+netlist run         99.8 s
+``make gate-top``   4 min 15 s wall time, 312 CPU-seconds
+peak memory         4,256,204 kB resident
+==================  ==========================================================
+
+Most of the other 150 s of the target went to ``dv/gate/run.py``, which reads the
+netlist (a file of 211 MB) for its modules and ports and copies it.
+
+We checked on two copies of the whole-top netlist, outside the tree, that the checks
+still fail there. Each copy was run with ``dv/gate/run.py`` as ``make gate-top`` calls
+it, with ``--syn-root`` pointing at the copy.
+
+- With the clock pin of the ``bvalid`` flop in ``agc_regs`` tied low, the testbench
+  reported ``bvalid`` unknown in reset and stopped after 20000 cycles of register
+  setup. The known-checks of ``agc_regs`` and ``agc_top`` counted every one of the
+  19,983 cycles out of reset as unknown, and the run failed with the simulator's exit
+  code (593 s).
+- With an inverter placed on bit 0 of the read data of stream 0's output FIFO in
+  ``agc_eq_demap``, the testbench passed, because the hard decisions did not change,
+  and the run failed the trace comparison at the first LLR beat of stream 0
+  (line 10 of ``trace.txt``).
+
 Not run:
 
 - the large build (``GATE_UNITS_large`` names its units, none was synthesized or run),
-- the whole-top netlist of ``make synth``, whose synthesis needs up to 14 GB,
+  and its whole top, which ``make synth`` builds in two runs,
 - timing, because the cells run with zero delay and no SDF is annotated,
-- any other case, among them the other bad-input and reset cases, and on the release
+- any other case on the whole-top netlist, and on the unit netlists of the release
   RTL any case but ``clean_qpsk``.
 
 Continuous integration
