@@ -42,7 +42,7 @@ GATE_TOP_NETLIST = $(SYN_ROOT)/$(GATE_TOP_TAG)/agc_top.v
 gate-top:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
 	@test -f $(GATE_TOP_NETLIST) || { echo "missing $(GATE_TOP_NETLIST), run make synth BUILD=$(BUILD)"; exit 1; }
-	@stale="$$(find $(GATE_RTL_DEPS) -newer $(GATE_TOP_NETLIST))"; \
+	@stale="$$(find $(GATE_RTL_DEPS) -newer $(GATE_TOP_NETLIST) | head -n 1)"; \
 	  test -z "$$stale" || { echo "$(GATE_TOP_NETLIST) is older than $$stale"; exit 1; }
 	python3 dv/gate/run.py --build $(BUILD) --case $(GATE_CASE) --out $(GATE_OUT) \
 	  --units $(GATE_TOP_TAG) --known-units $(GATE_TOP_UNITS) --cells $(GATE_CELLS) \
