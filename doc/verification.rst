@@ -1756,9 +1756,10 @@ those of the unit runs in two ways:
   slip monitor and the cover points, which read wires inside ``agc_top`` that the
   netlist does not have.
 
-We ran ``make gate-top BUILD=small`` on ``clean_qpsk`` with the netlist of ``make
-synth`` on tree 47c6daa (2,874,075 cells, 479,912 flops, ``doc/implementation.rst``),
-under ``/usr/bin/time -v``, with the simulator held to four threads. Both runs passed:
+We ran ``make gate-top BUILD=small`` on ``clean_qpsk`` with the netlist that
+``make synth`` wrote on tree 47c6daa (2,874,075 cells, 479,912 flops,
+``doc/implementation.rst``), under ``/usr/bin/time -v``, with the simulator held to
+four threads. Both runs passed:
 
 ==================  ==========================================================
 figure              ``clean_qpsk``, whole-top netlist
@@ -1788,6 +1789,10 @@ it, with ``--syn-root`` pointing at the copy.
   ``agc_eq_demap``, the testbench passed, because the hard decisions did not change,
   and the run failed the trace comparison at the first LLR beat of stream 0
   (line 10 of ``trace.txt``).
+
+The unit runs share ``dv/gate/run.py`` with the whole top. After the change,
+``make gate BUILD=small GATE_UNITS=agc_regs`` passed its three runs, with the cover
+points still bound in the RTL top.
 
 Not run:
 
