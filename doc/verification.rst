@@ -1776,6 +1776,20 @@ peak memory         4,256,204 kB resident
 Most of the other 150 s of the target went to ``dv/gate/run.py``, which reads the
 netlist (a file of 211 MB) for its modules and ports and copies it.
 
+Three more cases passed on the same netlist with ``GATE_CASE``, each with every
+known-check clean and the trace equal to the RTL run. The two reset cases reset the
+receiver during traffic and during an L-STF, so the netlist also leaves a reset from
+a known state with a frame in flight.
+
+=====================  ==========  =========  ===========  =================  ============
+``GATE_CASE``          cycles out  transfers  netlist run  ``make gate-top``  peak memory
+                       of reset
+=====================  ==========  =========  ===========  =================  ============
+``clean_qam16``        4285        936        91.1 s       3 min 52 s         4,358,084 kB
+``reset_mid_traffic``  4874        294        59.1 s       3 min 2 s          4,369,948 kB
+``reset_lstf``         4624        286        42.2 s       2 min 40 s         4,138,888 kB
+=====================  ==========  =========  ===========  =================  ============
+
 We checked on two copies of the whole-top netlist, outside the tree, that the checks
 still fail there. Each copy was run with ``dv/gate/run.py`` as ``make gate-top`` calls
 it, with ``--syn-root`` pointing at the copy.
@@ -1799,8 +1813,8 @@ Not run:
 - the large build (``GATE_UNITS_large`` names its units, none was synthesized or run),
   and its whole top, which ``make synth`` builds in two runs,
 - timing, because the cells run with zero delay and no SDF is annotated,
-- any other case on the whole-top netlist, and on the unit netlists of the release
-  RTL any case but ``clean_qpsk``.
+- any case but these four on the whole-top netlist, among them the bad-input cases,
+  and on the unit netlists of the release RTL any case but ``clean_qpsk``.
 
 Continuous integration
 ----------------------

@@ -114,7 +114,7 @@ layout figures are in `doc/implementation.rst`.
 | test plan cover points, hits summed over the build's cases | 52 of 52 | 52 of 52 | all | `make coverage` |
 | formal proofs and their planted faults (`dv/formal/faults.tsv`) | 19 jobs proved, 16 by k-induction and 3 by BMC over the whole burst; 58 of 58 planted faults caught | | all proved, all caught | `make formal` |
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | not run | one test passes, outputs known | `make gate` |
-| gate-level run of `clean_qpsk` on the whole-top netlist of `make synth`, four-state from X | pass, port trace equal to the RTL run, control outputs of the top and its six units known after reset; 100 s and 4.3 GB for the netlist run | not run | one test passes, outputs known | `make gate-top` |
+| gate-level runs on the whole-top netlist of `make synth`, four-state from X: `clean_qpsk`, `clean_qam16`, `reset_mid_traffic`, `reset_lstf` | 4 of 4 pass, port trace equal to the RTL run, control outputs of the top and its six units known after reset; `clean_qpsk` in 100 s and 4.3 GB | not run | one test passes, outputs known | `make gate-top` |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 2,874,075 cells, 425,581 um^2, +19 ps, +259 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps (known issue), +3 ps (two runs) | 220 MHz | `make synth` |
 | layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed: setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +4 ps (WC) and +3 ps (BC), 0 DRC, every routed netlist proved equal | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
 | `.ci/run` on a fresh clone, eight cores | 26 min 47 s and 152 CPU-minutes (known issue) | | about 30 min, 100 CPU-min | `.ci/run` |
@@ -146,7 +146,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - `.ci/run` takes 26 min 47 s but 152 CPU-minutes on eight cores, above the aim of about 100, so on two cores it would need at least 76 minutes of the two-hour limit. Most of it is the simulations of `make test` (64 CPU-minutes for both builds) and the C++ compiles of the coverage benches (35), for which no simulator or compiler setting tried helped further (`doc/verification.rst`).
 - Layout covers 91 units, sub-units and FFT stage sets of the small build and five units at the large build's parameters, all under the present constraints (`doc/implementation.rst` gives each run's tree). `agc_fw_track_edge` is laid out with its factor and weight cells as blocks from their own layouts, which are routed up to M6 for that. Not run: the whole top, the rest of the large build, and the other units past 40,000 cells as whole units (covered through their sub-units, without the logic between them).
 - `fakeregfile_128x64` is not used because the router leaves violations at its pins. Arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the macro area.
-- Gate-level simulation runs with zero delay and not in the large build. The whole-top netlist of the small build (`make gate-top`) ran `clean_qpsk` only, without the unit checkers, the slip monitor and the cover points, which read signals inside the top. The unit netlists in the RTL top ran `clean_qpsk` only on the release RTL; four more cases passed on an earlier tree, before the band-edge tracker.
+- Gate-level simulation runs with zero delay and not in the large build. The whole-top netlist of the small build (`make gate-top`) ran `clean_qpsk`, `clean_qam16` and two reset cases only, without the unit checkers, the slip monitor and the cover points, which read signals inside the top. The unit netlists in the RTL top ran `clean_qpsk` only on the release RTL; four more cases passed on an earlier tree, before the band-edge tracker.
 - The band-edge unit `agc_fw_track_edge` has weight cells of its own (192,813 cells in the small build and about 1.3 million in an earlier large-build run, in synthesis alone), rather than sharing the frame's weight cells between frames.
 - Synthesis of the whole top meets the clock in the layout estimate, but the timer, which sees the netlist before any repair, missed by 34 ps in the large build on the Farrow tap select (`mu_reg` to the coefficient registers, nets of about 100 loads), and by 151 ps in a small-build run one frame-sequencer change earlier. Each lane's tap select is now registered in the buffer, in two copies that synthesis keeps apart. The small top with it meets the timer with 19 ps, down from 65 ps, on the channel estimator's capture accumulator, whose RTL did not change, and no resampler path is among its ten worst. The large top has not been synthesized again since. The apply array, `agc_eq_record` and `agc_eq_llr_lane` synthesized alone miss the timer by up to 217 ps and meet it after layout.
 - Large top: synthesized in two runs (the back end apart) because one run exceeds 14 GB, so paths between the back end and the rest are timed only at each side's port budget.
