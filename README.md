@@ -124,7 +124,7 @@ the order of the loss, not a tight bound. Detection and false starts are counted
 the RTL with a one-sided 95 % bound beside each rate (`doc/verification.rst`). The
 detection, false-start, loss and unit gate-level runs and the large build's synthesis
 were made on the release RTL. The small build's whole-top synthesis and its gate-level
-run were made on tree 47c6daa, with the registered Farrow tap select, and
+runs were made on tree 47c6daa, with the registered Farrow tap select, and
 `doc/implementation.rst` gives the tree of each layout run.
 
 ## Known issues
