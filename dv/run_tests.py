@@ -99,6 +99,47 @@ def run_step(command, log, timeout, cwd=ROOT):
     return (None if expired.is_set() else process.returncode), seconds
 
 
+# A unit bench takes no build parameter, so a passed run in one build stands for the
+# other while its commands are the same and nothing that it reads has changed since.
+UNIT_INPUTS = ["rtl", "dv/checkers", "dv/unit", "dv/model"]
+SHARED_STAMP = "shared.txt"
+
+
+def newest_input(folders):
+    newest = 0.0
+    for folder in folders:
+        for base, subfolders, files in os.walk(os.path.join(ROOT, folder)):
+            # A generator that imports a module of the model writes its byte code beside it.
+            if "__pycache__" in subfolders:
+                subfolders.remove("__pycache__")
+            for file_name in files:
+                newest = max(newest, os.path.getmtime(os.path.join(base, file_name)))
+    return newest
+
+
+def unit_commands(args, name, out_dir):
+    steps = generate_steps(args, name, "unit", out_dir)
+    steps += simulate_steps(args, name, "unit", out_dir, out_dir)
+    return "".join(step + "\n" for step in steps)
+
+
+def shared_unit_run(args, name):
+    newest = None
+    for build in sorted(BUILD_SHAPE):
+        other_dir = os.path.join("build", build, "tests", name)
+        stamp = os.path.join(ROOT, other_dir, SHARED_STAMP)
+        if build == args.build or not os.path.exists(stamp):
+            continue
+        with open(stamp) as handle:
+            if handle.read() != unit_commands(args, name, other_dir):
+                continue
+        if newest is None:
+            newest = newest_input(UNIT_INPUTS)
+        if os.path.getmtime(stamp) > newest:
+            return other_dir
+    return None
+
+
 def run_name(row):
     return row[0] + ".x" if row[1] == "top-x" else row[0]
 
@@ -139,8 +180,15 @@ def run_one(args, row, shared):
     generate = generate_steps(args, name, kind, out_dir)
     case = shared.get(name) if kind in ("top", "top-x") else None
     reason, cpu = "", 0.0
+    stamp = os.path.join(ROOT, out_dir, SHARED_STAMP)
+    if os.path.exists(stamp):
+        os.remove(stamp)
+    shared_dir = shared_unit_run(args, name) if kind == "unit" else None
     with open(log_path, "w") as log:
-        if kind == "top-x" and case:
+        if shared_dir:
+            with open(os.path.join(ROOT, shared_dir, "log.txt")) as shared_log:
+                log.write(f"run of {shared_dir}, unchanged since\n" + shared_log.read())
+        elif kind == "top-x" and case:
             case["done"].wait()
             if case["ok"]:
                 in_dir = case["dir"]
@@ -154,7 +202,7 @@ def run_one(args, row, shared):
                 if kind == "top" and case:
                     case["ok"], case["dir"] = not reason, out_dir
                     case["done"].set()
-        if not reason:
+        if not reason and not shared_dir:
             reason, seconds = run_steps(args, simulate_steps(args, name, kind, in_dir, out_dir),
                                         log)
             cpu += seconds
@@ -164,7 +212,11 @@ def run_one(args, row, shared):
             text = log.read()
         if not re.search(r"\bPASS\b", text) or re.search(r"\bFAIL\b", text):
             status, reason = "FAIL", "no PASS line, or a FAIL line, in the log"
-    return run_name(row), status, reason, time.time() - start, cpu, log_path
+    if status == "PASS" and kind == "unit" and not shared_dir:
+        with open(stamp, "w") as handle:
+            handle.write(unit_commands(args, name, out_dir))
+    note = f"run of {shared_dir}" if shared_dir else ""
+    return run_name(row), status, reason, time.time() - start, cpu, log_path, note
 
 
 def main():
@@ -194,10 +246,11 @@ def main():
         results = [jobs[id(row)].result() for row in rows]
 
     passed = failed = known_failed = 0
-    for name, status, reason, seconds, cpu, log_path in results:
+    for name, status, reason, seconds, cpu, log_path, shared in results:
         if status == "PASS":
             passed += 1
-            note = "  (listed as a known issue, now passes)" if name in known else ""
+            note = f"  ({shared}, unchanged since)" if shared else ""
+            note += "  (listed as a known issue, now passes)" if name in known else ""
             print(f"PASS  {name}  {seconds:.1f} s, cpu {cpu:.1f} s{note}")
         elif name in known:
             known_failed += 1
