@@ -13,7 +13,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 
-from run_tests import BUILD_SHAPE, known_issues, read_list, run_step  # noqa: E402
+from run_tests import BUILD_SHAPE, SHARED_STAMP, known_issues, read_list, run_step  # noqa: E402
 
 COV_ROOT = "build/cov"
 OUT = COV_ROOT
@@ -186,6 +186,25 @@ def unit_verdict(unit_dir, status):
     return "FAIL"
 
 
+# The vectors of a unit test that make test passed are read in place while its stamp is
+# newer than every file they come from.
+def made_vectors(name):
+    newest = None
+    for build in sorted(BUILD_SHAPE):
+        folder = f"build/{build}/tests/{name}"
+        stamp = os.path.join(ROOT, folder, SHARED_STAMP)
+        if not os.path.exists(stamp):
+            continue
+        with open(stamp) as handle:
+            if f"python3 dv/unit/{name}/gen.py {folder}\n" not in handle.read():
+                continue
+        if newest is None:
+            newest = newest_source(UNIT_INPUTS)
+        if os.path.getmtime(stamp) > newest:
+            return folder
+    return None
+
+
 def run_unit(args, name):
     unit_dir = unit_run_dir(name)
     os.makedirs(os.path.join(ROOT, unit_dir), exist_ok=True)
@@ -205,10 +224,16 @@ def run_unit(args, name):
         os.remove(status_path)
     plusargs = []
     if os.path.exists(os.path.join(ROOT, "dv/unit", name, "gen.py")):
-        generate = ["python3", f"dv/unit/{name}/gen.py", unit_dir]
-        if run(generate, f"{unit_dir}/gen.log", args.timeout) != 0:
-            return name, "gen failed", time.time() - start
-        plusargs.append(f"+vec_dir={unit_dir}")
+        vec_dir = made_vectors(name)
+        if vec_dir:
+            with open(os.path.join(ROOT, unit_dir, "gen.log"), "w") as log:
+                log.write(f"vectors of {vec_dir}\n")
+        else:
+            vec_dir = unit_dir
+            generate = ["python3", f"dv/unit/{name}/gen.py", unit_dir]
+            if run(generate, f"{unit_dir}/gen.log", args.timeout) != 0:
+                return name, "gen failed", time.time() - start
+        plusargs.append(f"+vec_dir={vec_dir}")
     data = f"{unit_dir}/coverage.dat"
     if os.path.exists(os.path.join(ROOT, data)):
         os.remove(os.path.join(ROOT, data))
