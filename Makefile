@@ -25,7 +25,7 @@ all: lint test elab
 
 # TESTS
 test:
-	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --jobs $(JOBS) \
+	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --jobs $(JOBS) --one-cpu \
 	  --sim-template '$(SIM_BATCH_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --sim-define '$(SIM_DEFINE)'
 
@@ -43,7 +43,7 @@ measure:
 	exit $$status
 
 unit-%:
-	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --only $* \
+	python3 dv/run_tests.py --build $(BUILD) --seed $(SEED) --only $* --one-cpu \
 	  --sim-template '$(SIM_BATCH_TEMPLATE)' --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --sim-define '$(SIM_DEFINE)'
 

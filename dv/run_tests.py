@@ -78,9 +78,52 @@ def simulate_steps(args, name, kind, in_dir, out_dir):
     raise ValueError(f"unknown test kind {kind}")
 
 
+# ONE CPU PER STEP
+# The simulator keeps a second thread building code beside the one that simulates, and
+# with a free CPU that thread doubles the CPU time for little gain in wall time. Held to
+# one CPU, cases took 30 to 45 % less CPU time and 10 to 25 % more wall time, so with
+# --one-cpu every step is placed on the least used CPU of this process. The kernel cannot
+# move a held step, and two runners started at once may share a CPU, so the start of the
+# search depends on the process.
+class CpuPool:
+    def __init__(self):
+        self.cpus = sorted(os.sched_getaffinity(0))
+        self.users = {cpu: 0 for cpu in self.cpus}
+        self.start = os.getpid() % len(self.cpus)
+        self.lock = threading.Lock()
+
+    def take(self):
+        with self.lock:
+            order = self.cpus[self.start:] + self.cpus[:self.start]
+            cpu = min(order, key=lambda cpu: self.users[cpu])
+            self.users[cpu] += 1
+            return cpu
+
+    def give(self, cpu):
+        with self.lock:
+            self.users[cpu] -= 1
+
+
+CPU_POOL = CpuPool()
+
+
 # The CPU time of a step is its user and system time with its children, taken from wait4,
 # because several steps run at once and the totals of this process would mix them.
-def run_step(command, log, timeout, cwd=ROOT):
+def run_step(command, log, timeout, cwd=ROOT, one_cpu=False):
+    cpu = CPU_POOL.take() if one_cpu else None
+    try:
+        return timed_step(command, log, timeout, cwd, cpu)
+    finally:
+        if cpu is not None:
+            CPU_POOL.give(cpu)
+
+
+def timed_step(command, log, timeout, cwd, cpu):
+    # taskset executes the command in its own process, so wait4 still times the step.
+    if cpu is not None:
+        command = ["taskset", "--cpu-list", str(cpu)] + command
+        log.write(f"on CPU {cpu}\n")
+        log.flush()
     process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT)
     expired = threading.Event()
 
@@ -149,7 +192,8 @@ def run_steps(args, steps, log, cwd=ROOT):
     for step in steps:
         log.write(f"$ {step}\n")
         log.flush()
-        returncode, seconds = run_step(shlex.split(step), log, args.timeout, cwd)
+        returncode, seconds = run_step(shlex.split(step), log, args.timeout, cwd,
+                                       getattr(args, "one_cpu", False))
         cpu += seconds
         log.write(f"cpu {seconds:.1f} s\n")
         if returncode is None:
@@ -227,6 +271,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--one-cpu", action="store_true")
     parser.add_argument("--sim-template", required=True)
     parser.add_argument("--sim-random-init", required=True)
     parser.add_argument("--sim-define", required=True)
