@@ -1764,12 +1764,24 @@ as failures. Each mutant then gets a copy of ``rtl/`` alone, with the rest of th
 linked, and runs only its named test. The coverage benches share Verilator's runtime
 objects, which the common options compile alike in every bench.
 
-A unit bench does not depend on the build, so its coverage run is shared by both builds
-as its object is (``build/cov/units/<bench>/run``). ``make coverage`` of the second
-build reads that run while it is newer than the bench and than every file under
-``rtl``, ``dv/unit`` and ``dv/model``, and its line names the folder. Otherwise the
-bench runs again. Python's byte-code folders are left out of these age checks, because
-a generator that imports another unit's module writes one.
+A unit bench does not depend on the build, so its runs are shared by both builds:
+
+- ``make test`` of one build reads the unit test of the other build
+  (``build/<build>/tests/<test>``) when that test passed with the same commands and
+  its stamp (``shared.txt``) is newer than every file under ``rtl``, ``dv/checkers``,
+  ``dv/unit`` and ``dv/model``. The test's line names the folder, and its log is
+  copied and checked for its PASS line as if it had run. A failed test writes no
+  stamp, so the other build runs it again.
+- the coverage run of a unit bench is shared by both builds as its object is
+  (``build/cov/units/<bench>/run``). ``make coverage`` of the second build reads that
+  run while it is newer than the bench and than every file under ``rtl``, ``dv/unit``
+  and ``dv/model``, and its line names the folder. Otherwise the bench runs again.
+- a coverage run reads its vectors from the folder of ``make test`` under the rule of
+  the first item, and its ``gen.log`` names that folder. It generates them itself only
+  when no such folder is found.
+
+Python's byte-code folders are left out of these age checks, because a generator that
+imports another unit's module writes one.
 
 The C++ of the coverage benches is compiled as follows:
 
@@ -1790,6 +1802,12 @@ it, so its summary was not compared. Keeping the FFT engines out of line as well
 large testbench's C++ by only 7 %, and the register-file macros the small one's by 3 %,
 so we left both inlined.
 
+Two more settings were compiled once each, with the runtime objects read in both
+builds. The small testbench at ``-Og`` took 256 CPU-s against 317 s at ``-O1``, but its
+case runs and coverage data were not compared with those of ``-O1``, so ``-O1`` stays.
+The ``weights`` bench with less inlining (``--inline-mult 100``) took 309 s against
+291 s and was not kept.
+
 The mutant proofs (``dv/mutants/equiv``) run PDR alone, on one partition per signal.
 With one partition per bit, M20 needed 1,687 solver runs, and eight of them, the
 detector's magnitude squares, took about a minute each in SAT. The SAT induction that
@@ -1799,56 +1817,80 @@ M37 (a reset value), which the unit tests kill. This was seen with one partition
 signal, and the per-bit proof of M05 was not run to its end. PDR rejects both and
 proves M20 and M24.
 
-The test, mutant and measuring runs hold each simulation to one thread
+The test, mutant and measuring runs hold each simulation to one simulating thread
 (``SIM_BATCH_TEMPLATE``, see ``tools/``). With every core busy, the simulator's default
-build threads cost about a third more CPU time for the same wall time. None of the
-other simulator options that we tried lowered the CPU time of ``make test``
+build threads cost about a third more CPU time for the same wall time. Even so, the
+simulator builds code in one more thread, which takes a CPU of its own whenever one is
+free, and a case used about twice its wall time in CPU time. ``make test`` therefore
+holds every step to one CPU (``--one-cpu`` of ``dv/run_tests.py``). A step is placed on
+the CPU that holds the fewest steps of its runner, and the log names that CPU. On single
+cases this took 30 to 45 % less CPU time and 14 to 24 % more wall time
+(``tools/README.rst``). The kernel cannot move a held step, so two runners that start
+at once may put steps on the same CPU. ``make mutants`` and ``make measure`` do not hold
+their steps yet, because their stages were not run with it.
+
+None of the simulator's other options or commands that we tried lowered the CPU time
+of ``make test``. In particular it has no compile that the cases of a build could share
 (``tools/README.rst``).
 
 ``make test`` prints the CPU time (user and system, with children) of every test and
 the sum, and ``make coverage`` the CPU time of its builds, case runs and unit runs.
 
-Each stage was measured alone with 2 jobs on a shared 8-core machine, the coverage of
-the small build from a fresh build folder with the case folders of ``make test`` in
-place. The load average from other work lay between 5 and 21. The before and after runs
-of each coverage stage ran at the same time, so that they met the same load. The before
-run of the small build ended 6 minutes later, on a lighter machine. CPU time under such
-a load is higher than on an idle machine, so the columns compare with each other only.
+CPU budget
+~~~~~~~~~~
 
-==============================  ====================  ================================
-stage                           CPU before            CPU after
-==============================  ====================  ================================
-``make test BUILD=small``       27.7 min (846 s)      unchanged
-``make test BUILD=large``       not run               unchanged
-``make coverage BUILD=small``   48.3 min (2538 s)     38.6 min (2163 s)
-of it the testbench compile     7.8 min               5.9 min
-of it the unit bench compiles   28.4 min              18.9 min
-of it the cases                 11.0 min              11.6 min
-of it the unit runs             0.9 min               1.9 min
-large testbench compile         20.9 min (1346 s)     15.1 min (973 s)
-unit runs of the large build    as the small build    none, read from the small build
-``make coverage BUILD=large``   not run               27.9 min (845 s)
-``make mutants``, all rows      not run whole         11.8 min (400 s)
-M20 proof alone                 11.2 min (589 s)      5.4 min (395 s)
-M24 proof alone                 4.1 min (240 s)       2.2 min (314 s)
-lint, elab and ``make formal``  not run               unchanged
-==============================  ====================  ================================
+CI aims at about 30 minutes on eight cores and at most 160 CPU-minutes, so that a
+two-core machine finishes within CI's limit of 120 minutes. The last whole ``.ci/run``
+before the changes below took 42 min 21 s and 260 CPU-minutes on a fresh clone with an
+empty HOME, eight cores. By their own counts ``make test`` took 108 CPU-minutes of it
+and the coverage compiles 50.
 
-Wall times are in parentheses. ``make coverage BUILD=large`` ran on its compiled
-testbench and generated its own case folders (4.2 min). The proofs ran with eqy's 2 jobs
-(``PROOF_JOBS``), but the M24 proof after the change with 1 job. From these figures we
-expect ``.ci/run`` to need about 113 CPU-minutes on eight cores instead of 136 (about 10
-minutes less in the small build's coverage, 6 in the large testbench compile and 8 in
-the two proofs), which is still above the aim of about 100. Most of the rest is the
-simulations of ``make test``. Their longest case (``ber_qam16``) takes 28 s of the small
-build's 27.7 minutes, so moving single cases to ``measure.txt`` would gain little, and
-none was moved.
+We then ran single stages alone on the shared 8-core machine, whose load average from
+other work lay between 7 and 19. The before and after runs did not run at the same
+time, so they met different loads, and the after runs of ``make test`` had one job
+each, so that the two builds could run side by side.
 
-The whole ``.ci/run`` on a fresh clone with an empty HOME then took 26 min 47 s and
-152 CPU-minutes on an otherwise idle eight-core machine (user 8601 s, system 539 s).
-It ran four more formal jobs, 8 more planted faults and two more mutants than the
-stage figures above, and ``make test`` took 29.3 CPU-minutes (small) and 34.3 (large)
-with 8 jobs beside the other two lanes, against 27.7 minutes with 2 jobs. The coverage
-builds took 34.9 CPU-minutes (22.7 in the small build with the unit benches, 12.2 in
-the large one). The aim of about 100 CPU-minutes is therefore not met. The simulations
-of ``make test`` and the C++ compiles of the coverage benches are most of the rest.
+=====================================  ==========================  =========================
+stage                                  before                      after
+=====================================  ==========================  =========================
+``make test BUILD=small``              28.8 min (4.5 generation,   21.9 min (4.0 generation,
+                                       24.2 simulation), 2 jobs,   17.9 simulation), 1 job,
+                                       137 passed, 8 known issues  held to one CPU, the same
+                                                                   counts
+``make test BUILD=large``              35.1 min with the unit      31.0 min (4.9 generation,
+                                       tests read from the small   26.1 simulation), 1 job,
+                                       build, 2 jobs, 126 passed,  held to one CPU, the same
+                                       15 known issues             counts
+unit tests of one build                0.9 min                     none in the second build
+``make coverage-build BUILD=small``    20.6 min (testbench 5.3,    unchanged
+                                       unit benches 15.5), 2 jobs
+vectors of the coverage unit runs      0.5 min                     none, read from
+                                                                   ``make test``
+``make coverage BUILD=small``          not run                     11.4 min (cases 10.0, unit
+                                                                   runs 1.2), 1 job, passed
+                                                                   with the README's figures
+=====================================  ==========================  =========================
+
+The vectors that the coverage runs now read were the same, byte for byte, as those that
+each unit's generator wrote into a fresh folder. Over the 26 top-level cases of the
+small build whose logs were compared, the simulations took 211 CPU-s held to one CPU
+against 314 s before, a third less.
+
+``make coverage BUILD=small`` read its vectors from ``make test`` in 14 of its unit runs
+and passed with 99.4 % of lines and 98.2 % of branches (89.8 % and 97.9 % from the
+top-level cases alone) and 52 of 52 cover points, the figures of the README. Not run in
+this round: ``make coverage BUILD=large``, the large testbench compile, ``make
+mutants``, ``make formal``, lint, elab and the whole ``.ci/run``.
+
+The two builds of ``make test`` took 52.9 CPU-minutes after the changes against 64.8
+before, with the unit tests of the large build counted, which is 18 % less. From these
+figures we expect the next whole run to need about 240 CPU-minutes. This assumes that
+``make test`` saves the same share of its CI figure (108 CPU-minutes) as it did alone,
+and counts no change in the contention between the lanes. That is still above the aim of 160 CPU-minutes. Most of
+the rest is the coverage compiles (50 CPU-minutes) and the coverage runs, mutants and
+formal jobs, which were not changed. The whole run prints the CPU time of each lane and
+its total at the end of its log, so the next run shows where the rest goes. No case
+was moved to ``measure.txt``. Of the longest cases, ``ber_qam16``, ``ber_qam64``,
+``ber_qam64_drift`` and ``noise_only`` measure stated targets, and
+``dropped_cycle_count``, ``terminator_reservation`` and ``drift_plus60_qam64`` are the
+tests of design-review findings.
