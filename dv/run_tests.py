@@ -81,7 +81,7 @@ def simulate_steps(args, name, kind, in_dir, out_dir):
 # ONE CPU PER STEP
 # The simulator keeps a second thread building code beside the one that simulates, and
 # with a free CPU that thread doubles the CPU time for little gain in wall time. Held to
-# one CPU, cases took 30 to 45 % less CPU time and 10 to 25 % more wall time, so with
+# one CPU, cases took 30 to 45 % less CPU time and 14 to 24 % more wall time, so with
 # --one-cpu every step is placed on the least used CPU of this process. The kernel cannot
 # move a held step, and two runners started at once may share a CPU, so the start of the
 # search depends on the process.
