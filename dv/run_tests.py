@@ -4,6 +4,7 @@ import argparse
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
@@ -105,12 +106,14 @@ class CpuPool:
 
 
 CPU_POOL = CpuPool()
+TASKSET = shutil.which("taskset")
 
 
 # The CPU time of a step is its user and system time with its children, taken from wait4,
 # because several steps run at once and the totals of this process would mix them.
 def run_step(command, log, timeout, cwd=ROOT, one_cpu=False):
-    cpu = CPU_POOL.take() if one_cpu else None
+    # Without taskset the step runs free, and its log names no CPU.
+    cpu = CPU_POOL.take() if one_cpu and TASKSET else None
     try:
         return timed_step(command, log, timeout, cwd, cpu)
     finally:
@@ -121,7 +124,7 @@ def run_step(command, log, timeout, cwd=ROOT, one_cpu=False):
 def timed_step(command, log, timeout, cwd, cpu):
     # taskset executes the command in its own process, so wait4 still times the step.
     if cpu is not None:
-        command = ["taskset", "--cpu-list", str(cpu)] + command
+        command = [TASKSET, "--cpu-list", str(cpu)] + command
         log.write(f"on CPU {cpu}\n")
         log.flush()
     process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT)
