@@ -1847,23 +1847,25 @@ and the coverage compiles 50.
 
 We then ran single stages alone on the shared 8-core machine, whose load average from
 other work lay between 7 and 19. The before and after runs did not run at the same
-time, so they met different loads, and the after runs of ``make test`` had one job
-each, so that the two builds could run side by side.
+time, so they met different loads. The first after runs of ``make test`` had one job
+each, so that the two builds could run side by side, and the small build ran once more
+with 2 jobs. With 2 jobs its wall time stayed at 10 min 57 s.
 
 =====================================  ==========================  =========================
 stage                                  before                      after
 =====================================  ==========================  =========================
-``make test BUILD=small``              28.8 min (4.5 generation,   21.9 min (4.0 generation,
-                                       24.2 simulation), 2 jobs,   17.9 simulation), 1 job,
+``make test BUILD=small``              28.8 min (4.5 generation,   21.2 min (3.9 generation,
+                                       24.2 simulation), 2 jobs,   17.4 simulation), 2 jobs,
                                        137 passed, 8 known issues  held to one CPU, the same
-                                                                   counts
+                                                                   counts, 21.9 min with 1
+                                                                   job
 ``make test BUILD=large``              35.1 min with the unit      31.0 min (4.9 generation,
                                        tests read from the small   26.1 simulation), 1 job,
                                        build, 2 jobs, 126 passed,  held to one CPU, the same
                                        15 known issues             counts
 unit tests of one build                0.9 min                     none in the second build
-``make coverage-build BUILD=small``    20.6 min (testbench 5.3,    unchanged
-                                       unit benches 15.5), 2 jobs
+``make coverage-build BUILD=small``    20.6 min (testbench 5.2,    unchanged
+                                       unit benches 15.4), 2 jobs
 vectors of the coverage unit runs      0.5 min                     none, read from
                                                                    ``make test``
 ``make coverage BUILD=small``          not run                     11.4 min (cases 10.0, unit
@@ -1882,8 +1884,8 @@ top-level cases alone) and 52 of 52 cover points, the figures of the README. Not
 this round: ``make coverage BUILD=large``, the large testbench compile, ``make
 mutants``, ``make formal``, lint, elab and the whole ``.ci/run``.
 
-The two builds of ``make test`` took 52.9 CPU-minutes after the changes against 64.8
-before, with the unit tests of the large build counted, which is 18 % less. From these
+The two builds of ``make test`` took 52.2 CPU-minutes after the changes against 64.8
+before, with the unit tests of the large build counted, which is 19 % less. From these
 figures we expect the next whole run to need about 240 CPU-minutes. This assumes that
 ``make test`` saves the same share of its CI figure (108 CPU-minutes) as it did alone,
 and counts no change in the contention between the lanes. That is still above the aim of 160 CPU-minutes. Most of

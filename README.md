@@ -141,7 +141,7 @@ cases are listed with their traced causes in `dv/tests/known_issues.txt`.
 - Detection at -5 dB meets 99 % but still misses 12 of 2,000 frames on some stream in the small build and 9 in the large build (`make measure`). Detection at `N_L = 32` is not specified at -5 dB: the model receiver detects 61.5 % per stream there and 100 % at -2 dB (200 frames each, `dv/model/agc_stats.py`, no make target). The model receiver now searches the conditioned samples, and its detection rate was not measured again.
 - Not proved formally, checked by simulation checkers only: the room rules of the channel estimator's descriptor queue and of the denoiser's beat buffer and threshold queue, which the proofs of the end-to-end composition take on their inputs (`dv/formal/notes.rst`). The front end's L-STF is bounded by a watchdog on the estimation stream, proved with every input free (`fs_progress`), but its normal exits by period R_L + R_X still rest on the reference chain's detector reporting once per period and on the estimator's period tests and boundary report. A cover probe of the estimator alone (`dv/formal/open/lstf_wait.sby`) shows that one missing reference report can leave the boundary report unsent after a passed test, and such a frame then ends with NO_BOUNDARY through the watchdog, 512 samples past period R_L + R_X. The denoiser rank proofs cover bursts of up to 4 taps (first median) and 2 taps (second).
 - Under Verilator (`make coverage`), `$past` and `$stable` of a signal declared inside a generate loop read the first turn's register in every turn, so a checker must sample module-level signals there or keep its own registers. No checker uses that form now. `agc_eq_demap_chk` samples slices of its ports, which Verilator keeps per turn, and `agc_cfo_sco_est_chk` and `agc_cordic_chk` use no sampled-value function inside a loop.
-- `.ci/run` took 42 min 21 s and 260 CPU-minutes on eight cores in its last whole run, above the aim of about 30 minutes and 160 CPU-minutes, so a two-core machine would not finish within the two-hour limit. `make test` (108 CPU-minutes of that run) now holds each step to one CPU and shares the unit tests between the builds, which took 24 % less CPU time in the small build and 14 % less in the large build when run alone. From the stage figures we expect about 240 CPU-minutes, still well over the aim. The coverage compiles (50) and the coverage runs, mutants and formal jobs were not changed, and the whole run has not been repeated (`doc/verification.rst`).
+- `.ci/run` took 42 min 21 s and 260 CPU-minutes on eight cores in its last whole run, above the aim of about 30 minutes and 160 CPU-minutes, so a two-core machine would not finish within the two-hour limit. `make test` (108 CPU-minutes of that run) now holds each step to one CPU and shares the unit tests between the builds, which took 26 % less CPU time in the small build, in the same wall time, and 14 % less in the large build when run alone. From the stage figures we expect about 240 CPU-minutes, still well over the aim. The coverage compiles (50) and the coverage runs, mutants and formal jobs were not changed, and the whole run has not been repeated (`doc/verification.rst`).
 - Layout covers 91 units, sub-units and FFT stage sets of the small build and five units at the large build's parameters, all under the present constraints (`doc/implementation.rst` gives each run's tree). `agc_fw_track_edge` is laid out with its factor and weight cells as blocks from their own layouts, which are routed up to M6 for that. Not run: the whole top, the rest of the large build, and the other units past 40,000 cells as whole units (covered through their sub-units, without the logic between them).
 - `fakeregfile_128x64` is not used because the router leaves violations at its pins. Arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the macro area. `agc_ram_1rw` has no instance, and its SRAM mapping has not been laid out.
 - Gate-level simulation runs the unit netlists in the RTL top, one at a time and all six together, not the whole-top netlist of `make synth` (its synthesis needs 14 GB). It runs with zero delay and not in the large build. On the release RTL it ran `clean_qpsk` only; four more cases passed on an earlier tree, before the band-edge tracker.
