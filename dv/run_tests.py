@@ -4,6 +4,7 @@ import argparse
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import threading
@@ -78,9 +79,54 @@ def simulate_steps(args, name, kind, in_dir, out_dir):
     raise ValueError(f"unknown test kind {kind}")
 
 
+# ONE CPU PER STEP
+# The simulator keeps a second thread building code beside the one that simulates, and
+# with a free CPU that thread doubles the CPU time for little gain in wall time. Held to
+# one CPU, cases took 30 to 45 % less CPU time and 14 to 24 % more wall time, so with
+# --one-cpu every step is placed on the least used CPU of this process. The kernel cannot
+# move a held step, and two runners started at once may share a CPU, so the start of the
+# search depends on the process.
+class CpuPool:
+    def __init__(self):
+        self.cpus = sorted(os.sched_getaffinity(0))
+        self.users = {cpu: 0 for cpu in self.cpus}
+        self.start = os.getpid() % len(self.cpus)
+        self.lock = threading.Lock()
+
+    def take(self):
+        with self.lock:
+            order = self.cpus[self.start:] + self.cpus[:self.start]
+            cpu = min(order, key=lambda cpu: self.users[cpu])
+            self.users[cpu] += 1
+            return cpu
+
+    def give(self, cpu):
+        with self.lock:
+            self.users[cpu] -= 1
+
+
+CPU_POOL = CpuPool()
+TASKSET = shutil.which("taskset")
+
+
 # The CPU time of a step is its user and system time with its children, taken from wait4,
 # because several steps run at once and the totals of this process would mix them.
-def run_step(command, log, timeout, cwd=ROOT):
+def run_step(command, log, timeout, cwd=ROOT, one_cpu=False):
+    # Without taskset the step runs free, and its log names no CPU.
+    cpu = CPU_POOL.take() if one_cpu and TASKSET else None
+    try:
+        return timed_step(command, log, timeout, cwd, cpu)
+    finally:
+        if cpu is not None:
+            CPU_POOL.give(cpu)
+
+
+def timed_step(command, log, timeout, cwd, cpu):
+    # taskset executes the command in its own process, so wait4 still times the step.
+    if cpu is not None:
+        command = [TASKSET, "--cpu-list", str(cpu)] + command
+        log.write(f"on CPU {cpu}\n")
+        log.flush()
     process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT)
     expired = threading.Event()
 
@@ -120,6 +166,47 @@ def bit_error_figures(out_dir, start):
     return f"model {model}, RTL {rtl} bit errors in {values['bits']}, {misses} blocks over their bound"
 
 
+# A unit bench takes no build parameter, so a passed run in one build stands for the
+# other while its commands are the same and nothing that it reads has changed since.
+UNIT_INPUTS = ["rtl", "dv/checkers", "dv/unit", "dv/model"]
+SHARED_STAMP = "shared.txt"
+
+
+def newest_input(folders):
+    newest = 0.0
+    for folder in folders:
+        for base, subfolders, files in os.walk(os.path.join(ROOT, folder)):
+            # A generator that imports a module of the model writes its byte code beside it.
+            if "__pycache__" in subfolders:
+                subfolders.remove("__pycache__")
+            for file_name in files:
+                newest = max(newest, os.path.getmtime(os.path.join(base, file_name)))
+    return newest
+
+
+def unit_commands(args, name, out_dir):
+    steps = generate_steps(args, name, "unit", out_dir)
+    steps += simulate_steps(args, name, "unit", out_dir, out_dir)
+    return "".join(step + "\n" for step in steps)
+
+
+def shared_unit_run(args, name):
+    newest = None
+    for build in sorted(BUILD_SHAPE):
+        other_dir = os.path.join("build", build, "tests", name)
+        stamp = os.path.join(ROOT, other_dir, SHARED_STAMP)
+        if build == args.build or not os.path.exists(stamp):
+            continue
+        with open(stamp) as handle:
+            if handle.read() != unit_commands(args, name, other_dir):
+                continue
+        if newest is None:
+            newest = newest_input(UNIT_INPUTS)
+        if os.path.getmtime(stamp) > newest:
+            return other_dir
+    return None
+
+
 def run_name(row):
     return row[0] + ".x" if row[1] == "top-x" else row[0]
 
@@ -129,7 +216,8 @@ def run_steps(args, steps, log, cwd=ROOT):
     for step in steps:
         log.write(f"$ {step}\n")
         log.flush()
-        returncode, seconds = run_step(shlex.split(step), log, args.timeout, cwd)
+        returncode, seconds = run_step(shlex.split(step), log, args.timeout, cwd,
+                                       getattr(args, "one_cpu", False))
         cpu += seconds
         log.write(f"cpu {seconds:.1f} s\n")
         if returncode is None:
@@ -160,8 +248,15 @@ def run_one(args, row, shared):
     generate = generate_steps(args, name, kind, out_dir)
     case = shared.get(name) if kind in ("top", "top-x") else None
     reason, cpu = "", 0.0
+    stamp = os.path.join(ROOT, out_dir, SHARED_STAMP)
+    if os.path.exists(stamp):
+        os.remove(stamp)
+    shared_dir = shared_unit_run(args, name) if kind == "unit" else None
     with open(log_path, "w") as log:
-        if kind == "top-x" and case:
+        if shared_dir:
+            with open(os.path.join(ROOT, shared_dir, "log.txt")) as shared_log:
+                log.write(f"run of {shared_dir}, unchanged since\n" + shared_log.read())
+        elif kind == "top-x" and case:
             case["done"].wait()
             if case["ok"]:
                 in_dir = case["dir"]
@@ -175,7 +270,7 @@ def run_one(args, row, shared):
                 if kind == "top" and case:
                     case["ok"], case["dir"] = not reason, out_dir
                     case["done"].set()
-        if not reason:
+        if not reason and not shared_dir:
             reason, seconds = run_steps(args, simulate_steps(args, name, kind, in_dir, out_dir),
                                         log)
             cpu += seconds
@@ -185,8 +280,12 @@ def run_one(args, row, shared):
             text = log.read()
         if not re.search(r"\bPASS\b", text) or re.search(r"\bFAIL\b", text):
             status, reason = "FAIL", "no PASS line, or a FAIL line, in the log"
+    if status == "PASS" and kind == "unit" and not shared_dir:
+        with open(stamp, "w") as handle:
+            handle.write(unit_commands(args, name, out_dir))
+    note = f"run of {shared_dir}" if shared_dir else ""
     figures = bit_error_figures(out_dir, start) if kind in ("top", "top-x") else ""
-    return run_name(row), status, reason, time.time() - start, cpu, log_path, figures
+    return run_name(row), status, reason, time.time() - start, cpu, log_path, note, figures
 
 
 def main():
@@ -197,6 +296,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--one-cpu", action="store_true")
     parser.add_argument("--sim-template", required=True)
     parser.add_argument("--sim-random-init", required=True)
     parser.add_argument("--sim-define", required=True)
@@ -216,10 +316,11 @@ def main():
         results = [jobs[id(row)].result() for row in rows]
 
     passed = failed = known_failed = 0
-    for name, status, reason, seconds, cpu, log_path, figures in results:
+    for name, status, reason, seconds, cpu, log_path, shared, figures in results:
         if status == "PASS":
             passed += 1
-            note = "  (listed as a known issue, now passes)" if name in known else ""
+            note = f"  ({shared}, unchanged since)" if shared else ""
+            note += "  (listed as a known issue, now passes)" if name in known else ""
             print(f"PASS  {name}  {seconds:.1f} s, cpu {cpu:.1f} s{note}")
         elif name in known:
             known_failed += 1
