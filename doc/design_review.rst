@@ -709,3 +709,18 @@ give the figures the model measured.
        The model follows the same rule and takes each chain's STF peaks at its own lock.
      - ``slip_grid_boundary`` and ``precursor_lock_chain0`` (precursor on chain 0 alone)
        in both builds; ``a_main_path`` in ``agc_frame_seq_main_chk``
+   * - R5-22
+     - Loss measurement at 64-QAM, +-60 ppm, both builds: the model as specified levels
+       off at 4e-4 (small) and 2.7e-4 (large) at 40 dB, above the target BER of
+       1.96e-4, so the loss cannot be measured. The known-channel bound, with each
+       block's true folded channel and the true noise, levels off as well (4.4e-4 and
+       2.3e-4), because near half a sample the folded band-edge bins pass through their
+       null within one block, which one linear equalizer per block cannot follow. Of the
+       estimates only the chain phase adds much (41 % and 143 % more bit errors).
+     - high
+     - None yet in the receiver. The tracker note proposes drift noise in the band-edge
+       weights, which in the model brings the bound to 1.7e-4 and 1.0e-4 and the model to
+       3.4e-4 and 1.9e-4 at 40 dB. The measurement's channel is unchanged, and the miss
+       is a known issue.
+     - The bound and ladder steps of ``make measure`` (``dv/model/agc_bound.py``,
+       ``dv/model/agc_loss.py``), figures in the test plan
