@@ -2273,3 +2273,11 @@ was moved to ``measure.txt``. Of the longest cases, ``ber_qam16``, ``ber_qam64``
 ``ber_qam64_drift`` and ``noise_only`` measure stated targets, and
 ``dropped_cycle_count``, ``terminator_reservation`` and ``drift_plus60_qam64`` are the
 tests of design-review findings.
+
+The whole run on a fresh clone with an empty HOME, eight cores, after these changes and
+with the copy alignment, the block-by-block comparison and the new proofs in the tree,
+took 29 min 31 s and 171 CPU-minutes (user 9,690 s, system 590 s, under
+``/usr/bin/time``). The lanes printed 35.5 CPU-minutes for the coverage builds, 31.8 for
+the mutants, lint, elaboration and proofs, and the rest for the two builds of ``make
+test`` (25 and 29 CPU-minutes by their own counts) and the coverage runs. That is over the
+aim of 160 CPU-minutes, so a two-core machine would need about 86 minutes.

@@ -113,14 +113,14 @@ layout figures are in `doc/implementation.rst`.
 | bad input and aborts: tones, clipping, dropout, level steps, Golay rewrite, resets in every frame phase, RUN cleared, dropped input cycles, overflow, truncation (51 cases) | all pass | all pass | clean abort or flagged record | `make test` |
 | restart, preemption, stop and cut cases again from a four-state start (16 cases), seeded random regression (3 seeds) | all pass, no unknown bit | all pass, no unknown bit | all pass | `make test` |
 | mutants (48 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 45 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
-| line and branch coverage, top-level cases and unit tests | 99.4 % lines, 98.2 % branches (top-level cases alone 89.8 %, 97.9 %), 16 unit tests | 99.6 % lines, 98.7 % branches (top-level cases alone 90.6 %, 98.4 %), 16 unit tests | 90 % | `make coverage` |
+| line and branch coverage, top-level cases and unit tests | 99.3 % lines, 98.3 % branches (top-level cases alone 89.8 %, 97.3 %), 16 unit tests | 99.5 % lines, 98.8 % branches (top-level cases alone 90.9 %, 98.1 %), 16 unit tests | 90 % | `make coverage` |
 | test plan cover points, hits summed over the build's cases | 52 of 52 | 52 of 52 | all | `make coverage` |
 | formal proofs and their planted faults (`dv/formal/faults.tsv`) | 22 jobs proved, 19 by k-induction and 3 by BMC over the whole burst; 63 of 63 planted faults caught; the room of the channel estimator's descriptor queue not proved (known issue) | | all proved, all caught | `make formal` |
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | not run | one test passes, outputs known | `make gate` |
 | gate-level runs on the whole-top netlist of `make synth`, four-state from X: `clean_qpsk`, `clean_qam16`, `reset_mid_traffic`, `reset_lstf` | 4 of 4 pass, port trace equal to the RTL run, control outputs of the top and its six units known after reset; `clean_qpsk` in 100 s and 4.3 GB | not run | one test passes, outputs known | `make gate-top` |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 2,874,075 cells, 425,581 um^2, +19 ps, +259 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps (known issue), +3 ps (two runs) | 220 MHz | `make synth` |
 | layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed: setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +4 ps (WC) and +3 ps (BC), 0 DRC, every routed netlist proved equal | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
-| `.ci/run` on a fresh clone, eight cores | 42 min 21 s and 260 CPU-minutes, before `make test` held its steps to one CPU (known issue) | | about 30 min, at most 160 CPU-min | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME, eight cores | 29 min 31 s and 171 CPU-minutes (known issue) | | about 30 min, at most 160 CPU-min | `.ci/run` |
 
 The BER figures come from a few hundred to a few thousand bit errors each, so they show
 the order of the loss, not a tight bound. Detection and false starts are counted on
@@ -144,7 +144,7 @@ cases are listed with their figures and traced causes in `dv/tests/known_issues.
 - A preamble joined within two samples of a locked L-STF phase does not preempt, and the frame usually ends NO_BOUNDARY, flagged `LONG_LSTF` when the new L-STF starts four or more periods late.
 - Detection at -5 dB meets 99 % but misses 12 (small) and 9 (large) of 2,000 frames on some stream; detection at `N_L = 32` is not specified at -5 dB.
 - The room rule of the channel estimator's descriptor queue is not proved and rests on simulation (`dv/formal/notes.rst`); the L-STF's normal exit rests on the reference detector's reports, with a proved watchdog behind it.
-- `.ci/run` is over its CPU aim: 42 min 21 s and 260 CPU-minutes before `make test` held each step to one CPU (`doc/verification.rst`).
+- `.ci/run` takes 171 CPU-minutes on eight cores, above the aim of 160, after `make test` was held to one CPU a step (260 before); most of the rest is the coverage builds and runs (35 CPU-minutes in their build lane) and the mutants and proofs (34).
 - Layout covers 91 units, sub-units and FFT stage sets of the small build and five units at the large build's parameters; the whole top, the rest of the large build and the logic between the sub-units of units past 40,000 cells are not laid out.
 - The large top is synthesized in two runs and predates the registered Farrow tap select and the copy alignment (timer -34 ps then); the small top meets the timer by only 19 ps, and the apply array, `agc_eq_record` and `agc_eq_llr_lane` alone miss the timer by up to 217 ps but meet it after layout.
 - Gate-level runs are zero-delay and small-build only; the whole-top netlist ran four cases without the unit checkers and cover points.
