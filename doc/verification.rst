@@ -2277,7 +2277,7 @@ tests of design-review findings.
 The whole run on a fresh clone with an empty HOME, eight cores, after these changes and
 with the copy alignment, the block-by-block comparison and the new proofs in the tree,
 took 29 min 31 s and 171 CPU-minutes (user 9,690 s, system 590 s, under
-``/usr/bin/time``). The lanes printed 35.5 CPU-minutes for the coverage builds, 31.8 for
-the mutants, lint, elaboration and proofs, and the rest for the two builds of ``make
-test`` (25 and 29 CPU-minutes by their own counts) and the coverage runs. That is over the
+``/usr/bin/time``). The lanes printed 38.4 CPU-minutes for the coverage builds and 34.0 for
+the mutants, lint, elaboration and proofs, user and system time together, and the rest for the two builds of ``make
+test`` (31 and 29 CPU-minutes by their own counts) and the coverage runs. That is over the
 aim of 160 CPU-minutes, so a two-core machine would need about 86 minutes.
