@@ -1688,8 +1688,8 @@ times below are wall-clock times of one run of all fifteen jobs in sequence
 at a load average of 20 to 36 on 8 cores. The four newer jobs (``fw_table``,
 ``chan_est_burst``, ``denoise_burst`` and ``eq_record``) were timed in a later run of
 all nineteen jobs in sequence (640 s, and 1,078 s for ``make formal JOBS=1`` with the
-planted faults) at a load average of about 14. The three newest (``fs_descriptors``,
-``chan_est_pace`` and ``denoise_room``) were timed in a run of ``make formal JOBS=2``,
+planted faults) at a load average of about 14. The newest (``chan_est_pace`` and ``denoise_room``, and
+``fs_progress`` with the descriptor pacing, then a job of its own) were timed in a run of ``make formal JOBS=2``,
 two jobs side by side, at a load average of about 13.
 
 ====================  ==================================  =====================  ========
@@ -1735,8 +1735,6 @@ job                   design, sizes                       method                
                       streams, zero taps                  Bitwuzla               9 s
 ``eq_record``         ``agc_eq_output`` and               k-induction, depth 6,  proved,
                       ``agc_eq_record``, 2 streams        Yices                  2 s
-``fs_descriptors``    ``agc_frame_seq``, 2 chains, 2      k-induction, depth 2,  proved,
-                      streams                             Yices                  2 s
 ``chan_est_pace``     ``agc_chan_est`` as in              k-induction, depth     proved,
                       ``chan_est_burst``, queue room not  14, Yices              21 s
                       assumed
@@ -1753,7 +1751,9 @@ counterexample names ABC's ``bmc3`` in its row, and the back end's faults B1 to 
 turn the property module's induction helpers off, so that only the properties can
 catch them. All 56 rows of that table were caught, in 412 s one at a time in the later
 run. With the rows of the three newest jobs the table has 63, and ``make formal JOBS=2``
-proved all 22 jobs in 403 s and caught all 63 rows in 236 s more.
+proved all 22 jobs in 403 s and caught all 63 rows in 236 s more. The descriptor pacing was then moved into ``fs_progress``, which
+shares its harness, so the table now runs 21 jobs. ``fs_progress`` with it proved in 3 s,
+and its faults G1 to G11 and H1 were caught again.
 
 The back end's progress is proved from the moment each state's exit rule holds: IDLE
 is left in the next cycle, TERM in the first cycle with room in the token queue and
@@ -1783,7 +1783,7 @@ record, its own, 5 cycles later. Each proof takes the proved behaviour of its ne
 as rules on its inputs (``dv/formal/notes.rst``).
 
 Three jobs prove the room rules of the denoiser, which ``denoise_burst`` takes on
-trust. ``fs_descriptors`` shows that the front end never sends descriptors in two
+trust. ``fs_progress`` also shows that the front end never sends descriptors in two
 cycles in a row, never with a capture abort, and never aborts a capture with a zero
 code. ``chan_est_pace`` shows from these that the channel estimator ends a burst only
 for a descriptor taken two cycles or more before, keeps at most 3 descriptors queued
@@ -1864,7 +1864,7 @@ module ``agc_fw_control_term_chk`` holds one terminator per table entry
 (``a_burst_per_descriptor``, ``a_last_after_pop``, ``a_first_once``, ``a_no_gap``,
 ``a_burst_frame``), ``agc_denoise_chk`` those of ``denoise_burst`` (``a_beat_order``,
 ``a_out_first_once``) and of ``denoise_room`` (``a_buffer_room``, ``a_queue_room``),
-``agc_frame_seq_chk`` those of ``fs_descriptors`` (``a_descriptor_gap``,
+``agc_frame_seq_chk`` those of the descriptor pacing in ``fs_progress`` (``a_descriptor_gap``,
 ``a_descriptor_alone`` and the check of the abort codes), ``agc_chan_est_chk`` also those
 of ``chan_est_pace`` (``a_end_after_descriptor``, ``a_room_after_end``,
 ``a_burst_beats``, ``a_good_gap``), and ``agc_eq_record_chk``, in ``agc_eq_demap_chk.sv``, those of

@@ -62,7 +62,7 @@ module chan_est_pace_props #(
   end
 
   // INPUT RULES
-  // The ranges of chan_est_burst and the descriptor pacing that fs_descriptors proves:
+  // The ranges of chan_est_burst and the descriptor pacing that fs_progress proves:
   // never two descriptors in a row, no abort with one and a nonzero code with every abort.
   // A descriptor offered to a full queue is lost, so only the accepted ones are counted.
   wire  [3:0] kc = `AGC_CFG(frame_cfg, `AGC_CW_FRAME0, 11, 8);

@@ -1,4 +1,5 @@
-// Progress of the front end's frame sequencer: every state is left within its bound.
+// Progress of the front end's frame sequencer: every state is left within its bound, and
+// descriptors are paced as the channel estimator expects.
 `include "agc_defs.vh"
 
 module fs_progress_props #(
@@ -300,6 +301,27 @@ module fs_progress_props #(
         assert (dut.data_idx_reg == dut.cef_idx_reg + cef_chips);
         assert (dut.end_idx_reg == dut.data_idx_reg + data_chips);
       end
+    end
+  end
+
+  // DESCRIPTOR PACING
+  // The channel estimator takes these three as rules on its descriptor input.
+  logic ctx_before;
+
+  always_ff @(posedge clk) ctx_before <= rst_n && fe_ctx_valid;
+
+  always_comb begin
+    if (reset_seen && rst_n) begin
+      assert (!(fe_ctx_valid && ctx_before));
+      assert (!(fe_ctx_valid && fe_ce_abort));
+      assert (!fe_ce_abort || fe_ce_abort_code != `AGC_ERR_NONE);
+    end
+  end
+
+  // A capture abort leaves the sequencer in IDLE.
+  always_comb begin
+    if (HELPERS && reset_seen && rst_n) begin
+      if (fe_ce_abort) assert (state == ST_IDLE && dut.abort_code_reg != `AGC_ERR_NONE);
     end
   end
 
