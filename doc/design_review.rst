@@ -724,3 +724,19 @@ give the figures the model measured.
        is a known issue.
      - The bound and ladder steps of ``make measure`` (``dv/model/agc_bound.py``,
        ``dv/model/agc_loss.py``), figures in the test plan
+   * - R5-23
+     - The channel estimator's descriptor queue has four places and no backpressure. It
+       holds a good frame's descriptor from the CEF start until the last beat of its
+       burst, which in the large build comes after the capture, the copy alignment and the
+       read-out. Once that frame's data field has been preempted, aborted frames can follow
+       each other and send a descriptor each, and a fifth descriptor would have been lost
+       with its record and TLAST. No job bounded how soon the detectors can start frames,
+       so the room rule rested on simulation.
+     - medium
+     - The sequencer starts a frame only while ``ce_slot_free`` is high, which the
+       estimator drives from its queue count and the descriptor of the same cycle
+       (``units/chan_est.rst``). A detection that finds no place is a missed start with
+       ``ev_missed_det``, as one without a record slot is.
+     - ``chan_est_pace`` (room proved from the start rule, planted fault W3);
+       ``fs_progress`` (the start rule, planted fault G12); ``missed_queue`` in
+       ``unit-front_end``; ``a_queue_room`` in ``agc_chan_est_chk``

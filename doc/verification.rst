@@ -1736,8 +1736,8 @@ job                   design, sizes                       method                
 ``eq_record``         ``agc_eq_output`` and               k-induction, depth 6,  proved,
                       ``agc_eq_record``, 2 streams        Yices                  2 s
 ``chan_est_pace``     ``agc_chan_est`` as in              k-induction, depth     proved,
-                      ``chan_est_burst``, queue room not  14, Yices              21 s
-                      assumed
+                      ``chan_est_burst``, queue room      14, Yices              21 s
+                      proved from the start rule
 ``denoise_room``      ``agc_denoise``, 2 chains, 2        k-induction, depth 4,  proved,
                       streams, zero taps, the             Bitwuzla               26 s
                       estimator's queue as a count
@@ -1771,7 +1771,7 @@ and one record request and that every word finds room, with the frame starts and
 tokens as rules on its inputs.
 
 One record and one TLAST per stream for every started frame is composed from
-``fs_progress`` (a frame starts only with both slots free and sends exactly one
+``fs_progress`` (a frame starts only with its slots free and sends exactly one
 descriptor), ``fw_progress`` (one terminator token per table entry), ``eq_output`` and
 ``status_fifo``. Four jobs prove the links that those take as rules on their inputs.
 ``fw_table`` runs the back end against the status FIFO and shows that a descriptor
@@ -1789,10 +1789,10 @@ code. ``chan_est_pace`` shows from these that the channel estimator ends a burst
 for a descriptor taken two cycles or more before, keeps at most 3 descriptors queued
 after a burst, sends good bursts of at most 8 beats and starts a good burst at least 12
 cycles after the last one ended. ``denoise_room`` shows from these that no beat finds
-the denoiser's 16-beat buffer full and no threshold its two-entry queue full. The room
-rule of the estimator's descriptor queue remains unproved. It rests on how soon the
-detectors can start or preempt frames after a frame's data field, which no job bounds,
-and ``a_queue_room`` of the estimator's checker asserts it in simulation. The bound of the front end's L-STF
+the denoiser's 16-beat buffer full and no threshold its two-entry queue full. The
+estimator's descriptor queue finds room for every descriptor, because the sequencer
+starts a frame only while ``ce_slot_free`` is high (``fs_progress``), and
+``chan_est_pace`` proves the room from that start rule. The bound of the front end's L-STF
 rests on units that no job covers, the reference chain's detector and the estimator's
 period tests and boundary report. The top-level checks of record and TLAST counts and
 the watchdog of 20000 cycles without output cover these in simulation.

@@ -18,6 +18,7 @@ module agc_chan_est #(
     input wire [NUM_CHAINS*32-1:0] fe_stf_power,
     input wire                     fe_ce_abort,
     input wire [   `AGC_ERR_W-1:0] fe_ce_abort_code,
+    output wire                    ce_slot_free,
 
     // Held resampler phase and fold-ratio table, for the copy alignment
     // Bits below 2^-17 sample and above one turn do not move the phase.
@@ -65,11 +66,12 @@ module agc_chan_est #(
   localparam [2:0] STATE_OUTPUT = 3'd4;
 
   // DESCRIPTOR QUEUE
-  // A descriptor has no backpressure, so queue room is checked by an assertion only.
+  // A descriptor has no backpressure. The front end starts a frame only while the queue
+  // keeps a place for its descriptor after the one that may arrive in the same cycle.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                  queue_ready;
-  wire [           2:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [           2:0] queue_count;
   wire                  head_valid;
   wire [   QUEUE_W-1:0] head_data;
   wire                  pop;
@@ -91,6 +93,8 @@ module agc_chan_est #(
       .m_data (head_data),
       .count  (queue_count)
   );
+
+  assign ce_slot_free = ({1'b0, queue_count} + {3'd0, fe_ctx_valid}) <= 4'd3;
 
   // STATE
   reg [2:0] state_reg;

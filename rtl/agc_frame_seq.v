@@ -13,6 +13,7 @@ module agc_frame_seq #(
     output wire                             frame_active,
     input  wire                             rec_slot_free,
     input  wire                             term_slot_free,
+    input  wire                             ce_slot_free,
     output wire                             frame_reserve,
     input  wire                             all_valid,
     input  wire [           NUM_CHAINS-1:0] in_abort,
@@ -211,7 +212,7 @@ module agc_frame_seq #(
   wire [IDX_W-1:0] quiet_idx_new = (state_reg == ST_IDLE || state_reg == ST_LSTF) ?
       quiet_base + preamble_len : cef_idx_reg + 32'd64;
 
-  wire slots_free = run && rec_slot_free && term_slot_free;
+  wire slots_free = run && rec_slot_free && term_slot_free && ce_slot_free;
   wire ver_new = ver_any && !ver_quiet;
   wire start_normal = (state_reg == ST_IDLE) && !restart_reg && ver_new && slots_free;
   wire start_restart = (state_reg == ST_IDLE) && restart_reg && slots_free;

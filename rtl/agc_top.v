@@ -64,6 +64,7 @@ module agc_top #(
   wire [           `AGC_FOLD_W-1:0] fold_table;
   wire                              rec_slot_free;
   wire                              term_slot_free;
+  wire                              ce_slot_free;
   wire                              frame_reserve;
   wire                              frame_active;
 
@@ -209,6 +210,7 @@ module agc_top #(
       .frame_active      (frame_active),
       .rec_slot_free     (rec_slot_free),
       .term_slot_free    (term_slot_free),
+      .ce_slot_free      (ce_slot_free),
       .frame_reserve     (frame_reserve),
       .fe_ctx_valid      (fe_ctx_valid),
       .fe_ctx            (fe_ctx),
@@ -254,6 +256,7 @@ module agc_top #(
       .fe_stf_power    (fe_stf_power),
       .fe_ce_abort     (fe_ce_abort),
       .fe_ce_abort_code(fe_ce_abort_code),
+      .ce_slot_free    (ce_slot_free),
       .est_hold_phase  (est_hold_phase),
       .est_hold_drift  (est_hold_drift),
       .fold_table      (fold_table),

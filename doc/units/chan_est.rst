@@ -20,6 +20,7 @@ port                   width              meaning
 ``fe_stf_power``       NC x 32            STF main-tone power per chain, with the descriptor
 ``fe_ce_abort``        1                  the frame in capture ended, pulse
 ``fe_ce_abort_code``   8                  error code of that abort
+``ce_slot_free``       1                  out: the queue keeps a place for one more frame
 ``est_hold_phase``     28                 held Farrow phase at ``T``, streams note
 ``est_hold_drift``     30                 residual delay at ``T``, streams note
 ``fold_table``         832                loaded fold-ratio table, tracker note
@@ -397,8 +398,16 @@ error beat. When an abort and a failed check meet in one cycle, the abort wins. 
 read-out starts four cycles before the first CIR beat, and an abort after that point
 is ignored.
 
-The front end sends one descriptor per frame, so the queue cannot fill in operation.
-A descriptor that arrives at a full queue is lost, and an assertion flags it.
+A descriptor has no backpressure. The front end sends one descriptor per frame, after
+the frame's start and before the next start, and the next start may fall in the cycle
+of that descriptor. ``ce_slot_free`` is therefore high while the queue holds at most 3
+descriptors once the one arriving in this cycle is counted, and the frame sequencer
+starts a frame only while it is high. Four frames whose descriptors wait behind a long
+capture (aborted frames can follow each other within a few hundred cycles, while the
+large build's capture, alignment and read-out hold the head for longer) then cost the
+next detection a missed start, counted in ``ev_missed_det``, instead of a lost
+descriptor and with it a lost record. ``chan_est_pace`` proves the room
+(``dv/formal/notes.rst``), and ``a_queue_room`` asserts it in simulation.
 
 Implementation
 --------------

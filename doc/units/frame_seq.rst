@@ -28,7 +28,7 @@ Frame start
 -----------
 
 A frame starts in IDLE on the cycle a detector reports ``ver_valid``, when ``run``,
-``rec_slot_free`` and ``term_slot_free`` are all high. If several chains verify in the
+``rec_slot_free``, ``term_slot_free`` and ``ce_slot_free`` are all high. If several chains verify in the
 same cycle, the lowest-numbered one is the reference and all of them are members. At
 the start the sequencer:
 
@@ -515,6 +515,7 @@ preempt_lstf_overlap    as ``preempt_lstf_near`` with the second frame starting 
 restart_stopped         as ``preempt_lstf_near``, then ``run`` low in the restarted
                         frame's L-STF, STOPPED descriptor of the restarted frame
 missed                  ``rec_slot_free`` low, one ``ev_missed_det``, no frame
+missed_queue            ``ce_slot_free`` low, one ``ev_missed_det``, no frame
 two_causes              a gap and ``run`` low in one STF cycle, TRUNCATED descriptor
 ce_fail_stopped         ``ce_fail`` and ``run`` low in one CEF cycle, no abort message
 boundary_without_peak   a quadrature sequence orthogonal to ``S_L`` added to the

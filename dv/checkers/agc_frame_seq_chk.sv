@@ -6,6 +6,7 @@ module agc_frame_seq_chk (
     input logic                  run,
     input logic                  rec_slot_free,
     input logic                  term_slot_free,
+    input logic                  ce_slot_free,
     input logic                  frame_reserve,
     input logic                  frame_active,
     input logic                  fe_ctx_valid,
@@ -55,9 +56,10 @@ module agc_frame_seq_chk (
     end
   end
 
-  // a frame starts only with both slots free and RUN set
+  // a frame starts only with its record slot, terminator beat and descriptor place free
+  // and RUN set
   assert property (@(posedge clk) disable iff (!rst_n) frame_reserve |-> $past(
-      rec_slot_free && term_slot_free && run
+      rec_slot_free && term_slot_free && ce_slot_free && run
   ));
   assert property (@(posedge clk) disable iff (!rst_n) frame_reserve |=> frame_active);
 
@@ -119,6 +121,7 @@ bind agc_frame_seq agc_frame_seq_chk u_agc_frame_seq_chk (
     .run               (run),
     .rec_slot_free     (rec_slot_free),
     .term_slot_free    (term_slot_free),
+    .ce_slot_free      (ce_slot_free),
     .frame_reserve     (frame_reserve),
     .frame_active      (frame_active),
     .fe_ctx_valid      (fe_ctx_valid),

@@ -41,6 +41,7 @@ module chan_est_burst_props #(
       .fe_stf_power    ('0),
       .fe_ce_abort     (fe_ce_abort),
       .fe_ce_abort_code(fe_ce_abort_code),
+      .ce_slot_free    (),
       .slot_valid      (slot_valid),
       .slot_tag        (slot_tag),
       .slot_xc         (slot_xc),

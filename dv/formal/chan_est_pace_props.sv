@@ -10,6 +10,7 @@ module chan_est_pace_props #(
     input logic                         clk,
     input logic                         rst_n,
     input logic [       `AGC_CFG_W-1:0] frame_cfg,
+    input logic                         frame_start,
     input logic                         fe_ctx_valid,
     input logic [       `AGC_CTX_W-1:0] fe_ctx,
     input logic                         fe_ce_abort,
@@ -29,6 +30,7 @@ module chan_est_pace_props #(
   logic [NC*NS*8*`AGC_CIR_TAP_W-1:0] cir_taps;
   logic [        NC*`AGC_NVAR_W-1:0] cir_nvar;
   logic [            `AGC_CTX_W-1:0] cir_ctx;
+  logic                              ce_slot_free;
 
   agc_chan_est #(
       .NUM_CHAINS (NC),
@@ -42,6 +44,7 @@ module chan_est_pace_props #(
       .fe_stf_power    ('0),
       .fe_ce_abort     (fe_ce_abort),
       .fe_ce_abort_code(fe_ce_abort_code),
+      .ce_slot_free    (ce_slot_free),
       .slot_valid      (slot_valid),
       .slot_tag        (slot_tag),
       .slot_xc         (slot_xc),
@@ -64,10 +67,17 @@ module chan_est_pace_props #(
   // INPUT RULES
   // The ranges of chan_est_burst and the descriptor pacing that fs_progress proves:
   // never two descriptors in a row, no abort with one and a nonzero code with every abort.
-  // A descriptor offered to a full queue is lost, so only the accepted ones are counted.
+  // A frame starts only with ce_slot_free high, and sends one descriptor after its start
+  // and before the next start, which may fall in the cycle of that descriptor.
   wire  [3:0] kc = `AGC_CFG(frame_cfg, `AGC_CW_FRAME0, 11, 8);
   wire  [6:0] cir_len = `AGC_CFG(frame_cfg, `AGC_CW_FRAME2, 22, 16);
   wire  [5:0] search_lags = `AGC_CFG(frame_cfg, `AGC_CW_FRAME2, 29, 24);
+  logic       pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pending <= 1'b0;
+    else pending <= frame_start || (pending && !fe_ctx_valid);
+  end
   logic       ctx_before;
 
   always_ff @(posedge clk) ctx_before <= rst_n && fe_ctx_valid;
@@ -79,6 +89,8 @@ module chan_est_pace_props #(
     if (rst_n) begin
       assume (!fe_ctx_valid || !fe_ce_abort);
       assume (!fe_ctx_valid || !ctx_before);
+      assume (!fe_ctx_valid || pending);
+      assume (!frame_start || (ce_slot_free && (!pending || fe_ctx_valid)));
       assume (!fe_ce_abort || fe_ce_abort_code != `AGC_ERR_NONE);
     end
   end
@@ -130,12 +142,14 @@ module chan_est_pace_props #(
   end
 
   // PROPERTIES
-  // Bursts keep the stream rules, an error burst is one beat and a good one at most 8.
-  // A burst ends only for a descriptor accepted two cycles or more before. The queue holds
-  // at most 4, and at most 3 in the cycle of a burst's last beat. A good burst starts at
-  // least GAP cycles after the last good one ended.
+  // Every descriptor finds room in the queue. Bursts keep the stream rules, an error burst
+  // is one beat and a good one at most 8. A burst ends only for a descriptor accepted two
+  // cycles or more before. The queue holds at most 4, and at most 3 in the cycle of a
+  // burst's last beat. A good burst starts at least GAP cycles after the last good one
+  // ended.
   always_comb begin
     if (reset_seen && rst_n) begin
+      assert (!fe_ctx_valid || dut.queue_ready);
       assert (!cir_first || cir_valid);
       assert (!cir_last || cir_valid);
       assert (!cir_valid || (cir_first == !in_burst));
@@ -167,6 +181,7 @@ module chan_est_pace_props #(
   always_comb begin
     if (HELPERS && reset_seen && rst_n) begin
       assert (dut.queue_count <= 3'd4);
+      if (pending) assert (dut.queue_count <= 3'd3);
       assert (2'(dut.u_queue.g_flop.u_fifo.wr_ptr_reg - dut.u_queue.g_flop.u_fifo.rd_ptr_reg) == dut.queue_count[1:0]);
       assert (dut.state_reg <= STATE_OUTPUT);
       if (dut.state_reg != STATE_IDLE) assert (dut.head_valid);

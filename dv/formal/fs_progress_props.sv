@@ -12,6 +12,7 @@ module fs_progress_props #(
     input logic                            run,
     input logic                            rec_slot_free,
     input logic                            term_slot_free,
+    input logic                            ce_slot_free,
     input logic                            all_valid,
     input logic [NC-1:0]                   in_abort,
     input logic                            cond_valid,
@@ -107,6 +108,7 @@ module fs_progress_props #(
       .run                 (run),
       .rec_slot_free       (rec_slot_free),
       .term_slot_free      (term_slot_free),
+      .ce_slot_free        (ce_slot_free),
       .all_valid           (all_valid),
       .in_abort            (in_abort),
       .cond_valid          (cond_valid),
@@ -259,7 +261,7 @@ module fs_progress_props #(
   always_ff @(posedge clk) begin
     exit_due     <= rst_n && (idle_exit || lstf_exit || field_exit || abort_exit || watchdog_exit);
     state_before <= state;
-    slots_before <= run && rec_slot_free && term_slot_free;
+    slots_before <= run && rec_slot_free && term_slot_free && ce_slot_free;
   end
 
   // DESCRIPTORS
@@ -286,8 +288,8 @@ module fs_progress_props #(
       assert (state <= ST_DATA);
       if (exit_due) assert (state != state_before);
 
-      // every started frame holds a record slot and a terminator beat, and sends exactly
-      // one descriptor, by the CEF start or its abort
+      // every started frame holds a record slot, a terminator beat and a place in the
+      // estimator's queue, and sends exactly one descriptor, by the CEF start or its abort
       assert (undescribed == 2'(before_cef));
       if (frame_reserve) assert (state == ST_LSTF && slots_before);
       if (fe_ctx_valid) assert (state == ST_CEF || state == ST_IDLE);

@@ -94,6 +94,7 @@ module chan_est_bench #(
       .fe_stf_power    (fe_stf_power),
       .fe_ce_abort     (fe_ce_abort),
       .fe_ce_abort_code(fe_ce_abort_code),
+      .ce_slot_free    (),
       .est_hold_phase  (28'd0),
       .est_hold_drift  (30'd0),
       .fold_table      (`AGC_DEF_FOLD_TABLE),

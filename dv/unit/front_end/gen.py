@@ -27,6 +27,7 @@ REC_FREE = 1 << 5
 TERM_FREE = 1 << 6
 CE_FAIL = 1 << 7
 GI_ABORT = 1 << 8
+CE_FREE = 1 << 9
 GI_FRAME_SHIFT = 10
 
 # MESSAGE KINDS OF A FRAME
@@ -128,7 +129,7 @@ class Case:
         received = agc_channel.add_noise(signal, noise_var, self.rng)
         self.samples = agc_channel.adc(received, np.full(NUM_CHAINS, scale))
         self.beats = beats
-        self.control = np.full(beats, RUN | REC_FREE | TERM_FREE | ((1 << NUM_CHAINS) - 1),
+        self.control = np.full(beats, RUN | REC_FREE | TERM_FREE | CE_FREE | ((1 << NUM_CHAINS) - 1),
                                dtype=np.int64)
         self.gaps = []
 
@@ -277,6 +278,14 @@ def build_cases(rng):
     case.missed = 1
     case.render()
     case.clear_bits(0, REC_FREE, hold=True)
+    cases.append(case)
+
+    # no place in the channel estimator's descriptor queue at detection
+    case = Case("missed_queue", rng, cfg)
+    case.send(case.frame_chips(), first, cfo_hz)
+    case.missed = 1
+    case.render()
+    case.clear_bits(0, CE_FREE, hold=True)
     cases.append(case)
 
     # gap and RUN low in the same STF cycle: TRUNCATED wins over STOPPED

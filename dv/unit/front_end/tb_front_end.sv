@@ -71,6 +71,7 @@ module tb_front_end;
   logic                          frame_active;
   logic                          rec_slot_free;
   logic                          term_slot_free;
+  logic                          ce_slot_free;
   logic                          frame_reserve;
   logic                          fe_ctx_valid;
   logic [        `AGC_CTX_W-1:0] fe_ctx;
@@ -115,6 +116,7 @@ module tb_front_end;
       .frame_active      (frame_active),
       .rec_slot_free     (rec_slot_free),
       .term_slot_free    (term_slot_free),
+      .ce_slot_free      (ce_slot_free),
       .frame_reserve     (frame_reserve),
       .fe_ctx_valid      (fe_ctx_valid),
       .fe_ctx            (fe_ctx),
@@ -279,6 +281,7 @@ module tb_front_end;
     run            <= 1'b0;
     rec_slot_free  <= 1'b0;
     term_slot_free <= 1'b0;
+    ce_slot_free   <= 1'b0;
     ce_fail        <= 1'b0;
     eq_gi_abort    <= 1'b0;
     repeat (4) @(posedge clk);
@@ -307,6 +310,7 @@ module tb_front_end;
       run               <= control[4];
       rec_slot_free     <= control[5];
       term_slot_free    <= control[6];
+      ce_slot_free      <= control[9];
       ce_fail           <= control[7];
       eq_gi_abort       <= control[8];
       eq_gi_abort_frame <= 32'(control[15:10]);
@@ -416,6 +420,7 @@ module tb_front_end;
     run               = 1'b0;
     rec_slot_free     = 1'b0;
     term_slot_free    = 1'b0;
+    ce_slot_free      = 1'b0;
     ce_fail           = 1'b0;
     eq_gi_abort       = 1'b0;
     eq_gi_abort_frame = '0;
