@@ -24,19 +24,19 @@ module agc_chan_est_align #(
     input wire [6:0] lead_lags,
 
     // Accumulator RAMs
-    output reg                                     rd_en,
-    output reg  [                             4:0] rd_addr,
+    output reg                                      rd_en,
+    output reg  [                              4:0] rd_addr,
     input  wire [NUM_CHAINS*4*8*2*(`AGC_XW+4)-1:0] rd_data,
-    output reg                                     wr_en,
-    output reg  [                             4:0] wr_addr,
-    output reg  [NUM_CHAINS*4*8*2*(`AGC_XW+4)-1:0] wr_data,
+    output reg                                      wr_en,
+    output reg  [                              4:0] wr_addr,
+    output wire [NUM_CHAINS*4*8*2*(`AGC_XW+4)-1:0] wr_data,
 
     // Replayed words in lag order
-    output reg                                    m_valid,
-    output reg                                    m_last,
-    output reg [                             9:0] m_lag0,
-    output reg [                             7:0] m_final,
-    output reg [NUM_CHAINS*4*8*2*(`AGC_XW+4)-1:0] m_data
+    output reg                                     m_valid,
+    output reg                                     m_last,
+    output reg  [                             9:0] m_lag0,
+    output reg  [                             7:0] m_final,
+    output wire [NUM_CHAINS*4*8*2*(`AGC_XW+4)-1:0] m_data
 );
 
   localparam NC = NUM_CHAINS;
@@ -48,79 +48,82 @@ module agc_chan_est_align #(
   localparam ACC_C_W = 2 * ACC_W;
   localparam WORD_W = NS * LANES * ACC_C_W;
   localparam ALL_W = NC * WORD_W;
-  localparam LANE_W = NC * NS * ACC_C_W;  // one lag of every chain and stream
-  localparam TAP_W = 16;
-  localparam PROD_W = TAP_W + ACC_W;
-  localparam PAIR_W = PROD_W + 1;
-  localparam GROUP_W = PAIR_W + 2;
-  localparam SUM_W = PROD_W + 6;
-  localparam ALT_W = ACC_W + 5;
-  localparam ALT_PROD_W = ALT_W + TAP_W;
+  localparam COPY_W = NC * 2 * 2 * ACC_C_W;  // one lag of both copies of every chain and pair
   localparam TAP_FRAC = 12;
-  localparam PIPE = 7;
-  localparam signed [SUM_W-1:0] ROUND_HALF = 46'sd2048;
+  localparam CORR_W = 12;  // correction taps -1 and 1, 2^-12
+  localparam NARROW_W = 10;  // the other correction taps
+  localparam NYQ_W = 6;  // Nyquist part, 2^-12
+  localparam SHIFT = 8;  // data LSBs below the products
+  localparam DATA_W = ACC_W - SHIFT;
+  localparam PROD_W = CORR_W + DATA_W;
+  localparam ALT_W = DATA_W + 5;
+  localparam TOTAL_W = PROD_W + 6;
+  localparam SUM_W = TOTAL_W + 1;
+  localparam signed [SUM_W-1:0] ROUND_HALF = 1 <<< (TAP_FRAC - SHIFT - 1);
 
   localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_FETCH = 3'd1;
-  localparam [2:0] STATE_ALIGN = 3'd2;
-  localparam [2:0] STATE_DRAIN = 3'd3;
-  localparam [2:0] STATE_PASS = 3'd4;
+  localparam [2:0] STATE_STREAM = 3'd1;
+  localparam [2:0] STATE_WAIT = 3'd2;
+  localparam [2:0] STATE_PASS = 3'd3;
 
-  integer c;
-  integer s;
+  // The last aligned lane is written two cycles after the last lag enters the window.
+  localparam [1:0] WAIT_CYCLES = 2'd2;
+
   integer i;
   genvar gc;
   genvar gp;
   genvar gi;
+  genvar gk;
+  genvar gr;
 
-  // TAP GENERATORS
+  // TAP GENERATOR
   // The taps are ready long before the capture ends, which the checker asserts.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [        NC-1:0] taps_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // imaginary parts of all taps but one
+  wire                  taps_ready;
   wire [NC*TAPS*32-1:0] taps1;
   wire [NC*TAPS*32-1:0] taps2;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  for (gc = 0; gc < NC; gc = gc + 1) begin : g_taps
-    agc_chan_est_taps #(
-        .TAPS(TAPS)
-    ) u_taps (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .s_valid   (taps_start),
-        .s_cef_log2(cef_log2),
-        .s_phase   (phase[gc*16+:16]),
-        .s_rate    (rate),
-        .fold_table(fold_table),
-        .m_valid   (taps_ready[gc]),
-        .m_taps1   (taps1[gc*TAPS*32+:TAPS*32]),
-        .m_taps2   (taps2[gc*TAPS*32+:TAPS*32])
-    );
-  end
+  agc_chan_est_taps #(
+      .NUM_CHAINS(NC),
+      .TAPS      (TAPS)
+  ) u_taps (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_valid   (taps_start),
+      .s_cef_log2(cef_log2),
+      .s_phase   (phase),
+      .s_rate    (rate),
+      .fold_table(fold_table),
+      .m_valid   (taps_ready),
+      .m_taps1   (taps1),
+      .m_taps2   (taps2)
+  );
 
   // SEQUENCE
-  // Beat b holds the lags of word first_word + b, lane j at window position
-  // 8 b + j - first_lane. The beats that hold window positions are aligned one lane a
-  // cycle, the rest pass as read. The window and the filter span of 8 lags on either
-  // side stay clear of the wrap, so every word read holds the capture where it is used.
-  reg [2:0] state_reg;
-  reg [5:0] beat_reg;
-  reg [2:0] lane_reg;
-  reg [1:0] fetch_reg;
-  reg [3:0] drain_reg;
-  reg [5:0] align_beats_reg;
-  reg [5:0] last_beat_reg;
-  reg [4:0] first_word_reg;
-  reg [2:0] first_lane_reg;
-  reg [4:0] word_mask_reg;
-  reg [6:0] window_reg;
-  reg [9:0] first_lag_reg;
+  // Words first_word - 1 .. first_word + align_beats stream through the filter one lag a
+  // cycle. Input lag n sits at window position n - 16 - first_lane once it has passed eight
+  // more lags, so the lags of the aligned beats leave in order, with the lanes outside the
+  // window as captured. The window and the filter span of 8 lags on either side stay clear
+  // of the wrap.
+  reg  [2:0] state_reg;
+  reg  [6:0] in_count_reg;
+  reg  [5:0] beat_reg;
+  reg  [1:0] wait_reg;
+  reg  [6:0] in_last_reg;
+  reg  [5:0] last_beat_reg;
+  reg  [5:0] align_beats_reg;
+  reg  [4:0] first_word_reg;
+  reg  [2:0] first_lane_reg;
+  reg  [4:0] word_mask_reg;
+  reg  [6:0] window_reg;
+  reg  [9:0] first_lag_reg;
   /* verilator lint_off UNUSEDSIGNAL */  // a whole beat
   wire [7:0] window_span = {1'b0, window} + {5'd0, first_lane} + 8'd7;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire issue = (state_reg == STATE_ALIGN);
-  wire beat_end = issue && (lane_reg == 3'd7);
-  wire pass_read = (state_reg == STATE_PASS);
+  wire [5:0] span_beats = {1'b0, window_span[7:3]};
+  wire       streaming = (state_reg == STATE_STREAM);
+  wire       pass_read = (state_reg == STATE_PASS);
 
   always @(posedge clk) begin
     if (start) begin
@@ -129,7 +132,8 @@ module agc_chan_est_align #(
       word_mask_reg <= word_mask;
       window_reg <= window;
       first_lag_reg <= 10'd0 - {3'd0, lead_lags} - {7'd0, first_lane};
-      align_beats_reg <= (window == 7'd0) ? 6'd0 : {1'b0, window_span[7:3]};
+      align_beats_reg <= (window == 7'd0) ? 6'd0 : span_beats;
+      in_last_reg <= {span_beats[3:0], 3'd7} + 7'd8;
       last_beat_reg <= {1'b0, word_mask} + 6'd1;
     end
   end
@@ -141,21 +145,16 @@ module agc_chan_est_align #(
       case (state_reg)
         STATE_IDLE: begin
           if (start) begin
-            state_reg <= (window == 7'd0) ? STATE_PASS : STATE_FETCH;
+            state_reg <= (window == 7'd0) ? STATE_PASS : STATE_STREAM;
           end
         end
-        STATE_FETCH: begin
-          if (fetch_reg == 2'd3) begin
-            state_reg <= STATE_ALIGN;
+        STATE_STREAM: begin
+          if (in_count_reg == in_last_reg) begin
+            state_reg <= STATE_WAIT;
           end
         end
-        STATE_ALIGN: begin
-          if (beat_end && beat_reg == align_beats_reg - 6'd1) begin
-            state_reg <= STATE_DRAIN;
-          end
-        end
-        STATE_DRAIN: begin
-          if (drain_reg == 4'd0) begin
+        STATE_WAIT: begin
+          if (wait_reg == 2'd0) begin
             state_reg <= STATE_PASS;
           end
         end
@@ -171,137 +170,51 @@ module agc_chan_est_align #(
 
   always @(posedge clk) begin
     if (state_reg == STATE_IDLE) begin
-      beat_reg  <= 6'd0;
-      lane_reg  <= 3'd0;
-      fetch_reg <= 2'd0;
-      drain_reg <= PIPE[3:0];
+      in_count_reg <= 7'd0;
+      wait_reg <= WAIT_CYCLES - 2'd1;
+      beat_reg <= start ? 6'd0 : beat_reg;
     end else begin
-      if (state_reg == STATE_FETCH) begin
-        fetch_reg <= fetch_reg + 2'd1;
+      if (streaming) begin
+        in_count_reg <= in_count_reg + 7'd1;
       end
-      if (issue) begin
-        lane_reg <= lane_reg + 3'd1;
+      if (state_reg == STATE_WAIT) begin
+        wait_reg  <= wait_reg - 2'd1;
+        beat_reg <= align_beats_reg;
       end
-      if (beat_end || pass_read) begin
+      if (pass_read) begin
         beat_reg <= beat_reg + 6'd1;
-      end
-      if (state_reg == STATE_DRAIN) begin
-        drain_reg <= drain_reg - 4'd1;
       end
     end
   end
 
   // RAM READS
-  // The fetch reads the words before, at and after the first beat. Lane 6 of every aligned
-  // beat reads the word two beats ahead, which arrives for the shift at lane 7.
+  // A streamed word is read in each of its eight cycles and one lane taken each time.
   always @* begin
-    rd_en   = 1'b0;
-    rd_addr = first_word_reg + beat_reg[4:0];
-    if (state_reg == STATE_FETCH && fetch_reg != 2'd3) begin
-      rd_en   = 1'b1;
-      rd_addr = first_word_reg + {3'd0, fetch_reg} - 5'd1;
-    end else if (issue && lane_reg == 3'd6) begin
-      rd_en   = 1'b1;
-      rd_addr = first_word_reg + beat_reg[4:0] + 5'd2;
-    end else if (pass_read) begin
-      rd_en = 1'b1;
-    end
+    rd_en   = streaming || pass_read;
+    rd_addr = streaming ? first_word_reg + {1'b0, in_count_reg[6:3]} - 5'd1 :
+        first_word_reg + beat_reg[4:0];
     rd_addr = rd_addr & word_mask_reg;
   end
 
-  // WORD BUFFER
-  // Lanes 0 to 23 hold the beats before, at and after the one being aligned.
-  reg  [3*ALL_W-1:0] buffer_reg;
-  reg                fetch_data_reg;
-  wire               shift_in = fetch_data_reg || beat_end;
+  // LANE OF THE READ WORD
+  // Copy 1 is (S + D) / 2 and copy 2 is (S - D) / 2 of stream pair p (streams p and p + 2),
+  // exact because S + D and S - D are even.
+  reg              read_valid_reg;
+  reg  [      2:0] read_lane_reg;
+  reg  [      6:0] read_count_reg;
+  reg  [COPY_W-1:0] lane_copies;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      fetch_data_reg <= 1'b0;
+      read_valid_reg <= 1'b0;
     end else begin
-      fetch_data_reg <= (state_reg == STATE_FETCH) && (fetch_reg != 2'd3);
+      read_valid_reg <= streaming;
     end
   end
 
   always @(posedge clk) begin
-    if (shift_in) begin
-      buffer_reg <= {rd_data, buffer_reg[ALL_W+:2*ALL_W]};
-    end
-  end
-
-  // LANES OF THE BUFFER
-  // Lane l of the 24 buffered lanes holds one lag of every chain and stream, wired at
-  // constant positions, so that the window below needs only an 8-way select per lag.
-  wire [24*LANE_W-1:0] buffer_lanes;
-
-  for (gi = 0; gi < 24; gi = gi + 1) begin : g_lane
-    for (gc = 0; gc < NC; gc = gc + 1) begin : g_lane_chain
-      for (gp = 0; gp < NS; gp = gp + 1) begin : g_lane_stream
-        assign buffer_lanes[gi*LANE_W+(gc*NS+gp)*ACC_C_W+:ACC_C_W] =
-            buffer_reg[(gi/LANES)*ALL_W+gc*WORD_W+(gp*LANES+gi%LANES)*ACC_C_W+:ACC_C_W];
-      end
-    end
-  end
-
-  // Lag i of the window for lane j is buffer lane i + j, one of the eight from lane i on.
-  function [LANE_W-1:0] window_lag;
-    input [8*LANE_W-1:0] lanes;
-    input [2:0] lane;
-    begin
-      case (lane)
-        3'd0: window_lag = lanes[0*LANE_W+:LANE_W];
-        3'd1: window_lag = lanes[1*LANE_W+:LANE_W];
-        3'd2: window_lag = lanes[2*LANE_W+:LANE_W];
-        3'd3: window_lag = lanes[3*LANE_W+:LANE_W];
-        3'd4: window_lag = lanes[4*LANE_W+:LANE_W];
-        3'd5: window_lag = lanes[5*LANE_W+:LANE_W];
-        3'd6: window_lag = lanes[6*LANE_W+:LANE_W];
-        default: window_lag = lanes[7*LANE_W+:LANE_W];
-      endcase
-    end
-  endfunction
-
-  // ISSUE
-  reg  [TAPS*LANE_W-1:0] window_lags_reg;
-  reg  [       PIPE-1:0] lane_valid_reg;
-  reg  [       PIPE-1:0] lane_aligned_reg;
-  reg  [       PIPE-1:0] lane_beat_end_reg;
-  reg  [     3*PIPE-1:0] lane_index_reg;
-  reg  [     6*PIPE-1:0] lane_beat_reg;
-  wire [            9:0] position = {1'b0, beat_reg, lane_reg} - {7'd0, first_lane_reg};
-  wire                   in_window = ($signed(position) >= 0) && (position < {3'd0, window_reg});
-
-  always @(posedge clk) begin
-    if (issue) begin
-      for (i = 0; i < TAPS; i = i + 1) begin
-        window_lags_reg[i*LANE_W+:LANE_W] <= window_lag(buffer_lanes[i*LANE_W+:8*LANE_W], lane_reg);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      lane_valid_reg <= {PIPE{1'b0}};
-    end else begin
-      lane_valid_reg <= {lane_valid_reg[PIPE-2:0], issue};
-    end
-  end
-
-  always @(posedge clk) begin
-    lane_aligned_reg <= {lane_aligned_reg[PIPE-2:0], in_window};
-    lane_beat_end_reg <= {lane_beat_end_reg[PIPE-2:0], beat_end};
-    lane_index_reg <= {lane_index_reg[3*PIPE-4:0], lane_reg};
-    lane_beat_reg <= {lane_beat_reg[6*PIPE-7:0], beat_reg};
-  end
-
-  // CENTRE LAG ALONG THE PIPELINE
-  reg [LANE_W-1:0] centre_reg[0:PIPE-2];
-
-  always @(posedge clk) begin
-    centre_reg[0] <= window_lags_reg[HALF*LANE_W+:LANE_W];
-    for (i = 1; i < PIPE - 1; i = i + 1) begin
-      centre_reg[i] <= centre_reg[i-1];
-    end
+    read_lane_reg  <= in_count_reg[2:0];
+    read_count_reg <= in_count_reg;
   end
 
   // Half the sum, or half the difference, of two captured sums
@@ -319,40 +232,198 @@ module agc_chan_est_align #(
     end
   endfunction
 
-  // Sign extensions of the adder tree
+  // Copy value (chain c, pair p, copy i, part r) at ((c * 2 + p) * 2 + i) * 2 + r
+  integer c;
+  integer p;
+  integer r;
+  reg [ACC_W-1:0] sum_part;
+  reg [ACC_W-1:0] diff_part;
+
+  always @* begin
+    lane_copies = {COPY_W{1'b0}};
+    for (c = 0; c < NC; c = c + 1) begin
+      for (p = 0; p < 2; p = p + 1) begin
+        for (r = 0; r < 2; r = r + 1) begin
+          sum_part = rd_data[c*WORD_W+(p*LANES+{29'd0, read_lane_reg})*ACC_C_W+r*ACC_W+:ACC_W];
+          diff_part = rd_data[c*WORD_W+((p+2)*LANES+{29'd0, read_lane_reg})*ACC_C_W+r*ACC_W+:ACC_W];
+          lane_copies[(((c*2+p)*2+0)*2+r)*ACC_W+:ACC_W] = sum_half(sum_part, diff_part, 1'b0);
+          lane_copies[(((c*2+p)*2+1)*2+r)*ACC_W+:ACC_W] = sum_half(sum_part, diff_part, 1'b1);
+        end
+      end
+    end
+  end
+
+  // LAG WINDOW
+  // Entry 0 holds the newest lag and entry 8 the lag being aligned, which moves on to entry 9
+  // while its corrections are summed. The entries after 9 keep only the bits above SHIFT.
+  localparam EXACT = HALF + 2;
+  localparam COARSE_W = NC * 2 * 2 * 2 * DATA_W;
+  reg  [  EXACT*COPY_W-1:0] lags_reg;
+  reg  [(TAPS-EXACT)*COARSE_W-1:0] coarse_reg;
+  reg                       lags_valid_reg;
+  reg  [               6:0] lags_count_reg;
+  wire [    TAPS*COARSE_W-1:0] coarse_lags;
+  wire                      lags_shift = read_valid_reg || lags_valid_reg;
+
+  for (gk = 0; gk < EXACT; gk = gk + 1) begin : g_exact
+    for (gi = 0; gi < NC * 2 * 2 * 2; gi = gi + 1) begin : g_value
+      assign coarse_lags[gk*COARSE_W+gi*DATA_W+:DATA_W] = lags_reg[gk*COPY_W+gi*ACC_W+SHIFT+:DATA_W];
+    end
+  end
+
+  assign coarse_lags[EXACT*COARSE_W+:(TAPS-EXACT)*COARSE_W] = coarse_reg;
+
+  always @(posedge clk) begin
+    if (lags_shift) begin
+      lags_reg   <= {lags_reg[0+:(EXACT-1)*COPY_W], lane_copies};
+      coarse_reg <= {coarse_reg[0+:(TAPS-EXACT-1)*COARSE_W],
+                     coarse_lags[(EXACT-1)*COARSE_W+:COARSE_W]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      lags_valid_reg <= 1'b0;
+    end else begin
+      lags_valid_reg <= read_valid_reg;
+    end
+    lags_count_reg <= read_count_reg;
+  end
+
+  // Window position of the centre lag
+  wire [9:0] centre_position = {3'd0, lags_count_reg} - 10'd16 - {7'd0, first_lane_reg};
+  wire       centre_out = lags_valid_reg && (lags_count_reg >= 7'd16);
+  wire       centre_aligned = ($signed(centre_position) >= 0) &&
+      ($signed(centre_position) < $signed({3'd0, window_reg}));
+
+  // Sign extension of the alternating sums
   function signed [ALT_W-1:0] alt_term;
-    input [ACC_W-1:0] value;
+    input [DATA_W-1:0] value;
     begin
-      alt_term = {{(ALT_W - ACC_W) {value[ACC_W-1]}}, value};
+      alt_term = {{(ALT_W - DATA_W) {value[DATA_W-1]}}, value};
     end
   endfunction
 
-  function signed [GROUP_W-1:0] group_term;
-    input [PAIR_W-1:0] value;
-    begin
-      group_term = {{(GROUP_W - PAIR_W) {value[PAIR_W-1]}}, value};
-    end
-  endfunction
+  // ALTERNATING SUMS
+  // The sum over the window of (-1)^e times entry e follows the window as it shifts: the new
+  // lag is added, the old sum subtracted and the lag that leaves added back. The first lag of
+  // a stream starts the sum, and the lags that leave before the stream has filled the window
+  // are not part of it.
+  reg [NC*2*2*2*ALT_W-1:0] alt_reg;
+  wire alt_first = (read_count_reg == 7'd0);
+  wire alt_full = (read_count_reg >= 7'd17);
 
-  function signed [SUM_W-1:0] sum_term;
-    input [GROUP_W-1:0] value;
+  for (gi = 0; gi < NC * 2 * 2 * 2; gi = gi + 1) begin : g_alt
+    wire signed [ALT_W-1:0] entering = alt_term(lane_copies[gi*ACC_W+SHIFT+:DATA_W]);
+    wire signed [ALT_W-1:0] leaving = alt_term(coarse_lags[(TAPS-1)*COARSE_W+gi*DATA_W+:DATA_W]);
+    wire signed [ALT_W-1:0] previous = alt_reg[gi*ALT_W+:ALT_W];
+
+    always @(posedge clk) begin
+      if (read_valid_reg) begin
+        alt_reg[gi*ALT_W+:ALT_W] <= entering - (alt_first ? {ALT_W{1'b0}} : previous) +
+            (alt_full ? leaving : {ALT_W{1'b0}});
+      end
+    end
+  end
+
+  function signed [TOTAL_W-1:0] product_term;
+    input [PROD_W-1:0] value;
     begin
-      sum_term = {{(SUM_W - GROUP_W) {value[GROUP_W-1]}}, value};
+      product_term = {{(TOTAL_W - PROD_W) {value[PROD_W-1]}}, value};
     end
   endfunction
 
   // FILTERS
-  // Copy 1 is (S + D) / 2 and copy 2 is (S - D) / 2 of stream pair p (streams p and p + 2).
-  // The taps are real but for the Nyquist bin, whose part alternates in sign over k, so the
-  // imaginary parts enter as one product with an alternating sum of the lags.
-  wire [LANE_W-1:0] aligned_lane;
+  // A'(p) = A(p) + sum_k c(k) A(p - k), with c the taps less the unit centre tap, taken on the
+  // lags without their low SHIFT bits. The taps are real but for the Nyquist bin, whose part
+  // alternates in sign over k, so the imaginary parts enter as one product with an
+  // alternating sum of the lags.
+  wire [NC*2*2*2*TOTAL_W-1:0] totals;  // corrections per chain, pair, copy and part
 
+  for (gc = 0; gc < NC; gc = gc + 1) begin : g_chain
+    for (gi = 0; gi < 2; gi = gi + 1) begin : g_copy
+      /* verilator lint_off UNUSEDSIGNAL */  // sign bits of the kept taps, imaginary parts but one
+      wire [TAPS*32-1:0] taps = (gi == 0) ? taps1[gc*TAPS*32+:TAPS*32] :
+          taps2[gc*TAPS*32+:TAPS*32];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [NYQ_W-1:0] nyquist = taps[(HALF+1)*32+16+:NYQ_W];
+      wire signed [PROD_W-1:0] products[0:1][0:1][0:TAPS-1];  // pair, part, tap
+
+      for (gk = 0; gk < TAPS; gk = gk + 1) begin : g_tap
+        // The generator keeps taps -1 and 1 in 12 bits and the others in 10, as differences
+        // from the unit centre tap, so the low bits of every tap are its correction.
+        localparam WIDTH = ((gk == HALF - 1) || (gk == HALF + 1)) ? CORR_W : NARROW_W;
+        wire signed [WIDTH-1:0] corr = taps[gk*32+:WIDTH];
+
+        // Lag (p - k) of the pair and part sits in window entry 8 + k.
+        for (gp = 0; gp < 2; gp = gp + 1) begin : g_pair
+          for (gr = 0; gr < 2; gr = gr + 1) begin : g_part
+            wire signed [DATA_W-1:0] lag = coarse_lags[gk*COARSE_W+(((gc*2+gp)*2+gi)*2+gr)*DATA_W+:DATA_W];
+            assign products[gp][gr][gk] = corr * lag;
+          end
+        end
+      end
+
+      for (gp = 0; gp < 2; gp = gp + 1) begin : g_pair
+        reg signed [TOTAL_W-1:0] total[0:1];
+        reg signed [  ALT_W-1:0] alt  [0:1];
+        reg signed [TOTAL_W-1:0] total_reg[0:1];
+        integer                  k;
+        integer                  part;
+
+        always @* begin
+          for (part = 0; part < 2; part = part + 1) begin
+            total[part] = {TOTAL_W{1'b0}};
+            alt[part]   = alt_reg[(((gc*2+gp)*2+gi)*2+part)*ALT_W+:ALT_W];
+            for (k = 0; k < TAPS; k = k + 1) begin
+              total[part] = total[part] + product_term(products[gp][part][k]);
+            end
+          end
+          // Re += q alt(Im), Im -= q alt(Re)
+          total[0] = total[0] + nyquist * alt[1];
+          total[1] = total[1] - nyquist * alt[0];
+        end
+
+        always @(posedge clk) begin
+          total_reg[0] <= total[0];
+          total_reg[1] <= total[1];
+        end
+
+        assign totals[(((gc*2+gp)*2+gi)*2+0)*TOTAL_W+:TOTAL_W] = total_reg[0];
+        assign totals[(((gc*2+gp)*2+gi)*2+1)*TOTAL_W+:TOTAL_W] = total_reg[1];
+      end
+    end
+  end
+
+  // FLAGS ALONG THE FILTER
+  reg       out_valid_reg;
+  reg       out_aligned_reg;
+  reg [2:0] out_lane_reg;
+  reg [6:0] out_count_reg;
+
+  always @(posedge clk) begin
+    out_aligned_reg <= centre_aligned;
+    out_lane_reg    <= lags_count_reg[2:0];
+    out_count_reg   <= lags_count_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      out_valid_reg <= 1'b0;
+    end else begin
+      out_valid_reg <= centre_out;
+    end
+  end
+
+  // ALIGNED LANE
+  // The copies of the centre lag give the captured S and D back exactly, and the rounded
+  // sum or difference of the two corrections is added to them.
   function [ACC_W-1:0] saturate;
-    input signed [ACC_W+2:0] value;
+    input signed [ACC_W+1:0] value;
     begin
-      if (value > $signed({4'd0, {(ACC_W - 1) {1'b1}}})) begin
+      if (value > $signed({3'd0, {(ACC_W - 1) {1'b1}}})) begin
         saturate = {1'b0, {(ACC_W - 1) {1'b1}}};
-      end else if (value < -$signed({4'd0, {(ACC_W - 1) {1'b1}}}) - 1) begin
+      end else if (value < -$signed({3'd0, {(ACC_W - 1) {1'b1}}}) - 1) begin
         saturate = {1'b1, {(ACC_W - 1) {1'b0}}};
       end else begin
         saturate = value[ACC_W-1:0];
@@ -360,218 +431,83 @@ module agc_chan_est_align #(
     end
   endfunction
 
-  for (gc = 0; gc < NC; gc = gc + 1) begin : g_chain
-    for (gp = 0; gp < 2; gp = gp + 1) begin : g_pair
-      localparam S_AT = (gc * NS + gp) * ACC_C_W;
-      localparam D_AT = (gc * NS + gp + 2) * ACC_C_W;
+  function signed [SUM_W-1:0] sum_term;
+    input [TOTAL_W-1:0] value;
+    begin
+      sum_term = {{(SUM_W - TOTAL_W) {value[TOTAL_W-1]}}, value};
+    end
+  endfunction
 
-      // STAGE 1, COPIES
-      // S + D and S - D are even, so the halves are exact.
-      reg signed [ACC_W-1:0] copy_re1_reg[0:2*TAPS-1];
-      reg signed [ACC_W-1:0] copy_im1_reg[0:2*TAPS-1];
-      integer                lag;
+  reg [NC*NS*ACC_C_W-1:0] lane_value;
+  reg signed [ACC_W:0] copy1;
+  reg signed [ACC_W:0] copy2;
+  reg signed [ACC_W+1:0] exact;
+  reg signed [SUM_W-1:0] correction;
+  /* verilator lint_off UNUSEDSIGNAL */  // the correction stays within the accumulator range
+  reg signed [SUM_W-1:0] rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer stream;
+  integer at;
 
-      always @(posedge clk) begin
-        for (lag = 0; lag < TAPS; lag = lag + 1) begin
-          copy_re1_reg[lag] <= sum_half(
-              window_lags_reg[lag*LANE_W+S_AT+:ACC_W], window_lags_reg[lag*LANE_W+D_AT+:ACC_W], 1'b0
-          );
-          copy_im1_reg[lag] <= sum_half(
-              window_lags_reg[lag*LANE_W+S_AT+ACC_W+:ACC_W],
-              window_lags_reg[lag*LANE_W+D_AT+ACC_W+:ACC_W],
-              1'b0
-          );
-          copy_re1_reg[TAPS+lag] <= sum_half(
-              window_lags_reg[lag*LANE_W+S_AT+:ACC_W], window_lags_reg[lag*LANE_W+D_AT+:ACC_W], 1'b1
-          );
-          copy_im1_reg[TAPS+lag] <= sum_half(
-              window_lags_reg[lag*LANE_W+S_AT+ACC_W+:ACC_W],
-              window_lags_reg[lag*LANE_W+D_AT+ACC_W+:ACC_W],
-              1'b1
-          );
+  always @* begin
+    for (c = 0; c < NC; c = c + 1) begin
+      for (stream = 0; stream < NS; stream = stream + 1) begin
+        for (r = 0; r < 2; r = r + 1) begin
+          at = (((c * 2 + stream % 2) * 2) * 2 + r);
+          copy1 = $signed({lags_reg[(HALF+1)*COPY_W+at*ACC_W+ACC_W-1],
+                           lags_reg[(HALF+1)*COPY_W+at*ACC_W+:ACC_W]});
+          copy2 = $signed({lags_reg[(HALF+1)*COPY_W+(at+2)*ACC_W+ACC_W-1],
+                           lags_reg[(HALF+1)*COPY_W+(at+2)*ACC_W+:ACC_W]});
+          if (stream < 2) begin
+            exact = copy1 + copy2;
+            correction = sum_term(totals[at*TOTAL_W+:TOTAL_W]) +
+                sum_term(totals[(at+2)*TOTAL_W+:TOTAL_W]);
+          end else begin
+            exact = copy1 - copy2;
+            correction = sum_term(totals[at*TOTAL_W+:TOTAL_W]) -
+                sum_term(totals[(at+2)*TOTAL_W+:TOTAL_W]);
+          end
+          rounded = (correction + ROUND_HALF) >>> (TAP_FRAC - SHIFT);
+          lane_value[(c*NS+stream)*ACC_C_W+r*ACC_W+:ACC_W] = out_aligned_reg ?
+              saturate(exact + rounded[ACC_W+1:0]) : exact[ACC_W-1:0];
         end
       end
-
-      wire signed [ACC_W+1:0] copy_re5[0:1];
-      wire signed [ACC_W+1:0] copy_im5[0:1];
-
-      for (gi = 0; gi < 2; gi = gi + 1) begin : g_copy
-        wire [TAPS*32-1:0] taps = (gi == 0) ? taps1[gc*TAPS*32+:TAPS*32] :
-            taps2[gc*TAPS*32+:TAPS*32];
-        // Lag position i of the window meets tap k = 8 - i.
-        wire signed [TAP_W-1:0] nyquist = taps[(HALF+1)*32+TAP_W+:TAP_W];
-
-        // STAGE 2, PRODUCTS IN PAIRS AND ALTERNATING SUMS IN GROUPS
-        reg signed [PAIR_W-1:0] pair_re[0:HALF];
-        reg signed [PAIR_W-1:0] pair_im[0:HALF];
-        reg signed [ALT_W-1:0] alt_re[0:4];
-        reg signed [ALT_W-1:0] alt_im[0:4];
-        reg signed [PAIR_W-1:0] pair_re2_reg[0:HALF];
-        reg signed [PAIR_W-1:0] pair_im2_reg[0:HALF];
-        reg signed [ALT_W-1:0] alt_re2_reg[0:4];
-        reg signed [ALT_W-1:0] alt_im2_reg[0:4];
-        integer t;
-        integer g;
-
-        always @* begin
-          for (t = 0; t <= HALF; t = t + 1) begin
-            pair_re[t] = $signed(taps[(TAPS-1-2*t)*32+:TAP_W]) * copy_re1_reg[gi*TAPS+2*t];
-            pair_im[t] = $signed(taps[(TAPS-1-2*t)*32+:TAP_W]) * copy_im1_reg[gi*TAPS+2*t];
-            if (t < HALF) begin
-              pair_re[t] = pair_re[t] +
-                  $signed(taps[(TAPS-2-2*t)*32+:TAP_W]) * copy_re1_reg[gi*TAPS+2*t+1];
-              pair_im[t] = pair_im[t] +
-                  $signed(taps[(TAPS-2-2*t)*32+:TAP_W]) * copy_im1_reg[gi*TAPS+2*t+1];
-            end
-          end
-          for (g = 0; g < 5; g = g + 1) begin
-            alt_re[g] = {ALT_W{1'b0}};
-            alt_im[g] = {ALT_W{1'b0}};
-            for (t = 4 * g; t < 4 * g + 4; t = t + 1) begin
-              if (t < TAPS) begin
-                if (t % 2 == 1) begin
-                  alt_re[g] = alt_re[g] + alt_term(copy_re1_reg[gi*TAPS+t]);
-                  alt_im[g] = alt_im[g] + alt_term(copy_im1_reg[gi*TAPS+t]);
-                end else begin
-                  alt_re[g] = alt_re[g] - alt_term(copy_re1_reg[gi*TAPS+t]);
-                  alt_im[g] = alt_im[g] - alt_term(copy_im1_reg[gi*TAPS+t]);
-                end
-              end
-            end
-          end
-        end
-
-        always @(posedge clk) begin
-          for (t = 0; t <= HALF; t = t + 1) begin
-            pair_re2_reg[t] <= pair_re[t];
-            pair_im2_reg[t] <= pair_im[t];
-          end
-          for (g = 0; g < 5; g = g + 1) begin
-            alt_re2_reg[g] <= alt_re[g];
-            alt_im2_reg[g] <= alt_im[g];
-          end
-        end
-
-        // STAGE 3, GROUPS OF THREE AND THE WHOLE ALTERNATING SUM
-        reg signed [GROUP_W-1:0] group_re3_reg[0:2];
-        reg signed [GROUP_W-1:0] group_im3_reg[0:2];
-        reg signed [  ALT_W-1:0] alt_re3_reg;
-        reg signed [  ALT_W-1:0] alt_im3_reg;
-
-        always @(posedge clk) begin
-          for (g = 0; g < 3; g = g + 1) begin
-            group_re3_reg[g] <= group_term(
-                pair_re2_reg[3*g]
-            ) + group_term(
-                pair_re2_reg[3*g+1]
-            ) + group_term(
-                pair_re2_reg[3*g+2]
-            );
-            group_im3_reg[g] <= group_term(
-                pair_im2_reg[3*g]
-            ) + group_term(
-                pair_im2_reg[3*g+1]
-            ) + group_term(
-                pair_im2_reg[3*g+2]
-            );
-          end
-          alt_re3_reg <= alt_re2_reg[0] + alt_re2_reg[1] + alt_re2_reg[2] + alt_re2_reg[3] +
-              alt_re2_reg[4];
-          alt_im3_reg <= alt_im2_reg[0] + alt_im2_reg[1] + alt_im2_reg[2] + alt_im2_reg[3] +
-              alt_im2_reg[4];
-        end
-
-        // STAGE 4, REAL-TAP SUM AND NYQUIST PRODUCT
-        reg signed [     SUM_W-1:0] real_re4_reg;
-        reg signed [     SUM_W-1:0] real_im4_reg;
-        reg signed [ALT_PROD_W-1:0] nyquist_re4_reg;
-        reg signed [ALT_PROD_W-1:0] nyquist_im4_reg;
-
-        always @(posedge clk) begin
-          real_re4_reg <= sum_term(
-              group_re3_reg[0]
-          ) + sum_term(
-              group_re3_reg[1]
-          ) + sum_term(
-              group_re3_reg[2]
-          );
-          real_im4_reg <= sum_term(
-              group_im3_reg[0]
-          ) + sum_term(
-              group_im3_reg[1]
-          ) + sum_term(
-              group_im3_reg[2]
-          );
-          nyquist_re4_reg <= nyquist * alt_im3_reg;
-          nyquist_im4_reg <= nyquist * alt_re3_reg;
-        end
-
-        // STAGE 5, ALIGNED COPY ROUNDED TO THE ACCUMULATOR LSB
-        /* verilator lint_off UNUSEDSIGNAL */  // bits below the accumulator LSB and above its range
-        wire signed [SUM_W-1:0] total_re = real_re4_reg - nyquist_re4_reg + ROUND_HALF;
-        wire signed [SUM_W-1:0] total_im = real_im4_reg + nyquist_im4_reg + ROUND_HALF;
-        /* verilator lint_on UNUSEDSIGNAL */
-        reg signed  [ACC_W+1:0] copy_re5_reg;
-        reg signed  [ACC_W+1:0] copy_im5_reg;
-
-        always @(posedge clk) begin
-          copy_re5_reg <= total_re[TAP_FRAC+:ACC_W+2];
-          copy_im5_reg <= total_im[TAP_FRAC+:ACC_W+2];
-        end
-
-        assign copy_re5[gi] = copy_re5_reg;
-        assign copy_im5[gi] = copy_im5_reg;
-      end
-
-      // STAGE 6, SUM AND DIFFERENCE OF THE ALIGNED COPIES
-      wire signed [ACC_W+2:0] sum_re = copy_re5[0] + copy_re5[1];
-      wire signed [ACC_W+2:0] sum_im = copy_im5[0] + copy_im5[1];
-      wire signed [ACC_W+2:0] diff_re = copy_re5[0] - copy_re5[1];
-      wire signed [ACC_W+2:0] diff_im = copy_im5[0] - copy_im5[1];
-      reg [ACC_C_W-1:0] sum6_reg;
-      reg [ACC_C_W-1:0] diff6_reg;
-
-      always @(posedge clk) begin
-        sum6_reg  <= {saturate(sum_im), saturate(sum_re)};
-        diff6_reg <= {saturate(diff_im), saturate(diff_re)};
-      end
-
-      assign aligned_lane[S_AT+:ACC_C_W] = sum6_reg;
-      assign aligned_lane[D_AT+:ACC_C_W] = diff6_reg;
     end
   end
 
   // OUTPUT WORD
-  // Lanes outside the window keep the captured lag.
-  reg  [ ALL_W-1:0] word_reg;
-  wire              lane_done = lane_valid_reg[PIPE-1];
-  wire [       2:0] done_lane = lane_index_reg[3*(PIPE-1)+:3];
-  wire [LANE_W-1:0] done_value = lane_aligned_reg[PIPE-1] ? aligned_lane : centre_reg[PIPE-2];
-  reg  [ ALL_W-1:0] word_next;
-
-  always @* begin
-    word_next = word_reg;
-    for (c = 0; c < NC; c = c + 1) begin
-      for (s = 0; s < NS; s = s + 1) begin
-        word_next[c*WORD_W+(s*LANES+{29'd0, done_lane})*ACC_C_W+:ACC_C_W] =
-            done_value[(c*NS+s)*ACC_C_W+:ACC_C_W];
-      end
-    end
-  end
+  // The word is built lane by lane, or loaded whole from the RAM for a passed beat, and is
+  // written back and streamed in the cycle after its last lane.
+  reg  [ALL_W-1:0] word_reg;
+  wire [      2:0] done_lane = out_lane_reg;
+  wire             lane_done = out_valid_reg;
+  wire             aligned_done = lane_done && (done_lane == 3'd7);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      6:0] done_count = out_count_reg - 7'd16;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [      5:0] aligned_beat = {2'd0, done_count[6:3]};
+  reg              pass_data_reg;
+  reg  [      5:0] pass_beat_reg;
+  reg              pass_last_reg;
 
   always @(posedge clk) begin
     if (lane_done) begin
-      word_reg <= word_next;
+      for (c = 0; c < NC; c = c + 1) begin
+        for (stream = 0; stream < NS; stream = stream + 1) begin
+          word_reg[c*WORD_W+(stream*LANES+{29'd0, done_lane})*ACC_C_W+:ACC_C_W] <=
+              lane_value[(c*NS+stream)*ACC_C_W+:ACC_C_W];
+        end
+      end
+    end else if (pass_data_reg) begin
+      word_reg <= rd_data;
     end
   end
 
+  assign m_data  = word_reg;
+  assign wr_data = word_reg;
+
   // WRITE-BACK AND REPLAY
-  wire       aligned_out = lane_done && lane_beat_end_reg[PIPE-1];
-  wire [5:0] aligned_beat = lane_beat_reg[6*(PIPE-1)+:6];
-  reg        pass_data_reg;
-  reg  [5:0] pass_beat_reg;
-  reg        pass_last_reg;
-  wire [5:0] out_beat = aligned_out ? aligned_beat : pass_beat_reg;
+  wire [5:0] out_beat = aligned_done ? aligned_beat : pass_beat_reg;
   wire [9:0] out_lag0 = first_lag_reg + {1'b0, out_beat, 3'd0};
   reg  [7:0] out_final;
   reg  [9:0] lane_position;
@@ -594,9 +530,9 @@ module agc_chan_est_align #(
     end else begin
       pass_data_reg <= pass_read;
       pass_last_reg <= pass_read && (beat_reg == last_beat_reg);
-      m_valid <= aligned_out || pass_data_reg;
+      m_valid <= aligned_done || pass_data_reg;
       m_last <= pass_data_reg && pass_last_reg;
-      wr_en <= aligned_out;
+      wr_en <= aligned_done;
     end
   end
 
@@ -604,9 +540,7 @@ module agc_chan_est_align #(
     pass_beat_reg <= beat_reg;
     m_lag0 <= out_lag0;
     m_final <= out_final;
-    m_data <= aligned_out ? word_next : rd_data;
     wr_addr <= (first_word_reg + aligned_beat[4:0]) & word_mask_reg;
-    wr_data <= word_next;
   end
 
 endmodule

@@ -220,7 +220,7 @@ module agc_chan_est_align_chk #(
     input logic                  start,
     input logic [           6:0] window,
     input logic [           4:0] word_mask,
-    input logic [NUM_CHAINS-1:0] taps_ready,
+    input logic                  taps_ready,
     input logic                  rd_en,
     input logic [           4:0] rd_addr,
     input logic                  wr_en,
@@ -232,7 +232,7 @@ module agc_chan_est_align_chk #(
 
   // The filter span of 8 lags on either side of the window must stay clear of the wrap.
   a_taps_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (start && window != 0) |-> &taps_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (start && window != 0) |-> taps_ready);
   a_window_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
       (start && window != 0) |-> (int'(window) + 16 <= 8 * (int'(word_mask) + 1)));

@@ -1025,10 +1025,16 @@ class Receiver:
 
     ALIGN_HALF = 8                      # taps -8 .. 8
     ALIGN_TAP_BITS = 12                 # taps rounded to 2^-12
+    ALIGN_WIDE_MAX = 2047               # taps -1 and 1 less the unit tap, kept in 12 bits
+    ALIGN_NARROW_MAX = 511              # the other taps, 10 bits
+    ALIGN_NYQUIST_MAX = 31              # Nyquist part, 6 bits
+    ALIGN_SHIFT = 8                     # data LSBs below the filter's products
 
     def align_taps(self, length, phase, delay):
         """Taps -8 .. 8 of the copy's correction, R(m) taken from the table at
-        |k| = 512 |m_s| / N_C and zero below the table."""
+        |k| = 512 |m_s| / N_C and zero below the table. Each tap less the unit centre tap is
+        saturated to the width the generator keeps it in, and every imaginary part is that of
+        tap 1 with the sign of (-1)^(k + 1)."""
         bins = np.fft.fftfreq(length, 1.0 / length)
         side = np.where(bins > 0, 1.0, -1.0)
         if self.fold_table is None:
@@ -1042,18 +1048,30 @@ class Receiver:
         response = (np.exp(2j * np.pi * bins * delay / length)
                     * (1.0 + ratio * np.exp(2j * np.pi * side * phase))
                     * np.conj(moved) / np.maximum(np.abs(moved) ** 2, FOLD_FLOOR))
-        taps = np.fft.ifft(response)[np.arange(-self.ALIGN_HALF, self.ALIGN_HALF + 1)]
-        step = 2.0 ** -self.ALIGN_TAP_BITS
-        return step * (np.floor(taps.real / step + 0.5) + 1j * np.floor(taps.imag / step + 0.5))
+        offsets = np.arange(-self.ALIGN_HALF, self.ALIGN_HALF + 1)
+        taps = np.fft.ifft(response)[offsets]
+        scale = 2.0 ** self.ALIGN_TAP_BITS
+        unit = np.where(offsets == 0, scale, 0.0)
+        limit = np.where(np.abs(offsets) == 1, self.ALIGN_WIDE_MAX, self.ALIGN_NARROW_MAX)
+        real = np.clip(np.floor(taps.real * scale + 0.5) - unit, -limit - 1, limit) + unit
+        nyquist = np.clip(np.floor(taps[self.ALIGN_HALF + 1].imag * scale + 0.5),
+                          -self.ALIGN_NYQUIST_MAX - 1, self.ALIGN_NYQUIST_MAX)
+        imag = np.where(offsets % 2 == 1, nyquist, -nyquist)
+        return (real + 1j * imag) / scale
 
     def align_filter(self, estimate, taps):
-        """A'(p) = sum_k g(k) A((p - k) mod N_C) at the positions of the search and cut
-        window, position p at lag p - W_P - M_P. The other positions keep the capture."""
+        """A'(p) = A(p) + sum_k (g(k) - d(k)) A((p - k) mod N_C) at the positions of the search
+        and cut window, position p at lag p - W_P - M_P, with d the unit tap and the lags taken
+        without their ALIGN_SHIFT low bits. The other positions keep the capture."""
         window = self.cfg.w_p + self.margin + self.cfg.l_cir
+        offsets = np.arange(-self.ALIGN_HALF, self.ALIGN_HALF + 1)
+        correction = taps - np.where(offsets == 0, 1.0, 0.0)
+        step = 2.0 ** self.ALIGN_SHIFT
+        coarse = step * (np.floor(estimate.real / step) + 1j * np.floor(estimate.imag / step))
         aligned = estimate.astype(complex)
         for position in range(window):
-            source = (position - np.arange(-self.ALIGN_HALF, self.ALIGN_HALF + 1)) % len(estimate)
-            aligned[position] = np.sum(taps * estimate[source])
+            source = (position - offsets) % len(estimate)
+            aligned[position] = estimate[position] + np.sum(correction * coarse[source])
         return aligned
 
     def correct(self, samples, timing, coarse, fine, length, frac_stage1, frac_held):

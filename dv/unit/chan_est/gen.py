@@ -41,6 +41,7 @@ REC_NT = 120
 REC_SCO = 176
 REC_FRAC = 256
 ACC_W = 24
+ALIGN_SHIFT = 8                         # data LSBs below the alignment's products
 ALIGN_TOLERANCE = 1 << 9                # bit of exp_info: taps and nvar compared within tolerance
 CTX_CEF_IDX = 480
 CTX_LARGE_CEF = 575
@@ -276,30 +277,47 @@ class Build:
 
         def align_copies(sums, chain, window):
             """Copy sums with the window positions moved by the RTL's filter, its taps those
-            of the model within one LSB."""
+            of the model within one LSB. The filter adds to each lag the correction of both
+            copies, the kept taps less the unit centre tap applied to the lags without their
+            low ALIGN_SHIFT bits."""
             phase = ((frac or [0] * nc)[chain] & 0xFFF) / 4096.0
             delay = 5.0 * n * sco * 2.0 ** -28
-            result = []
+            corrections = []
             for copy, copy_delay in enumerate((delay, -delay)):
                 taps = align_taps(n, phase, copy_delay) * 4096
                 real = np.rint(taps.real).astype(np.int64)
+                real[8] -= 4096
                 nyquist = int(np.rint(taps[9].imag))
-                data = sums[copy][0] + 1j * sums[copy][1]
-                moved = [sums[copy][0].copy(), sums[copy][1].copy()]
+                coarse = [sums[copy][0] >> ALIGN_SHIFT, sums[copy][1] >> ALIGN_SHIFT]
+                total = np.zeros((2, window), np.int64)
                 for position in range(window):
-                    total_re = 0
-                    total_im = 0
+                    alt_re = 0
+                    alt_im = 0
                     for k in range(-8, 9):
-                        value = data[(position - k) % n]
-                        sign = 1 if k % 2 else -1
-                        total_re += int(real[k + 8]) * int(value.real) - sign * nyquist * int(value.imag)
-                        total_im += int(real[k + 8]) * int(value.imag) + sign * nyquist * int(value.real)
-                    moved[0][position] = (total_re + 2048) >> 12
-                    moved[1][position] = (total_im + 2048) >> 12
-                result.append(moved)
+                        source = (position - k) % n
+                        value_re = int(coarse[0][source])
+                        value_im = int(coarse[1][source])
+                        total[0, position] += int(real[k + 8]) * value_re
+                        total[1, position] += int(real[k + 8]) * value_im
+                        sign = -1 if k % 2 else 1
+                        alt_re += sign * value_re
+                        alt_im += sign * value_im
+                    total[0, position] += nyquist * alt_im
+                    total[1, position] -= nyquist * alt_re
+                corrections.append(total)
             limit = (1 << (ACC_W - 1)) - 1
-            return [[np.clip(result[0][p] + result[1][p], -limit - 1, limit) for p in range(2)],
-                    [np.clip(result[0][p] - result[1][p], -limit - 1, limit) for p in range(2)]]
+            half = 1 << (11 - ALIGN_SHIFT)
+            result = []
+            for sign in (1, -1):
+                moved = []
+                for part in range(2):
+                    value = sums[0][part] + sign * sums[1][part]
+                    value = value.astype(np.int64).copy()
+                    step = (corrections[0][part] + sign * corrections[1][part] + half) >> (12 - ALIGN_SHIFT)
+                    value[:window] = np.clip(value[:window] + step, -limit - 1, limit)
+                    moved.append(value)
+                result.append(moved)
+            return result
 
         gain_total = 16 * n if large else 8 * n
         if check_invariant:
@@ -467,13 +485,19 @@ class Build:
                 handle.write(hex_line(value, 32) + "\n")
 
 
+def align_holder(agc_rx, fold_table):
+    """The settings of the model's tap rule, for its align_taps alone."""
+    import types
+    names = ("ALIGN_HALF", "ALIGN_TAP_BITS", "ALIGN_WIDE_MAX", "ALIGN_NARROW_MAX", "ALIGN_NYQUIST_MAX")
+    return types.SimpleNamespace(fold_table=fold_table,
+                                 **{name: getattr(agc_rx.Receiver, name) for name in names})
+
+
 def align_taps(length, phase, delay):
     """The model's rounded alignment taps of one copy with the reset fold-ratio table."""
-    import types
     sys.path.insert(0, os.path.join(ROOT, "dv/model"))
     import agc_rx
-    holder = types.SimpleNamespace(ALIGN_HALF=agc_rx.Receiver.ALIGN_HALF,
-                                   ALIGN_TAP_BITS=agc_rx.Receiver.ALIGN_TAP_BITS, fold_table=None)
+    holder = align_holder(agc_rx, None)
     return agc_rx.Receiver.align_taps(holder, length, phase, delay)
 
 
@@ -666,18 +690,18 @@ def align_tables():
 
 def align_vectors(out_dir):
     """Settings and the model's rounded taps of both copies for the tap generator."""
-    import types
     sys.path.insert(0, os.path.join(ROOT, "dv/model"))
     import agc_rx
     rng = np.random.default_rng(7)
     tables = align_tables()
-    holder = types.SimpleNamespace(ALIGN_HALF=agc_rx.Receiver.ALIGN_HALF,
-                                   ALIGN_TAP_BITS=agc_rx.Receiver.ALIGN_TAP_BITS)
+    holder = align_holder(agc_rx, None)
     settings = []
+    # Four consecutive sets share all but the phase and run together, one a chain.
     for log2 in (7, 8, 6):
         for rate in (16106, -16106, 0, 26844, 32767, -32768, int(rng.integers(-16384, 16384))):
-            for phase in (int(rng.integers(0, 65536)), 32768, 32768 - (5 * rate << log2 >> 12), 61440):
-                for table in range(len(tables)):
+            phases = (int(rng.integers(0, 65536)), 32768, 32768 - (5 * rate << log2 >> 12), 61440)
+            for table in range(len(tables)):
+                for phase in phases:
                     settings.append((log2, rate, phase & 0xFFFF, table))
     lines = {"set": [], "fold": [], "taps1": [], "taps2": []}
     for log2, rate, phase, table in settings:

@@ -318,6 +318,7 @@ module align_taps_bench (
 
   localparam int TAPS = 17;
   localparam int TAPS_W = TAPS * 32;
+  localparam int CHAINS = 4;  // consecutive sets share all settings but the phase
   localparam int MAX_SETS = 512;
   localparam int TOLERANCE = 1;  // LSB of 2^-12 against the model's rounded taps
   localparam int TIMEOUT = 2000;
@@ -332,15 +333,16 @@ module align_taps_bench (
 
   logic                    start;
   logic  [            3:0] cef_log2;
-  logic  [           15:0] phase;
+  logic  [    CHAINS*16-1:0] phase;
   logic  [           15:0] rate;
   logic  [`AGC_FOLD_W-1:0] fold;
   logic                    ready;
-  logic  [     TAPS_W-1:0] taps1;
-  logic  [     TAPS_W-1:0] taps2;
+  logic  [CHAINS*TAPS_W-1:0] taps1;
+  logic  [CHAINS*TAPS_W-1:0] taps2;
 
   agc_chan_est_taps #(
-      .TAPS(TAPS)
+      .NUM_CHAINS(CHAINS),
+      .TAPS      (TAPS)
   ) u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -391,11 +393,18 @@ module align_taps_bench (
     $readmemh({dir, "/align_taps2.hex"}, taps2_mem);
     @(posedge rst_n);
     repeat (2) @(posedge clk);
-    for (int set = 0; set < int'(count_mem[0]); set++) begin
-      phase <= set_mem[set][15:0];
-      rate <= set_mem[set][31:16];
-      cef_log2 <= set_mem[set][35:32];
-      fold <= fold_mem[set];
+    for (int group = 0; group < int'(count_mem[0]) / CHAINS; group++) begin
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        phase[chain*16+:16] <= set_mem[CHAINS*group+chain][15:0];
+        if (set_mem[CHAINS*group+chain][39:16] !== set_mem[CHAINS*group][39:16] ||
+            fold_mem[CHAINS*group+chain] !== fold_mem[CHAINS*group]) begin
+          errors++;
+          $display("[align] set %0d: settings differ from its group", CHAINS * group + chain);
+        end
+      end
+      rate <= set_mem[CHAINS*group][31:16];
+      cef_log2 <= set_mem[CHAINS*group][35:32];
+      fold <= fold_mem[CHAINS*group];
       start <= 1'b1;
       @(posedge clk);
       start <= 1'b0;
@@ -408,22 +417,27 @@ module align_taps_bench (
       if (cycles > latency_max) latency_max = cycles;
       if (!ready) begin
         errors++;
-        $display("[align] set %0d: no taps after %0d cycles", set, TIMEOUT);
+        $display("[align] sets %0d to %0d: no taps after %0d cycles", CHAINS * group,
+                 CHAINS * group + CHAINS - 1, TIMEOUT);
       end else begin
-        diff = compare(taps1, taps1_mem[set], set, 1);
-        if (diff > TOLERANCE) errors++;
-        if (diff > worst) worst = diff;
-        diff = compare(taps2, taps2_mem[set], set, 2);
-        if (diff > TOLERANCE) errors++;
-        if (diff > worst) worst = diff;
+        for (int chain = 0; chain < CHAINS; chain++) begin
+          diff = compare(taps1[chain*TAPS_W+:TAPS_W], taps1_mem[CHAINS*group+chain],
+                         CHAINS * group + chain, 1);
+          if (diff > TOLERANCE) errors++;
+          if (diff > worst) worst = diff;
+          diff = compare(taps2[chain*TAPS_W+:TAPS_W], taps2_mem[CHAINS*group+chain],
+                         CHAINS * group + chain, 2);
+          if (diff > TOLERANCE) errors++;
+          if (diff > worst) worst = diff;
+        end
       end
     end
     $display(
         "[align] %0d tap sets checked, worst tap %0d LSB from the model (limit %0d), %0d cycles at most",
         count_mem[0], worst, TOLERANCE, latency_max);
-    if (count_mem[0] == 0) begin
+    if (count_mem[0] == 0 || count_mem[0] % CHAINS != 0) begin
       errors++;
-      $display("[align] no tap sets");
+      $display("[align] %0d tap sets, not a whole number of groups of %0d", count_mem[0], CHAINS);
     end
     done = 1'b1;
   end
