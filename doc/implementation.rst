@@ -444,10 +444,10 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 66
    * - ``synth-unit``
      - ``agc_chan_est`` ``NUM_CHAINS=4 NUM_STREAMS=4``
-     - 307,402
-     - 46,558
-     - 232
-     - 20
+     - 587,623
+     - 73,285
+     - 15
+     - 83
    * - ``synth-unit``
      - ``agc_chan_est_stats``
      - 56,196
@@ -462,10 +462,10 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 308
    * - ``synth-unit``
      - ``agc_chan_est_align`` ``NUM_CHAINS=4``
-     - 821,938
-     - 112,851
-     - 292
-     - 320
+     - 266,878
+     - 26,607
+     - 676
+     - 347
    * - ``synth-unit``
      - ``agc_denoise``
      - 74,729
@@ -556,14 +556,15 @@ the buffer's insertion flag, and it now runs from that port to a lane's tap sele
 The unit has no parameters, so the four instances of the large build are the same
 netlist, and a run with the large build's parameters stops at the unknown parameter.
 
-The copy alignment of the large build, ``agc_chan_est_align`` with its four tap
-generators, was synthesized alone on two threads in 4.2 GB. It has 122,494 um^2 of
-cells, nearly three times the cells of the large ``agc_chan_est`` row above, which
-predates it. A run of that unit with the alignment inside stopped at a 6 GB memory
-limit on two threads. Most of it is the replay's 576 products, the 17-lag windows of all chains
-and streams in flops and the 76 copies of the NCO's sine table in the tap generators.
-Its worst path in the timer runs from ``log2_reg`` of a tap generator through the
-twiddle index into the table.
+The copy alignment of the large build, ``agc_chan_est_align``, has 39,106 um^2 of cells
+with one tap generator for all chains and a filter streamed one lag a cycle from the
+RAMs, against 122,494 um^2 in its earlier form with four tap generators and a replay
+from three buffered words. About half of its cells are the filter's 544 products of 12
+or 10 by 16 bits. Its worst path in the timer runs from the fold factor's shift into its
+rounding in the tap generator. The large ``agc_chan_est`` row contains it and was
+synthesized whole in 3.7 GB. Its worst paths are those of the unit without the
+alignment, the slot tag into the add stage in the timer and the precursor scaling in
+the estimate (``doc/units/chan_est.rst``).
 
 The delay correction ``agc_fw_delay_rot`` was added to the back end later, with a
 row per build, and the apply array ``agc_fw_apply`` lost a stage at the same time (see

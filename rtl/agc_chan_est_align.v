@@ -24,11 +24,11 @@ module agc_chan_est_align #(
     input wire [6:0] lead_lags,
 
     // Accumulator RAMs
-    output reg                                      rd_en,
-    output reg  [                              4:0] rd_addr,
+    output reg                                     rd_en,
+    output reg  [                             4:0] rd_addr,
     input  wire [NUM_CHAINS*4*8*2*(`AGC_XW+4)-1:0] rd_data,
-    output reg                                      wr_en,
-    output reg  [                              4:0] wr_addr,
+    output reg                                     wr_en,
+    output reg  [                             4:0] wr_addr,
     output wire [NUM_CHAINS*4*8*2*(`AGC_XW+4)-1:0] wr_data,
 
     // Replayed words in lag order
@@ -178,7 +178,7 @@ module agc_chan_est_align #(
         in_count_reg <= in_count_reg + 7'd1;
       end
       if (state_reg == STATE_WAIT) begin
-        wait_reg  <= wait_reg - 2'd1;
+        wait_reg <= wait_reg - 2'd1;
         beat_reg <= align_beats_reg;
       end
       if (pass_read) begin
@@ -190,7 +190,7 @@ module agc_chan_est_align #(
   // RAM READS
   // A streamed word is read in each of its eight cycles and one lane taken each time.
   always @* begin
-    rd_en   = streaming || pass_read;
+    rd_en = streaming || pass_read;
     rd_addr = streaming ? first_word_reg + {1'b0, in_count_reg[6:3]} - 5'd1 :
         first_word_reg + beat_reg[4:0];
     rd_addr = rd_addr & word_mask_reg;
@@ -200,9 +200,9 @@ module agc_chan_est_align #(
   // Copy 1 is (S + D) / 2 and copy 2 is (S - D) / 2 of stream pair p (streams p and p + 2),
   // exact because S + D and S - D are even.
   reg              read_valid_reg;
-  reg  [      2:0] read_lane_reg;
-  reg  [      6:0] read_count_reg;
-  reg  [COPY_W-1:0] lane_copies;
+  reg [       2:0] read_lane_reg;
+  reg [       6:0] read_count_reg;
+  reg [COPY_W-1:0] lane_copies;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -258,16 +258,17 @@ module agc_chan_est_align #(
   // while its corrections are summed. The entries after 9 keep only the bits above SHIFT.
   localparam EXACT = HALF + 2;
   localparam COARSE_W = NC * 2 * 2 * 2 * DATA_W;
-  reg  [  EXACT*COPY_W-1:0] lags_reg;
+  reg  [         EXACT*COPY_W-1:0] lags_reg;
   reg  [(TAPS-EXACT)*COARSE_W-1:0] coarse_reg;
-  reg                       lags_valid_reg;
-  reg  [               6:0] lags_count_reg;
-  wire [    TAPS*COARSE_W-1:0] coarse_lags;
-  wire                      lags_shift = read_valid_reg || lags_valid_reg;
+  reg                              lags_valid_reg;
+  reg  [                      6:0] lags_count_reg;
+  wire [        TAPS*COARSE_W-1:0] coarse_lags;
+  wire                             lags_shift = read_valid_reg || lags_valid_reg;
 
   for (gk = 0; gk < EXACT; gk = gk + 1) begin : g_exact
     for (gi = 0; gi < NC * 2 * 2 * 2; gi = gi + 1) begin : g_value
-      assign coarse_lags[gk*COARSE_W+gi*DATA_W+:DATA_W] = lags_reg[gk*COPY_W+gi*ACC_W+SHIFT+:DATA_W];
+      assign coarse_lags[gk*COARSE_W+gi*DATA_W+:DATA_W] =
+          lags_reg[gk*COPY_W+gi*ACC_W+SHIFT+:DATA_W];
     end
   end
 
@@ -275,9 +276,10 @@ module agc_chan_est_align #(
 
   always @(posedge clk) begin
     if (lags_shift) begin
-      lags_reg   <= {lags_reg[0+:(EXACT-1)*COPY_W], lane_copies};
-      coarse_reg <= {coarse_reg[0+:(TAPS-EXACT-1)*COARSE_W],
-                     coarse_lags[(EXACT-1)*COARSE_W+:COARSE_W]};
+      lags_reg <= {lags_reg[0+:(EXACT-1)*COPY_W], lane_copies};
+      coarse_reg <= {
+        coarse_reg[0+:(TAPS-EXACT-1)*COARSE_W], coarse_lags[(EXACT-1)*COARSE_W+:COARSE_W]
+      };
     end
   end
 
@@ -292,9 +294,8 @@ module agc_chan_est_align #(
 
   // Window position of the centre lag
   wire [9:0] centre_position = {3'd0, lags_count_reg} - 10'd16 - {7'd0, first_lane_reg};
-  wire       centre_out = lags_valid_reg && (lags_count_reg >= 7'd16);
-  wire       centre_aligned = ($signed(centre_position) >= 0) &&
-      ($signed(centre_position) < $signed({3'd0, window_reg}));
+  wire centre_out = lags_valid_reg && (lags_count_reg >= 7'd16);
+  wire centre_aligned = !centre_position[9] && (centre_position[8:0] < {2'd0, window_reg});
 
   // Sign extension of the alternating sums
   function signed [ALT_W-1:0] alt_term;
@@ -343,8 +344,7 @@ module agc_chan_est_align #(
   for (gc = 0; gc < NC; gc = gc + 1) begin : g_chain
     for (gi = 0; gi < 2; gi = gi + 1) begin : g_copy
       /* verilator lint_off UNUSEDSIGNAL */  // sign bits of the kept taps, imaginary parts but one
-      wire [TAPS*32-1:0] taps = (gi == 0) ? taps1[gc*TAPS*32+:TAPS*32] :
-          taps2[gc*TAPS*32+:TAPS*32];
+      wire [TAPS*32-1:0] taps = (gi == 0) ? taps1[gc*TAPS*32+:TAPS*32] : taps2[gc*TAPS*32+:TAPS*32];
       /* verilator lint_on UNUSEDSIGNAL */
       wire signed [NYQ_W-1:0] nyquist = taps[(HALF+1)*32+16+:NYQ_W];
       wire signed [PROD_W-1:0] products[0:1][0:1][0:TAPS-1];  // pair, part, tap
@@ -358,15 +358,16 @@ module agc_chan_est_align #(
         // Lag (p - k) of the pair and part sits in window entry 8 + k.
         for (gp = 0; gp < 2; gp = gp + 1) begin : g_pair
           for (gr = 0; gr < 2; gr = gr + 1) begin : g_part
-            wire signed [DATA_W-1:0] lag = coarse_lags[gk*COARSE_W+(((gc*2+gp)*2+gi)*2+gr)*DATA_W+:DATA_W];
+            localparam AT = ((gc * 2 + gp) * 2 + gi) * 2 + gr;
+            wire signed [DATA_W-1:0] lag = coarse_lags[gk*COARSE_W+AT*DATA_W+:DATA_W];
             assign products[gp][gr][gk] = corr * lag;
           end
         end
       end
 
       for (gp = 0; gp < 2; gp = gp + 1) begin : g_pair
-        reg signed [TOTAL_W-1:0] total[0:1];
-        reg signed [  ALT_W-1:0] alt  [0:1];
+        reg signed [TOTAL_W-1:0] total    [0:1];
+        reg signed [  ALT_W-1:0] alt      [0:1];
         reg signed [TOTAL_W-1:0] total_reg[0:1];
         integer                  k;
         integer                  part;
@@ -454,10 +455,18 @@ module agc_chan_est_align #(
       for (stream = 0; stream < NS; stream = stream + 1) begin
         for (r = 0; r < 2; r = r + 1) begin
           at = (((c * 2 + stream % 2) * 2) * 2 + r);
-          copy1 = $signed({lags_reg[(HALF+1)*COPY_W+at*ACC_W+ACC_W-1],
-                           lags_reg[(HALF+1)*COPY_W+at*ACC_W+:ACC_W]});
-          copy2 = $signed({lags_reg[(HALF+1)*COPY_W+(at+2)*ACC_W+ACC_W-1],
-                           lags_reg[(HALF+1)*COPY_W+(at+2)*ACC_W+:ACC_W]});
+          copy1 = $signed(
+              {
+                lags_reg[(HALF+1)*COPY_W+at*ACC_W+ACC_W-1],
+                lags_reg[(HALF+1)*COPY_W+at*ACC_W+:ACC_W]
+              }
+          );
+          copy2 = $signed(
+              {
+                lags_reg[(HALF+1)*COPY_W+(at+2)*ACC_W+ACC_W-1],
+                lags_reg[(HALF+1)*COPY_W+(at+2)*ACC_W+:ACC_W]
+              }
+          );
           if (stream < 2) begin
             exact = copy1 + copy2;
             correction = sum_term(totals[at*TOTAL_W+:TOTAL_W]) +

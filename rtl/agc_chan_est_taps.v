@@ -205,8 +205,13 @@ module agc_chan_est_taps #(
     edge0_reg <= on_edge;
     nyquist0_reg <= (bin_reg == half_len);
     bin0_reg <= bin_reg;
-    tag0_reg <= {copy_reg, chain_reg, common_reg, common_reg ? (bin_reg == 9'd1) :
-        (bin_reg == edge_bin), bin_last};
+    tag0_reg <= {
+      copy_reg,
+      chain_reg,
+      common_reg,
+      common_reg ? (bin_reg == 9'd1) : (bin_reg == edge_bin),
+      bin_last
+    };
   end
 
   // The ratio waits for the sine table of the chain's phases.
@@ -458,6 +463,9 @@ module agc_chan_est_taps #(
     assign grid_sine[t*TWIDDLE_W+:TWIDDLE_W] = sum;
   end
 
+  // Padded to 128 entries, so that no index can pass its end
+  wire [128*TWIDDLE_W-1:0] grid_padded = {{(63 * TWIDDLE_W) {1'b0}}, grid_sine};
+
   for (t = 1; t <= HALF; t = t + 1) begin : g_twiddle
     /* verilator lint_off UNUSEDSIGNAL */  // turns above one wrap
     localparam [7:0] TAP = t;
@@ -466,8 +474,8 @@ module agc_chan_est_taps #(
     wire [1:0] quadrant = grid_wide[7:6];
     wire [6:0] index = {1'b0, grid_wide[5:0]};
     wire [6:0] mirror = 7'd64 - index;
-    wire signed [TWIDDLE_W-1:0] direct = grid_sine[index*TWIDDLE_W+:TWIDDLE_W];
-    wire signed [TWIDDLE_W-1:0] mirrored = grid_sine[mirror*TWIDDLE_W+:TWIDDLE_W];
+    wire signed [TWIDDLE_W-1:0] direct = grid_padded[index*TWIDDLE_W+:TWIDDLE_W];
+    wire signed [TWIDDLE_W-1:0] mirrored = grid_padded[mirror*TWIDDLE_W+:TWIDDLE_W];
 
     always @(posedge clk) begin
       case (quadrant)

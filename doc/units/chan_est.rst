@@ -184,21 +184,92 @@ blocks, also with the window alone below (``--cases --window --tap-bits 10``). A
 the exact alignment the worst aligned lag of the 17-tap filter lies 36.2 dB below the
 largest tap of its CIR (``drift_qam16_9mhz``) and 50 dB below it in the other cases. Every drift case has
 ``N_C = 128``. At ``N_C = 256`` the copies lie twice as far apart, and 17 taps leave
--29 dB, 6 dB above the error at 128. Matching that needs 33 taps, which the replay below
-could take only with twice its multipliers or at two cycles a lag, over the latency
+-29 dB, 6 dB above the error at 128. Matching that needs 33 taps, which the stream below
+could take only with twice its products or at two cycles a lag, over the latency
 limit. This choice is still open, and no case with ``N_C = 256`` and a drift has been
 decoded with either filter.
 Both tables come from ``dv/unit/chan_est/align_study.py`` (no make target, the
 second with ``--cases``). The model as built, over the window alone with the table's
-ratio and taps rounded to 2^-12, makes 0, 0 (362), 0 (1,466) and 1 (1) bit errors in
-the four cases (case writer of ``make unit-<case> BUILD=large``).
+ratio and the arithmetic below, makes 0, 0 (360), 0 (1,460) and 1 (1) bit errors in the
+four cases (``dv/unit/chan_est/align_evm.py``, no make target).
 
-The filter is accepted when every tap of the tap generator lies within one LSB
-(2^-12) of the model's rounded taps, and when every CIR tap of an aligned frame lies
-within one LSB of the model's. The noise variance of an aligned frame must lie within
-1/64 of the model's, plus 2 LSB. The model's taps take ``R`` from the loaded fold-ratio
-table at ``|k| = 512 |m_s| / N_C``, as the RTL does, and zero below the table. A
-full-band pulse loads zeros, which keeps the delay factor alone.
+Arithmetic of the filter
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The filter is built as a correction of the captured copy, because all of ``g_i`` but
+the unit centre tap is small:
+
+.. code-block:: text
+
+   A'_i(p) = A_i(p) + sum_k c_i(k) floor(A_i((p - k) mod N_C) / 2^8),   k = -8 .. 8
+   c_i(k)  = g_i(k) - d(k),   d(0) = 1,  d(k) = 0 elsewhere
+
+The lags enter the products without their 8 low bits, which is the CIR LSB at
+``N_C = 128`` and half of it at 256. Because the taps of ``c_i`` sum to zero (``H_i(0) = 1``),
+the bias of the floor cancels. The error that it adds is 0.03 CIR LSB rms at 60 ppm, at
+``N_C`` of 128 and 256, against 0.29 LSB of the CIR's own rounding. The centre lag itself
+passes exactly, so a frame without an SCO is replayed as captured.
+
+Each rounded tap is kept as ``c_i(k)`` in 2^-12. Taps ``-1`` and ``1`` take 12 bits
+and the others 10 bits, and the imaginary part of tap 1 takes 6 bits. A kept tap
+outside its range is saturated. Over the chain phase, both copies and the three tables
+of the unit test, the largest magnitudes are these (in 2^-12):
+
+=====  ========  ==============  ==============  =========
+N_C    SCO       taps -1 and 1   other taps      Nyquist
+=====  ========  ==============  ==============  =========
+128    60 ppm    274             202             8
+128    100 ppm   462             336             8
+256    60 ppm    544             391             8
+256    100 ppm   921             645             8
+=====  ========  ==============  ==============  =========
+
+Nothing saturates within the specified 60 ppm, nor at ``N_C = 128`` for any SCO that
+``AGC_REC_SCO`` can hold. At ``N_C = 256`` the 10-bit taps saturate from about 80 ppm on. The kept taps are part of the rule, so the
+model's taps are saturated in the same way.
+
+The corrections of both copies of a stream pair are summed before they are rounded to
+the accumulator LSB:
+
+.. code-block:: text
+
+   S'(p) = sat24( S(p) + floor( (T_1(p) + T_2(p) + 2^3) / 2^4 ) )
+   D'(p) = sat24( D(p) + floor( (T_1(p) - T_2(p) + 2^3) / 2^4 ) )
+
+where ``T_i(p)`` is the sum of products above in 2^-4 of the accumulator LSB, the
+Nyquist part included, and ``S = A_1 + A_2``, ``D = A_1 - A_2``.
+
+The EVM of data block 0 with the filter as built must lie within 1 dB of the EVM with
+the exact alignment. ``dv/unit/chan_est/align_evm.py`` measures it in the model,
+decision-directed over every stream and decoded frame of a case (large build, starting
+phase alone). The built filter is ``align_copies = "filter"`` and the exact alignment
+``"full"``, and the difference is the first less the second.
+
+==========================  ===========  ===========  ============  ==========
+case                        exact        filter       difference    none
+==========================  ===========  ===========  ============  ==========
+``clean_qam16``             -38.06 dB    -38.06 dB    0.00 dB       -38.06 dB
+``drift_plus60_qam64``      -32.93 dB    -32.94 dB    -0.01 dB      -23.13 dB
+``drift_qam64_9mhz``        -32.57 dB    -32.56 dB    +0.02 dB      -23.28 dB
+``drift_qam16_9mhz``        -28.45 dB    -28.39 dB    +0.06 dB      -21.34 dB
+``drift_slip_block_qam16``  -25.06 dB    -24.37 dB    +0.68 dB      -19.36 dB
+``half_sample_timing``      -26.23 dB    -26.08 dB    +0.15 dB      -25.55 dB
+``random_2_sco``            -18.36 dB    -18.94 dB    -0.58 dB      -18.30 dB
+``sco_qam16_9mhz``          -21.55 dB    -21.76 dB    -0.21 dB      -19.40 dB
+==========================  ===========  ===========  ============  ==========
+
+The largest loss, 0.68 dB in ``drift_slip_block_qam16``, is that of the 17-tap filter
+itself. The model with the rounded taps applied to the exact lags, as before the kept
+taps and the coarse lags, gave 0.67 dB there.
+
+The filter is accepted when every tap of the tap generator lies within one LSB (2^-12)
+of the model's kept taps, and when every CIR tap of an aligned frame lies within one LSB
+of the unit test's model of this arithmetic. The noise variance of an aligned frame must
+lie within 1/64 of the model's, plus 2 LSB. The model's taps take ``R`` from the loaded
+fold-ratio table at ``|k| = 512 |m_s| / N_C``, as the RTL does, and zero below the table.
+A full-band pulse loads zeros, which keeps the delay factor alone. The model as built
+(``align_copies = "filter"``) takes the kept taps and the coarse lags, and leaves out
+only the rounding of the correction to the accumulator LSB and the saturation.
 
 Taps
 ~~~~
@@ -213,16 +284,27 @@ are formed from bins ``m = 1 .. N_C / 2`` alone:
 
 with ``H(m)`` the positive-side correction above. The imaginary part of every tap comes
 from the Nyquist bin, with the sign of ``(-1)^(k+1)``, and is zero for the reset table,
-whose ratio there is one. ``agc_chan_est_taps`` evaluates one bin a cycle for the 17
-taps of one chain, copy 1 and then copy 2, in an 18-stage pipeline. The factors
-``e(psi)``, ``e(psi + delta)`` and the delay factor come from the NCO's sine table with a
-first-order step below its resolution (``agc_chan_est_sincos``), the twiddles
-``e^{j 2 pi m k / N_C}`` from the sum of the two table entries around their grid point,
-and ``1 / max(|1 + R e(psi + delta)|^2, 2^-6)`` from ``agc_recip``. The taps are rounded
-to 2^-12 and kept as 16 bits. One generator per chain starts with the first captured
-beat and needs ``2 (N_C / 2 + 26)`` cycles, 180 at ``N_C = 128`` and 308 at 256, so the
-taps are ready long before the 288 or more beats of the capture end. A checker asserts
-that they are.
+whose ratio there is one. Below the first bin of the table (``m`` with
+``512 m / N_C < 205``, the first 51 bins at ``N_C = 128``) the ratio is zero and ``H(m)``
+is the delay factor alone, which is the same for every chain.
+
+A single ``agc_chan_est_taps`` serves all chains. It evaluates one bin a cycle in a
+21-stage pipeline and takes, for each copy, the bins below the table once into a common
+sum and then the bins of the band edge once per chain, each chain's sum starting from the
+common one. The factors ``e(psi)``, ``e(psi + delta)`` and the delay factor come from the
+NCO's sine table with a first-order step below its resolution (``agc_chan_est_sincos``),
+and ``1 / max(|1 + R e(psi + delta)|^2, 2^-6)`` from ``agc_recip``. The chain's two
+phases are selected with the bin, three stages ahead of the ratio products. The twiddles
+``e^{j 2 pi m k / N_C}`` are the sum of the two table entries around their grid point
+of 1/256 turn, read from a first-quadrant table of these sums that is built from the
+NCO's table at constant phases. The taps are rounded to 2^-12 and kept as described
+above. The sums and the rounding are those of one generator per chain, so the taps are
+the same.
+
+The generator starts with the first captured beat. With ``E`` the bins of the band
+edge and ``NC`` chains it needs ``2 (N_C / 2 - E + NC E) + 23`` cycles, 229 at
+``N_C = 128`` (``E = 13``) and 435 at 256 (``E = 26``), so the taps are ready before
+the 288 or 576 beats of the capture end. A checker asserts that they are.
 
 The chain phase ``psi_c`` is the held phase at ``T`` less the held residual delay plus
 the chain's fractional timing (``est_hold_phase``, ``est_hold_drift`` and
@@ -242,14 +324,22 @@ is not streamed to the statistics. Once the capture is written, ``agc_chan_est_a
 replays every word of the RAMs in lag order, starting with the word of the first
 captured lag, as the last segment did:
 
-- It reads the words before, at and after the first beat, then one word two beats
-  ahead during every aligned beat.
-- A beat that holds window lags takes eight cycles, one lag a cycle, with the 17 lags
-  around it taken from the three buffered words. All chains and both pairs are filtered
-  in parallel (16 filters of 17 real taps plus one Nyquist product each).
-- Lanes outside the window keep the capture. The aligned word is written back and
-  streamed to the statistics in the same cycle.
-- The beats after the window are read and streamed one a cycle.
+- The words from the one before the first beat to the one after the last beat that
+  holds window lags stream through the filter one lag a cycle. Each word is read in each
+  of its eight cycles and one lane taken from it.
+- The lags pass a window of 17 entries, all chains, pairs and both copies in parallel.
+  Entry 8 holds the lag being aligned while entry 0 holds the lag 8 positions after it.
+  Its products are summed in that cycle, and the aligned lane is written into the output
+  word in the next, from entry 9. The entries after 9 keep only the bits above the 8 low
+  ones.
+- The products of every chain, pair, copy and part (32 sums of 17 products of 12 or 10
+  by 16 bits) and the Nyquist product are summed in one stage. The alternating sum that
+  the Nyquist part takes follows the window as it shifts (the new lag added, the old sum
+  subtracted, the lag that leaves added back), so it costs one adder per sum.
+- Lanes outside the window keep the capture. The output word is built lane by lane and
+  written back and streamed to the statistics in the cycle after its last lane.
+- The beats after the window are read and streamed one a cycle, starting three cycles
+  after the last streamed lag.
 - The statistics then run as before, with the re-read and the cut read from the RAMs.
 
 Only the window ``tau = -W_P - M_P .. L_CIR - M_P - 1`` is aligned (86 lags with the
@@ -262,17 +352,18 @@ N_C``, which holds for ``N_C`` of 128 and 256. A large capture with a shorter CE
 the register ranges do not allow, is replayed without alignment.
 
 We give up the plan of aligning copy 1 during the gap and copy 2, because the replay
-after the capture needs neither a second RAM nor a schedule across the capture. It
-costs twice the multipliers (``doc/implementation.rst``). The first CIR beat leaves 127
-cycles after the last captured sample with the defaults, against 20 in the small
-capture, and 143 at most in the unit test (``W_P = 32`` or ``N_C = 256``). The first
-LLR of the large build's top-level cases that were run came 632 to 635 cycles after the
-last CEF sample, against 528 before, within the limit of 700.
+after the capture needs neither a second RAM nor a schedule across the capture, and the
+alignment has no port to the capture's beats. The stream adds the 16 lags of the filter
+span to the window, and the first CIR beat leaves 133 cycles after the last captured
+sample with the defaults, against 20 in the small capture, and 149 at most in the unit
+test (``W_P = 32`` or ``N_C = 256``). This is 6 cycles more than the replay from three
+buffered words that it replaces. The first LLR of the large build's top-level cases is
+given under Verification, against the limit of 700.
 
 The slip grid needs ``n_t`` before the resampler reads ``grid_chip - 8`` (frame
 sequencer note), which the first CIR beat of the large build now comes too late for.
 The unit therefore reports ``n_t`` on ``nt_valid`` and ``nt_ctx`` in the cycle after it
-is found, about 40 cycles after the last captured sample, and ``agc_top`` passes that
+is found, about 45 cycles after the last captured sample, and ``agc_top`` passes that
 report to the front end in place of the first CIR beat. An error burst is reported
 with its beat as before. The small build keeps the first CIR beat as its report.
 
@@ -448,9 +539,10 @@ value from the rules above. On noiseless input the model checks ``C = 8 N_C g``
 each stream sent alone, and zero from the other streams. The slot stream carries random
 bubbles, and its tags wrap through zero. The large build's descriptors carry no SCO
 and no fractional timing, for which the alignment leaves the capture as it is, except
-in the three aligned frames at the end. Their expected taps come from the model's
-rounded taps applied to the exact copy sums, and they are compared within the
-tolerance of the copy alignment. Frames of the large build lie 112 beats apart,
+in the four aligned frames at the end. Their expected taps come from the model's kept
+taps applied to the exact copy sums with the arithmetic of the filter above, and they are
+compared within the tolerance of the copy alignment. The fold-ratio table is the reset
+table but in the frame that loads the all-zero one. Frames of the large build lie 112 beats apart,
 because the replay keeps the unit busy longer.
 
 ==============================================  ===========================================
@@ -483,43 +575,66 @@ on one
 strong tap at -1 alone (last clean frame)       ``n_t = 0``
 large build, +60 ppm, random chain phases       aligned CIR and noise, precursor at -5
 large build, ``N_C = 256``, -100 ppm            aligned CIR and noise over the longer window
+large build, -60 ppm, all-zero fold-ratio      delay factor alone, Nyquist part of the
+table, random chain phases                      taps, precursor at -3
 large build, +60 ppm, ``W_P = 32``, one chain   floored fold factor, widest window
 on the folded null
 ==============================================  ===========================================
 
-The same test runs the tap generator alone against the model's rounded taps over 252
-settings: ``N_C`` of 64, 128 and 256, SCO of 0, +-60, +100, +-122 ppm and one random
-value, chain phases at random, at half a sample and with the moved phase on the folded
-null, and the reset, all-zero and 0.1 raised-cosine tables. The checker
+The same test runs the tap generator alone, with four chains, against the model's kept
+taps over 252 settings: ``N_C`` of 64, 128 and 256, SCO of 0, +-60, +100, +-122 ppm and
+one random value, chain phases at random, at half a sample and with the moved phase on
+the folded null, and the reset, all-zero and 0.1 raised-cosine tables. The four chains
+of a run take four settings that differ in the phase alone. The checker
 ``agc_chan_est_align_chk`` asserts the taps ready and the window clear of the wrap at
 the start of every replay, no RAM read of the word written in the same cycle, and
 replayed beats in lag order.
 
 Both builds pass (``make unit-chan_est``). The first CIR beat left 19 to 22 cycles
 after the last captured sample over these frames in the small build, and 20 with the
-default settings. In the large build it left 31 to 143 cycles, 127 with the defaults.
-Every tap of the tap generator lay within one LSB of the model's.
+default settings. In the large build it left 31 to 149 cycles, 133 with the defaults.
+Every tap of the tap generator lay within one LSB of the model's, and the generator
+needed 435 cycles at most.
+
+Faults in the alignment, each applied to a copy of the tree, were caught by the unit test:
+the sign of the Nyquist product (only by the frame with the all-zero table), the lag that
+leaves the alternating sum, the entry that feeds the coarse window, the sign of the
+centre's copy sum, one cycle less before the passed beats (by the checker's lag order),
+the restart phase of a chain's band edge, a chain's sum started without the common one,
+a twiddle quadrant, and 9 bits for the narrow taps. The rounding half of the corrections
+left out was not caught, because it moves a lag by at most one accumulator LSB, far
+below the CIR's tolerance.
+
+The large build's top-level cases ``clean_qam16``, ``drift_qam64_9mhz``,
+``drift_slip_block_qam16`` and ``sco_qam16_9mhz`` pass, and ``drift_plus60_qam64``,
+``half_sample_timing`` and ``random_2_sco`` fail as their known issues give
+(``make unit-<case> BUILD=large``). Their first LLR came 638 to 641 cycles after the last
+CEF sample, within the limit of 700. The small build's ``clean_qam16`` passes.
 
 Synthesis of the unit at the slow corner, with the RAMs as black boxes, meets the
 220 MHz clock in both builds, in the timer and in the layout estimate
 (``make synth-unit UNIT=agc_chan_est``, with ``PARAMS='NUM_CHAINS=4 NUM_STREAMS=4'`` for
-the large build).
+the large build). The large row contains the copy alignment.
 
-=======  ========  =========  =========  ==========  ===========================================
-build    cells     registers  WNS timer  WNS layout  worst path
-                                         estimate
-=======  ========  =========  =========  ==========  ===========================================
-small    111,643   19,413     719 ps     122 ps      precursor scaling into the head register
-large    307,410   46,571     224 ps     21 ps       slot tag into the add stage (timer),
-                                                     precursor scaling (estimate)
-=======  ========  =========  =========  ==========  ===========================================
+=======  ========  =========  ==========  =========  ==========  ==================================
+build    cells     registers  area       WNS timer  WNS layout  worst path
+                              (um^2)                estimate
+=======  ========  =========  ==========  =========  ==========  ==================================
+small    111,643   19,413                 719 ps     122 ps      precursor scaling into the head
+                                                                 register
+large    587,623   73,285     85,551      15 ps      83 ps       slot tag into the add stage
+                                                                 (timer), precursor scaling
+                                                                 (estimate)
+=======  ========  =========  ==========  =========  ==========  ==================================
 
 The noise variance adds its rounding half in the product stage, so its last stage
-holds only the shift and the saturation.
+holds only the shift and the saturation. The large run took 3.7 GB at its peak.
 
-The table predates the copy alignment. ``agc_chan_est_align`` with its four tap
-generators was synthesized alone (``make synth-unit UNIT=agc_chan_est_align
-PARAMS='NUM_CHAINS=4'``): 821,938 cells, 112,851 registers and 122,494 um^2, with
-292 ps in the timer and 320 ps in the layout estimate. A run of the large
-``agc_chan_est`` with it stopped at the memory limit of 6 GB that we keep for a run on
-the shared machine, so the unit has not been synthesized whole with the alignment.
+The alignment alone (``make synth-unit UNIT=agc_chan_est_align PARAMS='NUM_CHAINS=4'``)
+has 266,878 cells, 26,607 registers and 39,106 um^2, with 676 ps in the timer and
+347 ps in the layout estimate. Its worst path in the timer runs from the fold factor's
+shift into its rounding in the tap generator, and in the estimate from the bin tag into
+the common tap sums. About half of its cells are the 544 products of the filter. The
+limit that we set for it is a third of the earlier form with four tap generators and a
+replay from three buffered words (821,938 cells and 122,494 um^2), which could not be
+synthesized inside the large unit in 6 GB.

@@ -20,6 +20,8 @@ POST_BEATS = 8
 GAP_BEATS = 16
 LARGE_GAP_BEATS = 112                   # the copy alignment keeps the large build busy longer
 STEADY = 1 << 18
+FULL_BAND = 1 << 19                     # ctl bit with a descriptor: the all-zero fold-ratio table
+FOLD_ENTRIES = 52
 MARGIN = 6
 
 ERR_STREAM_COUNT = 2
@@ -182,8 +184,9 @@ class Build:
     def frame(self, cef_log2=7, pre_lags=16, cir_len=64, large=False, channel=None,
               sigma=0.0, stf_scale=0.0, abort_at=None, extra_error_at=None, late=False,
               check_invariant=False, golay_words=None, desc_at=None, abort_after_last=None,
-              pre_ratio=None, sco=0, frac=None):
+              pre_ratio=None, sco=0, frac=None, full_band=False):
         nc, ns = self.nc, self.ns
+        fold = FULL_BAND if full_band else 0
         large = large and ns > 2
         cfg = list(self.defaults)
         cfg[0] = (cfg[0] & ~(0xF << 8)) | (cef_log2 << 8)
@@ -284,7 +287,7 @@ class Build:
             delay = 5.0 * n * sco * 2.0 ** -28
             corrections = []
             for copy, copy_delay in enumerate((delay, -delay)):
-                taps = align_taps(n, phase, copy_delay) * 4096
+                taps = align_taps(n, phase, copy_delay, [0] * FOLD_ENTRIES if full_band else None) * 4096
                 real = np.rint(taps.real).astype(np.int64)
                 real[8] -= 4096
                 nyquist = int(np.rint(taps[9].imag))
@@ -400,7 +403,7 @@ class Build:
             abort_at = last_beat + abort_after_last
         desc, ctx = self.descriptor(cfg, stf, cef_idx, large, sco=sco, frac=frac)
         if desc_at is not None:
-            self.ctl[desc_at] |= 1 | (desc << 8) | STEADY
+            self.ctl[desc_at] |= 1 | (desc << 8) | STEADY | fold
             desc_beat = None
         abort_code = ERR_PREEMPTED
         error_desc = None
@@ -415,7 +418,7 @@ class Build:
                             value = (value << XW) | to_bits(part[o], XW)
             ctl = 0
             if beat == desc_beat:
-                ctl |= 1 | (desc << 8)
+                ctl |= 1 | (desc << 8) | fold
             if abort_at is not None and beat == abort_at:
                 ctl |= (1 << 16) | (abort_code << 24)
                 self.abort_beat = len(self.beats)
@@ -493,11 +496,12 @@ def align_holder(agc_rx, fold_table):
                                  **{name: getattr(agc_rx.Receiver, name) for name in names})
 
 
-def align_taps(length, phase, delay):
-    """The model's rounded alignment taps of one copy with the reset fold-ratio table."""
+def align_taps(length, phase, delay, fold_table=None):
+    """The model's kept alignment taps of one copy, with the reset fold-ratio table unless
+    another is given."""
     sys.path.insert(0, os.path.join(ROOT, "dv/model"))
     import agc_rx
-    holder = align_holder(agc_rx, None)
+    holder = align_holder(agc_rx, fold_table)
     return agc_rx.Receiver.align_taps(holder, length, phase, delay)
 
 
@@ -670,6 +674,12 @@ def build(name, chains, streams, out_dir):
         bench.frame(channel=channel, large=large, cef_log2=8, sigma=6.0, sco=-26844,
                     frac=[int(value) for value in rng.integers(-2048, 2048, size=chains)],
                     golay_words=(0x32000000 | long_delays, 0x33000000 | long_delays))
+        bench.gap()
+        # The all-zero table of a full-band pulse keeps the delay factor alone, whose Nyquist
+        # bin gives every tap an imaginary part.
+        channel = sparse_channel(rng, chains, streams, [(0, 0, -3, complex(60, -20))])
+        bench.frame(channel=channel, large=large, sigma=6.0, sco=-16106, full_band=True,
+                    frac=[int(value) for value in rng.integers(-2048, 2048, size=chains)])
         bench.gap()
         null = 2048 - ((5 * 16106 << 7) >> 16)
         channel = sparse_channel(rng, chains, streams)

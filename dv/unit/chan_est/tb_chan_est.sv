@@ -81,6 +81,7 @@ module chan_est_bench #(
   logic [    TAPS_W-1:0] cir_taps;
   logic [    NVAR_W-1:0] cir_nvar;
   logic [`AGC_CTX_W-1:0] cir_ctx;
+  logic                  full_band;  // all-zero fold-ratio table, set with each descriptor
 
   agc_chan_est #(
       .NUM_CHAINS (NC),
@@ -96,7 +97,7 @@ module chan_est_bench #(
       .fe_ce_abort_code(fe_ce_abort_code),
       .est_hold_phase  (28'd0),
       .est_hold_drift  (30'd0),
-      .fold_table      (`AGC_DEF_FOLD_TABLE),
+      .fold_table      (full_band ? {`AGC_FOLD_W{1'b0}} : `AGC_DEF_FOLD_TABLE),
       .slot_valid      (slot_valid),
       .slot_tag        (slot_tag),
       .slot_xc         (slot_xc),
@@ -158,6 +159,7 @@ module chan_est_bench #(
       fe_ce_abort_code <= '0;
       frame_cfg <= '0;
       fe_ctx <= '0;
+      full_band <= 1'b0;
       fe_stf_power <= '0;
       slot_tag <= '0;
       slot_xc <= '0;
@@ -176,6 +178,7 @@ module chan_est_bench #(
         slot_tag <= tag;
         slot_xc <= beat_mem[beat];
         if (ctl[0]) begin
+          full_band <= ctl[19];
           fe_ctx_valid <= 1'b1;
           fe_ctx <= desc_ctx_mem[int'(ctl[15:8])];
           fe_stf_power <= desc_stf_mem[int'(ctl[15:8])];
