@@ -444,10 +444,10 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 66
    * - ``synth-unit``
      - ``agc_chan_est`` ``NUM_CHAINS=4 NUM_STREAMS=4``
-     - 587,623
+     - 587,544
      - 73,285
-     - 15
-     - 83
+     - 46
+     - 63
    * - ``synth-unit``
      - ``agc_chan_est_stats``
      - 56,196
@@ -462,10 +462,10 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 308
    * - ``synth-unit``
      - ``agc_chan_est_align`` ``NUM_CHAINS=4``
-     - 266,878
+     - 266,938
      - 26,607
-     - 676
-     - 347
+     - 799
+     - 221
    * - ``synth-unit``
      - ``agc_denoise``
      - 74,729
@@ -556,15 +556,16 @@ the buffer's insertion flag, and it now runs from that port to a lane's tap sele
 The unit has no parameters, so the four instances of the large build are the same
 netlist, and a run with the large build's parameters stops at the unknown parameter.
 
-The copy alignment of the large build, ``agc_chan_est_align``, has 39,106 um^2 of cells
+The copy alignment of the large build, ``agc_chan_est_align``, has 39,108 um^2 of cells
 with one tap generator for all chains and a filter streamed one lag a cycle from the
 RAMs, against 122,494 um^2 in its earlier form with four tap generators and a replay
-from three buffered words. About half of its cells are the filter's 544 products of 12
-or 10 by 16 bits. Its worst path in the timer runs from the fold factor's shift into its
-rounding in the tap generator. The large ``agc_chan_est`` row contains it and was
-synthesized whole in 3.7 GB. Its worst paths are those of the unit without the
-alignment, the slot tag into the add stage in the timer and the precursor scaling in
-the estimate (``doc/units/chan_est.rst``).
+from three buffered words. The tap generator alone (``make synth-unit
+UNIT=agc_chan_est_taps PARAMS='NUM_CHAINS=4'``) has 56,694 cells and 7,815 um^2, and the
+largest part of the rest is the filter's 544 products of 12 or 10 by 16 bits. Its worst
+path runs from the bin's tag into the tap sums of the tap generator. The large
+``agc_chan_est`` row contains it and was synthesized whole in 3.7 GB. Its worst paths
+are those of the unit without the alignment, the slot tag into the add stage in the
+timer and the precursor scaling in the estimate (``doc/units/chan_est.rst``).
 
 The delay correction ``agc_fw_delay_rot`` was added to the back end later, with a
 row per build, and the apply array ``agc_fw_apply`` lost a stage at the same time (see

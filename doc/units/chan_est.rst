@@ -596,7 +596,8 @@ default settings. In the large build it left 31 to 149 cycles, 133 with the defa
 Every tap of the tap generator lay within one LSB of the model's, and the generator
 needed 435 cycles at most.
 
-Faults in the alignment, each applied to a copy of the tree, were caught by the unit test:
+Faults in the alignment, each applied to a copy of the tree and run with
+``make unit-chan_est BUILD=large``, were caught:
 the sign of the Nyquist product (only by the frame with the all-zero table), the lag that
 leaves the alternating sum, the entry that feeds the coarse window, the sign of the
 centre's copy sum, one cycle less before the passed beats (by the checker's lag order),
@@ -609,7 +610,9 @@ The large build's top-level cases ``clean_qam16``, ``drift_qam64_9mhz``,
 ``drift_slip_block_qam16`` and ``sco_qam16_9mhz`` pass, and ``drift_plus60_qam64``,
 ``half_sample_timing`` and ``random_2_sco`` fail as their known issues give
 (``make unit-<case> BUILD=large``). Their first LLR came 638 to 641 cycles after the last
-CEF sample, within the limit of 700. The small build's ``clean_qam16`` passes.
+CEF sample, within the limit of 700, and 6 cycles later than with the replay from
+buffered words (633 and 632 in ``clean_qam16`` and ``drift_qam64_9mhz``). The small
+build's ``clean_qam16`` passes.
 
 Synthesis of the unit at the slow corner, with the RAMs as black boxes, meets the
 220 MHz clock in both builds, in the timer and in the layout estimate
@@ -622,7 +625,7 @@ build    cells     registers  area       WNS timer  WNS layout  worst path
 =======  ========  =========  ==========  =========  ==========  ==================================
 small    111,643   19,413                 719 ps     122 ps      precursor scaling into the head
                                                                  register
-large    587,623   73,285     85,551      15 ps      83 ps       slot tag into the add stage
+large    587,544   73,285     85,559      46 ps      63 ps       slot tag into the add stage
                                                                  (timer), precursor scaling
                                                                  (estimate)
 =======  ========  =========  ==========  =========  ==========  ==================================
@@ -631,10 +634,11 @@ The noise variance adds its rounding half in the product stage, so its last stag
 holds only the shift and the saturation. The large run took 3.7 GB at its peak.
 
 The alignment alone (``make synth-unit UNIT=agc_chan_est_align PARAMS='NUM_CHAINS=4'``)
-has 266,878 cells, 26,607 registers and 39,106 um^2, with 676 ps in the timer and
-347 ps in the layout estimate. Its worst path in the timer runs from the fold factor's
-shift into its rounding in the tap generator, and in the estimate from the bin tag into
-the common tap sums. About half of its cells are the 544 products of the filter. The
-limit that we set for it is a third of the earlier form with four tap generators and a
-replay from three buffered words (821,938 cells and 122,494 um^2), which could not be
-synthesized inside the large unit in 6 GB.
+has 266,938 cells, 26,607 registers and 39,108 um^2, with 799 ps in the timer and 221 ps
+in the layout estimate. Its worst path runs from the bin's tag into the tap sums of the
+tap generator, in the timer and in the estimate. The run took 1.7 GB. The tap generator
+alone (``make synth-unit UNIT=agc_chan_est_taps PARAMS='NUM_CHAINS=4'``) has 56,694
+cells and 7,815 um^2, and the largest part of the rest is the filter's 544 products. The
+alignment must stay within a third of its earlier form with four tap generators and a
+replay from three buffered words (821,938 cells and 122,494 um^2, so at most 274,000
+cells and 40,800 um^2), which could not be synthesized inside the large unit in 6 GB.
