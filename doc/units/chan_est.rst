@@ -598,8 +598,8 @@ needed 435 cycles at most.
 
 Faults in the alignment, each applied to a copy of the tree and run with
 ``make unit-chan_est BUILD=large``, were caught:
-the sign of the Nyquist product (only by the frame with the all-zero table), the lag that
-leaves the alternating sum, the entry that feeds the coarse window, the sign of the
+the sign of the Nyquist product and the lag that leaves the alternating sum (both only by
+the frame with the all-zero table), the entry that feeds the coarse window, the sign of the
 centre's copy sum, one cycle less before the passed beats (by the checker's lag order),
 the restart phase of a chain's band edge, a chain's sum started without the common one,
 a twiddle quadrant, and 9 bits for the narrow taps. The rounding half of the corrections
