@@ -724,3 +724,20 @@ give the figures the model measured.
        is a known issue.
      - The bound and ladder steps of ``make measure`` (``dv/model/agc_bound.py``,
        ``dv/model/agc_loss.py``), figures in the test plan
+   * - R5-23
+     - Software copies a new fold-ratio table while a frame is in its STF. The frame
+       took its configuration set at its start, but the band-edge unit takes the active
+       table only as the frame's block 0 enters it, and in the large build the copy
+       alignment reads the active table during the CEF. The frame then runs with a
+       table it did not start with, or with two, and the next frame's pulse decides its
+       band edge.
+     - high
+     - The register block snapshots the table at every frame start with the set
+       (``agc_fold_queue``, Configuration sets in ``interface.rst``). The alignment reads
+       the snapshot of the frame in the front end, and the band-edge unit that of the
+       frame whose blocks it serves, from a queue of eight released with the frame's
+       terminator.
+     - ``fold_copy_fields_qam16`` (a copy in every field, both builds; with the
+       snapshot taken out on a copy of the tree the small build makes 434 bit errors
+       and the large build 1,216); ``regs`` unit test; ``agc_fold_queue_chk`` and
+       ``agc_fold_order_chk``

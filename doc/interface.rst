@@ -420,8 +420,11 @@ in bits 31:16. Like the configuration, the table has a pending copy at 0x300 + 4
 software writes, and an active copy at 0x380 + 4j, which is read only. Both reset to the
 raised cosine with an excess bandwidth of 0.2 (entry 0 is 0, entry 51 is 0x8000), which
 ``dv/gen/gen_fold_ratio.py`` writes into ``rtl/agc_fold_ratio.vh``. The pending table is
-copied together with the configuration set (see Configuration sets). A radio with a
-full-band pulse writes all zeros, which turns the band-edge correction off.
+copied together with the configuration set (see Configuration sets). A written table
+takes effect with the next APPLY or rising RUN, for the frames that start from the cycle
+of that copy's ``cfg_apply`` pulse on. A frame that has started keeps the table it
+started with, in every unit, to its end. A radio with a full-band pulse writes all
+zeros, which turns the band-edge correction off.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -482,17 +485,25 @@ words read back the new values, and the front end sees the new set together with
 one-cycle ``cfg_apply`` pulse. A half-written Golay vector or a partly updated set
 is never used, and ``STATUS.CFG_PENDING`` shows whether a copy is outstanding.
 
-Each frame takes a snapshot of the active set when it starts and keeps it to its end,
-back end fields included. The fold-ratio table is the exception. The band-edge unit
-takes the active table when the frame's first data block enters it (13 cycles after the
-block's issue) and keeps it to the frame's end, so a block never mixes two tables. A
-copy made while a frame is in the front end can therefore reach that frame's table but
-not its other fields, and software changes the table between frames to avoid this. A frame that starts in or after the cycle of the
-``cfg_apply`` pulse uses the new set. The search correlators load a new ``S_L`` or
-``N_L`` while no detection candidate is pending, or, between frames, as soon as no
-detector holds a verified lock. A candidate found with the old vector is then dropped.
-Noise alone keeps candidates pending much of the time, so without the second rule the
-new vector could miss the next preamble. The load flushes the detectors, which report
+Each frame takes a snapshot of the active set and of the active fold-ratio table when it
+starts and keeps both to its end, back end fields included. The frame starts in the cycle
+in which the frame sequencer accepts a detector's verification (``units/frame_seq.rst``),
+the cycle before its ``frame_reserve`` pulse. A frame that starts in or after the cycle of
+the ``cfg_apply`` pulse uses the new set and the new table.
+
+The register block keeps the table of every started frame in a queue of eight snapshots
+(``agc_fold_queue``), from the frame's start until the FFT and weight engine has issued
+the frame's terminator. A frame holds a record slot over that time, so the eight record
+slots bound the queue. The copy alignment of the large CEF reads the table of the frame
+in the front end, which holds from its start to the next frame's start. The band-edge
+unit reads the table of the frame whose blocks it serves, which the queue gives it as
+that frame's blocks begin (``units/tracker.rst``). A later copy therefore reaches neither
+a frame still in the back end nor one that has started in the front end.
+
+The search correlators load a new ``S_L`` or ``N_L`` while no detection candidate is
+pending, or, between frames, as soon as no detector holds a verified lock. A candidate
+found with the old vector is then dropped. Noise alone keeps candidates pending much of
+the time, so without the second rule the new vector could miss the next preamble. The load flushes the detectors, which report
 nothing for the next 24 input beats.
 
 The frame fields of words 0 to 2 are clamped on the copy, so the active set never holds
@@ -558,11 +569,9 @@ APPLY and RUN rising in one write     one copy and one ``cfg_apply`` pulse
 APPLY with a frame field out of       the field is clamped in the active set, the
 range                                 pending word keeps the written value
 RUN written 1 while already 1         no copy
-APPLY during a frame                  the frame keeps its snapshot, and frames that start
-                                      from the ``cfg_apply`` cycle on use the new set
-APPLY with a new fold table during a  a frame whose first data block has entered the
-frame                                 band-edge unit keeps its table, later ones take
-                                      the new table
+APPLY during a frame                  the frame keeps its snapshot of the set and of the
+                                      fold table, and frames that start from the
+                                      ``cfg_apply`` cycle on use the new ones
 RUN cleared during a frame            ``run`` low from the cycle after the write takes
                                       effect, the frame aborts with ``STOPPED``, and its
                                       terminator beats and record follow
@@ -600,9 +609,16 @@ reference model written from this note. It covers every word's reset value and
 access, ``wstrb``, both write orders, the copy rules, the counters with random events,
 three hundred records through a stalled sink, the interrupt, both collisions with a
 set or increment, a read and write in one cycle, and a reset in mid-transaction
-followed by an access in the first cycle after reset. It runs in both builds. The
+followed by an access in the first cycle after reset. It also checks the fold-table
+snapshots: a copy at the end of a frame's start cycle, which belongs to the next frame,
+eight frames with tables of their own, and the band-edge table held through copies,
+releases and a release and take in one cycle. It runs in both builds. The
 checker ``agc_regs_chk`` is bound to the block and asserts the AXI4-Lite and
 AXI4-Stream handshake rules and the FIFO and reservation invariants.
+``agc_fold_queue_chk`` asserts that the snapshot queue never overflows and is never read
+or released empty, and compares both table ports with a queue of its own, and
+``agc_fold_order_chk`` asserts at the top level that the FFT and weight engine takes and
+releases the frames in the order of their starts, each once.
 
 Counter wrap at 2^32 is not simulated. Everything seen at the ADC and LLR ports is
 checked by the top-level tests, not by this unit test.

@@ -1113,6 +1113,13 @@ the frame sequencer's checker or the sinks.
      - as ``drift_beta010_qam16`` with the reset table of 0.2
      - fold-ratio table mismatch
      - both
+   * - ``fold_copy_fields_qam16``
+     - six frames of 16 blocks, 16-QAM at +-60 ppm, random delay per chain, raised
+       cosines of 0.2 and 0.1 in turn; the next frame's table is copied in the L-STF,
+       STF, CEF and block 0 of a frame and between two frames, exact bits, so every
+       frame must decode with the table of its start
+     - R5-23, fold-table snapshot
+     - both
    * - ``echo_off_grid_qam16``
      - -60 ppm 16-QAM, random delay per chain, an echo of -15 dB at 10.5 chips on
        every chain

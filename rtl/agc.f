@@ -25,6 +25,7 @@ rtl/agc_front_end.v
 rtl/agc_regs_axil.v
 rtl/agc_regs_status_fifo.v
 rtl/agc_regs_fold.v
+rtl/agc_fold_queue.v
 rtl/agc_regs.v
 rtl/agc_chan_est_recip.v
 rtl/agc_chan_est_sincos.v

@@ -8,8 +8,10 @@ module agc_fft_weights #(
     input wire clk,
     input wire rst_n,
 
-    // Active fold-ratio table
-    input wire [`AGC_FOLD_W-1:0] fold_table,
+    // Fold-ratio table of the band-edge unit's frame, and that unit's frame bounds
+    input  wire [`AGC_FOLD_W-1:0] fold_table,
+    output wire                   fold_take,
+    output wire                   fold_release,
 
     // Frame descriptor and data
     input wire                              fe_ctx_valid,
@@ -146,6 +148,10 @@ module agc_fft_weights #(
   );
 
   assign term_ctx = eqb_ctx;
+
+  // The table of a frame is taken as the control starts it and released with its terminator
+  assign fold_take = frame_start;
+  assign fold_release = term_issue;
 
   // BLOCK BUFFER
   wire                      win_valid;

@@ -39,15 +39,14 @@ module agc_regs #(
     output wire irq,
 
     // Configuration and frame control
-    output wire [ `AGC_CFG_W-1:0] cfg_active,
-    output wire                   cfg_apply,
-    output wire [`AGC_FOLD_W-1:0] fold_table,
-    output wire                   run,
-    input  wire                   frame_active,
-    output wire                   rec_slot_free,
-    input  wire                   frame_reserve,
-    input  wire                   rec_valid,
-    input  wire [ `AGC_REC_W-1:0] rec_data,
+    output wire [`AGC_CFG_W-1:0] cfg_active,
+    output wire                  cfg_apply,
+    output wire                  run,
+    input  wire                  frame_active,
+    output wire                  rec_slot_free,
+    input  wire                  frame_reserve,
+    input  wire                  rec_valid,
+    input  wire [`AGC_REC_W-1:0] rec_data,
 
     // Events
     input wire                  ev_false_start,
@@ -56,7 +55,13 @@ module agc_regs #(
     input wire                  ev_slip,
     input wire                  ev_dropped_cycle,
     input wire [NUM_CHAINS-1:0] ev_clip,
-    input wire [NUM_CHAINS-1:0] ev_dropout
+    input wire [NUM_CHAINS-1:0] ev_dropout,
+
+    // Fold-ratio tables of the frames
+    output wire [`AGC_FOLD_W-1:0] fold_frame,
+    output wire [`AGC_FOLD_W-1:0] fold_edge,
+    input  wire                   fold_take,
+    input  wire                   fold_release
 );
 
   localparam AW = `AGC_AXIL_AW;
@@ -290,9 +295,10 @@ module agc_regs #(
 
   // FOLD-RATIO TABLE
   // The table is copied with the configuration set, so APPLY and a rising RUN take both.
-  wire        fold_hit;
-  wire [31:0] fold_value;
-  wire        fold_differs;
+  wire                   fold_hit;
+  wire [           31:0] fold_value;
+  wire                   fold_differs;
+  wire [`AGC_FOLD_W-1:0] fold_active;
 
   agc_regs_fold #(
       .WORD_W(WAW)
@@ -308,7 +314,19 @@ module agc_regs #(
       .rd_hit      (fold_hit),
       .rd_value    (fold_value),
       .differs     (fold_differs),
-      .table_active(fold_table)
+      .table_active(fold_active)
+  );
+
+  // Every frame keeps the table that was active when it started, like its configuration set
+  agc_fold_queue u_fold_queue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .table_active (fold_active),
+      .frame_reserve(frame_reserve),
+      .edge_take    (fold_take),
+      .edge_release (fold_release),
+      .frame_table  (fold_frame),
+      .edge_table   (fold_edge)
   );
 
   assign cfg_active = cfg_active_set;

@@ -61,7 +61,10 @@ module agc_top #(
   wire [            `AGC_CFG_W-1:0] frame_cfg;
   wire                              run;
   wire                              cfg_apply;
-  wire [           `AGC_FOLD_W-1:0] fold_table;
+  wire [           `AGC_FOLD_W-1:0] fold_frame;
+  wire [           `AGC_FOLD_W-1:0] fold_edge;
+  wire                              fold_take;
+  wire                              fold_release;
   wire                              rec_slot_free;
   wire                              term_slot_free;
   wire                              frame_reserve;
@@ -174,7 +177,6 @@ module agc_top #(
       .irq                 (irq),
       .cfg_active          (cfg_active),
       .cfg_apply           (cfg_apply),
-      .fold_table          (fold_table),
       .run                 (run),
       .frame_active        (frame_active),
       .rec_slot_free       (rec_slot_free),
@@ -187,7 +189,11 @@ module agc_top #(
       .ev_slip             (ev_slip),
       .ev_dropped_cycle    (ev_dropped_cycle),
       .ev_clip             (ev_clip),
-      .ev_dropout          (ev_dropout)
+      .ev_dropout          (ev_dropout),
+      .fold_frame          (fold_frame),
+      .fold_edge           (fold_edge),
+      .fold_take           (fold_take),
+      .fold_release        (fold_release)
   );
 
   // FRONT END
@@ -256,7 +262,7 @@ module agc_top #(
       .fe_ce_abort_code(fe_ce_abort_code),
       .est_hold_phase  (est_hold_phase),
       .est_hold_drift  (est_hold_drift),
-      .fold_table      (fold_table),
+      .fold_table      (fold_frame),
       .slot_valid      (slot_valid),
       .slot_tag        (slot_tag),
       .slot_xc         (slot_xc),
@@ -300,7 +306,9 @@ module agc_top #(
   ) u_fft_weights (
       .clk               (clk),
       .rst_n             (rst_n),
-      .fold_table        (fold_table),
+      .fold_table        (fold_edge),
+      .fold_take         (fold_take),
+      .fold_release      (fold_release),
       .fe_ctx_valid      (fe_ctx_valid),
       .fe_ctx            (fe_ctx),
       .est_valid         (est_valid),

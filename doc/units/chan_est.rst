@@ -22,7 +22,7 @@ port                   width              meaning
 ``fe_ce_abort_code``   8                  error code of that abort
 ``est_hold_phase``     28                 held Farrow phase at ``T``, streams note
 ``est_hold_drift``     30                 residual delay at ``T``, streams note
-``fold_table``         832                loaded fold-ratio table, tracker note
+``fold_table``         832                fold-ratio table of the frame, tracker note
 ``slot_*``             streams note       slot stream (slot A = CEF pair, slot B = mate)
 ``ce_fail``            1                  CEF power check failed, pulse
 ``cir_*``              streams note       CIR stream, no backpressure
@@ -197,7 +197,9 @@ The filter is accepted when every tap of the tap generator lies within one LSB
 (2^-12) of the model's rounded taps, and when every CIR tap of an aligned frame lies
 within one LSB of the model's. The noise variance of an aligned frame must lie within
 1/64 of the model's, plus 2 LSB. The model's taps take ``R`` from the loaded fold-ratio
-table at ``|k| = 512 |m_s| / N_C``, as the RTL does, and zero below the table. A
+table at ``|k| = 512 |m_s| / N_C``, as the RTL does, and zero below the table. The tap
+generator reads the table that the register block took at the frame's start. It holds
+until the next frame starts, which comes only after this frame has ended or left its CEF. A
 full-band pulse loads zeros, which keeps the delay factor alone.
 
 Taps

@@ -103,8 +103,10 @@ band-edge correction off. The widest excess bandwidth the tracker supports is 0.
 set ``E`` is fixed at ``|k_s| >= 205`` by the per-block refresh of lanes 1 and 6, and a
 wider pulse would fold onto bins below 205, which keep the frame's weights.
 
-``agc_fw_track_edge`` takes the active table when a frame's first block enters its factor
-pass and keeps it for the frame, so every block of a frame uses one table.
+``agc_fw_track_edge`` takes the table that the register block snapshotted at the frame's
+start (Configuration sets in ``interface.rst``) when the frame's first block enters its
+factor pass, and keeps it for the frame, so every block of a frame uses the table the
+frame started with.
 
 Let ``psi_c`` be the sampling phase of chain ``c`` at the centre of the CEF, in samples.
 When every path into chain ``c`` lies on the chip grid of its main path, the CEF

@@ -200,7 +200,7 @@ bind agc_regs agc_regs_chk #(
     .irq                 (irq),
     .cfg_active          (cfg_active),
     .cfg_apply           (cfg_apply),
-    .fold_table          (fold_table),
+    .fold_table          (fold_active),
     .run                 (run),
     .rec_slot_free       (rec_slot_free),
     .frame_reserve       (frame_reserve),

@@ -582,7 +582,8 @@ class Receiver:
                  use_fine=True, gi_threshold=0.5, schedule=None, delay_correction=True,
                  margin=CIR_MARGIN, noise_rank="cut", tracking=True,
                  track_latency=TRACK_LATENCY, track_step=TRACK_STEP, align_copies="full",
-                 start_correction=True, conditioner=True, dc_first=0, fold_table=None):
+                 start_correction=True, conditioner=True, dc_first=0, fold_table=None,
+                 fold_schedule=None):
         self.cfg = cfg
         self.base_cfg = cfg
         self.schedule = schedule or []
@@ -605,6 +606,8 @@ class Receiver:
         self.conditioner = conditioner
         self.dc_first = dc_first
         self.fold_table = fold_table            # None is the raised cosine of the reset table
+        self.base_fold_table = fold_table
+        self.fold_schedule = fold_schedule or []  # (sample, table) of every later copy
         self.fixed_holds = []                   # holds of frames that other searches found
 
     # WHOLE STREAM
@@ -721,6 +724,7 @@ class Receiver:
         after.fixed_holds = [(begin - beat, None if end is None else end - beat)
                              for begin, end in self.fixed_holds if begin >= beat]
         after.schedule = [(begin - first, cfg) for begin, cfg in self.schedule if begin >= first]
+        after.fold_schedule = [(begin - first, table) for begin, table in self.fold_schedule if begin >= first]
         after.cfg = self.base_cfg
         after.golay = self.base_cfg.golay_set()
         valid = None if valid_length is None else valid_length - first
@@ -782,6 +786,12 @@ class Receiver:
             if begin <= n_m:
                 self.cfg = scheduled
         cfg = self.cfg
+        # The frame keeps the table that was active at its start, the verification on which
+        # the sequencer starts it
+        self.fold_table = self.base_fold_table
+        for begin, table in self.fold_schedule:
+            if begin < start:
+                self.fold_table = table
         period = cfg.n_l
         self.golay = cfg.golay_set()
         xc = self.search(cfg)[0]

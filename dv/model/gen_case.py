@@ -77,6 +77,7 @@ FRAME_DEFAULTS = {
     "delay": 0,                      # extra integer offset before the frame
     "frac": None,                    # per-chain fractional delay in samples, None draws one
     "pulse": None,                   # raised_cosine or full_band, None takes the case's
+    "roll_off": None,                # excess bandwidth of the frame's raised cosine, None takes the case's
     "snr_db": 40.0,
     "channel": "sparse",
     "precursor": None,
@@ -134,6 +135,7 @@ CASE_DEFAULTS = {
     "pulse": "raised_cosine",        # overall pulse of every frame that sets none
     "roll_off": agc_channel.ROLL_OFF,  # excess bandwidth of the raised-cosine pulse
     "fold_table": "match",           # match: fold-ratio table of the case's pulse, default: the reset table
+    "fold_copies": [],               # {"frame", "field", "chips", "block", "roll_off" or "zero"}: a table copied there
 }
 REGISTERS = {"IRQ_STATUS": 0x00C, "IRQ_ENABLE": 0x010}
 
@@ -142,6 +144,10 @@ FIELD_GUARD = 384                     # an abort point keeps this far from a fie
 WRITE_LEAD = 320                      # a block written this far before the abort point is delivered
 WRITE_LAG = 128                       # a block written this far after it is not
 RESUME_AFTER = 256                    # RUN is set again this many samples after the stopped frame's end
+
+# Fold-ratio table copies (case key "fold_copies")
+FOLD_LEAD = 320                       # the pending table is written this many beats ahead of its APPLY
+FOLD_GUARD = 1024                     # an APPLY keeps this far from every frame's start, in samples
 BUFFER_BLOCKS = {"small": 4, "large": 8}
 OVERFLOW_SPARE = 2                    # blocks the frame runs on after the block buffer is full
 
@@ -182,6 +188,7 @@ class Stimulus:
         self.writes = []
         self.frames = []
         self.fold_table = self.case_fold_table()
+        self.fold_schedule = []
 
     def case_fold_table(self):
         """All zeros when every frame has the full-band pulse, which turns the band-edge
@@ -189,6 +196,8 @@ class Stimulus:
         the raised-cosine table of the reset."""
         if self.case["fold_table"] == "default":
             return None
+        if any(frame.get("roll_off") is not None for frame in self.case["frames"]):
+            raise ValueError("frames with a roll-off of their own take their tables from fold_copies")
         pulses = {frame.get("pulse") or self.case["pulse"] for frame in self.case["frames"]}
         if pulses == {"full_band"}:
             return [0] * agc_config.FOLD_ENTRIES
@@ -202,6 +211,7 @@ class Stimulus:
         # The conditioner's estimate restarts with the reset
         options.setdefault("dc_first", LANES * self.first_line())
         options.setdefault("fold_table", self.fold_table)
+        options.setdefault("fold_schedule", self.fold_schedule)
         return agc_rx.Receiver(cfg, self.num_chains, self.num_streams, **dict(self.receiver_options, **options))
 
     @staticmethod
@@ -251,7 +261,8 @@ class Stimulus:
                                    sco=sco, carrier_hz=cfg.carrier_hz, snr_db=spec["snr_db"],
                                    rms_fraction=self.case["rms_fraction"],
                                    phase=2 * np.pi * self.rng.random(), pulse=spec["pulse"],
-                                   roll_off=self.case["roll_off"])
+                                   roll_off=self.case["roll_off"] if spec.get("roll_off") is None
+                                   else spec["roll_off"])
 
     def keep_precursor(self, taps, lag, chains):
         """Takes the precursor off the diagonal CIRs of the other chains, whose energy is
@@ -370,6 +381,7 @@ class Stimulus:
         self.planned = planned
         self.register_writes()
         self.abort_writes()
+        self.fold_copy_writes()
         self.total = total
         return self.samples
 
@@ -476,6 +488,50 @@ class Stimulus:
             address = REGISTERS[entry["reg"]]
             for _ in range(int(entry.get("repeat", 1))):
                 self.writes.append((beat, address, int(entry["data"])))
+        self.writes.sort(key=lambda write: write[0])
+
+    def fold_copy_writes(self):
+        """Writes of the table copies: the pending table FOLD_LEAD beats ahead, and APPLY in
+        the beat of the copy's sample. A frame takes the table that was active at its start,
+        the verification on which the sequencer starts it, so every APPLY keeps FOLD_GUARD
+        samples from the expected starts, and the model takes the last copy before a start."""
+        copies = self.case["fold_copies"]
+        if not copies:
+            return
+        if int(self.case["reset_beat"]) >= 0:
+            raise ValueError("table copies are not combined with a reset, which restores the reset table")
+        starts = [self.start_index(plan) for plan in self.planned]
+        spans = []
+        for entry in copies:
+            index = int(entry["frame"])
+            if entry["field"] == "after":
+                sample = self.planned[index]["end"] + int(entry["chips"])
+            else:
+                sample = self.where_sample(dict(entry, frame=index), self.planned)
+            beat = sample // LANES
+            for frame, start in enumerate(starts):
+                if abs(start - LANES * beat) < FOLD_GUARD:
+                    raise ValueError("the table copy at sample %d lies %d samples from the start of frame %d"
+                                     % (LANES * beat, LANES * beat - start, frame))
+            if spans and beat - FOLD_LEAD <= spans[-1][1]:
+                raise ValueError("the table copy at beat %d follows the one before too closely" % beat)
+            if entry.get("zero"):
+                table = [0] * agc_config.FOLD_ENTRIES
+            else:
+                bins = np.arange(agc_rx.EDGE_FIRST, agc_rx.EDGE_FIRST + agc_config.FOLD_ENTRIES)
+                ratio = agc_rx.fold_ratio(bins, float(entry["roll_off"]))
+                table = [int(np.floor(value * 32768.0 + 0.5)) for value in ratio]
+
+            # Another copy between the table words and this APPLY would take a part of the table
+            for other, address, _ in self.writes:
+                if address == agc_config.REG_CTRL and beat - FOLD_LEAD <= other <= beat:
+                    raise ValueError("a CTRL write at beat %d falls inside the table copy at beat %d" % (other, beat))
+            for word in range(agc_config.FOLD_WORDS):
+                value = table[2 * word] | (table[2 * word + 1] << 16)
+                self.writes.append((beat - FOLD_LEAD, agc_config.REG_FOLD_BASE + 4 * word, value))
+            self.writes.append((beat, agc_config.REG_CTRL, agc_config.CTRL_RUN | agc_config.CTRL_APPLY))
+            self.fold_schedule.append((LANES * beat, table))
+            spans.append((beat - FOLD_LEAD, beat))
         self.writes.sort(key=lambda write: write[0])
 
     def frame_settings(self, cfg, spec):

@@ -16,6 +16,8 @@ dv/checkers/agc_fw_delay_rot_chk.sv
 dv/checkers/agc_fw_control_inv_chk.sv
 dv/checkers/agc_fifo_chk.sv
 dv/checkers/agc_fifo_order_chk.sv
+dv/checkers/agc_fold_order_chk.sv
+dv/checkers/agc_fold_queue_chk.sv
 dv/checkers/agc_frame_seq_chk.sv
 dv/checkers/agc_front_end_chk.sv
 dv/checkers/agc_golay_corr_chk.sv

@@ -80,7 +80,16 @@ module tb_regs #(
 
   wire [`AGC_CFG_W-1:0] cfg_active;
   wire cfg_apply;
-  wire [`AGC_FOLD_W-1:0] fold_table;
+  wire [`AGC_FOLD_W-1:0] fold_table = dut.fold_active;
+  wire [`AGC_FOLD_W-1:0] fold_frame;
+  wire [`AGC_FOLD_W-1:0] fold_edge;
+  logic fold_take = 1'b0;
+  logic fold_manual = 1'b0;  // the test drives the releases itself
+  logic fold_release_manual = 1'b0;
+  int fold_held = 0;  // frames in the snapshot queue
+  // Outside the snapshot test every record releases its frame's snapshot, as the band-edge
+  // side releases a frame before the frame's record is written
+  wire fold_release = fold_manual ? fold_release_manual : (rec_valid && fold_held > 0);
   wire run;
   logic frame_active = 1'b0;
   wire rec_slot_free;
@@ -129,7 +138,6 @@ module tb_regs #(
       .irq                 (irq),
       .cfg_active          (cfg_active),
       .cfg_apply           (cfg_apply),
-      .fold_table          (fold_table),
       .run                 (run),
       .frame_active        (frame_active),
       .rec_slot_free       (rec_slot_free),
@@ -142,8 +150,17 @@ module tb_regs #(
       .ev_slip             (ev_slip),
       .ev_dropped_cycle    (ev_dropped_cycle),
       .ev_clip             (ev_clip),
-      .ev_dropout          (ev_dropout)
+      .ev_dropout          (ev_dropout),
+      .fold_frame          (fold_frame),
+      .fold_edge           (fold_edge),
+      .fold_take           (fold_take),
+      .fold_release        (fold_release)
   );
+
+  always @(posedge clk) begin
+    if (!rst_n) fold_held <= 0;
+    else fold_held <= fold_held + int'(frame_reserve) - int'(fold_release);
+  end
 
   // BOOKKEEPING
   int errors = 0;
@@ -891,6 +908,128 @@ module tb_regs #(
     $display("PASS-CHECK fold table done");
   endtask
 
+  // SNAPSHOTS OF THE FOLD TABLE
+  task automatic fold_load(input logic [`AGC_FOLD_W-1:0] value);
+    for (int j = 0; j < FOLD_WORDS; j++) axil_write(A_FOLD + 12'(4 * j), value[32*j+:32]);
+  endtask
+
+  task automatic fold_check(input logic [`AGC_FOLD_W-1:0] frame_expected,
+                            input logic [`AGC_FOLD_W-1:0] edge_expected, input string what);
+    if (fold_frame !== frame_expected) fail($sformatf("fold_frame: %s", what));
+    if (fold_edge !== edge_expected) fail($sformatf("fold_edge: %s", what));
+  endtask
+
+  function automatic logic [`AGC_FOLD_W-1:0] random_table();
+    logic [`AGC_FOLD_W-1:0] value;
+    for (int j = 0; j < FOLD_WORDS; j++) value[32*j+:32] = $urandom;
+    return value;
+  endfunction
+
+  // A frame keeps the table of the cycle before its frame_reserve, in which the sequencer
+  // took its configuration set. The band-edge table follows the takes in frame order and
+  // holds between them, whatever is copied meanwhile.
+  task automatic test_fold_snapshots();
+    logic [`AGC_FOLD_W-1:0] tables[DEPTH];
+    logic [`AGC_FOLD_W-1:0] edge_value;
+    int frames;
+
+    if (fold_held != 0) fail("snapshot queue not empty before its test");
+    fold_manual = 1'b1;
+    tables[0]   = random_table();
+    fold_load(tables[0]);
+    ctrl_write(CTRL_APPLY);
+
+    // A copy at the end of the start cycle belongs to the next frame
+    tables[1] = random_table();
+    fold_load(tables[1]);
+    fork
+      axil_write(A_CTRL, CTRL_APPLY);
+      begin
+        while (cfg_apply !== 1'b1) @(negedge clk);
+        frame_reserve = 1'b1;
+        @(negedge clk);
+        if (fold_frame !== tables[0])
+          fail("a frame started in the cycle of the copy took the new table");
+        @(negedge clk);
+        frame_reserve = 1'b0;
+        if (fold_frame !== tables[1])
+          fail("a frame started in the cycle of cfg_apply kept the old table");
+      end
+    join
+    outstanding += 2;
+    reserves += 2;
+    frames = 2;
+
+    // Six more frames, each with a table of its own
+    for (int f = 2; f < DEPTH; f++) begin
+      tables[f] = random_table();
+      fold_load(tables[f]);
+      ctrl_write(CTRL_APPLY);
+      reserve_one();
+      frames++;
+      @(negedge clk);
+      if (fold_frame !== tables[f]) fail($sformatf("fold_frame misses the table of frame %0d", f));
+    end
+    if (fold_held != DEPTH) fail($sformatf("%0d snapshots held, expected %0d", fold_held, DEPTH));
+
+    // The first take, then a copy that reaches neither port
+    fold_take = 1'b1;
+    @(negedge clk);
+    fold_take = 1'b0;
+    fold_check(tables[DEPTH-1], tables[0], "first take");
+    edge_value = random_table();
+    fold_load(edge_value);
+    ctrl_write(CTRL_APPLY);
+    repeat (30) @(negedge clk);
+    fold_check(tables[DEPTH-1], tables[0], "held through a copy");
+
+    // A release and a take in one cycle take the next frame
+    fold_release_manual = 1'b1;
+    fold_take = 1'b1;
+    @(negedge clk);
+    fold_release_manual = 1'b0;
+    fold_take = 1'b0;
+    fold_check(tables[DEPTH-1], tables[1], "release and take in one cycle");
+
+    // The table stays after its frame's release, and a frame started meanwhile does not
+    // move it. Frame 2 has no blocks, so the loop below releases it without a take.
+    fold_release_manual = 1'b1;
+    @(negedge clk);
+    fold_release_manual = 1'b0;
+    repeat (3) @(negedge clk);
+    fold_check(tables[DEPTH-1], tables[1], "held after its release");
+    push_one(8'd0, 8'd0);
+    push_one(8'd0, 8'd0);
+    while (rec_slot_free !== 1'b1) @(negedge clk);
+    reserve_one();
+    @(negedge clk);
+    fold_check(edge_value, tables[1], "frame started after a release");
+    for (int f = 3; f < DEPTH; f++) begin
+      fold_release_manual = 1'b1;
+      @(negedge clk);
+      fold_release_manual = 1'b0;
+      @(negedge clk);
+      fold_take = 1'b1;
+      @(negedge clk);
+      fold_take = 1'b0;
+      fold_check(edge_value, tables[f], $sformatf("take of frame %0d", f));
+    end
+    fold_release_manual = 1'b1;
+    @(negedge clk);
+    fold_release_manual = 1'b0;
+    fold_take = 1'b1;
+    @(negedge clk);
+    fold_take = 1'b0;
+    fold_check(edge_value, edge_value, "take of the frame started last");
+    fold_release_manual = 1'b1;
+    @(negedge clk);
+    fold_release_manual = 1'b0;
+    if (fold_held != 0) fail($sformatf("%0d snapshots left after the last release", fold_held));
+    fold_manual = 1'b0;
+    drain_records();
+    $display("PASS-CHECK fold snapshots done");
+  endtask
+
   // Out-of-range frame fields are clamped at APPLY, the pending word keeps what was written
   task automatic range_case(input int k, input logic [31:0] written, input logic [31:0] active,
                             input string what);
@@ -1228,6 +1367,7 @@ module tb_regs #(
         test_wstrb();
         test_apply_run();
         test_fold();
+        test_fold_snapshots();
         test_ranges();
         test_counters();
         test_fifo();
