@@ -1114,10 +1114,12 @@ the frame sequencer's checker or the sinks.
      - fold-ratio table mismatch
      - both
    * - ``fold_copy_fields_qam16``
-     - six frames of 16 blocks, 16-QAM at +-60 ppm, random delay per chain, raised
-       cosines of 0.2 and 0.1 in turn; the next frame's table is copied in the L-STF,
-       STF, CEF and block 0 of a frame and between two frames, exact bits, so every
-       frame must decode with the table of its start
+     - seven frames of 16 blocks, 16-QAM at +-60 ppm, random delay per chain, raised
+       cosines of 0.2 and 0.1 in turn, most 200 samples apart; the next frame's table
+       is copied in the L-STF, STF, CEF and block 0 of a frame, between two frames and
+       in block 0 of a frame that the last one preempts, exact bits but for the two
+       blocks under the preempting L-STF, so every frame must decode with the table of
+       its start
      - R5-23, fold-table snapshot
      - both
    * - ``echo_off_grid_qam16``

@@ -28,12 +28,13 @@ module agc_fold_order_chk (
           void'(started.pop_front());
         end
       end
+      // A release in the same cycle has already left the queue
       if (edge_take) begin
-        if (started.size() <= int'(edge_release)) begin
+        if (started.size() == 0) begin
           $error("frame %0d taken by the band-edge side without a start", head_frame);
-        end else if (started[int'(edge_release)] != head_frame) begin
+        end else if (started[0] != head_frame) begin
           $error("band-edge side took frame %0d, its queue entry is frame %0d", head_frame,
-                 started[int'(edge_release)]);
+                 started[0]);
         end
       end
       if (frame_reserve) begin

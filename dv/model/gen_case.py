@@ -500,7 +500,15 @@ class Stimulus:
             return
         if int(self.case["reset_beat"]) >= 0:
             raise ValueError("table copies are not combined with a reset, which restores the reset table")
-        starts = [self.start_index(plan) for plan in self.planned]
+        # A frame that preempts starts when the preemption is taken, K_P periods after its
+        # first peak, where the model counts K_V
+        guards = []
+        for index, plan in enumerate(self.planned):
+            start, cfg = self.start_index(plan), plan["cfg"]
+            late = 0
+            if index > 0 and self.planned[index - 1]["preempt"] is not None:
+                late = max(0, cfg.k_p - cfg.k_v) * cfg.n_l
+            guards.append((start - FOLD_GUARD, start + late + FOLD_GUARD))
         spans = []
         for entry in copies:
             index = int(entry["frame"])
@@ -509,10 +517,10 @@ class Stimulus:
             else:
                 sample = self.where_sample(dict(entry, frame=index), self.planned)
             beat = sample // LANES
-            for frame, start in enumerate(starts):
-                if abs(start - LANES * beat) < FOLD_GUARD:
-                    raise ValueError("the table copy at sample %d lies %d samples from the start of frame %d"
-                                     % (LANES * beat, LANES * beat - start, frame))
+            for frame, (low, high) in enumerate(guards):
+                if low < LANES * beat < high:
+                    raise ValueError("the table copy at sample %d lies within %d samples of the start of frame %d"
+                                     % (LANES * beat, FOLD_GUARD, frame))
             if spans and beat - FOLD_LEAD <= spans[-1][1]:
                 raise ValueError("the table copy at beat %d follows the one before too closely" % beat)
             if entry.get("zero"):
