@@ -738,6 +738,7 @@ give the figures the model measured.
        frame whose blocks it serves, from a queue of eight released with the frame's
        terminator.
      - ``fold_copy_fields_qam16`` (a copy in every field, both builds; with the
-       snapshot taken out on a copy of the tree the small build makes 434 bit errors
-       and the large build 1,216); ``regs`` unit test; ``agc_fold_queue_chk`` and
-       ``agc_fold_order_chk``
+       snapshot taken out on a copy of the tree, the five frames whose copy precedes
+       their block 0 make 523 bit errors in the small build and 1,864 in the large
+       build, in blocks that the model decodes without error); ``regs`` unit test;
+       ``agc_fold_queue_chk`` and ``agc_fold_order_chk``

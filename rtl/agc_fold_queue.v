@@ -1,4 +1,4 @@
-// Fold-ratio table of every started frame, from its start until the band-edge unit is done with it.
+// Fold-ratio table snapshots of the frames between their start and the band-edge unit.
 `include "agc_defs.vh"
 
 module agc_fold_queue #(
@@ -12,7 +12,7 @@ module agc_fold_queue #(
     input wire                   frame_reserve,
 
     // Band-edge unit
-    input wire edge_take,    // the unit starts a frame that has blocks
+    input wire edge_take,    // the unit starts a frame without an error
     input wire edge_release, // a frame leaves the unit
 
     // Tables of the frames

@@ -80,16 +80,6 @@ module tb_regs #(
 
   wire [`AGC_CFG_W-1:0] cfg_active;
   wire cfg_apply;
-  wire [`AGC_FOLD_W-1:0] fold_table = dut.fold_active;
-  wire [`AGC_FOLD_W-1:0] fold_frame;
-  wire [`AGC_FOLD_W-1:0] fold_edge;
-  logic fold_take = 1'b0;
-  logic fold_manual = 1'b0;  // the test drives the releases itself
-  logic fold_release_manual = 1'b0;
-  int fold_held = 0;  // frames in the snapshot queue
-  // Outside the snapshot test every record releases its frame's snapshot, as the band-edge
-  // side releases a frame before the frame's record is written
-  wire fold_release = fold_manual ? fold_release_manual : (rec_valid && fold_held > 0);
   wire run;
   logic frame_active = 1'b0;
   wire rec_slot_free;
@@ -103,6 +93,16 @@ module tb_regs #(
   logic ev_dropped_cycle = 1'b0;
   logic [NC-1:0] ev_clip = '0;
   logic [NC-1:0] ev_dropout = '0;
+  wire [`AGC_FOLD_W-1:0] fold_table = dut.fold_active;
+  wire [`AGC_FOLD_W-1:0] fold_frame;
+  wire [`AGC_FOLD_W-1:0] fold_edge;
+  logic fold_take = 1'b0;
+  logic fold_manual = 1'b0;  // the test drives the releases itself
+  logic fold_release_manual = 1'b0;
+  int fold_held = 0;  // frames in the snapshot queue
+  // Outside the snapshot test every record releases its frame's snapshot, as the band-edge
+  // side releases a frame before the frame's record is written
+  wire fold_release = fold_manual ? fold_release_manual : (rec_valid && fold_held > 0);
 
   always #2.2725 clk = ~clk;
 
@@ -931,7 +931,6 @@ module tb_regs #(
   task automatic test_fold_snapshots();
     logic [`AGC_FOLD_W-1:0] tables[DEPTH];
     logic [`AGC_FOLD_W-1:0] edge_value;
-    int frames;
 
     if (fold_held != 0) fail("snapshot queue not empty before its test");
     fold_manual = 1'b1;
@@ -958,7 +957,6 @@ module tb_regs #(
     join
     outstanding += 2;
     reserves += 2;
-    frames = 2;
 
     // Six more frames, each with a table of its own
     for (int f = 2; f < DEPTH; f++) begin
@@ -966,7 +964,6 @@ module tb_regs #(
       fold_load(tables[f]);
       ctrl_write(CTRL_APPLY);
       reserve_one();
-      frames++;
       @(negedge clk);
       if (fold_frame !== tables[f]) fail($sformatf("fold_frame misses the table of frame %0d", f));
     end
