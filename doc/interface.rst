@@ -503,8 +503,8 @@ a frame still in the back end nor one that has started in the front end.
 The search correlators load a new ``S_L`` or ``N_L`` while no detection candidate is
 pending, or, between frames, as soon as no detector holds a verified lock. A candidate
 found with the old vector is then dropped. Noise alone keeps candidates pending much of
-the time, so without the second rule the new vector could miss the next preamble. The load flushes the detectors, which report
-nothing for the next 24 input beats.
+the time, so without the second rule the new vector could miss the next preamble. The
+load flushes the detectors, which report nothing for the next 24 input beats.
 
 The frame fields of words 0 to 2 are clamped on the copy, so the active set never holds
 a value outside the ranges of ``spec.rst``. A field below its range takes the value
