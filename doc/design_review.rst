@@ -740,3 +740,21 @@ give the figures the model measured.
      - ``chan_est_pace`` (room proved from the start rule, planted fault W3);
        ``fs_progress`` (the start rule, planted fault G12); ``missed_queue`` in
        ``unit-front_end``; ``a_queue_room`` in ``agc_chan_est_chk``
+   * - R5-24
+     - Software copies a new fold-ratio table while a frame is in its STF. The frame
+       took its configuration set at its start, but the band-edge unit takes the active
+       table only as the frame's block 0 enters it, and in the large build the copy
+       alignment reads the active table during the CEF. The frame then runs with a
+       table it did not start with, or with two, and the next frame's pulse decides its
+       band edge.
+     - high
+     - The register block snapshots the table at every frame start with the set
+       (``agc_fold_queue``, Configuration sets in ``interface.rst``). The alignment reads
+       the snapshot of the frame in the front end, and the band-edge unit that of the
+       frame whose blocks it serves, from a queue of eight released with the frame's
+       terminator.
+     - ``fold_copy_fields_qam16`` (a copy in every field, both builds; with the
+       snapshot taken out on a copy of the tree, the five frames whose copy precedes
+       their block 0 make 523 bit errors in the small build and 1,864 in the large
+       build, in blocks that the model decodes without error); ``regs`` unit test;
+       ``agc_fold_queue_chk`` and ``agc_fold_order_chk``

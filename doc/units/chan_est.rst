@@ -23,7 +23,7 @@ port                   width              meaning
 ``ce_slot_free``       1                  out: the queue keeps a place for one more frame
 ``est_hold_phase``     28                 held Farrow phase at ``T``, streams note
 ``est_hold_drift``     30                 residual delay at ``T``, streams note
-``fold_table``         832                loaded fold-ratio table, tracker note
+``fold_table``         832                fold-ratio table of the frame, tracker note
 ``slot_*``             streams note       slot stream (slot A = CEF pair, slot B = mate)
 ``ce_fail``            1                  CEF power check failed, pulse
 ``cir_*``              streams note       CIR stream, no backpressure
@@ -216,61 +216,9 @@ and the others 10 bits, and the imaginary part of tap 1 takes 6 bits. A kept tap
 outside its range is saturated. Over the chain phase, both copies and the three tables
 of the unit test, the largest magnitudes are these (in 2^-12):
 
-=====  ========  ==============  ==============  =========
-N_C    SCO       taps -1 and 1   other taps      Nyquist
-=====  ========  ==============  ==============  =========
-128    60 ppm    274             202             8
-128    100 ppm   462             336             8
-256    60 ppm    544             391             8
-256    100 ppm   921             645             8
-=====  ========  ==============  ==============  =========
-
-Nothing saturates within the specified 60 ppm, nor at ``N_C = 128`` for any SCO that
-``AGC_REC_SCO`` can hold. At ``N_C = 256`` the 10-bit taps saturate from about 80 ppm on. The kept taps are part of the rule, so the
-model's taps are saturated in the same way.
-
-The corrections of both copies of a stream pair are summed before they are rounded to
-the accumulator LSB:
-
-.. code-block:: text
-
-   S'(p) = sat24( S(p) + floor( (T_1(p) + T_2(p) + 2^3) / 2^4 ) )
-   D'(p) = sat24( D(p) + floor( (T_1(p) - T_2(p) + 2^3) / 2^4 ) )
-
-where ``T_i(p)`` is the sum of products above in 2^-4 of the accumulator LSB, the
-Nyquist part included, and ``S = A_1 + A_2``, ``D = A_1 - A_2``.
-
-The EVM of data block 0 with the filter as built must lie within 1 dB of the EVM with
-the exact alignment. ``dv/unit/chan_est/align_evm.py`` measures it in the model,
-decision-directed over every stream and decoded frame of a case (large build, starting
-phase alone). The built filter is ``align_copies = "filter"`` and the exact alignment
-``"full"``, and the difference is the first less the second.
-
-==========================  ===========  ===========  ============  ==========
-case                        exact        filter       difference    none
-==========================  ===========  ===========  ============  ==========
-``clean_qam16``             -38.06 dB    -38.06 dB    0.00 dB       -38.06 dB
-``drift_plus60_qam64``      -32.93 dB    -32.94 dB    -0.01 dB      -23.13 dB
-``drift_qam64_9mhz``        -32.57 dB    -32.56 dB    +0.02 dB      -23.28 dB
-``drift_qam16_9mhz``        -28.45 dB    -28.39 dB    +0.06 dB      -21.34 dB
-``drift_slip_block_qam16``  -25.06 dB    -24.37 dB    +0.68 dB      -19.36 dB
-``half_sample_timing``      -26.23 dB    -26.08 dB    +0.15 dB      -25.55 dB
-``random_2_sco``            -18.36 dB    -18.94 dB    -0.58 dB      -18.30 dB
-``sco_qam16_9mhz``          -21.55 dB    -21.76 dB    -0.21 dB      -19.40 dB
-==========================  ===========  ===========  ============  ==========
-
-The largest loss, 0.68 dB in ``drift_slip_block_qam16``, is that of the 17-tap filter
-itself. The model with the rounded taps applied to the exact lags, as before the kept
-taps and the coarse lags, gave 0.67 dB there.
-
-The filter is accepted when every tap of the tap generator lies within one LSB (2^-12)
-of the model's kept taps, and when every CIR tap of an aligned frame lies within one LSB
-of the unit test's model of this arithmetic. The noise variance of an aligned frame must
-lie within 1/64 of the model's, plus 2 LSB. The model's taps take ``R`` from the loaded
-fold-ratio table at ``|k| = 512 |m_s| / N_C``, as the RTL does, and zero below the table.
-A full-band pulse loads zeros, which keeps the delay factor alone. The model as built
-(``align_copies = "filter"``) takes the kept taps and the coarse lags, and leaves out
-only the rounding of the correction to the accumulator LSB and the saturation.
+=====  ========  ==============  ==============  ==The tap generator reads the table that the register block took at the frame's start. It
+holds until the next frame starts, which comes only after this frame has ended or left
+its CEF.
 
 Taps
 ~~~~
