@@ -9,6 +9,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 import agc_rx  # noqa: E402
+import gen_update  # noqa: E402
 
 BUILDS = (("small", 2), ("large", 4))
 WORDS = 64
@@ -359,6 +360,9 @@ def main():
         build_edge(np.random.default_rng(31 + chains), name, chains, out_dir)
     for name, chains in BUILDS:
         build_start(np.random.default_rng(51 + chains), name, chains, out_dir)
+    fold = [ratio(bin_abs) for bin_abs in range(EDGE_FIRST, 257)]
+    for name, chains in BUILDS:
+        gen_update.build_update(np.random.default_rng(71 + chains), name, chains, out_dir, fold)
 
 
 if __name__ == "__main__":

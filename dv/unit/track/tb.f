@@ -20,8 +20,12 @@ rtl/agc_fw_noise_exp.v
 rtl/agc_fw_weights.v
 rtl/agc_fw_track_edge.v
 rtl/agc_fw_track_start.v
+rtl/agc_fw_track_upd_bins.v
+rtl/agc_fw_track_update.v
 dv/checkers/agc_fw_track_factor_chk.sv
 dv/checkers/agc_fw_track_edge_chk.sv
+dv/checkers/agc_fw_track_update_chk.sv
 dv/unit/track/tb_track_edge.sv
 dv/unit/track/tb_track_start.sv
+dv/unit/track/tb_track_update.sv
 dv/unit/track/tb_track.sv

@@ -213,6 +213,10 @@ module tb_track;
   logic done_start_large;
   int   errors_start_small;
   int   errors_start_large;
+  logic done_update_small;
+  logic done_update_large;
+  int   errors_update_small;
+  int   errors_update_large;
 
   initial begin
     clk = 1'b0;
@@ -279,6 +283,26 @@ module tb_track;
       .errors(errors_start_large)
   );
 
+  track_update_bench #(
+      .NUM_CHAINS(2),
+      .NAME      ("small")
+  ) u_update_small (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (done_update_small),
+      .errors(errors_update_small)
+  );
+
+  track_update_bench #(
+      .NUM_CHAINS(4),
+      .NAME      ("large")
+  ) u_update_large (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (done_update_large),
+      .errors(errors_update_large)
+  );
+
   initial begin
     int cycles;
     int total;
@@ -287,7 +311,8 @@ module tb_track;
     rst_n <= 1'b1;
     cycles = 0;
     while (!(done_small && done_large && done_edge_small && done_edge_large &&
-             done_start_small && done_start_large) && cycles < WATCHDOG) begin
+             done_start_small && done_start_large && done_update_small && done_update_large) &&
+           cycles < WATCHDOG) begin
       @(posedge clk);
       cycles++;
     end
@@ -296,7 +321,7 @@ module tb_track;
     end
     repeat (DRAIN_CYCLES) @(posedge clk);
     total = errors_small + errors_large + errors_edge_small + errors_edge_large + errors_start_small +
-        errors_start_large;
+        errors_start_large + errors_update_small + errors_update_large;
     if (cycles < WATCHDOG && total == 0) begin
       $display("PASS tb_track");
     end else begin
