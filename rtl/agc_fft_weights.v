@@ -45,7 +45,14 @@ module agc_fft_weights #(
     output wire [                `AGC_CTX_W-1:0] eqb_ctx,
     output wire [   NUM_STREAMS*`AGC_BETA_W-1:0] eqb_beta_inv,
     output wire                                  term_valid,
-    output wire [                `AGC_CTX_W-1:0] term_ctx
+    output wire [                `AGC_CTX_W-1:0] term_ctx,
+
+    // Transformed decisions of the equalized blocks
+    input wire                                  trk_valid,
+    input wire                                  trk_first,
+    input wire                                  trk_last,
+    input wire                                  trk_keep,
+    input wire [NUM_STREAMS*2*`AGC_BIN_C_W-1:0] trk_bins
 );
 
   localparam NC = NUM_CHAINS;
@@ -290,13 +297,44 @@ module agc_fft_weights #(
       .m_phase     (start_phase)
   );
 
+  // The decision update gives every block's phase 11 cycles after its issue, one cycle
+  // before the edge unit's pass reads it.
+  wire             pass_phase_valid;
+  wire [NC*16-1:0] pass_phase;
+
+  agc_fw_track_update #(
+      .NUM_CHAINS (NC),
+      .NUM_STREAMS(NS),
+      .CIR_ROUNDS (CIR_ROUNDS)
+  ) u_track_update (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .frame_start(frame_start),
+      .fold_table (fold_table),
+      .start_valid(start_valid),
+      .start_phase(start_phase),
+      .h_valid    (h_valid),
+      .h_first    (h_first),
+      .h_data     (h_data),
+      .blk_start  (blk_rd_start),
+      .blk_delay  (blk_rd_drift),
+      .y_valid    (y_valid[0]),
+      .y_first    (y_first[0]),
+      .y_data     (y_data),
+      .trk_valid  (trk_valid),
+      .trk_first  (trk_first),
+      .trk_last   (trk_last),
+      .trk_keep   (trk_keep),
+      .trk_bins   (trk_bins),
+      .m_valid    (pass_phase_valid),
+      .m_phase    (pass_phase)
+  );
+
   wire              edge_wr_en;
   wire [       5:0] edge_wr_addr;
   wire [EDGE_W-1:0] edge_wr_data;
   wire [EDGE_W-1:0] edge_rd_data;
 
-  // The phase follows the frame start by two cycles, and block 0 may be issued in between.
-  // The unit reads it only when a block's pass starts, 12 cycles after the issue.
   agc_fw_track_edge #(
       .NUM_CHAINS (NC),
       .NUM_STREAMS(NS),
@@ -307,8 +345,8 @@ module agc_fft_weights #(
       .frame_start(frame_start),
       .frame_nvar (frame_nvar),
       .fold_table (fold_table),
-      .phase_valid(start_valid),
-      .frame_phase(start_phase),
+      .phase_valid(pass_phase_valid),
+      .frame_phase(pass_phase),
       .h_valid    (h_valid),
       .h_first    (h_first),
       .h_data     (h_data),

@@ -211,7 +211,26 @@ module agc_fw_track_update #(
   end
 
   // PHASE OF EACH PASS
+  // An entry is valid from its block's update to the issue that reuses it. A block whose
+  // decisions never came leaves its entry invalid, and the pass then keeps the phase of
+  // the pass before, because that block gives no update.
   reg [NC*16-1:0] history_reg[0:HISTORY-1];
+  reg [HISTORY-1:0] history_valid_reg;
+  wire update_valid;
+  wire [3:0] update_num;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      history_valid_reg <= {HISTORY{1'b0}};
+    end else begin
+      if (blk_start) begin
+        history_valid_reg[issue_num_reg] <= 1'b0;
+      end
+      if (update_valid) begin
+        history_valid_reg[update_num] <= 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -223,7 +242,11 @@ module agc_fw_track_update #(
 
   always @(posedge clk) begin
     if (phase_line_reg[PHASE_LAG-2]) begin
-      m_phase <= early_reg ? start_reg[parity_reg] : history_reg[known_num_reg];
+      if (early_reg) begin
+        m_phase <= start_reg[parity_reg];
+      end else if (history_valid_reg[known_num_reg]) begin
+        m_phase <= history_reg[known_num_reg];
+      end
     end
   end
 
@@ -1129,8 +1152,8 @@ module agc_fw_track_update #(
   // PHASE UPDATE
   // Every block passes this point in order and leaves its phase in the history, an
   // updating block the sum of its base and step and any other block the running phase.
-  wire update_valid = step_line_reg[STEP_LAT-1];
-  wire [3:0] update_num = step_num_reg;
+  assign update_valid = step_line_reg[STEP_LAT-1];
+  assign update_num = step_num_reg;
   wire [2:0] update_slot = update_num[2:0];
   wire [NC*16-1:0] update_base = slot_first[update_slot] ? start_reg[slot_parity[update_slot]] :
       psi_run_reg;

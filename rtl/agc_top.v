@@ -293,6 +293,15 @@ module agc_top #(
       .m_cir_ctx  (cir_ctx)
   );
 
+  // DECISIONS FOR THE TRACKER
+  // The equalizer does not rebuild and transform its decisions yet, so no block updates
+  // the phase and every pass takes its frame's starting phase.
+  wire                         trk_valid = 1'b0;
+  wire                         trk_first = 1'b0;
+  wire                         trk_last = 1'b0;
+  wire                         trk_keep = 1'b0;
+  wire [NS*2*`AGC_BIN_C_W-1:0] trk_bins = {(NS * 2 * `AGC_BIN_C_W) {1'b0}};
+
   // FFT AND WEIGHTS
   agc_fft_weights #(
       .NUM_CHAINS (NC),
@@ -328,7 +337,12 @@ module agc_top #(
       .eqb_ctx           (eqb_ctx),
       .eqb_beta_inv      (eqb_beta_inv),
       .term_valid        (term_valid),
-      .term_ctx          (term_ctx)
+      .term_ctx          (term_ctx),
+      .trk_valid         (trk_valid),
+      .trk_first         (trk_first),
+      .trk_last          (trk_last),
+      .trk_keep          (trk_keep),
+      .trk_bins          (trk_bins)
   );
 
   // EQUALIZER, DEMAPPER AND OUTPUT

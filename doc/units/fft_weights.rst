@@ -26,6 +26,8 @@ Sub-modules:
 - ``agc_fw_track_start``, ``agc_fw_track_factor`` and ``agc_fw_track_edge``: the
   band-edge tracker's starting phase and per-block weights of lanes 1 and 6, with the
   frame's fold-ratio table from the registers
+- ``agc_fw_track_update`` with ``agc_fw_track_upd_bins``: the tracker's decision update
+  and the phase of every block's pass
 - ``agc_fw_delay_rot``: delay correction, the rotation of every bin by its block's
   residual delay
 
@@ -429,14 +431,15 @@ cell and the output register). The tracker note gives the W memory timing that t
 meets. Blocks must be issued at least 64 cycles apart, and a frame must start at least
 64 cycles after the last issue, which the sequencer's block period and terminator rule
 give. The unit reads ``psi`` when a block's pass starts, 12 cycles after the issue, so
-``phase_valid`` may follow a frame's block 0 issue by up to 11 cycles.
+``phase_valid`` may follow the issue by up to 11 cycles. ``agc_fw_track_update`` gives
+it with every block, 11 cycles after the issue.
 
 ``agc_fw_track_start`` computes the starting phase (``units/tracker.rst``) in two
 cycles. ``frame_start`` starts it with the frame's held phase, residual delay,
-``FRAC_TIMING`` and ``SCO`` from the sequencer, and its result reaches the band-edge
-unit with ``phase_valid`` two cycles after ``frame_start``. Block 0 can be issued one
-cycle after ``frame_start`` in the small build, and its pass reads the phase eleven
-cycles later.
+``FRAC_TIMING`` and ``SCO`` from the sequencer, and its result reaches the decision
+update two cycles after ``frame_start``. Block 0 can be issued one cycle after
+``frame_start`` in the small build, and the phase of its pass is taken nine cycles
+after the starting phase.
 
 The band-edge words go into a W memory of their own (``agc_ram_1r1w``, 64 x 300 bits in
 the small build, 64 x 1164 bits in the large build), which the apply array reads with
@@ -467,6 +470,88 @@ back end, small build   1,388,582  206,792  208,259    143 ps     236 ps      es
 
 Before the factor took its products without the negation and in two halves, the edge
 unit missed the timer by 243 ps (small) and 1 ps (large) on those two paths.
+
+Decision update
+---------------
+
+``agc_fw_track_update`` refines the chain phases from the decisions of the equalized
+blocks and gives the band-edge unit the phase of every block (``units/tracker.rst``,
+Decisions and error). It keeps:
+
+- lanes 1 and 6 of every chain's forward bins, as they enter the apply array, for eight
+  blocks (``agc_ram_1r1w``, 512 x 144 bits in the small build, 512 x 288 bits in the
+  large build), with each block's ``d_b``, frame and parity of its number in the frame,
+- a copy of ``H_0`` in lanes 1 and 6, written from the frame's CIR beats as in the
+  band-edge unit, under the frame's parity (``agc_ram_1r1w``, 128 x 288 bits in the
+  small build, two banks of 128 x 576 bits in the large build, one per round), with the
+  leading one of its largest part,
+- the starting phase and the fold-ratio table of each parity, the table taken in the
+  cycle the band-edge unit takes it,
+- the running phase, and the phase after each of the last 16 blocks.
+
+The two parities let the last blocks of a frame be updated while the next frame's CIR
+beats arrive. A frame must not start while blocks of the frame two before it are still
+held, which frames with a preamble between them never come near.
+
+The decision blocks pair with the stored blocks in order. The first word of a block
+takes the phase base, which is the frame's starting phase for the frame's block 0 and
+the running phase otherwise, and reads ``e(psi_c)`` and ``e(psi_c + d_b)`` from the NCO
+table. Per word the unit runs:
+
+#. ``R(k)`` of both lanes from the table of the block's parity, laid out by word
+#. ``agc_fw_track_upd_bins``: ``z = 1 + R e`` at both phases (Q2.15), ``|z_start|^2``
+   floored at 1/64, ``agc_recip``, ``inv``, then ``q = z_block inv``, ``D inv`` and
+   ``2 pi inv``, then ``G = 2 pi D inv^2``, 16 cycles to ``q`` and 18 to ``G``
+#. in parallel, 11 cycles after the word, the reads of the stores, ``M = sum_s H_0 X_s``
+   (one 18 x 18-bit product, then the sums over streams), the rotated ``Y`` with the
+   delay correction's phase rule and table, both shifted by the frame's scale, rounded
+   and saturated to 22 bits
+#. ``err = Y - q M`` and ``J = j sgn(k) G M``, 24 bits each
+#. ``Re(conj(J) err)``, ``|J|^2`` and ``|M|^2``, each product in a signed upper and an
+   unsigned lower half of 12 bits of its first factor, the halves added in the next
+   stage
+#. the two lanes masked to the band edge and added, and the sums accumulated
+
+After the block's last word the unit forms ``2^6 sum |J|^2 + sum |M|^2``, takes its
+reciprocal and A's 24-bit mantissa, and the step ``A m 2^(3 - e)`` in 2^-16 sample.
+An even block whose ``trk_keep`` was set adds the step to its base. Every block then
+writes the running phase and its history entry, in block order, 41 cycles after its
+last word.
+
+A block's history entry is cleared at the issue that reuses it. At a block's issue the
+unit takes the frame's starting phase for blocks 0 to 7 of the frame and otherwise the
+entry of the block eight before, and gives it 11 cycles later with ``m_valid``. An
+entry that was never written leaves the phase of the pass before.
+
+============================  =====================  ==============================================
+port                          width                  meaning
+============================  =====================  ==============================================
+``frame_start``               1                      the frame's CIR feed starts
+``fold_table``                832                    active fold-ratio table
+``start_valid``               1                      take ``start_phase``
+``start_phase``               NC x 16                the frame's ``psi_c``, 2^-16 sample
+``h_valid``, ``h_first``,     as ``agc_fw_weights``  the CIR engines' beats
+``h_data``
+``blk_start``                 1                      a block's issue
+``blk_delay``                 16                     ``d_b``, 2^-14 sample, with the issue
+``y_valid``, ``y_first``,     1, 1, NC x 288         the forward bins of every chain, 64 beats a
+``y_data``                                           block, as they enter the apply array
+``trk_valid``, ``trk_first``, 1 each                 one decision word, words 0 to 63 in order,
+``trk_last``                                         gaps allowed
+``trk_keep``                  1                      with ``trk_first``, the block may update
+``trk_bins``                  NS x 72                ``X`` of lanes 1 and 6 per stream
+                                                     (``units/tracker.rst``)
+``m_valid``, ``m_phase``      1, NC x 16             the phase of the block issued 11 cycles
+                                                     before
+============================  =====================  ==============================================
+
+The unit expects exactly one decision block for every issued block, in order, each word
+after the same word of the block's forward bins, and the last word at most 424 cycles
+after the issue. ``dv/checkers/agc_fw_track_update_chk.sv`` asserts the store's room
+(a slot is reused eight blocks later only after its block's update), that decision
+words come for a stored block and after its forward bins, the first and last flags,
+the order of the updates, the update of the block two before an updating block's first
+word, the history entry at the read and a free parity at a frame's start.
 
 Verification
 ------------
@@ -582,11 +667,40 @@ phase without the correction misses that bound in all but 2 (small) and 2 (large
 the chains' phases. ``dv/checkers/agc_fw_track_edge_chk.sv`` asserts the issue spacing,
 the frame start after the last issue and the word order.
 
+``agc_fw_track_update`` runs with two and four chains over two frames of 20 and 14
+blocks (``dv/unit/track/gen_update.py``). Each frame has a sparse channel of its own,
+the second 2^4 times weaker and with another fold-ratio table, and true chain phases
+100 to 1,500 x 2^-16 sample off the starting phases, one chain near 0.44 sample. The
+decisions are random 16-QAM chips with a random GI phase, transformed and rounded as
+the interface gives them, and the forward bins are the channel of the true phase times
+the decisions, with noise 30 and 35 dB below, turned back by the delay correction.
+``d_b`` follows a drift of up to 0.7 sample, with one block at 0.002 sample. Block 4 of
+the first frame has ``trk_keep`` at 0. The second frame starts 66 cycles after the
+first frame's last issue, while that frame's last decision blocks are still to come.
+Issues are 64 cycles apart with gaps, and the decision words come 140 to 424 cycles
+after the issue, back to back or with gaps. Lanes other than 1 and 6 and every input
+outside its valid cycles carry random values.
+
+The test reads the step of block ``u`` as the change from the phase of block ``u + 7``
+to that of block ``u + 8``. Blocks 0 to 7 of a frame must carry the frame's starting
+phase exactly, a block that gives no update (odd, or ``trk_keep`` 0) must leave the
+phase unchanged, and every phase must leave 11 cycles after its issue. An updating
+block's step must lie within a bound of NumPy's step, computed in double precision at
+the table indices of the base that the unit used, from the same integers. The bound
+carries the rounding of every quantity of the tracker note's table through the sums
+and the reciprocal's mantissa, and lies below 10.2 x 2^-16 sample. The checked steps
+are up to 990 x 2^-16 sample, with a median of 14 (small) and 11 (large) times their
+bound, apart from the block at 0.002 sample. Copies of the unit with the running phase
+in place of the history, with the step's sign turned, ignoring ``trk_keep``, with the
+update used seven blocks later, and with every frame continuing from the last frame's
+phase, failed the test with 58, 46, 15, 69 and 48 errors.
+
 ======================  ==================================  ==================================
 ``make unit-track``     small (two chains)                  large (four chains)
 ======================  ==================================  ==================================
 band-edge weights       0.045 of the squared bound          0.022 of the squared bound
 starting phase          141 of 176 (2^-20 sample)           144 of 176 (2^-20 sample)
+decision update         16 steps, worst 0.24 of its bound   32 steps, worst 0.20 of its bound
 ======================  ==================================  ==================================
 
 ``dv/checkers/agc_fw_delay_rot_chk.sv`` asserts that the delay correction's output

@@ -19,11 +19,13 @@ the chain's main path (our sparse channel, below).
 Status
 ------
 
-The RTL builds the starting phase and the per-block band-edge weights, in both builds,
-inside ``agc_fft_weights`` (``units/fft_weights.rst``). The decision update is not
-built, so every block of a frame uses the frame's starting phase, which is the model's
-``TRACK_STEP = 0``. This is a known issue of the release, and the large build also lacks
-the large-CEF copy alignment (``units/chan_est.rst``).
+The RTL builds the starting phase, the per-block band-edge weights and the weights side
+of the decision update, in both builds, inside ``agc_fft_weights``
+(``units/fft_weights.rst``). The equalizer does not yet rebuild and transform its
+decisions, so ``agc_top`` ties the decision stream (``trk_*``) off. No block then gives
+an update, and every block of a frame uses the frame's starting phase, which is the
+model's ``TRACK_STEP = 0``. This is a known issue of the release, and the large build
+also lacks the large-CEF copy alignment (``units/chan_est.rst``).
 
 - ``agc_fw_track_start`` computes ``psi_c`` at the frame's start from the held Farrow
   phase and the residual delay at ``T``, which the front end passes on
@@ -34,6 +36,10 @@ the large-CEF copy alignment (``units/chan_est.rst``).
   computes the MMSE weights of those lanes for every block in two weight cells of its
   own. They go into a W memory of their own, which the apply array reads in place of
   lanes 1 and 6 of the frame's weights.
+- ``agc_fw_track_update`` keeps each block's ``d_b`` and forward bins of lanes 1 and 6
+  until the block's transformed decisions arrive, forms the error, the derivative and
+  the step, keeps the phase history and gives the band-edge unit the phase of every
+  block's pass.
 
 The case writer runs the model receiver as the RTL is built, with the tracker at
 ``TRACK_STEP = 0`` and without the copy alignment (``BUILT_RECEIVER`` in
@@ -158,7 +164,8 @@ within 11 x 2^-16 sample of the formula. The result leaves two cycles after the 
 Decisions and error
 -------------------
 
-The decision update below is specified but not built in the RTL (Status).
+The weights side of the decision update is built, and the decisions are not yet
+connected (Status).
 
 Once block ``b`` is demapped, each stream's 512 chips are rebuilt: the hard decision of
 each of the 448 data symbols (the constellation point of its LLR signs) and the 64 GI
@@ -187,6 +194,13 @@ sample. The second sum damps the step of a block with ``d_b`` near zero, whose b
 carry almost no information on ``psi``. Without it the model's phase jumped by 0.17
 sample at such a block of ``sco_qam16_9mhz`` and the block eight later failed.
 
+Only the even blocks of a frame (0, 2, 4, ...) give an update, and the odd blocks'
+decisions are dropped. ``q``, ``inv`` and ``J`` of a block depend on the phase left by
+the update before, which is known only after that block's last decision word, the
+sums and the reciprocal, while the next block's words can follow its last word at
+once. With one update every two blocks the 64 words of the odd block lie in between.
+The model follows the rule (``TRACK_EVERY = 2`` in ``agc_rx.py``).
+
 Latency and frame start
 -----------------------
 
@@ -198,11 +212,19 @@ forgets the last frame's. A block without decisions (a frame cut short) gives no
 Eight blocks are 512 cycles. Measured from a block's issue, its last equalized bin
 leaves after about 160 cycles, its last symbol after the inverse FFT and the GI
 measurement after about 250, and the rebuilt chips pass a forward FFT (85 cycles and 64
-beats) to give the last ``X`` after about 400. The sums and the step take a few cycles
-per chain. The new phase is needed when the weight pass of block ``b + 8`` starts, 12
-cycles after its issue (Weights below), so at least ``8 x 64 + 12 = 524`` cycles after
-block ``b``'s issue. A shorter latency is allowed, and the model's ``TRACK_LATENCY`` must
-then follow it.
+beats) to give the last ``X`` after about 400. The new phase is needed when the weight
+pass of block ``b + 8`` starts, 12 cycles after its issue (Weights below), so at least
+``8 x 64 + 12 = 524`` cycles after block ``b``'s issue. A shorter latency is allowed,
+and the model's ``TRACK_LATENCY`` must then follow it.
+
+The equalizer gives the last ``X`` word of block ``b`` at most 424 cycles after the
+issue, and ``agc_fw_track_update`` writes the new phase 41 cycles after that word, so
+the update is in place at most 465 cycles after the issue. The unit gives the band-edge
+unit the phase of each block 11 cycles after the block's issue, from a history of the
+phase after each block. A block whose decisions never come leaves its history entry
+unwritten, and its pass then takes the phase of the pass before. The first word of an
+updating block needs the update of the block two before it, which its last word
+preceded by at least 65 cycles, 24 more than the unit needs.
 
 Starting phase alone
 --------------------
@@ -283,6 +305,39 @@ quantity      format                   note
 ``H_b``       18-bit bins              ``q H_0`` rounded and saturated
 step          one reciprocal a chain   per block, from ``agc_recip``
 ============  =======================  ==================================================
+
+The decision update (``agc_fw_track_update``) works in the formats below. ``L`` is the
+leading one of the largest part of the frame's ``H_0`` in lanes 1 and 6, and ``M`` is
+taken ``2^(L - 3)`` below ``H_q X``. The rotated ``Y`` is taken to the same unit
+(``2^13 Y_q`` is the unit of ``H_q X``), and ``err``, ``J`` and ``M`` keep that unit up
+to fixed powers of two, so the step does not depend on the scale of ``H_0``, ``Y`` or
+``X``. ``q``, ``inv`` and ``J`` are taken at the table's 1024 phases, as in the
+band-edge unit, whose weights see the same phases.
+
+================  =============================  =============================================
+quantity          format                         note
+================  =============================  =============================================
+``X_s``           18 bits, ``2^8``               from the equalizer, lanes 1 and 6
+``M``             22 bits, ``2^(L-3)`` of        rounded and saturated, 2^6 above its rms
+                  ``H_q X``
+rotated ``Y``     22 bits, the unit of ``M``     delay correction's table and phase rule
+``z``             Q2.15                          ``1 + R e`` at both phases
+``inv``           Q4.13                          one reciprocal per chain, bin and block,
+                                                 ``|inv| <= 8`` by the floor
+``q``, ``D inv``  Q5.12                          ``|q| <= 16``, ``|D inv| <= 17``
+``2 pi inv``      Q6.11                          below 51
+``G``             Q10.7                          ``2 pi D inv^2``, below 870
+``err``           24 bits, the unit of ``M``     saturated
+``J``             24 bits, 2^3 of that unit      ``j sgn(k) G M``, saturated
+sums              60 bits                        exact over the 103 bins of each chain
+step              16 bits, ``2^-16`` sample      one reciprocal a chain, saturated at half a
+                                                 sample
+================  =============================  =============================================
+
+A step beyond half a sample is saturated, where the model takes it whole modulo one
+sample. Such a step comes only from decisions that do not fit the channel. The unit test
+(``make unit-track``) bounds the RTL's step against NumPy's double-precision step by the
+rounding of every row above, and the bounds of its stimulus lie below 13 x 2^-16 sample.
 
 The tracker changes only the band-edge weights, so the apply array, the delay
 correction and the equalizer keep their formats. The model computes ``q`` and the step

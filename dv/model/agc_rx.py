@@ -501,6 +501,7 @@ EDGE_FIRST = 205                        # lowest |k| of the band-edge bins
 ROLL_OFF = 0.2                          # excess bandwidth of the stated overall pulse
 TRACK_LATENCY = 8                       # blocks from a block's decisions to the weights they change
 TRACK_STEP = 0.5
+TRACK_EVERY = 2                         # blocks 0, 2, 4, ... of a frame update the phase
 # Starting-phase correction of the tracker, fitted by start_phase.py
 START_OFFSET = 0.0037
 START_BIAS = 0.0403
@@ -530,9 +531,10 @@ class Tracker:
     chain on the chip grid of its main path, the CEF measures H_0 = A (1 + R e(psi)) and a
     block at residual delay r sees A (1 + R e(psi + r)), e(x) = exp(j 2 pi sgn(k) x), where
     psi is the chain's sampling phase at the CEF. psi starts from the corrected held
-    interpolator phase and is refined from the remodulated decisions of every block."""
+    interpolator phase and is refined from the remodulated decisions of every second block."""
 
-    def __init__(self, h, phase, latency=TRACK_LATENCY, step=TRACK_STEP, table=None):
+    def __init__(self, h, phase, latency=TRACK_LATENCY, step=TRACK_STEP, table=None,
+                 every=TRACK_EVERY):
         signed = np.fft.fftfreq(len(h), 1.0 / len(h))
         self.edge = np.abs(signed) >= EDGE_FIRST
         self.side = np.where(signed[self.edge] > 0, 1.0, -1.0)
@@ -545,6 +547,7 @@ class Tracker:
         self.history = {-1: self.phase.copy()}
         self.latency = latency
         self.step = step
+        self.every = every
 
     def turn(self, phase):
         return np.exp(2j * np.pi * self.side[:, None] * phase[None, :])
@@ -563,7 +566,10 @@ class Tracker:
 
     def update(self, block, delay, spectrum, decided):
         """spectrum (bin, chain) is the block's delay-corrected input, decided (bin, stream)
-        the remodulated decisions."""
+        the remodulated decisions. Only every `every`-th block updates, because the RTL
+        needs more than one block period from a block's first decision to its step."""
+        if block % self.every:
+            return
         model = np.einsum("kcs,ks->kc", self.h0, decided[self.edge])
         error = spectrum[self.edge] - self.factor(self.phase, delay) * model
         inverse = self.inverse_start(self.phase)
