@@ -58,6 +58,9 @@ rtl/agc_eq_llr_lane.v
 rtl/agc_eq_packer.v
 rtl/agc_eq_output.v
 rtl/agc_eq_record.v
+rtl/agc_eq_track_chips.v
+rtl/agc_eq_track_rotate.v
+rtl/agc_eq_track.v
 rtl/agc_eq_demap.v
 rtl/agc_fw_apply.v
 rtl/agc_fw_delay_rot.v

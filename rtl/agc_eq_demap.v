@@ -34,7 +34,12 @@ module agc_eq_demap #(
     output wire [                NUM_STREAMS-1:0] m_axis_llr_tlast,
     output wire [                NUM_STREAMS-1:0] m_axis_llr_tuser,
     output wire                                   rec_valid,
-    output wire [                 `AGC_REC_W-1:0] rec_data
+    output wire [                 `AGC_REC_W-1:0] rec_data,
+    output wire                                   trk_valid,
+    output wire                                   trk_first,
+    output wire                                   trk_last,
+    output wire                                   trk_keep,
+    output wire [             NUM_STREAMS*72-1:0] trk_bins
 );
   /* verilator lint_on UNUSEDPARAM */
 
@@ -48,6 +53,7 @@ module agc_eq_demap #(
   localparam SHORT_MIN_AGE = LONG_DELAY - SHORT_DELAY;  // of the last long-delay beat
   localparam DELAY_ADDR_W = 5;
   localparam LLR_STAGES = 8;
+  localparam U_STAGE = 4;  // the lanes' grid values leave with this sideband stage
   localparam [5:0] LAST_DATA_BEAT = 6'd55;
   localparam [5:0] NOISE_BEAT = 6'd8;
 
@@ -170,6 +176,7 @@ module agc_eq_demap #(
   wire [NS-1:0] ifft_valid_all;
   wire [NS-1:0] ifft_first_all;
   wire [NS*Y_W-1:0] ifft_data;
+  wire [NS-1:0] gi_angle_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar st;
@@ -253,6 +260,7 @@ module agc_eq_demap #(
   wire [NS*16-1:0] rot_sin;
   wire [NS*16-1:0] scale_mant;
   wire [ NS*6-1:0] scale_shift;
+  wire [NS*16-1:0] gi_angle;
   wire             block_noise = y_valid_reg && (y_beat_reg == NOISE_BEAT);
   wire             noise_start = (block_noise && !desc_ifft_reg[F_BLOCK0]) || block0_push;
 
@@ -264,21 +272,23 @@ module agc_eq_demap #(
   generate
     for (st = 0; st < NS; st = st + 1) begin : g_track
       agc_eq_gi_track u_gi (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .in_valid     (y_valid_reg),
-          .in_beat      (y_beat_reg),
-          .in_y         (y_reg[Y_W*st+:Y_W]),
-          .in_gi_seq    (desc_ifft_reg[F_SEQ+:64]),
-          .in_phase_gain(desc_ifft_reg[F_PG+:4]),
-          .in_block0    (desc_ifft_reg[F_BLOCK0]),
-          .rot0_start   (block0_push),
-          .gi_done      (gi_done[st]),
-          .gi_missed    (gi_missed[st]),
-          .gi_err_var   (gi_err_var[24*st+:24]),
-          .rot_ready    (rot_ready[st]),
-          .rot_cos      (rot_cos[16*st+:16]),
-          .rot_sin      (rot_sin[16*st+:16])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .in_valid      (y_valid_reg),
+          .in_beat       (y_beat_reg),
+          .in_y          (y_reg[Y_W*st+:Y_W]),
+          .in_gi_seq     (desc_ifft_reg[F_SEQ+:64]),
+          .in_phase_gain (desc_ifft_reg[F_PG+:4]),
+          .in_block0     (desc_ifft_reg[F_BLOCK0]),
+          .rot0_start    (block0_push),
+          .gi_done       (gi_done[st]),
+          .gi_missed     (gi_missed[st]),
+          .gi_err_var    (gi_err_var[24*st+:24]),
+          .rot_ready     (rot_ready[st]),
+          .rot_cos       (rot_cos[16*st+:16]),
+          .rot_sin       (rot_sin[16*st+:16]),
+          .gi_angle_valid(gi_angle_valid[st]),
+          .gi_angle      (gi_angle[16*st+:16])
       );
 
       agc_eq_noise u_noise (
@@ -365,6 +375,7 @@ module agc_eq_demap #(
   wire d0_first = d0_valid && (d0_beat == 6'd0);
 
   // LLR PIPELINE SIDEBAND
+  reg [U_STAGE:1] sb_valid_reg;
   reg [LLR_STAGES:1] sb_data_reg;
   reg [LLR_STAGES:1] sb_first_reg;
   reg [LLR_STAGES:1] sb_last_reg;
@@ -376,10 +387,12 @@ module agc_eq_demap #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      sb_valid_reg <= {U_STAGE{1'b0}};
       sb_data_reg  <= {LLR_STAGES{1'b0}};
       sb_first_reg <= {LLR_STAGES{1'b0}};
       sb_last_reg  <= {LLR_STAGES{1'b0}};
     end else begin
+      sb_valid_reg <= {sb_valid_reg[U_STAGE-1:1], d0_valid};
       sb_data_reg  <= {sb_data_reg[LLR_STAGES-1:1], d0_data};
       sb_first_reg <= {sb_first_reg[LLR_STAGES-1:1], d0_first};
       sb_last_reg  <= {sb_last_reg[LLR_STAGES-1:1], d0_last};
@@ -398,6 +411,7 @@ module agc_eq_demap #(
 
   // PER-BLOCK COEFFICIENTS, TAKEN AS THE BLOCK'S FIRST BEAT PASSES
   wire [NS*288-1:0] lane_llr;
+  wire [NS*224-1:0] lane_u;
 
   generate
     for (st = 0; st < NS; st = st + 1) begin : g_stream
@@ -428,7 +442,8 @@ module agc_eq_demap #(
             .mod_demap  (sb_mod_reg[5]),
             .scale_mant (mant_use),
             .scale_shift(shift_hold_reg),
-            .out_llr    (lane_llr[288*st+36*ln+:36])
+            .out_llr    (lane_llr[288*st+36*ln+:36]),
+            .out_u      (lane_u[224*st+28*ln+:28])
         );
       end
     end
@@ -472,6 +487,8 @@ module agc_eq_demap #(
   wire [     NS*37-1:0] rec_err_sum;
   wire [     NS*16-1:0] rec_excess;
   wire [          15:0] rec_ratio;
+  wire                  blk_out_done;
+  wire                  blk_out_keep;
 
   agc_eq_output #(
       .NUM_STREAMS(NS)
@@ -514,7 +531,31 @@ module agc_eq_demap #(
       .rec_missed       (rec_missed),
       .rec_err_sum      (rec_err_sum),
       .rec_excess       (rec_excess),
-      .rec_ratio        (rec_ratio)
+      .rec_ratio        (rec_ratio),
+      .blk_out_done     (blk_out_done),
+      .blk_out_keep     (blk_out_keep)
+  );
+
+  // CHIPS OF THE DECISIONS FOR THE TRACKER
+  agc_eq_track #(
+      .NUM_STREAMS(NS)
+  ) u_track (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (sb_valid_reg[U_STAGE]),
+      .in_first      (sb_first_reg[U_STAGE]),
+      .in_mod        (sb_mod_reg[U_STAGE]),
+      .in_gi_seq     (desc_line_reg[F_SEQ+:64]),
+      .in_u          (lane_u),
+      .gi_angle_valid(gi_angle_valid[0]),
+      .gi_angle      (gi_angle),
+      .blk_done      (blk_out_done),
+      .blk_keep      (blk_out_keep),
+      .trk_valid     (trk_valid),
+      .trk_first     (trk_first),
+      .trk_last      (trk_last),
+      .trk_keep      (trk_keep),
+      .trk_bins      (trk_bins)
   );
 
   agc_eq_record #(

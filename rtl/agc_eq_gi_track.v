@@ -6,17 +6,19 @@ module agc_eq_gi_track (
     input  wire                   rst_n,
     input  wire                   in_valid,
     input  wire [            5:0] in_beat,
-    input  wire [          255:0] in_y,           // 8 x {Q, I}, 2^10 is unit amplitude
+    input  wire [          255:0] in_y,            // 8 x {Q, I}, 2^10 is unit amplitude
     input  wire [`AGC_GI_LEN-1:0] in_gi_seq,
     input  wire [            3:0] in_phase_gain,
     input  wire                   in_block0,
-    input  wire                   rot0_start,     // block 0 descriptor pushed
+    input  wire                   rot0_start,      // block 0 descriptor pushed
     output reg                    gi_done,
     output reg                    gi_missed,
-    output reg  [           23:0] gi_err_var,     // 2^-20 of the symbol energy
+    output reg  [           23:0] gi_err_var,      // 2^-20 of the symbol energy
     output reg                    rot_ready,
-    output reg  [           15:0] rot_cos,        // 2^14 is one
-    output reg  [           15:0] rot_sin
+    output reg  [           15:0] rot_cos,         // 2^14 is one
+    output reg  [           15:0] rot_sin,
+    output wire                   gi_angle_valid,
+    output wire [           15:0] gi_angle         // phi of the trailing GI, 2^16 is one turn
 );
 
   localparam LANES = `AGC_LANES;
@@ -200,6 +202,9 @@ module agc_eq_gi_track (
       .out_y    (angle_y_unused),
       .out_z    (angle)
   );
+
+  assign gi_angle_valid = angle_valid;
+  assign gi_angle = angle;
 
   // PHASE LOOP
   reg         [15:0] theta_used_reg;

@@ -10,7 +10,8 @@ module agc_eq_llr_lane (
     input  wire [ 1:0] mod_demap,    // modulation of the beat entering the demap
     input  wire [15:0] scale_mant,   // applies to the beat entering the scaling
     input  wire [ 5:0] scale_shift,  // applies to the beat entering the rounding
-    output wire [35:0] out_llr       // I bits 0..2, then Q bits 0..2
+    output wire [35:0] out_llr,      // I bits 0..2, then Q bits 0..2
+    output wire [27:0] out_u         // {Q, I} on the odd-integer grid, 8 fractional bits
 );
 
   localparam LLR_W = `AGC_LLR_W;
@@ -114,6 +115,8 @@ module agc_eq_llr_lane (
     u_i_reg <= clamp_u(grid_i_reg);
     u_q_reg <= clamp_u(grid_q_reg);
   end
+
+  assign out_u = {u_q_reg, u_i_reg};
 
   // MAGNITUDE AND MULTIPLES
   reg  [12:0] v_i_reg;

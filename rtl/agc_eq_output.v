@@ -50,7 +50,10 @@ module agc_eq_output #(
     output reg  [                            7:0] rec_missed,
     output reg  [             NUM_STREAMS*37-1:0] rec_err_sum,
     output reg  [             NUM_STREAMS*16-1:0] rec_excess,
-    output reg  [                           15:0] rec_ratio
+    output reg  [                           15:0] rec_ratio,
+    // block completion, kept when its LLRs are written
+    output wire                                   blk_out_done,
+    output wire                                   blk_out_keep
 );
 
   localparam NS = NUM_STREAMS;
@@ -85,6 +88,9 @@ module agc_eq_output #(
   wire       abort_now = keep_block && !blk_frame_last && gi_missed && (blk_kg != 4'd0) && (run_next >= blk_kg);
   wire data_tlast = keep_block && blk_frame_last;
   wire data_tuser = data_tlast && gi_missed;
+
+  assign blk_out_done = blk_done;
+  assign blk_out_keep = !discard_reg;
 
   // A missed final GI is left out of the SNR and the GI error test, because the
   // transmission may have ended inside it.

@@ -30,6 +30,12 @@ port                   width        dir   meaning
 ``m_axis_llr_*``       per stream   out   LLR beats, TLAST, TUSER (error flag)
 ``rec_valid``,         1, 448       out   status record pulse and its contents
 ``rec_data``
+``trk_valid``          1            out   one W memory word of one block's tracker bins
+``trk_first``,         1, 1         out   word 0 and word 63 of the block
+``trk_last``
+``trk_keep``           1            out   with ``trk_first``, the block was demapped
+``trk_bins``           NS x 72      out   ``{Q, I}`` of lanes 1 and 6 per stream (Tracker
+                                          bins)
 =====================  ===========  ====  =============================================
 
 Frames on the input
@@ -248,6 +254,123 @@ conditioner learns from the preamble and leaves in the data lowers the SNR, and 
 that saturates bins in the apply array raises it, because the clipped part of the tone
 never reaches the GI. A reference for the record must include both steps.
 
+Tracker bins
+------------
+
+The decision update of the band-edge tracker (``units/tracker.rst``) compares each
+block's forward bins with the spectrum that its decisions predict. For every block and
+stream we rebuild the 512 chips, transform them and rotate the result by the phase of
+the block's trailing GI:
+
+``X_s(k) = exp(j phi_bs) sum_n x_s[n] exp(-j 2 pi k n / 512)``
+
+where ``x_s[n]`` for ``n < 448`` is the hard decision of data symbol ``n``,
+``x_s[448 + m] = G[m]``, and ``phi_bs`` is the angle ``phi`` of the GI tracking, not the
+loop phase ``theta``. Every block that enters leaves as one block of 64 words, in order,
+including blocks that are discarded after an abort.
+
+Chips
+~~~~~
+
+The decision is taken on the value ``u`` of the LLR lanes, which is rotated by
+``-theta_b`` and normalized to the odd-integer grid. On each axis it is the nearest odd
+integer, clamped to the outer point of the frame's modulation, and a value that lies
+exactly on an even integer takes the outer of its two neighbours. The chip is the point
+at unit mean energy times 2^10, rounded, as 12-bit two's complement. The GI beats
+(56 to 63) carry ``+-1024`` on I and zero on Q.
+
+==========  ==================  ==========================
+modulation  axis amplitudes     chip magnitudes
+==========  ==================  ==========================
+QPSK        1                   724
+16-QAM      1, 3                324, 971
+64-QAM      1, 3, 5, 7          158, 474, 790, 1106
+==========  ==================  ==========================
+
+Transform and rotation
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each stream has its own ``agc_fft512`` with ``IN_W`` 12, ``OUT_W`` 19 and ``SCALE_LOG2``
+2, so it gives ``2^8`` times the unrotated ``X`` in bit-reversed order. Beat ``w`` lane
+``j`` holds bin ``bitrev9(8w + j)``, which is the W memory word order. We keep lanes 1
+and 6, the bins 256 to 319 and 192 to 255. The 19-bit output never saturates, because
+``|Re X|`` and ``|Im X|`` stay below ``448 x 1.08 x sqrt(2) + 64 < 1024``.
+
+The angle ``phi`` of every block's trailing GI goes through a rotating CORDIC per
+stream, which gives ``C`` and ``S`` at ``2^14`` within 2 LSB, as for the phase
+correction. With ``F`` the engine's bin,
+
+``trk_I = sat18((F_I C - F_Q S + 2^13) >> 14)``,
+``trk_Q = sat18((F_Q C + F_I S + 2^13) >> 14)``.
+
+``C`` and ``S`` are split at bit 8, as the FFT twiddle splits its factors, so one stage
+holds the partial products, the next their sums and the last the rounding and
+saturation. ``trk_bins[(2s + l) 36 +: 36]`` holds stream ``s`` and lane 1 (``l = 0``)
+or lane 6 (``l = 1``).
+
+``trk_keep`` is 1 when the output stage wrote the block's LLRs and 0 when it discarded
+them after a ``K_G`` abort. It is taken when the block's last LLR beat is packed.
+
+Timing
+~~~~~~
+
+The chips enter the engines five cycles after the block's beats leave the delay line,
+64 in a row, so word 63 of a block leaves at a fixed time after the block's first
+``eqb`` beat:
+
+==========================  ======
+path                        cycles
+==========================  ======
+28-cycle line               270
+block 0 in the 2-cycle line 244
+interface limit             330
+==========================  ======
+
+The GI angle of block ``b`` is ready before its bins leave the engine (10 cycles ahead
+for block 0 in the 2-cycle line, 36 in the long line), and its keep flag 25 cycles
+ahead. The next block's angle can arrive while a block's bins are still leaving, so the
+rotations and the keep flags wait in queues of four blocks. The checker asserts that a
+queue is never empty when a block's first bin leaves and never full when a block
+arrives.
+
+Accuracy
+~~~~~~~~
+
+Against ``X`` in double precision from the same symbols and the exact angle of the
+model's ``c``, each part of a bin lies within, in LSB of ``2^-8``,
+
+``B(k) = 2^8 E(k) + (2^8 (|X(k)| + E(k)) + A) (t + p) + 10.7 (1 + t) + 0.5 + A``
+
+=========  =====================================================================
+term       origin
+=========  =====================================================================
+``E(k)``   magnitude of the DFT of the chip rounding, ``chip / 2^10 - point``, which
+           the decisions fix
+10.7       engine rounding, below
+``t``      ``2 sqrt(2) / 2^14``, the error of ``C + jS``
+``p``      ``min(2, asin(192 sqrt(2) / |c|) + 4 x 2 pi / 2^16)``, the angle error
+``A``      ``2^8 (2 d + 2^-10)`` for each axis whose ``u`` lies within 0.06 of a
+           decision threshold in the model
+0.5        rounding of the rotation
+=========  =====================================================================
+
+The engine bound adds, for every rounding, 0.5 LSB per part at its stage times the
+``2^(9-i)`` nodes after stage ``i`` that reach one output, and for every factor its
+coefficient error (``2^-17`` per part of a twiddle, 46341 / 2^16 for ``1/sqrt(2)``)
+times the largest value at that stage. The twiddles after stages 3 and 6 give 1.4 and
+0.2 LSB of rounding and 2.2 LSB each of coefficient error, the eighth-root rotation
+after stage 2 gives 2.8 LSB, and the rest, the halvings and the output rounding give
+2.1 LSB.
+
+The angle term covers three differences. ``c >> 6`` drops less than 64 per part, the
+model's samples lie within 2 LSB per part of the RTL's (the inverse engine within
+1 LSB, times ``beta_inv`` below 2), so ``c`` differs by less than ``128 sqrt(2)``, and
+the CORDIC is within 4 LSB of ``2^-16`` turn (2.4 LSB of rounded arctangents and
+1.3 LSB for its last step). A missed GI leaves ``p`` at 2, so the rotation of such a
+block is not checked. The threshold margin of 0.06 covers the same sample difference
+in ``u`` (0.013 at 64-QAM), the loop phase (up to 0.03 at ``|u| = 10``), the cos and
+sin error and the rounding of ``u``.
+
 Latency
 -------
 
@@ -295,3 +418,31 @@ GIs in a row with
 the discarded remainder, the ``GI_ERROR`` warning, a tone from block 1 strong enough
 to saturate its bins, and every record field. Record SNRs are compared within 16 LSB
 (0.06 dB).
+
+The tracker bins are checked on every word of every block. Three more frames have phase
+offsets of up to 3, 1 and 2 rad and ``PHASE_GAIN`` 0, so that the rotation by ``phi`` is
+large. ``gen.py`` computes ``X`` with the model's ``decide()`` and the bound ``B(k)``
+above, and the testbench requires every part of every bin within its bound, word 0 and
+word 63 flagged, ``trk_keep`` equal to the delivery of the block, one block out for
+every block in and word 63 within 330 cycles of the block's first bin. The checker
+``agc_eq_track_stream_chk`` asserts the block shape, the order and the latency in every
+run that contains the unit.
+
+==========================================  ============================
+``make unit-eq_demap``                      result
+==========================================  ============================
+blocks, bins checked                        42, 10,752
+largest ratio of error to bound             0.23
+bins with a bound below 100 LSB             7,364
+worst error in those bins                   15.2 LSB
+latency of word 63                          270 cycles
+axes within the threshold margin            327 of 75,264
+==========================================  ============================
+
+The smallest bound is 11.9 LSB and the median 44 LSB. Blocks whose GI was missed,
+whose loop phase followed a missed GI or whose decisions lie near the thresholds (the
+QPSK frame at 8 dB, and block 0 of the frames with large offsets, which is rotated by
+zero) have bounds of hundreds to thousands of LSB. Three faults were run on a copy
+of the tree, and each failed the test in thousands of bins: the rotation left out
+(``C = 2^14``, ``S = 0``), the GI chips with the opposite sign, and the GI chip groups
+taken in reverse order.

@@ -158,7 +158,10 @@ within 11 x 2^-16 sample of the formula. The result leaves two cycles after the 
 Decisions and error
 -------------------
 
-The decision update below is specified but not built in the RTL (Status).
+The equalizer side of the update, the chips and ``X_s(k)`` of lanes 1 and 6, is built in
+``agc_eq_demap``, which exports them on ``trk_*`` (Tracker bins in
+``units/eq_demap.rst``). The rest of the update below is specified but not built in the
+RTL (Status).
 
 Once block ``b`` is demapped, each stream's 512 chips are rebuilt: the hard decision of
 each of the 448 data symbols (the constellation point of its LLR signs) and the 64 GI
@@ -198,8 +201,8 @@ forgets the last frame's. A block without decisions (a frame cut short) gives no
 Eight blocks are 512 cycles. Measured from a block's issue, its last equalized bin
 leaves after about 160 cycles, its last symbol after the inverse FFT and the GI
 measurement after about 250, and the rebuilt chips pass a forward FFT (85 cycles and 64
-beats) to give the last ``X`` after about 400. The sums and the step take a few cycles
-per chain. The new phase is needed when the weight pass of block ``b + 8`` starts, 12
+beats) to give the last ``X`` 364 cycles after the issue (``units/eq_demap.rst``). The
+sums and the step take a few cycles per chain. The new phase is needed when the weight pass of block ``b + 8`` starts, 12
 cycles after its issue (Weights below), so at least ``8 x 64 + 12 = 524`` cycles after
 block ``b``'s issue. A shorter latency is allowed, and the model's ``TRACK_LATENCY`` must
 then follow it.

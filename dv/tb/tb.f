@@ -10,6 +10,7 @@ dv/checkers/agc_resamp_buffer_inv_chk.sv
 dv/checkers/agc_detector_chk.sv
 dv/checkers/agc_eq_demap_chk.sv
 dv/checkers/agc_eq_output_inv_chk.sv
+dv/checkers/agc_eq_track_stream_chk.sv
 dv/checkers/agc_fft_chk.sv
 dv/checkers/agc_fft_weights_chk.sv
 dv/checkers/agc_fw_delay_rot_chk.sv

@@ -5,6 +5,9 @@ import sys
 
 import numpy as np
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import agc_rx  # noqa: E402
+
 NS = 2
 CTX_W = 592
 BIN_W = 18
@@ -13,6 +16,16 @@ WARN_TRUNCATED, WARN_GI_ERROR = 2, 4
 GI_WORD = 0x0D00B154
 LLR_TOL = 2
 SNR_TOL = 16
+
+# BOUND OF THE TRACKER BINS, IN LSB OF 2^-8 PER AXIS (derivation in units/eq_demap.rst)
+TRK_ENGINE = 10.7                       # rounding of the chip transform, complex
+TRK_TABLE = 2 * np.sqrt(2) / 2 ** 14    # cos and sin within 2 LSB of 2^14
+TRK_CORDIC = 4 * 2 * np.pi / 2 ** 16    # angle of c >> 6 within 4 LSB of its own exact angle
+TRK_TRUNC = 64 * np.sqrt(2)             # c >> 6 drops less than 64 per axis
+TRK_DC = 64 * 2 * np.sqrt(2)            # y within 2 LSB per axis of the model's
+TRK_MARGIN = 0.06                       # u within this of a threshold may decide either way
+TRK_FRAC = 16                           # expected values and bounds in 1/16 LSB
+TRK_LATENCY = 330
 
 GRID = {0: 1, 1: 2, 2: 3}                      # bits per axis
 DSQ = {0: 1 / 2, 1: 1 / 10, 2: 1 / 42}
@@ -83,7 +96,8 @@ def make_ctx(frame, mod, scale, kg, pg, ratio, error=0, warn=0):
 
 class Frame:
     def __init__(self, frame, mod, blocks, snr_db, rng, scale=16, kg=4, pg=1, ratio=1024,
-                 pred_var=None, missed=(), code=None, code_after=None, tone=None, final_gi_chips=None):
+                 pred_var=None, missed=(), code=None, code_after=None, tone=None, final_gi_chips=None,
+                 phase=0.05):
         self.frame, self.mod, self.blocks, self.rng = frame, mod, blocks, rng
         self.var = 10 ** (-snr_db / 10)
         self.pred = self.var if pred_var is None else pred_var
@@ -93,10 +107,38 @@ class Frame:
         self.code_after = code_after
         self.tone = tone                        # power, frequency in bins, first block
         self.final_gi_chips = final_gi_chips    # transmission ends inside the final GI
+        self.phase = phase                      # largest phase offset of a stream, rad
+
+
+def track_bins(frame, data, c, gi):
+    """X_s(k) of one block from the model's decisions, with the bound of each bin."""
+    m = GRID[frame.mod]
+    d = np.sqrt(DSQ[frame.mod])
+    decided = agc_rx.decide(data, m)
+    chips = np.concatenate([decided, gi.astype(complex)])
+    phase = np.exp(1j * np.angle(c)) if c != 0 else 1.0
+    spectrum = np.fft.fft(chips) * phase
+    fixed = np.round(1024 * decided.real) + 1j * np.round(1024 * decided.imag)
+    chip_error = np.abs(np.fft.fft(np.concatenate([fixed / 1024 - decided, np.zeros(64)])))
+    # symbols near a decision threshold may take the neighbouring point in the RTL
+    u = data / d
+    thresholds = np.arange(-(2 ** m) + 2, 2 ** m - 1, 2, dtype=float)
+    near = 0
+    for axis in (u.real, u.imag):
+        near += int(np.sum(np.min(np.abs(axis[:, None] - thresholds[None, :]), axis=1) < TRK_MARGIN))
+    ambiguity = 256 * near * (2 * d + 1 / 1024)
+    # angle of the RTL's c >> 6 against the exact angle of the model's c
+    ratio = (TRK_DC + TRK_TRUNC) / max(abs(c), 1e-9)
+    angle = (np.arcsin(ratio) if ratio < 1 else np.pi) + TRK_CORDIC
+    turn = min(2.0, angle)
+    magnitude = 256 * (np.abs(spectrum) + chip_error) + ambiguity
+    bound = (256 * chip_error + magnitude * (TRK_TABLE + turn) + TRK_ENGINE * (1 + TRK_TABLE) + 0.5
+             + ambiguity)
+    return spectrum, bound, near
 
 
 def run_stream_model(frame, bins_q, beta_q, gi):
-    """Returns per block LLR values (float, before rounding) and GI results."""
+    """Returns per block LLR values (float, before rounding), GI results and tracker bins."""
     m = GRID[frame.mod]
     theta = 0
     results = []
@@ -126,7 +168,8 @@ def run_stream_model(frame, bins_q, beta_q, gi):
         lam_i = maxlog(ui, m) * DSQ[frame.mod] / (sigma / 2 ** 20)
         lam_q = maxlog(uq, m) * DSQ[frame.mod] / (sigma / 2 ** 20)
         llr = np.concatenate([lam_i, lam_q], axis=1).reshape(-1) * frame.scale / 8
-        results.append((llr, err, missed))
+        spectrum, bound, near = track_bins(frame, y, ci + 1j * cq, gi)
+        results.append((llr, err, missed, spectrum, bound, near))
         diff = (angle - theta) & 0xFFFF
         if diff >= 32768:
             diff -= 65536
@@ -155,16 +198,21 @@ def main():
         Frame(110, 0, 4, 30.0, rng, tone=(0.3, 25.25, 1)),
         Frame(111, 1, 3, 30.0, rng, final_gi_chips=14),
         Frame(112, 0, 1, 25.0, rng, final_gi_chips=10),
+        Frame(113, 0, 3, 14.0, rng, pg=0, phase=3.0),
+        Frame(114, 1, 3, 22.0, rng, pg=0, phase=1.0),
+        Frame(115, 2, 4, 32.0, rng, pg=0, phase=2.0),
     ]
 
     events, bins_lines = [], []
     llr_lines = [[] for _ in range(NS)]
     records, aborts = [], []
+    trk_lines, keep_lines = [], []
+    ambiguous = 0
     for f in frames:
         m = GRID[f.mod]
         beta = 1 / (1 + f.pred)
         beta_q = [min(int(round((1 / beta) * 16384)), 65535)] * NS
-        phase0 = rng.uniform(-0.05, 0.05, NS)
+        phase0 = rng.uniform(-f.phase, f.phase, NS)
         drift = rng.uniform(-2e-5, 2e-5, NS)
         blocks_q = [[] for _ in range(NS)]
         for b in range(f.blocks):
@@ -234,6 +282,24 @@ def main():
                     beats[s].append((None, True, True))
                 ended = True
                 break
+        # tracker bins of every block, kept while its LLRs are delivered
+        for b in range(f.blocks):
+            keep_lines.append(int(b < delivered))
+            for beat in range(64):
+                word = 0
+                for s in range(NS):
+                    spectrum, bound = model[s][b][3], model[s][b][4]
+                    for lane, j in enumerate((1, 6)):
+                        k = BITREV[8 * beat + j]
+                        value = np.clip(256 * spectrum[k], -(1 << 17), (1 << 17) - 1)
+                        want_i = int(np.round(TRK_FRAC * value.real))
+                        want_q = int(np.round(TRK_FRAC * value.imag))
+                        limit = int(np.ceil(TRK_FRAC * bound[k])) + 1
+                        lane_word = ((limit & 0xFFFFFFFF) << 64) | ((want_q & 0xFFFFFFFF) << 32) | (
+                            want_i & 0xFFFFFFFF)
+                        word |= lane_word << (96 * (2 * s + lane))
+                trk_lines.append(word)
+            ambiguous += sum(model[s][b][5] for s in range(NS))
         code = f.code if f.code is not None else ERR_NONE
         if not ended:
             for s in range(NS):
@@ -291,8 +357,10 @@ def main():
         write(f"llr_s{s}.hex", llr_lines[s], 113)
     write("records.hex", records, 38)
     write("aborts.hex", aborts or [0], 8)
+    write("trk.hex", trk_lines, (NS * 192 + 3) // 4)
+    write("trk_keep.hex", keep_lines, 1)
     write("counts.hex", [len(events), len(bins_lines) // 64, len(llr_lines[0]), len(records), len(aborts),
-                         LLR_TOL], 8)
+                         LLR_TOL, TRK_FRAC, TRK_LATENCY, ambiguous], 8)
 
 
 if __name__ == "__main__":

@@ -12,6 +12,7 @@ rtl/agc_fft_twiddle_rom.v
 rtl/agc_fft_twiddle.v
 rtl/agc_fft_lanes.v
 rtl/agc_fft_sdf.v
+rtl/agc_fft512.v
 rtl/agc_ifft512.v
 rtl/agc_recip_seed_rom.v
 rtl/agc_recip.v
@@ -24,7 +25,11 @@ rtl/agc_eq_llr_lane.v
 rtl/agc_eq_packer.v
 rtl/agc_eq_output.v
 rtl/agc_eq_record.v
+rtl/agc_eq_track_chips.v
+rtl/agc_eq_track_rotate.v
+rtl/agc_eq_track.v
 rtl/agc_eq_demap.v
 dv/checkers/agc_eq_demap_chk.sv
 dv/checkers/agc_eq_output_inv_chk.sv
+dv/checkers/agc_eq_track_stream_chk.sv
 dv/unit/eq_demap/tb_eq_demap.sv

@@ -8,6 +8,7 @@ module tb_eq_demap;
   localparam int BINS_W = NS * 288;
   localparam int LLR_LINE_W = 450;
   localparam int REC_LINE_W = 152;
+  localparam int TRK_LINE_W = NS * 192;
   localparam int MAX_EVENTS = 256;
   localparam int MAX_BLOCKS = 256;
   localparam int MAX_BEATS = 4096;
@@ -43,6 +44,11 @@ module tb_eq_demap;
   logic [                NS-1:0] m_axis_llr_tuser;
   logic                          rec_valid;
   logic [        `AGC_REC_W-1:0] rec_data;
+  logic                          trk_valid;
+  logic                          trk_first;
+  logic                          trk_last;
+  logic                          trk_keep;
+  logic [             NS*72-1:0] trk_bins;
 
   agc_eq_demap #(
       .NUM_CHAINS (NS),
@@ -72,7 +78,12 @@ module tb_eq_demap;
       .m_axis_llr_tlast (m_axis_llr_tlast),
       .m_axis_llr_tuser (m_axis_llr_tuser),
       .rec_valid        (rec_valid),
-      .rec_data         (rec_data)
+      .rec_data         (rec_data),
+      .trk_valid        (trk_valid),
+      .trk_first        (trk_first),
+      .trk_last         (trk_last),
+      .trk_keep         (trk_keep),
+      .trk_bins         (trk_bins)
   );
 
   // VECTORS
@@ -82,10 +93,17 @@ module tb_eq_demap;
   logic  [LLR_LINE_W-1:0] llr_mem_1[    MAX_BEATS];
   logic  [REC_LINE_W-1:0] rec_mem  [  MAX_RECORDS];
   logic  [          31:0] abort_mem[  MAX_RECORDS];
-  logic  [          31:0] count_mem[            6];
+  logic  [TRK_LINE_W-1:0] trk_mem  [64*MAX_BLOCKS];
+  logic  [           0:0] keep_mem [  MAX_BLOCKS];
+  logic  [          31:0] count_mem[            9];
   string                  vec_dir;
 
   int num_events, num_blocks, num_beats, num_records, num_aborts, llr_tol;
+  int trk_frac, trk_latency, trk_ambiguous;
+  int trk_words, trk_blocks_in, trk_checks, trk_worst_latency;
+  real trk_worst_error, trk_worst_bound, trk_worst_ratio, trk_tight_error;
+  int trk_tight;
+  longint block_start_cycle[MAX_BLOCKS];
   int errors, cycles;
   int beats_seen[NS];
   int records_seen, aborts_seen;
@@ -107,12 +125,17 @@ module tb_eq_demap;
     $readmemh({vec_dir, "/llr_s1.hex"}, llr_mem_1);
     $readmemh({vec_dir, "/records.hex"}, rec_mem);
     $readmemh({vec_dir, "/aborts.hex"}, abort_mem);
+    $readmemh({vec_dir, "/trk.hex"}, trk_mem);
+    $readmemh({vec_dir, "/trk_keep.hex"}, keep_mem);
     num_events  = count_mem[0];
     num_blocks  = count_mem[1];
     num_beats   = count_mem[2];
     num_records = count_mem[3];
     num_aborts  = count_mem[4];
     llr_tol     = count_mem[5];
+    trk_frac    = count_mem[6];
+    trk_latency = count_mem[7];
+    trk_ambiguous = count_mem[8];
   end
 
   // BLOCK AND TOKEN DRIVER, ACTING AS THE FORWARD SIDE
@@ -168,6 +191,7 @@ module tb_eq_demap;
           eqb_ctx <= (b == 0) ? ev[EVENT_W-1-:`AGC_CTX_W] : 'x;
           eqb_beta_inv <= (b == 63) ? ev[8+:16*NS] : 'x;
           @(posedge clk);
+          if (b == 0) block_start_cycle[block_index] = cycles;
           if (b == 63 && e == 0) last_block0_cycle = cycles;
         end
         eqb_valid <= 1'b0;
@@ -309,6 +333,78 @@ module tb_eq_demap;
     end
   end
 
+  // TRACKER BINS
+  // Every block that enters leaves as 64 words in order. Each lane must lie within the
+  // bound that gen.py derived for its bin, word 63 must leave within trk_latency cycles
+  // of the block's first input beat, and trk_keep must mark the delivered blocks.
+  always @(posedge clk) begin
+    if (rst_n && eqb_valid && eqb_first) trk_blocks_in++;
+    if (rst_n && trk_valid) begin
+      int block, word;
+      logic [TRK_LINE_W-1:0] line;
+      block = trk_words / 64;
+      word  = trk_words % 64;
+      if (block >= num_blocks) begin
+        fail("tracker: extra word");
+      end else begin
+        line = trk_mem[trk_words];
+        if (trk_first !== (word == 0) || trk_last !== (word == 63))
+          fail($sformatf(
+               "tracker block %0d word %0d: first %b last %b", block, word, trk_first, trk_last));
+        if (trk_first && trk_keep !== keep_mem[block][0])
+          fail($sformatf(
+               "tracker block %0d: keep %b, expected %b", block, trk_keep, keep_mem[block][0]));
+        if (block >= trk_blocks_in) fail($sformatf("tracker block %0d before its input", block));
+        for (int lane = 0; lane < 2 * NS; lane++) begin
+          int got_i, got_q, want_i, want_q, limit;
+          real err_i, err_q;
+          got_i  = $signed(trk_bins[36*lane+:18]);
+          got_q  = $signed(trk_bins[36*lane+18+:18]);
+          want_i = $signed(line[96*lane+:32]);
+          want_q = $signed(line[96*lane+32+:32]);
+          limit  = line[96*lane+64+:32];
+          err_i  = (got_i * trk_frac - want_i) / real'(trk_frac);
+          err_q  = (got_q * trk_frac - want_q) / real'(trk_frac);
+          if (err_i < 0) err_i = -err_i;
+          if (err_q < 0) err_q = -err_q;
+          trk_checks++;
+          if (limit < 100 * trk_frac) begin
+            trk_tight++;
+            if (err_i > trk_tight_error) trk_tight_error = err_i;
+            if (err_q > trk_tight_error) trk_tight_error = err_q;
+          end
+          if (err_i > trk_worst_error || err_q > trk_worst_error) begin
+            trk_worst_error = (err_i > err_q) ? err_i : err_q;
+            trk_worst_bound = limit / real'(trk_frac);
+          end
+          if (err_i * trk_frac / limit > trk_worst_ratio) trk_worst_ratio = err_i * trk_frac / limit;
+          if (err_q * trk_frac / limit > trk_worst_ratio) trk_worst_ratio = err_q * trk_frac / limit;
+          if (err_i * trk_frac > limit || err_q * trk_frac > limit)
+            fail($sformatf(
+                 "tracker block %0d word %0d lane %0d: bin %0d %0d, expected %0.2f %0.2f within %0.2f",
+                 block,
+                 word,
+                 lane,
+                 got_i,
+                 got_q,
+                 want_i / real'(trk_frac),
+                 want_q / real'(trk_frac),
+                 limit / real'(trk_frac)
+                 ));
+        end
+        if (trk_last) begin
+          int latency;
+          latency = int'(cycles - block_start_cycle[block]);
+          if (latency > trk_worst_latency) trk_worst_latency = latency;
+          if (latency > trk_latency)
+            fail($sformatf(
+                 "tracker block %0d: word 63 %0d cycles after its first bin", block, latency));
+        end
+      end
+      trk_words++;
+    end
+  end
+
   // END AND WATCHDOG
   initial begin
     wait (rst_n);
@@ -325,11 +421,24 @@ module tb_eq_demap;
     if (aborts_seen != num_aborts)
       fail($sformatf("GI aborts %0d, expected %0d", aborts_seen, num_aborts));
     if (m_axis_llr_tvalid != '0) fail("beats left in the output FIFOs");
+    if (trk_words != 64 * num_blocks || trk_blocks_in != num_blocks)
+      fail($sformatf(
+           "tracker: %0d words for %0d blocks in, expected %0d blocks",
+           trk_words,
+           trk_blocks_in,
+           num_blocks
+           ));
     $display(
         "eq_demap: %0d beats per stream, %0d records, %0d LLR values (max diff %0d), %0d hard decisions",
         num_beats, records_seen, value_checks, value_max_diff, hard_checks);
     $display("eq_demap: first LLR %0d cycles after the last bin of block 0",
              first_llr_cycle - last_block0_cycle);
+    $display(
+        "eq_demap: tracker %0d blocks, %0d bins, worst error %0.2f LSB (bound %0.2f), worst error/bound %0.3f, latency %0d, %0d ambiguous axes",
+        trk_words / 64, trk_checks, trk_worst_error, trk_worst_bound, trk_worst_ratio,
+        trk_worst_latency, trk_ambiguous);
+    $display("eq_demap: tracker %0d bins with a bound below 100 LSB, worst error %0.2f LSB",
+             trk_tight, trk_tight_error);
     if (errors == 0) $display("PASS eq_demap");
     else $display("FAIL eq_demap: %0d errors", errors);
     $finish;
