@@ -164,8 +164,10 @@ within 11 x 2^-16 sample of the formula. The result leaves two cycles after the 
 Decisions and error
 -------------------
 
-The weights side of the decision update is built, and the decisions are not yet
-connected (Status).
+The equalizer side of the update, the chips and ``X_s(k)`` of lanes 1 and 6, is built in
+``agc_eq_demap``, which exports them on ``trk_*`` (Tracker bins in
+``units/eq_demap.rst``). ``agc_fw_track_update`` in ``agc_fft_weights`` builds the rest
+(Decision update in ``units/fft_weights.rst``).
 
 Once block ``b`` is demapped, each stream's 512 chips are rebuilt: the hard decision of
 each of the 448 data symbols (the constellation point of its LLR signs) and the 64 GI
@@ -212,19 +214,20 @@ forgets the last frame's. A block without decisions (a frame cut short) gives no
 Eight blocks are 512 cycles. Measured from a block's issue, its last equalized bin
 leaves after about 160 cycles, its last symbol after the inverse FFT and the GI
 measurement after about 250, and the rebuilt chips pass a forward FFT (85 cycles and 64
-beats) to give the last ``X`` after about 400. The new phase is needed when the weight
-pass of block ``b + 8`` starts, 12 cycles after its issue (Weights below), so at least
-``8 x 64 + 12 = 524`` cycles after block ``b``'s issue. A shorter latency is allowed,
-and the model's ``TRACK_LATENCY`` must then follow it.
+beats) to give the last ``X`` 364 cycles after the issue (``units/eq_demap.rst``). The
+new phase is needed when the weight pass of block ``b + 8`` starts, 12 cycles after its
+issue (Weights below), so at least ``8 x 64 + 12 = 524`` cycles after block ``b``'s
+issue. A shorter latency is allowed, and the model's ``TRACK_LATENCY`` must then follow
+it.
 
-The equalizer gives the last ``X`` word of block ``b`` at most 424 cycles after the
+The interface allows the last ``X`` word of block ``b`` up to 424 cycles after the
 issue, and ``agc_fw_track_update`` writes the new phase 41 cycles after that word, so
-the update is in place at most 465 cycles after the issue. The unit gives the band-edge
-unit the phase of each block 11 cycles after the block's issue, from a history of the
-phase after each block. A block whose decisions never come leaves its history entry
-unwritten, and its pass then takes the phase of the pass before. The first word of an
-updating block needs the update of the block two before it, which its last word
-preceded by at least 65 cycles, 24 more than the unit needs.
+the update is in place at most 465 cycles after the issue (405 with the equalizer's 364).
+The unit gives the band-edge unit the phase of each block 11 cycles after the block's
+issue, from a history of the phase after each block. A block whose decisions never come
+leaves its history entry unwritten, and its pass then takes the phase of the pass
+before. The first word of an updating block needs the update of the block two before
+it, which its last word preceded by at least 65 cycles, 24 more than the unit needs.
 
 Starting phase alone
 --------------------
