@@ -294,13 +294,11 @@ module agc_top #(
   );
 
   // DECISIONS FOR THE TRACKER
-  // The equalizer does not rebuild and transform its decisions yet, so no block updates
-  // the phase and every pass takes its frame's starting phase.
-  wire                         trk_valid = 1'b0;
-  wire                         trk_first = 1'b0;
-  wire                         trk_last = 1'b0;
-  wire                         trk_keep = 1'b0;
-  wire [NS*2*`AGC_BIN_C_W-1:0] trk_bins = {(NS * 2 * `AGC_BIN_C_W) {1'b0}};
+  wire                         trk_valid;
+  wire                         trk_first;
+  wire                         trk_last;
+  wire                         trk_keep;
+  wire [NS*2*`AGC_BIN_C_W-1:0] trk_bins;
 
   // FFT AND WEIGHTS
   agc_fft_weights #(
@@ -373,6 +371,11 @@ module agc_top #(
       .m_axis_llr_tready(m_axis_llr_tready),
       .m_axis_llr_tlast (m_axis_llr_tlast),
       .m_axis_llr_tuser (m_axis_llr_tuser),
+      .trk_valid        (trk_valid),
+      .trk_first        (trk_first),
+      .trk_last         (trk_last),
+      .trk_keep         (trk_keep),
+      .trk_bins         (trk_bins),
       .rec_valid        (rec_valid),
       .rec_data         (rec_data)
   );
