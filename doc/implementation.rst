@@ -576,6 +576,53 @@ it also missed before (by 293 ps in the small build). The estimate, which buffer
 wide nets, meets it. The row of ``agc_fft_weights`` contains neither change yet,
 and the whole-top figures below contain both.
 
+Decision update
+~~~~~~~~~~~~~~~
+
+The tracker's decision update ``agc_fw_track_update`` (``doc/units/fft_weights.rst``) was
+synthesized alone with the parameters of each build, beside one forward data engine
+``agc_fft512`` with its parameters in ``agc_fft_weights``. Area is that of the standard
+cells, and the RAM wrappers (the forward bin store and the H copy) are black boxes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - unit and parameters
+     - cells
+     - flops
+     - area (um^2)
+     - WNS timer
+     - WNS estimate
+   * - ``synth-unit``
+     - ``agc_fw_track_update`` ``NUM_CHAINS=2 NUM_STREAMS=2 CIR_ROUNDS=1``
+     - 189,145
+     - 28,594
+     - 27,988
+     - 686
+     - 413
+   * - ``synth-unit``
+     - ``agc_fw_track_update`` ``NUM_CHAINS=4 NUM_STREAMS=4 CIR_ROUNDS=2``
+     - 405,650
+     - 58,950
+     - 60,580
+     - 409
+     - 87
+   * - ``synth-unit``
+     - ``agc_fft512`` ``IN_W=12 OUT_W=18 SCALE_LOG2=2``
+     - 90,020
+     - 15,927
+     - 13,454
+     - 860
+     - 642
+
+The small build's update is about two forward engines in area and the large build's
+about four and a half, against the two and four engines of the builds. The worst path
+in both runs is the accumulation of the band-edge sums, from the register of the
+block's first word through the select of the 60-bit accumulators and their adder. The
+estimate of the small build also shows the H copy's read into the products of ``M``.
+The unit was not laid out.
+
 Whole top
 ~~~~~~~~~
 

@@ -9,10 +9,10 @@ module agc_fw_track_upd_bins #(
 
     // One word, with the block's phase terms
     input wire                       s_valid,
-    input wire [               15:0] s_ratio1,     // R(k) of lane 1, UQ1.15
-    input wire [               15:0] s_ratio6,     // R(k) of lane 6, UQ1.15
-    input wire [NUM_CHAINS*4*16-1:0] s_turn,       // {sin_b, cos_b, sin_s, cos_s} per chain
-    input wire [NUM_CHAINS*4*16-1:0] s_turn_conj,  // the same with the sines negated
+    input wire [               15:0] s_ratio1,    // R(k) of lane 1, UQ1.15
+    input wire [               15:0] s_ratio6,    // R(k) of lane 6, UQ1.15
+    input wire [NUM_CHAINS*4*16-1:0] s_turn,      // {sin_b, cos_b, sin_s, cos_s} per chain
+    input wire [NUM_CHAINS*4*16-1:0] s_turn_conj, // the same with the sines negated
 
     // Per chain lane 1 then lane 6, {Q, I} each
     output wire                       q_valid,
@@ -91,9 +91,9 @@ module agc_fw_track_upd_bins #(
   // z = 1 + R e rounded to Q2.15, parts {start re, start im, block re, block im}.
   reg        [LANES_OUT*4*Z_W-1:0] c_z;
   reg        [LANES_OUT*4*Z_W-1:0] z_next;
-  reg signed [       PROD_W-1:0] sum_wide;
+  reg signed [         PROD_W-1:0] sum_wide;
   /* verilator lint_off UNUSEDSIGNAL */  // bits below Q2.15
-  reg signed [       PROD_W-1:0] rounded;
+  reg signed [         PROD_W-1:0] rounded;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
@@ -118,8 +118,8 @@ module agc_fw_track_upd_bins #(
   // D = z_block - z_start is R e(psi) (e(d) - 1) with the table's two phases.
   reg        [LANES_OUT*2*POW_W-1:0] d_square;
   reg        [LANES_OUT*2*POW_W-1:0] square_next;
-  reg        [   LANES_OUT*WAIT_W-1:0] d_terms;
-  reg        [   LANES_OUT*WAIT_W-1:0] terms_next;
+  reg        [ LANES_OUT*WAIT_W-1:0] d_terms;
+  reg        [ LANES_OUT*WAIT_W-1:0] terms_next;
   reg signed [              Z_W-1:0] start_re;
   reg signed [              Z_W-1:0] start_im;
   reg signed [              Z_W-1:0] block_re;
@@ -276,12 +276,12 @@ module agc_fw_track_upd_bins #(
   // FACTOR, DIFFERENCE AND SCALED INVERSE, PRODUCTS
   reg        [LANES_OUT*10*WIDE_W-1:0] i_product;
   reg        [LANES_OUT*10*WIDE_W-1:0] i_product_next;
-  reg signed [           INV_W-1:0] inv_re;
-  reg signed [           INV_W-1:0] inv_im;
-  reg signed [             Z_W-1:0] zb_re;
-  reg signed [             Z_W-1:0] zb_im;
-  reg signed [             D_W-1:0] dd_re;
-  reg signed [             D_W-1:0] dd_im;
+  reg signed [              INV_W-1:0] inv_re;
+  reg signed [              INV_W-1:0] inv_im;
+  reg signed [                Z_W-1:0] zb_re;
+  reg signed [                Z_W-1:0] zb_im;
+  reg signed [                D_W-1:0] dd_re;
+  reg signed [                D_W-1:0] dd_im;
 
   always @* begin
     for (lane = 0; lane < LANES_OUT; lane = lane + 1) begin
@@ -313,10 +313,10 @@ module agc_fw_track_upd_bins #(
   // none of them needs saturation.
   reg        [LANES_OUT*6*INV_W-1:0] j_term;
   reg        [LANES_OUT*6*INV_W-1:0] term_next;
-  reg signed [          WIDE_W-1:0] product_a;
-  reg signed [          WIDE_W-1:0] product_b;
+  reg signed [           WIDE_W-1:0] product_a;
+  reg signed [           WIDE_W-1:0] product_b;
   /* verilator lint_off UNUSEDSIGNAL */  // bits below the result and the sign extension
-  reg signed [          WIDE_W-1:0] term_sum;
+  reg signed [           WIDE_W-1:0] term_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
@@ -333,7 +333,7 @@ module agc_fw_track_upd_bins #(
       end
       for (part = 4; part < 6; part = part + 1) begin
         product_a = i_product[(lane*10+4+part)*WIDE_W+:WIDE_W];
-        term_sum  = (product_a + ROUND_16) >>> 16;
+        term_sum = (product_a + ROUND_16) >>> 16;
         term_next[(lane*6+part)*INV_W+:INV_W] = term_sum[INV_W-1:0];
       end
     end
@@ -353,10 +353,10 @@ module agc_fw_track_upd_bins #(
   // PHASE DERIVATIVE, PRODUCTS
   reg        [LANES_OUT*4*WIDE_W-1:0] k_product;
   reg        [LANES_OUT*4*WIDE_W-1:0] k_product_next;
-  reg signed [          INV_W-1:0] diff_inv_re;
-  reg signed [          INV_W-1:0] diff_inv_im;
-  reg signed [          INV_W-1:0] scaled_re;
-  reg signed [          INV_W-1:0] scaled_im;
+  reg signed [             INV_W-1:0] diff_inv_re;
+  reg signed [             INV_W-1:0] diff_inv_im;
+  reg signed [             INV_W-1:0] scaled_re;
+  reg signed [             INV_W-1:0] scaled_im;
 
   always @* begin
     for (lane = 0; lane < LANES_OUT; lane = lane + 1) begin
@@ -388,11 +388,11 @@ module agc_fw_track_upd_bins #(
     for (lane = 0; lane < LANES_OUT; lane = lane + 1) begin
       g_product_a = k_product[(lane*4+0)*WIDE_W+:WIDE_W];
       g_product_b = k_product[(lane*4+1)*WIDE_W+:WIDE_W];
-      g_sum  = (g_product_a - g_product_b + ROUND_16) >>> 16;
+      g_sum = (g_product_a - g_product_b + ROUND_16) >>> 16;
       g_next[(lane*2+0)*INV_W+:INV_W] = g_sum[INV_W-1:0];
       g_product_a = k_product[(lane*4+2)*WIDE_W+:WIDE_W];
       g_product_b = k_product[(lane*4+3)*WIDE_W+:WIDE_W];
-      g_sum  = (g_product_a + g_product_b + ROUND_16) >>> 16;
+      g_sum = (g_product_a + g_product_b + ROUND_16) >>> 16;
       g_next[(lane*2+1)*INV_W+:INV_W] = g_sum[INV_W-1:0];
     end
   end

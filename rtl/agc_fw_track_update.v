@@ -25,17 +25,17 @@ module agc_fw_track_update #(
     input wire [15:0] blk_delay,  // d_b, 2^-14 sample
 
     // Forward bins as they enter the apply array
-    input wire                                   y_valid,
-    input wire                                   y_first,
+    input wire                                 y_valid,
+    input wire                                 y_first,
     input wire [NUM_CHAINS*8*`AGC_BIN_C_W-1:0] y_data,
 
     // Transformed decisions, lanes 1 and 6 of every word
-    input wire                                   trk_valid,
-    input wire                                   trk_first,
+    input wire                                  trk_valid,
+    input wire                                  trk_first,
     /* verilator lint_off UNUSEDSIGNAL */  // the word count ends a block, the checker compares
-    input wire                                   trk_last,
+    input wire                                  trk_last,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire                                   trk_keep,
+    input wire                                  trk_keep,
     input wire [NUM_STREAMS*2*`AGC_BIN_C_W-1:0] trk_bins,
 
     // Phase of the block issued 11 cycles before
@@ -87,12 +87,12 @@ module agc_fw_track_update #(
   // A frame takes one of two parities. Its H copy, start phase, table and channel scale
   // sit under that parity, so the last blocks of one frame can still be updated while
   // the next frame's CIR beats arrive.
-  reg                 parity_reg;
-  reg [NC*16-1:0]     start_reg[0:1];
-  reg [`AGC_FOLD_W-1:0] table_reg[0:1];
-  reg [BIN_W-2:0]     scale_reg[0:1];
-  reg [3:0]           count_reg;  // blocks of the frame, held at 8
-  reg                 odd_reg;
+  reg                   parity_reg;
+  reg [      NC*16-1:0] start_reg                                    [0:1];
+  reg [`AGC_FOLD_W-1:0] table_reg                                    [0:1];
+  reg [      BIN_W-2:0] scale_reg                                    [0:1];
+  reg [            3:0] count_reg;  // blocks of the frame, held at 8
+  reg                   odd_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -270,7 +270,7 @@ module agc_fw_track_update #(
 
   always @* begin
     for (index = 0; index < NC; index = index + 1) begin
-      y_word[(index*2)*BIN_C_W+:BIN_C_W] = y_data[(index*LANES+1)*BIN_C_W+:BIN_C_W];
+      y_word[(index*2)*BIN_C_W+:BIN_C_W]   = y_data[(index*LANES+1)*BIN_C_W+:BIN_C_W];
       y_word[(index*2+1)*BIN_C_W+:BIN_C_W] = y_data[(index*LANES+6)*BIN_C_W+:BIN_C_W];
     end
   end
@@ -834,11 +834,11 @@ module agc_fw_track_update #(
       reg signed [QM_W-1:0] gm_ri;
       reg signed [QM_W-1:0] gm_ir;
       /* verilator lint_off UNUSEDSIGNAL */  // the sign extension past the saturation
-      reg signed [QM_W:0] j_wide_re;
-      reg signed [QM_W:0] j_wide_im;
+      reg signed [  QM_W:0] j_wide_re;
+      reg signed [  QM_W:0] j_wide_im;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg signed [J_W-1:0] j_re;
-      reg signed [J_W-1:0] j_im;
+      reg signed [ J_W-1:0] j_re;
+      reg signed [ J_W-1:0] j_im;
 
       always @(posedge clk) begin
         gm_rr <= d_re * m_wait_re[1];
@@ -867,7 +867,7 @@ module agc_fw_track_update #(
 
       // Half products: the first factor in a signed upper and an unsigned lower half of
       // 12 bits, because a 24 x 24-bit product does not fit one cycle.
-      wire signed [J_W-1:0] first_part[0:5];
+      wire signed [  J_W-1:0] first_part [0:5];
       wire signed [ERR_W-1:0] second_part[0:5];
       assign first_part[0]  = j_re;
       assign second_part[0] = err_wait_re;
@@ -1153,7 +1153,7 @@ module agc_fw_track_update #(
   // Every block passes this point in order and leaves its phase in the history, an
   // updating block the sum of its base and step and any other block the running phase.
   assign update_valid = step_line_reg[STEP_LAT-1];
-  assign update_num = step_num_reg;
+  assign update_num   = step_num_reg;
   wire [2:0] update_slot = update_num[2:0];
   wire [NC*16-1:0] update_base = slot_first[update_slot] ? start_reg[slot_parity[update_slot]] :
       psi_run_reg;

@@ -19,13 +19,12 @@ the chain's main path (our sparse channel, below).
 Status
 ------
 
-The RTL builds the starting phase, the per-block band-edge weights and the weights side
-of the decision update, in both builds, inside ``agc_fft_weights``
-(``units/fft_weights.rst``). The equalizer does not yet rebuild and transform its
-decisions, so ``agc_top`` ties the decision stream (``trk_*``) off. No block then gives
-an update, and every block of a frame uses the frame's starting phase, which is the
-model's ``TRACK_STEP = 0``. This is a known issue of the release, and the large build
-also lacks the large-CEF copy alignment (``units/chan_est.rst``).
+The RTL builds the tracker as specified in both builds: the starting phase, the
+per-block band-edge weights and the decision update inside ``agc_fft_weights``
+(``units/fft_weights.rst``), and the rebuilt and transformed decisions in
+``agc_eq_demap`` (``units/eq_demap.rst``), which ``agc_top`` connects on ``trk_*``. The
+large build lacks the large-CEF copy alignment of the specification
+(``units/chan_est.rst``).
 
 - ``agc_fw_track_start`` computes ``psi_c`` at the frame's start from the held Farrow
   phase and the residual delay at ``T``, which the front end passes on
@@ -42,15 +41,19 @@ also lacks the large-CEF copy alignment (``units/chan_est.rst``).
   block's pass.
 
 The case writer runs the model receiver as the RTL is built, with the tracker at
-``TRACK_STEP = 0`` and without the copy alignment (``BUILT_RECEIVER`` in
-``dv/model/gen_case.py``). The model figures of this note, the floor tables and the model
-side of the loss measurement are taken with the tracker as specified.
+``TRACK_STEP = 0.5`` and without the copy alignment (``BUILT_RECEIVER`` in
+``dv/model/gen_case.py``). The model figures of this note are taken with the tracker as
+specified. The tracker column of Starting phase alone was taken again with the update
+from every second block. The floor figures (Limits and the proposal below), the last
+table of Model figures and the loss measurement were taken with an update from every
+block and were not taken again.
 
-The loss measurement of the test plan (``make measure``) counts both missing steps
-against the RTL. With 16-QAM at +-60 ppm the small build loses 0.26 dB at the target BER,
-of which 0.14 dB is the decision update. The large build's RTL has not reached the target
-BER at 24 dB, the end of the grid, and its loss is therefore more than 2.6 dB. The model
-as built reaches the target 2.49 dB after the model, mostly for want of the copy alignment.
+The loss measurement of the test plan (``make measure``) was taken before the decision
+update was built, and counted both missing steps against the RTL. With 16-QAM at +-60 ppm
+the small build then lost 0.26 dB at the target BER, of which 0.14 dB was the decision
+update. The large build's RTL had not reached the target BER at 24 dB, the end of the
+grid, and its loss was therefore more than 2.6 dB. The model as built reached the target
+2.49 dB after the model, mostly for want of the copy alignment.
 
 For a case whose frames all have the full-band pulse, the case writer loads the all-zero
 fold-ratio table, and the model uses it as the RTL does. ``sco_qam16_9mhz`` then passes
@@ -64,26 +67,31 @@ copy alignment for that in five of the seven cases, and with it still leaves 85 
 errors in ``drift_minus60_qam64`` and 30 in ``drift_slip_block_qam16``, which the
 decision update takes to 1 and 0.
 
-The RTL decodes the drift cases as below (``make unit-<case> BUILD=small|large``). A case
-that the model cannot decode stops before the RTL runs, and the figure is then the
-model's. Every run kept the first LLR within 289 cycles (small) and 528 cycles (large).
+The RTL decodes the drift cases as below with the decision update
+(``make unit-<case> BUILD=small|large``), with the model's bit errors in parentheses.
+Every run kept the first LLR within 289 cycles (small) and 635 cycles (large).
 
-===========================  ========================  =================================
-case                         small, RTL bit errors     large
-===========================  ========================  =================================
-``drift_plus60_qam64``       271 of 1,376,256, pass    model 4,182, copy alignment
-``drift_minus60_qam64``      310 of 1,376,256, pass    model 6,167, copy alignment
-``drift_qam16_9mhz``         0, pass                   model 35, copy alignment
-``drift_qam64_9mhz``         43 of 344,064, pass       model 925, copy alignment
-``drift_slip_block_qam16``   0, pass                   model 69, copy alignment
-``drift_half_sample_qpsk``   0, record SNR low         0, pass
-``drift_half_sample_qam16``  0, record SNR low         0, pass
-``ber_qam64_drift``          4,732 of 1,376,256, pass  not defined for the large build
-===========================  ========================  =================================
+===========================  ===========================  ================================
+case                         small, RTL bit errors        large
+===========================  ===========================  ================================
+``drift_plus60_qam64``       174 (193) of 1,376,256,      430 (355) of 2,752,512, one
+                             pass                         block over its bound
+``drift_minus60_qam64``      109 (118), one block over    508 (463), two blocks over their
+                             its bound                    bound
+``drift_qam16_9mhz``         0, pass                      0, pass
+``drift_qam64_9mhz``         32 (34) of 344,064, pass     214 (228) of 688,128, pass
+``drift_slip_block_qam16``   0, pass                      0, pass
+``drift_half_sample_qpsk``   0, record SNR low            0, pass
+``drift_half_sample_qam16``  0, record SNR low            0, pass
+``ber_qam64_drift``          4,624 of 1,376,256, pass     not defined for the large build
+===========================  ===========================  ================================
 
-The record SNR of the two half-sample cases in the small build lies 0.3 dB and 1 dB
-below its bound, which ``dv/tests/known_issues.txt`` traces to the channel estimate's
-error in the weak bins near Nyquist, where the factor raises the channel again.
+Before the update the small build's RTL made 271, 310, 43 and 4,732 bit errors in the
+64-QAM cases, in the order of the table. The blocks over their bound and the low record
+SNR of the two half-sample cases in the small build are listed in
+``dv/tests/known_issues.txt``. The SNR lies 0.06 dB and up to 0.9 dB below its bound,
+which the list traces to the channel estimate's error in the weak bins near Nyquist,
+where the factor raises the channel again.
 
 Channel model
 -------------
@@ -243,17 +251,17 @@ is decoded with the large-CEF copy alignment.
 case                         build  untracked           starting phase  tracker
                                                         alone
 ===========================  =====  ==================  ==============  ==============
-``drift_plus60_qam64``       small  68,242 (84,720)     0 (315)         0 (187)
-``drift_minus60_qam64``      small  45,727 (70,513)     0 (302)         0 (115)
+``drift_plus60_qam64``       small  68,242 (84,720)     0 (315)         0 (193)
+``drift_minus60_qam64``      small  45,727 (70,513)     0 (302)         0 (118)
 ``drift_qam16_9mhz``         small  1,990               0               0
-``drift_qam64_9mhz``         small  11,912 (18,647)     0 (45)          0 (29)
+``drift_qam64_9mhz``         small  11,912 (18,647)     0 (45)          0 (34)
 ``drift_slip_block_qam16``   small  2,358               0               0
 ``drift_half_sample_qpsk``   small  75                  0               0
 ``drift_half_sample_qam16``  small  5,282               0               0
-``drift_plus60_qam64``       large  140,534 (186,331)   0 (1,488)       0 (378)
-``drift_minus60_qam64``      large  71,784 (163,803)    85 (2,958)      1 (438)
+``drift_plus60_qam64``       large  140,534 (186,331)   0 (1,488)       0 (351)
+``drift_minus60_qam64``      large  71,784 (163,803)    85 (2,958)      1 (451)
 ``drift_qam16_9mhz``         large  14,647              0               0
-``drift_qam64_9mhz``         large  23,776 (41,892)     0 (360)         0 (229)
+``drift_qam64_9mhz``         large  23,776 (41,892)     0 (360)         0 (228)
 ``drift_slip_block_qam16``   large  15,044              30              0
 ``drift_half_sample_qpsk``   large  64                  0               0
 ``drift_half_sample_qam16``  large  8,987               0               0
@@ -261,12 +269,16 @@ case                         build  untracked           starting phase  tracker
 
 The starting phase alone removes nearly all of the untracked errors, but it leaves the
 large build 85 and 30 bit errors where the tracker leaves 1 and 0, so the decision
-update stays in the specification. We build the per-block weights from the starting
+update stays in the specification. We built the per-block weights from the starting
 phase first, because they give most of the gain, and the decision update after them.
 Without the copy alignment the large build's model makes 1,016, 591, 35, 101 and 69 bit
-errors outside the floor blocks with the starting phase alone and 1,003, 590, 24, 69
-and 283 with the tracker, in the order of the table, and none in the two half-sample
-cases.
+errors outside the floor blocks with the starting phase alone and 872, 447, 23, 65 and
+171 with the tracker, in the order of the table, and none in the two half-sample
+cases. The tracker column and these figures are those of the update from every second
+block (Decisions and error). With an update from every block the tracker column read
+0 (187), 0 (115) and 0 (29) in the small build's 64-QAM rows and 0 (378), 1 (438) and
+0 (229) in the large build's, and the figures without the copy alignment 1,003, 590, 24,
+69 and 283.
 
 Weights
 -------

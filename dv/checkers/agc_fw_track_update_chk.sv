@@ -61,8 +61,7 @@ module agc_fw_track_update_chk (
   // Every decision block takes the oldest stored block whose decisions have not come, and
   // each of its words comes after that block's forward bin of the same word.
   a_words_stored :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (trk_valid && trk_first) |-> begun < issued);
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_valid && trk_first) |-> begun < issued);
   a_words_after_bins :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_valid |-> (begun - (trk_first ? 0 : 1) < binned) ||
@@ -75,8 +74,7 @@ module agc_fw_track_update_chk (
   // Updates pass in block order, and an updating block's first word must find the update
   // of the block two before it done.
   a_update_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      update_valid |-> update_num == 4'(updated));
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> update_num == 4'(updated));
   a_phase_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       (trk_valid && trk_first) |-> updated >= begun - 1);
@@ -88,12 +86,12 @@ module agc_fw_track_update_chk (
   // A frame reuses the H copy, table and start phase of the frame two before, so none of
   // that frame's blocks may still be held.
   a_parity_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      frame_start |-> held[!parity_reg] == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> held[!parity_reg] == 0);
 
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({frame_start, blk_start, y_valid, trk_valid, update_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {frame_start, blk_start, y_valid, trk_valid, update_valid}
+  ));
 
   c_back_to_back_words :
   cover property (@(posedge clk) trk_valid && x_word == 6'd63 ##1 trk_valid && trk_first);

@@ -28,16 +28,16 @@ module track_update_bench #(
   localparam int REPORT_LIMIT = 10;
 
   // VECTORS
-  logic [   CTRL_W-1:0] ctrl_mem [MAX_CYCLES];
-  logic [      H_W-1:0] h_mem    [   2*ROUNDS*WORDS];
-  logic [      Y_W-1:0] y_mem    [MAX_BLOCKS*WORDS];
-  logic [      X_W-1:0] x_mem    [MAX_BLOCKS*WORDS];
-  logic [  BLOCK_W-1:0] block_mem[      MAX_BLOCKS];
-  logic [         63:0] step_mem [ MAX_BLOCKS*NC*9];
-  logic [`AGC_FOLD_W-1:0] fold_mem [2];
-  logic [         31:0] count_mem[2];
-  int                   cycle_count;
-  int                   block_count;
+  logic [     CTRL_W-1:0] ctrl_mem    [      MAX_CYCLES];
+  logic [        H_W-1:0] h_mem       [  2*ROUNDS*WORDS];
+  logic [        Y_W-1:0] y_mem       [MAX_BLOCKS*WORDS];
+  logic [        X_W-1:0] x_mem       [MAX_BLOCKS*WORDS];
+  logic [    BLOCK_W-1:0] block_mem   [      MAX_BLOCKS];
+  logic [           63:0] step_mem    [ MAX_BLOCKS*NC*9];
+  logic [`AGC_FOLD_W-1:0] fold_mem    [               2];
+  logic [           31:0] count_mem   [               2];
+  int                     cycle_count;
+  int                     block_count;
 
   initial begin
     string dir;
@@ -59,25 +59,25 @@ module track_update_bench #(
   end
 
   // DUT
-  logic                               frame_start;
-  logic [            `AGC_FOLD_W-1:0] fold_table;
-  logic                               start_valid;
-  logic [                    NC*16-1:0] start_phase;
-  logic                               h_valid;
-  logic                               h_first;
-  logic [        ENGINES*8*BIN_C_W-1:0] h_data;
-  logic                               blk_start;
-  logic [                         15:0] blk_delay;
-  logic                               y_valid;
-  logic                               y_first;
-  logic [             NC*8*BIN_C_W-1:0] y_data;
-  logic                               trk_valid;
-  logic                               trk_first;
-  logic                               trk_last;
-  logic                               trk_keep;
-  logic [             NS*2*BIN_C_W-1:0] trk_bins;
-  logic                               m_valid;
-  logic [                    NC*16-1:0] m_phase;
+  logic                         frame_start;
+  logic [      `AGC_FOLD_W-1:0] fold_table;
+  logic                         start_valid;
+  logic [            NC*16-1:0] start_phase;
+  logic                         h_valid;
+  logic                         h_first;
+  logic [ENGINES*8*BIN_C_W-1:0] h_data;
+  logic                         blk_start;
+  logic [                 15:0] blk_delay;
+  logic                         y_valid;
+  logic                         y_first;
+  logic [     NC*8*BIN_C_W-1:0] y_data;
+  logic                         trk_valid;
+  logic                         trk_first;
+  logic                         trk_last;
+  logic                         trk_keep;
+  logic [     NS*2*BIN_C_W-1:0] trk_bins;
+  logic                         m_valid;
+  logic [            NC*16-1:0] m_phase;
 
   agc_fw_track_update #(
       .NUM_CHAINS (NC),
@@ -193,10 +193,11 @@ module track_update_bench #(
     y_valid     <= 1'b0;
     trk_valid   <= 1'b0;
     repeat (20) @(posedge clk);
-    if (checked != block_count) report($sformatf("%0d of %0d block phases seen", checked, block_count));
+    if (checked != block_count)
+      report($sformatf("%0d of %0d block phases seen", checked, block_count));
     if (x_count != block_count * WORDS) report($sformatf("%0d decision words driven", x_count));
-    $display("[%s update] %0d updates checked, worst error %0.3f of its bound, %0d blocks",
-             NAME, updates, worst, checked);
+    $display("[%s update] %0d updates checked, worst error %0.3f of its bound, %0d blocks", NAME,
+             updates, worst, checked);
     done = 1'b1;
   end
 
@@ -239,8 +240,9 @@ module track_update_bench #(
       report($sformatf("block %0d: phase %0d cycles after the issue", k, now - issue_cycle[k]));
     if (b < LATENCY) begin
       if (m_phase !== start)
-        report($sformatf("block %0d (%0d of its frame): %h, not the starting phase %h", k, b,
-                         m_phase, start));
+        report($sformatf(
+               "block %0d (%0d of its frame): %h, not the starting phase %h", k, b, m_phase, start
+               ));
       return;
     end
     u = k - LATENCY;
@@ -250,8 +252,10 @@ module track_update_bench #(
       change = m_phase[c*16+:16] - prior[c*16+:16];
       if (field(u, 2) == 16'd0) begin
         if (change != 0)
-          report($sformatf("block %0d chain %0d: block %0d gives no update, phase moved by %0d",
-                           k, c, u, change));
+          report(
+              $sformatf(
+              "block %0d chain %0d: block %0d gives no update, phase moved by %0d", k, c, u, change
+              ));
         continue;
       end
       index_start = prior[c*16+6+:10];
@@ -264,8 +268,14 @@ module track_update_bench #(
       if (d_block > 512) d_block -= 1024;
       if (d_block < -512) d_block += 1024;
       if (d_start > 1 || d_start < -1 || d_block > 1 || d_block < -1) begin
-        report($sformatf("block %0d chain %0d: base %h, table indices %0d and %0d off the reference",
-                         u, c, prior[c*16+:16], d_start, d_block));
+        report($sformatf(
+               "block %0d chain %0d: base %h, table indices %0d and %0d off the reference",
+               u,
+               c,
+               prior[c*16+:16],
+               d_start,
+               d_block
+               ));
         continue;
       end
       line = step_mem[(u*NC+c)*9+(d_start+1)*3+(d_block+1)];
@@ -276,8 +286,14 @@ module track_update_bench #(
       if (miss / bound > worst) worst = miss / bound;
       updates++;
       if (miss > bound)
-        report($sformatf("block %0d chain %0d: step %0d, NumPy %0.2f, bound %0.2f", u, c,
-                         change, expect_step, bound));
+        report($sformatf(
+               "block %0d chain %0d: step %0d, NumPy %0.2f, bound %0.2f",
+               u,
+               c,
+               change,
+               expect_step,
+               bound
+               ));
     end
   endtask
 
