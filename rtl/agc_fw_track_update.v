@@ -336,7 +336,9 @@ module agc_fw_track_update #(
     end
   end
 
-  // ctl_reg[k] holds the word that arrived k + 1 cycles before.
+  // ctl_reg[k] holds the word that arrived k + 1 cycles before. Stage fN below is the
+  // cycle N + 2 after the arrival, so the ratio lookup is f0, and stage rN of the store
+  // reads is f(N + 9).
 
   // BLOCK PHASE TERMS
   // The running phase is final when an updating block's first word arrives, because at

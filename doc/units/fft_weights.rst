@@ -667,7 +667,7 @@ phase without the correction misses that bound in all but 2 (small) and 2 (large
 the chains' phases. ``dv/checkers/agc_fw_track_edge_chk.sv`` asserts the issue spacing,
 the frame start after the last issue and the word order.
 
-``agc_fw_track_update`` runs with two and four chains over two frames of 20 and 14
+``agc_fw_track_update`` runs with two and four chains over two frames of 26 and 18
 blocks (``dv/unit/track/gen_update.py``). Each frame has a sparse channel of its own,
 the second 2^4 times weaker and with another fold-ratio table, and true chain phases
 100 to 1,500 x 2^-16 sample off the starting phases, one chain near 0.44 sample. The
@@ -675,7 +675,7 @@ decisions are random 16-QAM chips with a random GI phase, transformed and rounde
 the interface gives them, and the forward bins are the channel of the true phase times
 the decisions, with noise 30 and 35 dB below, turned back by the delay correction.
 ``d_b`` follows a drift of up to 0.7 sample, with one block at 0.002 sample. Block 4 of
-the first frame has ``trk_keep`` at 0. The second frame starts 66 cycles after the
+the first frame and block 6 of the second have ``trk_keep`` at 0. The second frame starts 66 cycles after the
 first frame's last issue, while that frame's last decision blocks are still to come.
 Issues are 64 cycles apart with gaps, and the decision words come 140 to 424 cycles
 after the issue, back to back or with gaps. Lanes other than 1 and 6 and every input
@@ -688,19 +688,19 @@ phase unchanged, and every phase must leave 11 cycles after its issue. An updati
 block's step must lie within a bound of NumPy's step, computed in double precision at
 the table indices of the base that the unit used, from the same integers. The bound
 carries the rounding of every quantity of the tracker note's table through the sums
-and the reciprocal's mantissa, and lies below 10.2 x 2^-16 sample. The checked steps
-are up to 990 x 2^-16 sample, with a median of 14 (small) and 11 (large) times their
-bound, apart from the block at 0.002 sample. Copies of the unit with the running phase
-in place of the history, with the step's sign turned, ignoring ``trk_keep``, with the
-update used seven blocks later, and with every frame continuing from the last frame's
-phase, failed the test with 58, 46, 15, 69 and 48 errors.
+and the reciprocal's mantissa, and lies below 10.5 x 2^-16 sample. The checked steps
+are up to 990 x 2^-16 sample, with a median of 15 (small) and 6 (large) times their
+bound. Copies of the unit with the running phase in place of the history, with the
+step's sign turned, ignoring ``trk_keep``, with the update used from seven blocks on,
+and with every frame continuing from the last frame's phase, failed the update part of
+the test with 82, 69, 14, 117 and 70 errors over both builds.
 
 ======================  ==================================  ==================================
 ``make unit-track``     small (two chains)                  large (four chains)
 ======================  ==================================  ==================================
 band-edge weights       0.045 of the squared bound          0.022 of the squared bound
 starting phase          141 of 176 (2^-20 sample)           144 of 176 (2^-20 sample)
-decision update         16 steps, worst 0.24 of its bound   32 steps, worst 0.20 of its bound
+decision update         24 steps, worst 0.17 of its bound   48 steps, worst 0.15 of its bound
 ======================  ==================================  ==================================
 
 ``dv/checkers/agc_fw_delay_rot_chk.sv`` asserts that the delay correction's output

@@ -352,7 +352,7 @@ step              16 bits, ``2^-16`` sample      one reciprocal a chain, saturat
 A step beyond half a sample is saturated, where the model takes it whole modulo one
 sample. Such a step comes only from decisions that do not fit the channel. The unit test
 (``make unit-track``) bounds the RTL's step against NumPy's double-precision step by the
-rounding of every row above, and the bounds of its stimulus lie below 13 x 2^-16 sample.
+rounding of every row above, and the bounds of its stimulus lie below 11 x 2^-16 sample.
 
 The tracker changes only the band-edge weights, so the apply array, the delay
 correction and the equalizer keep their formats. The model computes ``q`` and the step
@@ -371,16 +371,19 @@ Limits
   chain's phase.
 - The fold-ratio table must match the pulse, and this limit and the one above both show
   at the top level. With 16-QAM at +-60 ppm over 32 blocks, the model as the RTL is
-  built makes the following bit errors (``make test``, 114,688 bits in the small build
-  and 229,376 in the large one). Only ``drift_beta010_qam16`` in the small build reaches the RTL, which
-  decodes it without error.
+  built makes the following bit errors with the decision update
+  (``make unit-<case> BUILD=small|large``, 114,688 bits in the small build and 229,376
+  in the large one), with the RTL's in parentheses. ``drift_beta010_qam16`` passes in
+  both builds and ``drift_beta010_table020_qam16`` in the small build. The others are
+  listed in ``dv/tests/known_issues.txt``, each for single bit errors in blocks that
+  the model decodes without error.
 
   ================================  ===========  ===========
   Case                              Small build  Large build
   ================================  ===========  ===========
-  ``drift_beta010_qam16``           0            38
-  ``drift_beta010_table020_qam16``  100          269
-  ``echo_off_grid_qam16``           524          1,144
+  ``drift_beta010_qam16``           0 (0)        3 (5)
+  ``drift_beta010_table020_qam16``  102 (103)    73 (73)
+  ``echo_off_grid_qam16``           520 (499)    938 (940)
   ================================  ===========  ===========
 
   The first case is rendered with a raised cosine of excess bandwidth 0.1 and loads

@@ -157,14 +157,14 @@ def build_update(rng, name, chains, out_dir, default_fold):
     fold_b = [int(v) for v in np.round(fold_curve(np.arange(EDGE_FIRST, 257), 1.5) * TABLE_ONE)]
     frames = [
         # True phases a little off the starting phases, one chain near 0.45 sample
-        dict(blocks=20, gain=2.0 ** 9, fold=default_fold, snr_db=30.0,
+        dict(blocks=26, gain=2.0 ** 9, fold=default_fold, snr_db=30.0,
              start=[0x7000 - 0x1500 * c for c in range(chains)],
              truth=[0x7000 - 0x1500 * c + 1500 - 700 * c for c in range(chains)],
              keep0=[4]),
         # A weak channel and another table, so the step must not depend on the scale
-        dict(blocks=14, gain=2.0 ** 5, fold=fold_b, snr_db=35.0,
+        dict(blocks=18, gain=2.0 ** 5, fold=fold_b, snr_db=35.0,
              start=[int(v) for v in rng.integers(0, 1 << 16, chains)],
-             truth=None, keep0=[]),
+             truth=None, keep0=[6]),
     ]
     frames[1]["truth"] = [(s - 1100 + 400 * c) & 0xFFFF for c, s in enumerate(frames[1]["start"])]
 

@@ -21,7 +21,7 @@ module track_update_bench #(
   localparam int X_W = NS * 2 * BIN_C_W;
   localparam int BLOCK_W = 16 * (4 + 3 * NC);
   localparam int MAX_CYCLES = 8192;
-  localparam int MAX_BLOCKS = 40;
+  localparam int MAX_BLOCKS = 64;
   localparam int WORDS = 64;
   localparam int LATENCY = 8;
   localparam int PHASE_LAG = 11;
