@@ -596,18 +596,18 @@ cells, and the RAM wrappers (the forward bin store and the H copy) are black box
      - WNS estimate
    * - ``synth-unit``
      - ``agc_fw_track_update`` ``NUM_CHAINS=2 NUM_STREAMS=2 CIR_ROUNDS=1``
-     - 189,145
-     - 28,594
-     - 27,988
-     - 686
-     - 413
+     - 189,169
+     - 28,610
+     - 28,000
+     - 683
+     - 431
    * - ``synth-unit``
      - ``agc_fw_track_update`` ``NUM_CHAINS=4 NUM_STREAMS=4 CIR_ROUNDS=2``
-     - 405,650
-     - 58,950
-     - 60,580
-     - 409
-     - 87
+     - 405,781
+     - 58,966
+     - 60,593
+     - 514
+     - 106
    * - ``synth-unit``
      - ``agc_fft512`` ``IN_W=12 OUT_W=18 SCALE_LOG2=2``
      - 90,020
