@@ -576,6 +576,74 @@ it also missed before (by 293 ps in the small build). The estimate, which buffer
 wide nets, meets it. The row of ``agc_fft_weights`` contains neither change yet,
 and the whole-top figures below contain both.
 
+Tracker bins
+~~~~~~~~~~~~
+
+The tracker bins of the equalizer (``units/eq_demap.rst``) add, per stream, a forward
+engine with the parameters of the forward data engines but ``OUT_W`` 19, a rotating
+CORDIC and the rotation of lanes 1 and 6, all in ``agc_eq_track``. We synthesized it
+alone with the stream counts of both builds, its engine alone, and ``agc_eq_demap``
+with it and, on the tree before it (8e3108c), without it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - unit and parameters
+     - cells
+     - flops
+     - area (um^2)
+     - WNS timer
+     - WNS estimate
+   * - ``synth-unit``
+     - ``agc_eq_track``
+     - 186,487
+     - 31,952
+     - 27,932
+     - 379
+     - 488
+   * - ``synth-unit``
+     - ``agc_eq_track`` ``NUM_STREAMS=4``
+     - 367,927
+     - 63,169
+     - 55,333
+     - 993
+     - 394
+   * - ``synth-unit``
+     - ``agc_fft512`` ``IN_W=12 OUT_W=19 SCALE_LOG2=2``
+     - 90,145
+     - 15,943
+     - 13,463
+     - 363
+     - 642
+   * - ``synth-unit``
+     - ``agc_eq_demap``
+     - 593,627
+     - 88,868
+     - 86,849
+     - 530
+     - 515
+   * - ``synth-unit``
+     - ``agc_eq_demap``, tree before the tracker bins
+     - 408,845
+     - 56,704
+     - 58,777
+     - 195
+     - 462
+
+The engines are 96 % of the unit's area, and the unit adds 48 % to the area of
+``agc_eq_demap``. Its worst paths in the timer lie inside an engine, from the twiddle
+register of the first twiddle multiplier into its partial product, as in the engines'
+own runs. The worst path of ``agc_eq_demap`` with the unit runs from the delay line's
+short-read flag into a rotation product of an LLR lane, outside the unit.
+
+Each engine brings the two delay lines of a forward data engine behind
+``agc_ram_1r1w`` (spans of 32 and 16 beats, ``DATA_W`` 272 and 288), so the small build
+gains four of those lines and the large build eight. ``make synth-unit`` keeps them as
+black boxes, so the figures above contain no macro. The top leaves ``trk_*`` open until
+the weights side takes them, so ``make synth`` removes the unit and its figures below
+do not contain it.
+
 Whole top
 ~~~~~~~~~
 

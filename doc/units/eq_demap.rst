@@ -91,14 +91,16 @@ used for block ``b`` and ``PG`` the ``PHASE_GAIN`` field:
 ``theta_0 = 0``, ``theta_{b+1} = theta_b + ((phi_b - theta_b) >> PG)``
 
 where the difference is taken as a signed 16-bit value before the shift. The angle
-comes from a 14-iteration CORDIC on ``c >> 6``, which is within a few LSB of the
-exact angle when the GI is found.
+comes from a 14-iteration CORDIC on ``c >> 6``, which is within ``3.7 + 11090 / r`` LSB
+of the exact angle of ``c >> 6`` at ``|c >> 6| = r`` (Tracker bins), so within 15 LSB
+at the nominal ``r = 1024``.
 
 Phase correction
 ----------------
 
 Block ``b`` is rotated by ``-theta_b``. A second CORDIC gives ``C = cos(theta)`` and
-``S = sin(theta)`` scaled by ``2^14`` (within 2 LSB), and
+``S = sin(theta)`` scaled by ``2^14`` (``C + jS`` within 6.2 LSB of ``2^14 exp(j theta)``
+over all 2^16 phases), and
 
 ``yr_I = sat16((y_I C + y_Q S + 2^13) >> 14)``,
 ``yr_Q = sat16((y_Q C - y_I S + 2^13) >> 14)``.
@@ -297,8 +299,7 @@ and 6, the bins 256 to 319 and 192 to 255. The 19-bit output never saturates, be
 ``|Re X|`` and ``|Im X|`` stay below ``448 x 1.08 x sqrt(2) + 64 < 1024``.
 
 The angle ``phi`` of every block's trailing GI goes through a rotating CORDIC per
-stream, which gives ``C`` and ``S`` at ``2^14`` within 2 LSB, as for the phase
-correction. With ``F`` the engine's bin,
+stream, which gives ``C`` and ``S`` at ``2^14``, as for the phase correction. With ``F`` the engine's bin,
 
 ``trk_I = sat18((F_I C - F_Q S + 2^13) >> 14)``,
 ``trk_Q = sat18((F_Q C + F_I S + 2^13) >> 14)``.
@@ -318,13 +319,13 @@ The chips enter the engines five cycles after the block's beats leave the delay 
 64 in a row, so word 63 of a block leaves at a fixed time after the block's first
 ``eqb`` beat:
 
-==========================  ======
-path                        cycles
-==========================  ======
-28-cycle line               270
-block 0 in the 2-cycle line 244
-interface limit             330
-==========================  ======
+============================  ======
+path                          cycles
+============================  ======
+28-cycle line                 270
+block 0 in the 2-cycle line   244
+interface limit               330
+============================  ======
 
 The GI angle of block ``b`` is ready before its bins leave the engine (10 cycles ahead
 for block 0 in the 2-cycle line, 36 in the long line), and its keep flag 25 cycles
@@ -347,10 +348,10 @@ term       origin
 ``E(k)``   magnitude of the DFT of the chip rounding, ``chip / 2^10 - point``, which
            the decisions fix
 10.7       engine rounding, below
-``t``      ``2 sqrt(2) / 2^14``, the error of ``C + jS``
-``p``      ``min(2, asin(192 sqrt(2) / |c|) + 4 x 2 pi / 2^16)``, the angle error
-``A``      ``2^8 (2 d + 2^-10)`` for each axis whose ``u`` lies within 0.06 of a
-           decision threshold in the model
+``t``      ``6.25 / 2^14``, the largest ``|C + jS - 2^14 exp(j phi)|``
+``p``      the angle error of ``phi``, below, at most 2
+``A``      ``2^8 (D + 2^-10)`` summed over the axes where a value within the margin
+           of the model's ``u`` decides a point at a distance ``D`` from the model's
 0.5        rounding of the rotation
 =========  =====================================================================
 
@@ -360,16 +361,29 @@ coefficient error (``2^-17`` per part of a twiddle, 46341 / 2^16 for ``1/sqrt(2)
 times the largest value at that stage. The twiddles after stages 3 and 6 give 1.4 and
 0.2 LSB of rounding and 2.2 LSB each of coefficient error, the eighth-root rotation
 after stage 2 gives 2.8 LSB, and the rest, the halvings and the output rounding give
-2.1 LSB.
+2.0 LSB.
 
-The angle term covers three differences. ``c >> 6`` drops less than 64 per part, the
-model's samples lie within 2 LSB per part of the RTL's (the inverse engine within
-1 LSB, times ``beta_inv`` below 2), so ``c`` differs by less than ``128 sqrt(2)``, and
-the CORDIC is within 4 LSB of ``2^-16`` turn (2.4 LSB of rounded arctangents and
-1.3 LSB for its last step). A missed GI leaves ``p`` at 2, so the rotation of such a
-block is not checked. The threshold margin of 0.06 covers the same sample difference
-in ``u`` (0.013 at 64-QAM), the loop phase (up to 0.03 at ``|u| = 10``), the cos and
-sin error and the rounding of ``u``.
+The rotating CORDIC's error ``t`` was found over all 2^16 phases, whose worst is
+6.19 LSB of 2^14 (3.9 LSB of angle and 1.7 LSB of gain). The angle error ``p`` covers
+three differences. ``c >> 6`` drops less than 64 per part. The model's samples lie
+within 2 LSB per part of the RTL's (the inverse engine within 1 LSB, times ``beta_inv``
+below 2), so ``c`` differs by less than ``128 sqrt(2)``. The vectoring CORDIC is within
+``3.7 + 11090 / r`` LSB of ``2^-16`` turn at ``|c >> 6| = r``: 2.4 LSB of rounded
+arctangents and 1.3 LSB for the last step, plus the truncated shifts of 14 iterations,
+each less than one guard LSB, over the vector length ``1.647 x 8 r``. Together,
+
+``p = min(2, asin(192 sqrt(2) / |c|) + (3.7 + 11090 / r) 2 pi / 2^16)``
+
+with ``r = (|c| - 192 sqrt(2)) / 64``. A missed GI leaves ``p`` at 2, so the rotation
+of such a block is not checked.
+
+The margin of a model's ``u`` is ``2.5 / (2^10 d) + 2^-8 + |u| (theta_e + t)``. It covers
+the sample difference and the rounding of the rotated sample, the rounding of ``u``,
+the error of the phase correction's cos and sin and the difference ``theta_e`` between
+the RTL's loop phase and the model's. ``theta_e`` starts at zero with block 0 and grows
+through the loop by ``2^-PG`` of each angle's error plus 1 LSB for the shift. A missed GI
+sets it to half a turn, and it comes down again only as the loop forgets that angle, so
+the symbols of the blocks that follow may decide anything until then.
 
 Latency
 -------
@@ -426,23 +440,49 @@ above, and the testbench requires every part of every bin within its bound, word
 word 63 flagged, ``trk_keep`` equal to the delivery of the block, one block out for
 every block in and word 63 within 330 cycles of the block's first bin. The checker
 ``agc_eq_track_stream_chk`` asserts the block shape, the order and the latency in every
-run that contains the unit.
+run that contains the unit, and that the queues of the rotation and the keep flag never
+run empty or full.
 
-==========================================  ============================
-``make unit-eq_demap``                      result
-==========================================  ============================
-blocks, bins checked                        42, 10,752
-largest ratio of error to bound             0.23
-bins with a bound below 100 LSB             7,364
-worst error in those bins                   15.2 LSB
-latency of word 63                          270 cycles
-axes within the threshold margin            327 of 75,264
-==========================================  ============================
+The same bench drives a second tracker unit, ``agc_eq_track`` with four streams as in
+the large build, with grid values, GI angles and keep flags of its own: 24 blocks of
+all three modulations, random GI words, values on every threshold and at the clamp,
+gaps of 0 to 30 cycles between blocks and the angle and the keep flag at random beats.
+Its reference takes the decision rule of Chips and the exact angle, so its bound is
+``B(k)`` with ``p`` and ``A`` zero, and its first word must leave exactly 89 cycles after
+the block's first value. The bench also checks the two figures that the bound takes
+from the CORDIC, ``t`` over all 2^16 phases of the rotating CORDIC and ``3.7 + 11090 / r``
+over 4,096 vectoring inputs with ``r`` from 16 to 23,000.
 
-The smallest bound is 11.9 LSB and the median 44 LSB. Blocks whose GI was missed,
-whose loop phase followed a missed GI or whose decisions lie near the thresholds (the
-QPSK frame at 8 dB, and block 0 of the frames with large offsets, which is rotated by
-zero) have bounds of hundreds to thousands of LSB. Three faults were run on a copy
-of the tree, and each failed the test in thousands of bins: the rotation left out
-(``C = 2^14``, ``S = 0``), the GI chips with the opposite sign, and the GI chip groups
-taken in reverse order.
+==============================================  ============================
+``make unit-eq_demap``                          result
+==============================================  ============================
+blocks, bins checked                            42, 10,752
+largest ratio of error to bound                 0.22
+bins with a bound below 100 LSB                 8,437
+worst error in those bins                       14.7 LSB
+smallest bound                                  12.1 LSB
+latency of word 63                              270 cycles
+axes whose decision the margin leaves open      2,785 of 75,264
+four-stream unit: blocks, bins checked          24, 12,288
+four-stream unit: worst error, largest ratio    7.9 LSB, 0.36
+rotating CORDIC, worst over all phases          6.19 LSB
+vectoring CORDIC, largest ratio to its bound    0.77
+==============================================  ============================
+
+Blocks whose GI was missed, whose loop phase followed a missed GI or whose decisions
+lie near the thresholds (the QPSK frame at 8 dB, and block 0 of the frames with large
+offsets, which is rotated by zero) have bounds of hundreds to many thousands of LSB.
+
+Faults were run on a copy of the tree. Each of these failed the test in thousands of
+bins, or in every block for the keep flag:
+
+- the rotation left out (``C = 2^14``, ``S = 0``),
+- the rotation by ``-phi`` (``S`` negated),
+- the GI chips with the opposite sign,
+- the GI chip groups taken in reverse order,
+- lane 2 kept in place of lane 1,
+- a negative value on a threshold taking the inner point (four-stream unit only),
+- the keep flag inverted.
+
+A 16-QAM outer chip of 972 in place of 971 passed, because its error of a few LSB
+per bin lies within the bounds.

@@ -46,8 +46,11 @@ module agc_eq_track_stream_chk (
 
   // BLOCK SHAPE
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown(trk_valid) && (!trk_valid || !$isunknown({trk_first, trk_last, trk_keep})));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      trk_valid
+  ) && (!trk_valid || !$isunknown(
+      {trk_first, trk_last, trk_keep}
+  )));
   a_first_opens :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_valid |-> (trk_first == (word_reg == 7'd64)));

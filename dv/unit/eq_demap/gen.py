@@ -19,13 +19,16 @@ SNR_TOL = 16
 
 # BOUND OF THE TRACKER BINS, IN LSB OF 2^-8 PER AXIS (derivation in units/eq_demap.rst)
 TRK_ENGINE = 10.7                       # rounding of the chip transform, complex
-TRK_TABLE = 2 * np.sqrt(2) / 2 ** 14    # cos and sin within 2 LSB of 2^14
-TRK_CORDIC = 4 * 2 * np.pi / 2 ** 16    # angle of c >> 6 within 4 LSB of its own exact angle
+TRK_TABLE_LSB = 6.25                    # |C + jS - 2^14 exp(j phi)|, checked by the testbench
+TRK_TABLE = TRK_TABLE_LSB / 2 ** 14
+TRK_STEPS_LSB = 3.7                     # vectoring CORDIC: rounded arctangents and last step
+TRK_SHIFT_LSB = 11090                   # and its truncated shifts, over |c >> 6|
 TRK_TRUNC = 64 * np.sqrt(2)             # c >> 6 drops less than 64 per axis
 TRK_DC = 64 * 2 * np.sqrt(2)            # y within 2 LSB per axis of the model's
-TRK_MARGIN = 0.06                       # u within this of a threshold may decide either way
 TRK_FRAC = 16                           # expected values and bounds in 1/16 LSB
 TRK_LATENCY = 330
+TRK_VECTORS = 4096                      # vectoring CORDIC inputs checked by the testbench
+LSB_RAD = 2 * np.pi / 65536
 
 GRID = {0: 1, 1: 2, 2: 3}                      # bits per axis
 DSQ = {0: 1 / 2, 1: 1 / 10, 2: 1 / 42}
@@ -110,7 +113,26 @@ class Frame:
         self.phase = phase                      # largest phase offset of a stream, rad
 
 
-def track_bins(frame, data, c, gi):
+def cordic_error(radius):
+    """Bound of the vectoring CORDIC's angle error in LSB, for |c >> 6| of at least radius."""
+    return TRK_STEPS_LSB + TRK_SHIFT_LSB / radius if radius > 1 else 32768.0
+
+
+def angle_error(c):
+    """Bound of |angle(RTL c >> 6 by the CORDIC) - angle(model c)| in rad, at most pi."""
+    size = abs(c)
+    ratio = (TRK_DC + TRK_TRUNC) / max(size, 1e-9)
+    if ratio >= 1:
+        return np.pi
+    return min(np.pi, np.arcsin(ratio) + cordic_error((size - TRK_DC - TRK_TRUNC) / 64) * LSB_RAD)
+
+
+def grid_decide(u, m):
+    """Nearest odd integer, clamped to the outer point."""
+    return np.clip(2 * np.floor(u / 2) + 1, -(2 ** m) + 1, 2 ** m - 1)
+
+
+def track_bins(frame, data, c, gi, theta_error):
     """X_s(k) of one block from the model's decisions, with the bound of each bin."""
     m = GRID[frame.mod]
     d = np.sqrt(DSQ[frame.mod])
@@ -120,17 +142,20 @@ def track_bins(frame, data, c, gi):
     spectrum = np.fft.fft(chips) * phase
     fixed = np.round(1024 * decided.real) + 1j * np.round(1024 * decided.imag)
     chip_error = np.abs(np.fft.fft(np.concatenate([fixed / 1024 - decided, np.zeros(64)])))
-    # symbols near a decision threshold may take the neighbouring point in the RTL
+    # The RTL's u lies within margin of the model's, so its decision may be any point
+    # that a value in that interval decides.
     u = data / d
-    thresholds = np.arange(-(2 ** m) + 2, 2 ** m - 1, 2, dtype=float)
     near = 0
+    ambiguity = 0.0
     for axis in (u.real, u.imag):
-        near += int(np.sum(np.min(np.abs(axis[:, None] - thresholds[None, :]), axis=1) < TRK_MARGIN))
-    ambiguity = 256 * near * (2 * d + 1 / 1024)
-    # angle of the RTL's c >> 6 against the exact angle of the model's c
-    ratio = (TRK_DC + TRK_TRUNC) / max(abs(c), 1e-9)
-    angle = (np.arcsin(ratio) if ratio < 1 else np.pi) + TRK_CORDIC
-    turn = min(2.0, angle)
+        margin = (2.5 / (1024 * d) + 1 / 256
+                  + np.abs(axis) * (min(theta_error, 32768) * LSB_RAD + TRK_TABLE))
+        own = grid_decide(axis, m)
+        spread = np.maximum(np.abs(grid_decide(axis + margin, m) - own),
+                            np.abs(grid_decide(axis - margin, m) - own)) * d
+        near += int(np.sum(spread > 0))
+        ambiguity += 256 * float(np.sum(spread + (spread > 0) / 1024))
+    turn = min(2.0, angle_error(c))
     magnitude = 256 * (np.abs(spectrum) + chip_error) + ambiguity
     bound = (256 * chip_error + magnitude * (TRK_TABLE + turn) + TRK_ENGINE * (1 + TRK_TABLE) + 0.5
              + ambiguity)
@@ -141,6 +166,7 @@ def run_stream_model(frame, bins_q, beta_q, gi):
     """Returns per block LLR values (float, before rounding), GI results and tracker bins."""
     m = GRID[frame.mod]
     theta = 0
+    theta_error = 0.0                           # bound of the RTL's loop phase against theta, LSB
     results = []
     sigma_first = min(max((beta_q - 16384) * 64, 16), (1 << 24) - 1)
     sigma = sigma_first
@@ -168,14 +194,91 @@ def run_stream_model(frame, bins_q, beta_q, gi):
         lam_i = maxlog(ui, m) * DSQ[frame.mod] / (sigma / 2 ** 20)
         lam_q = maxlog(uq, m) * DSQ[frame.mod] / (sigma / 2 ** 20)
         llr = np.concatenate([lam_i, lam_q], axis=1).reshape(-1) * frame.scale / 8
-        spectrum, bound, near = track_bins(frame, y, ci + 1j * cq, gi)
+        spectrum, bound, near = track_bins(frame, y, ci + 1j * cq, gi, theta_error)
         results.append((llr, err, missed, spectrum, bound, near))
         diff = (angle - theta) & 0xFFFF
         if diff >= 32768:
             diff -= 65536
         theta = (theta + (diff >> frame.pg)) & 0xFFFF
+        # the model's angle is rounded and taken on its own c >> 6
+        size = abs(ci + 1j * cq)
+        ratio = (TRK_DC + 2 * TRK_TRUNC) / max(size, 1e-9)
+        if ratio >= 1:
+            phi_error = 32768.0
+        else:
+            phi_error = (0.5 + np.arcsin(ratio) / LSB_RAD
+                         + cordic_error((size - TRK_DC - TRK_TRUNC) / 64))
+        theta_error = min(32768.0, theta_error * (1 - 2.0 ** -frame.pg) + phi_error * 2.0 ** -frame.pg + 1)
         sigma = err
     return results
+
+
+def outer_decide(u, m):
+    """Nearest odd integer, an even integer taking the outer point, clamped."""
+    sign = np.where(u < 0, -1.0, 1.0)
+    return sign * np.minimum(2 * np.floor(np.abs(u) / 2) + 1, 2 ** m - 1)
+
+
+def direct_track(rng, streams=4, blocks=24):
+    """Vectors for a tracker unit of four streams driven with grid values of its own."""
+    inputs, outputs, keeps = [], [], []
+    for b in range(blocks):
+        mod = int(rng.integers(0, 3)) if b >= 3 else b
+        m = GRID[mod]
+        d = np.sqrt(DSQ[mod])
+        seq = int(rng.integers(0, 1 << 63)) | (int(rng.integers(0, 2)) << 63)
+        gi = np.array([-1.0 if (seq >> n) & 1 else 1.0 for n in range(64)])
+        angles = rng.integers(0, 65536, streams)
+        keep = int(rng.integers(0, 2))
+        gap = int(rng.choice([0, 0, 1, 7, 30]))
+        angle_at = int(rng.integers(20, 64))
+        done_at = int(rng.integers(20, 64))
+        grid = np.zeros((streams, 512, 2), dtype=np.int64)
+        for s in range(streams):
+            points = 2 * rng.integers(0, 2 ** m, (448, 2)) - (2 ** m - 1)
+            noise = np.round(rng.normal(0, 0.5, (448, 2)) * 256)
+            values = points * 256 + noise
+            special = rng.random((448, 2))
+            ties = np.array([0, 512, -512, 1024, -1024, 1536, -1536, 8191, -8191])
+            values = np.where(special < 0.05, rng.choice(ties, (448, 2)), values)
+            values = np.where((special >= 0.05) & (special < 0.07), rng.integers(-8191, 8192, (448, 2)), values)
+            grid[s, :448] = np.clip(values, -8191, 8191)
+            grid[s, 448:] = rng.integers(-8191, 8192, (64, 2))
+        header = mod | (keep << 2) | (gap << 3) | (angle_at << 8) | (done_at << 16) | (seq << 24)
+        for s in range(streams):
+            header |= int(angles[s]) << (88 + 16 * s)
+        inputs.append(header)
+        for beat in range(64):
+            word = 0
+            for s in range(streams):
+                for lane in range(8):
+                    i, q = grid[s, 8 * beat + lane]
+                    word |= ((int(q) & 0x3FFF) << 14 | (int(i) & 0x3FFF)) << (224 * s + 28 * lane)
+            inputs.append(word)
+        keeps.append(keep)
+        spectra, bounds = [], []
+        for s in range(streams):
+            point = (outer_decide(grid[s, :448, 0] / 256, m) + 1j * outer_decide(grid[s, :448, 1] / 256, m)) * d
+            chips = np.concatenate([point, gi.astype(complex)])
+            fixed = np.round(1024 * point.real) + 1j * np.round(1024 * point.imag)
+            chip_error = np.abs(np.fft.fft(np.concatenate([fixed / 1024 - point, np.zeros(64)])))
+            spectrum = np.fft.fft(chips) * np.exp(1j * angles[s] * LSB_RAD)
+            spectra.append(spectrum)
+            bounds.append(256 * chip_error + 256 * (np.abs(spectrum) + chip_error) * TRK_TABLE
+                          + TRK_ENGINE * (1 + TRK_TABLE) + 0.5)
+        for beat in range(64):
+            word = 0
+            for s in range(streams):
+                for lane, j in enumerate((1, 6)):
+                    k = BITREV[8 * beat + j]
+                    value = np.clip(256 * spectra[s][k], -(1 << 17), (1 << 17) - 1)
+                    want_i = int(np.round(TRK_FRAC * value.real))
+                    want_q = int(np.round(TRK_FRAC * value.imag))
+                    limit = int(np.ceil(TRK_FRAC * bounds[s][k])) + 1
+                    word |= (((limit & 0xFFFFFFFF) << 64) | ((want_q & 0xFFFFFFFF) << 32)
+                             | (want_i & 0xFFFFFFFF)) << (96 * (2 * s + lane))
+            outputs.append(word)
+    return inputs, outputs, keeps
 
 
 def main():
@@ -359,8 +462,23 @@ def main():
     write("aborts.hex", aborts or [0], 8)
     write("trk.hex", trk_lines, (NS * 192 + 3) // 4)
     write("trk_keep.hex", keep_lines, 1)
+
+    # tracker unit of the large build, driven directly
+    direct_in, direct_out, direct_keep = direct_track(np.random.default_rng(11))
+    write("trk4_in.hex", direct_in, 224)
+    write("trk4_out.hex", direct_out, 192)
+    write("trk4_keep.hex", direct_keep, 1)
+
+    # vectoring CORDIC inputs over the range of c >> 6
+    cordic_rng = np.random.default_rng(13)
+    radius = np.exp(cordic_rng.uniform(np.log(16), np.log(23000), TRK_VECTORS))
+    turn = cordic_rng.uniform(-np.pi, np.pi, TRK_VECTORS)
+    vec_x = np.clip(np.round(radius * np.cos(turn)), -32768, 32767).astype(int)
+    vec_y = np.clip(np.round(radius * np.sin(turn)), -32768, 32767).astype(int)
+    write("cordic_in.hex", [((int(x) & 0xFFFF) << 16) | (int(y) & 0xFFFF) for x, y in zip(vec_x, vec_y)], 8)
     write("counts.hex", [len(events), len(bins_lines) // 64, len(llr_lines[0]), len(records), len(aborts),
-                         LLR_TOL, TRK_FRAC, TRK_LATENCY, ambiguous], 8)
+                         LLR_TOL, TRK_FRAC, TRK_LATENCY, ambiguous, len(direct_keep), TRK_VECTORS,
+                         int(round(TRK_TABLE_LSB * 1000)), int(round(TRK_STEPS_LSB * 1000)), TRK_SHIFT_LSB], 8)
 
 
 if __name__ == "__main__":

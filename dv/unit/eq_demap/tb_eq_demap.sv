@@ -9,6 +9,12 @@ module tb_eq_demap;
   localparam int LLR_LINE_W = 450;
   localparam int REC_LINE_W = 152;
   localparam int TRK_LINE_W = NS * 192;
+  localparam int NS4 = 4;
+  localparam int TRK4_IN_W = NS4 * 224;
+  localparam int TRK4_OUT_W = NS4 * 192;
+  localparam int MAX_TRK4_BLOCKS = 64;
+  localparam int MAX_VECTORS = 8192;
+  localparam int TRK4_FIRST_WORD = 89;  // cycles from the block's first grid beat
   localparam int MAX_EVENTS = 256;
   localparam int MAX_BLOCKS = 256;
   localparam int MAX_BEATS = 4096;
@@ -87,15 +93,19 @@ module tb_eq_demap;
   );
 
   // VECTORS
-  logic  [   EVENT_W-1:0] event_mem[   MAX_EVENTS];
-  logic  [    BINS_W-1:0] bins_mem [64*MAX_BLOCKS];
-  logic  [LLR_LINE_W-1:0] llr_mem_0[    MAX_BEATS];
-  logic  [LLR_LINE_W-1:0] llr_mem_1[    MAX_BEATS];
-  logic  [REC_LINE_W-1:0] rec_mem  [  MAX_RECORDS];
-  logic  [          31:0] abort_mem[  MAX_RECORDS];
-  logic  [TRK_LINE_W-1:0] trk_mem  [64*MAX_BLOCKS];
-  logic  [           0:0] keep_mem [  MAX_BLOCKS];
-  logic  [          31:0] count_mem[            9];
+  logic  [   EVENT_W-1:0] event_mem    [        MAX_EVENTS];
+  logic  [    BINS_W-1:0] bins_mem     [     64*MAX_BLOCKS];
+  logic  [LLR_LINE_W-1:0] llr_mem_0    [         MAX_BEATS];
+  logic  [LLR_LINE_W-1:0] llr_mem_1    [         MAX_BEATS];
+  logic  [REC_LINE_W-1:0] rec_mem      [       MAX_RECORDS];
+  logic  [          31:0] abort_mem    [       MAX_RECORDS];
+  logic  [TRK_LINE_W-1:0] trk_mem      [     64*MAX_BLOCKS];
+  logic  [           0:0] keep_mem     [        MAX_BLOCKS];
+  logic  [ TRK4_IN_W-1:0] trk4_in_mem  [65*MAX_TRK4_BLOCKS];
+  logic  [TRK4_OUT_W-1:0] trk4_out_mem [64*MAX_TRK4_BLOCKS];
+  logic  [           0:0] trk4_keep_mem[   MAX_TRK4_BLOCKS];
+  logic  [          31:0] cordic_mem   [       MAX_VECTORS];
+  logic  [          31:0] count_mem    [                14];
   string                  vec_dir;
 
   int num_events, num_blocks, num_beats, num_records, num_aborts, llr_tol;
@@ -103,7 +113,11 @@ module tb_eq_demap;
   int trk_words, trk_blocks_in, trk_checks, trk_worst_latency;
   real trk_worst_error, trk_worst_bound, trk_worst_ratio, trk_tight_error;
   int trk_tight;
+  real trk_least_bound = 1.0e9;
   longint block_start_cycle[MAX_BLOCKS];
+  int trk4_blocks, cordic_vectors, shift_lsb;
+  real table_lsb, steps_lsb;
+  bit trk4_done, table_done, vector_done;
   int errors, cycles;
   int beats_seen[NS];
   int records_seen, aborts_seen;
@@ -127,15 +141,24 @@ module tb_eq_demap;
     $readmemh({vec_dir, "/aborts.hex"}, abort_mem);
     $readmemh({vec_dir, "/trk.hex"}, trk_mem);
     $readmemh({vec_dir, "/trk_keep.hex"}, keep_mem);
-    num_events  = count_mem[0];
-    num_blocks  = count_mem[1];
-    num_beats   = count_mem[2];
-    num_records = count_mem[3];
-    num_aborts  = count_mem[4];
-    llr_tol     = count_mem[5];
-    trk_frac    = count_mem[6];
-    trk_latency = count_mem[7];
-    trk_ambiguous = count_mem[8];
+    $readmemh({vec_dir, "/trk4_in.hex"}, trk4_in_mem);
+    $readmemh({vec_dir, "/trk4_out.hex"}, trk4_out_mem);
+    $readmemh({vec_dir, "/trk4_keep.hex"}, trk4_keep_mem);
+    $readmemh({vec_dir, "/cordic_in.hex"}, cordic_mem);
+    num_events     = count_mem[0];
+    num_blocks     = count_mem[1];
+    num_beats      = count_mem[2];
+    num_records    = count_mem[3];
+    num_aborts     = count_mem[4];
+    llr_tol        = count_mem[5];
+    trk_frac       = count_mem[6];
+    trk_latency    = count_mem[7];
+    trk_ambiguous  = count_mem[8];
+    trk4_blocks    = count_mem[9];
+    cordic_vectors = count_mem[10];
+    table_lsb      = count_mem[11] / 1000.0;
+    steps_lsb      = count_mem[12] / 1000.0;
+    shift_lsb      = count_mem[13];
   end
 
   // BLOCK AND TOKEN DRIVER, ACTING AS THE FORWARD SIDE
@@ -368,6 +391,7 @@ module tb_eq_demap;
           if (err_i < 0) err_i = -err_i;
           if (err_q < 0) err_q = -err_q;
           trk_checks++;
+          if (limit < trk_least_bound * trk_frac) trk_least_bound = limit / real'(trk_frac);
           if (limit < 100 * trk_frac) begin
             trk_tight++;
             if (err_i > trk_tight_error) trk_tight_error = err_i;
@@ -377,8 +401,10 @@ module tb_eq_demap;
             trk_worst_error = (err_i > err_q) ? err_i : err_q;
             trk_worst_bound = limit / real'(trk_frac);
           end
-          if (err_i * trk_frac / limit > trk_worst_ratio) trk_worst_ratio = err_i * trk_frac / limit;
-          if (err_q * trk_frac / limit > trk_worst_ratio) trk_worst_ratio = err_q * trk_frac / limit;
+          if (err_i * trk_frac / limit > trk_worst_ratio)
+            trk_worst_ratio = err_i * trk_frac / limit;
+          if (err_q * trk_frac / limit > trk_worst_ratio)
+            trk_worst_ratio = err_q * trk_frac / limit;
           if (err_i * trk_frac > limit || err_q * trk_frac > limit)
             fail($sformatf(
                  "tracker block %0d word %0d lane %0d: bin %0d %0d, expected %0.2f %0.2f within %0.2f",
@@ -405,11 +431,262 @@ module tb_eq_demap;
     end
   end
 
+  // TRACKER UNIT OF FOUR STREAMS, DRIVEN WITH GRID VALUES
+  // The unit of the large build takes u, the GI angle and the keep flag straight from
+  // the vectors, so its bins are checked without the loop and the model's samples.
+  logic               t4_valid;
+  logic               t4_first;
+  logic [        1:0] t4_mod;
+  logic [       63:0] t4_seq;
+  logic [NS4*224-1:0] t4_u;
+  logic               t4_angle_valid;
+  logic [ NS4*16-1:0] t4_angle;
+  logic               t4_done;
+  logic               t4_keep_in;
+  logic               t4_out_valid;
+  logic               t4_out_first;
+  logic               t4_out_last;
+  logic               t4_out_keep;
+  logic [ NS4*72-1:0] t4_bins;
+  int t4_words, t4_checks, t4_starts_seen;
+  real t4_worst_error, t4_worst_ratio;
+  longint t4_start_cycle[MAX_TRK4_BLOCKS];
+
+  agc_eq_track #(
+      .NUM_STREAMS(NS4)
+  ) u_track4 (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (t4_valid),
+      .in_first      (t4_first),
+      .in_mod        (t4_mod),
+      .in_gi_seq     (t4_seq),
+      .in_u          (t4_u),
+      .gi_angle_valid(t4_angle_valid),
+      .gi_angle      (t4_angle),
+      .blk_done      (t4_done),
+      .blk_keep      (t4_keep_in),
+      .trk_valid     (t4_out_valid),
+      .trk_first     (t4_out_first),
+      .trk_last      (t4_out_last),
+      .trk_keep      (t4_out_keep),
+      .trk_bins      (t4_bins)
+  );
+
+  initial begin
+    logic [TRK4_IN_W-1:0] header;
+    int gap, angle_at, done_at;
+    t4_valid = 0;
+    t4_first = 0;
+    t4_mod = 0;
+    t4_seq = 'x;
+    t4_u = 'x;
+    t4_angle_valid = 0;
+    t4_angle = 'x;
+    t4_done = 0;
+    t4_keep_in = 'x;
+    wait (rst_n);
+    repeat (3) @(posedge clk);
+    for (int b = 0; b < trk4_blocks; b++) begin
+      header = trk4_in_mem[65*b];
+      gap = header[7:3];
+      angle_at = header[15:8];
+      done_at = header[23:16];
+      repeat (gap) @(posedge clk);
+      for (int beat = 0; beat < 64; beat++) begin
+        t4_valid <= 1'b1;
+        t4_first <= (beat == 0);
+        t4_mod <= header[1:0];
+        t4_seq <= (beat == 0) ? header[24+:64] : 'x;
+        t4_u <= trk4_in_mem[65*b+1+beat];
+        t4_angle_valid <= (beat == angle_at);
+        t4_angle <= (beat == angle_at) ? header[88+:NS4*16] : 'x;
+        t4_done <= (beat == done_at);
+        t4_keep_in <= (beat == done_at) ? header[2] : 1'bx;
+        @(posedge clk);
+        if (beat == 0) t4_start_cycle[b] = cycles;
+      end
+      t4_valid <= 1'b0;
+      t4_first <= 1'b0;
+      t4_angle_valid <= 1'b0;
+      t4_done <= 1'b0;
+    end
+    repeat (200) @(posedge clk);
+    trk4_done = 1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && t4_out_valid) begin
+      int block, word;
+      logic [TRK4_OUT_W-1:0] line;
+      block = t4_words / 64;
+      word  = t4_words % 64;
+      if (block >= trk4_blocks) begin
+        fail("tracker of four streams: extra word");
+      end else begin
+        line = trk4_out_mem[t4_words];
+        if (t4_out_first !== (word == 0) || t4_out_last !== (word == 63))
+          fail($sformatf("tracker of four streams, block %0d word %0d: first or last", block, word
+               ));
+        if (t4_out_first && t4_out_keep !== trk4_keep_mem[block][0])
+          fail($sformatf("tracker of four streams, block %0d: keep %b", block, t4_out_keep));
+        if (int'(cycles - t4_start_cycle[block]) != TRK4_FIRST_WORD + word)
+          fail($sformatf(
+               "tracker of four streams, block %0d word %0d: %0d cycles after the first beat",
+               block,
+               word,
+               cycles - t4_start_cycle[block]
+               ));
+        for (int lane = 0; lane < 2 * NS4; lane++) begin
+          int got_i, got_q, want_i, want_q, limit;
+          real err_i, err_q;
+          got_i  = $signed(t4_bins[36*lane+:18]);
+          got_q  = $signed(t4_bins[36*lane+18+:18]);
+          want_i = $signed(line[96*lane+:32]);
+          want_q = $signed(line[96*lane+32+:32]);
+          limit  = line[96*lane+64+:32];
+          err_i  = (got_i * trk_frac - want_i) / real'(trk_frac);
+          err_q  = (got_q * trk_frac - want_q) / real'(trk_frac);
+          if (err_i < 0) err_i = -err_i;
+          if (err_q < 0) err_q = -err_q;
+          t4_checks++;
+          if (err_i > t4_worst_error) t4_worst_error = err_i;
+          if (err_q > t4_worst_error) t4_worst_error = err_q;
+          if (err_i * trk_frac / limit > t4_worst_ratio) t4_worst_ratio = err_i * trk_frac / limit;
+          if (err_q * trk_frac / limit > t4_worst_ratio) t4_worst_ratio = err_q * trk_frac / limit;
+          if (err_i * trk_frac > limit || err_q * trk_frac > limit)
+            fail($sformatf(
+                 "tracker of four streams, block %0d word %0d lane %0d: bin %0d %0d, expected %0.2f %0.2f within %0.2f",
+                 block,
+                 word,
+                 lane,
+                 got_i,
+                 got_q,
+                 want_i / real'(trk_frac),
+                 want_q / real'(trk_frac),
+                 limit / real'(trk_frac)
+                 ));
+        end
+      end
+      t4_words++;
+    end
+  end
+
+  // CORDIC FIGURES OF THE BOUND
+  // Every phase goes through the rotating CORDIC, and the vectoring CORDIC gets inputs
+  // over the range of c >> 6, so the figures that gen.py assumes are checked here.
+  logic        cr_valid;
+  logic [15:0] cr_z;
+  logic        cr_out_valid;
+  logic [15:0] cr_cos;
+  logic [15:0] cr_sin;
+  logic [15:0] cr_z_unused;
+  logic        cv_valid;
+  logic [15:0] cv_x;
+  logic [15:0] cv_y;
+  logic        cv_out_valid;
+  logic [15:0] cv_angle;
+  logic [15:0] cv_x_unused;
+  logic [15:0] cv_y_unused;
+  int cr_seen, cv_seen;
+  real cr_worst, cv_worst_ratio;
+
+  agc_eq_cordic #(
+      .VECTORING(0)
+  ) u_table_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cr_valid),
+      .in_x     (16'd9949),
+      .in_y     (16'd0),
+      .in_z     (cr_z),
+      .out_valid(cr_out_valid),
+      .out_x    (cr_cos),
+      .out_y    (cr_sin),
+      .out_z    (cr_z_unused)
+  );
+
+  agc_eq_cordic #(
+      .VECTORING(1)
+  ) u_angle_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cv_valid),
+      .in_x     (cv_x),
+      .in_y     (cv_y),
+      .in_z     (16'd0),
+      .out_valid(cv_out_valid),
+      .out_x    (cv_x_unused),
+      .out_y    (cv_y_unused),
+      .out_z    (cv_angle)
+  );
+
+  initial begin
+    cr_valid = 0;
+    cr_z = 0;
+    cv_valid = 0;
+    cv_x = 0;
+    cv_y = 0;
+    wait (rst_n);
+    @(posedge clk);
+    for (int a = 0; a < 65536; a++) begin
+      cr_valid <= 1'b1;
+      cr_z <= a[15:0];
+      cv_valid <= (a < cordic_vectors);
+      cv_x <= cordic_mem[a%MAX_VECTORS][31:16];
+      cv_y <= cordic_mem[a%MAX_VECTORS][15:0];
+      @(posedge clk);
+    end
+    cr_valid <= 1'b0;
+    cv_valid <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cr_out_valid) begin
+      real turn, err;
+      turn = 2.0 * 3.14159265358979 * cr_seen / 65536.0;
+      err = $sqrt(
+          ($signed(
+              cr_cos
+          ) - 16384.0 * $cos(
+              turn
+          )) ** 2 + ($signed(
+              cr_sin
+          ) - 16384.0 * $sin(
+              turn
+          )) ** 2
+      );
+      if (err > cr_worst) cr_worst = err;
+      if (err > table_lsb)
+        fail($sformatf("rotating CORDIC at phase %0d: error %0.2f LSB", cr_seen, err));
+      cr_seen++;
+      if (cr_seen == 65536) table_done = 1;
+    end
+    if (rst_n && cv_out_valid) begin
+      real x, y, radius, want, diff, limit;
+      x = $signed(cordic_mem[cv_seen][31:16]);
+      y = $signed(cordic_mem[cv_seen][15:0]);
+      radius = $sqrt(x * x + y * y);
+      want = $atan2(y, x) / (2.0 * 3.14159265358979) * 65536.0;
+      diff = $signed(cv_angle) - want;
+      if (diff > 32768.0) diff -= 65536.0;
+      if (diff < -32768.0) diff += 65536.0;
+      if (diff < 0) diff = -diff;
+      limit = steps_lsb + shift_lsb / radius;
+      if (diff / limit > cv_worst_ratio) cv_worst_ratio = diff / limit;
+      if (diff > limit)
+        fail($sformatf(
+             "vectoring CORDIC at (%0.0f, %0.0f): error %0.2f LSB over %0.2f", x, y, diff, limit));
+      cv_seen++;
+      if (cv_seen == cordic_vectors) vector_done = 1;
+    end
+  end
+
   // END AND WATCHDOG
   initial begin
     wait (rst_n);
     while (!(driving_done && records_seen >= num_records && beats_seen[0] >= num_beats
-             && beats_seen[NS-1] >= num_beats)) begin
+             && beats_seen[NS-1] >= num_beats && trk4_done && table_done && vector_done)) begin
       @(posedge clk);
       if (cycles > WATCHDOG) begin
         $display("FAIL eq_demap: watchdog, beats %0d/%0d records %0d/%0d", beats_seen[0],
@@ -437,8 +714,17 @@ module tb_eq_demap;
         "eq_demap: tracker %0d blocks, %0d bins, worst error %0.2f LSB (bound %0.2f), worst error/bound %0.3f, latency %0d, %0d ambiguous axes",
         trk_words / 64, trk_checks, trk_worst_error, trk_worst_bound, trk_worst_ratio,
         trk_worst_latency, trk_ambiguous);
-    $display("eq_demap: tracker %0d bins with a bound below 100 LSB, worst error %0.2f LSB",
-             trk_tight, trk_tight_error);
+    $display(
+        "eq_demap: tracker %0d bins with a bound below 100 LSB, worst error %0.2f LSB, least bound %0.2f LSB",
+        trk_tight, trk_tight_error, trk_least_bound);
+    if (t4_words != 64 * trk4_blocks)
+      fail($sformatf("tracker of four streams: %0d words for %0d blocks", t4_words, trk4_blocks));
+    $display(
+        "eq_demap: tracker of four streams %0d blocks, %0d bins, worst error %0.2f LSB, worst error/bound %0.3f",
+        t4_words / 64, t4_checks, t4_worst_error, t4_worst_ratio);
+    $display(
+        "eq_demap: rotating CORDIC worst %0.2f LSB over 65536 phases, vectoring CORDIC worst error/bound %0.3f over %0d inputs",
+        cr_worst, cv_worst_ratio, cv_seen);
     if (errors == 0) $display("PASS eq_demap");
     else $display("FAIL eq_demap: %0d errors", errors);
     $finish;
