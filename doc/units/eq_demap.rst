@@ -461,7 +461,7 @@ largest ratio of error to bound                 0.22
 bins with a bound below 100 LSB                 8,437
 worst error in those bins                       14.7 LSB
 smallest bound                                  12.1 LSB
-latency of word 63                              270 cycles
+latency of word 63                              244 to 270 cycles
 axes whose decision the margin leaves open      2,785 of 75,264
 four-stream unit: blocks, bins checked          24, 12,288
 four-stream unit: worst error, largest ratio    7.9 LSB, 0.36

@@ -110,7 +110,7 @@ module tb_eq_demap;
 
   int num_events, num_blocks, num_beats, num_records, num_aborts, llr_tol;
   int trk_frac, trk_latency, trk_ambiguous;
-  int trk_words, trk_blocks_in, trk_checks, trk_worst_latency;
+  int trk_words, trk_blocks_in, trk_checks, trk_worst_latency, trk_least_latency;
   real trk_worst_error, trk_worst_bound, trk_worst_ratio, trk_tight_error;
   int trk_tight;
   real trk_least_bound = 1.0e9;
@@ -422,6 +422,7 @@ module tb_eq_demap;
           int latency;
           latency = int'(cycles - block_start_cycle[block]);
           if (latency > trk_worst_latency) trk_worst_latency = latency;
+          if (trk_least_latency == 0 || latency < trk_least_latency) trk_least_latency = latency;
           if (latency > trk_latency)
             fail($sformatf(
                  "tracker block %0d: word 63 %0d cycles after its first bin", block, latency));
@@ -711,9 +712,9 @@ module tb_eq_demap;
     $display("eq_demap: first LLR %0d cycles after the last bin of block 0",
              first_llr_cycle - last_block0_cycle);
     $display(
-        "eq_demap: tracker %0d blocks, %0d bins, worst error %0.2f LSB (bound %0.2f), worst error/bound %0.3f, latency %0d, %0d ambiguous axes",
+        "eq_demap: tracker %0d blocks, %0d bins, worst error %0.2f LSB (bound %0.2f), worst error/bound %0.3f, latency %0d to %0d, %0d ambiguous axes",
         trk_words / 64, trk_checks, trk_worst_error, trk_worst_bound, trk_worst_ratio,
-        trk_worst_latency, trk_ambiguous);
+        trk_least_latency, trk_worst_latency, trk_ambiguous);
     $display(
         "eq_demap: tracker %0d bins with a bound below 100 LSB, worst error %0.2f LSB, least bound %0.2f LSB",
         trk_tight, trk_tight_error, trk_least_bound);
