@@ -493,7 +493,14 @@ module tb_eq_demap;
       gap = header[7:3];
       angle_at = header[15:8];
       done_at = header[23:16];
-      repeat (gap) @(posedge clk);
+      // A block that follows at once must not also see the idle values in its first cycle.
+      if (gap > 0) begin
+        t4_valid <= 1'b0;
+        t4_first <= 1'b0;
+        t4_angle_valid <= 1'b0;
+        t4_done <= 1'b0;
+        repeat (gap) @(posedge clk);
+      end
       for (int beat = 0; beat < 64; beat++) begin
         t4_valid <= 1'b1;
         t4_first <= (beat == 0);
@@ -507,11 +514,11 @@ module tb_eq_demap;
         @(posedge clk);
         if (beat == 0) t4_start_cycle[b] = cycles;
       end
-      t4_valid <= 1'b0;
-      t4_first <= 1'b0;
-      t4_angle_valid <= 1'b0;
-      t4_done <= 1'b0;
     end
+    t4_valid <= 1'b0;
+    t4_first <= 1'b0;
+    t4_angle_valid <= 1'b0;
+    t4_done <= 1'b0;
     repeat (200) @(posedge clk);
     trk4_done = 1;
   end
