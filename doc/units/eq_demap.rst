@@ -299,7 +299,8 @@ and 6, the bins 256 to 319 and 192 to 255. The 19-bit output never saturates, be
 ``|Re X|`` and ``|Im X|`` stay below ``448 x 1.08 x sqrt(2) + 64 < 1024``.
 
 The angle ``phi`` of every block's trailing GI goes through a rotating CORDIC per
-stream, which gives ``C`` and ``S`` at ``2^14``, as for the phase correction. With ``F`` the engine's bin,
+stream, which gives ``C`` and ``S`` at ``2^14``, as for the phase correction. With ``F``
+the engine's bin,
 
 ``trk_I = sat18((F_I C - F_Q S + 2^13) >> 14)``,
 ``trk_Q = sat18((F_Q C + F_I S + 2^13) >> 14)``.
