@@ -241,7 +241,8 @@ def direct_track(rng, streams=4, blocks=24):
             special = rng.random((448, 2))
             ties = np.array([0, 512, -512, 1024, -1024, 1536, -1536, 8191, -8191])
             values = np.where(special < 0.05, rng.choice(ties, (448, 2)), values)
-            values = np.where((special >= 0.05) & (special < 0.07), rng.integers(-8191, 8192, (448, 2)), values)
+            wild = rng.integers(-8191, 8192, (448, 2))
+            values = np.where((special >= 0.05) & (special < 0.07), wild, values)
             grid[s, :448] = np.clip(values, -8191, 8191)
             grid[s, 448:] = rng.integers(-8191, 8192, (64, 2))
         header = mod | (keep << 2) | (gap << 3) | (angle_at << 8) | (done_at << 16) | (seq << 24)
@@ -258,7 +259,8 @@ def direct_track(rng, streams=4, blocks=24):
         keeps.append(keep)
         spectra, bounds = [], []
         for s in range(streams):
-            point = (outer_decide(grid[s, :448, 0] / 256, m) + 1j * outer_decide(grid[s, :448, 1] / 256, m)) * d
+            point = d * (outer_decide(grid[s, :448, 0] / 256, m)
+                         + 1j * outer_decide(grid[s, :448, 1] / 256, m))
             chips = np.concatenate([point, gi.astype(complex)])
             fixed = np.round(1024 * point.real) + 1j * np.round(1024 * point.imag)
             chip_error = np.abs(np.fft.fft(np.concatenate([fixed / 1024 - point, np.zeros(64)])))
@@ -478,7 +480,8 @@ def main():
     write("cordic_in.hex", [((int(x) & 0xFFFF) << 16) | (int(y) & 0xFFFF) for x, y in zip(vec_x, vec_y)], 8)
     write("counts.hex", [len(events), len(bins_lines) // 64, len(llr_lines[0]), len(records), len(aborts),
                          LLR_TOL, TRK_FRAC, TRK_LATENCY, ambiguous, len(direct_keep), TRK_VECTORS,
-                         int(round(TRK_TABLE_LSB * 1000)), int(round(TRK_STEPS_LSB * 1000)), TRK_SHIFT_LSB], 8)
+                         int(round(TRK_TABLE_LSB * 1000)), int(round(TRK_STEPS_LSB * 1000)),
+                         TRK_SHIFT_LSB], 8)
 
 
 if __name__ == "__main__":
