@@ -583,7 +583,8 @@ The tracker bins of the equalizer (``units/eq_demap.rst``) add, per stream, a fo
 engine with the parameters of the forward data engines but ``OUT_W`` 19, a rotating
 CORDIC and the rotation of lanes 1 and 6, all in ``agc_eq_track``. We synthesized it
 alone with the stream counts of both builds, its engine alone, and ``agc_eq_demap``
-with it and, on the tree before it (8e3108c), without it.
+with it in both builds and, on the tree before it (8e3108c), without it in the small
+build.
 
 .. list-table::
    :header-rows: 1
@@ -630,12 +631,22 @@ with it and, on the tree before it (8e3108c), without it.
      - 58,777
      - 195
      - 462
+   * - ``synth-unit``
+     - ``agc_eq_demap`` ``NUM_CHAINS=4 NUM_STREAMS=4``
+     - 1,155,074
+     - 169,889
+     - 169,484
+     - 146
+     - 388
 
 The engines are 96 % of the unit's area, and the unit adds 48 % to the area of
 ``agc_eq_demap``. Its worst paths in the timer lie inside an engine, from the twiddle
 register of the first twiddle multiplier into its partial product, as in the engines'
-own runs. The worst path of ``agc_eq_demap`` with the unit runs from the delay line's
-short-read flag into a rotation product of an LLR lane, outside the unit.
+own runs. The worst paths of ``agc_eq_demap`` with the unit lie outside it, from the
+delay line's short-read flag into a rotation product of an LLR lane (small build) and
+from the GI word of the ``eqb_ctx`` input through the Golay recursion into the block
+descriptor (large build). In the large build the unit is a third of the area of
+``agc_eq_demap``.
 
 Each engine brings the two delay lines of a forward data engine behind
 ``agc_ram_1r1w`` (spans of 32 and 16 beats, ``DATA_W`` 272 and 288), so the small build
