@@ -450,7 +450,8 @@ all three modulations, random GI words, values on every threshold and at the cla
 gaps of 0 to 30 cycles between blocks and the angle and the keep flag at random beats.
 Its reference takes the decision rule of Chips and the exact angle, so its bound is
 ``B(k)`` with ``p`` and ``A`` zero, and its first word must leave exactly 89 cycles after
-the block's first value. The bench also checks the two figures that the bound takes
+the block's first value. Its chips are also compared bit for bit with the chip table as
+they enter the engines. The bench also checks the two figures that the bound takes
 from the CORDIC, ``t`` over all 2^16 phases of the rotating CORDIC and ``3.7 + 11090 / r``
 over 4,096 vectoring inputs with ``r`` from 16 to 23,000.
 
@@ -485,5 +486,5 @@ bins, or in every block for the keep flag:
 - a negative value on a threshold taking the inner point (four-stream unit only),
 - the keep flag inverted.
 
-A 16-QAM outer chip of 972 in place of 971 passed, because its error of a few LSB
-per bin lies within the bounds.
+A 16-QAM outer chip of 972 in place of 971 stays within the bounds of every bin, whose
+error it raises by a few LSB, and fails only the chip comparison.

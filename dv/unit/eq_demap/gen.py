@@ -221,7 +221,7 @@ def outer_decide(u, m):
 
 def direct_track(rng, streams=4, blocks=24):
     """Vectors for a tracker unit of four streams driven with grid values of its own."""
-    inputs, outputs, keeps = [], [], []
+    inputs, outputs, keeps, chip_lines = [], [], [], []
     for b in range(blocks):
         mod = int(rng.integers(0, 3)) if b >= 3 else b
         m = GRID[mod]
@@ -257,17 +257,26 @@ def direct_track(rng, streams=4, blocks=24):
                     word |= ((int(q) & 0x3FFF) << 14 | (int(i) & 0x3FFF)) << (224 * s + 28 * lane)
             inputs.append(word)
         keeps.append(keep)
-        spectra, bounds = [], []
+        spectra, bounds, fixed_all = [], [], []
         for s in range(streams):
             point = d * (outer_decide(grid[s, :448, 0] / 256, m)
                          + 1j * outer_decide(grid[s, :448, 1] / 256, m))
             chips = np.concatenate([point, gi.astype(complex)])
             fixed = np.round(1024 * point.real) + 1j * np.round(1024 * point.imag)
+            fixed_all.append(np.concatenate([fixed, 1024 * gi.astype(complex)]))
             chip_error = np.abs(np.fft.fft(np.concatenate([fixed / 1024 - point, np.zeros(64)])))
             spectrum = np.fft.fft(chips) * np.exp(1j * angles[s] * LSB_RAD)
             spectra.append(spectrum)
             bounds.append(256 * chip_error + 256 * (np.abs(spectrum) + chip_error) * TRK_TABLE
                           + TRK_ENGINE * (1 + TRK_TABLE) + 0.5)
+        for beat in range(64):
+            word = 0
+            for s in range(streams):
+                for lane in range(8):
+                    chip = fixed_all[s][8 * beat + lane]
+                    word |= (((int(chip.imag) & 0xFFF) << 12) | (int(chip.real) & 0xFFF)) << (
+                        192 * s + 24 * lane)
+            chip_lines.append(word)
         for beat in range(64):
             word = 0
             for s in range(streams):
@@ -280,7 +289,7 @@ def direct_track(rng, streams=4, blocks=24):
                     word |= (((limit & 0xFFFFFFFF) << 64) | ((want_q & 0xFFFFFFFF) << 32)
                              | (want_i & 0xFFFFFFFF)) << (96 * (2 * s + lane))
             outputs.append(word)
-    return inputs, outputs, keeps
+    return inputs, outputs, keeps, chip_lines
 
 
 def main():
@@ -466,10 +475,11 @@ def main():
     write("trk_keep.hex", keep_lines, 1)
 
     # tracker unit of the large build, driven directly
-    direct_in, direct_out, direct_keep = direct_track(np.random.default_rng(11))
+    direct_in, direct_out, direct_keep, direct_chips = direct_track(np.random.default_rng(11))
     write("trk4_in.hex", direct_in, 224)
     write("trk4_out.hex", direct_out, 192)
     write("trk4_keep.hex", direct_keep, 1)
+    write("trk4_chips.hex", direct_chips, 192)
 
     # vectoring CORDIC inputs over the range of c >> 6
     cordic_rng = np.random.default_rng(13)

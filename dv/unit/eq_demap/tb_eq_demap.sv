@@ -104,6 +104,7 @@ module tb_eq_demap;
   logic  [ TRK4_IN_W-1:0] trk4_in_mem  [65*MAX_TRK4_BLOCKS];
   logic  [TRK4_OUT_W-1:0] trk4_out_mem [64*MAX_TRK4_BLOCKS];
   logic  [           0:0] trk4_keep_mem[   MAX_TRK4_BLOCKS];
+  logic  [   NS4*192-1:0] trk4_chip_mem[64*MAX_TRK4_BLOCKS];
   logic  [          31:0] cordic_mem   [       MAX_VECTORS];
   logic  [          31:0] count_mem    [                14];
   string                  vec_dir;
@@ -144,6 +145,7 @@ module tb_eq_demap;
     $readmemh({vec_dir, "/trk4_in.hex"}, trk4_in_mem);
     $readmemh({vec_dir, "/trk4_out.hex"}, trk4_out_mem);
     $readmemh({vec_dir, "/trk4_keep.hex"}, trk4_keep_mem);
+    $readmemh({vec_dir, "/trk4_chips.hex"}, trk4_chip_mem);
     $readmemh({vec_dir, "/cordic_in.hex"}, cordic_mem);
     num_events     = count_mem[0];
     num_blocks     = count_mem[1];
@@ -449,7 +451,7 @@ module tb_eq_demap;
   logic               t4_out_last;
   logic               t4_out_keep;
   logic [ NS4*72-1:0] t4_bins;
-  int t4_words, t4_checks, t4_starts_seen;
+  int t4_words, t4_checks, t4_starts_seen, t4_chip_beats;
   real t4_worst_error, t4_worst_ratio;
   longint t4_start_cycle[MAX_TRK4_BLOCKS];
 
@@ -577,6 +579,23 @@ module tb_eq_demap;
         end
       end
       t4_words++;
+    end
+  end
+
+  // The chips of the four-stream unit follow the chip table exactly, so they are compared
+  // bit for bit as they enter the engines.
+  always @(posedge clk) begin
+    if (rst_n && u_track4.chip_valid_reg) begin
+      if (t4_chip_beats >= 64 * trk4_blocks) begin
+        fail("tracker of four streams: extra chip beat");
+      end else if (u_track4.chips !== trk4_chip_mem[t4_chip_beats]) begin
+        fail($sformatf(
+             "tracker of four streams, block %0d beat %0d: chips differ",
+             t4_chip_beats / 64,
+             t4_chip_beats % 64
+             ));
+      end
+      t4_chip_beats++;
     end
   end
 
@@ -725,6 +744,8 @@ module tb_eq_demap;
     $display(
         "eq_demap: tracker %0d bins with a bound below 100 LSB, worst error %0.2f LSB, least bound %0.2f LSB",
         trk_tight, trk_tight_error, trk_least_bound);
+    if (t4_chip_beats != 64 * trk4_blocks)
+      fail($sformatf("tracker of four streams: %0d chip beats", t4_chip_beats));
     if (t4_words != 64 * trk4_blocks)
       fail($sformatf("tracker of four streams: %0d words for %0d blocks", t4_words, trk4_blocks));
     $display(
