@@ -536,8 +536,8 @@ port                          width                  meaning
 ``blk_delay``                 16                     ``d_b``, 2^-14 sample, with the issue
 ``y_valid``, ``y_first``,     1, 1, NC x 288         the forward bins of every chain, 64 beats a
 ``y_data``                                           block, as they enter the apply array
-``trk_valid``, ``trk_first``, 1 each                 one decision word, words 0 to 63 in order,
-``trk_last``                                         gaps allowed
+``trk_valid``,                1 each                 one decision word, words 0 to 63 in order,
+``trk_first``, ``trk_last``                          gaps allowed
 ``trk_keep``                  1                      with ``trk_first``, the block may update
 ``trk_bins``                  NS x 72                ``X`` of lanes 1 and 6 per stream
                                                      (``units/tracker.rst``)
