@@ -670,7 +670,8 @@ the frame start after the last issue and the word order.
 ``agc_fw_track_update`` runs with two and four chains over two frames of 26 and 18
 blocks (``dv/unit/track/gen_update.py``). Each frame has a sparse channel of its own,
 the second 2^4 times weaker and with another fold-ratio table, and true chain phases
-100 to 1,500 x 2^-16 sample off the starting phases, one chain near 0.44 sample. The
+100 to 1,500 x 2^-16 sample off the starting phases, one chain near 0.44 sample and the
+second frame's random phases at least 0.1 sample from half a sample. The
 decisions are random 16-QAM chips with a random GI phase, transformed and rounded as
 the interface gives them, and the forward bins are the channel of the true phase times
 the decisions, with noise 30 and 35 dB below, turned back by the delay correction.

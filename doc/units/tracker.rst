@@ -350,7 +350,10 @@ step              16 bits, ``2^-16`` sample      one reciprocal a chain, saturat
 ================  =============================  =============================================
 
 A step beyond half a sample is saturated, where the model takes it whole modulo one
-sample. Such a step comes only from decisions that do not fit the channel. The unit test
+sample. Such a step comes only from decisions that do not fit the channel. ``Y`` and
+``err`` saturate where the block's bin lies more than about 2^6 above the rms of ``M``,
+which happens only in bins where the CEF's folded null (a chain within about 0.1 sample
+of half a sample) takes ``H_0`` far below the channel, and the model takes them whole. The unit test
 (``make unit-track``) bounds the RTL's step against NumPy's double-precision step by the
 rounding of every row above, and the bounds of its stimulus lie below 11 x 2^-16 sample.
 

@@ -166,6 +166,10 @@ def build_update(rng, name, chains, out_dir, default_fold):
              start=[int(v) for v in rng.integers(0, 1 << 16, chains)],
              truth=None, keep0=[6]),
     ]
+    # Random phases stay 0.1 sample away from half a sample, where the CEF's folded null
+    # takes H_0 so far below the block's bins that the unit saturates Y.
+    frames[1]["start"] = [(p + 0x2000) & 0xFFFF if abs(p - 0x8000) < 0x1A00 else p
+                          for p in frames[1]["start"]]
     frames[1]["truth"] = [(s - 1100 + 400 * c) & 0xFFFF for c, s in enumerate(frames[1]["start"])]
 
     ctrl = {}                 # cycle -> dict of pulses

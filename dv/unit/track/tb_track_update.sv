@@ -56,6 +56,8 @@ module track_update_bench #(
     block_count = int'(count_mem[1]);
     if (cycle_count > MAX_CYCLES || block_count > MAX_BLOCKS)
       $fatal(1, "%s: %0d cycles, %0d blocks exceed the memories", NAME, cycle_count, block_count);
+    if (cycle_count == 0 || block_count == 0)
+      $fatal(1, "%s: no decision update vectors in %s", NAME, dir);
   end
 
   // DUT
@@ -196,6 +198,7 @@ module track_update_bench #(
     if (checked != block_count)
       report($sformatf("%0d of %0d block phases seen", checked, block_count));
     if (x_count != block_count * WORDS) report($sformatf("%0d decision words driven", x_count));
+    if (updates == 0) report("no step was checked");
     $display("[%s update] %0d updates checked, worst error %0.3f of its bound, %0d blocks", NAME,
              updates, worst, checked);
     done = 1'b1;
