@@ -515,8 +515,8 @@ table. Per word the unit runs:
 After the block's last word the unit forms ``2^6 sum |J|^2 + sum |M|^2``, takes its
 reciprocal and A's 24-bit mantissa, and the step ``A m 2^(3 - e)`` in 2^-16 sample.
 An even block whose ``trk_keep`` was set adds the step to its base. Every block then
-writes the running phase and its history entry, in block order, 41 cycles after its
-last word.
+writes the running phase and its history entry, in block order, 40 cycles after its
+last word, so they hold the new phase from the 41st cycle on.
 
 A block's history entry is cleared at the issue that reuses it. At a block's issue the
 unit takes the frame's starting phase for blocks 0 to 7 of the frame and otherwise the

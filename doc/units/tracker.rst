@@ -229,7 +229,7 @@ issue. A shorter latency is allowed, and the model's ``TRACK_LATENCY`` must then
 it.
 
 The interface allows the last ``X`` word of block ``b`` up to 424 cycles after the
-issue, and ``agc_fw_track_update`` writes the new phase 41 cycles after that word, so
+issue, and ``agc_fw_track_update`` holds the new phase 41 cycles after that word, so
 the update is in place at most 465 cycles after the issue (405 with the equalizer's 364).
 The unit gives the band-edge unit the phase of each block 11 cycles after the block's
 issue, from a history of the phase after each block. A block whose decisions never come
