@@ -8,6 +8,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import agc_rx  # noqa: E402
 import gen_update  # noqa: E402
 
