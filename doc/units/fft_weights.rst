@@ -480,7 +480,8 @@ Decisions and error). It keeps:
 
 - lanes 1 and 6 of every chain's forward bins, as they enter the apply array, for eight
   blocks (``agc_ram_1r1w``, 512 x 144 bits in the small build, 512 x 288 bits in the
-  large build), with each block's ``d_b``, frame and parity of its number in the frame,
+  large build), with each block's ``d_b``, its frame's parity and whether it is its
+  frame's block 0 and an even block,
 - a copy of ``H_0`` in lanes 1 and 6, written from the frame's CIR beats as in the
   band-edge unit, under the frame's parity (``agc_ram_1r1w``, 128 x 288 bits in the
   small build, two banks of 128 x 576 bits in the large build, one per round), with the
@@ -512,8 +513,9 @@ table. Per word the unit runs:
    stage
 #. the two lanes masked to the band edge and added, and the sums accumulated
 
-After the block's last word the unit forms ``2^6 sum |J|^2 + sum |M|^2``, takes its
-reciprocal and A's 24-bit mantissa, and the step ``A m 2^(3 - e)`` in 2^-16 sample.
+After the block's last word the unit forms ``den = 2^6 sum |J|^2 + sum |M|^2`` (``J`` is
+kept 2^3 up), takes ``1/den = m 2^-15 2^-e`` from ``agc_recip`` and the 24-bit mantissa
+of ``A = sum Re(conj(J) err)``, and gives the step ``A m 2^(3 - e)`` in 2^-16 sample.
 An even block whose ``trk_keep`` was set adds the step to its base. Every block then
 writes the running phase and its history entry, in block order, 40 cycles after its
 last word, so they hold the new phase from the 41st cycle on.
