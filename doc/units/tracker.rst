@@ -23,8 +23,8 @@ The RTL builds the tracker as specified in both builds: the starting phase, the
 per-block band-edge weights and the decision update inside ``agc_fft_weights``
 (``units/fft_weights.rst``), and the rebuilt and transformed decisions in
 ``agc_eq_demap`` (``units/eq_demap.rst``), which ``agc_top`` connects on ``trk_*``. The
-large build lacks the large-CEF copy alignment of the specification
-(``units/chan_est.rst``).
+large build aligns the copies of the large CEF with the cyclic filter of
+``units/chan_est.rst``.
 
 - ``agc_fw_track_start`` computes ``psi_c`` at the frame's start from the held Farrow
   phase and the residual delay at ``T``, which the front end passes on
@@ -41,7 +41,7 @@ large build lacks the large-CEF copy alignment of the specification
   block's pass.
 
 The case writer runs the model receiver as the RTL is built, with the tracker at
-``TRACK_STEP = 0.5`` and without the copy alignment (``BUILT_RECEIVER`` in
+``TRACK_STEP = 0.5`` and the copy alignment's filter form (``BUILT_RECEIVER`` in
 ``dv/model/gen_case.py``). The model figures of this note are taken with the tracker as
 specified. The tracker column of Starting phase alone was taken again with the update
 from every second block. The floor figures (Limits and the proposal below), the last

@@ -62,9 +62,9 @@ WARN_BITS = 0x3F
 LONG_LSTF = 1 << agc_rx.WARN_LONG_LSTF
 COUNTERS = 24
 
-# The RTL builds the band-edge tracker with its decision update, and not the large-CEF
-# copy alignment, so the cases' expectations come from the model receiver built the same
-# way. Model-only figures pass SPECIFIED_RECEIVER to see the receiver as specified.
+# The RTL builds the band-edge tracker with its decision update, and the large-CEF copy
+# alignment as a filter, so the cases' expectations come from the model receiver built the
+# same way. Model-only figures pass SPECIFIED_RECEIVER to see the receiver as specified.
 BUILT_RECEIVER = {"tracking": True, "track_step": agc_rx.TRACK_STEP, "align_copies": "filter"}
 SPECIFIED_RECEIVER = {"tracking": True, "align_copies": "full"}
 
