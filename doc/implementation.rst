@@ -578,6 +578,132 @@ it also missed before (by 293 ps in the small build). The estimate, which buffer
 wide nets, meets it. The row of ``agc_fft_weights`` contains neither change yet,
 and the whole-top figures below contain both.
 
+Decision update
+~~~~~~~~~~~~~~~
+
+The tracker's decision update ``agc_fw_track_update`` (``doc/units/fft_weights.rst``) was
+synthesized alone with the parameters of each build, beside one forward data engine
+``agc_fft512`` with its parameters in ``agc_fft_weights``. Area is that of the standard
+cells, and the RAM wrappers (the forward bin store and the H copy) are black boxes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - unit and parameters
+     - cells
+     - flops
+     - area (um^2)
+     - WNS timer
+     - WNS estimate
+   * - ``synth-unit``
+     - ``agc_fw_track_update`` ``NUM_CHAINS=2 NUM_STREAMS=2 CIR_ROUNDS=1``
+     - 189,169
+     - 28,610
+     - 28,000
+     - 683
+     - 431
+   * - ``synth-unit``
+     - ``agc_fw_track_update`` ``NUM_CHAINS=4 NUM_STREAMS=4 CIR_ROUNDS=2``
+     - 405,781
+     - 58,966
+     - 60,593
+     - 514
+     - 106
+   * - ``synth-unit``
+     - ``agc_fft512`` ``IN_W=12 OUT_W=18 SCALE_LOG2=2``
+     - 90,020
+     - 15,927
+     - 13,454
+     - 860
+     - 642
+
+The small build's update is about two forward engines in area and the large build's
+about four and a half, against the two and four engines of the builds. The worst path
+in both runs is the accumulation of the band-edge sums, from the register of the
+block's first word through the select of the 60-bit accumulators and their adder. The
+estimate of the small build also shows the H copy's read into the products of ``M``.
+The unit was not laid out.
+
+Tracker bins
+~~~~~~~~~~~~
+
+The tracker bins of the equalizer (``units/eq_demap.rst``) add, per stream, a forward
+engine with the parameters of the forward data engines but ``OUT_W`` 19, a rotating
+CORDIC and the rotation of lanes 1 and 6, all in ``agc_eq_track``. We synthesized it
+alone with the stream counts of both builds, its engine alone, and ``agc_eq_demap``
+with it in both builds and, on the tree before it (8e3108c), without it in the small
+build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - unit and parameters
+     - cells
+     - flops
+     - area (um^2)
+     - WNS timer
+     - WNS estimate
+   * - ``synth-unit``
+     - ``agc_eq_track``
+     - 186,487
+     - 31,952
+     - 27,932
+     - 379
+     - 488
+   * - ``synth-unit``
+     - ``agc_eq_track`` ``NUM_STREAMS=4``
+     - 367,927
+     - 63,169
+     - 55,333
+     - 993
+     - 394
+   * - ``synth-unit``
+     - ``agc_fft512`` ``IN_W=12 OUT_W=19 SCALE_LOG2=2``
+     - 90,145
+     - 15,943
+     - 13,463
+     - 363
+     - 642
+   * - ``synth-unit``
+     - ``agc_eq_demap``
+     - 593,627
+     - 88,868
+     - 86,849
+     - 530
+     - 515
+   * - ``synth-unit``
+     - ``agc_eq_demap``, tree before the tracker bins
+     - 408,845
+     - 56,704
+     - 58,777
+     - 195
+     - 462
+   * - ``synth-unit``
+     - ``agc_eq_demap`` ``NUM_CHAINS=4 NUM_STREAMS=4``
+     - 1,155,074
+     - 169,889
+     - 169,484
+     - 146
+     - 388
+
+The engines are 96 % of the unit's area, and the unit adds 48 % to the area of
+``agc_eq_demap``. Its worst paths in the timer lie inside an engine, from the twiddle
+register of the first twiddle multiplier into its partial product, as in the engines'
+own runs. The worst paths of ``agc_eq_demap`` with the unit lie outside it, from the
+delay line's short-read flag into a rotation product of an LLR lane (small build) and
+from the GI word of the ``eqb_ctx`` input through the Golay recursion into the block
+descriptor (large build). In the large build the unit is a third of the area of
+``agc_eq_demap``.
+
+Each engine brings the two delay lines of a forward data engine behind
+``agc_ram_1r1w`` (spans of 32 and 16 beats, ``DATA_W`` 272 and 288), so the small build
+gains four of those lines and the large build eight. ``make synth-unit`` keeps them as
+black boxes, so the figures above contain no macro. The whole-top figures below were
+taken while the top left ``trk_*`` open, so they contain neither this unit nor the
+decision update.
+
 Whole top
 ~~~~~~~~~
 

@@ -59,6 +59,9 @@ rtl/agc_eq_llr_lane.v
 rtl/agc_eq_packer.v
 rtl/agc_eq_output.v
 rtl/agc_eq_record.v
+rtl/agc_eq_track_chips.v
+rtl/agc_eq_track_rotate.v
+rtl/agc_eq_track.v
 rtl/agc_eq_demap.v
 rtl/agc_fw_apply.v
 rtl/agc_fw_delay_rot.v
@@ -79,5 +82,7 @@ rtl/agc_fw_weights.v
 rtl/agc_fw_track_factor.v
 rtl/agc_fw_track_edge.v
 rtl/agc_fw_track_start.v
+rtl/agc_fw_track_upd_bins.v
+rtl/agc_fw_track_update.v
 rtl/agc_fft_weights.v
 rtl/agc_top.v

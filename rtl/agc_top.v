@@ -302,6 +302,13 @@ module agc_top #(
       .m_cir_ctx  (cir_ctx)
   );
 
+  // DECISIONS FOR THE TRACKER
+  wire                         trk_valid;
+  wire                         trk_first;
+  wire                         trk_last;
+  wire                         trk_keep;
+  wire [NS*2*`AGC_BIN_C_W-1:0] trk_bins;
+
   // FFT AND WEIGHTS
   agc_fft_weights #(
       .NUM_CHAINS (NC),
@@ -339,7 +346,12 @@ module agc_top #(
       .eqb_ctx           (eqb_ctx),
       .eqb_beta_inv      (eqb_beta_inv),
       .term_valid        (term_valid),
-      .term_ctx          (term_ctx)
+      .term_ctx          (term_ctx),
+      .trk_valid         (trk_valid),
+      .trk_first         (trk_first),
+      .trk_last          (trk_last),
+      .trk_keep          (trk_keep),
+      .trk_bins          (trk_bins)
   );
 
   // EQUALIZER, DEMAPPER AND OUTPUT
@@ -370,6 +382,11 @@ module agc_top #(
       .m_axis_llr_tready(m_axis_llr_tready),
       .m_axis_llr_tlast (m_axis_llr_tlast),
       .m_axis_llr_tuser (m_axis_llr_tuser),
+      .trk_valid        (trk_valid),
+      .trk_first        (trk_first),
+      .trk_last         (trk_last),
+      .trk_keep         (trk_keep),
+      .trk_bins         (trk_bins),
       .rec_valid        (rec_valid),
       .rec_data         (rec_data)
   );

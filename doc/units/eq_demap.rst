@@ -30,6 +30,12 @@ port                   width        dir   meaning
 ``m_axis_llr_*``       per stream   out   LLR beats, TLAST, TUSER (error flag)
 ``rec_valid``,         1, 448       out   status record pulse and its contents
 ``rec_data``
+``trk_valid``          1            out   one W memory word of one block's tracker bins
+``trk_first``,         1, 1         out   word 0 and word 63 of the block
+``trk_last``
+``trk_keep``           1            out   with ``trk_first``, the block was demapped
+``trk_bins``           NS x 72      out   ``{Q, I}`` of lanes 1 and 6 per stream (Tracker
+                                          bins)
 =====================  ===========  ====  =============================================
 
 Frames on the input
@@ -85,14 +91,16 @@ used for block ``b`` and ``PG`` the ``PHASE_GAIN`` field:
 ``theta_0 = 0``, ``theta_{b+1} = theta_b + ((phi_b - theta_b) >> PG)``
 
 where the difference is taken as a signed 16-bit value before the shift. The angle
-comes from a 14-iteration CORDIC on ``c >> 6``, which is within a few LSB of the
-exact angle when the GI is found.
+comes from a 14-iteration CORDIC on ``c >> 6``, which is within ``3.7 + 11090 / r`` LSB
+of the exact angle of ``c >> 6`` at ``|c >> 6| = r`` (Tracker bins), so within 15 LSB
+at the nominal ``r = 1024``.
 
 Phase correction
 ----------------
 
 Block ``b`` is rotated by ``-theta_b``. A second CORDIC gives ``C = cos(theta)`` and
-``S = sin(theta)`` scaled by ``2^14`` (within 2 LSB), and
+``S = sin(theta)`` scaled by ``2^14`` (``C + jS`` within 6.2 LSB of ``2^14 exp(j theta)``
+over all 2^16 phases), and
 
 ``yr_I = sat16((y_I C + y_Q S + 2^13) >> 14)``,
 ``yr_Q = sat16((y_Q C - y_I S + 2^13) >> 14)``.
@@ -248,6 +256,136 @@ conditioner learns from the preamble and leaves in the data lowers the SNR, and 
 that saturates bins in the apply array raises it, because the clipped part of the tone
 never reaches the GI. A reference for the record must include both steps.
 
+Tracker bins
+------------
+
+The decision update of the band-edge tracker (``units/tracker.rst``) compares each
+block's forward bins with the spectrum that its decisions predict. For every block and
+stream we rebuild the 512 chips, transform them and rotate the result by the phase of
+the block's trailing GI:
+
+``X_s(k) = exp(j phi_bs) sum_n x_s[n] exp(-j 2 pi k n / 512)``
+
+where ``x_s[n]`` for ``n < 448`` is the hard decision of data symbol ``n``,
+``x_s[448 + m] = G[m]``, and ``phi_bs`` is the angle ``phi`` of the GI tracking, not the
+loop phase ``theta``. Every block that enters leaves as one block of 64 words, in order,
+including blocks that are discarded after an abort.
+
+Chips
+~~~~~
+
+The decision is taken on the value ``u`` of the LLR lanes, which is rotated by
+``-theta_b`` and normalized to the odd-integer grid. On each axis it is the nearest odd
+integer, clamped to the outer point of the frame's modulation, and a value that lies
+exactly on an even integer takes the outer of its two neighbours. The chip is the point
+at unit mean energy times 2^10, rounded, as 12-bit two's complement. The GI beats
+(56 to 63) carry ``+-1024`` on I and zero on Q.
+
+==========  ==================  ==========================
+modulation  axis amplitudes     chip magnitudes
+==========  ==================  ==========================
+QPSK        1                   724
+16-QAM      1, 3                324, 971
+64-QAM      1, 3, 5, 7          158, 474, 790, 1106
+==========  ==================  ==========================
+
+Transform and rotation
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each stream has its own ``agc_fft512`` with ``IN_W`` 12, ``OUT_W`` 19 and ``SCALE_LOG2``
+2, so it gives ``2^8`` times the unrotated ``X`` in bit-reversed order. Beat ``w`` lane
+``j`` holds bin ``bitrev9(8w + j)``, which is the W memory word order. We keep lanes 1
+and 6, the bins 256 to 319 and 192 to 255. The 19-bit output never saturates, because
+``|Re X|`` and ``|Im X|`` stay below ``448 x 1.08 x sqrt(2) + 64 < 1024``.
+
+The angle ``phi`` of every block's trailing GI goes through a rotating CORDIC per
+stream, which gives ``C`` and ``S`` at ``2^14``, as for the phase correction. With ``F``
+the engine's bin,
+
+``trk_I = sat18((F_I C - F_Q S + 2^13) >> 14)``,
+``trk_Q = sat18((F_Q C + F_I S + 2^13) >> 14)``.
+
+``C`` and ``S`` are split at bit 8, as the FFT twiddle splits its factors, so one stage
+holds the partial products, the next their sums and the last the rounding and
+saturation. ``trk_bins[(2s + l) 36 +: 36]`` holds stream ``s`` and lane 1 (``l = 0``)
+or lane 6 (``l = 1``).
+
+``trk_keep`` is 1 when the output stage wrote the block's LLRs and 0 when it discarded
+them after a ``K_G`` abort. It is taken when the block's last LLR beat is packed.
+
+Timing
+~~~~~~
+
+The chips enter the engines five cycles after the block's beats leave the delay line,
+64 in a row, so word 63 of a block leaves at a fixed time after the block's first
+``eqb`` beat:
+
+============================  ======
+path                          cycles
+============================  ======
+28-cycle line                 270
+block 0 in the 2-cycle line   244
+interface limit               330
+============================  ======
+
+The GI angle of block ``b`` is ready before its bins leave the engine (10 cycles ahead
+for block 0 in the 2-cycle line, 36 in the long line), and its keep flag 25 cycles
+ahead. The next block's angle can arrive while a block's bins are still leaving, so the
+rotations and the keep flags wait in queues of four blocks. The checker asserts that a
+queue is never empty when a block's first bin leaves and never full when a block
+arrives.
+
+Accuracy
+~~~~~~~~
+
+Against ``X`` in double precision from the same symbols and the exact angle of the
+model's ``c``, each part of a bin lies within, in LSB of ``2^-8``,
+
+``B(k) = 2^8 E(k) + (2^8 (|X(k)| + E(k)) + A) (t + p) + 10.7 (1 + t) + 0.5 + A``
+
+=========  =====================================================================
+term       origin
+=========  =====================================================================
+``E(k)``   magnitude of the DFT of the chip rounding, ``chip / 2^10 - point``, which
+           the decisions fix
+10.7       engine rounding, below
+``t``      ``6.25 / 2^14``, the largest ``|C + jS - 2^14 exp(j phi)|``
+``p``      the angle error of ``phi``, below, at most 2
+``A``      ``2^8 (D + 2^-10)`` summed over the axes where a value within the margin
+           of the model's ``u`` decides a point at a distance ``D`` from the model's
+0.5        rounding of the rotation
+=========  =====================================================================
+
+The engine bound adds, for every rounding, 0.5 LSB per part at its stage times the
+``2^(9-i)`` nodes after stage ``i`` that reach one output, and for every factor its
+coefficient error (``2^-17`` per part of a twiddle, 46341 / 2^16 for ``1/sqrt(2)``)
+times the largest value at that stage. The twiddles after stages 3 and 6 give 1.4 and
+0.2 LSB of rounding and 2.2 LSB each of coefficient error, the eighth-root rotation
+after stage 2 gives 2.8 LSB, and the rest, the halvings and the output rounding give
+2.0 LSB.
+
+The rotating CORDIC's error ``t`` was found over all 2^16 phases, whose worst is
+6.19 LSB of 2^14 (3.9 LSB of angle and 1.7 LSB of gain). The angle error ``p`` covers
+three differences. ``c >> 6`` drops less than 64 per part. The model's samples lie
+within 2 LSB per part of the RTL's (the inverse engine within 1 LSB, times ``beta_inv``
+below 2), so ``c`` differs by less than ``128 sqrt(2)``. The vectoring CORDIC is within
+``3.7 + 11090 / r`` LSB of ``2^-16`` turn at ``|c >> 6| = r``: 2.4 LSB of rounded
+arctangents and 1.3 LSB for the last step, plus the truncated shifts of 14 iterations,
+each less than one guard LSB, over the vector length ``1.647 x 8 r``. Together,
+
+``p = min(2, asin(192 sqrt(2) / |c|) + (3.7 + 11090 / r) 2 pi / 2^16)``
+
+with ``r = (|c| - 192 sqrt(2)) / 64``. A missed GI leaves ``p`` at 2, so the rotation
+of such a block is not checked.
+
+The margin of a model's ``u`` is ``2.5 / (2^10 d) + 2^-8 + |u| (theta_e + t)``. It covers
+the sample difference and the rounding of the rotated sample, the rounding of ``u``,
+the error of the phase correction's cos and sin and the difference ``theta_e`` between
+the RTL's loop phase and the model's. ``theta_e`` starts at zero with block 0 and grows
+through the loop by ``2^-PG`` of each angle's error plus 1 LSB for the shift. A missed GI
+sets it to half a turn, and it comes down again only as the loop forgets that angle, so
+the symbols of the blocks that follow may decide anything until then.
+
 Latency
 -------
 
@@ -295,3 +433,58 @@ GIs in a row with
 the discarded remainder, the ``GI_ERROR`` warning, a tone from block 1 strong enough
 to saturate its bins, and every record field. Record SNRs are compared within 16 LSB
 (0.06 dB).
+
+The tracker bins are checked on every word of every block. Three more frames have phase
+offsets of up to 3, 1 and 2 rad and ``PHASE_GAIN`` 0, so that the rotation by ``phi`` is
+large. ``gen.py`` computes ``X`` with the model's ``decide()`` and the bound ``B(k)``
+above, and the testbench requires every part of every bin within its bound, word 0 and
+word 63 flagged, ``trk_keep`` equal to the delivery of the block, one block out for
+every block in and word 63 within 330 cycles of the block's first bin. The checker
+``agc_eq_track_stream_chk`` asserts the block shape, the order and the latency in every
+run that contains the unit, and that the queues of the rotation and the keep flag never
+run empty or full.
+
+The same bench drives a second tracker unit, ``agc_eq_track`` with four streams as in
+the large build, with grid values, GI angles and keep flags of its own: 24 blocks of
+all three modulations, random GI words, values on every threshold and at the clamp,
+gaps of 0 to 30 cycles between blocks and the angle and the keep flag at random beats.
+Its reference takes the decision rule of Chips and the exact angle, so its bound is
+``B(k)`` with ``p`` and ``A`` zero, and its first word must leave exactly 89 cycles after
+the block's first value. Its chips are also compared bit for bit with the chip table as
+they enter the engines. The bench also checks the two figures that the bound takes
+from the CORDIC, ``t`` over all 2^16 phases of the rotating CORDIC and ``3.7 + 11090 / r``
+over 4,096 vectoring inputs with ``r`` from 16 to 23,000.
+
+==============================================  ============================
+``make unit-eq_demap``                          result
+==============================================  ============================
+blocks, bins checked                            42, 10,752
+largest ratio of error to bound                 0.22
+bins with a bound below 100 LSB                 8,437
+worst error in those bins                       14.7 LSB
+smallest bound                                  12.1 LSB
+latency of word 63                              244 to 270 cycles
+axes whose decision the margin leaves open      2,785 of 75,264
+four-stream unit: blocks, bins checked          24, 12,288
+four-stream unit: worst error, largest ratio    7.9 LSB, 0.36
+rotating CORDIC, worst over all phases          6.19 LSB
+vectoring CORDIC, largest ratio to its bound    0.77
+==============================================  ============================
+
+Blocks whose GI was missed, whose loop phase followed a missed GI or whose decisions
+lie near the thresholds (the QPSK frame at 8 dB, and block 0 of the frames with large
+offsets, which is rotated by zero) have bounds of hundreds to many thousands of LSB.
+
+Faults were run on a copy of the tree. Each of these failed the test in thousands of
+bins, or in every block for the keep flag:
+
+- the rotation left out (``C = 2^14``, ``S = 0``),
+- the rotation by ``-phi`` (``S`` negated),
+- the GI chips with the opposite sign,
+- the GI chip groups taken in reverse order,
+- lane 2 kept in place of lane 1,
+- a negative value on a threshold taking the inner point (four-stream unit only),
+- the keep flag inverted.
+
+A 16-QAM outer chip of 972 in place of 971 stays within the bounds of every bin, whose
+error it raises by a few LSB, and fails only the chip comparison.

@@ -19,11 +19,12 @@ the chain's main path (our sparse channel, below).
 Status
 ------
 
-The RTL builds the starting phase and the per-block band-edge weights, in both builds,
-inside ``agc_fft_weights`` (``units/fft_weights.rst``). The decision update is not
-built, so every block of a frame uses the frame's starting phase, which is the model's
-``TRACK_STEP = 0``. This is a known issue of the release, and the large build also lacks
-the large-CEF copy alignment (``units/chan_est.rst``).
+The RTL builds the tracker as specified in both builds: the starting phase, the
+per-block band-edge weights and the decision update inside ``agc_fft_weights``
+(``units/fft_weights.rst``), and the rebuilt and transformed decisions in
+``agc_eq_demap`` (``units/eq_demap.rst``), which ``agc_top`` connects on ``trk_*``. The
+large build aligns the copies of the large CEF with the cyclic filter of
+``units/chan_est.rst``.
 
 - ``agc_fw_track_start`` computes ``psi_c`` at the frame's start from the held Farrow
   phase and the residual delay at ``T``, which the front end passes on
@@ -34,17 +35,25 @@ the large-CEF copy alignment (``units/chan_est.rst``).
   computes the MMSE weights of those lanes for every block in two weight cells of its
   own. They go into a W memory of their own, which the apply array reads in place of
   lanes 1 and 6 of the frame's weights.
+- ``agc_fw_track_update`` keeps each block's ``d_b`` and forward bins of lanes 1 and 6
+  until the block's transformed decisions arrive, forms the error, the derivative and
+  the step, keeps the phase history and gives the band-edge unit the phase of every
+  block's pass.
 
 The case writer runs the model receiver as the RTL is built, with the tracker at
-``TRACK_STEP = 0`` and without the copy alignment (``BUILT_RECEIVER`` in
-``dv/model/gen_case.py``). The model figures of this note, the floor tables and the model
-side of the loss measurement are taken with the tracker as specified.
+``TRACK_STEP = 0.5`` and the copy alignment's filter form (``BUILT_RECEIVER`` in
+``dv/model/gen_case.py``). The model figures of this note are taken with the tracker as
+specified. The tracker column of Starting phase alone was taken again with the update
+from every second block. The floor figures (Limits and the proposal below), the last
+table of Model figures and the loss measurement were taken with an update from every
+block and were not taken again.
 
-The loss measurement of the test plan (``make measure``) counts both missing steps
-against the RTL. With 16-QAM at +-60 ppm the small build loses 0.26 dB at the target BER,
-of which 0.14 dB is the decision update. The large build's RTL has not reached the target
-BER at 24 dB, the end of the grid, and its loss is therefore more than 2.6 dB. The model
-as built reaches the target 2.49 dB after the model, mostly for want of the copy alignment.
+The loss measurement of the test plan (``make measure``) was taken before the decision
+update was built, and counted both missing steps against the RTL. With 16-QAM at +-60 ppm
+the small build then lost 0.26 dB at the target BER, of which 0.14 dB was the decision
+update. The large build's RTL had not reached the target BER at 24 dB, the end of the
+grid, and its loss was therefore more than 2.6 dB. The model as built reached the target
+2.49 dB after the model, mostly for want of the copy alignment.
 
 For a case whose frames all have the full-band pulse, the case writer loads the all-zero
 fold-ratio table, and the model uses it as the RTL does. ``sco_qam16_9mhz`` then passes
@@ -58,26 +67,31 @@ copy alignment for that in five of the seven cases, and with it still leaves 85 
 errors in ``drift_minus60_qam64`` and 30 in ``drift_slip_block_qam16``, which the
 decision update takes to 1 and 0.
 
-The RTL decodes the drift cases as below (``make unit-<case> BUILD=small|large``). A case
-that the model cannot decode stops before the RTL runs, and the figure is then the
-model's. Every run kept the first LLR within 289 cycles (small) and 528 cycles (large).
+The RTL decodes the drift cases as below with the decision update
+(``make unit-<case> BUILD=small|large``), with the model's bit errors in parentheses.
+Every run kept the first LLR within 289 cycles (small) and 635 cycles (large).
 
-===========================  ========================  =================================
-case                         small, RTL bit errors     large
-===========================  ========================  =================================
-``drift_plus60_qam64``       271 of 1,376,256, pass    model 4,182, copy alignment
-``drift_minus60_qam64``      310 of 1,376,256, pass    model 6,167, copy alignment
-``drift_qam16_9mhz``         0, pass                   model 35, copy alignment
-``drift_qam64_9mhz``         43 of 344,064, pass       model 925, copy alignment
-``drift_slip_block_qam16``   0, pass                   model 69, copy alignment
-``drift_half_sample_qpsk``   0, record SNR low         0, pass
-``drift_half_sample_qam16``  0, record SNR low         0, pass
-``ber_qam64_drift``          4,732 of 1,376,256, pass  not defined for the large build
-===========================  ========================  =================================
+===========================  ===========================  ================================
+case                         small, RTL bit errors        large
+===========================  ===========================  ================================
+``drift_plus60_qam64``       174 (193) of 1,376,256,      430 (355) of 2,752,512, one
+                             pass                         block over its bound
+``drift_minus60_qam64``      109 (118), one block over    508 (463), two blocks over their
+                             its bound                    bound
+``drift_qam16_9mhz``         0, pass                      0, pass
+``drift_qam64_9mhz``         32 (34) of 344,064, pass     214 (228) of 688,128, pass
+``drift_slip_block_qam16``   0, pass                      0, pass
+``drift_half_sample_qpsk``   0, record SNR low            0, pass
+``drift_half_sample_qam16``  0, record SNR low            0, pass
+``ber_qam64_drift``          4,624 of 1,376,256, pass     not defined for the large build
+===========================  ===========================  ================================
 
-The record SNR of the two half-sample cases in the small build lies 0.3 dB and 1 dB
-below its bound, which ``dv/tests/known_issues.txt`` traces to the channel estimate's
-error in the weak bins near Nyquist, where the factor raises the channel again.
+Before the update the small build's RTL made 271, 310, 43 and 4,732 bit errors in the
+64-QAM cases, in the order of the table. The blocks over their bound and the low record
+SNR of the two half-sample cases in the small build are listed in
+``dv/tests/known_issues.txt``. The SNR lies 0.06 dB and up to 0.9 dB below its bound,
+which the list traces to the channel estimate's error in the weak bins near Nyquist,
+where the factor raises the channel again.
 
 Channel model
 -------------
@@ -160,7 +174,10 @@ within 11 x 2^-16 sample of the formula. The result leaves two cycles after the 
 Decisions and error
 -------------------
 
-The decision update below is specified but not built in the RTL (Status).
+The equalizer side of the update, the chips and ``X_s(k)`` of lanes 1 and 6, is built in
+``agc_eq_demap``, which exports them on ``trk_*`` (Tracker bins in
+``units/eq_demap.rst``). ``agc_fw_track_update`` in ``agc_fft_weights`` builds the rest
+(Decision update in ``units/fft_weights.rst``).
 
 Once block ``b`` is demapped, each stream's 512 chips are rebuilt: the hard decision of
 each of the 448 data symbols (the constellation point of its LLR signs) and the 64 GI
@@ -189,6 +206,13 @@ sample. The second sum damps the step of a block with ``d_b`` near zero, whose b
 carry almost no information on ``psi``. Without it the model's phase jumped by 0.17
 sample at such a block of ``sco_qam16_9mhz`` and the block eight later failed.
 
+Only the even blocks of a frame (0, 2, 4, ...) give an update, and the odd blocks'
+decisions are dropped. ``q``, ``inv`` and ``J`` of a block depend on the phase left by
+the update before, which is known only after that block's last decision word, the
+sums and the reciprocal, while the next block's words can follow its last word at
+once. With one update every two blocks the 64 words of the odd block lie in between.
+The model follows the rule (``TRACK_EVERY = 2`` in ``agc_rx.py``).
+
 Latency and frame start
 -----------------------
 
@@ -200,11 +224,20 @@ forgets the last frame's. A block without decisions (a frame cut short) gives no
 Eight blocks are 512 cycles. Measured from a block's issue, its last equalized bin
 leaves after about 160 cycles, its last symbol after the inverse FFT and the GI
 measurement after about 250, and the rebuilt chips pass a forward FFT (85 cycles and 64
-beats) to give the last ``X`` after about 400. The sums and the step take a few cycles
-per chain. The new phase is needed when the weight pass of block ``b + 8`` starts, 12
-cycles after its issue (Weights below), so at least ``8 x 64 + 12 = 524`` cycles after
-block ``b``'s issue. A shorter latency is allowed, and the model's ``TRACK_LATENCY`` must
-then follow it.
+beats) to give the last ``X`` 364 cycles after the issue (``units/eq_demap.rst``). The
+new phase is needed when the weight pass of block ``b + 8`` starts, 12 cycles after its
+issue (Weights below), so at least ``8 x 64 + 12 = 524`` cycles after block ``b``'s
+issue. A shorter latency is allowed, and the model's ``TRACK_LATENCY`` must then follow
+it.
+
+The interface allows the last ``X`` word of block ``b`` up to 424 cycles after the
+issue, and ``agc_fw_track_update`` holds the new phase 41 cycles after that word, so
+the update is in place at most 465 cycles after the issue (405 with the equalizer's 364).
+The unit gives the band-edge unit the phase of each block 11 cycles after the block's
+issue, from a history of the phase after each block. A block whose decisions never come
+leaves its history entry unwritten, and its pass then takes the phase of the pass
+before. The first word of an updating block needs the update of the block two before
+it, which its last word preceded by at least 65 cycles, 24 more than the unit needs.
 
 Starting phase alone
 --------------------
@@ -220,17 +253,17 @@ is decoded with the large-CEF copy alignment.
 case                         build  untracked           starting phase  tracker
                                                         alone
 ===========================  =====  ==================  ==============  ==============
-``drift_plus60_qam64``       small  68,242 (84,720)     0 (315)         0 (187)
-``drift_minus60_qam64``      small  45,727 (70,513)     0 (302)         0 (115)
+``drift_plus60_qam64``       small  68,242 (84,720)     0 (315)         0 (193)
+``drift_minus60_qam64``      small  45,727 (70,513)     0 (302)         0 (118)
 ``drift_qam16_9mhz``         small  1,990               0               0
-``drift_qam64_9mhz``         small  11,912 (18,647)     0 (45)          0 (29)
+``drift_qam64_9mhz``         small  11,912 (18,647)     0 (45)          0 (34)
 ``drift_slip_block_qam16``   small  2,358               0               0
 ``drift_half_sample_qpsk``   small  75                  0               0
 ``drift_half_sample_qam16``  small  5,282               0               0
-``drift_plus60_qam64``       large  140,534 (186,331)   0 (1,488)       0 (378)
-``drift_minus60_qam64``      large  71,784 (163,803)    85 (2,958)      1 (438)
+``drift_plus60_qam64``       large  140,534 (186,331)   0 (1,488)       0 (351)
+``drift_minus60_qam64``      large  71,784 (163,803)    85 (2,958)      1 (451)
 ``drift_qam16_9mhz``         large  14,647              0               0
-``drift_qam64_9mhz``         large  23,776 (41,892)     0 (360)         0 (229)
+``drift_qam64_9mhz``         large  23,776 (41,892)     0 (360)         0 (228)
 ``drift_slip_block_qam16``   large  15,044              30              0
 ``drift_half_sample_qpsk``   large  64                  0               0
 ``drift_half_sample_qam16``  large  8,987               0               0
@@ -238,12 +271,16 @@ case                         build  untracked           starting phase  tracker
 
 The starting phase alone removes nearly all of the untracked errors, but it leaves the
 large build 85 and 30 bit errors where the tracker leaves 1 and 0, so the decision
-update stays in the specification. We build the per-block weights from the starting
+update stays in the specification. We built the per-block weights from the starting
 phase first, because they give most of the gain, and the decision update after them.
 Without the copy alignment the large build's model makes 1,016, 591, 35, 101 and 69 bit
-errors outside the floor blocks with the starting phase alone and 1,003, 590, 24, 69
-and 283 with the tracker, in the order of the table, and none in the two half-sample
-cases.
+errors outside the floor blocks with the starting phase alone and 872, 447, 23, 65 and
+171 with the tracker, in the order of the table, and none in the two half-sample
+cases. The tracker column and these figures are those of the update from every second
+block (Decisions and error). With an update from every block the tracker column read
+0 (187), 0 (115) and 0 (29) in the small build's 64-QAM rows and 0 (378), 1 (438) and
+0 (229) in the large build's, and the figures without the copy alignment 1,003, 590, 24,
+69 and 283.
 
 Weights
 -------
@@ -286,6 +323,42 @@ quantity      format                   note
 step          one reciprocal a chain   per block, from ``agc_recip``
 ============  =======================  ==================================================
 
+The decision update (``agc_fw_track_update``) works in the formats below. ``L`` is the
+leading one of the largest part of the frame's ``H_0`` in lanes 1 and 6, and ``M`` is
+taken ``2^(L - 3)`` below ``H_q X``. The rotated ``Y`` is taken to the same unit
+(``2^13 Y_q`` is the unit of ``H_q X``), and ``err``, ``J`` and ``M`` keep that unit up
+to fixed powers of two, so the step does not depend on the scale of ``H_0``, ``Y`` or
+``X``. ``q``, ``inv`` and ``J`` are taken at the table's 1024 phases, as in the
+band-edge unit, whose weights see the same phases.
+
+================  =============================  =============================================
+quantity          format                         note
+================  =============================  =============================================
+``X_s``           18 bits, ``2^8``               from the equalizer, lanes 1 and 6
+``M``             22 bits, ``2^(L-3)`` of        rounded and saturated, 2^6 above its rms
+                  ``H_q X``
+rotated ``Y``     22 bits, the unit of ``M``     delay correction's table and phase rule
+``z``             Q2.15                          ``1 + R e`` at both phases
+``inv``           Q4.13                          one reciprocal per chain, bin and block,
+                                                 ``|inv| <= 8`` by the floor
+``q``, ``D inv``  Q5.12                          ``|q| <= 16``, ``|D inv| <= 17``
+``2 pi inv``      Q6.11                          below 51
+``G``             Q10.7                          ``2 pi D inv^2``, below 870
+``err``           24 bits, the unit of ``M``     saturated
+``J``             24 bits, 2^3 of that unit      ``j sgn(k) G M``, saturated
+sums              60 bits                        exact over the 103 bins of each chain
+step              16 bits, ``2^-16`` sample      one reciprocal a chain, saturated at half a
+                                                 sample
+================  =============================  =============================================
+
+A step beyond half a sample is saturated, where the model takes it whole modulo one
+sample. Such a step comes only from decisions that do not fit the channel. ``Y`` and
+``err`` saturate where the block's bin lies more than about 2^6 above the rms of ``M``,
+which happens only in bins where the CEF's folded null (a chain within about 0.1 sample
+of half a sample) takes ``H_0`` far below the channel, and the model takes them whole. The unit test
+(``make unit-track``) bounds the RTL's step against NumPy's double-precision step by the
+rounding of every row above, and the bounds of its stimulus lie below 11 x 2^-16 sample.
+
 The tracker changes only the band-edge weights, so the apply array, the delay
 correction and the equalizer keep their formats. The model computes ``q`` and the step
 in double precision. The RTL is compared with it by hard decisions, which a phase off
@@ -303,16 +376,19 @@ Limits
   chain's phase.
 - The fold-ratio table must match the pulse, and this limit and the one above both show
   at the top level. With 16-QAM at +-60 ppm over 32 blocks, the model as the RTL is
-  built makes the following bit errors (``make test``, 114,688 bits in the small build
-  and 229,376 in the large one). Only ``drift_beta010_qam16`` in the small build reaches the RTL, which
-  decodes it without error.
+  built makes the following bit errors with the decision update
+  (``make unit-<case> BUILD=small|large``, 114,688 bits in the small build and 229,376
+  in the large one), with the RTL's in parentheses. ``drift_beta010_qam16`` passes in
+  both builds and ``drift_beta010_table020_qam16`` in the small build. The others are
+  listed in ``dv/tests/known_issues.txt``, each for single bit errors in blocks that
+  the model decodes without error.
 
   ================================  ===========  ===========
   Case                              Small build  Large build
   ================================  ===========  ===========
-  ``drift_beta010_qam16``           0            38
-  ``drift_beta010_table020_qam16``  100          269
-  ``echo_off_grid_qam16``           524          1,144
+  ``drift_beta010_qam16``           0 (0)        3 (5)
+  ``drift_beta010_table020_qam16``  102 (103)    73 (73)
+  ``echo_off_grid_qam16``           520 (499)    938 (940)
   ================================  ===========  ===========
 
   The first case is rendered with a raised cosine of excess bandwidth 0.1 and loads
