@@ -28,7 +28,7 @@ SYN_BOX_FILES  = $(foreach box,$(SYN_BLACKBOXES),rtl/$(box).v)
 SYN_KEEP_small = agc_regs agc_front_end agc_chan_est agc_denoise agc_fft_weights agc_eq_demap \
                  agc_golay_corr agc_fft512 agc_cir_fft agc_ifft512 agc_fw_weight_cell
 SYN_KEEP_large = agc_regs agc_front_end agc_chan_est agc_denoise agc_eq_demap agc_golay_corr \
-                 agc_ifft512
+                 agc_ifft512 agc_fft512
 SYN_TOP_KEEP   = $(SYN_KEEP_$(BUILD))
 
 # The large top does not fit one run, so its back end is synthesized in a run of its own

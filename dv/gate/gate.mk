@@ -55,7 +55,7 @@ gate-top:
 # whole-top run. The inverse engines of the equalizer are kept so that the FFT checker
 # binds on their ports.
 GATE_KEEP_agc_fft_weights = agc_fft512 agc_cir_fft agc_fw_weight_cell
-GATE_KEEP_agc_eq_demap    = agc_ifft512
+GATE_KEEP_agc_eq_demap    = agc_ifft512 agc_fft512
 
 gate_tag        = $(patsubst %/,%,$(dir $(1)))
 gate_params     = $(subst -,=,$(wordlist 2,99,$(subst ., ,$(1))))

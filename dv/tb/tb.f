@@ -14,6 +14,7 @@ dv/checkers/agc_eq_track_stream_chk.sv
 dv/checkers/agc_fft_chk.sv
 dv/checkers/agc_fft_weights_chk.sv
 dv/checkers/agc_fw_delay_rot_chk.sv
+dv/checkers/agc_fw_track_update_chk.sv
 dv/checkers/agc_fw_control_inv_chk.sv
 dv/checkers/agc_fifo_chk.sv
 dv/checkers/agc_fifo_order_chk.sv

@@ -34,6 +34,8 @@ rtl/agc_fw_weights.v
 rtl/agc_fw_track_factor.v
 rtl/agc_fw_track_edge.v
 rtl/agc_fw_track_start.v
+rtl/agc_fw_track_upd_bins.v
+rtl/agc_fw_track_update.v
 rtl/agc_fw_apply.v
 rtl/agc_fw_delay_rot.v
 rtl/agc_fft_weights.v
