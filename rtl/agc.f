@@ -75,6 +75,8 @@ rtl/agc_fw_delay.v
 rtl/agc_fw_beta_inv.v
 rtl/agc_fw_noise_exp.v
 rtl/agc_fw_weights.v
+rtl/agc_fw_track_rsqrt_rom.v
+rtl/agc_fw_track_drift.v
 rtl/agc_fw_track_factor.v
 rtl/agc_fw_track_edge.v
 rtl/agc_fw_track_start.v

@@ -296,7 +296,8 @@ module agc_fft_weights #(
   wire [EDGE_W-1:0] edge_rd_data;
 
   // The phase follows the frame start by two cycles, and block 0 may be issued in between.
-  // The unit reads it only when a block's pass starts, 12 cycles after the issue.
+  // The unit reads it only when a block's pass starts, 24 cycles (small build) or 12
+  // cycles (large build) after the issue.
   agc_fw_track_edge #(
       .NUM_CHAINS (NC),
       .NUM_STREAMS(NS),
@@ -306,6 +307,7 @@ module agc_fft_weights #(
       .rst_n      (rst_n),
       .frame_start(frame_start),
       .frame_nvar (frame_nvar),
+      .frame_rate (frame_rate),
       .fold_table (fold_table),
       .phase_valid(start_valid),
       .frame_phase(start_phase),

@@ -16,13 +16,19 @@ module agc_fw_track_factor #(
     input wire [NUM_CHAINS*16-1:0] start_phase,  // psi per chain, 2^-16 sample
     input wire [  `AGC_FOLD_W-1:0] fold_table,   // R(k) at |k_s| = 205 + i, UQ1.15
 
-    // Factor stream, one W memory word a cycle
-    output reg                                     m_valid,
-    output reg                                     m_first,
-    output reg                                     m_last,
-    output reg [                              5:0] m_word,
-    output reg [                              1:0] m_edge,
-    output reg [NUM_CHAINS*2*2*`AGC_TRACK_Q_W-1:0] m_factor
+    // Drift level A of every lane, read one cycle after the word ahead
+    output reg                        ahead_valid,
+    output reg  [                5:0] ahead_word,
+    input  wire [NUM_CHAINS*2*24-1:0] drift_level,
+
+    // Factor stream, one W memory word a cycle, and the drift-noise scale one cycle later
+    output wire [              NUM_CHAINS*2*17-1:0] m_scale,
+    output reg                                      m_valid,
+    output reg                                      m_first,
+    output reg                                      m_last,
+    output reg  [                              5:0] m_word,
+    output reg  [                              1:0] m_edge,
+    output reg  [NUM_CHAINS*2*2*`AGC_TRACK_Q_W-1:0] m_factor
 );
 
   localparam NC = NUM_CHAINS;
@@ -337,6 +343,10 @@ module agc_fw_track_factor #(
   // STAGE E: POWER AND NUMERATOR
   // The numerator is z_block conj(z_start), and the power of z_start is floored at 1/64.
   reg        [  LANES_OUT*POW_W-1:0] e_power;
+  reg        [  LANES_OUT*POW_W-1:0] e_square;
+  reg        [        LANES_OUT-1:0] e_floored;
+  reg        [  LANES_OUT*POW_W-1:0] unfloored_next;
+  reg        [        LANES_OUT-1:0] floored_next;
   reg        [LANES_OUT*2*NUM_W-1:0] e_numerator;
   reg        [  LANES_OUT*POW_W-1:0] power_next;
   reg        [LANES_OUT*2*NUM_W-1:0] numerator_next;
@@ -355,6 +365,8 @@ module agc_fw_track_factor #(
     for (lane = 0; lane < LANES_OUT; lane = lane + 1) begin
       power_sum = d_product[(lane*6+0)*POW_W+:POW_W] + d_product[(lane*6+1)*POW_W+:POW_W];
       power_next[lane*POW_W+:POW_W] = (power_sum < POWER_FLOOR) ? POWER_FLOOR : power_sum;
+      unfloored_next[lane*POW_W+:POW_W] = power_sum;
+      floored_next[lane] = power_sum < POWER_FLOOR;
       product_a = {
         {(NUM_W - POW_W) {d_product[(lane*6+3)*POW_W-1]}}, d_product[(lane*6+2)*POW_W+:POW_W]
       };
@@ -374,6 +386,8 @@ module agc_fw_track_factor #(
 
   always @(posedge clk) begin
     e_power     <= power_next;
+    e_square    <= unfloored_next;
+    e_floored   <= floored_next;
     e_numerator <= numerator_next;
   end
 
@@ -391,6 +405,33 @@ module agc_fw_track_factor #(
     e_word  <= d_word;
     e_edge  <= d_edge;
   end
+
+  // DRIFT-NOISE SCALE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_valid <= 1'b0;
+    end else begin
+      ahead_valid <= e_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    ahead_word <= e_word;
+  end
+
+  generate
+    for (c = 0; c < LANES_OUT; c = c + 1) begin : g_drift
+      agc_fw_track_drift u_drift (
+          .clk    (clk),
+          .ratio  ((c % 2 == 0) ? a_ratio1 : a_ratio6),
+          .power  (e_power[c*POW_W+:POW_W]),
+          .square (e_square[c*POW_W+:POW_W]),
+          .floored(e_floored[c]),
+          .level  (drift_level[c*24+:24]),
+          .scale  (m_scale[c*17+:17])
+      );
+    end
+  endgenerate
 
   // RECIPROCALS
   // Every reciprocal runs in step, so the valid of the first one serves them all.

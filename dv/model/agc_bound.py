@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Known-channel bound of the loss measurement, and the BER floor split by estimate."""
 import argparse
+import copy
 import os
 import sys
 
@@ -58,14 +59,6 @@ def held_phase(tracker, block):
     return tracker.history[max([b for b in tracker.history if b <= block - tracker.latency], default=-1)]
 
 
-def weighted_mmse(channel, variance):
-    """MMSE weights (bin, stream, chain) with a noise variance per bin and chain."""
-    inverse = 1.0 / variance[:, :, None]
-    adjoint = np.conj(np.transpose(channel * inverse, (0, 2, 1)))
-    identity = np.eye(channel.shape[2])[None]
-    return np.linalg.solve(adjoint @ channel + identity, adjoint)
-
-
 def wrapped(value):
     return (np.asarray(value, dtype=float) + 0.5) % 1.0 - 0.5
 
@@ -77,10 +70,12 @@ class KnownStimulus(gen_case.Stimulus):
     derotation and interpolator, so a block window of a probe gives the block's channel."""
 
     def __init__(self, case, build, settings, receiver_options=None, interpolator="spline", edge_noise=1.0,
-                 drift_noise=False, phase_spread=0.0):
+                 drift_noise=None, phase_spread=0.0, noise_scale=1.0):
         super().__init__(case, build, receiver_options or gen_case.SPECIFIED_RECEIVER)
+        if drift_noise is not None:
+            self.receiver_options["drift_noise"] = drift_noise
         self.settings = settings
-        self.drift_noise = drift_noise
+        self.noise_scale = noise_scale
         self.phase_spread = phase_spread
         self.interpolator = interpolator
         self.edge_noise = edge_noise
@@ -194,6 +189,7 @@ class KnownReceiver(agc_rx.Receiver):
         estimated = np.transpose(np.fft.fft(taps, n=BLOCK, axis=2), (2, 0, 1))
         h = true_cef if settings["cef"] == "true" else estimated
         sigma2 = self.stimulus.noise_adc if settings["noise"] == "true" else float(np.mean(noise_var))
+        sigma2 *= self.stimulus.noise_scale
         identity = np.eye(self.num_streams)[None]
 
         def mmse(matrix, scale=1.0):
@@ -260,22 +256,19 @@ class KnownReceiver(agc_rx.Receiver):
             else:
                 block_weights = mmse(used)
                 block_weights[edge] = mmse(used[edge], self.stimulus.edge_noise)
-            if self.stimulus.drift_noise:
+            if self.drift_noise:
                 # Band-edge channel change across the block, from the fold model, as noise
                 phase = true_phase if settings["phase"] == "true" else held_phase(tracker, block)
-                middle = delay + (wrapped(true_delay[block] - delay) if settings["delay"] == "true" else 0.0)
-                half = 0.5 * BLOCK * self.correct_args[0].fine_rate
-                change = tracker.factor(np.asarray(phase), middle + half) - \
-                    tracker.factor(np.asarray(phase), middle - half)
-                power = np.sum(np.abs(h[edge]) ** 2, axis=2)
-                spread = power * np.abs(change) ** 2 / 12.0
+                spread = tracker.drift_power(phase, self.block_drift)
                 if self.stimulus.phase_spread > 0.0:
                     # The chain phase's own error, as its slope times its spread
+                    middle = delay + (wrapped(true_delay[block] - delay) if settings["delay"] == "true" else 0.0)
+                    power = np.sum(np.abs(h[edge]) ** 2, axis=2)
                     step = 1e-3
                     slope = (tracker.factor(np.asarray(phase) + step, middle) -
                              tracker.factor(np.asarray(phase) - step, middle)) / (2.0 * step)
                     spread = spread + power * np.abs(slope) ** 2 * self.stimulus.phase_spread ** 2
-                block_weights[edge] = weighted_mmse(used[edge], sigma2 + spread)
+                block_weights[edge] = agc_rx.weighted_mmse(used[edge], self.stimulus.edge_noise * sigma2 + spread)
             if settings["bias"] == "true":
                 reference = exact if settings["gi"] == "true" else exact * np.conj(common)
                 beta = np.real(np.mean(np.einsum("ksc,kct->kst", block_weights, reference), axis=0)).diagonal()
@@ -330,6 +323,8 @@ def decode(case, build, settings, **options):
     stimulus.build_stream()
     _, errors, total = stimulus.run_model(stimulus.expect())
     bands = {"floor": 0, "near": 0, "other": 0}
+    ratios = [float(np.mean(plan["model"].noise_var)) / stimulus.noise_adc for plan in stimulus.planned]
+    bands["noise_ratio"] = "%.2f-%.2f" % (min(ratios), max(ratios))
     for plan in stimulus.planned:
         result = plan["model"]
         per_block = agc_tx.DATA_LEN * 2 * plan["cfg"].bits_per_axis
@@ -353,17 +348,52 @@ VARIANTS = {
     "bound_noise_estimate": (dict(BOUND, noise="estimate"), {}),
     "bound_ideal_interpolator": (BOUND, {"interpolator": "ideal"}),
     "model_edge_noise_4": ({name: "estimate" for name in ESTIMATES}, {"edge_noise": 4.0}),
-    "model_drift_noise": ({name: "estimate" for name in ESTIMATES}, {"drift_noise": True}),
-    "bound_drift_noise": (BOUND, {"drift_noise": True}),
-    "bound_noise_estimate_drift_noise": (dict(BOUND, noise="estimate"), {"drift_noise": True}),
-    "model_drift_phase_noise": ({name: "estimate" for name in ESTIMATES}, {"drift_noise": True,
-                                                                           "phase_spread": 0.01}),
+    "model_no_drift_noise": ({name: "estimate" for name in ESTIMATES}, {"drift_noise": False}),
+    "bound_no_drift_noise": (BOUND, {"drift_noise": False}),
+    "bound_noise_estimate_no_drift_noise": (dict(BOUND, noise="estimate"), {"drift_noise": False}),
+    "model_phase_noise": ({name: "estimate" for name in ESTIMATES}, {"phase_spread": 0.01}),
     "model_true_phase": (dict({name: "estimate" for name in ESTIMATES}, phase="true"), {}),
-    "model_true_phase_drift_noise": (dict({name: "estimate" for name in ESTIMATES}, phase="true"),
-                                     {"drift_noise": True}),
+    "model_true_phase_no_drift_noise": (dict({name: "estimate" for name in ESTIMATES}, phase="true"),
+                                        {"drift_noise": False}),
+    "model_noise_half": ({name: "estimate" for name in ESTIMATES}, {"noise_scale": 0.5}),
+    "model_noise_double": ({name: "estimate" for name in ESTIMATES}, {"noise_scale": 2.0}),
+    "model_noise_true_double": (dict({name: "estimate" for name in ESTIMATES}, noise="true"), {"noise_scale": 2.0}),
     "model_track_latency_1": ({name: "estimate" for name in ESTIMATES},
                               {"receiver_options": dict(gen_case.SPECIFIED_RECEIVER, track_latency=1)}),
 }
+
+
+# NOISE ESTIMATE
+# Renders of the loss case with one cause of the estimate's excess taken away at a time.
+NOISE_TRACE = (
+    ("as_is", {}),
+    ("no_noise", {"snr_db": 300.0}),
+    ("no_noise_no_sco", {"snr_db": 300.0, "sco_ppm": 0.0}),
+    ("no_noise_no_sco_no_cfo", {"snr_db": 300.0, "sco_ppm": 0.0, "cfo_mhz": 0.0}),
+    ("no_noise_full_band", {"snr_db": 300.0, "pulse": "full_band"}),
+    ("no_sco", {"sco_ppm": 0.0}),
+)
+
+
+def noise_trace(case, build):
+    """The frame's noise estimate over the thermal and ADC noise of the case as given, for
+    each render of NOISE_TRACE."""
+    reference = KnownStimulus(case, build, BOUND)
+    reference.build_stream()
+    thermal = reference.noise_adc
+    lines = []
+    for name, change in NOISE_TRACE:
+        changed = copy.deepcopy(case)
+        for frame in changed["frames"]:
+            frame.update(change)
+        stimulus = gen_case.Stimulus(changed, build, gen_case.SPECIFIED_RECEIVER)
+        stimulus.build_stream()
+        stimulus.run_model(stimulus.expect())
+        ratios = [float(np.mean(plan["model"].noise_var)) / thermal for plan in stimulus.planned]
+        lines.append("%s noise_trace %s estimate over thermal %s" % (
+            case["name"], name, " ".join("%.2f" % ratio for ratio in ratios)))
+        print(lines[-1], flush=True)
+    return lines
 
 
 def main():
@@ -374,6 +404,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--steps", default=",".join([name for name, _ in LADDER] + list(VARIANTS)),
                         help="ladder steps and variants (%s)" % ", ".join(sorted(VARIANTS)))
+    parser.add_argument("--noise-trace", action="store_true",
+                        help="only the noise estimate of the renders of NOISE_TRACE")
     args = parser.parse_args()
     settings = agc_loss.SETTINGS[args.modulation]
     snrs = [float(value) for value in args.snrs.split(",")]
@@ -383,13 +415,17 @@ def main():
     for snr_db in snrs:
         case = agc_loss.loss_case(args.modulation, snr_db, args.build, settings["frames"], settings["blocks"],
                                   settings["seed"] + args.seed)
+        if args.noise_trace:
+            lines += noise_trace(case, args.build)
+            continue
         for name in args.steps.split(","):
             step, options = (ladder[name], {}) if name in ladder else VARIANTS[name]
             errors, total, bands = decode(case, args.build, step, **options)
             points.setdefault(name, []).append((snr_db, errors / total, errors))
-            lines.append("%s snr %.1f %s errors %d bits %d ber %.3e floor %d near %d other %d" % (
-                args.modulation, snr_db, name, errors, total, errors / total, bands["floor"], bands["near"],
-                bands["other"]))
+            lines.append("%s snr %.1f %s errors %d bits %d ber %.3e floor %d near %d other %d "
+                         "noise_over_thermal %s" % (
+                             args.modulation, snr_db, name, errors, total, errors / total, bands["floor"],
+                             bands["near"], bands["other"], bands["noise_ratio"]))
             print(lines[-1], flush=True)
     for name, curve in points.items():
         snr, count = agc_loss.crossing(curve)
@@ -398,7 +434,8 @@ def main():
         print(lines[-1], flush=True)
     out_dir = os.path.join(gen_case.ROOT, "build", args.build, "measure")
     os.makedirs(out_dir, exist_ok=True)
-    with open(os.path.join(out_dir, "bound_%s.txt" % args.modulation), "w") as handle:
+    name = "noise_%s.txt" if args.noise_trace else "bound_%s.txt"
+    with open(os.path.join(out_dir, name % args.modulation), "w") as handle:
         handle.write("\n".join(lines) + "\n")
     return 0
 

@@ -525,6 +525,14 @@ def table_ratio(bins, table):
     return np.asarray(table, dtype=float)[index] / 32768.0
 
 
+def weighted_mmse(channel, variance):
+    """MMSE weights (bin, stream, chain) with a noise variance per bin and chain,
+    (H^H S^-1 H + I)^-1 H^H S^-1 with S = diag(variance)."""
+    adjoint = np.conj(np.transpose(channel / variance[:, :, None], (0, 2, 1)))
+    identity = np.eye(channel.shape[2])[None]
+    return np.linalg.solve(adjoint @ channel + identity, adjoint)
+
+
 class Tracker:
     """Channel of the band-edge bins at each block's sampling phase. With every path into a
     chain on the chip grid of its main path, the CEF measures H_0 = A (1 + R e(psi)) and a
@@ -557,9 +565,20 @@ class Tracker:
         """q = (1 + R e(psi + r)) / (1 + R e(psi)) per edge bin and chain."""
         return (1.0 + self.ratio * self.turn(phase + delay)) * self.inverse_start(phase)
 
-    def channel(self, block, delay):
+    def held(self, block):
+        """Chain phase that the weights of a block use."""
         known = max([b for b in self.history if b <= block - self.latency], default=-1)
-        return self.h0 * self.factor(self.history[known], delay)[:, :, None]
+        return self.history[known]
+
+    def channel(self, block, delay):
+        return self.h0 * self.factor(self.held(block), delay)[:, :, None]
+
+    def drift_power(self, phase, drift):
+        """v_c(k), the change of the band-edge channel across a block of drift r samples
+        taken as noise: |q(d - r/2) - q(d + r/2)|^2 / 12 sum_s |H_0|^2, which does not
+        depend on d."""
+        gain = np.abs(self.ratio * self.inverse_start(np.asarray(phase, dtype=float))) ** 2
+        return np.sin(np.pi * drift) ** 2 / 3.0 * gain * np.sum(np.abs(self.h0) ** 2, axis=2)
 
     def update(self, block, delay, spectrum, decided):
         """spectrum (bin, chain) is the block's delay-corrected input, decided (bin, stream)
@@ -582,7 +601,8 @@ class Receiver:
                  use_fine=True, gi_threshold=0.5, schedule=None, delay_correction=True,
                  margin=CIR_MARGIN, noise_rank="cut", tracking=True,
                  track_latency=TRACK_LATENCY, track_step=TRACK_STEP, align_copies="full",
-                 start_correction=True, conditioner=True, dc_first=0, fold_table=None):
+                 start_correction=True, conditioner=True, dc_first=0, fold_table=None,
+                 drift_noise=True):
         self.cfg = cfg
         self.base_cfg = cfg
         self.schedule = schedule or []
@@ -605,6 +625,7 @@ class Receiver:
         self.conditioner = conditioner
         self.dc_first = dc_first
         self.fold_table = fold_table            # None is the raised cosine of the reset table
+        self.drift_noise = drift_noise          # band-edge channel change across a block as noise
         self.fixed_holds = []                   # holds of frames that other searches found
 
     # WHOLE STREAM
@@ -997,6 +1018,7 @@ class Receiver:
             held_phase = np.mod(held_phase + START_OFFSET + START_BIAS * np.sin(2.0 * np.pi * frac_held)
                                 - START_RATE_CHIPS * timing.fine_rate, 1.0)
         result.psi = held_phase
+        self.block_drift = agc_tx.BLOCK_LEN * timing.fine_rate
         self.equalize(result, corrected, layout, taps, noise_var, held_phase)
         result.end = boundary + layout.end - layout.boundary
         return result
@@ -1115,7 +1137,12 @@ class Receiver:
             if tracker is not None:
                 block_weights = weights.copy()
                 edge = tracker.edge
-                block_weights[edge] = mmse(tracker.channel(block, delay))
+                channel = tracker.channel(block, delay)
+                if self.drift_noise:
+                    spread = tracker.drift_power(tracker.held(block), self.block_drift)
+                    block_weights[edge] = weighted_mmse(channel, sigma2 + spread)
+                else:
+                    block_weights[edge] = mmse(channel)
             estimate = np.einsum("ksc,kc->ks", block_weights, spectrum)
             # The apply array saturates every bin to 18 bits at X = 2^10 W Y
             limit = float(1 << (BIN_BITS - 1))

@@ -66,8 +66,8 @@ COUNTERS = 24
 # not the large-CEF copy alignment, so the cases' expectations come from the model receiver
 # built the same way. Model-only figures pass SPECIFIED_RECEIVER to see the receiver as
 # specified.
-BUILT_RECEIVER = {"tracking": True, "track_step": 0.0, "align_copies": "filter"}
-SPECIFIED_RECEIVER = {"tracking": True, "align_copies": "full"}
+BUILT_RECEIVER = {"tracking": True, "track_step": 0.0, "align_copies": "filter", "drift_noise": True}
+SPECIFIED_RECEIVER = {"tracking": True, "align_copies": "full", "drift_noise": True}
 
 FRAME_DEFAULTS = {
     "modulation": None,              # None keeps the configured one

@@ -62,6 +62,17 @@ def lane_bins(word):
     return [(lane1 >= EDGE_FIRST, lane1, -1), (lane6 >= EDGE_FIRST, lane6, 1)]
 
 
+def drift_gain(psi, bin_abs, sign, edge):
+    """R^2 |inv(1 + R e(psi))|^2 with e from the table, zero outside the band edge."""
+    if not edge:
+        return 0.0
+    r = ratio(bin_abs) / RATIO_ONE
+    cos_s, sin_s = table(psi >> 6)
+    z_start = 1.0 + r * complex(cos_s, sign * sin_s) / TABLE_ONE
+    power = abs(z_start) ** 2
+    return r * r * power / max(power, POWER_FLOOR) ** 2
+
+
 def factor(psi, delay, bin_abs, sign, edge):
     """q = (1 + R e(psi + d)) inv(1 + R e(psi)) with e from the table, and its bound."""
     if not edge:
@@ -176,12 +187,12 @@ def bitrev9(value):
     return int(format(value, "09b")[::-1], 2)
 
 
-def draw_channel(rng, chains, scale):
+def draw_channel(rng, chains, scale, cross=50):
     """H_q of every chain and stream at the 512 bins, from taps of a sparse channel."""
     taps = np.zeros((chains, chains, 64), dtype=complex)
     for chain in range(chains):
         for stream in range(chains):
-            gain = 150 if chain == stream else 50
+            gain = 150 if chain == stream else cross
             taps[chain, stream, 12] = gain * np.exp(2j * np.pi * rng.random())
             for _ in range(3):
                 lag = int(rng.integers(0, 40))
@@ -195,26 +206,71 @@ def mmse(channel, sigma2):
     return np.linalg.solve(gram, channel.conj().T), gram
 
 
-def edge_weights(h_q, sigma2, q, dq):
-    """2^12 W of one bin for H_b = q H_0 (rows per chain) and the bound of the RTL's error:
-    the factor's error and the rounding of H_b to integers, each entry's error carried
-    through the first-order change of W in its real and imaginary direction, plus the
-    weight cell's rounding."""
+def scale_bound(scale):
+    """Bound of the RTL's D: 2^-12 of it for the truncations of A and of the scale's
+    floats, whose relative error of v / sigma^2 stays below 2^-12 and moves D by half of
+    it, and 2^-16 for the Newton step and the rounding to UQ1.16."""
+    return 2.0 ** -12 * scale + 2.0 ** -16
+
+
+def lead(value):
+    return max(int(value), 1).bit_length() - 1
+
+
+def lane_raise(scale, q, dq, h_q, nvar):
+    """Least m the RTL can take for a lane: for every chain at most 30 less the sum of the
+    leading ones of D and of the larger part of q, and 40 less that sum and the leading one
+    of the larger part of the row of H_0, within the noise field's headroom, and 0 where D
+    is one. The leads are taken at the top of D's and q's bounds."""
+    if np.all(scale >= 1.0 - 2.0 ** -15):
+        return 0
+    sums = []
+    for chain in range(len(scale)):
+        d_top = min((scale[chain] + scale_bound(scale[chain])) * 2 ** 16, 2 ** 16)
+        q_top = (max(abs(q[chain].real), abs(q[chain].imag)) + dq[chain]) * 2 ** Q_FRAC + 1
+        h_top = np.max(np.maximum(np.abs(h_q[chain].real), np.abs(h_q[chain].imag)))
+        sums.append(min(30 - lead(d_top) - lead(q_top), 40 - lead(d_top) - lead(q_top) - lead(h_top)))
+    return max(0, min(min(sums), 15, (23 - lead(nvar)) >> 1))
+
+
+def edge_weights(h_q, sigma2, q, dq, gain, drift, nvar):
+    """2^12 W of one bin for H_b = q H_0 (rows per chain) with the drift noise
+    v_c = sin^2(pi r) / 3 gain_c sum_s |H_0|^2 of every chain, and the bound of the RTL's
+    error. The RTL scales row c of H_b by D_c = (1 + v_c / sigma^2)^-1/2, runs the cell and
+    scales column c of its weights W_u by D_c. The factor's error, the scale's error, the
+    rounding of D q and of H_b are carried through the first-order change of W_u in every
+    entry's real and imaginary direction, and the scale's error and the roundings of the
+    cell and the column scaling are added. A lane whose rows are raised by 2^m rounds H_b
+    at 2^-m of the unscaled rows."""
     channel = q[:, None] * h_q / 8.0
-    weights, gram = mmse(channel, sigma2)
+    spread = math.sin(math.pi * drift) ** 2 / 3.0 * gain * np.sum(np.abs(h_q / 8.0) ** 2, axis=1)
+    scale = (1.0 + spread / sigma2) ** -0.5
+    scaled = scale[:, None] * channel
+    unscaled, gram = mmse(scaled, sigma2)
+    weights = unscaled * scale[None, :]
+    adjoint = (channel / (sigma2 + spread)[:, None]).conj().T
+    direct = np.linalg.solve(adjoint @ channel + np.eye(channel.shape[1]), adjoint)
+    assert np.allclose(direct, weights, rtol=1e-9, atol=1e-12 * np.max(np.abs(weights)))
+    scale_error = scale_bound(scale)
+    rows = 2.0 ** -lane_raise(scale, q, dq, h_q, nvar)
     inverse = np.linalg.inv(gram)
     chains, streams = channel.shape
     first_order = 0.0
     for chain in range(chains):
-        entry_error = abs(dq[chain]) * np.abs(h_q[chain]) / 8.0 + math.sqrt(2.0) / 2.0 / 8.0
+        factor_error = scale[chain] * dq[chain] + abs(q[chain]) * scale_error[chain] + math.sqrt(2.0) * 2.0 ** -13
+        entry_error = factor_error * np.abs(h_q[chain]) / 8.0 + rows * math.sqrt(2.0) / 2.0 / 8.0
         for stream in range(streams):
             for step in (1.0, 1.0j):
-                change = np.zeros_like(channel)
+                change = np.zeros_like(scaled)
                 change[chain, stream] = step
-                slope = inverse @ (change.conj().T - (change.conj().T @ channel + channel.conj().T @ change) @ weights)
+                slope = inverse @ (change.conj().T - (change.conj().T @ scaled + scaled.conj().T @ change) @ unscaled)
                 first_order += entry_error[stream] * np.linalg.norm(slope)
-    bound = 2 ** 12 * (first_order + CELL_RELATIVE * np.max(np.abs(weights))) + 2.0 ** -6
-    return 2 ** 12 * weights, bound
+    largest = np.max(np.abs(unscaled))
+    column = sum(scale_error[chain] * np.linalg.norm(unscaled[:, chain]) for chain in range(chains))
+    rounding = (CELL_RELATIVE + 0.5 * math.sqrt(2.0 * chains * streams) * 2.0 ** -16) * largest
+    bound = 2 ** 12 * (first_order + column + rounding) + 2.0 ** -6
+    faults = {"no_drift_noise": 2 ** 12 * mmse(channel, sigma2)[0], "no_column_scaling": 2 ** 12 * unscaled}
+    return 2 ** 12 * weights, bound, scale, faults
 
 
 def build_edge(rng, name, chains, out_dir):
@@ -224,21 +280,26 @@ def build_edge(rng, name, chains, out_dir):
     frames = [
         # A weak channel under strong noise, where the cells' noise floor sets the exponent,
         # ahead of a frame with little noise: the last words of frame 1 must keep its noise.
-        dict(nvar=(1 << 22) + 5, scale=0.25, phases=[0x8000 - 0x180 * c for c in range(chains)],
+        # The SCOs are -60 ppm, +60 ppm and the field's largest magnitude.
+        dict(nvar=(1 << 22) + 5, scale=0.25, rate=-16106, phases=[0x8000 - 0x180 * c for c in range(chains)],
              delays=[0, 0x2000, -0x1F00, 0x4000, 0x0100, int(rng.integers(-0x3000, 0x3000))]),
-        dict(nvar=256 + 77, scale=1.0, phases=[int(v) for v in rng.integers(0, 1 << 16, chains)],
+        dict(nvar=256 + 77, scale=1.0, rate=16106, phases=[int(v) for v in rng.integers(0, 1 << 16, chains)],
              delays=[int(v) for v in rng.integers(-0x4000, 0x4000, 4)] + [-0x2000]),
+        dict(nvar=20000, scale=0.5, rate=-32768, phases=[0x6000 + 0x0900 * c for c in range(chains)],
+             delays=[0x1000, -0x3000, int(rng.integers(-0x4000, 0x4000)), 0x3F00]),
     ]
-    frame_lines, h_lines, block_lines, expect_lines, bound_lines = [], [], [], [], []
+    frame_lines, h_lines, block_lines, expect_lines, bound_lines, scale_lines = [], [], [], [], [], []
     cycle = 20
     worst_frame = []
-    stats = dict(edge=0, caught=0, checked=0)
+    stats = dict(edge=0, caught=0, checked=0, no_drift_noise=0, no_column_scaling=0)
     for index, frame in enumerate(frames):
         h_q = draw_channel(rng, chains, frame["scale"])
         sigma2 = frame["nvar"] / 64.0
+        drift = frame["rate"] * 2.0 ** -19
         start = cycle
         phase_word = sum(p << (16 * c) for c, p in enumerate(frame["phases"]))
-        frame_lines.append(f"{start | frame['nvar'] << 32 | phase_word << 56:0{(56 + 16 * chains) // 4}x}")
+        frame_word = start | frame["nvar"] << 32 | (frame["rate"] & 0xFFFF) << 56 | phase_word << 72
+        frame_lines.append(f"{frame_word:0{(72 + 16 * chains) // 4}x}")
         for round_index in range(rounds):
             for beat in range(64):
                 word = 0
@@ -261,19 +322,30 @@ def build_edge(rng, name, chains, out_dir):
                 bins = lane_bins(word_index)
                 line = 0
                 bound_word = 0
+                scale_word = 0
                 for slot, (edge, bin_abs, sign) in enumerate(bins):
                     k = bitrev9(8 * word_index + EDGE_LANES[slot])
                     q = np.ones(chains, dtype=complex)
                     dq = np.zeros(chains)
+                    gain = np.zeros(chains)
                     for chain in range(chains):
                         q[chain], dq[chain] = factor(frame["phases"][chain], signed16(delay), bin_abs, sign, edge)
-                    target, bound = edge_weights(h_q[:, :, k], sigma2, q, dq)
-                    frame_target, _ = edge_weights(h_q[:, :, k], sigma2, np.ones(chains), np.zeros(chains))
+                        gain[chain] = drift_gain(frame["phases"][chain], bin_abs, sign, edge)
+                    target, bound, scale, faults = edge_weights(h_q[:, :, k], sigma2, q, dq, gain, drift,
+                                                                frame["nvar"])
+                    frame_target = 2 ** 12 * mmse(h_q[:, :, k] / 8.0, sigma2)[0]
                     if edge:
                         stats["edge"] += 1
                         miss = np.linalg.norm(frame_target - target)
                         stats["caught"] += int(miss > bound)
                         worst_frame.append(miss / bound)
+                        for fault, weights in faults.items():
+                            stats[fault] += int(np.linalg.norm(weights - target) > bound)
+                    for chain in range(chains):
+                        at = 40 * (2 * chain + slot)
+                        expected = int(round(scale[chain] * 2 ** 20))
+                        limit = int(math.ceil(scale_bound(scale[chain]) * 2 ** 20))
+                        scale_word |= (expected | limit << 24 | int(edge) << 39) << at
                     for stream in range(streams):
                         for chain in range(chains):
                             value = target[stream, chain]
@@ -287,18 +359,25 @@ def build_edge(rng, name, chains, out_dir):
                 line |= edges << (FIELD_W * 4 * streams * chains)
                 expect_lines.append(f"{line:0{(FIELD_W * 4 * streams * chains + 2 + 3) // 4}x}")
                 bound_lines.append(f"{bound_word:016x}")
+                scale_lines.append(f"{scale_word:0{80 * chains // 4}x}")
         cycle = issue + FRAME_GAP
     # Frame weights on the band edge must miss the bound in most of its lanes, so the test
     # fails when a block's own phase is not used.
     assert stats["caught"] >= stats["edge"] // 2, stats
+    # So must the weights without the drift noise and those without the column scaling.
+    # The drift noise moves the weights of a well-conditioned bin little, so fewer of its
+    # lanes fail.
+    assert stats["no_drift_noise"] >= 20 and stats["no_column_scaling"] >= stats["edge"] // 4, stats
     for suffix, lines in (("edge_frames", frame_lines), ("edge_h", h_lines), ("edge_blocks", block_lines),
-                          ("edge_expect", expect_lines), ("edge_bound", bound_lines)):
+                          ("edge_expect", expect_lines), ("edge_bound", bound_lines), ("edge_scale", scale_lines)):
         with open(os.path.join(out_dir, f"{name}_{suffix}.hex"), "w") as handle:
             handle.write("\n".join(lines) + "\n")
     with open(os.path.join(out_dir, f"{name}_edge_count.hex"), "w") as handle:
         handle.write(f"{len(frames):08x}\n{len(block_lines):08x}\n")
     print(f"{name}: {len(block_lines)} blocks of band-edge weights, frame weights miss the bound in "
-          f"{stats['caught']} of {stats['edge']} band-edge lanes, median {np.median(worst_frame):.1f} times")
+          f"{stats['caught']} of {stats['edge']} band-edge lanes, median {np.median(worst_frame):.1f} times; "
+          f"weights without the drift noise miss it in {stats['no_drift_noise']}, without the column "
+          f"scaling in {stats['no_column_scaling']}")
 
 
 # STARTING PHASE

@@ -6,6 +6,8 @@ rtl/macros/fakeregfile_64x64.v
 rtl/agc_sincos_rom.v
 rtl/agc_recip_seed_rom.v
 rtl/agc_recip.v
+rtl/agc_fw_track_rsqrt_rom.v
+rtl/agc_fw_track_drift.v
 rtl/agc_fw_track_factor.v
 rtl/agc_fw_delay.v
 rtl/agc_fw_weight_cell.v

@@ -52,6 +52,9 @@ module track_bench #(
   logic [           5:0] m_word;
   logic [           1:0] m_edge;
   logic [NC*2*2*Q_W-1:0] m_factor;
+  logic                  ahead_valid;
+  logic [           5:0] ahead_word;
+  logic [   NC*2*17-1:0] m_scale;
 
   agc_fw_track_factor #(
       .NUM_CHAINS(NC)
@@ -62,6 +65,10 @@ module track_bench #(
       .start_delay(start_delay),
       .start_phase(start_phase),
       .fold_table (`AGC_DEF_FOLD_TABLE),
+      .ahead_valid(ahead_valid),
+      .ahead_word (ahead_word),
+      .drift_level('0),
+      .m_scale    (m_scale),
       .m_valid    (m_valid),
       .m_first    (m_first),
       .m_last     (m_last),
@@ -181,6 +188,31 @@ module track_bench #(
         end
       end
       line <= line + 1;
+    end
+  end
+
+  // DRIFT-NOISE SCALE
+  // A zero drift level must give a scale of exactly one one cycle after every factor beat,
+  // and the level of a word is asked for nine cycles ahead of its beat.
+  logic       scale_due;
+  logic [5:0] ahead_line [10];
+  logic [9:0] ahead_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scale_due  <= 1'b0;
+      ahead_seen <= '0;
+    end else begin
+      scale_due  <= m_valid;
+      ahead_seen <= {ahead_seen[8:0], ahead_valid};
+      ahead_line[0] <= ahead_word;
+      for (int step = 1; step < 10; step++) ahead_line[step] <= ahead_line[step-1];
+      if (scale_due && m_scale != {(2 * NC) {17'h10000}}) begin
+        report($sformatf("cycle %0d: scale %h with a zero drift level", cycle, m_scale));
+      end
+      if (m_valid && (!ahead_seen[8] || ahead_line[8] != m_word)) begin
+        report($sformatf("cycle %0d: word %0d was not asked for nine cycles ahead", cycle, m_word));
+      end
     end
   end
 

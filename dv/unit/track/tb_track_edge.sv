@@ -22,15 +22,18 @@ module track_edge_bench #(
   localparam int H_W = ENGINES * 8 * BIN_C_W;
   localparam int FIELD_W = 40;
   localparam int EXPECT_W = FIELD_W * 4 * NC * NS + 2;
-  localparam int FRAME_W = 56 + 16 * NC;
+  localparam int FRAME_W = 72 + 16 * NC;
+  localparam int SCALE_W = 80 * NC;
   localparam int MAX_FRAMES = 4;
   localparam int MAX_BLOCKS = 16;
   localparam int WORDS = 64;
   localparam int H_LEAD = 26;
-  // Issue to the write of word 0: start lag, factor, H read, products, rounding, cell and
-  // output register. Word w of block b must be written after block b - 1 read it (issue
-  // + 24 + w at the earliest) and before block b reads it (issue + 88 + w).
-  localparam int LATENCY = 12 + 17 + 1 + 1 + 1 + ((NC > 2) ? 50 : 19) + 1;
+  // Issue to the write of word 0: start lag, factor, scale, scaled factor and its rounding,
+  // products, rounding, cell, column scaling and output register. Word w of block b must
+  // be written after block b - 1 read it (issue + 24 + w at the earliest) and before block
+  // b reads it (issue + 88 + w).
+  localparam int START_LAG = (NC > 2) ? 12 : 24;
+  localparam int LATENCY = START_LAG + 17 + 1 + 2 + 2 + ((NC > 2) ? 50 : 19) + 2;
   localparam int REPORT_LIMIT = 10;
 
   // VECTORS
@@ -39,6 +42,7 @@ module track_edge_bench #(
   logic [        55:0] block_mem   [             MAX_BLOCKS];
   logic [EXPECT_W-1:0] expect_mem  [       MAX_BLOCKS*WORDS];
   logic [        63:0] bound_mem   [       MAX_BLOCKS*WORDS];
+  logic [ SCALE_W-1:0] scale_mem   [       MAX_BLOCKS*WORDS];
   logic [        31:0] count_mem   [                      2];
   int                  frame_count;
   int                  block_count;
@@ -53,6 +57,7 @@ module track_edge_bench #(
     $readmemh({dir, "/", NAME, "_edge_blocks.hex"}, block_mem);
     $readmemh({dir, "/", NAME, "_edge_expect.hex"}, expect_mem);
     $readmemh({dir, "/", NAME, "_edge_bound.hex"}, bound_mem);
+    $readmemh({dir, "/", NAME, "_edge_scale.hex"}, scale_mem);
     $readmemh({dir, "/", NAME, "_edge_count.hex"}, count_mem);
     frame_count = int'(count_mem[0]);
     block_count = int'(count_mem[1]);
@@ -63,6 +68,7 @@ module track_edge_bench #(
   // DUT AND FRAME WEIGHT ENGINE
   logic                   frame_start;
   logic [`AGC_NVAR_W-1:0] frame_nvar;
+  logic [           15:0] frame_rate;
   logic [      NC*16-1:0] frame_phase;
   // The phase follows the frame start by two cycles, as the starting-phase unit gives it.
   logic                   phase_valid;
@@ -86,6 +92,7 @@ module track_edge_bench #(
       .rst_n      (rst_n),
       .frame_start(frame_start),
       .frame_nvar (frame_nvar),
+      .frame_rate (frame_rate),
       .fold_table (`AGC_DEF_FOLD_TABLE),
       .phase_valid(phase_valid),
       .frame_phase(frame_phase),
@@ -151,6 +158,7 @@ module track_edge_bench #(
       h_at <= -1;
       frame_start <= 1'b0;
       frame_nvar <= '0;
+      frame_rate <= '0;
       frame_phase <= '0;
       phase_valid <= 1'b0;
       phase_due <= 2'b00;
@@ -163,6 +171,7 @@ module track_edge_bench #(
       cycle <= cycle + 1;
       frame_start <= 1'b0;
       frame_nvar <= 24'($urandom);
+      frame_rate <= 16'($urandom);
       for (int chain = 0; chain < NC; chain++) begin
         frame_phase[16*chain+:16] <= 16'($urandom);
       end
@@ -180,7 +189,8 @@ module track_edge_bench #(
       if (next_frame < frame_count && longint'(frame_mem[next_frame][31:0]) == cycle) begin
         frame_start <= 1'b1;
         frame_nvar <= frame_mem[next_frame][55:32];
-        phase_next <= frame_mem[next_frame][FRAME_W-1:56];
+        frame_rate <= frame_mem[next_frame][71:56];
+        phase_next <= frame_mem[next_frame][FRAME_W-1:72];
         phase_due <= {phase_due[0], 1'b1};
         h_frame <= next_frame;
         h_count <= 0;
@@ -352,9 +362,57 @@ module track_edge_bench #(
     end
   end
 
+  // DRIFT-NOISE SCALE
+  // D of every lane and chain, as the factor gives it one cycle after the factor beat,
+  // against the double-precision value. Outside the band edge it must be exactly one.
+  int  scale_line;
+  real scale_worst;
+  int  scale_checked;
+
+  initial begin
+    scale_line = 0;
+    scale_worst = 0.0;
+    scale_checked = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.scale_valid_reg) begin
+      if (scale_line < block_count * WORDS) begin
+        for (int slot = 0; slot < 2 * NC; slot++) begin
+          logic [39:0] field;
+          real got;
+          real want;
+          real limit;
+          field = scale_mem[scale_line][40*slot+:40];
+          got   = $itor(dut.factor_scale[17*slot+:17]) * 16.0;
+          want  = $itor(field[23:0]);
+          limit = $itor(field[38:24]);
+          if (!field[39]) begin
+            if (dut.factor_scale[17*slot+:17] != 17'h10000) begin
+              report($sformatf("line %0d slot %0d: scale %h outside the band edge", scale_line, slot,
+                               dut.factor_scale[17*slot+:17]));
+            end
+          end else begin
+            scale_checked++;
+            if ((got - want) > limit || (want - got) > limit) begin
+              report($sformatf("line %0d slot %0d: scale %.0f, expected %.0f within %.0f (2^-20)", scale_line,
+                               slot, got, want, limit));
+            end else if ((got - want) / limit > scale_worst) begin
+              scale_worst = (got - want) / limit;
+            end else if ((want - got) / limit > scale_worst) begin
+              scale_worst = (want - got) / limit;
+            end
+          end
+        end
+      end
+      scale_line <= scale_line + 1;
+    end
+  end
+
   assign done = checked;
 
   final begin
+    $display("[%s edge] %0d band-edge scales, worst error %.3f of its bound", NAME, scale_checked, scale_worst);
     $display(
         "[%s edge] %0d blocks, %0d band-edge and %0d other lanes, worst squared error %.3f of its bound, %0d errors",
         NAME, next_block, edge_checked, plain_checked, worst_ratio, errors);

@@ -275,10 +275,18 @@ def write_build(out_dir, NC, NS):
                 window = samples[:, begin:begin + N]
                 y_freq = np.fft.fft(window, axis=1)
                 weights = frame_weights.copy()
-                for k in np.nonzero(np.any(q != 1.0, axis=0))[0]:
+                # The band-edge weights take the channel's change across the block as noise
+                # of each chain, v_c = sin^2(pi r) / 3 R^2 |inv|^2 sum_s |H_0|^2.
+                drift_term = math.sin(math.pi * rate * 2.0 ** -19) ** 2 / 3.0
+                # It applies in every block, also where q is one.
+                for k in np.nonzero(np.abs(signed_bins()) >= EDGE_FIRST)[0]:
+                    k_s = k - N if k >= N // 2 else k
+                    gain = np.array([track_gen.drift_gain(phase, abs(k_s), 1 if k_s > 0 else -1, True)
+                                     for phase in psi])
+                    spread = drift_term * gain * np.sum(np.abs(h_freq[:, :, k]) ** 2, axis=1)
                     hk = q[:, k, None] * h_freq[:, :, k]
-                    gram = hk.conj().T @ hk + sigma2 * np.eye(NS)
-                    weights[k] = np.linalg.solve(gram, hk.conj().T)
+                    adjoint = (hk / (sigma2 + spread)[:, None]).conj().T
+                    weights[k] = np.linalg.solve(adjoint @ hk + np.eye(NS), adjoint)
                 x_exact = np.einsum("ksc,ck->sk", weights, y_freq) * 2 ** 10
                 x_frame = np.einsum("ksc,ck->sk", frame_weights, y_freq) * 2 ** 10
                 # The delay correction multiplies bin k by exp(+j 2 pi k_s d_b 2^-14 / 512).
