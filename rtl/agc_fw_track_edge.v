@@ -400,13 +400,19 @@ module agc_fw_track_edge #(
   wire level_rd_en;
   wire [5:0] level_rd_addr;
   wire [SLOTS*LEVEL_W-1:0] level_data;
+  reg [SLOTS*LEVEL_W-1:0] level_data_reg;
   reg [SLOTS*DRIFT_W-1:0] level_drift;
   reg [SLOTS*5-1:0] level_row_lead;
 
+  // The levels are read two cycles ahead and registered, so no logic follows the memory.
+  always @(posedge clk) begin
+    level_data_reg <= level_data;
+  end
+
   always @(*) begin
     for (index = 0; index < SLOTS; index = index + 1) begin
-      level_drift[index*DRIFT_W+:DRIFT_W] = level_data[index*LEVEL_W+:DRIFT_W];
-      level_row_lead[index*5+:5] = level_data[index*LEVEL_W+DRIFT_W+:5];
+      level_drift[index*DRIFT_W+:DRIFT_W] = level_data_reg[index*LEVEL_W+:DRIFT_W];
+      level_row_lead[index*5+:5] = level_data_reg[index*LEVEL_W+DRIFT_W+:5];
     end
   end
 
@@ -821,8 +827,10 @@ module agc_fw_track_edge #(
   // SCALE MEMORY
   // D and m of a word wait for the cell's weights in a memory, which word w of the next
   // block overwrites only 64 cycles later.
-  wire [SLOTS*SCALE_W-1:0] column_scale;
-  wire [7:0] column_raise;
+  wire [SLOTS*SCALE_W-1:0] scale_rd_scale;
+  wire [7:0] scale_rd_raise;
+  reg [SLOTS*SCALE_W-1:0] column_scale;
+  reg [7:0] column_raise;
   wire scale_rd_en;
   wire [5:0] scale_rd_addr;
 
@@ -836,11 +844,18 @@ module agc_fw_track_edge #(
       .wr_data({raise_reg, scaled_scale_reg}),
       .rd_en  (scale_rd_en),
       .rd_addr(scale_rd_addr),
-      .rd_data({column_raise, column_scale})
+      .rd_data({scale_rd_raise, scale_rd_scale})
   );
+
+  // Read one cycle ahead and registered, so no logic follows the memory
+  always @(posedge clk) begin
+    column_scale <= scale_rd_scale;
+    column_raise <= scale_rd_raise;
+  end
 
   // COLUMN SCALING
   reg [CELL_LAT-1:0] cell_valid_line_reg;
+  reg [5:0] scale_rd_word_reg;
   reg [5:0] cell_word_reg;
   reg column_valid_reg;
   reg [5:0] column_word_reg;
@@ -859,11 +874,11 @@ module agc_fw_track_edge #(
     end
   end
 
-  assign scale_rd_en = cell_valid_line_reg[CELL_LAT-2];
+  assign scale_rd_en = cell_valid_line_reg[CELL_LAT-3];
 
   agc_fw_delay #(
       .WIDTH(6),
-      .DEPTH(CELL_LAT - 1)
+      .DEPTH(CELL_LAT - 2)
   ) u_word_line (
       .clk     (clk),
       .in_data (cell_in_word_reg),
@@ -872,7 +887,8 @@ module agc_fw_track_edge #(
 
   // Entry e of a lane is stream e / NC and chain e % NC, so column c takes D of chain c.
   always @(posedge clk) begin
-    cell_word_reg   <= scale_rd_addr;
+    scale_rd_word_reg <= scale_rd_addr;
+    cell_word_reg <= scale_rd_word_reg;
     column_word_reg <= cell_word_reg;
     for (index = 0; index < 2; index = index + 1) begin
       if (cell_shift[index] > {2'd0, column_raise[index*4+:4]}) begin

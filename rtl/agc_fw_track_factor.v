@@ -16,9 +16,9 @@ module agc_fw_track_factor #(
     input wire [NUM_CHAINS*16-1:0] start_phase,  // psi per chain, 2^-16 sample
     input wire [  `AGC_FOLD_W-1:0] fold_table,   // R(k) at |k_s| = 205 + i, UQ1.15
 
-    // Drift level A of every lane, read one cycle after the word ahead
-    output reg                        ahead_valid,
-    output reg  [                5:0] ahead_word,
+    // Drift level A of every lane, two cycles after the word ahead
+    output wire                       ahead_valid,
+    output wire [                5:0] ahead_word,
     input  wire [NUM_CHAINS*2*24-1:0] drift_level,
 
     // Factor stream, one W memory word a cycle, and the drift-noise scale one cycle later
@@ -407,17 +407,8 @@ module agc_fw_track_factor #(
   end
 
   // DRIFT-NOISE SCALE
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ahead_valid <= 1'b0;
-    end else begin
-      ahead_valid <= e_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    ahead_word <= e_word;
-  end
+  assign ahead_valid = e_valid;
+  assign ahead_word  = e_word;
 
   generate
     for (c = 0; c < LANES_OUT; c = c + 1) begin : g_drift

@@ -193,7 +193,7 @@ module track_bench #(
 
   // DRIFT-NOISE SCALE
   // A zero drift level must give a scale of exactly one one cycle after every factor beat,
-  // and the level of a word is asked for nine cycles ahead of its beat.
+  // and the level of a word is asked for ten cycles ahead of its beat.
   logic       scale_due;
   logic [5:0] ahead_line [10];
   logic [9:0] ahead_seen;
@@ -210,8 +210,8 @@ module track_bench #(
       if (scale_due && m_scale != {(2 * NC) {17'h10000}}) begin
         report($sformatf("cycle %0d: scale %h with a zero drift level", cycle, m_scale));
       end
-      if (m_valid && (!ahead_seen[8] || ahead_line[8] != m_word)) begin
-        report($sformatf("cycle %0d: word %0d was not asked for nine cycles ahead", cycle, m_word));
+      if (m_valid && (!ahead_seen[9] || ahead_line[9] != m_word)) begin
+        report($sformatf("cycle %0d: word %0d was not asked for ten cycles ahead", cycle, m_word));
       end
     end
   end
