@@ -390,29 +390,78 @@ Band-edge weights
 -----------------
 
 ``agc_fw_track_edge`` gives lanes 1 and 6 of every W memory word for one block, from
-the frame's ``H_0`` and the block's factor. The H beats of a frame's CIR feed write
-lanes 1 and 6 of every entry into an H memory (``agc_ram_1r1w``, 64 x 288 bits in the
-small build, two banks of 64 x 576 bits in the large build, one per round). A block's
-issue starts ``agc_fw_track_factor`` 12 cycles later with the block's ``d_b`` and the
-frame's ``psi``, and the H memory is read one word a cycle in step with the factor. Per
-word and lane the steps are:
+the frame's ``H_0``, the block's factor and the drift noise of the tracker note
+(``units/tracker.rst``, Drift noise). The H beats of a frame's CIR feed write lanes 1
+and 6 of every entry into an H memory (``agc_ram_1r1w``, 64 x 288 bits in the small
+build, two banks of 64 x 576 bits in the large build, one per round). A block's issue
+starts ``agc_fw_track_factor`` 24 cycles (small build) or 12 cycles (large build) later
+with the block's ``d_b`` and the frame's ``psi``, and the H memory is read one word a
+cycle in step with the factor. Per word and lane the steps are:
 
-#. ``q`` of the entry's chain times ``H_0``, four 18 x 18-bit products per entry
+#. the drift-noise scale ``D_c`` of every chain, one cycle after the factor
+#. the lane's raise ``m`` and ``q' = 2^m D_c q``, rounded at 2^-12
+#. ``q'`` of the entry's chain times ``H_0``, four 18 x 18-bit products per entry
 #. the complex sum rounded at 2^-12 and saturated to the 18-bit bin
 #. one ``agc_fw_weight_cell`` (small build) or ``agc_fw_quad_cell`` (large build) per
-   lane, 19 or 50 cycles
+   lane, 19 or 50 cycles, with the noise ``4^m v``
+#. column ``c`` of the cell's weights times ``D_c``, rounded, and the shift lowered by
+   ``m``
 #. the word ``{shift, W}`` of both lanes, in the W memory's lane format
 
-The cells take the frame's noise level when word 0 of a pass enters them, the exponent
-with it and the noise one cycle later, because they read the two in their second and
-third stage. The last words of a frame's last block thus keep their frame's noise while
-the next frame has already started.
+Drift noise
+~~~~~~~~~~~
+
+The scale is ``D_c = p / sqrt(p^2 + A R^2 |z|^2)`` with ``z = 1 + R e(psi_c)`` and
+``p = max(|z|^2, 1/64)`` from the factor, which is ``(1 + v_c / sigma^2)^-1/2``. The drift
+level ``A = Kn sum_s |H_0[c, s]|^2`` holds the rest of ``v_c / sigma^2``, with
+``Kn = sin^2(pi r) / (3 v)``, ``r = 2^-19 SCO`` and ``v`` the frame's noise register.
+
+- Per frame, with ``frame_start``: ``1/v`` from ``agc_recip`` (a noise of 0 is taken as
+  1), and ``sin^2(pi r) / 3`` as ``K0 (1 - K0)`` with ``K0 = (pi r)^2 / 3``. That series
+  is within 2^-14 of the sine over the SCO field (its ``|r|`` is at most 1/16) and within
+  2^-18 at 60 ppm. ``Kn`` is ready 9 cycles after ``frame_start``, long before the feed's
+  first H beat.
+- Per H beat: ``sum_s |H_0|^2`` of every chain and lane, as a 16-bit mantissa times
+  ``Kn``, goes into the level memory four cycles after the beat, with the leading one of
+  the row's largest part of ``H_0`` (``agc_ram_1r1w``, 64 x 116 bits, one bank per round).
+- Per word of a pass: ``agc_fw_track_factor`` asks for the word's levels ten cycles
+  ahead of its factor, and one ``agc_fw_track_drift`` per lane and chain forms ``D`` in
+  floats of 18-bit mantissas. It adds ``p^2`` and ``A R^2 |z|^2`` as ``p (p + A R^2 u)``
+  with ``u = |z|^2 / p``, which is 1 or ``64 |z|^2``, so no division is needed. The
+  reciprocal square root is a seed from a 256-entry table
+  (``agc_fw_track_rsqrt_rom``, made by ``dv/unit/track/gen_rsqrt_seed.py``) and one
+  Newton step. ``D`` leaves 11 cycles after the factor's power, one cycle after ``q``.
+  A zero ``R``, ``|z|``, SCO or ``sum |H_0|^2`` gives ``D = 1`` exactly.
+
+Each float of the scale truncates at 2^-17 of its value, the Newton step leaves about
+2^-17 and ``D`` is rounded at 2^-17. The truncations of ``A`` (16-bit mantissas of
+``sum |H_0|^2``, ``Kn`` and their product) and the reciprocal of ``v`` stay below 2^-12 of
+``v_c / sigma^2`` together with the sine's series, which moves ``D`` by at most half as
+much. The unit test holds every band-edge ``D`` to ``2^-16 + 2^-12 D``, and its worst
+error was 0.33 of that bound (``make unit-track``, Verification).
+
+Rows scaled by a small ``D`` would lose their bits to the rounding of ``H_b`` at 2^-12,
+and the weights take that loss in proportion to ``1 / D``. The unit therefore raises the
+rows of a lane by ``2^m``, as far as every part of ``2^m D q`` and of ``H_b`` stays within
+17 bits by the leading ones of ``D``, ``q`` and the row of ``H_0``, and as far as
+``4^m v`` stays below 2^24, at most 15. The cell then works on ``2^m H'`` with the noise
+``4^m v`` and gives ``2^-m`` of the weights, which the lower shift restores. A lane whose
+every ``D`` is exactly one keeps ``m = 0``, so the lanes outside the band edge, and every
+lane of a frame without SCO, give the frame engine's weights bit for bit. Each word
+carries its own pass's noise and ``m`` to the cells, which read the exponent one cycle
+and the noise two cycles after the word enters, and ``D`` and ``m`` wait for the cell's
+output in a scale memory (``agc_ram_1r1w``, 64 x 76 bits small, 64 x 144 bits large),
+which the next block overwrites 64 cycles after this one writes it. The last words of a
+frame's last block thus keep their frame's noise while the next frame has already
+started.
 
 ============================  =========================  ========================================
 port                          width                      meaning
 ============================  =========================  ========================================
 ``frame_start``               1                          the frame's CIR feed starts
 ``frame_nvar``                24                         the frame's noise, with ``frame_start``
+``frame_rate``                16                         the frame's ``SCO``, 2^-28 sample per
+                                                         sample, with ``frame_start``
 ``phase_valid``               1                          take ``frame_phase``
 ``frame_phase``               NC x 16                    ``psi_c``, 2^-16 sample, with ``phase_valid``
 ``h_valid``, ``h_first``,     as ``agc_fw_weights``      the CIR engines' beats
@@ -423,26 +472,31 @@ port                          width                      meaning
 ``m_data``                    2 x (NC NS 36 + 6)         lane 1 then lane 6, ``{shift, W}`` each
 ============================  =========================  ========================================
 
-Word ``w`` leaves 52 + ``w`` cycles (small build) or 83 + ``w`` cycles (large build)
-after the issue (12 cycles of lag, 17 of the factor, the H read, two product stages, the
-cell and the output register). The tracker note gives the W memory timing that this
-meets. Blocks must be issued at least 64 cycles apart, and a frame must start at least
-64 cycles after the last issue, which the sequencer's block period and terminator rule
-give. The unit reads ``psi`` when a block's pass starts, 12 cycles after the issue, so
-``phase_valid`` may follow a frame's block 0 issue by up to 11 cycles.
+Word ``w`` leaves 67 + ``w`` cycles (small build) or 86 + ``w`` cycles (large build)
+after the issue (24 or 12 cycles of lag, 17 of the factor, one of the scale, two of the
+scaled factor, two product stages, the cell, the column scaling and the output
+register). The drift noise added 3 cycles to the path and 12 cycles of lag in the small
+build, whose level memory must be written before block 0's pass reads it, and the large
+build keeps 2 of the 5 cycles it had before the apply array's read. The tracker note
+gives the W memory timing that this meets. Blocks must be issued at least 64 cycles
+apart, and a frame must start at least 64 cycles after the last issue, which the
+sequencer's block period and terminator rule give. The unit reads ``psi`` when a block's
+pass starts, 24 cycles (small build) or 12 cycles (large build) after the issue, so
+``phase_valid`` may follow a frame's block 0 issue by up to 23 or 11 cycles.
 
 ``agc_fw_track_start`` computes the starting phase (``units/tracker.rst``) in two
 cycles. ``frame_start`` starts it with the frame's held phase, residual delay,
 ``FRAC_TIMING`` and ``SCO`` from the sequencer, and its result reaches the band-edge
 unit with ``phase_valid`` two cycles after ``frame_start``. Block 0 can be issued one
-cycle after ``frame_start`` in the small build, and its pass reads the phase eleven
-cycles later.
+cycle after ``frame_start`` in the small build, and its pass reads the phase 23 cycles
+later. The sequencer's ``SCO`` goes to the band-edge unit as ``frame_rate`` with the same
+``frame_start``.
 
 The band-edge words go into a W memory of their own (``agc_ram_1r1w``, 64 x 300 bits in
 the small build, 64 x 1164 bits in the large build), which the apply array reads with
 the frame's W memory, at the same address and in the same cycle. Its lanes 1 and 6 take
-the place of the frame's. Word ``w`` of a block is written ``52 + w`` (small) or
-``83 + w`` (large) cycles after the block's issue and read ``88 + w`` cycles after it,
+the place of the frame's. Word ``w`` of a block is written ``67 + w`` (small) or
+``86 + w`` (large) cycles after the block's issue and read ``88 + w`` cycles after it,
 and the block before read it at most ``24 + w`` cycles after this issue, so one memory
 serves every block (``units/tracker.rst``, Weights). Outside the band edge the unit
 writes the frame's weights bit for bit, so the frame's W memory does not keep lanes 1
@@ -458,15 +512,30 @@ small back end) meets the clock:
 unit                    cells      regs     area um^2  WNS timer  WNS layout  worst path
                                                                   estimate
 ======================  =========  =======  =========  =========  ==========  ==============================
-edge, 2 chains          188,880    25,796   27,826     123 ps     280 ps      factor, ratio times table
-edge, 4 chains          1,310,336  172,167  190,702    187 ps     98 ps       quad cell, block normalization
+edge, 2 chains          248,085    32,401   36,187     270 ps     391 ps      timer: H beat to the drift
+                                                                              level's squares, estimate: H
+                                                                              memory to the block's channel
+edge, 4 chains          1,433,896  183,940  208,414    222 ps     36 ps       timer: H beat to the drift
+                                                                              level's squares, estimate:
+                                                                              quad cell, Schur complement
 start, 4 chains         4,475      187      496        637 ps     701 ps      sine times constant
 back end, small build   1,388,582  206,792  208,259    143 ps     236 ps      estimation tag to the block
                                                                               buffer's write enable
 ======================  =========  =======  =========  =========  ==========  ==============================
 
-Before the factor took its products without the negation and in two halves, the edge
-unit missed the timer by 243 ps (small) and 1 ps (large) on those two paths.
+The edge rows were taken on tree 73bc9d6, with the drift noise. On the tree before it
+(8e3108c) the same runs gave 192,813 cells, 26,679 registers and 28,410 um^2 with 342 ps
+and 406 ps (2 chains), and 1,314,803 cells, 173,098 registers and 191,386 um^2 with
+211 ps and 72 ps (4 chains). The drift noise thus adds 7,777 um^2 (27 %) to the small
+build's unit and 17,028 um^2 (9 %) to the large build's, RAM macros not counted: four or
+eight ``agc_fw_track_drift``, the drift levels, the scaled factor and the column
+scaling. The start and back-end rows predate it, and the back end was not synthesized
+again. The layout estimate of the first tree with the drift noise (dfd5827) was 71 ps
+(small) and 5 ps (large), on the paths from the level and scale memories into the
+scale's exponent and the column products, so both memories are now read a cycle ahead
+and registered. Before the factor took its products without the negation and in two
+halves, the edge unit missed the timer by 243 ps (small) and 1 ps (large) on those two
+paths.
 
 Verification
 ------------
@@ -501,9 +570,11 @@ starting phase bit for bit as ``agc_fw_track_start`` does and the factor ``q`` o
 band-edge bin and block from the spec formula with the NCO table
 (``dv/unit/track/gen.py``). The band-edge bins of every block's window are multiplied by
 ``q`` before the samples are written, so the data follow ``H_b = q H_0`` as the tracker
-assumes, and those bins take the weights of ``H_b``. With the frame's weights instead,
-1,101 of the small build's 1,236 and 2,206 of the large build's 2,516 band-edge bins miss
-their tolerance, so a block that is not given its own band-edge weights fails the test.
+assumes, and those bins take the weights of ``H_b`` with the drift noise of the
+descriptor's ``SCO`` (in every block, also where ``q`` is one). With the frame's weights
+instead, 1,461 of the small build's 1,640 and 2,984 of the large build's 3,324 band-edge
+bins miss their tolerance, so a block that is not given its own band-edge weights fails
+the test.
 
 NumPy computes the exact MMSE from the same taps and samples (``sigma^2`` as the
 rounded-down chain mean) and the bins ``2^10 W Y exp(+j 2 pi k_s d_b 2^-14 / 512)``.
@@ -525,8 +596,8 @@ terminator order and codes, admission beats and ``1/beta`` within 16 LSB.
 ==========================  ===============================  ===============================
 ``make unit-weights``       small                            large
 ==========================  ===============================  ===============================
-worst bin error             434 LSB, 0.71 of its tolerance   750 LSB, 0.58 of its tolerance
-worst ``1/beta`` error      1 LSB                            1 LSB
+worst bin error             670 LSB, 0.92 of its tolerance   817 LSB, 0.61 of its tolerance
+worst ``1/beta`` error      0 LSB                            1 LSB
 ==========================  ===============================  ===============================
 
 ``dv/checkers/agc_fft_weights_chk.sv`` asserts: every band-edge word read by the apply
@@ -552,27 +623,55 @@ block were checked in both instances. ``dv/checkers/agc_fw_track_factor_chk.sv``
 asserts the start spacing and the word order of the factor stream.
 
 The same test runs ``agc_fw_track_edge`` with two and four chains beside an
-``agc_fw_weights`` of the same shape, fed the same frames. Two frames carry NumPy
+``agc_fw_weights`` of the same shape, fed the same frames. Three frames carry NumPy
 channels (a sparse channel of 64 taps per chain and stream, its 512-point transform
-rounded) and phases (every chain just below half a sample in frame 1, random in frame
-2). Frame 1 has a weak channel under strong noise (``nvar`` 2^22 + 5), where the cells'
-noise floor sets the exponent of many lanes, and frame 2 little noise (333). Frame 1 has six blocks with ``d_b`` of 0, half a sample,
-about -0.48 sample, one sample, 2^-6 sample and a random value, frame 2 five blocks, and
-frame 2 starts 66 cycles after frame 1's last issue. The phase arrives with
-``phase_valid`` two cycles after the frame start, as in ``agc_fft_weights``, and the small
-build issues block 0 one cycle after the frame start. Block issues are 64 cycles apart
-with gaps between some, and the frame and block inputs carry random values outside their
-pulses. NumPy computes ``2^12 W`` of every lane in double precision from ``H_b = q H_0``,
-with ``q`` from the factor's formula (NCO table and rounded ``R``). The Frobenius norm of
-a lane's error must lie within a bound that carries the factor's bound and the rounding
-of ``H_b`` through the first-order change of ``W`` in every entry's real and imaginary
-direction, plus 2^-10 of the lane's largest weight for the cell. Lanes outside the band
-edge must also equal the frame engine's lanes bit for bit. The test checks the address
-and the cycle of every word (52 + ``w`` or 83 + ``w`` after the issue). Frame weights
-on the band edge miss the bound in 801 (small) and 743 (large) of the 1,133 band-edge
-lanes, so the test fails when a block's own phase is not used (a unit with ``d_b`` tied
-to zero failed 791 and 733 lanes). A unit that read the frame's noise in place of the
-pass's failed 73 lanes in each build.
+rounded), phases and SCOs. Frame 1 has a weak channel under strong noise (``nvar``
+2^22 + 5), where the cells' noise floor sets the exponent of many lanes, every chain just
+below half a sample and an SCO of -60 ppm. Frame 2 has little noise (333), random
+phases and +60 ppm, and frame 3 moderate noise (20,000), phases from 0.375 sample on and the
+SCO field's largest magnitude (-32,768). Frame 1 has six blocks with
+``d_b`` of 0, half a sample, about -0.48 sample, one sample, 2^-6 sample and a random
+value, frame 2 five blocks and frame 3 four, and each frame starts 66 cycles after the
+last issue of the one before. The phase arrives with ``phase_valid`` two cycles after
+the frame start, as in ``agc_fft_weights``, and the small build issues block 0 one cycle
+after the frame start. Block issues are 64 cycles apart with gaps between some, and the
+frame and block inputs carry random values outside their pulses.
+
+NumPy computes ``2^12 W`` of every lane in double precision from ``H_b = q H_0`` with the
+drift noise, ``W = (H_b^H S^-1 H_b + I)^-1 H_b^H S^-1``, with ``q`` from the factor's
+formula (NCO table and rounded ``R``) and ``v_c`` from the tracker note's formula with the
+same ``R`` and ``e`` and the exact sine. It checks that the scaled form
+``W_u D`` gives the same weights. The Frobenius norm of a lane's error must lie within a
+bound that carries the errors of the factor, of ``D`` (``2^-16 + 2^-12 D``), of the
+rounding of ``D q`` at 2^-13 and of the rounding of ``H_b`` at ``2^-m`` through the
+first-order change of ``W_u`` in every entry's real and imaginary direction. It adds the
+scale's error through the columns, 2^-10 of the lane's largest ``W_u`` for the cell and
+half an LSB of every weight for the column scaling. ``m`` is the least the RTL can take.
+Lanes outside the band edge must also equal the frame engine's lanes bit for bit, and
+there ``D`` must be exactly one. The test holds every band-edge ``D`` that the factor
+gives to its bound, and checks the address and the cycle of every word (67 + ``w`` or
+86 + ``w`` after the issue).
+
+Units with a planted fault, each on a copy of the tree, fail as below, counted in
+failed checks of the 1,545 band-edge lanes per build (``make unit-track``). NumPy's own
+counts, from ``gen.py``, are given where it forms the faulty weights as well.
+
+=================================================  ===================  ===================
+fault                                              small               large
+=================================================  ===================  ===================
+frame weights on the band edge (NumPy)             1,146               1,050
+no drift noise (``Kn`` held at zero), lanes        100 (NumPy 98)      167 (NumPy 165)
+no drift noise, lanes and scales                   1,766               3,568
+column scaling by ``D`` left out                   628 (NumPy 627)     579 (NumPy 582)
+``d_b`` tied to zero                               1,136               1,038
+the frame's noise in place of the pass's           184                 128
+=================================================  ===================  ===================
+
+The drift noise moves the weights of a well-conditioned bin little, because with as
+many chains as streams the weights tend to the channel's inverse whatever noise each
+chain has, so fewer lanes fail without it than without the column scaling. The scale
+check then fails as well, in 1,666 of the small build's 3,090 band-edge scales and 3,401
+of the large build's 6,180.
 
 ``agc_fw_track_start`` runs with two and four chains over 256 inputs, most of them
 random, one every two of three cycles. NumPy evaluates the formula with the model's
@@ -585,7 +684,8 @@ the frame start after the last issue and the word order.
 ======================  ==================================  ==================================
 ``make unit-track``     small (two chains)                  large (four chains)
 ======================  ==================================  ==================================
-band-edge weights       0.045 of the squared bound          0.022 of the squared bound
+band-edge weights       0.014 of the squared bound          0.014 of the squared bound
+drift-noise scale       0.333 of its bound                  0.275 of its bound
 starting phase          141 of 176 (2^-20 sample)           144 of 176 (2^-20 sample)
 ======================  ==================================  ==================================
 

@@ -8,8 +8,9 @@ linear phase of ``d_b`` (``units/fft_weights.rst``). With the raised-cosine puls
 frame format note, the band from 0.4 to 0.6 of the chip rate folds onto the band edge,
 and the folded part turns with the sampling phase. The tracker recomputes the MMSE
 weights of the band-edge bins for every block from the CIR spectrum ``H_0`` and the
-block's phase. It needs one real parameter per chain, the chain's sampling phase at
-the CEF, which it refines from the block's decisions.
+block's phase, and it takes the change of the band-edge channel within the block as
+noise of the chain (drift noise). It needs one real parameter per chain, the chain's
+sampling phase at the CEF, which it refines from the block's decisions.
 
 This brings forward, as far as the sampling drift needs, the decision-directed channel
 tracking that the requirements list as later work. The in-band channel is not
@@ -32,19 +33,22 @@ the large-CEF copy alignment (``units/chan_est.rst``).
 - ``agc_fw_track_factor`` gives ``q_bc(k)`` for lanes 1 and 6 of every W memory word.
 - ``agc_fw_track_edge`` keeps ``H_0`` of lanes 1 and 6, forms ``H_b = q H_0`` and
   computes the MMSE weights of those lanes for every block in two weight cells of its
-  own. They go into a W memory of their own, which the apply array reads in place of
-  lanes 1 and 6 of the frame's weights.
+  own, with the drift noise of every chain from the descriptor's ``SCO``. They go into a
+  W memory of their own, which the apply array reads in place of lanes 1 and 6 of the
+  frame's weights.
 
 The case writer runs the model receiver as the RTL is built, with the tracker at
-``TRACK_STEP = 0`` and without the copy alignment (``BUILT_RECEIVER`` in
-``dv/model/gen_case.py``). The model figures of this note, the floor tables and the model
-side of the loss measurement are taken with the tracker as specified.
+``TRACK_STEP = 0``, with the drift noise and without the copy alignment
+(``BUILT_RECEIVER`` in ``dv/model/gen_case.py``). The model figures of this note, the
+floor tables and the model side of the loss measurement are taken with the tracker as
+specified, which includes the drift noise.
 
 The loss measurement of the test plan (``make measure``) counts both missing steps
-against the RTL. With 16-QAM at +-60 ppm the small build loses 0.26 dB at the target BER,
-of which 0.14 dB is the decision update. The large build's RTL has not reached the target
-BER at 24 dB, the end of the grid, and its loss is therefore more than 2.6 dB. The model
-as built reaches the target 2.49 dB after the model, mostly for want of the copy alignment.
+against the RTL. It was last run before the drift noise was built. With 16-QAM at
++-60 ppm the small build then lost 0.26 dB at the target BER, of which 0.14 dB was the
+decision update. The large build's RTL had not reached the target BER at 24 dB, the end
+of the grid, so its loss was more than 2.6 dB. The model as built reached the target
+2.49 dB after the model, mostly for want of the copy alignment.
 
 For a case whose frames all have the full-band pulse, the case writer loads the all-zero
 fold-ratio table, and the model uses it as the RTL does. ``sco_qam16_9mhz`` then passes
@@ -58,22 +62,31 @@ copy alignment for that in five of the seven cases, and with it still leaves 85 
 errors in ``drift_minus60_qam64`` and 30 in ``drift_slip_block_qam16``, which the
 decision update takes to 1 and 0.
 
-The RTL decodes the drift cases as below (``make unit-<case> BUILD=small|large``). A case
-that the model cannot decode stops before the RTL runs, and the figure is then the
-model's. Every run kept the first LLR within 289 cycles (small) and 528 cycles (large).
+With the drift noise the RTL decodes the drift cases below, each against the model as
+built (``make unit-<case> BUILD=small|large``, run as one list with ``--jobs 2``). The
+figures are the RTL's bit errors with the model's in parentheses. Every run kept the
+first LLR within 287 cycles (small) and 633 cycles (large), against limits of 300 and
+700.
 
-===========================  ========================  =================================
-case                         small, RTL bit errors     large
-===========================  ========================  =================================
-``drift_plus60_qam64``       271 of 1,376,256, pass    model 4,182, copy alignment
-``drift_minus60_qam64``      310 of 1,376,256, pass    model 6,167, copy alignment
-``drift_qam16_9mhz``         0, pass                   model 35, copy alignment
-``drift_qam64_9mhz``         43 of 344,064, pass       model 925, copy alignment
-``drift_slip_block_qam16``   0, pass                   model 69, copy alignment
-``drift_half_sample_qpsk``   0, record SNR low         0, pass
-``drift_half_sample_qam16``  0, record SNR low         0, pass
-``ber_qam64_drift``          4,732 of 1,376,256, pass  not defined for the large build
-===========================  ========================  =================================
+===========================  ============================  ===================================
+case                         small build                   large build
+===========================  ============================  ===================================
+``drift_plus60_qam64``       222 (253) of 1,376,256, pass  1,101 (1,068) of 2,752,512, one
+                                                           floor block over its bound
+``drift_minus60_qam64``      205 (194), one bit of a weak  2,028 (1,923), one floor block over
+                             decision off                  its bound
+``drift_qam64_9mhz``         38 (36) of 344,064, pass      253 (248) of 688,128, pass
+``drift_half_sample_qam16``  0, record SNR low             0, pass
+``sco_qam16_9mhz``           0, pass                       2 (1) of 57,344, pass
+``clean_qam16``              0, pass                       0, pass
+===========================  ============================  ===================================
+
+The failures are listed in ``dv/tests/known_issues.txt``. Before the drift noise the
+small build's RTL made 271 and 310 bit errors in the two 64-QAM drift cases at +-60 ppm
+and 43 in ``drift_qam64_9mhz``. ``drift_qam16_9mhz``, ``drift_slip_block_qam16``,
+``drift_half_sample_qpsk`` and ``ber_qam64_drift`` were last run before the drift noise,
+when the small build's RTL decoded the first three without bit errors and made 4,732 in
+the last.
 
 The record SNR of the two half-sample cases in the small build lies 0.3 dB and 1 dB
 below its bound, which ``dv/tests/known_issues.txt`` traces to the channel estimate's
@@ -199,10 +212,10 @@ Eight blocks are 512 cycles. Measured from a block's issue, its last equalized b
 leaves after about 160 cycles, its last symbol after the inverse FFT and the GI
 measurement after about 250, and the rebuilt chips pass a forward FFT (85 cycles and 64
 beats) to give the last ``X`` after about 400. The sums and the step take a few cycles
-per chain. The new phase is needed when the weight pass of block ``b + 8`` starts, 12
-cycles after its issue (Weights below), so at least ``8 x 64 + 12 = 524`` cycles after
-block ``b``'s issue. A shorter latency is allowed, and the model's ``TRACK_LATENCY`` must
-then follow it.
+per chain. The new phase is needed when the weight pass of block ``b + 8`` starts, 24 cycles
+(small build) or 12 cycles (large build) after its issue (Weights below), so at least
+``8 x 64 + 12 = 524`` cycles after block ``b``'s issue. A shorter latency is allowed,
+and the model's ``TRACK_LATENCY`` must then follow it.
 
 Starting phase alone
 --------------------
@@ -212,7 +225,8 @@ We measured whether the starting phase suffices without the decision update
 case writer renders them, over all their blocks, without the tracker, with the starting
 phase alone and with the tracker as specified. The table gives the bit errors outside
 the floor blocks, with all bit errors in parentheses where they differ. The large build
-is decoded with the large-CEF copy alignment.
+is decoded with the large-CEF copy alignment. The table was measured before the drift
+noise was built and was not run again.
 
 ===========================  =====  ==================  ==============  ==============
 case                         build  untracked           starting phase  tracker
@@ -246,9 +260,10 @@ cases.
 Weights
 -------
 
-Block ``b`` is equalized with the frame's weights outside ``E`` and with
-``W = (H_b^H H_b + sigma^2 I)^-1 H_b^H`` in ``E``, with the frame's ``sigma^2`` and the
-weight cell's rounding. The bias ``1/beta`` stays the frame's.
+Block ``b`` is equalized with the frame's weights outside ``E`` and with the weights of
+the drift noise (below) in ``E``,
+``W = (H_b^H S^-1 H_b + I)^-1 H_b^H S^-1`` with ``S = diag(sigma^2 + v_c)``, the frame's
+``sigma^2`` and the weight cell's rounding. The bias ``1/beta`` stays the frame's.
 
 The band edge falls on lanes 1 and 6 of the W memory words, so ``agc_fw_track_edge``
 walks the 64 words of a block with two cells of its own, one per lane, rather than
@@ -259,16 +274,20 @@ the first LLR. The unit computes lanes 1 and 6 of every word. Outside ``E`` the 
 is exactly one, so those lanes hold the frame's weights bit for bit and the W memory of
 the two lanes can replace them whole.
 
-Word ``w`` of block ``b`` is written ``52 + w`` cycles (small build) or ``83 + w``
+Word ``w`` of block ``b`` is written ``67 + w`` cycles (small build) or ``86 + w``
 cycles (large build) after the block's issue. The apply array reads it ``88 + w``
 cycles after the issue, and the block before read it at most ``24 + w`` cycles after
 this block's issue, because issues are at least 64 cycles apart. One memory of the two
-lanes therefore serves all blocks without double buffering. ``H_0`` of lanes 1 and 6 is
-kept from the frame's CIR beats and read ``29 + w`` cycles after the issue. Block 0 is
-issued at least one cycle after the CIR feed starts, and the feed's beat ``w`` is written
-``26 + w`` cycles after that start, so the read follows the write by at least four cycles.
-The next frame's feed starts at least 66 cycles after the last issue, after the last
-block's reads.
+lanes therefore serves all blocks without double buffering. The pass of a block starts
+24 cycles (small build) or 12 cycles (large build) after its issue. ``H_0`` of lanes 1
+and 6 is kept from the frame's CIR beats and read ``43 + w`` (small) or ``31 + w``
+(large) cycles after the issue, and the drift level of word ``w`` (below) is written four
+cycles after its beat and read ``31 + w`` (small) or ``19 + w`` (large) cycles after the
+issue. In the small build block 0 is issued at least one cycle after the CIR feed
+starts, and the feed's beat ``w`` is written ``26 + w`` cycles after that start, so the
+level's read follows its write by at least two cycles. The large build issues block 0
+at least 256 cycles after the feed starts. The next frame's feed starts at least 66
+cycles after the last issue, after the last block's reads.
 
 Fixed point
 -----------
@@ -280,7 +299,11 @@ quantity      format                   note
 ``R(k)``      UQ1.15, 52 entries       loaded, reset ``R(256) = 2^15``
 ``e(x)``      NCO quarter-wave table   as the delay correction, 1024 phases a turn
 ``inv``       per frame                one reciprocal per chain and bin
-``H_b``       18-bit bins              ``q H_0`` rounded and saturated
+``H_b``       18-bit bins              ``2^m D q H_0`` rounded and saturated
+``A``         16-bit mantissa, 8-bit   drift level ``sin^2(pi r) / (3 v) sum |H_0|^2``
+              exponent                 per word, lane and chain, written with the CIR
+``D``         UQ1.16                   drift-noise scale per word, lane and chain
+``m``         0 to 15                  raise of a lane's rows, ``4^m v`` below 2^24
 step          one reciprocal a chain   per block, from ``agc_recip``
 ============  =======================  ==================================================
 
@@ -318,84 +341,146 @@ Limits
   chips on every chain.
 - At ``psi_c + d_b`` within 0.05 sample of half a sample the folded null of the frame
   format note remains, and 64-QAM blocks there are compared by BER. Over frames at
-  +-60 ppm this leaves the model a 64-QAM BER floor near 4 x 10^-4 (small build) and
+  +-60 ppm this left the model a 64-QAM BER floor near 4 x 10^-4 (small build) and
   2.7 x 10^-4 (large build) in the loss measurement of the test plan, above the target
-  BER of 1.96 x 10^-4. The RTL levels off near 5.1 x 10^-4 and 2.2 x 10^-3. With the chain
-  phase set to its true value the model's 64-QAM errors stayed within 0.03 sample of
-  half a sample, and ``drift_slip_block_qam16`` decoded without error.
-- Most of that floor is not caused by an estimate. The known-channel bound of the test
-  plan, which equalizes every block with its own channel at the block's centre and the
-  true noise variance, still leaves a BER of 4.42 x 10^-4 (small build) and
-  2.29 x 10^-4 (large build) at 40 dB, all in floor blocks. The large build's bound is
-  below the target BER only from 34.06 to 37.5 dB. At 60 ppm a chain's phase moves by
-  0.031 sample within one block, and near half a sample the folded band-edge bins pass
-  through their null in that time. No weight of one block fits both ends of it, and
-  the weak bins, which the weights raise most, take the change as interference. The
-  smaller the noise term of the weights, the more they raise it, so the bound's BER
-  grows again above 33.5 dB (small build). Taking the predicted change as noise (the
-  proposal below) lowers the bound to 1.73 x 10^-4 and 1.03 x 10^-4 at 40 dB, which
-  supports this cause. It is a limit of one linear equalizer per block at one sample
-  per chip, not of the spline, whose replacement by a windowed sinc did not lower the
-  bound.
-- Of the estimates, only the chain phase adds much to the floor. In the floor ladder of
-  the test plan (``agc_bound.py``, 64-QAM at 40 dB) the tracker's ``psi_c`` in place of
-  the true phase raises the bit errors from 447 to 630 (small build) and from 505 to
-  1,229 (large build). The CEF estimate, the fold model, the residual delay, the bias
-  and the GI phase each move them by less than 5 %. The frame's noise estimate, 3.5 to
-  4.8 times the thermal noise at 40 dB in the small build (not traced further), brings
-  them down to the model's 407 and 564, below the bound with the true noise. With the
-  true chain phase the model makes 2.27 x 10^-4 and 1.22 x 10^-4 at 40 dB. We have no
-  change to the phase estimate to propose yet. A decision update used one block after
-  its block, in place of eight, gives 3.38 x 10^-4 (small build) and 1.35 x 10^-4
-  (large build), but the eight blocks follow from the RTL's pipeline (Latency and frame
-  start).
+  BER of 1.96 x 10^-4, and the RTL levelled off near 5.1 x 10^-4 and 2.2 x 10^-3. Those
+  runs predate the drift noise. With it the floor ladder gives the model 3.42 x 10^-4
+  and 1.93 x 10^-4 at 40 dB (Drift noise). With the chain phase set to its true value
+  the model's 64-QAM errors stayed within 0.03 sample of half a sample, and
+  ``drift_slip_block_qam16`` decoded without error.
+- The floor is not caused by an estimate alone. Without the drift noise the
+  known-channel bound of the test plan, which equalizes every block with its own channel
+  at the block's centre and the true noise variance, still leaves a BER of
+  4.42 x 10^-4 (small build) and 2.29 x 10^-4 (large build) at 40 dB, all in floor
+  blocks. At 60 ppm a chain's phase moves by 0.031 sample within one block, and near half
+  a sample the folded band-edge bins pass through their null in that time. No weight of
+  one block fits both ends of it, and the weak bins, which the weights raise most, take
+  the change as interference. The smaller the noise term of the weights, the more they
+  raise it, so the bound's BER grew again above 33.5 dB (small build). Taking the
+  predicted change as noise (Drift noise) lowers the bound to 1.73 x 10^-4 and
+  1.03 x 10^-4 at 40 dB, below the target BER, which supports this cause. It is a limit
+  of one linear equalizer per block at one sample per chip, not of the spline, whose
+  replacement by a windowed sinc did not lower the bound.
+- With the drift noise, only the chain phase adds much to the floor. In the floor
+  ladder of the test plan (64-QAM at 40 dB, below) the tracker's ``psi_c`` in place of
+  the true phase raises the bit errors from 206 to 393 (small build) and from 216 to 439
+  (large build). The CEF estimate adds 14 % (small build) and 3 % (large build), and the
+  fold model, the residual delay, the bias and the GI phase each move them by less than
+  3 %. The frame's noise estimate brings them down to the model's 353 and 399 (Noise
+  estimate). With the true chain phase the model makes 2.17 x 10^-4 and 1.12 x 10^-4 at
+  40 dB. We have no change to the phase estimate to propose yet. A decision update used
+  one block after its block, in place of eight, gives 2.99 x 10^-4 (small build) and
+  1.10 x 10^-4 (large build), but the eight blocks follow from the RTL's pipeline
+  (Latency and frame start).
 - Blocks 0 to 7 use the starting phase. Near half a sample the band-edge prediction is
   most sensitive to the phase, and delays within 0.1 sample of half a sample, where the
   main tone can move by one sample, leave the fitted correction up to 0.06 sample off.
 
-Proposal: drift noise in the band-edge weights
-----------------------------------------------
-
-This change is proposed and not built. Neither the model receiver (``agc_rx.py``) nor
-the RTL has it. ``dv/model/agc_bound.py`` implements it as an option
-(``--steps model_drift_noise``), and the default receiver is unchanged.
+Drift noise
+-----------
 
 The band-edge channel of chain ``c`` changes across block ``b`` from its value at
 ``d_b + r / 2`` to the one at ``d_b - r / 2``, where ``r = 512 rho`` is the drift over
-one block. We take that change as noise of the chain in the band-edge weights. With
-``psi_c`` and ``d_b`` as the tracker uses them,
+one block and ``rho`` the frame's fine SCO in sample per sample, which the descriptor's
+``SCO`` field carries. We take that change as noise of the chain in the band-edge
+weights of every block from block 0. With ``psi_c`` as the block's weights use it,
 
 .. code-block:: text
 
-   v_c(k) = |q(psi_c, d_b - r/2) - q(psi_c, d_b + r/2)|^2 * sum_s |H_0(k)[c, s]|^2 / 12
+   v_c(k) = |q(psi_c, d_b - r/2) - q(psi_c, d_b + r/2)|^2 sum_s |H_0(k)[c, s]|^2 / 12
+          = (1/3) sin^2(pi r) R(k)^2 |inv(1 + R(k) e(psi_c))|^2 sum_s |H_0(k)[c, s]|^2
    S(k)   = diag(sigma^2 + v_c(k))
    W      = (H_b^H S^-1 H_b + I)^-1 H_b^H S^-1
 
 for ``k`` in ``E``. The factor 1/12 is the mean square of a linear change about its
-middle. At 40 dB ``v`` exceeds ``sigma^2`` in the bins next to Nyquist of every block,
-because the folded part turns within each block. Near half a sample it limits the gain
-of the bins that pass through the null.
+middle. The difference of the two factors is
+``R e(psi) (e(d - r/2) - e(d + r/2)) inv(1 + R e(psi))``, whose magnitude is
+``2 |sin(pi r)| R |inv|`` for every ``d_b``, which gives the second form. The model
+(``Tracker.drift_power`` in ``dv/model/agc_rx.py``) agreed with the difference of the two
+factors, as ``agc_bound.py`` formed it before, to a relative 5 x 10^-9 over 200 random
+phases, delays and drifts within the SCO field. ``v_c`` depends on ``psi_c``, so it
+follows the phase that each block's weights use, and a decision update that moves
+``psi_c`` moves ``v_c`` with it. At 40 dB ``v`` exceeds ``sigma^2`` in the bins next to
+Nyquist of every block, because the folded part turns within each block. Near half a
+sample it limits the gain of the bins that pass through the null.
 
-=====================================  ==================  ==================
-64-QAM at 40 dB, BER                   small build         large build
-=====================================  ==================  ==================
-model receiver as specified            3.94 x 10^-4        2.73 x 10^-4
-model with the drift noise             3.42 x 10^-4        1.93 x 10^-4
-known-channel bound                    4.42 x 10^-4        2.29 x 10^-4
-bound with the drift noise             1.73 x 10^-4        1.03 x 10^-4
-=====================================  ==================  ==================
+The weight cell keeps its form. With ``D_c = (1 + v_c / sigma^2)^-1/2``, row ``c`` of
+``H_b`` is scaled by ``D_c``, the usual MMSE cell runs with the frame's ``sigma^2`` and
+column ``c`` of its result is scaled by ``D_c`` once more:
 
-The figures come from the floor ladder of the test plan, whose table gives their bit
-counts and the SNR at the target. The drift noise lowers the bound
-below the target BER at 40 dB in both builds. The model with it reaches the target at
-38.88 dB in the large build and not in the small build, because the chain phase's own
-error remains (Limits).
+.. code-block:: text
 
-The weight cell can keep its form, because ``W`` equals the MMSE weights with
-``sigma^2 = 1`` of the rows of ``H_b`` scaled by ``(sigma^2 + v_c)^-1/2``, with the same
-scaling applied to the columns of the result. This needs ``q`` at two more delays, one
-reciprocal square root per bin and chain, and one more multiplier per weight. We have
-not sized it.
+   W = (H'^H H' + sigma^2 I)^-1 H'^H D,    H' = D H_b,    D = diag(D_c)
+
+This equals the form above with ``S = sigma^2 D^-2``, and the two agreed in NumPy to a
+relative 5 x 10^-9 over random 4x4 channels. ``D_c`` lies in (0, 1] and is one where
+``R`` or the SCO is zero. The RTL computes ``D`` for every word and block in the factor's
+pass, from the phase that the pass reads (``units/fft_weights.rst``). The model receiver
+uses the first form in double precision, with the frame's ``sigma^2`` and the register
+value of the fine SCO. It is the default of ``agc_rx.Receiver`` (``drift_noise``), and
+``agc_bound.py`` takes the same formula for the bound and every step of its ladder.
+
+The floor ladder of the test plan (``python3 dv/model/agc_bound.py --build small|large
+--modulation qam64 --snrs 40``) gives the figures below at 64-QAM and 40 dB, with the
+bit errors in parentheses. A point holds 1,032,192 bits in the small build and twice as
+many in the large build.
+
+=============================================  ==================  ==================
+64-QAM at 40 dB, BER                           small build         large build
+=============================================  ==================  ==================
+model receiver (``noise`` step)                3.42 x 10^-4 (353)  1.93 x 10^-4 (399)
+model without the drift noise                  3.94 x 10^-4 (407)  2.73 x 10^-4 (564)
+known-channel bound (``bound`` step)           1.73 x 10^-4 (179)  1.03 x 10^-4 (212)
+bound without the drift noise                  4.42 x 10^-4 (456)  2.29 x 10^-4 (473)
+model with the true chain phase                2.17 x 10^-4 (224)  1.12 x 10^-4 (231)
+=============================================  ==================  ==================
+
+The rows without the drift noise are the variants ``model_no_drift_noise`` and
+``bound_no_drift_noise``. The drift noise takes the bound below the target BER of
+1.96 x 10^-4 in both builds, and the model of the large build just below it. The small
+build's model stays above it, because the chain phase's own error remains (Limits).
+
+Noise estimate
+--------------
+
+The frame's ``sigma^2`` is the mean power of the CIR lags outside the cut, from every
+CIR of the chain (``noise_var`` in ``agc_rx.py``). The channel estimator's ``cir_nvar``
+is built to follow the model's within 1/64 (``units/chan_est.rst``), so the model's
+figures stand for both. In the floor ladder's loss case at 40 dB (small build) it reads
+3.48, 4.12, 4.79 and 3.47 times the thermal noise at the ADC, the noise of the channel
+model plus the ADC's rounding, in its four frames at +60, -60, +60 and -60 ppm. We
+rendered the case again with one cause taken away at a time
+(``python3 dv/model/agc_bound.py --build small --modulation qam64 --snrs 40
+--noise-trace``). Each figure is the estimate over the thermal noise of the case as
+given, frame by frame.
+
+========================================  ==========================
+render                                    estimate / thermal noise
+========================================  ==========================
+as given                                  3.48, 4.12, 4.79, 3.47
+without noise                             3.06, 3.17, 4.00, 2.29
+without noise and SCO                     0.38, 0.33, 0.90, 0.55
+without noise, SCO and CFO                1.57, 0.91, 1.78, 1.23
+with noise, without SCO                   1.24, 1.08, 1.77, 1.30
+========================================  ==========================
+
+The excess is not noise. Without noise the estimate keeps 2.3 to 4 times the thermal
+noise, and nearly all of it goes with the SCO. The resampler holds its phase during the
+CEF, so the channel drifts by 0.077 sample across its 1,280 chips at 60 ppm, and the CEF's
+sequences, which are combined to cancel their correlation sidelobes, see slightly
+different channels. This points to the correlation residue of that drift, which falls
+on every lag of the window and therefore on the cut's taps as well. We did not trace the
+CFO-free row, whose noiseless estimate is higher than with the CFO.
+
+The drift noise does not make the excess unnecessary. It covers the change within a
+data block, and the excess stands for an error of the channel estimate itself. In the
+ladder with the drift noise the true noise in place of the estimate (``gi`` step against
+``noise`` step) raises the model's bit errors from 353 to 402 (small build) and from 399
+to 438 (large build), while with the true channel the estimate costs 179 to 191 and 212
+to 215. Other scales of the estimate gave no clear gain in the small build: half of it
+375 bit errors, twice it 346 and twice the true noise 382 (variants ``model_noise_half``,
+``model_noise_double`` and ``model_noise_true_double``), against a spread of about 20 at
+these counts. The estimate is therefore kept, in the model and in the RTL.
 
 Model figures
 -------------
@@ -418,8 +503,8 @@ The full-band render drifts less, but its tail ahead of the cut is -19.7 dB at a
 of 6 lags against -43.5 dB for the raised cosine (-15.7 and -23.3 dB at 3 lags), and
 its drift cannot be predicted from one phase.
 
-The model receiver decoded the cases below at 40 dB SNR with the random delay per chain
-of their seeds, over 40 blocks (``sco_qam16_9mhz`` has 8 blocks in its case entry),
+Before the drift noise was built, the model receiver decoded the cases below at 40 dB
+SNR with the random delay per chain of their seeds, over 40 blocks (``sco_qam16_9mhz`` has 8 blocks in its case entry),
 with the starting-phase correction. The 64-QAM blocks with bit errors under the tracker
 are mostly those with a chain within 0.1 sample of half a sample, and the case writer
 counts those within 0.05 sample as floor blocks.

@@ -1,13 +1,21 @@
 // Block rate and weight stream rules of the per-block band-edge weights.
 `include "agc_defs.vh"
 
-module agc_fw_track_edge_chk (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       blk_start,
-    input logic       frame_start,
-    input logic       m_valid,
-    input logic [5:0] m_addr
+module agc_fw_track_edge_chk #(
+    parameter int SLOTS = 4
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  blk_start,
+    input logic                  frame_start,
+    input logic                  m_valid,
+    input logic [           5:0] m_addr,
+    input logic                  scale_valid,
+    input logic [SLOTS*17-1:0]   scale,
+    input logic                  scaled_valid,
+    input logic [           7:0] raise,
+    input logic [          23:0] nvar,
+    input logic [          47:0] raised_nvar
 );
 
   localparam int BLOCK_CYCLES = 64;
@@ -54,6 +62,36 @@ module agc_fw_track_edge_chk (
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({m_valid, blk_start}));
 
+  // DRIFT-NOISE SCALE
+  // D never exceeds one, a lane whose every D is one keeps its rows, and the noise raised
+  // by 4^m keeps every bit.
+  function automatic logic lane_plain(input logic [SLOTS*17-1:0] value, input int lane);
+    lane_plain = 1'b1;
+    for (int slot = lane; slot < SLOTS; slot += 2) begin
+      if (value[slot*17+:17] != 17'h10000) lane_plain = 1'b0;
+    end
+  endfunction
+
+  function automatic logic scale_in_range(input logic [SLOTS*17-1:0] value);
+    scale_in_range = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (value[slot*17+:17] > 17'h10000) scale_in_range = 1'b0;
+    end
+  endfunction
+
+  a_scale_at_most_one :
+  assert property (@(posedge clk) disable iff (!rst_n) scale_valid |-> scale_in_range(scale));
+  a_plain_lane_not_raised :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scale_valid |=> (!lane_plain($past(scale), 0) || raise[3:0] == 4'd0) &&
+      (!lane_plain($past(scale), 1) || raise[7:4] == 4'd0));
+  a_noise_raise_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scaled_valid |-> (raised_nvar[23:0] >> {raise[3:0], 1'b0}) == nvar &&
+      (raised_nvar[47:24] >> {raise[7:4], 1'b0}) == nvar);
+
+  c_raised_lane :
+  cover property (@(posedge clk) scaled_valid && raise != 8'd0);
   c_back_to_back :
   cover property (@(posedge clk) blk_start ##64 blk_start);
   c_block0_after_frame :
@@ -61,11 +99,19 @@ module agc_fw_track_edge_chk (
 
 endmodule
 
-bind agc_fw_track_edge agc_fw_track_edge_chk u_agc_fw_track_edge_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .blk_start  (blk_start),
-    .frame_start(frame_start),
-    .m_valid    (m_valid),
-    .m_addr     (m_addr)
+bind agc_fw_track_edge agc_fw_track_edge_chk #(
+    .SLOTS(2 * NUM_CHAINS)
+) u_agc_fw_track_edge_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .blk_start   (blk_start),
+    .frame_start (frame_start),
+    .m_valid     (m_valid),
+    .m_addr      (m_addr),
+    .scale_valid (scale_valid_reg),
+    .scale       (factor_scale),
+    .scaled_valid(scaled_valid_reg),
+    .raise       (raise_reg),
+    .nvar        (scale_nvar_reg),
+    .raised_nvar (raised_nvar)
 );
