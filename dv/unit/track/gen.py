@@ -8,7 +8,9 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import agc_rx  # noqa: E402
+import gen_rsqrt_seed  # noqa: E402
 
 BUILDS = (("small", 2), ("large", 4))
 WORDS = 64
@@ -432,6 +434,11 @@ def main():
     assert ratio(256) == RATIO_ONE and ratio(EDGE_FIRST) == 0
     edge_bins = sum(int(edge) for word in range(WORDS) for edge, _, _ in lane_bins(word))
     assert edge_bins == 103, edge_bins
+    # The seed table in the RTL must be the generator's.
+    rom = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "rtl",
+                       "agc_fw_track_rsqrt_rom.v")
+    with open(rom) as handle:
+        assert handle.read() == gen_rsqrt_seed.rom_text(), "rtl/agc_fw_track_rsqrt_rom.v differs from its generator"
     for name, chains in BUILDS:
         build(rng, name, chains, out_dir)
     for name, chains in BUILDS:
