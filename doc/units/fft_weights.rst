@@ -438,7 +438,7 @@ Each float of the scale truncates at 2^-17 of its value, the Newton step leaves 
 ``sum |H_0|^2``, ``Kn`` and their product) and the reciprocal of ``v`` stay below 2^-12 of
 ``v_c / sigma^2`` together with the sine's series, which moves ``D`` by at most half as
 much. The unit test holds every band-edge ``D`` to ``2^-16 + 2^-12 D``, and its worst
-error was 0.33 of that bound (``make unit-track``, Verification).
+error was 0.60 of that bound (``make unit-track``, Verification).
 
 Rows scaled by a small ``D`` would lose their bits to the rounding of ``H_b`` at 2^-12,
 and the weights take that loss in proportion to ``1 / D``. The unit therefore raises the
@@ -623,15 +623,17 @@ block were checked in both instances. ``dv/checkers/agc_fw_track_factor_chk.sv``
 asserts the start spacing and the word order of the factor stream.
 
 The same test runs ``agc_fw_track_edge`` with two and four chains beside an
-``agc_fw_weights`` of the same shape, fed the same frames. Three frames carry NumPy
+``agc_fw_weights`` of the same shape, fed the same frames. Four frames carry NumPy
 channels (a sparse channel of 64 taps per chain and stream, its 512-point transform
 rounded), phases and SCOs. Frame 1 has a weak channel under strong noise (``nvar``
 2^22 + 5), where the cells' noise floor sets the exponent of many lanes, every chain just
 below half a sample and an SCO of -60 ppm. Frame 2 has little noise (333), random
-phases and +60 ppm, and frame 3 moderate noise (20,000), phases from 0.375 sample on and the
-SCO field's largest magnitude (-32,768). Frame 1 has six blocks with
+phases and +60 ppm, frame 3 moderate noise (20,000), phases from 0.375 sample on and the
+SCO field's largest negative value (-32,768), and frame 4 little noise (500), chains on
+both sides of half a sample, whose powers near Nyquist are floored, and the field's
+largest positive value. Frame 1 has six blocks with
 ``d_b`` of 0, half a sample, about -0.48 sample, one sample, 2^-6 sample and a random
-value, frame 2 five blocks and frame 3 four, and each frame starts 66 cycles after the
+value, frame 2 five blocks, frame 3 four and frame 4 one, and each frame starts 66 cycles after the
 last issue of the one before. The phase arrives with ``phase_valid`` two cycles after
 the frame start, as in ``agc_fft_weights``, and the small build issues block 0 one cycle
 after the frame start. Block issues are 64 cycles apart with gaps between some, and the
@@ -653,25 +655,25 @@ gives to its bound, and checks the address and the cycle of every word (67 + ``w
 86 + ``w`` after the issue).
 
 Units with a planted fault, each on a copy of the tree, fail as below, counted in
-failed checks of the 1,545 band-edge lanes per build (``make unit-track``). NumPy's own
+failed checks of the 1,648 band-edge lanes per build (``make unit-track``). NumPy's own
 counts, from ``gen.py``, are given where it forms the faulty weights as well.
 
 =================================================  ===================  ===================
 fault                                              small               large
 =================================================  ===================  ===================
-frame weights on the band edge (NumPy)             1,146               1,050
-no drift noise (``Kn`` held at zero), lanes        100 (NumPy 98)      167 (NumPy 165)
-no drift noise, lanes and scales                   1,766               3,568
-column scaling by ``D`` left out                   628 (NumPy 627)     579 (NumPy 582)
-``d_b`` tied to zero                               1,136               1,038
-the frame's noise in place of the pass's           184                 128
+frame weights on the band edge (NumPy)             1,241               1,141
+no drift noise (``Kn`` held at zero), lanes        100 (NumPy 98)      169 (NumPy 168)
+no drift noise, lanes and scales                   1,955               3,953
+column scaling by ``D`` left out                   714 (NumPy 713)     664 (NumPy 667)
+``d_b`` tied to zero                               1,231               1,127
+the frame's noise in place of the pass's           276                 192
 =================================================  ===================  ===================
 
 The drift noise moves the weights of a well-conditioned bin little, because with as
 many chains as streams the weights tend to the channel's inverse whatever noise each
 chain has, so fewer lanes fail without it than without the column scaling. The scale
-check then fails as well, in 1,666 of the small build's 3,090 band-edge scales and 3,401
-of the large build's 6,180.
+check then fails as well, in 1,855 of the small build's 3,296 band-edge scales and 3,784
+of the large build's 6,592.
 
 ``agc_fw_track_start`` runs with two and four chains over 256 inputs, most of them
 random, one every two of three cycles. NumPy evaluates the formula with the model's
@@ -685,7 +687,7 @@ the frame start after the last issue and the word order.
 ``make unit-track``     small (two chains)                  large (four chains)
 ======================  ==================================  ==================================
 band-edge weights       0.014 of the squared bound          0.014 of the squared bound
-drift-noise scale       0.333 of its bound                  0.275 of its bound
+drift-noise scale       0.600 of its bound                  0.560 of its bound
 starting phase          141 of 176 (2^-20 sample)           144 of 176 (2^-20 sample)
 ======================  ==================================  ==================================
 

@@ -450,27 +450,29 @@ figures stand for both. In the floor ladder's loss case at 40 dB (small build) i
 3.48, 4.12, 4.79 and 3.47 times the thermal noise at the ADC, the noise of the channel
 model plus the ADC's rounding, in its four frames at +60, -60, +60 and -60 ppm. We
 rendered the case again with one cause taken away at a time
-(``python3 dv/model/agc_bound.py --build small --modulation qam64 --snrs 40
+(``python3 dv/model/agc_bound.py --build small|large --modulation qam64 --snrs 40
 --noise-trace``). Each figure is the estimate over the thermal noise of the case as
 given, frame by frame.
 
-========================================  ==========================
-render                                    estimate / thermal noise
-========================================  ==========================
-as given                                  3.48, 4.12, 4.79, 3.47
-without noise                             3.06, 3.17, 4.00, 2.29
-without noise and SCO                     0.38, 0.33, 0.90, 0.55
-without noise, SCO and CFO                1.57, 0.91, 1.78, 1.23
-with noise, without SCO                   1.24, 1.08, 1.77, 1.30
-========================================  ==========================
+========================================  ==========================  ==========================
+render                                    small build                 large build
+========================================  ==========================  ==========================
+as given                                  3.48, 4.12, 4.79, 3.47      3.81, 3.43, 3.15, 3.97
+without noise                             3.06, 3.17, 4.00, 2.29      2.90, 2.57, 2.28, 3.04
+without noise and SCO                     0.38, 0.33, 0.90, 0.55      0.86, 0.83, 0.64, 0.32
+without noise, SCO and CFO                1.57, 0.91, 1.78, 1.23      1.34, 2.17, 3.35, 3.15
+with noise, without SCO                   1.24, 1.08, 1.77, 1.30      1.75, 1.73, 1.49, 1.22
+========================================  ==========================  ==========================
 
 The excess is not noise. Without noise the estimate keeps 2.3 to 4 times the thermal
 noise, and nearly all of it goes with the SCO. The resampler holds its phase during the
 CEF, so the channel drifts by 0.077 sample across its 1,280 chips at 60 ppm, and the CEF's
 sequences, which are combined to cancel their correlation sidelobes, see slightly
 different channels. This points to the correlation residue of that drift, which falls
-on every lag of the window and therefore on the cut's taps as well. We did not trace the
-CFO-free row, whose noiseless estimate is higher than with the CFO.
+on every lag of the window and therefore on the cut's taps as well. The large build's
+CEF is twice as long, with its copies aligned to the CEF's centre (``units/chan_est.rst``),
+and shows the same pattern. We did not trace the CFO-free row, whose noiseless estimate
+is higher than with the CFO in both builds.
 
 The drift noise does not make the excess unnecessary. It covers the change within a
 data block, and the excess stands for an error of the channel estimate itself. In the

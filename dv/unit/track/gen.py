@@ -282,13 +282,17 @@ def build_edge(rng, name, chains, out_dir):
     frames = [
         # A weak channel under strong noise, where the cells' noise floor sets the exponent,
         # ahead of a frame with little noise: the last words of frame 1 must keep its noise.
-        # The SCOs are -60 ppm, +60 ppm and the field's largest magnitude.
+        # The SCOs are -60 ppm, +60 ppm and the field's largest magnitudes.
         dict(nvar=(1 << 22) + 5, scale=0.25, rate=-16106, phases=[0x8000 - 0x180 * c for c in range(chains)],
              delays=[0, 0x2000, -0x1F00, 0x4000, 0x0100, int(rng.integers(-0x3000, 0x3000))]),
         dict(nvar=256 + 77, scale=1.0, rate=16106, phases=[int(v) for v in rng.integers(0, 1 << 16, chains)],
              delays=[int(v) for v in rng.integers(-0x4000, 0x4000, 4)] + [-0x2000]),
         dict(nvar=20000, scale=0.5, rate=-32768, phases=[0x6000 + 0x0900 * c for c in range(chains)],
              delays=[0x1000, -0x3000, int(rng.integers(-0x4000, 0x4000)), 0x3F00]),
+        # Chains on both sides of half a sample, whose powers near Nyquist are floored,
+        # with little noise and the largest positive SCO.
+        dict(nvar=500, scale=1.0, rate=32767, phases=[(0x7F00 + 0x0100 * c) & 0xFFFF for c in range(chains)],
+             delays=[0x2000]),
     ]
     frame_lines, h_lines, block_lines, expect_lines, bound_lines, scale_lines = [], [], [], [], [], []
     cycle = 20
