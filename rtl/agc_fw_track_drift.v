@@ -6,7 +6,7 @@ module agc_fw_track_drift (
     input  wire [34:0] power,    // p = max(|z|^2, 1/64), Q4.30
     input  wire [34:0] square,   // |z|^2, Q4.30, with the power
     input  wire        floored,  // |z|^2 below 1/64, with the power
-    // A = mantissa 2^-15 2^exponent, two cycles after the power; a zero mantissa is A = 0
+    // A = mantissa 2^-15 2^exponent, one cycle after the power; a zero mantissa is A = 0
     input  wire [23:0] level,
     output reg  [16:0] scale     // D, UQ1.16, eleven cycles after the power
 );
@@ -151,8 +151,15 @@ module agc_fw_track_drift (
   end
 
   // STAGE 3: b = A R^2 u
-  wire [15:0] level_mant = level[15:0];
-  wire signed [X_W-1:0] level_exp = {{(X_W - 8) {level[23]}}, level[23:16]};
+  // The level comes from a memory, so it is registered before any logic.
+  reg [23:0] level_reg;
+
+  always @(posedge clk) begin
+    level_reg <= level;
+  end
+
+  wire [15:0] level_mant = level_reg[15:0];
+  wire signed [X_W-1:0] level_exp = {{(X_W - 8) {level_reg[23]}}, level_reg[23:16]};
   /* verilator lint_off UNUSEDSIGNAL */  // bits below the mantissa
   wire [33:0] b_product = level_mant * s2_mant_reg;
   /* verilator lint_on UNUSEDSIGNAL */

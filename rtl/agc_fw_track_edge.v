@@ -400,19 +400,13 @@ module agc_fw_track_edge #(
   wire level_rd_en;
   wire [5:0] level_rd_addr;
   wire [SLOTS*LEVEL_W-1:0] level_data;
-  reg [SLOTS*LEVEL_W-1:0] level_data_reg;
   reg [SLOTS*DRIFT_W-1:0] level_drift;
   reg [SLOTS*5-1:0] level_row_lead;
 
-  // The levels are read two cycles ahead and registered, so no logic follows the memory.
-  always @(posedge clk) begin
-    level_data_reg <= level_data;
-  end
-
   always @(*) begin
     for (index = 0; index < SLOTS; index = index + 1) begin
-      level_drift[index*DRIFT_W+:DRIFT_W] = level_data_reg[index*LEVEL_W+:DRIFT_W];
-      level_row_lead[index*5+:5] = level_data_reg[index*LEVEL_W+DRIFT_W+:5];
+      level_drift[index*DRIFT_W+:DRIFT_W] = level_data[index*LEVEL_W+:DRIFT_W];
+      level_row_lead[index*5+:5] = level_data[index*LEVEL_W+DRIFT_W+:5];
     end
   end
 
@@ -524,11 +518,11 @@ module agc_fw_track_edge #(
   wire [SLOTS*5-1:0] row_lead;
   wire [`AGC_NVAR_W-1:0] word_nvar = scale_first_reg ? frame_nvar_reg : pass_nvar_reg;
 
-  // The rows' leading ones are written with the levels and read with them nine cycles
+  // The rows' leading ones are written with the levels and read with them ten cycles
   // before the scale.
   agc_fw_delay #(
       .WIDTH(SLOTS * 5),
-      .DEPTH(9)
+      .DEPTH(10)
   ) u_row_line (
       .clk     (clk),
       .in_data (level_row_lead),

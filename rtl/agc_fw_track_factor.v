@@ -16,7 +16,7 @@ module agc_fw_track_factor #(
     input wire [NUM_CHAINS*16-1:0] start_phase,  // psi per chain, 2^-16 sample
     input wire [  `AGC_FOLD_W-1:0] fold_table,   // R(k) at |k_s| = 205 + i, UQ1.15
 
-    // Drift level A of every lane, two cycles after the word ahead
+    // Drift level A of every lane, one cycle after the word ahead
     output wire                       ahead_valid,
     output wire [                5:0] ahead_word,
     input  wire [NUM_CHAINS*2*24-1:0] drift_level,

@@ -347,10 +347,18 @@ port                          width      meaning
 ``m_word``                    6          W memory word
 ``m_edge``                    2          lane 1 (bit 0) and lane 6 (bit 1) in the band edge
 ``m_factor``                  NC x 144   per chain lane 1 then lane 6, {Q, I} each, Q5.12
+``ahead_valid``,              1, 6       the word whose drift levels are wanted, ten cycles
+``ahead_word``                           ahead of its beat
+``drift_level``               NC x 48    ``A`` of lanes 1 and 6 per chain, two cycles after
+                                         ``ahead_valid``
+``m_scale``                   NC x 34    ``D`` of lanes 1 and 6 per chain, UQ1.16, one cycle
+                                         after the beat
 ============================  =========  ================================================
 
 Starts must be at least 64 cycles apart, because a start reloads the phase table that
-the previous block still reads. The first beat leaves 17 cycles after the start.
+the previous block still reads. The first beat leaves 17 cycles after the start. The
+drift-noise scale (Band-edge weights below) takes the power, ``|z_start|^2`` and ``R`` of
+each lane and chain from the factor's own stages.
 
 Per block and chain the table of the NCO gives ``e(psi_c)`` and ``e(psi_c + d_b)`` at
 the upper 10 bits of the phase (``psi_c + 4 d_b`` in 2^-16 sample). Lane 1 takes the

@@ -30,7 +30,8 @@ the large-CEF copy alignment (``units/chan_est.rst``).
   phase and the residual delay at ``T``, which the front end passes on
   (``est_hold_phase`` and ``est_hold_drift`` in ``streams.rst``), and from the
   descriptor's ``FRAC_TIMING`` and ``SCO``.
-- ``agc_fw_track_factor`` gives ``q_bc(k)`` for lanes 1 and 6 of every W memory word.
+- ``agc_fw_track_factor`` gives ``q_bc(k)`` for lanes 1 and 6 of every W memory word,
+  and the drift-noise scale of each chain one cycle later.
 - ``agc_fw_track_edge`` keeps ``H_0`` of lanes 1 and 6, forms ``H_b = q H_0`` and
   computes the MMSE weights of those lanes for every block in two weight cells of its
   own, with the drift noise of every chain from the descriptor's ``SCO``. They go into a
