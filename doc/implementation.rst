@@ -1542,13 +1542,14 @@ macros at their pins.
 The drift noise of the band-edge weights (``units/fft_weights.rst``, Band-edge weights)
 came after that layout, which was not run again. It added four or eight
 ``agc_fw_track_drift`` inside the factor, the level and scale memories and the column
-scaling. ``make synth-unit UNIT=agc_fw_track_edge`` gives 248,085 cells, 32,401
-registers and 36,187 um^2 on tree 73bc9d6 against 192,813, 26,679 and 28,410 um^2 on
+scaling. ``make synth-unit UNIT=agc_fw_track_edge`` gives 248,164 cells, 32,401
+registers and 36,179 um^2 on tree ca278b1 against 192,813, 26,679 and 28,410 um^2 on
 8e3108c, the tree before it, and with ``PARAMS='NUM_CHAINS=4 NUM_STREAMS=4
-CIR_ROUNDS=2'`` 1,433,896 cells, 183,940 registers and 208,414 um^2 against 1,314,803,
-173,098 and 191,386 um^2, RAM macros not counted. Both meet the timer (270 ps and
-222 ps) and the layout estimate (391 ps and 36 ps). The unit's rows below keep the
-laid-out tree's figures.
+CIR_ROUNDS=2'`` 1,434,040 cells, 183,940 registers and 208,412 um^2 against 1,314,803,
+173,098 and 191,386 um^2, RAM macros not counted. Both meet the timer (296 ps and
+190 ps) and the layout estimate (401 ps and 47 ps). The factor alone grew from 51,485
+to 75,668 cells (2 chains) and from 101,376 to 148,044 (4 chains). The unit's rows
+below keep the laid-out tree's figures.
 
 Five units were also laid out at the parameters of the large build, where these differ
 from the small build's: ``agc_fw_track_start`` with ``NUM_CHAINS=4``,

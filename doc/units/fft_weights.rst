@@ -349,8 +349,8 @@ port                          width      meaning
 ``m_factor``                  NC x 144   per chain lane 1 then lane 6, {Q, I} each, Q5.12
 ``ahead_valid``,              1, 6       the word whose drift levels are wanted, ten cycles
 ``ahead_word``                           ahead of its beat
-``drift_level``               NC x 48    ``A`` of lanes 1 and 6 per chain, two cycles after
-                                         ``ahead_valid``
+``drift_level``               NC x 48    ``A`` of lanes 1 and 6 per chain, one cycle after
+                                         ``ahead_valid``, as the memory gives it
 ``m_scale``                   NC x 34    ``D`` of lanes 1 and 6 per chain, UQ1.16, one cycle
                                          after the beat
 ============================  =========  ================================================
@@ -386,13 +386,22 @@ ratio products. Outside the band edge ``R = 0`` gives
 Synthesis alone at the slow corner (``make synth-unit UNIT=agc_fw_track_factor``, with
 ``PARAMS='NUM_CHAINS=4'`` for four chains) meets the clock:
 
-======  ======  =========  =========  ==========  ======================================
-chains  cells   registers  WNS timer  WNS layout  worst path
-                                      estimate
-======  ======  =========  =========  ==========  ======================================
-2       50,232  6,543      84 ps      159 ps      ratio times table value
-4       99,595  12,883     921 ps     598 ps      ratio times table value
-======  ======  =========  =========  ==========  ======================================
+======  =======  =========  =========  =========  ==========
+chains  cells    registers  area um^2  WNS timer  WNS layout
+                                                  estimate
+======  =======  =========  =========  =========  ==========
+2       75,668   9,313      10,695     497 ps     874 ps
+4       148,044  18,181     21,011     573 ps     818 ps
+======  =======  =========  =========  =========  ==========
+
+These rows were taken on tree ca278b1 and include the drift-noise scale. On 8e3108c,
+before it, the same runs gave 51,485 cells, 6,593 registers and 7,331 um^2 (2 chains)
+and 101,376 cells, 12,981 registers and 14,463 um^2 (4 chains), so one
+``agc_fw_track_drift`` per lane and chain costs about 840 um^2. On tree 5b29a00 the
+four-chain factor missed the timer by 515 ps, because the drift
+level entered the scale's exponent sum straight from the port, and the scale now
+registers it first. The worst paths now lie in the scale's exponent sums and its final
+shift.
 
 Band-edge weights
 -----------------
@@ -520,22 +529,22 @@ small back end) meets the clock:
 unit                    cells      regs     area um^2  WNS timer  WNS layout  worst path
                                                                   estimate
 ======================  =========  =======  =========  =========  ==========  ==============================
-edge, 2 chains          248,085    32,401   36,187     270 ps     391 ps      timer: H beat to the drift
+edge, 2 chains          248,164    32,401   36,179     296 ps     401 ps      timer: H beat to the drift
                                                                               level's squares, estimate: H
                                                                               memory to the block's channel
-edge, 4 chains          1,433,896  183,940  208,414    222 ps     36 ps       timer: H beat to the drift
+edge, 4 chains          1,434,040  183,940  208,412    190 ps     47 ps       timer: H beat to the drift
                                                                               level's squares, estimate:
-                                                                              quad cell, Schur complement
+                                                                              quad cell, block normalization
 start, 4 chains         4,475      187      496        637 ps     701 ps      sine times constant
 back end, small build   1,388,582  206,792  208,259    143 ps     236 ps      estimation tag to the block
                                                                               buffer's write enable
 ======================  =========  =======  =========  =========  ==========  ==============================
 
-The edge rows were taken on tree 73bc9d6, with the drift noise. On the tree before it
+The edge rows were taken on tree ca278b1, with the drift noise. On the tree before it
 (8e3108c) the same runs gave 192,813 cells, 26,679 registers and 28,410 um^2 with 342 ps
 and 406 ps (2 chains), and 1,314,803 cells, 173,098 registers and 191,386 um^2 with
-211 ps and 72 ps (4 chains). The drift noise thus adds 7,777 um^2 (27 %) to the small
-build's unit and 17,028 um^2 (9 %) to the large build's, RAM macros not counted: four or
+211 ps and 72 ps (4 chains). The drift noise thus adds 7,769 um^2 (27 %) to the small
+build's unit and 17,026 um^2 (9 %) to the large build's, RAM macros not counted: four or
 eight ``agc_fw_track_drift``, the drift levels, the scaled factor and the column
 scaling. The start and back-end rows predate it, and the back end was not synthesized
 again. The layout estimate of the first tree with the drift noise (dfd5827) was 71 ps

@@ -476,14 +476,18 @@ and shows the same pattern. We did not trace the CFO-free row, whose noiseless e
 is higher than with the CFO in both builds.
 
 The drift noise does not make the excess unnecessary. It covers the change within a
-data block, and the excess stands for an error of the channel estimate itself. In the
+data block, while the excess, which helps only with the estimated channel, goes with an
+error of the channel estimate itself. In the
 ladder with the drift noise the true noise in place of the estimate (``gi`` step against
 ``noise`` step) raises the model's bit errors from 353 to 402 (small build) and from 399
 to 438 (large build), while with the true channel the estimate costs 179 to 191 and 212
-to 215. Other scales of the estimate gave no clear gain in the small build: half of it
-375 bit errors, twice it 346 and twice the true noise 382 (variants ``model_noise_half``,
-``model_noise_double`` and ``model_noise_true_double``), against a spread of about 20 at
-these counts. The estimate is therefore kept, in the model and in the RTL.
+to 215. Other scales of the estimate gave no clear gain (variants ``model_noise_half``,
+``model_noise_double`` and ``model_noise_true_double``). Half of it gave 375 (small
+build) and 427 (large build) bit errors, twice it 346 and 371 and twice the true noise
+382 and 422, against 353 and 399 with the estimate and a spread of about 20 at these
+counts. The large build's 7 % with twice the estimate did not hold at 36 dB (444 and
+437) or with the loss case's next seed at 40 dB (``--seed 2``, 616 and 613). The estimate
+is therefore kept, in the model and in the RTL.
 
 Model figures
 -------------
