@@ -341,6 +341,8 @@ module agc_fft_weights #(
   wire [EDGE_W-1:0] edge_wr_data;
   wire [EDGE_W-1:0] edge_rd_data;
 
+  // The unit reads the block's phase only when the block's pass starts, 24 cycles (small
+  // build) or 12 cycles (large build) after the issue.
   agc_fw_track_edge #(
       .NUM_CHAINS (NC),
       .NUM_STREAMS(NS),
@@ -350,6 +352,7 @@ module agc_fft_weights #(
       .rst_n      (rst_n),
       .frame_start(frame_start),
       .frame_nvar (frame_nvar),
+      .frame_rate (frame_rate),
       .fold_table (fold_table),
       .phase_valid(pass_phase_valid),
       .frame_phase(pass_phase),
