@@ -163,7 +163,12 @@ def bit_error_figures(out_dir, start):
     model = sum(int(values["model_bit_errors_s%d" % s]) for s in range(streams))
     rtl = sum(int(values["bit_errors_s%d" % s]) for s in range(streams))
     misses = sum(int(values["bound_misses_s%d" % s]) for s in range(streams))
-    return f"model {model}, RTL {rtl} bit errors in {values['bits']}, {misses} blocks over their bound"
+    text = f"model {model}, RTL {rtl} bit errors in {values['bits']}, {misses} blocks over their bound"
+    if "marginal_bits_s0" in values:
+        flips = ", ".join("%s of %s (limit %s)" % (values["marginal_errors_s%d" % s], values["marginal_bits_s%d" % s],
+                                                   values["marginal_limit_s%d" % s]) for s in range(streams))
+        text += f", marginal decisions flipped per stream {flips}"
+    return text
 
 
 # A unit bench takes no build parameter, so a passed run in one build stands for the

@@ -58,6 +58,14 @@ FLOOR_BAND = 0.05                     # chain phases this close to half a sample
 BLOCK_CONFIDENCE = 0.999              # one-sided Poisson bound on a block's RTL bit errors
 BLOCK_ALLOWANCE = 2                   # bit errors per block added to that bound
 BY_BLOCK = 2                          # meta exact value: hard decisions compared block by block
+
+# Marginal decisions of a block that the model decodes without error (verification.rst).
+# AXIS_ERROR is the per-axis rms symbol error that the weight unit's bin tolerances allow,
+# carried through the inverse FFT (axis_error below, on the vectors of make unit-weights).
+AXIS_ERROR = {"small": 0.0084, "large": 0.0132}
+MARGIN_SIGMAS = 5.0                   # equalizer part of the margin, in AXIS_ERROR
+DEMAP_ALLOWANCE_LSB = 2.5             # LLR error of the demapper's unit test at a hard decision
+MARGINAL_CONFIDENCE = 0.999           # one-sided Poisson bound on a stream's marginal flips
 WARN_BITS = 0x3F
 LONG_LSTF = 1 << agc_rx.WARN_LONG_LSTF
 COUNTERS = 24
@@ -883,6 +891,51 @@ class Stimulus:
                     streams[stream].append((1, 0, 0))
         return streams
 
+    def marginal(self, records, blocks):
+        """Per stream, the beats of the expected LLR stream with marginal decisions as (beat,
+        mask), the number of such decisions and the RTL flips that pass among them. Only
+        blocks compared exactly (limit 0) with the model's LLRs have marginal decisions."""
+        marks = [[] for _ in range(self.num_streams)]
+        counts = np.zeros(self.num_streams, dtype=np.int64)
+        expected = np.zeros(self.num_streams)
+        beat = np.zeros(self.num_streams, dtype=np.int64)
+        row = np.zeros(self.num_streams, dtype=np.int64)
+        for plan, record in zip(self.planned, records):
+            cfg = plan["cfg"]
+            per_block = agc_tx.DATA_LEN * 2 * cfg.bits_per_axis
+            block_beats = per_block // agc_rx.LLR_PER_BEAT
+            result = plan.get("model") if record.get("model", True) else None
+            llr = getattr(result, "llr", None)
+            decoded = 0 if llr is None else min(llr.shape[1] // per_block, record["blocks"])
+            noise = block_noise_var(result) if decoded else None
+            demap = DEMAP_ALLOWANCE_LSB * 8.0 / cfg.llr_scale
+            spacing = agc_tx.AXIS_SCALE[cfg.bits_per_axis]
+            for stream in range(self.num_streams):
+                for block in range(record["blocks"]):
+                    limit = blocks[stream][row[stream]][2]
+                    row[stream] += 1
+                    if block < decoded and limit == 0:
+                        # An axis error e moves the LLR of a decision near its threshold by
+                        # 4 d e / sigma2 nats, where d is half the point spacing.
+                        slope = 4.0 * spacing / noise[block, stream]
+                        spread = slope * AXIS_ERROR[self.build]
+                        margin = demap + MARGIN_SIGMAS * spread
+                        values = np.abs(llr[stream, block * per_block:(block + 1) * per_block])
+                        weak = values <= margin
+                        counts[stream] += int(np.sum(weak))
+                        flip = np.where(values[weak] <= demap, 1.0,
+                                        stats.norm.sf((values[weak] - demap) / spread))
+                        expected[stream] += float(np.sum(flip))
+                        for index in np.nonzero(weak.reshape(block_beats, agc_rx.LLR_PER_BEAT).any(axis=1))[0]:
+                            bits = weak[index * agc_rx.LLR_PER_BEAT:(index + 1) * agc_rx.LLR_PER_BEAT]
+                            marks[stream].append((int(beat[stream] + index), pack_bits(bits)))
+                    beat[stream] += block_beats
+                if record["error"] != agc_rx.ERR_NONE:
+                    beat[stream] += 1
+                    row[stream] += 1
+        limits = [marginal_limit(mean) for mean in expected]
+        return marks, counts, expected, limits
+
     # MODEL CROSS-CHECK
     def run_model(self, records):
         results = self.model_runs()
@@ -1563,6 +1616,15 @@ class Stimulus:
             with open(os.path.join(out_dir, "llr_blocks_s%d.txt" % stream), "w") as handle:
                 for row in rows:
                     handle.write("%d %d %d\n" % row)
+        self.marginal_figures = None
+        if exact == BY_BLOCK:
+            marks, counts, expected, limits = self.marginal(records, blocks)
+            self.marginal_figures = (counts, expected, limits)
+            for stream, rows in enumerate(marks):
+                with open(os.path.join(out_dir, "llr_marginal_s%d.txt" % stream), "w") as handle:
+                    handle.write("%d %d\n" % (counts[stream], limits[stream]))
+                    for beat, mask in rows:
+                        handle.write("%d %016x\n" % (beat, mask))
         with open(os.path.join(out_dir, "status.txt"), "w") as handle:
             for number, record in enumerate(records):
                 handle.write("%d %d %d %d %d %d %d %d %d %d\n" % (
@@ -1612,6 +1674,10 @@ class Stimulus:
                 handle.write("%s %d\n" % (key, value))
         with open(os.path.join(out_dir, "model.txt"), "w") as handle:
             handle.write("model_bit_errors %d\nmodel_bits %d\nmodel_ber_ppm %.3f\n" % (errors, total, ber_ppm))
+            if self.marginal_figures is not None:
+                for stream, (count, mean, limit) in enumerate(zip(*self.marginal_figures)):
+                    handle.write("marginal_bits_s%d %d\nmarginal_flips_mean_s%d %.3f\nmarginal_limit_s%d %d\n" % (
+                        stream, count, stream, mean, stream, limit))
             for note in notes:
                 handle.write("note %s\n" % note)
         self.write_dropped_cycles(out_dir)
@@ -1866,6 +1932,54 @@ def block_limit(model_errors):
     return int(stats.poisson.ppf(BLOCK_CONFIDENCE, model_errors)) + BLOCK_ALLOWANCE
 
 
+def marginal_limit(mean_flips):
+    """Most RTL flips that pass among a stream's marginal decisions, where the error model
+    expects mean_flips."""
+    return int(stats.poisson.ppf(MARGINAL_CONFIDENCE, mean_flips))
+
+
+def block_noise_var(result):
+    """Noise variance of the model's LLRs per block and stream: 1/beta - 1 of the frame's
+    weights in block 0, and the GI error of the block before in every later block."""
+    response = np.fft.fft(result.cir, n=agc_tx.BLOCK_LEN, axis=2)
+    h = np.transpose(response, (2, 0, 1))
+    h_adjoint = np.conj(np.transpose(h, (0, 2, 1)))
+    streams = h.shape[2]
+    weights = np.linalg.solve(h_adjoint @ h + float(np.mean(result.noise_var)) * np.eye(streams)[None], h_adjoint)
+    beta = np.real(np.mean(np.einsum("ksc,kct->kst", weights, h), axis=0)).diagonal()
+    first = ((1.0 - beta) / beta)[None, :]
+    later = np.asarray(result.gi_error_blocks).reshape(-1, streams)
+    return np.concatenate([first, later], axis=0)
+
+
+def axis_error(vector_dir):
+    """Largest per-axis rms symbol error, in unit amplitude, that the bin tolerances of the
+    weight unit's vectors allow when every bin errs by its tolerance with a random phase."""
+    figures = {}
+    for build, (_, streams) in sorted(BUILD_SHAPE.items()):
+        folder = os.path.join(vector_dir, build)
+        with open(os.path.join(folder, "tolerance.hex")) as handle:
+            words = [int(line, 16) for line in handle.read().split()]
+        lanes = np.array([[(word >> (16 * lane)) & 0xFFFF for lane in range(streams * LANES)] for word in words])
+        tolerance = lanes.reshape(-1, agc_tx.BLOCK_LEN // LANES, streams, LANES).transpose(0, 2, 1, 3)
+        tolerance = tolerance.reshape(-1, streams, agc_tx.BLOCK_LEN).astype(float)
+        with open(os.path.join(folder, "bins.hex")) as handle:
+            words = [int(line, 16) for line in handle.read().split()]
+        bins = np.zeros((len(words), streams * LANES), dtype=complex)
+        for index, word in enumerate(words):
+            for lane in range(streams * LANES):
+                value = (word >> (36 * lane)) & ((1 << 36) - 1)
+                real, imag = value & 0x3FFFF, value >> 18
+                bins[index, lane] = (real - (real >> 17 << 18)) + 1j * (imag - (imag >> 17 << 18))
+        bins = bins.reshape(-1, agc_tx.BLOCK_LEN // LANES, streams, LANES).transpose(0, 2, 1, 3)
+        bins = bins.reshape(-1, streams, agc_tx.BLOCK_LEN)
+        # A unit symbol is 2^10 sqrt(512) rms in a bin, whatever beta
+        unit = np.sqrt(np.mean(np.abs(bins) ** 2, axis=2))
+        error = np.sqrt(np.sum(tolerance ** 2, axis=2) / 2.0) / agc_tx.BLOCK_LEN
+        figures[build] = float(np.max(error * np.sqrt(agc_tx.BLOCK_LEN) / unit))
+    return figures
+
+
 def pack_bits(bits):
     value = 0
     for index in np.nonzero(np.asarray(bits))[0]:
@@ -1900,11 +2014,19 @@ def checked_stimulus(case, build):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--case", required=True)
+    parser.add_argument("--case")
+    parser.add_argument("--axis-error", metavar="VECTORS",
+                        help="print AXIS_ERROR from the vectors of dv/unit/weights/gen.py")
     parser.add_argument("--build", default="small", choices=sorted(BUILD_SHAPE))
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--out")
     parser.add_argument("--cases", default=CASES_FILE)
     args = parser.parse_args()
+    if args.axis_error:
+        for build, value in sorted(axis_error(args.axis_error).items()):
+            print("%s %.5f" % (build, value))
+        return 0
+    if not args.case or not args.out:
+        parser.error("--case and --out are required")
 
     cases = load_cases(args.cases)
     if args.case not in cases:

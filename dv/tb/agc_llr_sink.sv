@@ -31,12 +31,16 @@ module agc_llr_sink #(
     output int                          bounded_blocks, // blocks compared by count
     output longint                      bounded_bit_errors,
     output int                          bound_misses,
+    output int                          marginal_bits,  // marginal decisions of exact blocks
+    output longint                      marginal_errors,
+    output int                          marginal_limit,
     output logic                        moved           // a beat was accepted this cycle
 );
   import agc_tb_pkg::*;
 
   localparam int SLOTS = `AGC_LLR_PER_BEAT;
   localparam int BY_BLOCK = 2;
+  localparam int MARGINAL_PRINTS = 40;
 
   int unsigned                  prng;
   longint                       cycle;
@@ -45,6 +49,8 @@ module agc_llr_sink #(
   logic [SLOTS-1:0]             hard;
   logic [SLOTS-1:0]             differ;
   int                           errors_here;
+  int                           errors_exact;   // outside the marginal decisions
+  int                           errors_marginal;
   string                        name;
 
   int                           block_fd;
@@ -54,6 +60,14 @@ module agc_llr_sink #(
   int                           block_limit;
   int                           block_errors;
   int                           trace_fd;       // blocks with bit errors, beside result.txt
+  int                           block_marginal; // RTL flips among the block's marginal decisions
+
+  int                           marginal_fd;
+  int                           marginal_beat;  // next beat with marginal decisions
+  logic [SLOTS-1:0]             marginal_mask;
+  logic [SLOTS-1:0]             mask;
+  int                           marginal_read;  // marginal decisions read so far
+  logic                         marginal_over;
 
   logic                         held;           // valid and not ready last cycle
   logic [`AGC_LLR_BEAT_W+1:0]   held_beat;
@@ -75,6 +89,9 @@ module agc_llr_sink #(
     bounded_blocks     = 0;
     bounded_bit_errors = 0;
     bound_misses       = 0;
+    marginal_bits      = 0;
+    marginal_errors    = 0;
+    marginal_limit     = 0;
     moved         = 1'b0;
     cycle         = 0;
     fd            = 0;
@@ -88,6 +105,12 @@ module agc_llr_sink #(
     block_limit   = 0;
     block_errors  = 0;
     trace_fd      = 0;
+    block_marginal = 0;
+    marginal_fd   = 0;
+    marginal_beat = -1;
+    marginal_mask = '0;
+    marginal_read = 0;
+    marginal_over = 1'b0;
   end
 
   // BLOCK LIMITS
@@ -100,6 +123,7 @@ module agc_llr_sink #(
         $fatal(1, "cannot open %s", case_path({"llr_blocks_s", $sformatf("%0d", STREAM), ".txt"}));
     end
     block_errors = 0;
+    block_marginal = 0;
     block_index++;
     if ($fscanf(block_fd, "%d %d %d", block_beats, block_model, block_limit) != 3) begin
       tb_error(name, $sformatf("llr_blocks_s%0d.txt ends before beat %0d", STREAM, beats));
@@ -107,6 +131,33 @@ module agc_llr_sink #(
       block_model = 0;
       block_limit = 0;
     end
+  endtask
+
+  // MARGINAL DECISIONS
+  // llr_marginal starts with the count of marginal decisions and the most RTL flips that
+  // pass among them, then holds a beat index and a slot mask per beat that has any.
+  task automatic next_marginal();
+    int beat;
+    marginal_mask = '0;
+    if ($fscanf(marginal_fd, "%d %h", beat, marginal_mask) != 2) begin
+      marginal_beat = -1;
+      return;
+    end
+    if (beat <= marginal_beat || beat >= expected_beats)
+      tb_error(name, $sformatf("llr_marginal_s%0d.txt: beat %0d out of order", STREAM, beat));
+    marginal_beat = beat;
+    marginal_read += ones(marginal_mask);
+  endtask
+
+  task automatic open_marginal();
+    string path;
+    path = case_path({"llr_marginal_s", $sformatf("%0d", STREAM), ".txt"});
+    marginal_fd = $fopen(path, "r");
+    if (marginal_fd == 0)
+      $fatal(1, "cannot open %s", path);
+    if ($fscanf(marginal_fd, "%d %d", marginal_bits, marginal_limit) != 2)
+      $fatal(1, "%s has no count line", path);
+    next_marginal();
   endtask
 
   // READY PATTERN
@@ -149,9 +200,10 @@ module agc_llr_sink #(
       trace_fd = $fopen(path, "w");
       if (trace_fd == 0)
         $fatal(1, "cannot write %s", path);
-      $fdisplay(trace_fd, "# frame block model_errors limit rtl_errors");
+      $fdisplay(trace_fd, "# frame block model_errors limit rtl_errors marginal_errors");
     end
-    $fdisplay(trace_fd, "%0d %0d %0d %0d %0d", frames, block_index, block_model, block_limit, block_errors);
+    $fdisplay(trace_fd, "%0d %0d %0d %0d %0d %0d", frames, block_index, block_model, block_limit, block_errors,
+              block_marginal);
   endtask
 
   // AXI4-STREAM RULES
@@ -202,21 +254,49 @@ module agc_llr_sink #(
         bit_errors <= bit_errors + longint'(errors_here);
         bits       <= bits + longint'(SLOTS);
 
+        mask = '0;
         if (exact == BY_BLOCK) begin
           if (block_beats == 0)
             next_block();
           block_errors += errors_here;
           block_beats--;
+          if (marginal_fd == 0)
+            open_marginal();
+          if (beats == marginal_beat) begin
+            mask = marginal_mask;
+            next_marginal();
+            if (block_limit != 0)
+              tb_error(name, $sformatf("beat %0d: marginal decisions in a block compared by count", beats));
+          end
         end
+
+        // Flips of marginal decisions are counted against the stream's limit
+        errors_exact    = $isunknown(hard) ? SLOTS : ones(differ & ~mask);
+        errors_marginal = $isunknown(hard) ? 0 : ones(differ & mask);
+        if (errors_marginal != 0) begin
+          block_marginal += errors_marginal;
+          marginal_errors = marginal_errors + longint'(errors_marginal);
+          if (marginal_errors <= MARGINAL_PRINTS)
+            $display("%s: beat %0d, %0d marginal decisions flipped (hard bits %h, expected %h, mask %h)", name, beats,
+                     errors_marginal, hard, expected[SLOTS-1:0], mask);
+          if (marginal_errors > longint'(marginal_limit) && !marginal_over) begin
+            marginal_over = 1'b1;
+            tb_error(name, $sformatf("beat %0d: %0d flips among the %0d marginal decisions, the limit is %0d", beats,
+                                     marginal_errors, marginal_bits, marginal_limit));
+          end
+        end
+        if (exact == BY_BLOCK && beats == expected_beats - 1 && (marginal_beat >= 0 || marginal_read != marginal_bits))
+          tb_error(name, $sformatf("llr_marginal_s%0d.txt: %0d of %0d marginal decisions met by the last beat", STREAM,
+                                   marginal_read, marginal_bits));
 
         if ({tlast, tuser} !== expected[SLOTS+1:SLOTS]) begin
           mismatches <= mismatches + 1;
           tb_error(name, $sformatf("beat %0d tlast/tuser %b%b, expected %b%b", beats, tlast, tuser,
                                    expected[SLOTS+1], expected[SLOTS]));
-        end else if ((exact == 1 || (exact == BY_BLOCK && block_limit == 0)) && errors_here != 0) begin
+        end else if ((exact == 1 || (exact == BY_BLOCK && block_limit == 0)) && errors_exact != 0) begin
           mismatches <= mismatches + 1;
-          tb_error(name, $sformatf("beat %0d hard bits %h, expected %h (%0d differ)", beats, hard,
-                                   expected[SLOTS-1:0], errors_here));
+          tb_error(name, $sformatf("beat %0d hard bits %h, expected %h (%0d differ above the margin)", beats, hard,
+                                   expected[SLOTS-1:0], errors_exact));
         end
 
         if (exact == BY_BLOCK && block_beats == 0 && (block_model != 0 || block_errors != 0))
@@ -248,6 +328,8 @@ module agc_llr_sink #(
       $fclose(fd);
     if (block_fd != 0)
       $fclose(block_fd);
+    if (marginal_fd != 0)
+      $fclose(marginal_fd);
     if (trace_fd != 0)
       $fclose(trace_fd);
   end

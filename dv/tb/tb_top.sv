@@ -232,6 +232,9 @@ module tb_top #(
   int     llr_bounded_blocks[NUM_STREAMS];
   longint llr_bounded_errors[NUM_STREAMS];
   int     llr_bound_misses  [NUM_STREAMS];
+  int     llr_marginal_bits [NUM_STREAMS];
+  longint llr_marginal_errors[NUM_STREAMS];
+  int     llr_marginal_limit[NUM_STREAMS];
   logic   llr_moved         [NUM_STREAMS];
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_llr
@@ -263,6 +266,9 @@ module tb_top #(
         .bounded_blocks     (llr_bounded_blocks[s]),
         .bounded_bit_errors (llr_bounded_errors[s]),
         .bound_misses       (llr_bound_misses[s]),
+        .marginal_bits      (llr_marginal_bits[s]),
+        .marginal_errors    (llr_marginal_errors[s]),
+        .marginal_limit     (llr_marginal_limit[s]),
         .moved              (llr_moved[s])
     );
   end
@@ -924,6 +930,9 @@ module tb_top #(
         $fdisplay(fd, "bounded_blocks_s%0d %0d", s, llr_bounded_blocks[s]);
         $fdisplay(fd, "bounded_bit_errors_s%0d %0d", s, llr_bounded_errors[s]);
         $fdisplay(fd, "bound_misses_s%0d %0d", s, llr_bound_misses[s]);
+        $fdisplay(fd, "marginal_bits_s%0d %0d", s, llr_marginal_bits[s]);
+        $fdisplay(fd, "marginal_errors_s%0d %0d", s, llr_marginal_errors[s]);
+        $fdisplay(fd, "marginal_limit_s%0d %0d", s, llr_marginal_limit[s]);
       end
     end
     $fdisplay(fd, "bits %0d", bits_total);
