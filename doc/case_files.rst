@@ -21,6 +21,10 @@ llr_s<k>.hex           expected LLR beats of stream ``k``: ``{tlast, tuser, hard
 llr_blocks_s<k>.txt    one line per data block and terminator beat of ``llr_s<k>.hex``, in its
                        order: ``beats model_errors limit``, the model's bit errors in that block
                        and the most RTL bit errors that pass, read with ``exact = 2``
+llr_marginal_s<k>.txt  with ``exact = 2``, the marginal decisions of the blocks with limit 0: a
+                       first line ``bits limit`` (their count and the most RTL flips among them
+                       that pass), then ``beat mask`` for every beat of ``llr_s<k>.hex`` that has
+                       one, in beat order from 0, with bit ``i`` of the hex mask for slot ``i``
 status.txt             one line per expected record: ``frame error det_mask boundary nt blocks
                        warn_mask warn_value cfo cfo_tol``; ``cfo_tol < 0`` skips the CFO check
 fields.txt             one line per expected record with the remaining fields (below)
@@ -39,7 +43,8 @@ records.txt            written by the testbench in a measuring run: one record p
                        bits in hex
 result.txt             written by the testbench: ``key value`` lines of what it measured
 block_errors_s<k>.txt  written by the testbench with ``exact = 2``: ``frame block model_errors
-                       limit rtl_errors`` for every block in which the model or the RTL errs
+                       limit rtl_errors marginal_errors`` for every block in which the model or
+                       the RTL errs, the last being the RTL's flips among its marginal decisions
 =====================  ==========================================================================
 
 Keys of ``meta.txt``:
@@ -54,8 +59,9 @@ llr_beats_s<k>      lines in llr_s<k>.hex
 records             lines in status.txt
 exact               1: every LLR beat's hard decisions, TLAST and TUSER must match; 2: the
                     same, but the hard decisions of a block with a nonzero limit in
-                    ``llr_blocks_s<k>.txt`` only by their count; 0: beat structure must
-                    match and hard-decision errors are counted
+                    ``llr_blocks_s<k>.txt`` only by their count, and the marginal decisions
+                    of ``llr_marginal_s<k>.txt`` by their stream's count; 0: beat structure
+                    must match and hard-decision errors are counted
 max_ber_ppm         with ``exact = 0``, and with ``exact = 2`` when above 0, the highest bit
                     error rate that passes, in parts per million
 ready_pct           LLR sink: probability in percent that ``tready`` is high in a cycle
@@ -152,7 +158,10 @@ sample. Its limit is nonzero even where the model decodes it without error. A fl
 that meets a floor block also writes the model's BER times ``ber_margin`` as
 ``max_ber_ppm``. With ``exact = 2`` the testbench adds ``model_bit_errors_s<k>``,
 ``bounded_blocks_s<k>`` (blocks with a nonzero limit), ``bounded_bit_errors_s<k>`` (the
-RTL's bit errors in them) and ``bound_misses_s<k>`` to ``result.txt``. A case that needs
+RTL's bit errors in them), ``bound_misses_s<k>``, ``marginal_bits_s<k>``,
+``marginal_errors_s<k>`` (the RTL's flips among them) and ``marginal_limit_s<k>`` to
+``result.txt``. The writer also puts each stream's marginal decisions, their expected
+flips and the limit into ``model.txt``. A case that needs
 ``SCO_K = 0`` or ``frac = 0`` says why in its ``note``.
 
 A frame with ``"mask_boundary": a`` has ``j a`` times ``S_L`` with every other chip negated

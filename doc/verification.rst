@@ -365,8 +365,10 @@ number of LLR beats, TLAST, TUSER      hard decisions of cases with ``exact = 0`
 per stream                             against ``max_ber_ppm``
 hard decisions of ``exact = 1`` cases  bit errors of a block in which the model errs
 hard decisions of a block in which     (``exact = 2``), against the block bound below
-the model decodes every bit            fine and coarse CFO, fractional timing and SNR,
-(``exact = 2``)                        against the tolerances above
+the model decodes every bit, above     flips of marginal decisions (``exact = 2``),
+the margin (``exact = 2``)             against the stream's limit below
+                                       fine and coarse CFO, fractional timing and SNR,
+                                       against the tolerances above
 record count and order, frame number,
 error code, detection and STF masks,   ``MISSED_GI`` within its uncertain GIs
 start index, boundary, ``n_t``, main   slips, within one each way
@@ -405,7 +407,8 @@ allowance for the RTL's own rounding. The bound is 2 for ``k = 0``, 7 for ``k = 
 - A floor block is always compared by its count against the bound, also when the model
   decodes it without error.
 - Every other block is compared exactly when the model's hard decisions in it equal the
-  transmitted bits, and by its count against the bound when they do not.
+  transmitted bits, but for its marginal decisions (below), and by its count against the
+  bound when they do not.
 - A floor case that meets a floor block also keeps its limit on the whole case, the
   model's BER times ``ber_margin``.
 
@@ -414,6 +417,71 @@ case writer computes each block's limit (``block_limit`` in ``gen_case.py``) int
 ``llr_blocks_s<k>.txt``. The testbench writes the model's and the RTL's bit errors per
 stream to ``result.txt`` and every block in which either errs to
 ``block_errors_s<k>.txt`` (case file note).
+
+Marginal decisions
+~~~~~~~~~~~~~~~~~~
+
+A fixed-point receiver can turn a decision that the model makes with a small LLR, so a
+block that is compared exactly in an ``exact = 2`` case is compared exactly only where
+the model's LLR magnitude lies above a margin ``M``. The decisions at or below it are
+the block's marginal decisions. The RTL's flips among them are counted over the case,
+and a stream fails when its count exceeds its limit. ``exact = 1`` cases keep every
+decision exact.
+
+The margin is the LLR error that the unit tests of the weights and of the demapper allow,
+carried into the model's LLR units (nats):
+
+1. The weight test (``dv/unit/weights``) allows every equalized bin ``k`` to differ from
+   the exact MMSE bin by ``tol_k`` (fft_weights note), where a unit symbol is
+   ``2^10 beta sqrt(512)`` rms.
+2. The inverse FFT spreads every bin error over the block's symbols. With every bin in
+   error by its tolerance at a random phase, one axis of a symbol errs by
+   ``sqrt(sum_k tol_k^2 / 2) / 512`` rms. Over the nine blocks and every stream of the
+   test's vectors this is at most ``e_axis`` = 0.0084 of a unit symbol in the small build
+   and 0.0132 in the large one (-41.5 and -37.6 dB), where the shared exponent of the
+   4x4 weights widens the tolerance. ``gen_case.py --axis-error DIR`` computes it from
+   the vectors that ``dv/unit/weights/gen.py`` writes into ``DIR``.
+3. Near its threshold a max-log LLR is linear in the symbol, ``Lambda = 4 d x / sigma2``,
+   with ``x`` the axis value's distance from the threshold, ``d`` half the point spacing
+   (``1/sqrt(2)``, ``1/sqrt(10)`` or ``1/sqrt(42)``) and ``sigma2`` the noise variance of
+   the block's LLRs. The axis error therefore moves a weak LLR by
+   ``s = 4 d e_axis / sigma2`` rms.
+4. The demapper test allows 2 LSB per LLR and compares a hard decision only where the
+   model's unrounded value is at least 2.5 LSB from zero, so a decision within
+   ``D = 2.5 * 8 / LLR_SCALE`` nats (1.25 at the default scale) may turn.
+5. ``M = D + 5 s``, per block and stream. A decision at the margin then turns with a
+   probability of at most ``Q(5) = 2.9e-7``, and the decisions further out less often.
+
+The case writer takes ``sigma2`` from the model as its LLRs use it, ``1/beta - 1`` of the
+frame's weights in block 0 and the GI error of the block before in every later block.
+The mean LLR magnitude of the least significant bits times ``sigma2 / (4 d^2)``, which is
+1 for a symbol on its point, lay between 0.95 and 1.02 in every block of
+``echo_off_grid_qam16`` (small). The equalizer part of ``M`` is ``5 e_axis / d`` of that
+typical LLR ``4 d^2 / sigma2``:
+
+==========  ===========  ===========
+modulation  small build  large build
+==========  ===========  ===========
+QPSK        6 %          9 %
+16-QAM      13 %         21 %
+64-QAM      27 %         43 %
+==========  ===========  ===========
+
+The limit of a stream comes from the same error model. A marginal decision with
+``|Lambda| <= D`` counts as one expected flip, and one above ``D`` as
+``Q((|Lambda| - D) / s)``. Their sum over the stream's exactly compared blocks is its
+expected flip count ``mu``, and the limit is the smallest ``n`` with
+``P(X <= n) >= 0.999`` for a Poisson variable ``X`` of mean ``mu``, as for the block
+bound. The margin covers the forward FFT, the weights, the apply array and the demapper
+from equal inputs. A difference of the RTL's channel estimate, timing or noise estimate
+from the model's enters before them and is not part of it. We also take the top level's
+bins to have the relative precision of the unit test's, because the terms of the
+tolerance that scale with the block's peak and with the rotation make up most of it.
+
+The case writer writes every stream's marginal decisions to ``llr_marginal_s<k>.txt``
+(``marginal`` in ``gen_case.py``), with the stream's count and limit. The testbench adds
+the marginal decisions, the RTL's flips among them and the limit per stream to
+``result.txt``, and the flips of each block to ``block_errors_s<k>.txt``.
 
 We ran every case that used to stop at the model's own bit errors with
 ``make unit-<case>``, ``drift_plus60_qam64_long`` (small) and the long random seeds of

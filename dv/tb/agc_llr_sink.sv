@@ -295,8 +295,8 @@ module agc_llr_sink #(
                                    expected[SLOTS+1], expected[SLOTS]));
         end else if ((exact == 1 || (exact == BY_BLOCK && block_limit == 0)) && errors_exact != 0) begin
           mismatches <= mismatches + 1;
-          tb_error(name, $sformatf("beat %0d hard bits %h, expected %h (%0d differ above the margin)", beats, hard,
-                                   expected[SLOTS-1:0], errors_exact));
+          tb_error(name, $sformatf("beat %0d hard bits %h, expected %h (%0d differ%s)", beats, hard,
+                                   expected[SLOTS-1:0], errors_exact, exact == BY_BLOCK ? " above the margin" : ""));
         end
 
         if (exact == BY_BLOCK && block_beats == 0 && (block_model != 0 || block_errors != 0))
