@@ -68,6 +68,7 @@ module agc_llr_sink #(
   logic [SLOTS-1:0]             mask;
   int                           marginal_read;  // marginal decisions read so far
   logic                         marginal_over;
+  int                           floor_prints;
 
   logic                         held;           // valid and not ready last cycle
   logic [`AGC_LLR_BEAT_W+1:0]   held_beat;
@@ -111,6 +112,7 @@ module agc_llr_sink #(
     marginal_mask = '0;
     marginal_read = 0;
     marginal_over = 1'b0;
+    floor_prints  = 0;
   end
 
   // BLOCK LIMITS
@@ -284,6 +286,12 @@ module agc_llr_sink #(
             tb_error(name, $sformatf("beat %0d: %0d flips among the %0d marginal decisions, the limit is %0d", beats,
                                      marginal_errors, marginal_bits, marginal_limit));
           end
+        end
+        // Trace for floor blocks, which are counted even where the model decodes them
+        if (exact == BY_BLOCK && block_limit != 0 && block_model == 0 && errors_here != 0 && floor_prints < MARGINAL_PRINTS) begin
+          floor_prints++;
+          $display("%s: beat %0d, %0d decisions flipped in a counted block without model errors (hard bits %h, expected %h)",
+                   name, beats, errors_here, hard, expected[SLOTS-1:0]);
         end
         if (exact == BY_BLOCK && beats == expected_beats - 1 && (marginal_beat >= 0 || marginal_read != marginal_bits))
           tb_error(name, $sformatf("llr_marginal_s%0d.txt: %0d of %0d marginal decisions met by the last beat", STREAM,
