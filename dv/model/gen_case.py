@@ -1973,7 +1973,7 @@ def axis_error(vector_dir):
                 bins[index, lane] = (real - (real >> 17 << 18)) + 1j * (imag - (imag >> 17 << 18))
         bins = bins.reshape(-1, agc_tx.BLOCK_LEN // LANES, streams, LANES).transpose(0, 2, 1, 3)
         bins = bins.reshape(-1, streams, agc_tx.BLOCK_LEN)
-        # A unit symbol is 2^10 sqrt(512) rms in a bin, whatever beta
+        # The rms bin of a block stands for a unit symbol, as after the demapper's 1/beta
         unit = np.sqrt(np.mean(np.abs(bins) ** 2, axis=2))
         error = np.sqrt(np.sum(tolerance ** 2, axis=2) / 2.0) / agc_tx.BLOCK_LEN
         figures[build] = float(np.max(error * np.sqrt(agc_tx.BLOCK_LEN) / unit))
