@@ -483,83 +483,120 @@ The case writer writes every stream's marginal decisions to ``llr_marginal_s<k>.
 the marginal decisions, the RTL's flips among them and the limit per stream to
 ``result.txt``, and the flips of each block to ``block_errors_s<k>.txt``.
 
-We ran every case that used to stop at the model's own bit errors with
-``make unit-<case>``, ``drift_plus60_qam64_long`` (small) and the long random seeds of
-``dv/tests/measure.txt`` (both builds) with the runner, first on tree fd343ec, where a
-floor block was compared exactly when the model decoded it without error. The floor
-cases among them were run again on tree eea08a0, which compares every floor block by
-count. The other cases meet no floor block and their case files did not change, so
-their figures are from fd343ec. The table gives the bit errors of the model as built
-and of the RTL, the blocks outside the floor blocks that the model decodes without
-error and the RTL does not (with their RTL bit errors), the same for floor blocks, the
-blocks over their bound, and the result.
+Block-by-block results
+~~~~~~~~~~~~~~~~~~~~~~
 
-================================  =====  ======  ======  ========  =======  ====  ======  =======
-case                              build  model   RTL     clean     floor    over  result  tree
-================================  =====  ======  ======  ========  =======  ====  ======  =======
-``drift_plus60_qam64``            small  315     271     0         1 (1)    0     pass    eea08a0
-``drift_minus60_qam64``           small  302     310     1 (1)     5 (6)    0     fail    eea08a0
-``drift_qam64_9mhz``              small  45      43      0         1 (1)    0     pass    eea08a0
-``drift_plus60_qam64_long``       small  10,169  9,799   20 (27)   30 (41)  5     fail    eea08a0
-``random_long_110``               small  275     249     1 (2)     1 (1)    0     fail    eea08a0
-``random_long_119``               small  36      42      1 (1)     0        0     fail    eea08a0
-``echo_off_grid_qam16``           small  524     496     1 (1)              0     fail    fd343ec
-``drift_beta010_table020_qam16``  small  100     101     0                  0     pass    fd343ec
-``sco_plus60_qam64``              small  21,611  22,023  8 (10)             0     fail    fd343ec
-``sco_minus60_qam64``             small  998     1,207   35 (53)            0     fail    fd343ec
-``drift_plus60_qam64``            large  4,181   4,463   73 (87)   2 (2)    1     fail    eea08a0
-``drift_minus60_qam64``           large  6,170   6,492   65 (72)   10 (14)  2     fail    eea08a0
-``drift_qam64_9mhz``              large  925     1,011   23 (32)   3 (6)    1     fail    eea08a0
-``random_long_108``               large  474     509     5 (8)     4 (4)    0     fail    eea08a0
-``random_long_109``               large  385     389     2 (3)     3 (4)    0     fail    eea08a0
-``random_long_110``               large  799     816     0         5 (5)    0     pass    eea08a0
-``random_long_118``               large  19      24      0         1 (1)    0     pass    eea08a0
-``random_long_119``               large  1,026   1,072   1 (1)     8 (9)    0     fail    eea08a0
-``random_long_120``               large  0       1       0         1 (1)    0     fail    eea08a0
-``echo_off_grid_qam16``           large  1,144   1,149   1 (1)              0     fail    fd343ec
-``drift_qam16_9mhz``              large  35      43      7 (7)              0     fail    fd343ec
-``drift_slip_block_qam16``        large  69      62      4 (4)              0     fail    fd343ec
-``drift_beta010_qam16``           large  38      30      1 (1)              0     fail    fd343ec
-``drift_beta010_table020_qam16``  large  269     272     5 (5)              0     fail    fd343ec
-``sco_qam16_9mhz``                large  5       8       3 (3)              0     fail    fd343ec
-``sco_plus60_qam64``              large  75,323  77,334  0                  0     pass    fd343ec
-``sco_minus60_qam64``             large  75,528  84,727  0                  18    fail    fd343ec
-================================  =====  ======  ======  ========  =======  ====  ======  =======
+We ran the following on tree a64df08, one or two simulations at a time on a shared
+machine:
 
-The other 32 runs of ``random_long_101`` to ``random_long_120`` passed on fd343ec
-(``random_long_104_directed`` was not run). The floor rule only turns exact floor blocks
-into counted ones, so they were not run again. ``random_long_120`` (large) fails only
-the floor case's BER limit over the whole case. The model decodes it without error, so
-that limit is 1 ppm, and the RTL's single bit error, within its floor block's bound,
-gives 9.97 ppm.
+- ``make unit-<case> BUILD=small|large JOBS=2`` for every short case of the table,
+- ``python3 dv/run_tests.py --build <build> --list dv/tests/measure.txt --only <case>
+  --timeout 3600`` with the simulator options that ``make measure`` passes, for
+  ``random_long_101`` to ``random_long_120``, ``random_long_104_directed`` and the
+  4096-block cases, in both builds.
 
-- Every RTL bit error of the fd343ec runs in a block that the model decodes without
-  error was in the same block on eea08a0, and 75 of those 267 blocks in the floor cases
-  are floor blocks. The 16-QAM cases have none. ``sco_plus60_qam64`` and
-  ``sco_minus60_qam64`` are exact cases with the full-band pulse, so their blocks are
-  compared exactly, but 1 of 8 and 9 of 35 of the blocks with RTL bit errors (small)
-  have a chain within 0.05 sample of half a sample.
-- In the small build every remaining RTL bit error outside the floor blocks lies in a
-  block with a chain 0.051 to 0.065 sample from half a sample in the short cases, and
-  0.050 to 0.102 sample in ``drift_plus60_qam64_long``. That is just outside the floor
-  band, where the model errs in the 4096-block cases as well (above). We looked up the
-  model's LLR at the four such bits of the short cases, and each was among the 6 weakest
-  of its block's 2,688 decisions. In the large build they lie at chain phases from 0.06
-  to 0.46 sample from it.
-- On fd343ec we looked up the model's LLR of every RTL bit error in a block without
-  model errors that the logs show in every failing run, 177 bits (the log keeps the first 20 errors of a run). Each lay among the
-  weakest 1 % of its block's model decisions, 96 were the weakest of their block, and
-  none had a magnitude above 0.17 of the block's median. This points to the RTL's
-  rounding of marginal decisions rather than to a fault in one block, but the RTL's own
-  LLRs were not read. Over a case the RTL makes from 21 % fewer to 26 % more bit errors
-  than the model, 8 against 5 in ``sco_qam16_9mhz`` (large) and 1 against 0 in
-  ``random_long_120`` (large).
-- The blocks over their bound are few, by 1 to 7 bit errors, except in
-  ``sco_minus60_qam64`` (large). There the RTL makes 13 % more bit errors than the model
-  on stream 2 (59,695 against 52,903), and 16 of its blocks miss the bound by 1 to 10.
-  Five blocks over their bound are floor blocks that the model decodes without error,
-  three in ``drift_plus60_qam64_long`` and one each in ``drift_minus60_qam64`` and
-  ``drift_qam64_9mhz`` (large), with 3 to 5 RTL bit errors against the bound of 2.
+The table gives the bit errors of the model as built and of the RTL, the marginal
+decisions of all streams and the RTL's flips among them, the stream whose flips came
+closest to its limit, the RTL's bit errors above the margin, the floor blocks that the
+model decodes without error and the RTL does not (with their RTL bit errors), the blocks
+over their bound and the result. Every other run of the random seeds passed. We also
+generated every top-level case of ``dv/tests/tests.txt`` in both builds, and the ones
+written with ``exact = 2`` are all in the table.
+
+================================  =====  =========  =========  ========  =======  =========  =====  ==========  ====  ======
+case                              build  model      RTL        marginal  flipped  worst      above  floor       over  result
+================================  =====  =========  =========  ========  =======  =========  =====  ==========  ====  ======
+``sco_plus60_qam64``              small  21,611     22,023     2,626     10       10 / 204   0      0           0     pass
+``sco_minus60_qam64``             small  998        1,207      6,945     53       28 / 275   0      0           0     pass
+``drift_plus60_qam64``            small  315        271        44        0        0 / 3      0      1 (1)       0     pass
+``drift_minus60_qam64``           small  302        310        72        1        1 / 11     0      5 (6)       0     pass
+``drift_qam64_9mhz``              small  45         43         31        0        0 / 0      0      1 (1)       0     pass
+``drift_beta010_table020_qam16``  small  100        101        42        0        0 / 8      0      0           0     pass
+``echo_off_grid_qam16``           small  524        496        39        1        1 / 16     0      0           0     pass
+``random_long_110``               small  275        249        48        2        2 / 9      0      1 (1)       0     pass
+``random_long_119``               small  36         42         12        1        1 / 2      0      0           0     pass
+``drift_plus60_qam64_long``       small  10,169     9,799      1,209     27       26 / 47    0      30 (41)     5     fail
+``drift_minus60_qam64_long``      small  4,625      11,322     1,277     270      203 / 59   51     233 (1454)  291   fail
+``sco_plus60_qam64_long``         small  943,258    956,965    0         0        0 / 0      0      0           0     pass
+``sco_minus60_qam64_long``        small  452,305    461,492    23,712    185      80 / 468   0      0           46    fail
+``sco_plus60_qam64``              large  45,707     49,706     11,794    41       11 / 122   0      0           2     fail
+``sco_minus60_qam64``             large  53,680     61,865     20,009    97       39 / 246   0      0           52    fail
+``drift_plus60_qam64``            large  1,466      1,581      1,756     2        2 / 153    0      15 (18)     1     fail
+``drift_minus60_qam64``           large  2,956      3,094      730       0        0 / 1      0      8 (10)      2     fail
+``drift_qam64_9mhz``              large  362        366        93        0        0 / 3      0      2 (2)       0     pass
+``drift_qam16_9mhz``              large  0          2                                        2      0           0     fail
+``drift_slip_block_qam16``        large  24         23         7         0        0 / 0      0      0           0     pass
+``drift_beta010_qam16``           large  2          2          34        0        0 / 8      0      0           0     pass
+``drift_beta010_table020_qam16``  large  68         73         316       2        1 / 9      0      0           0     pass
+``sco_qam16_9mhz``                large  1          2          9         0        0 / 0      0      0           0     pass
+``echo_off_grid_qam16``           large  944        933        245       1        1 / 28     0      0           0     pass
+``random_long_108``               large  218        231        311       0        0 / 3      0      1 (1)       0     pass
+``random_long_109``               large  198        193        80        1        1 / 8      0      1 (3)       1     fail
+``random_long_110``               large  624        640        94        0        0 / 2      0      1 (3)       1     fail
+``random_long_118``               large  10         12         57        0        0 / 0      0      0           0     pass
+``random_long_119``               large  382        369        353       0        0 / 4      0      0           0     pass
+``random_long_120``               large  0          0          2         0        0 / 0      0      0           0     pass
+``drift_plus60_qam64_long``       large  47,571     33,239     66,329    172      130 / 151  1      107 (182)   19    fail
+``drift_minus60_qam64_long``      large  21,299     25,016     122,445   711      652 / 699  0      294 (539)   77    fail
+``sco_plus60_qam64_long``         large  1,313,478  1,406,418  132,505   266      60 / 322   0      0           7     fail
+``sco_minus60_qam64_long``        large  869,347    864,377    358,392   665      98 / 1600  0      0           51    fail
+================================  =====  =========  =========  ========  =======  =========  =====  ==========  ====  ======
+
+- Every RTL flip in a block compared exactly lay at or below its margin, but for 51 bits
+  of ``drift_minus60_qam64_long`` (small) and one of ``drift_plus60_qam64_long``
+  (large), stream 2, block 1651, at an LLR of -39.1 against a margin of 34.1 (0.41 of
+  the block's median). In both cases the RTL differs from the model more than
+  elsewhere: it makes 2.4 times the model's bit errors in the first, and its flips reach
+  203 against a limit of 59 on stream 0, and in the second they reach 130 against 151
+  on stream 2, near the 116 that the error model expects. The 2 bit errors of
+  ``drift_qam16_9mhz`` (large) lie at model LLRs of -1.70 and 5.58 against a margin of
+  19.7 in block 14, but that case is written with ``exact = 1``, because the model
+  decodes every bit, and keeps every decision exact.
+- We looked up the model's LLR at the RTL's flips that the logs show (up to 40 per
+  stream) in every run with a flip. Outside the two cases above every flip lay at 0.00
+  to 0.73 of its margin and at most 0.22 of its block's median magnitude.
+- The limits lie far above the flips. In the runs of the short cases and the random
+  seeds the RTL flipped 212 of 45,751 marginal decisions against 1,928 expected,
+  because the error model takes every bin at its tolerance. The unit test's worst bin
+  reaches 0.71 of it. The exact comparison above the margin is the part of the rule that
+  finds a fault in a single decision (see Planted faults).
+- The other failures are blocks over their count bound. Among them are floor blocks
+  that the model decodes without error, with 3 to 10 RTL bit errors against their bound
+  of 2. Every flip that the trace shows in such blocks (the first 40 per stream) lay at
+  0.00 to 0.94 of the margin that the block would have outside the floor band, in every
+  run but ``drift_minus60_qam64_long`` (small), where 4 of 124 lay above it (up to 1.41
+  of it). These blocks would pass under the marginal rule, but the floor rule keeps
+  counting them against the block bound.
+- ``random_long_110`` (large) now fails in floor block 19 of frame 0, stream 3. It
+  passed on tree eea08a0, before the copy alignment, when the model made 799 bit errors
+  (624 now). ``random_long_120`` (large) passes, because the RTL now decodes it without
+  error.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+We checked that the rule fails on copies of the case folder of
+``echo_off_grid_qam16`` (small, tree a64df08), each run with the simulator command of
+``make unit-echo_off_grid_qam16`` on the copy, which passes unchanged:
+
+==================================================  ====================================
+change to the copy                                  result
+==================================================  ====================================
+bit of beat 10, slot 5 of ``llr_s0.hex`` flipped,   fail at beat 10, 1 bit differs above
+a decision above the margin in a block compared     the margin
+exactly
+bit of beat 198, slot 35 flipped, a marginal        pass, 1 flip on stream 0 (limit 2)
+decision
+the same, with the limit in                         fail, 1 flip against the limit of 0
+``llr_marginal_s0.txt`` set to 0
+mask of beat 354 removed from                       fail at beat 354, as without the
+``llr_marginal_s1.txt``, where the RTL flips a      rule
+marginal decision
+a mask at beat 112, in a block compared by count    fail at beat 112
+count line of ``llr_marginal_s0.txt`` raised by     fail at the last beat
+one
+``llr_marginal_s1.txt`` removed                     stops at the start
+==================================================  ====================================
 
 Top-level testbench
 -------------------
