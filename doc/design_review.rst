@@ -577,9 +577,11 @@ give the figures the model measured.
        way.
      - medium
      - The decision update stays in the specification. The per-block band-edge weights
-       from the starting phase are built first, because they take the untracked 71,784
-       and 15,044 bit errors to those figures (``units/tracker.rst``).
-     - ``dv/model/drift_floor.py --cases``; ``track`` unit test
+       from the starting phase were built first, because they take the untracked 71,784
+       and 15,044 bit errors to those figures (``units/tracker.rst``). The decision update
+       is now built too, from every second block (``agc_fw_track_update`` and the
+       equalizer's tracker bins).
+     - ``dv/model/drift_floor.py --cases``; ``track`` and ``eq_demap`` unit tests
    * - R5-10
      - Per-block weights in the one W memory: block ``b`` reads word ``w`` 88 + ``w``
        cycles after its issue, and block ``b - 1`` read it up to 24 + ``w`` cycles after
@@ -622,7 +624,7 @@ give the figures the model measured.
        or early write gives a block another block's weights, and a write and a read of
        one word in one cycle read an undefined word.
      - high
-     - Word ``w`` is written ``52 + w`` (small) or ``83 + w`` (large) cycles after the
+     - Word ``w`` is written ``67 + w`` (small) or ``86 + w`` (large) cycles after the
        issue and read ``88 + w`` cycles after it, and the block before reads it by
        ``24 + w`` cycles after this issue. Every issue starts a pass, so the frame's W
        memory keeps only the other six lanes.
@@ -634,7 +636,8 @@ give the figures the model measured.
        a phase taken with the issue would be the last frame's.
      - high
      - The band-edge unit takes the phase with ``phase_valid`` and reads it when a
-       block's pass starts, 12 cycles after the issue.
+       block's pass starts, 24 cycles (small build) or 12 cycles (large build) after the
+       issue. The decision update gives it 11 cycles after every issue.
      - ``track`` unit test (phase two cycles after the frame start, block 0 one cycle
        after it in the small build)
    * - R5-16
@@ -718,10 +721,12 @@ give the figures the model measured.
        null within one block, which one linear equalizer per block cannot follow. Of the
        estimates only the chain phase adds much (41 % and 143 % more bit errors).
      - high
-     - None yet in the receiver. The tracker note proposes drift noise in the band-edge
-       weights, which in the model brings the bound to 1.7e-4 and 1.0e-4 and the model to
-       3.4e-4 and 1.9e-4 at 40 dB. The measurement's channel is unchanged, and the miss
-       is a known issue.
+     - The band-edge weights take the predicted change within the block as noise of the
+       chain (drift noise, ``units/tracker.rst``), in the specification, the model and
+       the RTL of both builds. In the model it brings the bound to 1.7e-4 and 1.0e-4 and
+       the model to 3.4e-4 and 1.9e-4 at 40 dB, so the small build's model still levels
+       off above the target. The measurement's channel is unchanged, and that miss is a
+       known issue.
      - The bound and ladder steps of ``make measure`` (``dv/model/agc_bound.py``,
        ``dv/model/agc_loss.py``), figures in the test plan
    * - R5-23
