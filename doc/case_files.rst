@@ -147,7 +147,17 @@ before RUN is set, and the model uses the same table:
 * raised cosine of 0.2: no write, so the reset table stays.
 
 A case with ``"fold_table": "default"`` writes no table and keeps the reset one whatever
-its pulse. A frame's ``"echo": [lag, dB]`` may have a lag between chips (10.5), and such
+its pulse.
+
+A case may copy new tables while it runs. Each entry of its ``fold_copies`` list names a
+frame, a place in it (``lstf``, ``stf``, ``cef`` or ``data`` with ``chips`` and, in the
+data field, ``block``, or ``after`` with ``chips`` past the frame's end) and the new
+table, as a ``roll_off`` or ``"zero"``. The generator writes the table's words 320 beats
+ahead and sets APPLY at the chosen sample. It refuses a copy within 1024 samples of any
+frame's start (longer before a preempting frame), one that follows the last too closely
+and a case with a reset. A frame of such a case may set its own ``roll_off`` for its
+pulse, with ``"fold_table": "default"`` for the case, and the model decodes every frame
+with the table that was active at the frame's verification. A frame's ``"echo": [lag, dB]`` may have a lag between chips (10.5), and such
 an echo is rendered through the overall pulse at that delay.
 
 A case entry with ``"exact": 1`` or ``"exact": "floor"`` is written with ``exact = 1``
