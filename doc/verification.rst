@@ -598,6 +598,10 @@ one
 ``llr_marginal_s1.txt`` removed                     stops at the start
 ==================================================  ====================================
 
+The testbench built as ``make coverage`` builds it gave the same results on the
+unchanged folder (the same counts in ``result.txt``) and on the first, third, fourth and
+sixth change.
+
 Top-level testbench
 -------------------
 
