@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import importlib.util
 import json
 import os
 import sys
@@ -60,9 +61,11 @@ BLOCK_ALLOWANCE = 2                   # bit errors per block added to that bound
 BY_BLOCK = 2                          # meta exact value: hard decisions compared block by block
 
 # Marginal decisions of a block that the model decodes without error (verification.rst).
-# AXIS_ERROR is the per-axis rms symbol error that the weight unit's bin tolerances allow,
-# carried through the inverse FFT (axis_error below, on the vectors of make unit-weights).
-AXIS_ERROR = {"small": 0.0084, "large": 0.0132}
+# AXIS_ERROR is the per-axis rms symbol error that the weight unit's bin tolerances allow
+# at the cases' input level, carried through the inverse FFT (axis_error below, on the
+# vectors of make unit-weights).
+AXIS_ERROR = {"small": 0.0094, "large": 0.0165}
+CHAIN_RMS = 128.0                     # ADC LSB, signal and noise at a quarter of full scale
 MARGIN_SIGMAS = 5.0                   # equalizer part of the margin, in AXIS_ERROR
 DEMAP_ALLOWANCE_LSB = 2.5             # LLR error of the demapper's unit test at a hard decision
 MARGINAL_CONFIDENCE = 0.999           # one-sided Poisson bound on a stream's marginal flips
@@ -1954,30 +1957,75 @@ def block_noise_var(result):
 
 def axis_error(vector_dir):
     """Largest per-axis rms symbol error, in unit amplitude, that the bin tolerances of the
-    weight unit's vectors allow when every bin errs by its tolerance with a random phase."""
+    weight unit's vectors allow when every bin errs by its tolerance with a random phase.
+    The tolerance's forward LSB through the weights is moved from the test's chain level
+    to CHAIN_RMS, because the weights scale with the inverse of the level."""
+    spec = importlib.util.spec_from_file_location(
+        "weights_gen", os.path.join(ROOT, "dv", "unit", "weights", "gen.py"))
+    weights_gen = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(weights_gen)
+    rotation = 1.0 + np.sqrt(2.0) * (weights_gen.PHASE_ERROR + np.sqrt(2.0) * weights_gen.TABLE_ERROR)
     figures = {}
-    for build, (_, streams) in sorted(BUILD_SHAPE.items()):
+    for build, (chains, streams) in sorted(BUILD_SHAPE.items()):
         folder = os.path.join(vector_dir, build)
-        with open(os.path.join(folder, "tolerance.hex")) as handle:
-            words = [int(line, 16) for line in handle.read().split()]
-        lanes = np.array([[(word >> (16 * lane)) & 0xFFFF for lane in range(streams * LANES)] for word in words])
-        tolerance = lanes.reshape(-1, agc_tx.BLOCK_LEN // LANES, streams, LANES).transpose(0, 2, 1, 3)
-        tolerance = tolerance.reshape(-1, streams, agc_tx.BLOCK_LEN).astype(float)
-        with open(os.path.join(folder, "bins.hex")) as handle:
-            words = [int(line, 16) for line in handle.read().split()]
-        bins = np.zeros((len(words), streams * LANES), dtype=complex)
-        for index, word in enumerate(words):
-            for lane in range(streams * LANES):
-                value = (word >> (36 * lane)) & ((1 << 36) - 1)
-                real, imag = value & 0x3FFFF, value >> 18
-                bins[index, lane] = (real - (real >> 17 << 18)) + 1j * (imag - (imag >> 17 << 18))
-        bins = bins.reshape(-1, agc_tx.BLOCK_LEN // LANES, streams, LANES).transpose(0, 2, 1, 3)
-        bins = bins.reshape(-1, streams, agc_tx.BLOCK_LEN)
+        tolerance = read_lanes(os.path.join(folder, "tolerance.hex"), 16, streams)
+        bins = read_lanes(os.path.join(folder, "bins.hex"), 36, streams)
+        bins = signed(bins & 0x3FFFF, 18) + 1j * signed(bins >> 18, 18)
+        with open(os.path.join(folder, "cir.hex")) as handle:
+            cir_words = [int(line, 16) for line in handle.read().split()]
+        with open(os.path.join(folder, "frame_nvar.hex")) as handle:
+            nvar_words = [int(line, 16) for line in handle.read().split()]
+
+        # Forward LSB through the weights, 2^12 sum_c |W|, of every block's frame
+        lsb_terms, levels = [], []
+        for index, frame in enumerate(weights_gen.FRAMES):
+            if frame["data_beat"] is None:
+                continue
+            blocks = frame["nb"]
+            if frame["abort"] is not None:
+                blocks = max(0, (frame["abort"][0] - frame["data_beat"] - 8) // 64)
+            taps = np.zeros((chains, streams, 64), dtype=complex)
+            for beat in range(8):
+                word = cir_words[8 * index + beat]
+                for chain in range(chains):
+                    for stream in range(streams):
+                        part = word >> (256 * (chain * streams + stream))
+                        for lag in range(8):
+                            value = (part >> (32 * lag)) & 0xFFFFFFFF
+                            taps[chain, stream, 8 * beat + lag] = (signed(value & 0xFFFF, 16)
+                                                                   + 1j * signed(value >> 16, 16))
+            h = taps / 8.0
+            sigma2 = (sum((nvar_words[index] >> (24 * chain)) & 0xFFFFFF for chain in range(chains))
+                      // chains) / 64.0
+            response = np.transpose(np.fft.fft(h, agc_tx.BLOCK_LEN, axis=2), (2, 0, 1))
+            adjoint = np.conj(np.transpose(response, (0, 2, 1)))
+            weights = np.linalg.solve(adjoint @ response + sigma2 * np.eye(streams)[None], adjoint)
+            lsb = 2.0 ** 12 * np.sum(np.abs(weights), axis=2).T
+            level = np.sqrt(np.mean(np.sum(np.abs(h) ** 2, axis=(1, 2))) + sigma2)
+            lsb_terms += [lsb] * blocks
+            levels += [level] * blocks
+        scale = np.array(levels)[:, None, None] / CHAIN_RMS - 1.0
+        tolerance = tolerance + scale * np.array(lsb_terms) * rotation
+
         # The rms bin of a block stands for a unit symbol, as after the demapper's 1/beta
         unit = np.sqrt(np.mean(np.abs(bins) ** 2, axis=2))
         error = np.sqrt(np.sum(tolerance ** 2, axis=2) / 2.0) / agc_tx.BLOCK_LEN
         figures[build] = float(np.max(error * np.sqrt(agc_tx.BLOCK_LEN) / unit))
     return figures
+
+
+def read_lanes(path, width, streams):
+    """A weight unit vector file as [block, stream, lane], in the file's bin order."""
+    with open(path) as handle:
+        words = [int(line, 16) for line in handle.read().split()]
+    lanes = np.array([[(word >> (width * lane)) & ((1 << width) - 1) for lane in range(streams * LANES)]
+                      for word in words], dtype=np.int64)
+    lanes = lanes.reshape(-1, agc_tx.BLOCK_LEN // LANES, streams, LANES).transpose(0, 2, 1, 3)
+    return lanes.reshape(-1, streams, agc_tx.BLOCK_LEN)
+
+
+def signed(value, width):
+    return value - ((value >> (width - 1)) << width)
 
 
 def pack_bits(bits):
