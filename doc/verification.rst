@@ -434,22 +434,26 @@ carried into the model's LLR units (nats):
 1. The weight test (``dv/unit/weights``) allows every equalized bin ``k`` to differ from
    the exact MMSE bin by ``tol_k`` (fft_weights note), where a unit symbol is
    ``2^10 beta sqrt(512)`` rms.
-2. The inverse FFT spreads every bin error over the block's symbols. With every bin in
+2. The tolerance's forward LSB through the weights (``2^12 sum_c |W[s][c]|``) grows as
+   the chain level falls, because the weights scale with its inverse. The test's chains
+   carry 185 to 257 ADC LSB rms and the cases' 128 (a quarter of full scale), so that
+   term is scaled by the ratio of the two. The other terms scale with the bins.
+3. The inverse FFT spreads every bin error over the block's symbols. With every bin in
    error by its tolerance at a random phase, one axis of a symbol errs by
    ``sqrt(sum_k tol_k^2 / 2) / 512`` rms. Over the nine blocks and every stream of the
-   test's vectors this is at most ``e_axis`` = 0.0084 of a unit symbol in the small build
-   and 0.0132 in the large one (-41.5 and -37.6 dB), where the shared exponent of the
+   test's vectors this is at most ``e_axis`` = 0.0094 of a unit symbol in the small build
+   and 0.0165 in the large one (-40.5 and -35.7 dB), where the shared exponent of the
    4x4 weights widens the tolerance. ``gen_case.py --axis-error DIR`` computes it from
    the vectors that ``dv/unit/weights/gen.py`` writes into ``DIR``.
-3. Near its threshold a max-log LLR is linear in the symbol, ``Lambda = 4 d x / sigma2``,
+4. Near its threshold a max-log LLR is linear in the symbol, ``Lambda = 4 d x / sigma2``,
    with ``x`` the axis value's distance from the threshold, ``d`` half the point spacing
    (``1/sqrt(2)``, ``1/sqrt(10)`` or ``1/sqrt(42)``) and ``sigma2`` the noise variance of
    the block's LLRs. The axis error therefore moves a weak LLR by
    ``s = 4 d e_axis / sigma2`` rms.
-4. The demapper test allows 2 LSB per LLR and compares a hard decision only where the
+5. The demapper test allows 2 LSB per LLR and compares a hard decision only where the
    model's unrounded value is at least 2.5 LSB from zero, so a decision within
    ``D = 2.5 * 8 / LLR_SCALE`` nats (1.25 at the default scale) may turn.
-5. ``M = D + 5 s``, per block and stream. A decision at the margin then turns with a
+6. ``M = D + 5 s``, per block and stream. A decision at the margin then turns with a
    probability of at most ``Q(5) = 2.9e-7``, and the decisions further out less often.
 
 The case writer takes ``sigma2`` from the model as its LLRs use it, ``1/beta - 1`` of the
@@ -462,9 +466,9 @@ typical LLR ``4 d^2 / sigma2``:
 ==========  ===========  ===========
 modulation  small build  large build
 ==========  ===========  ===========
-QPSK        6 %          9 %
-16-QAM      13 %         21 %
-64-QAM      27 %         43 %
+QPSK        7 %          12 %
+16-QAM      15 %         26 %
+64-QAM      30 %         53 %
 ==========  ===========  ===========
 
 The limit of a stream comes from the same error model. A marginal decision with
@@ -474,9 +478,8 @@ expected flip count ``mu``, and the limit is the smallest ``n`` with
 ``P(X <= n) >= 0.999`` for a Poisson variable ``X`` of mean ``mu``, as for the block
 bound. The margin covers the forward FFT, the weights, the apply array and the demapper
 from equal inputs. A difference of the RTL's channel estimate, timing or noise estimate
-from the model's enters before them and is not part of it. We also take the top level's
-bins to have the relative precision of the unit test's, because the terms of the
-tolerance that scale with the block's peak and with the rotation make up most of it.
+from the model's enters before them and is not part of it, and so does a case's own
+channel where its faded bins carry more of the forward LSB than the test's channel.
 
 The case writer writes every stream's marginal decisions to ``llr_marginal_s<k>.txt``
 (``marginal`` in ``gen_case.py``), with the stream's count and limit. The testbench adds
@@ -486,7 +489,7 @@ the marginal decisions, the RTL's flips among them and the limit per stream to
 Block-by-block results
 ~~~~~~~~~~~~~~~~~~~~~~
 
-We ran the following on tree a64df08, one or two simulations at a time on a shared
+We ran the following on tree 6df5189, one or two simulations at a time on a shared
 machine:
 
 - ``make unit-<case> BUILD=small|large JOBS=2`` for every short case of the table,
@@ -503,80 +506,82 @@ over their bound and the result. Every other run of the random seeds passed. We 
 generated every top-level case of ``dv/tests/tests.txt`` in both builds, and the ones
 written with ``exact = 2`` are all in the table.
 
-================================  =====  =========  =========  ========  =======  =========  =====  ==========  ====  ======
-case                              build  model      RTL        marginal  flipped  worst      above  floor       over  result
-================================  =====  =========  =========  ========  =======  =========  =====  ==========  ====  ======
-``sco_plus60_qam64``              small  21,611     22,023     2,626     10       10 / 204   0      0           0     pass
-``sco_minus60_qam64``             small  998        1,207      6,945     53       28 / 275   0      0           0     pass
-``drift_plus60_qam64``            small  315        271        44        0        0 / 3      0      1 (1)       0     pass
-``drift_minus60_qam64``           small  302        310        72        1        1 / 11     0      5 (6)       0     pass
-``drift_qam64_9mhz``              small  45         43         31        0        0 / 0      0      1 (1)       0     pass
-``drift_beta010_table020_qam16``  small  100        101        42        0        0 / 8      0      0           0     pass
-``echo_off_grid_qam16``           small  524        496        39        1        1 / 16     0      0           0     pass
-``random_long_110``               small  275        249        48        2        2 / 9      0      1 (1)       0     pass
-``random_long_119``               small  36         42         12        1        1 / 2      0      0           0     pass
-``drift_plus60_qam64_long``       small  10,169     9,799      1,209     27       26 / 47    0      30 (41)     5     fail
-``drift_minus60_qam64_long``      small  4,625      11,322     1,277     270      203 / 59   51     233 (1454)  291   fail
-``sco_plus60_qam64_long``         small  943,258    956,965    0         0        0 / 0      0      0           0     pass
-``sco_minus60_qam64_long``        small  452,305    461,492    23,712    185      80 / 468   0      0           46    fail
-``sco_plus60_qam64``              large  45,707     49,706     11,794    41       11 / 122   0      0           2     fail
-``sco_minus60_qam64``             large  53,680     61,865     20,009    97       39 / 246   0      0           52    fail
-``drift_plus60_qam64``            large  1,466      1,581      1,756     2        2 / 153    0      15 (18)     1     fail
-``drift_minus60_qam64``           large  2,956      3,094      730       0        0 / 1      0      8 (10)      2     fail
-``drift_qam64_9mhz``              large  362        366        93        0        0 / 3      0      2 (2)       0     pass
-``drift_qam16_9mhz``              large  0          2                                        2      0           0     fail
-``drift_slip_block_qam16``        large  24         23         7         0        0 / 0      0      0           0     pass
-``drift_beta010_qam16``           large  2          2          34        0        0 / 8      0      0           0     pass
-``drift_beta010_table020_qam16``  large  68         73         316       2        1 / 9      0      0           0     pass
-``sco_qam16_9mhz``                large  1          2          9         0        0 / 0      0      0           0     pass
-``echo_off_grid_qam16``           large  944        933        245       1        1 / 28     0      0           0     pass
-``random_long_108``               large  218        231        311       0        0 / 3      0      1 (1)       0     pass
-``random_long_109``               large  198        193        80        1        1 / 8      0      1 (3)       1     fail
-``random_long_110``               large  624        640        94        0        0 / 2      0      1 (3)       1     fail
-``random_long_118``               large  10         12         57        0        0 / 0      0      0           0     pass
-``random_long_119``               large  382        369        353       0        0 / 4      0      0           0     pass
-``random_long_120``               large  0          0          2         0        0 / 0      0      0           0     pass
-``drift_plus60_qam64_long``       large  47,571     33,239     66,329    172      130 / 151  1      107 (182)   19    fail
-``drift_minus60_qam64_long``      large  21,299     25,016     122,445   711      652 / 699  0      294 (539)   77    fail
-``sco_plus60_qam64_long``         large  1,313,478  1,406,418  132,505   266      60 / 322   0      0           7     fail
-``sco_minus60_qam64_long``        large  869,347    864,377    358,392   665      98 / 1600  0      0           51    fail
-================================  =====  =========  =========  ========  =======  =========  =====  ==========  ====  ======
+================================  =====  =========  =========  ========  =======  ==========  =====  ==========  ====  ======
+case                              build  model      RTL        marginal  flipped  worst       above  floor       over  result
+================================  =====  =========  =========  ========  =======  ==========  =====  ==========  ====  ======
+``sco_plus60_qam64``              small  21,611     22,023     3,435     10       10 / 218    0      0           0     pass
+``sco_minus60_qam64``             small  998        1,207      9,092     53       28 / 293    0      0           0     pass
+``drift_plus60_qam64``            small  315        271        63        0        0 / 3       0      1 (1)       0     pass
+``drift_minus60_qam64``           small  302        310        99        1        1 / 12      0      5 (6)       0     pass
+``drift_qam64_9mhz``              small  45         43         45        0        0 / 0       0      1 (1)       0     pass
+``drift_beta010_table020_qam16``  small  100        101        49        0        0 / 8       0      0           0     pass
+``echo_off_grid_qam16``           small  524        496        49        1        1 / 16      0      0           0     pass
+``random_long_110``               small  275        249        65        2        2 / 10      0      1 (1)       0     pass
+``random_long_119``               small  36         42         13        1        1 / 3       0      0           0     pass
+``drift_plus60_qam64_long``       small  10,169     9,799      1,597     27       26 / 51     0      30 (41)     5     fail
+``drift_minus60_qam64_long``      small  4,625      11,322     1,826     295      86 / 24     26     233 (1454)  291   fail
+``sco_plus60_qam64_long``         small  943,258    956,965    0         0        0 / 0       0      0           0     pass
+``sco_minus60_qam64_long``        small  452,305    461,492    30,514    185      80 / 490    0      0           46    fail
+``sco_plus60_qam64``              large  45,707     49,706     24,218    41       11 / 140    0      0           2     fail
+``sco_minus60_qam64``             large  53,680     61,865     38,965    97       39 / 306    0      0           52    fail
+``drift_plus60_qam64``            large  1,466      1,581      3,673     2        2 / 169     0      15 (18)     1     fail
+``drift_minus60_qam64``           large  2,956      3,094      2,054     0        0 / 1       0      8 (10)      2     fail
+``drift_qam64_9mhz``              large  362        366        264       0        0 / 4       0      2 (2)       0     pass
+``drift_qam16_9mhz``              large  0          2                                         2      0           0     fail
+``drift_slip_block_qam16``        large  24         23         16        0        0 / 0       0      0           0     pass
+``drift_beta010_qam16``           large  2          2          58        0        0 / 8       0      0           0     pass
+``drift_beta010_table020_qam16``  large  68         73         534       2        1 / 10      0      0           0     pass
+``sco_qam16_9mhz``                large  1          2          31        0        0 / 0       0      0           0     pass
+``echo_off_grid_qam16``           large  944        933        374       1        1 / 29      0      0           0     pass
+``random_long_108``               large  218        231        1,031     0        0 / 5       0      1 (1)       0     pass
+``random_long_109``               large  198        193        309       1        1 / 8       0      1 (3)       1     fail
+``random_long_110``               large  624        640        289       0        0 / 3       0      1 (3)       1     fail
+``random_long_118``               large  10         12         163       0        0 / 0       0      0           0     pass
+``random_long_119``               large  382        369        1,131     0        0 / 5       0      0           0     pass
+``random_long_120``               large  0          0          29        0        0 / 0       0      0           0     pass
+``drift_plus60_qam64_long``       large  47,571     33,239     194,957   173      131 / 233   0      107 (182)   19    fail
+``drift_minus60_qam64_long``      large  21,299     25,016     336,569   711      652 / 1042  0      294 (539)   77    fail
+``sco_plus60_qam64_long``         large  1,313,478  1,406,418  263,731   266      60 / 400    0      0           7     fail
+``sco_minus60_qam64_long``        large  869,347    864,377    687,747   665      98 / 2045   0      0           51    fail
+================================  =====  =========  =========  ========  =======  ==========  =====  ==========  ====  ======
 
-- Every RTL flip in a block compared exactly lay at or below its margin, but for 51 bits
-  of ``drift_minus60_qam64_long`` (small) and one of ``drift_plus60_qam64_long``
-  (large), stream 2, block 1651, at an LLR of -39.1 against a margin of 34.1 (0.41 of
-  the block's median). In both cases the RTL differs from the model more than
-  elsewhere: it makes 2.4 times the model's bit errors in the first, and its flips reach
-  203 against a limit of 59 on stream 0, and in the second they reach 130 against 151
-  on stream 2, near the 116 that the error model expects. The 2 bit errors of
-  ``drift_qam16_9mhz`` (large) lie at model LLRs of -1.70 and 5.58 against a margin of
-  19.7 in block 14, but that case is written with ``exact = 1``, because the model
-  decodes every bit, and keeps every decision exact.
+- Every RTL flip in a block compared exactly lay at or below its margin, but for 26 bits
+  of ``drift_minus60_qam64_long`` (small). There the RTL makes 2.4 times the model's bit
+  errors, and its marginal flips reach 209 and 86 against limits of 63 and 24, so the
+  RTL differs from the model by more than the weights and demapper allow. The 2 bit
+  errors of ``drift_qam16_9mhz`` (large) lie at model LLRs of -1.70 and 5.58 against a
+  margin of 24.3 in block 14, but that case is written with ``exact = 1``, because the
+  model decodes every bit, and keeps every decision exact.
 - We looked up the model's LLR at the RTL's flips that the logs show (up to 40 per
-  stream) in every run with a flip. Outside the two cases above every flip lay at 0.00
-  to 0.73 of its margin and at most 0.22 of its block's median magnitude.
+  stream) in every run with a flip. Outside ``drift_minus60_qam64_long`` (small) every
+  flip lay at 0.00 to 0.73 of its margin and at most 0.34 of its block's median
+  magnitude.
 - The limits lie far above the flips. In the runs of the short cases and the random
-  seeds the RTL flipped 212 of 45,751 marginal decisions against 1,928 expected,
+  seeds the RTL flipped 212 of 86,054 marginal decisions against 2,246 expected,
   because the error model takes every bin at its tolerance. The unit test's worst bin
   reaches 0.71 of it. The exact comparison above the margin is the part of the rule that
   finds a fault in a single decision (see Planted faults).
 - The other failures are blocks over their count bound. Among them are floor blocks
   that the model decodes without error, with 3 to 10 RTL bit errors against their bound
   of 2. Every flip that the trace shows in such blocks (the first 40 per stream) lay at
-  0.00 to 0.94 of the margin that the block would have outside the floor band, in every
-  run but ``drift_minus60_qam64_long`` (small), where 4 of 124 lay above it (up to 1.41
-  of it). These blocks would pass under the marginal rule, but the floor rule keeps
-  counting them against the block bound.
+  0.00 to 0.77 of the margin that the block would have outside the floor band, in every
+  run but ``drift_minus60_qam64_long`` (small), where 3 of 124 lay above it (up to 1.27
+  of it). Such blocks would pass the exact part of the marginal rule, but the floor rule
+  keeps counting them against the block bound.
 - ``random_long_110`` (large) now fails in floor block 19 of frame 0, stream 3. It
   passed on tree eea08a0, before the copy alignment, when the model made 799 bit errors
   (624 now). ``random_long_120`` (large) passes, because the RTL now decodes it without
   error.
+- The first runs of this tree (a64df08) took ``e_axis`` without the chain level of step
+  2 (0.0084 and 0.0132). The same cases passed and failed. One bit of
+  ``drift_plus60_qam64_long`` (large) then lay above its margin, at an LLR of -39.1
+  against 34.1 (42.3 now), and 51 bits of ``drift_minus60_qam64_long`` (small).
 
 Planted faults
 ~~~~~~~~~~~~~~
 
 We checked that the rule fails on copies of the case folder of
-``echo_off_grid_qam16`` (small, tree a64df08), each run with the simulator command of
+``echo_off_grid_qam16`` (small, tree 6df5189), each run with the simulator command of
 ``make unit-echo_off_grid_qam16`` on the copy, which passes unchanged:
 
 ==================================================  ====================================
