@@ -435,9 +435,10 @@ carried into the model's LLR units (nats):
    the exact MMSE bin by ``tol_k`` (fft_weights note), where a unit symbol is
    ``2^10 beta sqrt(512)`` rms.
 2. The tolerance's forward LSB through the weights (``2^12 sum_c |W[s][c]|``) grows as
-   the chain level falls, because the weights scale with its inverse. The test's chains
-   carry 185 to 257 ADC LSB rms and the cases' 128 (a quarter of full scale), so that
-   term is scaled by the ratio of the two. The other terms scale with the bins.
+   the chain level falls, because the weights scale with the inverse of the level. The
+   test's chains carry 185 to 257 ADC LSB rms and the cases' 128 (a quarter of full
+   scale), so that term is scaled by the ratio of the two. The other terms scale with
+   the bins.
 3. The inverse FFT spreads every bin error over the block's symbols. With every bin in
    error by its tolerance at a random phase, one axis of a symbol errs by
    ``sqrt(sum_k tol_k^2 / 2) / 512`` rms. Over the nine blocks and every stream of the
