@@ -916,25 +916,32 @@ bit errors equal those of the model side of the loss step in both builds, and in
 build its decisions were compared bit for bit. The variants below change one thing against the bound or the model and are
 named by ``--steps``.
 
-=====================================  ============================================
-variant                                change
-=====================================  ============================================
-``bound_noise_estimate``               bound with the frame's ``sigma^2`` estimate
-``bound_ideal_interpolator``           bound with a windowed sinc of 128 taps in
-                                       place of the spline, at the same positions
-``bound_drift_noise``                  bound with the band-edge drift noise of the
-                                       tracker note's proposal
-``bound_noise_estimate_drift_noise``   both of the above
-``model_drift_noise``                  model receiver with the drift noise
-``model_drift_phase_noise``            the same with the chain-phase term at a
-                                       spread of 0.01 sample
-``model_edge_noise_4``                 model receiver with ``sigma^2`` four times
-                                       larger in the band-edge bins
-``model_true_phase``                   model receiver with the true chain phase
-``model_true_phase_drift_noise``       the same with the drift noise
-``model_track_latency_1``              model receiver with a tracker latency of one
-                                       block
-=====================================  ============================================
+==========================================  ==========================================
+variant                                     change
+==========================================  ==========================================
+``bound_noise_estimate``                    bound with the frame's ``sigma^2`` estimate
+``bound_ideal_interpolator``                bound with a windowed sinc of 128 taps in
+                                            place of the spline, at the same positions
+``bound_no_drift_noise``                    bound without the drift noise of the
+                                            band-edge weights
+``bound_noise_estimate_no_drift_noise``     both of the above
+``model_no_drift_noise``                    model receiver without the drift noise
+``model_phase_noise``                       model receiver with the chain-phase term at
+                                            a spread of 0.01 sample in the drift noise
+``model_edge_noise_4``                      model receiver with ``sigma^2`` four times
+                                            larger in the band-edge bins
+``model_true_phase``                        model receiver with the true chain phase
+``model_true_phase_no_drift_noise``         the same without the drift noise
+``model_noise_half``                        model receiver with the frame's ``sigma^2``
+                                            estimate halved
+``model_noise_double``                      the same, doubled
+``model_noise_true_double``                 model receiver with twice the true noise
+``model_track_latency_1``                   model receiver with a tracker latency of one
+                                            block
+==========================================  ==========================================
+
+``--noise-trace`` prints the frame's noise estimate over the thermal and ADC noise of
+the renders without the ladder.
 
 ``make measure`` runs every step and variant at 64-QAM and 40 dB
 (``--modulation qam64 --snrs 40``) and writes ``build/<build>/measure/bound_qam64.txt``,

@@ -532,7 +532,7 @@ on one
 strong tap at -1 alone (last clean frame)       ``n_t = 0``
 large build, +60 ppm, random chain phases       aligned CIR and noise, precursor at -5
 large build, ``N_C = 256``, -100 ppm            aligned CIR and noise over the longer window
-large build, -60 ppm, all-zero fold-ratio      delay factor alone, Nyquist part of the
+large build, -60 ppm, all-zero fold-ratio       delay factor alone, Nyquist part of the
 table, random chain phases                      taps, precursor at -3
 large build, +60 ppm, ``W_P = 32``, one chain   floored fold factor, widest window
 on the folded null
@@ -577,8 +577,8 @@ Synthesis of the unit at the slow corner, with the RAMs as black boxes, meets th
 the large build). The large row contains the copy alignment.
 
 =======  ========  =========  ==========  =========  ==========  ==================================
-build    cells     registers  area       WNS timer  WNS layout  worst path
-                              (um^2)                estimate
+build    cells     registers  area        WNS timer  WNS layout  worst path
+                              (um^2)                 estimate
 =======  ========  =========  ==========  =========  ==========  ==================================
 small    111,643   19,413                 719 ps     122 ps      precursor scaling into the head
                                                                  register

@@ -763,14 +763,14 @@ failed checks of the 1,648 band-edge lanes per build (``make unit-track``). NumP
 counts, from ``gen.py``, are given where it forms the faulty weights as well.
 
 =================================================  ===================  ===================
-fault                                              small               large
+fault                                              small                large
 =================================================  ===================  ===================
-frame weights on the band edge (NumPy)             1,241               1,141
-no drift noise (``Kn`` held at zero), lanes        100 (NumPy 98)      169 (NumPy 168)
-no drift noise, lanes and scales                   1,955               3,953
-column scaling by ``D`` left out                   714 (NumPy 713)     664 (NumPy 667)
-``d_b`` tied to zero                               1,231               1,127
-the frame's noise in place of the pass's           276                 192
+frame weights on the band edge (NumPy)             1,241                1,141
+no drift noise (``Kn`` held at zero), lanes        100 (NumPy 98)       169 (NumPy 168)
+no drift noise, lanes and scales                   1,955                3,953
+column scaling by ``D`` left out                   714 (NumPy 713)      664 (NumPy 667)
+``d_b`` tied to zero                               1,231                1,127
+the frame's noise in place of the pass's           276                  192
 =================================================  ===================  ===================
 
 The drift noise moves the weights of a well-conditioned bin little, because with as

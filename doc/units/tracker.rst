@@ -71,17 +71,31 @@ copy alignment for that in five of the seven cases, and with it still leaves 85 
 errors in ``drift_minus60_qam64`` and 30 in ``drift_slip_block_qam16``, which the
 decision update takes to 1 and 0.
 
-The RTL decodes the drift cases as below with the decision update
-(``make unit-<case> BUILD=small|large``), with the model's bit errors in parentheses.
-Every run kept the first LLR within 289 cycles (small) and 635 cycles (large).
+The RTL decodes the drift cases as below with the decision update and the drift noise
+(``make test BUILD=small|large``), with the model's bit errors in parentheses. Every
+top-level case kept the first LLR within 289 cycles (small) and 657 cycles (large).
 
-===========================  ===========================  =========================
-Before the update the small build's RTL made 271, 310, 43 and 4,732 bit errors in the
-64-QAM cases, in the order of the table. The blocks over their bound and the low record
-SNR of the two half-sample cases in the small build are listed in
-``dv/tests/known_issues.txt``. The SNR lies 0.06 dB and up to 0.9 dB below its bound,
-which the list traces to the channel estimate's error in the weak bins near Nyquist,
-where the factor raises the channel again.
+===========================  ===========================  ================================
+case                         small, RTL bit errors        large
+===========================  ===========================  ================================
+``drift_plus60_qam64``       156 (160) of 1,376,256,      331 (301) of 2,752,512, one
+                             pass                         floor block over its bound
+``drift_minus60_qam64``      44 (44), one floor block     281 (274), two floor blocks
+                             over its bound               over their bound
+``drift_qam16_9mhz``         0, pass                      0, pass
+``drift_qam64_9mhz``         26 (17) of 344,064, pass     152 (154) of 688,128, pass
+``drift_slip_block_qam16``   0, pass                      0, pass
+``drift_half_sample_qpsk``   0, record SNR low            0, record SNR low
+``drift_half_sample_qam16``  0, record SNR low            0, pass
+``ber_qam64_drift``          4,634 of 1,376,256, pass     not defined for the large build
+===========================  ===========================  ================================
+
+Before the decision update and the drift noise the small build's RTL made 271, 310, 43
+and 4,732 bit errors in the 64-QAM cases, in the order of the table. The blocks over
+their bound and the low record SNRs are listed in ``dv/tests/known_issues.txt``. In the
+small build the SNR lies 0.1 to 0.9 dB below its bound, which the list traces in part to
+the rounding of the CIR taps, whose error is largest in the weak bins near Nyquist, where
+the factor raises the channel again.
 
 Channel model
 -------------
