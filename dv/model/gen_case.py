@@ -1,11 +1,11 @@
 #!/usr/bin/env python3
 import argparse
+import importlib.util
 import json
 import os
 import sys
 
 import numpy as np
-from scipy import stats
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -15,6 +15,21 @@ import agc_impair  # noqa: E402
 import agc_random  # noqa: E402
 import agc_rx  # noqa: E402
 import agc_tx  # noqa: E402
+
+
+
+# Importing the statistics module took about two CPU-seconds of every case, and only the
+# cases compared block by block call it, so it loads on first use.
+def lazy_module(name):
+    spec = importlib.util.find_spec(name)
+    spec.loader = importlib.util.LazyLoader(spec.loader)
+    module = importlib.util.module_from_spec(spec)
+    sys.modules[name] = module
+    spec.loader.exec_module(module)
+    return module
+
+
+stats = lazy_module("scipy.stats")
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CASES_FILE = os.path.join(ROOT, "dv", "tests", "cases", "cases.json")
@@ -1867,10 +1882,11 @@ def block_limit(model_errors):
 
 
 def pack_bits(bits):
-    value = 0
-    for index in np.nonzero(np.asarray(bits))[0]:
-        value |= 1 << int(index)
-    return value
+    flags = np.asarray(bits).ravel() != 0
+    return int.from_bytes(np.packbits(flags, bitorder="little").tobytes(), "little")
+
+
+HEX_DIGITS = np.frombuffer(b"0123456789abcdef", dtype=np.uint8)
 
 
 def adc_lines(samples, num_chains):
@@ -1880,14 +1896,18 @@ def adc_lines(samples, num_chains):
     beats = words.shape[1] // LANES
     words = words[:, :beats * LANES].reshape(num_chains, beats, LANES)
     digits = (num_chains * 161 + 3) // 4
-    lines = []
-    for beat in range(beats):
-        value = (1 << num_chains) - 1
-        for chain in range(num_chains - 1, -1, -1):
-            for lane in range(LANES - 1, -1, -1):
-                value = (value << 20) | int(words[chain, beat, lane])
-        lines.append("%0*x\n" % (digits, value))
-    return "".join(lines)
+    if beats == 0:
+        return ""
+
+    # A line is the valid mask, then the 20-bit words from the last chain and lane down.
+    ordered = words[::-1, :, ::-1].transpose(1, 0, 2).reshape(beats, num_chains * LANES)
+    nibbles = (ordered[:, :, None] >> np.arange(16, -1, -4)) & 0xF
+    mask = "%0*x" % (digits - num_chains * LANES * 5, (1 << num_chains) - 1)
+    text = np.empty((beats, digits + 1), dtype=np.uint8)
+    text[:, :len(mask)] = np.frombuffer(mask.encode(), dtype=np.uint8)
+    text[:, len(mask):-1] = HEX_DIGITS[nibbles.reshape(beats, -1)]
+    text[:, -1] = ord("\n")
+    return text.tobytes().decode("ascii")
 
 
 def checked_stimulus(case, build):
