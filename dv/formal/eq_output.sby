@@ -3,7 +3,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang ram_1r1w_contract.v agc_fifo_flop.v agc_fifo_ram.v agc_fifo.v agc_eq_output.v eq_output_props.sv --top eq_output_props

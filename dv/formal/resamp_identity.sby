@@ -3,7 +3,7 @@ mode prove
 depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang ram_1r1w_contract.v agc_fifo_ram.v agc_resamp_buffer.v resamp_buffer_props.sv -G SAMPLES=0 -G TRACK=1 --top resamp_buffer_props
