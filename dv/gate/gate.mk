@@ -9,6 +9,8 @@ GATE_UNITS_small := $(GATE_TOP_UNITS)
 GATE_UNITS_large := $(addsuffix .NUM_CHAINS-4.NUM_STREAMS-4,$(GATE_TOP_UNITS))
 GATE_UNITS       ?= $(GATE_UNITS_$(BUILD))
 GATE_OUT         := $(BUILD_DIR)/gate
+# --together-only runs the RTL and the run of every netlist at once, without the single runs
+GATE_OPTIONS     ?=
 
 # Zero-delay models of the RVT cells that synthesis maps to
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -28,7 +30,7 @@ GATE_NETLISTS = $(foreach unit,$(GATE_UNITS),$(SYN_ROOT)/$(unit)/$(call gate_mod
 gate: $(GATE_NETLISTS)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
 	python3 dv/gate/run.py --build $(BUILD) --case $(GATE_CASE) --out $(GATE_OUT) \
-	  --units $(GATE_UNITS) --together --cells $(GATE_CELLS) \
+	  --units $(GATE_UNITS) --together $(GATE_OPTIONS) --cells $(GATE_CELLS) \
 	  --sim-template='$(SIM_TEMPLATE)' --sim-define='$(SIM_DEFINE)' \
 	  --sim-library='$(SIM_LIBRARY)' --sim-gate='$(SIM_GATE_OPTIONS)'
 
@@ -53,8 +55,10 @@ gate-top:
 # A missing or stale netlist is synthesized with the parameters of its folder name. The
 # back end needs more than 8 GB flat, so it is built with its engines kept, as in the
 # whole-top run. The inverse engines of the equalizer are kept so that the FFT checker
-# binds on their ports.
-GATE_KEEP_agc_fft_weights = agc_fft512 agc_cir_fft agc_fw_weight_cell
+# binds on their ports. The large build's weights come from the four-stream cells.
+GATE_WEIGHT_CELL_small    = agc_fw_weight_cell
+GATE_WEIGHT_CELL_large    = agc_fw_quad_cell
+GATE_KEEP_agc_fft_weights = agc_fft512 agc_cir_fft $(GATE_WEIGHT_CELL_$(BUILD))
 GATE_KEEP_agc_eq_demap    = agc_ifft512
 
 gate_tag        = $(patsubst %/,%,$(dir $(1)))

@@ -419,6 +419,8 @@ def main():
                         help="synthesis folder names under --syn-root")
     parser.add_argument("--together", action="store_true",
                         help="also run every listed netlist in one top")
+    parser.add_argument("--together-only", action="store_true",
+                        help="run the RTL and every listed netlist in one top, not each alone")
     parser.add_argument("--known-units", nargs="*", default=[],
                         help="units kept in a whole-top netlist whose control outputs are checked")
     parser.add_argument("--syn-root", default="build/syn")
@@ -443,8 +445,10 @@ def main():
         return 1
 
     # The RTL runs first with the same settings, as the reference of every netlist run.
-    runs = [("rtl", [])] + [(tag, [tag]) for tag in args.units]
-    if args.together:
+    runs = [("rtl", [])]
+    if not args.together_only:
+        runs += [(tag, [tag]) for tag in args.units]
+    if args.together or args.together_only:
         runs.append(("together", list(args.units)))
 
     failed = 0
