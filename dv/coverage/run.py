@@ -60,8 +60,9 @@ def top_cases(build, only):
 
 
 # BUILD
-# The ROM and FFT tables give functions of several megabytes. Split functions and -O1
-# keep the C++ compile near four minutes, where -Os had not finished after 25.
+# The ROM and FFT tables give functions of several megabytes. Split functions and -Og
+# keep the C++ compile near four minutes, where -Os had not finished after 25. -Og took a
+# fifth less CPU time than -O1 for the small testbench, and its cases ran as fast.
 # coverage.vlt keeps the table ROMs out of line, so that their case rows are compiled once
 # per module and not once per instance.
 VERILATOR_OPTIONS = [
@@ -71,12 +72,13 @@ VERILATOR_OPTIONS = [
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--output-split-cfuncs", "2000", "dv/coverage/coverage.vlt",
 ]
-TESTBENCH_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O1"]
+TESTBENCH_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-Og"]
 
 # The unit benches run for seconds each, so their model code is compiled without
 # optimization. That took a fifth less CPU time to build the weights bench, and its run
-# took 9 s longer.
-UNIT_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O0"]
+# took 9 s longer. Files ten times the default size cut the compile by another 15 %,
+# because fewer files each start the compiler and read the precompiled header.
+UNIT_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O0", "--output-split", "200000"]
 
 # Every bench is built with the same options, so Verilator's runtime objects come out the
 # same in each. The testbench build keeps them, and each later build copies them into its
