@@ -1913,8 +1913,8 @@ not a kill. The table was committed before the first run.
 Gate-level simulation
 ---------------------
 
-``make gate BUILD=small`` runs one top-level case (``GATE_CASE``, by default
-``clean_qpsk``) on the synthesized netlists with the top-level testbench and the
+``make gate`` runs one top-level case (``GATE_CASE``, by default ``clean_qpsk``) of
+either build on the synthesized netlists with the top-level testbench and the
 expected transactions of ``make test``. The whole top of ``make synth`` needs up to
 14 GB to synthesize, more than a shared machine can always give beside other runs,
 so ``make gate`` takes the top per unit, and ``make gate-top`` runs the whole-top netlist
@@ -1937,10 +1937,13 @@ wrappers are black boxes in synthesis and run as their RTL models in every run.
   ``make test``.
 
 A missing or stale netlist is synthesized first, with ``make synth-unit`` for most
-units. ``agc_fft_weights`` ran out of memory flat under an 8 GB limit, so it is built
-with its engines kept (``agc_fft512``, ``agc_cir_fft``, ``agc_fw_weight_cell``), as in
-the whole-top run. ``agc_eq_demap`` keeps ``agc_ifft512`` so that the FFT checker binds
-to the inverse engines. Keeping a module only stops optimization across its ports.
+units and with the build's parameters in the large build (``GATE_UNITS_large``).
+``agc_fft_weights`` ran out of memory flat under an 8 GB limit, so it is built with its
+engines kept (``agc_fft512``, ``agc_cir_fft`` and the weight cell), as in the
+whole-top run. The weight cell is ``agc_fw_weight_cell`` in the small build and
+``agc_fw_quad_cell`` in the large one, which has no instance of the former.
+``agc_eq_demap`` keeps ``agc_ifft512`` so that the FFT checker binds to the inverse
+engines. Keeping a module only stops optimization across its ports.
 
 Checks
 ~~~~~~
@@ -2036,6 +2039,59 @@ failed the trace comparison at the first beat of stream 0. A missing netlist and
 missing cell model file each failed the run before the simulator started. The
 comparison of ``result.txt`` alone has not been tried on a fault of its own.
 
+Large build
+~~~~~~~~~~~
+
+``make gate BUILD=large`` runs the same case and checks on the six units synthesized
+with ``NUM_CHAINS=4`` and ``NUM_STREAMS=4``. We synthesized them on tree 8e3108c, one
+run at a time with four threads under the 14 GB limit, on a machine shared with other
+jobs (load average 17 to 27). The peak memory is the largest resident size that
+``/usr/bin/time -v`` gave for each ``make`` call.
+
+=====================  =========  =========  ==================  ==========
+unit                   cells      flops      synthesis           clean_qpsk
+=====================  =========  =========  ==================  ==========
+RTL alone                                                        20 s
+``agc_regs``           30,315     7,591      4 s, 0.3 GB         26 s
+``agc_front_end``      1,395,248  302,238    1 min 23 s, 5.0 GB  190 s
+``agc_chan_est``       1,129,356  159,524    9 min 8 s, 7.6 GB   370 s
+``agc_denoise``        286,824    39,320     21 s, 1.1 GB        112 s
+``agc_fft_weights``    4,111,699  624,968    14 min 25 s, 9.1 GB 219 s
+``agc_eq_demap``       808,165    108,670    4 min 9 s, 3.2 GB   176 s
+all six together       7,761,607  1,242,311                      191 s
+=====================  =========  =========  ==================  ==========
+
+``clean_qpsk`` has 4293 cycles out of reset in the large build, 112 LLR beats on each of
+the four streams, seven status beats and 494 transfers in the trace. Every run passed,
+with the trace and ``result.txt`` equal to those of the RTL run and every known-check
+clean (17 in the run of all six). ``agc_regs``, ``agc_front_end`` and ``agc_denoise``
+ran first in a call of their own (``GATE_UNITS`` set to their three folders), whose
+five runs passed as well, the three together in 191 s.
+
+The run of all six together needs up to 10.7 GB resident. In the call of all six it
+was stopped at 10.3 GB, because the shared machine had less than 1 GB left, and it
+passed in a second call that ran only the RTL and that run
+(``GATE_OPTIONS=--together-only``, 4 min 39 s). The call of all six took 27 min 47 s
+for its other seven runs.
+
+The logs of the large build list these checkers as left out or without an instance.
+The run of all six ran only ``agc_fft_chk``, on the kept engines.
+
+=====================  ============================================================
+run                    checkers of ``dv/checkers`` not run
+=====================  ============================================================
+``agc_regs``           ``agc_regs_chk``, ``agc_regs_axil_inv_chk``,
+                       ``agc_status_order_chk``
+``agc_front_end``      as in the small build
+``agc_chan_est``       ``agc_chan_est_chk``, ``agc_chan_est_align_chk`` (the copy
+                       alignment is inside the large channel estimator)
+``agc_denoise``        ``agc_denoise_chk``, ``agc_denoise_rank_chk``
+``agc_fft_weights``    ``agc_fft_weights_chk``, ``agc_fw_delay_rot_chk``,
+                       ``agc_fw_control_inv_chk``, ``agc_fw_control_term_chk``
+``agc_eq_demap``       ``agc_eq_demap_chk``, ``agc_eq_record_chk``,
+                       ``agc_eq_output_chk``, ``agc_eq_output_inv_chk``
+=====================  ============================================================
+
 Whole top
 ~~~~~~~~~
 
@@ -2107,8 +2163,8 @@ points still bound in the RTL top.
 
 Not run:
 
-- the large build (``GATE_UNITS_large`` names its units, none was synthesized or run),
-  and its whole top, which ``make synth`` builds in two runs,
+- the whole top of the large build, which ``make synth`` builds in two runs, and any
+  case but ``clean_qpsk`` on the large build's unit netlists,
 - timing, because the cells run with zero delay and no SDF is annotated,
 - any case but these four on the whole-top netlist, among them the bad-input cases,
   and on the unit netlists of the release RTL any case but ``clean_qpsk``.
@@ -2281,3 +2337,79 @@ took 29 min 31 s and 171 CPU-minutes (user 9,690 s, system 590 s, under
 the mutants, lint, elaboration and proofs, user and system time together, and the rest for the two builds of ``make
 test`` (31 and 29 CPU-minutes by their own counts) and the coverage runs. That is over the
 aim of 160 CPU-minutes, so a two-core machine would need about 86 minutes.
+
+We then measured single stages alone on tree 8e3108c, again on the shared 8-core machine,
+whose load average lay between 11 and 27 throughout. The CPU figures are user and system
+time from ``wait4`` or ``/usr/bin/time``. The before and after runs of a stage did not
+run at the same time, so they met different loads.
+
+=================================  ========================  ========================
+stage                              before                    after
+=================================  ========================  ========================
+case generation of ``make test``   13.2 CPU-min (small 5.8,  8.6 CPU-min (small 3.5,
+(216 folders, one CPU a step)      large 7.4)                large 5.0), files equal
+``eq_output`` proof                119 CPU-s, Yices          34 CPU-s, Bitwuzla
+``eq_output`` faults E1 to E4      11 CPU-s                  19 CPU-s, all caught
+``resamp_identity`` proof          207 CPU-s, Yices          31 CPU-s, Bitwuzla
+``resamp_identity`` fault R5       5 CPU-s                   9 CPU-s, caught
+``make formal JOBS=2``             20.9 CPU-min              13.2 CPU-min, 21 proved,
+                                                             63 of 63 caught
+small coverage testbench compile   304 CPU-s, ``-O1``        246 CPU-s, ``-Og``
+four coverage cases on it          73 CPU-s                  71 CPU-s, coverage equal
+``weights`` coverage bench compile 325 CPU-s                 276 CPU-s, coverage equal
+``fft`` coverage bench compile     71 CPU-s                  61 CPU-s, coverage equal
+=================================  ========================  ========================
+
+- Case generation. ``gen_case.py`` imported the statistics module of SciPy at its start,
+  which took about 1.5 CPU-s of every case. Only the cases compared block by block call
+  it, so it now loads on first use. The ADC lines and the LLR words, which were built
+  one integer at a time, are now packed as arrays. We generated every top-level case of
+  both builds with the old and the new script, two at a time and each held to one CPU as
+  ``make test`` holds it, and the 216 folders were equal byte for byte (``diff -r``).
+  What is left is mostly the model's own receiver and channel (``agc_rx.py`` and
+  ``agc_channel.py``), which we did not change.
+- Formal jobs. ``make formal JOBS=2`` took 1,255 CPU-s (20.9 CPU-min): 774 s of solver
+  time in the 21 proofs and 416 s in the 63 planted faults. Three jobs held most of it:
+  ``fw_buffer`` (269 s, already Bitwuzla), ``resamp_identity`` (207 s) and ``eq_output``
+  (119 s). Both of the latter now run the same k-induction at the same depth with
+  Bitwuzla, and their planted faults, which run BMC with the job's engine, are still
+  caught. Boolector gave no induction answer on ``eq_output``, ``resamp_identity`` or
+  ``fw_buffer`` within 8 minutes. Bitwuzla changed the other Yices jobs by a few seconds
+  each (``fw_order`` 30 to 21 CPU-s, ``chan_est_pace`` 28 to 23, the three BMC jobs of
+  the denoiser 57 to 57), so they were left with Yices. ``make formal JOBS=2`` then
+  proved all 21 jobs and caught 63 of 63 planted faults in 791 CPU-s (13.2 CPU-min):
+  413 s of solver time in the proofs, of which ``eq_output`` took 30 s and
+  ``resamp_identity`` 20 s, and 313 s in the faults. It met a lower load (13 to 18)
+  than the run before, which explains part of the drop (``fw_buffer`` 198 s against
+  269 s).
+- Coverage compiles. The four cases (``clean_qpsk``, ``ber_qam16``, ``noise_only`` and
+  ``burst_stall_qam64``) wrote the same coverage and result files with the testbench
+  compiled at ``-O1``, ``-O2``, ``-Og`` and ``-Og`` with larger files. ``-O2`` took
+  425 CPU-s to compile and ran no faster, and ``-O0`` ran ``ber_qam16`` five times
+  slower. Files ten times the default size (``--output-split 200000``) took 218 CPU-s
+  at ``-Og`` but ran the four cases in 78 CPU-s, so the testbench keeps the default. The
+  unit benches, whose runs take seconds, now use the larger files. Their runs took the
+  same time and wrote the same coverage files. A profile of ``noise_only`` on the
+  testbench showed the time spread over the model's evaluation, with no function above
+  2 %, which is why the optimization level hardly moves the runs.
+- Mutants. ``make mutants`` does not hold its steps to one CPU, as ``make test`` does.
+  On the 15 rows of ``weights``, ``track`` and ``track_edge`` (``dv/mutants/run.py
+  --units``, two jobs) it took 109 CPU-s and 2.0 minutes free and 124 CPU-s and 4.6
+  minutes held, so it was left free.
+- Model self-tests. ``selftest``, ``selftest_sco`` and ``selftest_drift`` cover both
+  builds and run again in each ``make test``, but together they took 36 CPU-s, and the
+  two that fail as known issues would run again under the unit tests' sharing rule, so
+  they were not shared.
+
+With both changes ``make coverage-build BUILD=small COV_JOBS=2`` took 15.4 CPU-min
+(10 min 28 s): 240 CPU-s for the testbench with Verilator's runtime objects, and 685 s
+for the 16 unit benches, of which ``weights`` took 207 s, ``denoise`` 112 s, ``track``
+96 s and ``chan_est`` 81 s. It was not run with the old options on this tree. ``make
+coverage BUILD=small COV_JOBS=2 COV_OPTIONS=--no-build`` then passed on these benches
+with 99.3 % of lines and 98.3 % of branches (89.8 % and 97.3 % from the top-level cases
+alone) and 52 of 52 cover points, the figures of the README. It took 17.3 CPU-min, of
+which 4.0 went to case and vector generation that in CI is left to ``make test``.
+
+Together these changes save about 9 CPU-minutes of the last whole run, 4.6 of them in
+``make test``, so we expect about 162 CPU-minutes. That is still above the aim. The
+whole run was not repeated in this round.

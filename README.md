@@ -116,7 +116,7 @@ layout figures are in `doc/implementation.rst`.
 | line and branch coverage, top-level cases and unit tests | 99.3 % lines, 98.3 % branches (top-level cases alone 89.8 %, 97.3 %), 16 unit tests | 99.5 % lines, 98.8 % branches (top-level cases alone 90.9 %, 98.1 %), 16 unit tests | 90 % | `make coverage` |
 | test plan cover points, hits summed over the build's cases | 52 of 52 | 52 of 52 | all | `make coverage` |
 | formal proofs and their planted faults (`dv/formal/faults.tsv`) | 21 jobs proved, 18 by k-induction and 3 by BMC over the whole burst; 63 of 63 planted faults caught (22 jobs before the descriptor pacing joined `fs_progress`); the room of the channel estimator's descriptor queue not proved (known issue) | | all proved, all caught | `make formal` |
-| gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | not run | one test passes, outputs known | `make gate` |
+| gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | 8 of 8 pass on tree 8e3108c, the same checks; the run of all six together in a call of its own, 10.7 GB | one test passes, outputs known | `make gate` |
 | gate-level runs on the whole-top netlist of `make synth`, four-state from X: `clean_qpsk`, `clean_qam16`, `reset_mid_traffic`, `reset_lstf` | 4 of 4 pass, port trace equal to the RTL run, control outputs of the top and its six units known after reset; `clean_qpsk` in 100 s and 4.3 GB | not run | one test passes, outputs known | `make gate-top` |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 2,874,075 cells, 425,581 um^2, +19 ps, +259 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps (known issue), +3 ps (two runs) | 220 MHz | `make synth` |
 | layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed: setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +4 ps (WC) and +3 ps (BC), 0 DRC, every routed netlist proved equal | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
