@@ -17,8 +17,7 @@ import agc_rx  # noqa: E402
 import agc_tx  # noqa: E402
 
 
-
-# Importing the statistics module took about two CPU-seconds of every case, and only the
+# Importing the statistics module took about 1.5 CPU-s of every case, and only the
 # cases compared block by block call it, so it loads on first use.
 def lazy_module(name):
     spec = importlib.util.find_spec(name)
