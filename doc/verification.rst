@@ -2404,12 +2404,20 @@ four coverage cases on it          73 CPU-s                  71 CPU-s, coverage 
 With both changes ``make coverage-build BUILD=small COV_JOBS=2`` took 15.4 CPU-min
 (10 min 28 s): 240 CPU-s for the testbench with Verilator's runtime objects, and 685 s
 for the 16 unit benches, of which ``weights`` took 207 s, ``denoise`` 112 s, ``track``
-96 s and ``chan_est`` 81 s. It was not run with the old options on this tree. ``make
+96 s and ``chan_est`` 81 s. ``make coverage-build BUILD=large`` then compiled only
+the large testbench, because the unit benches were current, in 9.9 CPU-min at ``-Og``.
+Neither was run with the old options on this tree. ``make
 coverage BUILD=small COV_JOBS=2 COV_OPTIONS=--no-build`` then passed on these benches
 with 99.3 % of lines and 98.3 % of branches (89.8 % and 97.3 % from the top-level cases
 alone) and 52 of 52 cover points, the figures of the README. It took 17.3 CPU-min, of
 which 4.0 went to case and vector generation that in CI is left to ``make test``.
 
-Together these changes save about 9 CPU-minutes of the last whole run, 4.6 of them in
-``make test``, so we expect about 162 CPU-minutes. That is still above the aim. The
-whole run was not repeated in this round.
+From the stage figures we expect the next whole run to need about 155 to 160
+CPU-minutes: about 3 to 5 fewer in the case generation of ``make test`` (a third of
+its 9.4 CPU-min), 4 to 8 fewer in the proofs and about 3 fewer in the coverage
+compiles. That meets the limit of 160 by little and leaves no room for the RTL that is
+being added, so the aim of about 140 is not reached. The larger items that are left
+are the simulations of ``make test`` (about 50 CPU-minutes), the coverage runs of the
+top-level cases and unit benches (about 38) and the coverage compiles, which we found no option to cut
+further without touching the coverage data. The model's receiver and channel hold
+about half of the time of the case generation and could be vectorized further.
