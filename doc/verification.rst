@@ -2418,6 +2418,7 @@ its 9.4 CPU-min), 4 to 8 fewer in the proofs and about 3 fewer in the coverage
 compiles. That meets the limit of 160 by little and leaves no room for the RTL that is
 being added, so the aim of about 140 is not reached. The larger items that are left
 are the simulations of ``make test`` (about 50 CPU-minutes), the coverage runs of the
-top-level cases and unit benches (about 38) and the coverage compiles, which we found no option to cut
-further without touching the coverage data. The model's receiver and channel hold
-about half of the time of the case generation and could be vectorized further.
+top-level cases and unit benches (about 38) and the coverage compiles, which we found
+no option to cut further without touching the coverage data. The model's receiver and
+channel hold about half of the time of the case generation and could be vectorized
+further.
