@@ -2412,11 +2412,21 @@ with 99.3 % of lines and 98.3 % of branches (89.8 % and 97.3 % from the top-leve
 alone) and 52 of 52 cover points, the figures of the README. It took 17.3 CPU-min, of
 which 4.0 went to case and vector generation that in CI is left to ``make test``.
 
-From the stage figures we expect the next whole run to need about 155 to 160
+We then ran ``.ci/run`` once on a fresh clone of tree a7d0d91 with an empty HOME,
+eight cores, while other jobs shared the machine (load average 6 to 32, of which this
+run made up to about 14). It passed and took 43 min 57 s and 137 CPU-minutes (user
+7,753 s, system 440 s, under ``/usr/bin/time``). The lanes printed 25.4 CPU-minutes
+for the coverage builds and 24.8 for the mutants, lint, elaboration and proofs.
+``make test`` took 21.3 and 23.0 CPU-minutes by its own counts, and ``make coverage``
+12.7 and 29.2, with the README's coverage figures in both builds. The drop is larger
+than the single stages predict, and the wall time longer, so part of both comes from
+the different load, and the team's own run on a quiet machine is still needed.
+
+Before that run, from the stage figures alone, we expected about 155 to 160
 CPU-minutes: about 3 to 5 fewer in the case generation of ``make test`` (a third of
 its 9.4 CPU-min), 4 to 8 fewer in the proofs and about 3 fewer in the coverage
 compiles. That meets the limit of 160 by little and leaves no room for the RTL that is
-being added, so the aim of about 140 is not reached. The larger items that are left
+being added, so by these figures the aim of about 140 is not reached. The larger items left
 are the simulations of ``make test`` (about 50 CPU-minutes), the coverage runs of the
 top-level cases and unit benches (about 38) and the coverage compiles, which we found
 no option to cut further without touching the coverage data. The model's receiver and
