@@ -1843,11 +1843,11 @@ job                   design, sizes                       method                
 ``denoise_noise``     ``agc_denoise_cir``, one beat of    BMC, depth 12 (the     passed,
                       1 or 2 taps, every index and gain   whole burst), Yices    13 s
 ``eq_output``         ``agc_eq_output``, 2 streams,       k-induction, depth 2,  proved,
-                      512-word FIFOs, as built            Yices                  45 s
+                      512-word FIFOs, as built            Bitwuzla               34 s
 ``resamp_buffer``     ``agc_resamp_buffer`` with its      k-induction, depth 2,  proved,
                       32-beat FIFO, as built              Yices                  10 s
 ``resamp_identity``   ``agc_resamp_buffer`` with its      k-induction, depth 1,  proved,
-                      32-beat FIFO, one tracked sample    Yices                  162 s
+                      32-beat FIFO, one tracked sample    Bitwuzla               31 s
 ``fs_progress``       ``agc_frame_seq``, 2 chains, 2      k-induction, depth 2,  proved,
                       streams                             Yices                  2 s
 ``fw_order``          ``agc_fw_control``, 2 buffered      k-induction, depth 1,  proved,
@@ -2349,10 +2349,11 @@ imports another unit's module writes one.
 
 The C++ of the coverage benches is compiled as follows:
 
-- the testbench at ``-O1``, because its cases run for minutes,
-- the unit benches without optimization, because each runs for seconds. The
-  ``weights`` bench then ran 9 s longer, and its C++ compile took a fifth less CPU
-  time,
+- the testbench at ``-Og``, which compiles in a fifth less CPU time than ``-O1`` and
+  runs its cases as fast (CPU budget below),
+- the unit benches without optimization and in files ten times the default size,
+  because each runs for seconds. The ``weights`` bench then ran 9 s longer, and its C++
+  compile took a fifth less CPU time, and the larger files took 15 % more off it,
 - the three table ROMs out of line in every bench (``dv/coverage/coverage.vlt``), so
   that their case rows are compiled once per module and not once per instance. The
   small testbench shrank from 148 MB to 95 MB of C++, and the ``fft`` bench compile
@@ -2367,8 +2368,9 @@ large testbench's C++ by only 7 %, and the register-file macros the small one's 
 so we left both inlined.
 
 Two more settings were compiled once each, with the runtime objects read in both
-builds. The small testbench at ``-Og`` took 256 CPU-s against 317 s at ``-O1``, but its
-case runs and coverage data were not compared with those of ``-O1``, so ``-O1`` stays.
+builds. The small testbench at ``-Og`` took 256 CPU-s against 317 s at ``-O1``. Its case
+runs and coverage data were later compared with those of ``-O1`` (CPU budget below), and
+it replaced ``-O1``.
 The ``weights`` bench with less inlining (``--inline-mult 100``) took 309 s against
 291 s and was not kept.
 
