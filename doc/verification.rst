@@ -952,172 +952,81 @@ as in the loss step from the points given in ``--snrs``.
 Results
 ~~~~~~~
 
-We ran the loss step of ``make measure`` over the whole grid in both builds on tree
-b9c83aa, the release RTL and models. The small build took 19 CPU-minutes and the
-large build 27, simulator included. A run on an earlier tree (aeba0c7), before the
-frame sequencer's ``LONG_LSTF`` warning and L-STF watchdog, gave the same bit errors at
-every point. The table gives the SNR at the target BER,
-with the smaller bit-error count of the two bracketing points in parentheses. The model
-side was rerun on the same tree.
+We ran the loss step and the bound step of ``make measure`` (``agc_loss.py`` and
+``agc_bound.py --modulation qam64 --snrs 40``) in both builds on tree fc45058, whose RTL
+and models are those of the release, with the decision update from every second block
+and the drift noise in the band-edge weights. The table gives the SNR at the target BER
+of 1.96 x 10^-4, with the smaller bit-error count of the two bracketing points in
+parentheses, and for a curve that does not reach the target its BER at 40 dB. A point
+holds 917,504 bits (16-QAM) or 1,032,192 bits (64-QAM) in the small build and twice as
+many in the large build.
 
-======  ==========  ===============  ===============  ======================  ===========  ======
-build   modulation  model            model as built   RTL                     loss         result
-======  ==========  ===============  ===============  ======================  ===========  ======
-small   16-QAM      21.27 dB (151)   21.41 dB (167)   21.53 dB (138)          0.26 dB      pass
-large   16-QAM      21.40 dB (332)   23.89 dB (341)   not reached by 24.0 dB  over 2.6 dB  fail
-small   64-QAM      not reached      not reached      not reached             not known    fail
-large   64-QAM      not reached      not reached      not reached             not known    fail
-======  ==========  ===============  ===============  ======================  ===========  ======
+======  ==========  ================  ================  ================  ===========  ======
+build   modulation  known-channel     model             RTL               loss         result
+                    bound
+======  ==========  ================  ================  ================  ===========  ======
+small   16-QAM      21.04 dB (129)    21.28 dB (155)    21.42 dB (170)    0.14 dB      pass
+large   16-QAM      20.85 dB (313)    21.42 dB (339)    21.56 dB (255)    0.13 dB      pass
+small   64-QAM      38.44 dB (201)    not reached,      not reached,      not known    fail
+                                      3.33e-4 at 40 dB  3.02e-4 at 40 dB
+large   64-QAM      32.48 dB (403)    not reached,      not reached,      not known    fail
+                                      2.02e-4 at 40 dB  2.09e-4 at 40 dB
+======  ==========  ================  ================  ================  ===========  ======
 
-- 16-QAM in the small build meets the 0.5 dB limit. Of its 0.26 dB, 0.14 dB lies
-  between the model and the model as built, which lacks the decision update, and
-  0.12 dB between the model as built and the RTL.
-- 16-QAM in the large build fails. At 24.0 dB, the last point of the grid, the RTL's
-  BER is still 2.04 x 10^-4 (374 bit errors). It does not bracket the target, and its
-  loss is more than 24.0 - 21.40 = 2.6 dB, over the limit by more than 2.1 dB. The
-  model as built reaches the target 2.49 dB after the model, which puts nearly all of
-  the loss on the two missing steps. Along the curve the RTL makes 4 to 10 % more bit
-  errors than the model as built.
-- 64-QAM cannot be measured. Every curve levels off above the target BER and neither
-  side brackets it, which fails both runs. The floor of the model lies near 4 x 10^-4
-  (small) and 2.7 x 10^-4 (large), from about 36 dB on.
+- 16-QAM meets the 0.5 dB limit in both builds. The model as built equals the model
+  within 0.01 dB, so the loss is the RTL's own arithmetic. Before the decision update,
+  the drift noise and the copy alignment the large build lost more than 2.6 dB.
+- 64-QAM cannot be measured, because the model levels off above the target BER in both
+  builds: at 3.3 to 3.8 x 10^-4 from 35 dB on (small build) and at 2.0 to 2.2 x 10^-4
+  from 36 dB on (large build), just above the target. The RTL levels off with it, at
+  3.0 to 3.7 x 10^-4 and 2.1 to 2.4 x 10^-4, within 10 % of the model from 34 dB on. The
+  known-channel bound now reaches the target in both builds and stays below it up to
+  40 dB.
 
-The 64-QAM curves are compared point by point below. The RTL stays within 10 % of the
-model as built at every 64-QAM point of both builds.
+The floor ladder of the bound step splits the 64-QAM bit errors at 40 dB:
 
-======  ======  =============  ===============  =============  ============
-build   SNR     model BER      model as built   RTL BER        RTL / model
-======  ======  =============  ===============  =============  ============
-small   24 dB   9.40 x 10^-3   9.54 x 10^-3     9.70 x 10^-3   1.03
-small   28 dB   1.28 x 10^-3   1.42 x 10^-3     1.39 x 10^-3   1.09
-small   32 dB   5.35 x 10^-4   6.40 x 10^-4     6.82 x 10^-4   1.28
-small   36 dB   4.26 x 10^-4   5.43 x 10^-4     5.33 x 10^-4   1.25
-small   40 dB   3.94 x 10^-4   5.09 x 10^-4     5.12 x 10^-4   1.30
-large   24 dB   5.11 x 10^-3   1.45 x 10^-2     1.50 x 10^-2   2.93
-large   28 dB   8.53 x 10^-4   5.42 x 10^-3     5.75 x 10^-3   6.75
-large   32 dB   3.39 x 10^-4   2.90 x 10^-3     3.11 x 10^-3   9.17
-large   36 dB   2.74 x 10^-4   2.26 x 10^-3     2.40 x 10^-3   8.78
-large   40 dB   2.73 x 10^-4   2.08 x 10^-3     2.25 x 10^-3   8.22
-======  ======  =============  ===============  =============  ============
+========================================  ===================  ===================
+step or variant                           small build          large build
+========================================  ===================  ===================
+bound                                     1.73e-4 (179)        1.03e-4 (212)
+``cef`` taken back                        1.98e-4 (204)        1.06e-4 (218)
+``fold`` taken back                       2.01e-4 (207)        1.05e-4 (216)
+``delay`` taken back                      2.00e-4 (206)        1.05e-4 (216)
+``phase`` taken back                      3.79e-4 (391)        2.19e-4 (452)
+``bias`` taken back                       3.80e-4 (392)        2.23e-4 (461)
+``gi`` taken back                         3.81e-4 (393)        2.22e-4 (458)
+``noise`` taken back, the model           3.33e-4 (344)        2.02e-4 (416)
+``bound_noise_estimate``                  1.85e-4 (191)        1.04e-4 (215)
+``bound_ideal_interpolator``              2.21e-4 (228)        0.96e-4 (199)
+``bound_no_drift_noise``                  4.42e-4 (456)        2.29e-4 (473)
+``bound_noise_estimate_no_drift_noise``   2.09e-4 (216)        1.14e-4 (236)
+``model_no_drift_noise``                  3.91e-4 (404)        2.97e-4 (612)
+``model_phase_noise``                     3.37e-4 (348)        1.99e-4 (411)
+``model_edge_noise_4``                    3.43e-4 (354)        2.04e-4 (420)
+``model_true_phase``                      2.17e-4 (224)        1.12e-4 (231)
+``model_true_phase_no_drift_noise``       2.27e-4 (234)        1.22e-4 (251)
+``model_noise_half``                      3.57e-4 (368)        2.16e-4 (445)
+``model_noise_double``                    3.31e-4 (342)        1.89e-4 (390)
+``model_noise_true_double``               3.65e-4 (377)        2.12e-4 (438)
+``model_track_latency_1``                 2.97e-4 (307)        1.17e-4 (241)
+========================================  ===================  ===================
 
-The trace (``agc_loss.py --trace``) locates the errors of the model. The table gives the
-bit errors in the floor, near and other blocks, and the first column the number of
-blocks in each band.
-
-======  ==============  =============  ============  ===============  =================  =================
-build   point           blocks         model         no decision      no copy            model as built
-                                                     update           alignment
-======  ==============  =============  ============  ===============  =================  =================
-small   16-QAM 21.5 dB  44 / 36 / 176  144 / 6 / 1   157 / 9 / 1      144 / 6 / 1        157 / 9 / 1
-large   16-QAM 21.5 dB  76 / 49 / 131  302 / 23 / 7  355 / 32 / 8     735 / 178 / 185    822 / 198 / 195
-large   16-QAM 24.0 dB  76 / 49 / 131  43 / 1 / 0    89 / 2 / 0       245 / 32 / 30      271 / 34 / 36
-small   64-QAM 36.0 dB  40 / 51 / 101  434 / 6 / 0   547 / 13 / 0     434 / 6 / 0        547 / 13 / 0
-large   64-QAM 36.0 dB  67 / 39 / 86   556 / 9 / 0   1,418 / 66 / 1   3,181 / 561 / 518  3,558 / 585 / 520
-======  ==============  =============  ============  ===============  =================  =================
-
-- More than 90 % of the model's bit errors lie in floor blocks at every traced point,
-  at 16-QAM as well as at 64-QAM.
-- The copy alignment does not apply to the small build. There the missing decision
-  update adds 11 % (16-QAM) and 27 % (64-QAM) to the model's bit errors, nearly all in
-  floor blocks, which gives the 0.14 dB of the 16-QAM loss.
-- In the large build the missing copy alignment dominates. Without it the model's bit
-  errors grow 3.3-fold (16-QAM at 21.5 dB), 7-fold (16-QAM at 24.0 dB) and 7.5-fold
-  (64-QAM), and they spread to blocks far from half a sample, because streams 2 and 3
-  take the leakage of streams 0 and 1 from block 0 on (``units/chan_est.rst``). Without
-  the decision update alone they grow 1.2-, 2.1- and 2.6-fold.
-- The RTL's own share cannot be split by block, because the testbench counts bit errors
-  per stream only. In the large build the RTL makes 3 to 10 % more bit errors than the
-  model as built at every point, and in the small build from 5 % fewer to 12 % more.
-
-Known-channel bound and the 64-QAM floor
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-We ran the model side of the loss step with the bound (``agc_loss.py --model-only``,
-the same code and seeds as ``make measure``) over the whole grid in both builds, and
-``agc_bound.py`` with the options given below. The model figures equal those of the
-run above at every point that it lists. The RTL was not run again, and its figures are those of tree
-b9c83aa. Each cell gives the figure with the bit errors behind it in parentheses, the
-fewer of the two bracketing points for an SNR at the target. A point holds 917,504 bits
-(16-QAM) or 1,032,192 bits (64-QAM) in the small build and twice as many in the large build.
-
-========================================  ======  ==============  ==============  =================  =================
-figure                                    source  small 16-QAM    large 16-QAM    small 64-QAM       large 64-QAM
-========================================  ======  ==============  ==============  =================  =================
-model, SNR at target                      A       21.27 dB (151)  21.40 dB (332)  not reached        not reached
-RTL, SNR at target                        A       21.53 dB (138)  not reached     not reached        not reached
-                                                                  by 24.0 dB
-bound, SNR at target                      A       21.04 dB (127)  20.86 dB (315)  not reached,       34.06 dB (379),
-                                                                                  least 3.20e-4      above the target
-                                                                                  at 33.5 dB         again from 38 dB
-bound, BER at 40 dB                       B, D    0 (0)           0 (0)           4.42e-4 (456)      2.29e-4 (473)
-``cef`` taken back                        B, C    21.14 dB (136)  not run         4.47e-4 (461)      2.38e-4 (491)
-``fold`` taken back                       B, C    21.15 dB (138)  not run         4.30e-4 (444)      2.42e-4 (499)
-``delay`` taken back                      B, C    21.15 dB (137)  not run         4.33e-4 (447)      2.45e-4 (505)
-``phase`` taken back                      B, C    21.21 dB (149)  not run         6.10e-4 (630)      5.95e-4 (1,229)
-``bias`` taken back                       B, C    21.17 dB (153)  not run         6.08e-4 (628)      5.94e-4 (1,226)
-``gi`` taken back                         B, C    21.30 dB (156)  not run         6.20e-4 (640)      5.91e-4 (1,220)
-``noise`` taken back, the model           B, C    21.27 dB (151)  not run         3.94e-4 (407)      2.73e-4 (564)
-model, BER at 40 dB                       B, D    1.1e-5 (10)     0 (0)           3.94e-4 (407)      2.73e-4 (564)
-``bound_noise_estimate``                  B, C    21.03 dB (123)  not run         2.09e-4 (216)      1.14e-4 (236),
-                                                                                                     33.16 dB (353)
-``bound_ideal_interpolator``              B, C    below at 21 dB  not run         6.16e-4 (636)      2.35e-4 (485)
-``bound_drift_noise``                     B, C,   21.04 dB (129)  not run         1.73e-4 (179),     1.03e-4 (212),
-                                          E                                       38.74 dB (199)     32.82 dB (395)
-``bound_noise_estimate_drift_noise``      B, C    21.03 dB (126)  not run         1.85e-4 (191)      1.04e-4 (215)
-``model_drift_noise``                     B, C,   21.27 dB (155)  not run         3.42e-4 (353)      1.93e-4 (399),
-                                          E                                                          38.88 dB (402)
-``model_drift_phase_noise``               B, C    21.28 dB (155)  not run         3.40e-4 (351)      1.92e-4 (397)
-``model_edge_noise_4``                    B, C    over at 21.5    not run         3.30e-4 (341)      1.83e-4 (378)
-                                                  dB (476)
-``model_true_phase``                      B, C,   21.25 dB (147)  not run         2.27e-4 (234)      1.22e-4 (251)
-                                          E                                                          33.41 dB (377)
-``model_true_phase_drift_noise``          B, C    21.27 dB (151)  not run         2.17e-4 (224)      1.12e-4 (231)
-``model_track_latency_1``                 B       not run         not run         3.38e-4 (349)      1.35e-4 (279)
-========================================  ======  ==============  ==============  =================  =================
-
-The sources name the commands. ``<build>`` is ``small`` or ``large``.
-
-- A: the loss step of ``make measure`` (``agc_loss.py``). The model and the bound were
-  taken with ``--model-only``.
-- B: the bound step of ``make measure``,
-  ``agc_bound.py --build <build> --modulation qam64 --snrs 40``, which runs every step
-  and variant of the table at 40 dB. We ran this command in both builds, outside
-  ``make measure``.
-- C: ``agc_bound.py --build small --modulation qam16 --snrs 21,21.5`` (no make target).
-- D: ``agc_bound.py --build <build> --modulation qam16 --snrs 40 --steps bound,noise``
-  (no make target).
-- E: ``agc_bound.py --build <build> --modulation qam64 --snrs <points> --steps
-  <variant>`` for the SNR at the target of a variant that is below it at 40 dB, with
-  points 1 dB apart between 30 and 39 dB that bracket the crossing (no make target).
-
-The 16-QAM figures at 40 dB rest on 10 bit errors or none. The figures show:
-
-- At 16-QAM the bound lies 0.23 dB (small build) and 0.54 dB (large build) below the
-  model. In the small build's ladder no single step moves the SNR at the target by more
-  than 0.13 dB, which is about the spread of 130 to 160 bit errors per point.
-- At 64-QAM the bound does not remove the floor. In the small build it stays above the
-  target at every point and is least at 33.5 dB. In the large build it reaches the
-  target at 34.06 dB but rises above it again from 38 dB, to 2.29e-4 at 40 dB. Every
-  bit error of the bound at 40 dB lies in a floor block. Its cause, the change of the
-  folded band edge within a block, is given in the tracker note (``units/tracker.rst``,
-  Limits).
-- Of the estimates, the chain phase adds most to the 64-QAM floor, 41 % (small build)
-  and 143 % (large build) of the bit errors before it. The CEF estimate, the fold
-  model, the residual delay, the bias and the GI phase each move them by less than 5 %.
-  The frame's noise estimate, larger than the thermal noise, then takes more away than
-  the chain phase added, so the model lies below the bound with the true noise. The
-  bound with the noise estimate gives 2.09e-4 and 1.14e-4 at 40 dB.
-- The drift noise that the tracker note proposes takes the bound below the target at
-  40 dB in both builds, and the model to 3.42e-4 and 1.93e-4. The large build's model
-  then reaches the target at 38.88 dB, the small build's does not. At 16-QAM the drift
-  noise leaves the model's SNR at the target unchanged.
-- With the true chain phase the model makes 2.27e-4 (small build) and 1.22e-4 (large
-  build) at 40 dB, and 2.17e-4 and 1.12e-4 with the drift noise as well. The large
-  build's model then reaches the target at 33.41 dB. A tracker latency of one block in
-  place of eight gives 3.38e-4 (small build) and 1.35e-4 (large build).
-- The windowed sinc in place of the spline raises the bound at 64-QAM, so the spline is
-  not a cause. A band-edge ``sigma^2`` four times larger lowers the model's 64-QAM BER at
-  40 dB but raises its 16-QAM BER 3-fold at 21.5 dB, so it is no remedy.
+- The drift noise takes the bound from 4.42e-4 to 1.73e-4 (small build) and from
+  2.29e-4 to 1.03e-4 (large build), below the target. Every bit error of the bound lies
+  in a floor block.
+- Of the estimates only the chain phase adds much, 90 % (small build) and 109 % (large
+  build) of the bit errors before it. With the true chain phase the model reaches
+  2.17e-4 and 1.12e-4. The CEF estimate, the fold model, the residual delay, the bias
+  and the GI phase each move the count by less than 15 %.
+- The frame's noise estimate reads 3.5 to 4.8 (small build) and 3.2 to 4.0 (large
+  build) times the thermal noise. It takes away 12 % and 9 % of the bit errors before
+  it, and with the true noise the model makes more bit errors than with the estimate
+  (tracker note, Limits), so the drift noise does not make the excess unnecessary.
+  Halving or doubling it moves the count by 7 % at most.
+- The decision update is used eight blocks after its block, from every second block. A
+  latency of one block would give 2.97e-4 and 1.17e-4, the second below the target.
+- The windowed sinc in place of the spline raises the small build's bound and lowers the
+  large build's by 6 %, so the spline is not the cause of the floor.
 
 Detection and false starts on the RTL
 -------------------------------------
@@ -2179,18 +2088,18 @@ run at a time with four threads under the 14 GB limit, on a machine shared with 
 jobs (load average 17 to 27). The peak memory is the largest resident size that
 ``/usr/bin/time -v`` gave for each ``make`` call.
 
-=====================  =========  =========  ==================  ==========
-unit                   cells      flops      synthesis           clean_qpsk
-=====================  =========  =========  ==================  ==========
-RTL alone                                                        20 s
-``agc_regs``           30,315     7,591      4 s, 0.3 GB         26 s
-``agc_front_end``      1,395,248  302,238    1 min 23 s, 5.0 GB  190 s
-``agc_chan_est``       1,129,356  159,524    9 min 8 s, 7.6 GB   370 s
-``agc_denoise``        286,824    39,320     21 s, 1.1 GB        112 s
-``agc_fft_weights``    4,111,699  624,968    14 min 25 s, 9.1 GB 219 s
-``agc_eq_demap``       808,165    108,670    4 min 9 s, 3.2 GB   176 s
-all six together       7,761,607  1,242,311                      191 s
-=====================  =========  =========  ==================  ==========
+=====================  =========  =========  ===================  ==========
+unit                   cells      flops      synthesis            clean_qpsk
+=====================  =========  =========  ===================  ==========
+RTL alone                                                         20 s
+``agc_regs``           30,315     7,591      4 s, 0.3 GB          26 s
+``agc_front_end``      1,395,248  302,238    1 min 23 s, 5.0 GB   190 s
+``agc_chan_est``       1,129,356  159,524    9 min 8 s, 7.6 GB    370 s
+``agc_denoise``        286,824    39,320     21 s, 1.1 GB         112 s
+``agc_fft_weights``    4,111,699  624,968    14 min 25 s, 9.1 GB  219 s
+``agc_eq_demap``       808,165    108,670    4 min 9 s, 3.2 GB    176 s
+all six together       7,761,607  1,242,311                       191 s
+=====================  =========  =========  ===================  ==========
 
 ``clean_qpsk`` has 4293 cycles out of reset in the large build, 112 LLR beats on each of
 the four streams, seven status beats and 494 transfers in the trace. Every run passed,
