@@ -2398,8 +2398,8 @@ case generation of ``make test``   13.2 CPU-min (small 5.8,  8.6 CPU-min (small 
                                                              63 of 63 caught
 small coverage testbench compile   304 CPU-s, ``-O1``        246 CPU-s, ``-Og``
 four coverage cases on it          73 CPU-s                  71 CPU-s, coverage equal
-``weights`` coverage bench compile 325 CPU-s                 276 CPU-s, coverage equal
-``fft`` coverage bench compile     71 CPU-s                  61 CPU-s, coverage equal
+``weights`` coverage compile       325 CPU-s                 276 CPU-s, coverage equal
+``fft`` coverage compile           71 CPU-s                  61 CPU-s, coverage equal
 =================================  ========================  ========================
 
 - Case generation. ``gen_case.py`` imported the statistics module of SciPy at its start,
