@@ -73,27 +73,48 @@ PNR_VARS_agc_chan_est = HOLD_SLACK_MARGIN=10
 # SUB-UNITS AS BLOCKS
 # A unit can take sub-units from their own layouts as blocks. Synthesis and the
 # equivalence check keep them as black boxes, and the flow reads the abstract of each
-# (LEF and one Liberty model per corner), which make pnr-abstract writes into the
-# sub-unit's folder once it is laid out. A block is the sub-unit at its default
-# parameters, so it comes earlier in PNR_UNITS. The flow's netlist reader takes no
-# parameters on an instance, so syn/pnr_blocks.py drops them from the block instances
-# once it has found them equal to the defaults.
+# (LEF, one Liberty model per corner and the GDS), which make pnr-abstract writes into
+# the sub-unit's folder once it is laid out. A block entry is written as in PNR_UNITS
+# and comes earlier in that list. The flow's netlist reader takes no parameters on an
+# instance, so syn/pnr_blocks.py matches the parameters of every block instance to an
+# entry and gives the instance that block's own name. The name of a block at other
+# than its default parameters is its folder name with dots and dashes turned into
+# underscores, so that each parameter set is a macro of its own.
 PNR_BLOCKS_agc_fw_track_edge = agc_fw_track_factor agc_fw_weight_cell
+
+# The stages of the forward engine at the parameters of agc_fft_weights (SCALE_LOG2=2).
+PNR_BLOCKS_agc_fft512 = agc_fft_sdf:ROT_BIT=7 agc_fft_sdf:STRIDE_LOG2=4,IN_DW=17,OUT_DW=18 \
+                        agc_fft_w8:DW=18,A_BIT=6 agc_fft_sdf:STRIDE_LOG2=3,IN_DW=18,OUT_DW=19 \
+                        agc_fft_twiddle:DW=19 agc_fft_sdf:STRIDE_LOG2=2,IN_DW=19,OUT_DW=20,ROT_BIT=4 \
+                        agc_fft_sdf:STRIDE_LOG2=1,IN_DW=20,OUT_DW=21 agc_fft_w8:DW=21,A_BIT=3 \
+                        agc_fft_sdf:STRIDE_LOG2=0,IN_DW=21,OUT_DW=22 agc_fft_twiddle:DW=22,FINE=1 \
+                        agc_fft_lanes:IN_DW=22,OUT_DW=23,ROT_BIT=1 \
+                        agc_fft_lanes:SPAN_LOG2=1,IN_DW=23,OUT_DW=23,HALVE=1 agc_fft_w8:DW=23 \
+                        agc_fft_lanes:SPAN_LOG2=0,IN_DW=23,OUT_DW=23,HALVE=1 agc_fft_round:IN_DW=23
+
+pnr_comma := ,
+pnr_module = $(firstword $(subst :, ,$(1)))
+pnr_params = $(subst $(pnr_comma), ,$(word 2,$(subst :, ,$(1))))
+pnr_tag    = $(call pnr_module,$(1))$(if $(call pnr_params,$(1)),.$(subst $(pnr_comma),.,$(subst =,-,$(word 2,$(subst :, ,$(1))))))
+pnr_name   = $(subst .,_,$(subst -,_,$(call pnr_tag,$(1))))
 
 # A block is routed up to M6, with its supply pins on M6, so that the unit around it can
 # cross it on M7 and reach those pins from there. The unit's grid adds the M7 stripes.
-PNR_VARS_agc_fw_track_factor = MAX_ROUTING_LAYER=M6
-PNR_VARS_agc_fw_weight_cell  = MAX_ROUTING_LAYER=M6
-PNR_VARS_agc_fw_track_edge   = PDN_TCL=$(CURDIR)/syn/pnr_pdn_blocks.tcl \
-                               POST_PDN_TCL=$(CURDIR)/syn/pnr_pdn_check.tcl
+PNR_BLOCK_ENTRIES = $(sort $(foreach list,$(filter PNR_BLOCKS_%,$(.VARIABLES)),$($(list))))
+PNR_UNIT_ENTRY    = $(UNIT)$(if $(strip $(UNIT_PARAMS)),:$(subst $(syn_space),$(pnr_comma),$(strip $(UNIT_PARAMS))))
+PNR_BLOCK_NAME    = $(call pnr_name,$(PNR_UNIT_ENTRY))
+PNR_SELF_VARS     = $(if $(filter $(PNR_UNIT_ENTRY),$(PNR_BLOCK_ENTRIES)),MAX_ROUTING_LAYER=M6) \
+                    $(if $(PNR_BLOCKS_$(UNIT)),PDN_TCL=$(CURDIR)/syn/pnr_pdn_blocks.tcl \
+                      POST_PDN_TCL=$(CURDIR)/syn/pnr_pdn_check.tcl)
 
-PNR_BLOCK_FILES = $(foreach block,$(PNR_BLOCKS_$(UNIT)), \
-                    $(CURDIR)/$(PNR_ROOT)/$(block)/results/asap7/$(block)/base/$(block))
-PNR_BLOCK_VARS  = $(if $(PNR_BLOCKS_$(UNIT)), \
-                    'PNR_BLOCK_LEFS=$(addsuffix .lef,$(PNR_BLOCK_FILES))' \
-                    'PNR_BLOCK_WC_LIBS=$(addsuffix _WC.lib,$(PNR_BLOCK_FILES))' \
-                    'PNR_BLOCK_BC_LIBS=$(addsuffix _BC.lib,$(PNR_BLOCK_FILES))' \
-                    'PNR_BLOCK_GDS=$(addsuffix /6_final.gds,$(dir $(PNR_BLOCK_FILES)))')
+PNR_BLOCK_MODULES = $(sort $(foreach entry,$(PNR_BLOCKS_$(UNIT)),$(call pnr_module,$(entry))))
+PNR_BLOCK_FILES   = $(foreach entry,$(PNR_BLOCKS_$(UNIT)), \
+                      $(CURDIR)/$(PNR_ROOT)/$(call pnr_tag,$(entry))/results/asap7/$(call pnr_module,$(entry))/base/$(call pnr_name,$(entry)))
+PNR_BLOCK_VARS    = $(if $(PNR_BLOCKS_$(UNIT)), \
+                      'PNR_BLOCK_LEFS=$(addsuffix .lef,$(PNR_BLOCK_FILES))' \
+                      'PNR_BLOCK_WC_LIBS=$(addsuffix _WC.lib,$(PNR_BLOCK_FILES))' \
+                      'PNR_BLOCK_BC_LIBS=$(addsuffix _BC.lib,$(PNR_BLOCK_FILES))' \
+                      'PNR_BLOCK_GDS=$(addsuffix .gds,$(PNR_BLOCK_FILES))')
 
 .PHONY: pnr pnr-unit pnr-check pnr-report pnr-abstract
 
@@ -119,15 +140,14 @@ pnr:
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<module> [PARAMS='NAME=VALUE ...']"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
-	@for block in $(PNR_BLOCKS_$(UNIT)); do \
-	  test -f $(PNR_ROOT)/$$block/results/asap7/$$block/base/$${block}_BC.lib || \
-	    $(MAKE) --no-print-directory pnr-abstract UNIT=$$block || exit 1; \
-	done
+	@$(foreach entry,$(PNR_BLOCKS_$(UNIT)), \
+	  test -f $(PNR_ROOT)/$(call pnr_tag,$(entry))/results/asap7/$(call pnr_module,$(entry))/base/$(call pnr_name,$(entry)).gds || \
+	    $(MAKE) --no-print-directory pnr-abstract UNIT=$(call pnr_module,$(entry)) PARAMS='$(call pnr_params,$(entry))' || exit 1;)
 	@mkdir -p $(PNR_DIR)/syn
 	@{ git rev-parse --short HEAD; git diff --quiet HEAD -- rtl syn tools || echo "changed"; } > $(PNR_DIR)/tree.txt
 	@echo "synthesizing $(UNIT) for layout into $(PNR_DIR)/syn"
 	@ulimit -v $(PNR_MEM_KB); $(SYNTH_CMD) top=$(UNIT) out=$(PNR_DIR)/syn sdc=$(SYN_SDC) threads=$(SYN_THREADS) \
-	  'libs=$(PNR_SYN_LIBS)' 'dont_use=$(SYN_DONT_USE)' 'blackboxes=$(PNR_BLOCKS_$(UNIT))' \
+	  'libs=$(PNR_SYN_LIBS)' 'dont_use=$(SYN_DONT_USE)' 'blackboxes=$(PNR_BLOCK_MODULES)' \
 	  'params=$(UNIT_PARAMS)' 'files=rtl/$(UNIT).v' 'libdir=rtl' 'keep=' log=$(PNR_DIR)/syn/synth.log incdir=rtl \
 	  > $(PNR_DIR)/syn/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/syn/synth.log; exit 1; }
 	@$(if $(PNR_BLOCKS_$(UNIT)),python3 syn/pnr_blocks.py $(PNR_DIR)/syn/$(UNIT).v $(PNR_BLOCKS_$(UNIT)))
@@ -137,7 +157,7 @@ pnr-unit:
 	@ulimit -v $(PNR_MEM_KB); $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR) DESIGN_NAME=$(UNIT) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/syn/$(UNIT).v NUM_CORES=$(PNR_CORES) \
-	  $(PNR_FLOW_VARS) $(PNR_VARS_$(UNIT)) $(PNR_BLOCK_VARS) > $(PNR_DIR)/flow.log 2>&1; \
+	  $(PNR_FLOW_VARS) $(PNR_SELF_VARS) $(PNR_VARS_$(UNIT)) $(PNR_BLOCK_VARS) > $(PNR_DIR)/flow.log 2>&1; \
 	  echo "exit $$?" > $(PNR_DIR)/flow.txt
 	@tail -n 3 $(PNR_DIR)/flow.log
 	@$(MAKE) --no-print-directory pnr-check UNIT=$(UNIT) $(if $(UNIT_PARAMS),PARAMS='$(UNIT_PARAMS)')
@@ -159,18 +179,19 @@ pnr-check:
 	@python3 syn/pnr_report.py $(PNR_DIR)
 
 # ABSTRACT
-# LEF and one Liberty timing model per corner of a finished layout, for a unit that
-# uses it as a block. The models are written with the clock propagated and the
-# parasitics of the routed design.
+# LEF, one Liberty timing model per corner and the GDS of a finished layout, under the
+# block's name, for a unit that uses it as a block. The models are written with the
+# clock propagated and the parasitics of the routed design.
 pnr-abstract:
-	@test -n "$(UNIT)" || { echo "usage: make pnr-abstract UNIT=<module>"; exit 1; }
+	@test -n "$(UNIT)" || { echo "usage: make pnr-abstract UNIT=<module> [PARAMS='NAME=VALUE ...']"; exit 1; }
 	@test -f $(PNR_RESULTS)/6_final.odb || { echo "no finished layout of $(UNIT) in $(PNR_DIR)"; exit 1; }
 	@ulimit -v $(PNR_MEM_KB); $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR) DESIGN_NAME=$(UNIT) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/syn/$(UNIT).v NUM_CORES=$(PNR_CORES) \
-	  $(PNR_FLOW_VARS) $(PNR_VARS_$(UNIT)) do-generate_abstract > $(PNR_DIR)/abstract.log 2>&1 \
+	  $(PNR_FLOW_VARS) $(PNR_SELF_VARS) $(PNR_VARS_$(UNIT)) do-generate_abstract > $(PNR_DIR)/abstract.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/abstract.log; exit 1; }
-	@ls $(PNR_RESULTS)/$(UNIT).lef $(PNR_RESULTS)/$(UNIT)_WC.lib $(PNR_RESULTS)/$(UNIT)_BC.lib
+	@python3 syn/pnr_abstract.py $(PNR_RESULTS) $(UNIT) $(PNR_BLOCK_NAME)
+	@ls $(addprefix $(PNR_RESULTS)/$(PNR_BLOCK_NAME),.lef _WC.lib _BC.lib .gds)
 
 # REPORT
 # One line per unit laid out under build/pnr; a missing report or figure fails it.
