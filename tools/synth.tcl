@@ -64,6 +64,8 @@ foreach line [split [read $report] "\n"] {
     set estimate_slack $slack
   } elseif {[regexp {FLOW-040\].* missed by (-?[0-9.]+) ps} $line -> slack]} {
     set estimate_slack [expr {-$slack}]
+  } elseif {[regexp {FLOW-040\].* no timed path has logic on it} $line]} {
+    set estimate_slack none
   }
 }
 close $report
@@ -85,6 +87,9 @@ puts $summary [format "parameters         %s" [expr {[llength $opt(params)] ? [j
 puts $summary [format "cells              %d" [llength [get_cells *]]]
 puts $summary [format "flops              %d" [llength [all_registers]]]
 puts $summary [format "area_um2           %.0f" $design_area]
-puts $summary [format "setup_wns_ps       %.0f" [worst_slack -max]]
-puts $summary [format "estimate_wns_ps    %.0f" $estimate_slack]
+# A design of wires and ties alone, such as an engine whose stages are blocks, has no
+# timed path, and the timer gives it a slack of 1e30. Both slacks are then written as none.
+set setup_slack [worst_slack -max]
+puts $summary [format "setup_wns_ps       %s" [expr {$setup_slack < 1e29 ? [format %.0f $setup_slack] : "none"}]]
+puts $summary [format "estimate_wns_ps    %s" [expr {$estimate_slack eq "none" ? "none" : [format %.0f $estimate_slack]}]]
 close $summary
