@@ -2,7 +2,7 @@
 # Proves a netlist equal to its RTL with eqcheck. The environment names the inputs:
 # EQ_TOP, EQ_PARAMS, EQ_FILES, EQ_LIBS, EQ_NETLIST, EQ_STAGES, EQ_OUT, EQ_BUDGET_S,
 # EQ_RSS_GB if the check may use more than 7 GB, and EQ_BLACKBOXES for sub-units that
-# the netlist holds as blocks of their own layout.
+# the netlist holds as blocks of their own layout, named as the reference's boxes or not.
 # The exit code is eqcheck's, so only 0 is a pass.
 set -e
 
@@ -32,6 +32,44 @@ done
 gatesyn ref --top "$EQ_TOP" $lib_flags $param_flags $box_flags -I rtl -y rtl \
   --findings "$EQ_OUT/in/ref.findings" -o "$EQ_OUT/in/ref.v" $EQ_FILES \
   > "$EQ_OUT/ref.log" 2>&1
+
+# BLOCK NAMES
+# The reference names a box at other than its default parameters by the module and a
+# hash of them, and the netlist by the name of that block's layout. Each block instance
+# of the netlist takes the name of the box at the same instance of the reference.
+if [ -n "$EQ_BLACKBOXES" ]; then
+  awk -v boxes="$EQ_BLACKBOXES" '
+    BEGIN { count = split(boxes, list, " "); for (i = 1; i <= count; i++) box[list[i]] = 1 }
+    FNR == NR {
+      if ($0 ~ /^ +[A-Za-z_][A-Za-z0-9_]* +[^ ]+ +\(/) {
+        module = $1; sub(/__[0-9a-f]+$/, "", module)
+        if (module in box) { name[$2] = $1; base[$2] = module }
+      }
+      next
+    }
+    $0 ~ /^ +[A-Za-z_][A-Za-z0-9_]* +[^ ]+ +\(/ && ($2 in name) {
+      if (index($1, base[$2]) != 1) {
+        print "block " $2 " is " $1 " in the netlist and " name[$2] " in the reference" > "/dev/stderr"
+        failed = 1
+      }
+      seen[$2] = 1
+      match($0, /^ +/)
+      lead = substr($0, 1, RLENGTH)
+      line = $0
+      sub(/^ +[A-Za-z_][A-Za-z0-9_]*/, lead name[$2], line)
+      print line
+      next
+    }
+    { print }
+    END {
+      for (instance in name) if (!(instance in seen)) {
+        print "block " instance " of the reference is not in the netlist" > "/dev/stderr"
+        failed = 1
+      }
+      exit failed
+    }' "$EQ_OUT/in/ref.v" "$EQ_OUT/in/net.v" > "$EQ_OUT/in/net_boxes.v"
+  mv "$EQ_OUT/in/net_boxes.v" "$EQ_OUT/in/net.v"
+fi
 
 # JOB
 # A unit without a clock, such as a table of pure logic, is checked without one.
