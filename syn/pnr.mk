@@ -169,7 +169,7 @@ pnr-check:
 	@echo "checking the routed netlist of $(UNIT) against the RTL"
 	@if [ -f $(PNR_RESULTS)/6_final.v ]; then \
 	  ulimit -v $(PNR_MEM_KB); EQ_TOP=$(UNIT) EQ_PARAMS='$(UNIT_PARAMS)' EQ_FILES='rtl/$(UNIT).v' \
-	  EQ_BLACKBOXES='$(PNR_BLOCKS_$(UNIT))' \
+	  EQ_BLACKBOXES='$(PNR_BLOCK_MODULES)' \
 	  EQ_LIBS='$(PNR_EQ_LIBS)' EQ_NETLIST=$(PNR_RESULTS)/6_final.v EQ_STAGES=$(PNR_DIR)/syn/stages \
 	  EQ_OUT=$(CURDIR)/$(PNR_DIR)/equivalence EQ_BUDGET_S=$(EQ_BUDGET_S) $(EQ_CMD); \
 	  echo "exit $$?" > $(PNR_DIR)/equivalence.txt; \

@@ -1,5 +1,5 @@
-"""Drops the parameters of block instances from a layout netlist, after checking them against
-the defaults at which the blocks were laid out."""
+"""Gives each block instance of a layout netlist the name of the block laid out at its
+parameters, and drops the parameters, which the flow's netlist reader refuses."""
 
 import re
 import sys
@@ -7,12 +7,16 @@ from pathlib import Path
 
 
 def literal_value(text):
-    """Returns the integer of a Verilog number such as 2, 32'sh00000002 or 4'b0101."""
+    """Returns the integer of a Verilog number such as 2, -1, 32'sh00000002 or 4'b0101."""
     text = text.replace("_", "").strip()
-    match = re.fullmatch(r"(?:\d+)?'s?([bodhBODH])([0-9a-fA-F]+)", text)
+    match = re.fullmatch(r"(?:\d+)?'(s?)([bodhBODH])([0-9a-fA-F]+)", text)
     if match:
-        base = {"b": 2, "o": 8, "d": 10, "h": 16}[match.group(1).lower()]
-        return int(match.group(2), base)
+        base = {"b": 2, "o": 8, "d": 10, "h": 16}[match.group(2).lower()]
+        value = int(match.group(3), base)
+        size = re.match(r"\d+", text)
+        if match.group(1) and size and value >= 1 << (int(size.group()) - 1):
+            value -= 1 << int(size.group())
+        return value
     if re.fullmatch(r"-?\d+", text):
         return int(text)
     raise ValueError(f"parameter value {text} is not a plain number")
@@ -28,24 +32,43 @@ def default_parameters(module):
             re.findall(r"parameter\s+(\w+)\s*=\s*([^,\s/]+)", header.group(1))}
 
 
+def block_name(entry):
+    """Returns the module, the full parameter set and the layout name of a block entry."""
+    module, _, params = entry.partition(":")
+    values = default_parameters(module)
+    tag = module
+    for pair in filter(None, params.split(",")):
+        name, _, value = pair.partition("=")
+        if name not in values:
+            raise ValueError(f"{entry}: {module} has no parameter {name}")
+        values[name] = literal_value(value)
+        tag += f".{name}-{value}"
+    return module, values, tag.replace(".", "_").replace("-", "_")
+
+
 def main():
     netlist = Path(sys.argv[1])
-    blocks = sys.argv[2:]
+    blocks = [block_name(entry) for entry in sys.argv[2:]]
+    modules = sorted({module for module, _, _ in blocks})
     text = netlist.read_text()
-    defaults = {block: default_parameters(block) for block in blocks}
     problems = []
 
-    def strip(match):
-        block = match.group(2)
-        for name, value in re.findall(r"\.(\w+)\(([^()]*)\)", match.group(3)):
-            if defaults[block].get(name) != literal_value(value):
-                problems.append(f"{match.group(4)}: {block} has {name} = {value}, "
-                                f"the block was laid out with {defaults[block].get(name)}")
-        return f"{match.group(1)}{block} {match.group(4)} ("
+    def rename(match):
+        module, instance = match.group(2), match.group(4)
+        values = default_parameters(module)
+        for name, value in re.findall(r"\.(\w+)\(([^()]*)\)", match.group(3) or ""):
+            values[name] = literal_value(value)
+        names = [name for block, block_values, name in blocks
+                 if block == module and block_values == values]
+        if not names:
+            problems.append(f"{instance}: no block of {module} was laid out with " +
+                            " ".join(f"{key}={value}" for key, value in sorted(values.items())))
+            return match.group(0)
+        return f"{match.group(1)}{names[0]} {instance} ("
 
-    pattern = re.compile(r"^(\s*)(" + "|".join(map(re.escape, blocks)) +
-                         r")\s*#\((.*?)\)\s*(\S+)\s*\(", re.M)
-    text = pattern.sub(strip, text)
+    pattern = re.compile(r"^(\s*)(" + "|".join(map(re.escape, modules)) +
+                         r")\s*(?:#\((.*?)\))?\s*(\S+)\s*\(", re.M)
+    text = pattern.sub(rename, text)
     if problems:
         print("\n".join(problems))
         return 1
