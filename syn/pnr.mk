@@ -60,7 +60,7 @@ PNR_UNITS += agc_fw_track_start:NUM_CHAINS=4 agc_eq_packer:NUM_STREAMS=4 agc_eq_
              agc_fw_buffer:NUM_CHAINS=4,BUF_BLOCKS=8 agc_timing_regress:NUM_CHAINS=4
 
 # A unit with blocks comes after them.
-PNR_UNITS += agc_fw_track_edge
+PNR_UNITS += agc_fw_track_edge agc_fft512:SCALE_LOG2=2 agc_ifft512
 
 # Settings of the flow for one unit. The die of agc_frame_seq is set by its 2,633 port
 # bits, which do not fit the perimeter at the default utilization.
@@ -91,6 +91,18 @@ PNR_BLOCKS_agc_fft512 = agc_fft_sdf:ROT_BIT=7 agc_fft_sdf:STRIDE_LOG2=4,IN_DW=17
                         agc_fft_lanes:IN_DW=22,OUT_DW=23,ROT_BIT=1 \
                         agc_fft_lanes:SPAN_LOG2=1,IN_DW=23,OUT_DW=23,HALVE=1 agc_fft_w8:DW=23 \
                         agc_fft_lanes:SPAN_LOG2=0,IN_DW=23,OUT_DW=23,HALVE=1 agc_fft_round:IN_DW=23
+
+# The stages of the inverse engine at its default parameters, as agc_eq_demap gives them.
+PNR_BLOCKS_agc_ifft512 = agc_fft_sdf:IN_DW=22,OUT_DW=22,HALVE=1 \
+                         agc_fft_sdf:STRIDE_LOG2=4,IN_DW=22,OUT_DW=22,HALVE=1,ROT_BIT=7,CONJ=1 \
+                         agc_fft_w8:DW=22,A_BIT=6,CONJ=1 agc_fft_sdf:STRIDE_LOG2=3,IN_DW=22,OUT_DW=22,HALVE=1 \
+                         agc_fft_twiddle:DW=22,CONJ=1 agc_fft_sdf:STRIDE_LOG2=2,IN_DW=22,OUT_DW=22,HALVE=1 \
+                         agc_fft_sdf:STRIDE_LOG2=1,IN_DW=22,OUT_DW=22,HALVE=1,ROT_BIT=4,CONJ=1 \
+                         agc_fft_w8:DW=22,A_BIT=3,CONJ=1 agc_fft_sdf:STRIDE_LOG2=0,IN_DW=22,OUT_DW=22,HALVE=1 \
+                         agc_fft_twiddle:DW=22,FINE=1,CONJ=1 agc_fft_lanes:IN_DW=22,OUT_DW=22,HALVE=1 \
+                         agc_fft_lanes:SPAN_LOG2=1,IN_DW=22,OUT_DW=22,HALVE=1,ROT_BIT=1,CONJ=1 \
+                         agc_fft_w8:DW=22,CONJ=1 agc_fft_lanes:SPAN_LOG2=0,IN_DW=22,OUT_DW=22,HALVE=1 \
+                         agc_fft_round:IN_DW=22,OUT_W=16
 
 pnr_comma := ,
 pnr_module = $(firstword $(subst :, ,$(1)))
