@@ -111,11 +111,13 @@ pnr_tag    = $(call pnr_module,$(1))$(if $(call pnr_params,$(1)),.$(subst $(pnr_
 pnr_name   = $(subst .,_,$(subst -,_,$(call pnr_tag,$(1))))
 
 # A block is routed up to M6, with its supply pins on M6, so that the unit around it can
-# cross it on M7 and reach those pins from there. The unit's grid adds the M7 stripes.
+# cross it on M7 and reach those pins from there. The unit's grid adds the M7 stripes. A
+# block that holds blocks is routed up to M7 and its pins are on M7, so the unit around
+# it routes its signals around it and reaches its pins with M8 stripes.
 PNR_BLOCK_ENTRIES = $(sort $(foreach list,$(filter PNR_BLOCKS_%,$(.VARIABLES)),$($(list))))
 PNR_UNIT_ENTRY    = $(UNIT)$(if $(strip $(UNIT_PARAMS)),:$(subst $(syn_space),$(pnr_comma),$(strip $(UNIT_PARAMS))))
 PNR_BLOCK_NAME    = $(call pnr_name,$(PNR_UNIT_ENTRY))
-PNR_SELF_VARS     = $(if $(filter $(PNR_UNIT_ENTRY),$(PNR_BLOCK_ENTRIES)),MAX_ROUTING_LAYER=M6) \
+PNR_SELF_VARS     = $(if $(filter $(PNR_UNIT_ENTRY),$(PNR_BLOCK_ENTRIES)),$(if $(PNR_BLOCKS_$(UNIT)),,MAX_ROUTING_LAYER=M6)) \
                     $(if $(PNR_BLOCKS_$(UNIT)),PDN_TCL=$(CURDIR)/syn/pnr_pdn_blocks.tcl \
                       POST_PDN_TCL=$(CURDIR)/syn/pnr_pdn_check.tcl)
 
@@ -200,7 +202,7 @@ pnr-abstract:
 	@ulimit -v $(PNR_MEM_KB); $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR) DESIGN_NAME=$(UNIT) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/syn/$(UNIT).v NUM_CORES=$(PNR_CORES) \
-	  $(PNR_FLOW_VARS) $(PNR_SELF_VARS) $(PNR_VARS_$(UNIT)) do-generate_abstract > $(PNR_DIR)/abstract.log 2>&1 \
+	  $(PNR_FLOW_VARS) $(PNR_SELF_VARS) $(PNR_VARS_$(UNIT)) $(PNR_BLOCK_VARS) do-generate_abstract > $(PNR_DIR)/abstract.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/abstract.log; exit 1; }
 	@python3 syn/pnr_abstract.py $(PNR_RESULTS) $(UNIT) $(PNR_BLOCK_NAME)
 	@ls $(addprefix $(PNR_RESULTS)/$(PNR_BLOCK_NAME),.lef _WC.lib _BC.lib .gds)
