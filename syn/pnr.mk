@@ -28,7 +28,7 @@ PNR_UNITS ?= agc_denoise_index agc_denoise_gain agc_chan_est_recip agc_fft_lanes
              agc_resamp_prefilter agc_timing_regress agc_fw_control agc_fft_twiddle agc_regs \
              agc_resamp_farrow agc_chan_est_acc agc_cfo_sco_est agc_fw_delay_rot agc_detector \
              agc_golay_corr:MAX_LOG2=6 agc_chan_est_stats agc_denoise agc_fw_weight_cell \
-             agc_derot_resamp agc_cir_fft:IN_W=16,OUT_W=18 agc_golay_corr:MAX_LOG2=8 agc_fw_apply \
+             agc_derot_resamp agc_golay_corr:MAX_LOG2=8 agc_fw_apply \
              agc_chan_est agc_fw_track_start agc_regs_fold agc_fw_track_factor
 
 # Stages of the three FFT engines at the parameters that each engine gives them, in the
@@ -60,7 +60,8 @@ PNR_UNITS += agc_fw_track_start:NUM_CHAINS=4 agc_eq_packer:NUM_STREAMS=4 agc_eq_
              agc_fw_buffer:NUM_CHAINS=4,BUF_BLOCKS=8 agc_timing_regress:NUM_CHAINS=4
 
 # A unit with blocks comes after them.
-PNR_UNITS += agc_fw_track_edge agc_fft512:SCALE_LOG2=2 agc_ifft512
+PNR_UNITS += agc_fw_track_edge agc_fft512:SCALE_LOG2=2 agc_ifft512 agc_cir_fft agc_fw_cir \
+             agc_fw_weights
 
 # Settings of the flow for one unit. The die of agc_frame_seq is set by its 2,633 port
 # bits, which do not fit the perimeter at the default utilization.
@@ -103,6 +104,17 @@ PNR_BLOCKS_agc_ifft512 = agc_fft_sdf:IN_DW=22,OUT_DW=22,HALVE=1 \
                          agc_fft_lanes:SPAN_LOG2=1,IN_DW=22,OUT_DW=22,HALVE=1,ROT_BIT=1,CONJ=1 \
                          agc_fft_w8:DW=22,CONJ=1 agc_fft_lanes:SPAN_LOG2=0,IN_DW=22,OUT_DW=22,HALVE=1 \
                          agc_fft_round:IN_DW=22,OUT_W=16
+
+# The CIR engine has its 11 stages as blocks around its own input logic, and is itself a
+# block of agc_fw_cir, one per CIR. The weight engine of the small build has one weight
+# cell per lane.
+PNR_BLOCKS_agc_cir_fft = agc_fft_twiddle:DW=23 agc_fft_sdf:STRIDE_LOG2=2,IN_DW=23,OUT_DW=24,ROT_BIT=4 \
+                         agc_fft_sdf:STRIDE_LOG2=1,IN_DW=24,OUT_DW=25 agc_fft_w8:DW=25,A_BIT=3 \
+                         agc_fft_sdf:STRIDE_LOG2=0,IN_DW=25,OUT_DW=26 agc_fft_twiddle:DW=26,FINE=1 \
+                         agc_fft_lanes:IN_DW=26,OUT_DW=26,ROT_BIT=1 agc_fft_lanes:SPAN_LOG2=1,IN_DW=26,OUT_DW=26 \
+                         agc_fft_w8:DW=26 agc_fft_lanes:SPAN_LOG2=0,IN_DW=26,OUT_DW=26 agc_fft_round:IN_DW=26
+PNR_BLOCKS_agc_fw_cir     = agc_cir_fft
+PNR_BLOCKS_agc_fw_weights = agc_fw_weight_cell
 
 pnr_comma := ,
 pnr_module = $(firstword $(subst :, ,$(1)))
