@@ -61,7 +61,7 @@ PNR_UNITS += agc_fw_track_start:NUM_CHAINS=4 agc_eq_packer:NUM_STREAMS=4 agc_eq_
 
 # A unit with blocks comes after them.
 PNR_UNITS += agc_fw_track_edge agc_fft512:SCALE_LOG2=2 agc_ifft512 agc_cir_fft agc_fw_cir \
-             agc_fw_weights
+             agc_fw_weights agc_front_end
 
 # Settings of the flow for one unit. The die of agc_frame_seq is set by its 2,633 port
 # bits, which do not fit the perimeter at the default utilization.
@@ -115,6 +115,10 @@ PNR_BLOCKS_agc_cir_fft = agc_fft_twiddle:DW=23 agc_fft_sdf:STRIDE_LOG2=2,IN_DW=2
                          agc_fft_w8:DW=26 agc_fft_lanes:SPAN_LOG2=0,IN_DW=26,OUT_DW=26 agc_fft_round:IN_DW=26
 PNR_BLOCKS_agc_fw_cir     = agc_cir_fft
 PNR_BLOCKS_agc_fw_weights = agc_fw_weight_cell
+
+# Every sub-unit of the front end, of each chain and shared.
+PNR_BLOCKS_agc_front_end = agc_input_cond agc_golay_corr:MAX_LOG2=6 agc_golay_corr:MAX_LOG2=8 agc_detector \
+                           agc_derot_resamp agc_cfo_sco_est agc_timing_regress agc_frame_seq
 
 pnr_comma := ,
 pnr_module = $(firstword $(subst :, ,$(1)))
