@@ -59,9 +59,19 @@ if {[llength $block_masters] > 0} {
 }
 
 # RAM MACROS
-define_pdn_grid -name {rams_r0} -voltage_domains {CORE} -macro \
-  -orient {R0 R180 MX MY} -halo {2.0 2.0 2.0 2.0} -default
-add_pdn_connect -grid {rams_r0} -layers {M4 M5}
-define_pdn_grid -name {rams_r90} -voltage_domains {CORE} -macro \
-  -orient {R90 R270 MXR90 MYR90} -halo {2.0 2.0 2.0 2.0} -default
-add_pdn_connect -grid {rams_r90} -layers {M4 M5}
+# A macro grid that no instance uses is not built, and connecting to it is an error, so
+# the grids are only defined in a unit with RAM macros.
+set ram_count 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[[$inst getMaster] isBlock] && [string match fake* [[$inst getMaster] getName]]} {
+    incr ram_count
+  }
+}
+if {$ram_count > 0} {
+  define_pdn_grid -name {rams_r0} -voltage_domains {CORE} -macro \
+    -orient {R0 R180 MX MY} -halo {2.0 2.0 2.0 2.0} -default
+  add_pdn_connect -grid {rams_r0} -layers {M4 M5}
+  define_pdn_grid -name {rams_r90} -voltage_domains {CORE} -macro \
+    -orient {R90 R270 MXR90 MYR90} -halo {2.0 2.0 2.0 2.0} -default
+  add_pdn_connect -grid {rams_r90} -layers {M4 M5}
+}
