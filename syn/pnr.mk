@@ -71,6 +71,14 @@ PNR_VARS_agc_frame_seq = CORE_UTILIZATION=15
 # an input captured straight into a flop, so repair keeps 10 ps in hand.
 PNR_VARS_agc_chan_est = HOLD_SLACK_MARGIN=10
 
+# The detailed router holds a grid of the whole die. For agc_fw_cir at the default
+# utilization (a die of 941 um, mostly its four CIR engines) that grid did not fit the
+# memory limit, so the CIR engine packs its stages more tightly, and the units made of
+# large blocks fill more of their core.
+PNR_VARS_agc_cir_fft    = CORE_UTILIZATION=55
+PNR_VARS_agc_fw_cir     = CORE_UTILIZATION=75
+PNR_VARS_agc_fw_weights = CORE_UTILIZATION=75
+
 # SUB-UNITS AS BLOCKS
 # A unit can take sub-units from their own layouts as blocks. Synthesis and the
 # equivalence check keep them as black boxes, and the flow reads the abstract of each
