@@ -73,9 +73,9 @@ PNR_VARS_agc_chan_est = HOLD_SLACK_MARGIN=10
 
 # The detailed router holds a grid of the whole die. For agc_fw_cir at the default
 # utilization (a die of 941 um, mostly its four CIR engines) that grid did not fit the
-# memory limit, so the CIR engine packs its stages more tightly, and the units made of
-# large blocks fill more of their core.
-PNR_VARS_agc_cir_fft    = CORE_UTILIZATION=55
+# memory limit, so the units made of large blocks fill more of their core. The CIR
+# engine itself stays at the default, because at 55 % the buses between its stages
+# overflowed global routing.
 PNR_VARS_agc_fw_cir     = CORE_UTILIZATION=75
 PNR_VARS_agc_fw_weights = CORE_UTILIZATION=75
 
