@@ -73,11 +73,12 @@ PNR_VARS_agc_chan_est = HOLD_SLACK_MARGIN=10
 
 # The detailed router holds a grid of the whole die. For agc_fw_cir at the default
 # utilization (a die of 941 um, mostly its four CIR engines) that grid did not fit the
-# memory limit, so the units made of large blocks fill more of their core. The CIR
-# engine itself stays at the default, because at 55 % the buses between its stages
-# overflowed global routing.
+# memory limit, so the units made of large blocks fill more of their core. At 75 % the
+# weight engine left too few tracks between its cells for their buses, so it fills 60 %.
+# The CIR engine itself stays at the default, because at 55 % the buses between its
+# stages overflowed global routing.
 PNR_VARS_agc_fw_cir     = CORE_UTILIZATION=75
-PNR_VARS_agc_fw_weights = CORE_UTILIZATION=75
+PNR_VARS_agc_fw_weights = CORE_UTILIZATION=60
 
 # SUB-UNITS AS BLOCKS
 # A unit can take sub-units from their own layouts as blocks. Synthesis and the
