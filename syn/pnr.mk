@@ -71,14 +71,15 @@ PNR_VARS_agc_frame_seq = CORE_UTILIZATION=15
 # an input captured straight into a flop, so repair keeps 10 ps in hand.
 PNR_VARS_agc_chan_est = HOLD_SLACK_MARGIN=10
 
-# The detailed router holds a grid of the whole die. For agc_fw_cir at the default
-# utilization (a die of 941 um, mostly its four CIR engines) that grid did not fit the
-# memory limit, so the units made of large blocks fill more of their core. At 75 % the
-# weight engine left too few tracks between its cells for their buses, so it fills 60 %.
-# The CIR engine itself stays at the default, because at 55 % the buses between its
-# stages overflowed global routing.
-PNR_VARS_agc_fw_cir     = CORE_UTILIZATION=75
-PNR_VARS_agc_fw_weights = CORE_UTILIZATION=60
+# The detailed router holds a grid of the whole die, and under the memory limit that grid
+# did not fit a die of 622 um or more. The units made of large blocks therefore fill more
+# of their core than the default, and the weight cell, eight of which make up the weight
+# engine, is packed more tightly. At 75 % the weight engine left too few tracks between
+# a cell and the die edge for the cell's bus, so it fills 60 %. The CIR engine stays at
+# the default, because at 55 % the buses between its stages overflowed global routing.
+PNR_VARS_agc_fw_weight_cell = CORE_UTILIZATION=55
+PNR_VARS_agc_fw_cir         = CORE_UTILIZATION=75
+PNR_VARS_agc_fw_weights     = CORE_UTILIZATION=60
 
 # SUB-UNITS AS BLOCKS
 # A unit can take sub-units from their own layouts as blocks. Synthesis and the
