@@ -71,12 +71,15 @@ PNR_VARS_agc_frame_seq = CORE_UTILIZATION=15
 # an input captured straight into a flop, so repair keeps 10 ps in hand.
 PNR_VARS_agc_chan_est = HOLD_SLACK_MARGIN=10
 
-# The detailed router holds a grid of the whole die, and under the memory limit that grid
-# did not fit a die of 622 um or more. The units made of large blocks therefore fill more
-# of their core than the default, and the weight cell, eight of which make up the weight
-# engine, is packed more tightly. At 75 % the weight engine left too few tracks between
-# a cell and the die edge for the cell's bus, so it fills 60 %. The CIR engine stays at
-# the default, because at 55 % the buses between its stages overflowed global routing.
+# The detailed router reserves address space for a grid of the whole die. Under the
+# 6 GB process limit (PNR_MEM_KB=6000000) that reservation failed for dies of 532 um and
+# more, although the route of the weight engine then peaked at 1.2 GB resident with
+# PNR_MEM_KB=12000000. The settings below come from the runs under the lower limit,
+# which shrank the dies: the units made of large blocks fill more of their core, and the
+# weight cell, eight of which make up the weight engine, is packed more tightly. At 75 %
+# the weight engine left too few tracks between a cell and the die edge for the cell's
+# bus, so it fills 60 %. The CIR engine stays at the default, because at 55 % the buses
+# between its stages overflowed global routing.
 PNR_VARS_agc_fw_weight_cell = CORE_UTILIZATION=55
 PNR_VARS_agc_fw_cir         = CORE_UTILIZATION=75
 PNR_VARS_agc_fw_weights     = CORE_UTILIZATION=60
