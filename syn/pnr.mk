@@ -81,8 +81,13 @@ PNR_VARS_agc_chan_est = HOLD_SLACK_MARGIN=10
 # bus, so it fills 60 %. The CIR engine stays at the default, because at 55 % the buses
 # between its stages overflowed global routing.
 PNR_VARS_agc_fw_weight_cell = CORE_UTILIZATION=55
-PNR_VARS_agc_fw_cir         = CORE_UTILIZATION=75
+PNR_VARS_agc_fw_cir         = CORE_UTILIZATION=75 $(PNR_NO_IR_DROP)
 PNR_VARS_agc_fw_weights     = CORE_UTILIZATION=60
+
+# The final report's IR drop analysis stops on a layer without resistance, and the
+# platform gives none for M8, which carries the supply stripes over blocks that hold
+# blocks. Such a unit skips the analysis.
+PNR_NO_IR_DROP = PWR_NETS_VOLTAGES= GND_NETS_VOLTAGES=
 
 # SUB-UNITS AS BLOCKS
 # A unit can take sub-units from their own layouts as blocks. Synthesis and the
