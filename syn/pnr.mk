@@ -3,7 +3,8 @@ include syn/macros.mk
 
 PNR_ROOT    := build/pnr
 PNR_CORES   ?= 3
-# Every step of a layout stays under this many kB of memory, as on the shared machine.
+# Every step of a layout stays under this many kB of address space, as on the shared
+# machine, unless the unit sets its own limit (PNR_MEM_KB_<unit>).
 PNR_MEM_KB  ?= 8000000
 PNR_CONFIG   = $(CURDIR)/syn/config.mk
 PNR_DIR      = $(PNR_ROOT)/$(UNIT_TAG)
@@ -71,18 +72,21 @@ PNR_VARS_agc_frame_seq = CORE_UTILIZATION=15
 # an input captured straight into a flop, so repair keeps 10 ps in hand.
 PNR_VARS_agc_chan_est = HOLD_SLACK_MARGIN=10
 
-# The detailed router reserves address space for a grid of the whole die. Under the
-# 6 GB process limit (PNR_MEM_KB=6000000) that reservation failed for dies of 532 um and
-# more, although the route of the weight engine then peaked at 1.2 GB resident with
-# PNR_MEM_KB=12000000. The settings below come from the runs under the lower limit,
-# which shrank the dies: the units made of large blocks fill more of their core, and the
-# weight cell, eight of which make up the weight engine, is packed more tightly. At 75 %
-# the weight engine left too few tracks between a cell and the die edge for the cell's
-# bus, so it fills 60 %. The CIR engine stays at the default, because at 55 % the buses
-# between its stages overflowed global routing.
+# The detailed router reserves address space for a grid of the whole die. Under a 6 GB
+# process limit that reservation failed for dies of 532 um and more, and under 12 GB for
+# 688 um, although the whole run of either unit below then peaked at 1.3 GB resident.
+# These units therefore raise the limit. The utilizations come from the runs under the
+# lower limits, which shrank the dies: the units made of large blocks fill more of their
+# core, and the weight cell, eight of which make up the weight engine, is packed more
+# tightly. At 75 % the weight engine left too few tracks between a cell and the die edge
+# for the cell's bus, so it fills 60 %. The CIR engine stays at the default, because at
+# 55 % the buses between its stages overflowed global routing.
 PNR_VARS_agc_fw_weight_cell = CORE_UTILIZATION=55
 PNR_VARS_agc_fw_cir         = CORE_UTILIZATION=75 $(PNR_NO_IR_DROP)
 PNR_VARS_agc_fw_weights     = CORE_UTILIZATION=60
+PNR_MEM_KB_agc_fw_cir       = 20000000
+PNR_MEM_KB_agc_fw_weights   = 12000000
+PNR_UNIT_MEM_KB             = $(or $(PNR_MEM_KB_$(UNIT)),$(PNR_MEM_KB))
 
 # The final report's IR drop analysis stops on a layer without resistance, and the
 # platform gives none for M8, which carries the supply stripes over blocks that hold
@@ -194,7 +198,7 @@ pnr-unit:
 	@mkdir -p $(PNR_DIR)/syn
 	@{ git rev-parse --short HEAD; git diff --quiet HEAD -- rtl syn tools || echo "changed"; } > $(PNR_DIR)/tree.txt
 	@echo "synthesizing $(UNIT) for layout into $(PNR_DIR)/syn"
-	@ulimit -v $(PNR_MEM_KB); $(SYNTH_CMD) top=$(UNIT) out=$(PNR_DIR)/syn sdc=$(SYN_SDC) threads=$(SYN_THREADS) \
+	@ulimit -v $(PNR_UNIT_MEM_KB); $(SYNTH_CMD) top=$(UNIT) out=$(PNR_DIR)/syn sdc=$(SYN_SDC) threads=$(SYN_THREADS) \
 	  'libs=$(PNR_SYN_LIBS)' 'dont_use=$(SYN_DONT_USE)' 'blackboxes=$(PNR_BLOCK_MODULES)' \
 	  'params=$(UNIT_PARAMS)' 'files=rtl/$(UNIT).v' 'libdir=rtl' 'keep=' log=$(PNR_DIR)/syn/synth.log incdir=rtl \
 	  > $(PNR_DIR)/syn/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/syn/synth.log; exit 1; }
@@ -202,7 +206,7 @@ pnr-unit:
 	@cat $(PNR_DIR)/syn/summary.txt
 	@echo "laying out $(UNIT) in $(PNR_DIR)"
 	@rm -rf $(PNR_DIR)/logs $(PNR_DIR)/objects $(PNR_DIR)/reports $(PNR_DIR)/results
-	@ulimit -v $(PNR_MEM_KB); $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	@ulimit -v $(PNR_UNIT_MEM_KB); $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR) DESIGN_NAME=$(UNIT) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/syn/$(UNIT).v NUM_CORES=$(PNR_CORES) \
 	  $(PNR_FLOW_VARS) $(PNR_SELF_VARS) $(PNR_VARS_$(UNIT)) $(PNR_BLOCK_VARS) > $(PNR_DIR)/flow.log 2>&1; \
@@ -216,7 +220,7 @@ pnr-check:
 	@test -n "$(UNIT)" || { echo "usage: make pnr-check UNIT=<module> [PARAMS='NAME=VALUE ...']"; exit 1; }
 	@echo "checking the routed netlist of $(UNIT) against the RTL"
 	@if [ -f $(PNR_RESULTS)/6_final.v ]; then \
-	  ulimit -v $(PNR_MEM_KB); EQ_TOP=$(UNIT) EQ_PARAMS='$(UNIT_PARAMS)' EQ_FILES='rtl/$(UNIT).v' \
+	  ulimit -v $(PNR_UNIT_MEM_KB); EQ_TOP=$(UNIT) EQ_PARAMS='$(UNIT_PARAMS)' EQ_FILES='rtl/$(UNIT).v' \
 	  EQ_BLACKBOXES='$(PNR_BLOCK_MODULES)' \
 	  EQ_LIBS='$(PNR_EQ_LIBS)' EQ_NETLIST=$(PNR_RESULTS)/6_final.v EQ_STAGES=$(PNR_DIR)/syn/stages \
 	  EQ_OUT=$(CURDIR)/$(PNR_DIR)/equivalence EQ_BUDGET_S=$(EQ_BUDGET_S) $(EQ_CMD); \
@@ -233,7 +237,7 @@ pnr-check:
 pnr-abstract:
 	@test -n "$(UNIT)" || { echo "usage: make pnr-abstract UNIT=<module> [PARAMS='NAME=VALUE ...']"; exit 1; }
 	@test -f $(PNR_RESULTS)/6_final.odb || { echo "no finished layout of $(UNIT) in $(PNR_DIR)"; exit 1; }
-	@ulimit -v $(PNR_MEM_KB); $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+	@ulimit -v $(PNR_UNIT_MEM_KB); $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR) DESIGN_NAME=$(UNIT) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/syn/$(UNIT).v NUM_CORES=$(PNR_CORES) \
 	  $(PNR_FLOW_VARS) $(PNR_SELF_VARS) $(PNR_VARS_$(UNIT)) $(PNR_BLOCK_VARS) do-generate_abstract > $(PNR_DIR)/abstract.log 2>&1 \
