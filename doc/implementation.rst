@@ -306,19 +306,34 @@ taken from their own layouts. ``PNR_BLOCKS_<unit>`` in ``syn/pnr.mk`` names them
 Synthesis and the equivalence check keep the blocks as black boxes, and the flow
 places the abstract of each block, which holds the outline, pins and obstructions
 of its layout (LEF) and a timing model per corner (Liberty). ``make pnr-abstract``
-writes the abstract from the routed block with the clock propagated and the
-extracted parasitics, and ``make pnr-unit`` runs it for a block that has none. The
-routed netlist of the unit is proved equal to its RTL with the blocks compared at
-their pins, and each block is proved in its own row.
+writes the abstract and a copy of the GDS from the routed block, with the clock
+propagated and the extracted parasitics, and ``make pnr-unit`` runs it for a block
+that has none. The routed netlist of the unit is proved equal to its RTL with the
+blocks compared at their pins, and each block is proved in its own row.
 
-- A block is the sub-unit at its default parameters, laid out before the unit. The
+- A block is a sub-unit at one set of parameters, laid out before the unit and written
+  as an entry of ``PNR_UNITS`` (``agc_fft_sdf:STRIDE_LOG2=4,IN_DW=17,OUT_DW=18``). The
   flow's netlist reader refuses parameters on an instance, so ``syn/pnr_blocks.py``
-  checks those of every block instance against the defaults in the RTL and drops
-  them. A mismatch stops the run.
+  fills in the defaults of the RTL, matches the parameters of every block instance to
+  a listed block and gives the instance that block's name. An instance that matches no
+  block stops the run.
+- A block at its default parameters keeps the module name. Any other is named after
+  its folder, with dots and dashes turned into underscores
+  (``agc_fft_sdf_STRIDE_LOG2_4_IN_DW_17_OUT_DW_18``), so that every parameter set is a
+  macro of its own. ``syn/pnr_abstract.py`` writes the LEF, the Liberty models and the
+  GDS of the block under that name.
+- The reference of the equivalence check names a box at other than its defaults by the
+  module and a hash of its parameters. Before the proof, each block instance of the
+  routed netlist takes the name of the box at the same instance of the reference. The
+  check fails if an instance is missing or belongs to another module.
 - A block is routed up to M6 (``MAX_ROUTING_LAYER``), and its supply pins are the
   M6 stripes of its own grid. The unit's grid (``syn/pnr_pdn_blocks.tcl``) is the
   standard one with M7 stripes added, which cross the blocks and drop onto those
   pins. Signals of the unit cross a block on M7 only.
+- A block that has blocks of its own (``agc_cir_fft`` in ``agc_fw_cir``) is routed up
+  to M7, and its supply pins are its M7 stripes. The unit around it adds M8 stripes,
+  which drop onto those pins, and routes its signals around the block, because the
+  platform's wire parasitics end at M7.
 - After the grid is built, ``syn/pnr_pdn_check.tcl`` checks both supplies for parts
   cut off from the grid, in the check's floorplan mode because the cells are not yet
   placed. The result is in the log of the grid step (``2_4_floorplan_pdn.log``).
@@ -1512,6 +1527,9 @@ entry, with the port delays counted from a register of the unit (see Constraints
 trees differ from e6c8be8 only in the hold margin of ``agc_chan_est``, in the
 memory budget of the equivalence check and in this note. The run of ``agc_detector`` marked
 "changed" started while the budget was being made a variable, at its old value.
+The row of ``agc_cir_fft`` ``IN_W=16 OUT_W=18`` is the flat layout of the CIR engine.
+``make pnr-unit`` now lays the engine out with its stages as blocks, so that row
+cannot be made again while ``PNR_BLOCKS_agc_cir_fft`` names them.
 Rows on aeba0c7 were laid out with ``make pnr-unit`` on two cores, two units at a
 time. They replace the last rows that had been laid out with the port delays on the
 ideal clock edge (trees 300a646, c99efb3 and 2c56775). ``agc_denoise_index``,
@@ -2464,7 +2482,989 @@ cells after synthesis. Stages 1 and 2 of the forward and inverse engines keep th
 delay lines of 32 and 16 beats in register files, which are their macros. The rows
 were laid out on five trees (0e75512, 0feb290, 81f5108, 07ab5c6 and c5c7387), which
 differ only in the block settings under ``syn/``, in the equivalence script and in
-this note. None of these units uses blocks.
+this note. None of these units uses blocks, and they are routed up to M7. The same sets
+routed up to M6, as blocks of their engines, are in Units with blocks.
+
+Units with blocks
+~~~~~~~~~~~~~~~~~
+
+The forward and inverse engines, the CIR engine, and the CIR and weight units of the
+back end were laid out whole with their sub-units as blocks (see Sub-units as blocks).
+Each run was made with ``make pnr-unit`` on two cores
+(``PNR_CORES=2 SYN_THREADS=2 EQ_RSS_GB=5``), one run at a time, on a machine shared with
+other jobs, under a process limit of 6 GB (``PNR_MEM_KB=6000000``) unless said
+otherwise. The forward engine is laid out at the parameters that
+``agc_fft_weights`` gives it (``SCALE_LOG2=2``). Every other unit here is at its
+defaults, which are those of the small build and, for the inverse engine, those of
+``agc_eq_demap``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - unit and parameters
+     - cells after synthesis
+     - cells
+     - macros
+     - area (um^2)
+     - utilization (%)
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - equivalence
+     - closed
+     - tree
+   * - ``pnr-unit``
+     - ``agc_fft512`` ``SCALE_LOG2=2``
+     - 16
+     - 13,762
+     - 15
+     - 41,254
+     - 41
+     - 1988
+     - 20
+     - 2593
+     - 12
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``pnr-unit``
+     - ``agc_ifft512``
+     - 16
+     - 16,588
+     - 15
+     - 46,278
+     - 41
+     - 1681
+     - 69
+     - 2434
+     - 29
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``pnr-unit``
+     - ``agc_cir_fft``
+     - 4,392
+     - 19,099
+     - 11
+     - 35,828
+     - 42
+     - 2000
+     - 28
+     - 2606
+     - 20
+     - 0
+     - pass
+     - yes
+     - 984acac
+   * - ``pnr-unit``
+     - ``agc_fw_cir``
+     - 3,117
+     - 23,171
+     - 27
+     - 354,265
+     - 75
+     - 1398
+     - 86
+     - 2263
+     - 4
+     - 0
+     - pass
+     - yes
+     - 96e93f8
+   * - ``pnr-unit``
+     - ``agc_fw_weights``
+     - 7,485
+     - 14,969
+     - 8
+     - 169,057
+     - 60
+     - 2474
+     - 18
+     - 2861
+     - 4
+     - 0
+     - pass
+     - yes
+     - 844106b
+
+The columns are those of Layout per unit. Cells after synthesis count the unit's own
+logic, with its blocks as black boxes. The macros are the blocks and the RAM macros,
+and the area includes the outlines of the blocks, most of which is the free core of
+their own layouts.
+
+The logic of each 512-point engine outside its stages is the sign extension and guard
+shift of its input, which synthesis maps to 16 tie cells. Layout adds the buffers of
+the buses between the stages, which are most of the cells, hold buffers (152 in the
+forward engine and 526 in the inverse engine, after the clock tree and after global
+routing) and the clock tree. The worst setup path of
+each engine at WC runs from an input port into its first stage, within the port
+budget, and the paths from stage to stage keep more. The CIR engine's own logic is the
+tap replay ring and the position count ahead of its first twiddle stage, 4,392 cells
+after synthesis, and its worst setup path at WC also starts at an input port. In
+every unit the supply check found no part of either supply cut off from the grid, and
+the equivalence check compared every block at its pins.
+
+The weight engine's own logic is the frame noise exponent, the valid alignment, the
+bias sum and its two reciprocals (``agc_fw_beta_inv``, laid out flat inside it), 7,485
+cells after synthesis. Its blocks are the eight weight cells, one per lane, packed at
+55 % utilization (``PNR_VARS_agc_fw_weight_cell``), and the unit fills 60 % of its
+core. Its worst setup path at WC lies inside a bias reciprocal, and its least hold
+slack, 4 ps at BC, is on an input from ``h_data`` into the weight cell of lane 1.
+
+The CIR unit's own logic is the tap buffer, which takes 23 register files, and the
+zero padding ahead of its four CIR engines, 3,117 cells after synthesis. The engines are
+blocks that hold blocks, so they are routed up to M7, and the unit reaches their supply
+pins with M8 stripes and routes its own signals around them (see Sub-units as
+blocks). Each engine is 296 um square, because it keeps its stages, each at about 43 %
+inside its own core, at the default utilization. The unit therefore fills 75 % of its
+core (``PNR_VARS_agc_fw_cir``), a die of 688 um. Its worst setup path at WC runs from an
+engine to an output port, and its least hold slack, 4 ps at BC, from the zero padding
+into engine 0. The final report's IR drop analysis is skipped for this unit, because
+the platform gives M8 no resistance and the analysis stops on it.
+
+``PNR_MEM_KB`` limits address space, not resident memory. Under 6 GB the detailed
+router could not reserve its grid for the dies of the CIR unit (941 um at the default
+utilization, then 688 um at 75 %) or of the weight engine (622 um at 60 %, then 532 um
+with the packed weight cells), although placement, the clock tree and global routing
+had finished each time. Under 12 GB the die of 688 um still failed. The weight engine
+at 75 % had left too few tracks between a cell and the die edge and stopped in global
+routing, and a CIR engine packed at 55 % overflowed global routing on the buses
+between its stages (34 % of its die over capacity), so the CIR engine stays at the
+default. The rows of both units therefore come from runs with the limit raised, to 12
+GB for the weight engine and 20 GB for the CIR unit, with their resident memory
+watched and held under 6 GB. ``syn/pnr.mk`` now sets these limits for the two units
+(``PNR_MEM_KB_agc_fw_weights`` and ``PNR_MEM_KB_agc_fw_cir``). The whole run, route
+included, then peaked at 1.2 GB resident for the weight engine and 1.3 GB for the CIR
+unit. The failed runs were on efe10b3, cb6b767, 984acac, 844106b and 1f7042c, the last
+of them a run of the CIR unit that stopped in the IR drop analysis.
+
+The blocks of the three engines are the stage sets of FFT stages at the engines'
+widths, laid out again with routing up to M6. All 41 closed and were proved equal,
+with at least 1529 ps of setup slack at WC (stage 6 of the CIR engine), and at least
+4.8 ps of hold slack at WC and 2.8 ps at BC (the last eighth-root rotation of the CIR
+engine, and stage 1 of the forward engine). Against its row routed up to M7, no
+block differs by more than 128 ps in setup slack (the first twiddle stage of the
+forward engine, which lost it), 9 ps in hold slack, 266 cells or 23 um^2. The table
+also holds the weight cell as a block of the weight engine, and the sub-units of the
+front end laid out so far as its blocks, routed up to M6 (all but
+``agc_cfo_sco_est``). The front end itself has not been laid out whole. The runs of
+both ``agc_golay_corr`` sets, ``agc_detector`` and ``agc_derot_resamp`` had the process
+limit at 12 GB, with resident memory watched as above, and peaked at 1.5 GB resident.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - instance
+     - module and parameters
+     - cells after synthesis
+     - cells
+     - macros
+     - area (um^2)
+     - utilization (%)
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - equivalence
+     - closed
+     - tree
+   * - ``agc_fft512``
+     - ``u_stage1``
+     - ``agc_fft_sdf`` ``ROT_BIT=7``
+     - 3,423
+     - 4,470
+     - 6
+     - 1,147
+     - 43
+     - 1998
+     - 29
+     - 2597
+     - 3
+     - 0
+     - pass
+     - yes
+     - 3cc3c81
+   * - ``agc_fft512``
+     - ``u_stage2``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=4 IN_DW=17 OUT_DW=18``
+     - 3,024
+     - 4,236
+     - 7
+     - 1,214
+     - 43
+     - 2075
+     - 28
+     - 2630
+     - 4
+     - 0
+     - pass
+     - yes
+     - 70cbb86, changed
+   * - ``agc_fft512``
+     - ``u_rot2``
+     - ``agc_fft_w8`` ``DW=18 A_BIT=6``
+     - 5,084
+     - 5,851
+     - 0
+     - 772
+     - 44
+     - 2032
+     - 35
+     - 2616
+     - 25
+     - 0
+     - pass
+     - yes
+     - 305ba7a
+   * - ``agc_fft512``
+     - ``u_stage3``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=3 IN_DW=18 OUT_DW=19``
+     - 7,056
+     - 7,766
+     - 0
+     - 1,192
+     - 43
+     - 2018
+     - 33
+     - 2614
+     - 21
+     - 0
+     - pass
+     - yes
+     - 4b33145
+   * - ``agc_fft512``
+     - ``u_twiddle3``
+     - ``agc_fft_twiddle`` ``DW=19``
+     - 24,565
+     - 26,709
+     - 0
+     - 3,749
+     - 42
+     - 2187
+     - 12
+     - 2777
+     - 13
+     - 0
+     - pass
+     - yes
+     - 4b33145
+   * - ``agc_fft512``
+     - ``u_stage4``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=19 OUT_DW=20 ROT_BIT=4``
+     - 5,521
+     - 6,271
+     - 0
+     - 881
+     - 43
+     - 1831
+     - 30
+     - 2524
+     - 18
+     - 0
+     - pass
+     - yes
+     - 2dc5f68
+   * - ``agc_fft512``
+     - ``u_stage5``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=20 OUT_DW=21``
+     - 3,814
+     - 4,541
+     - 0
+     - 622
+     - 45
+     - 1898
+     - 26
+     - 2551
+     - 20
+     - 0
+     - pass
+     - yes
+     - 2dc5f68
+   * - ``agc_fft512``
+     - ``u_rot5``
+     - ``agc_fft_w8`` ``DW=21 A_BIT=3``
+     - 6,176
+     - 7,117
+     - 0
+     - 922
+     - 44
+     - 1840
+     - 36
+     - 2523
+     - 24
+     - 0
+     - pass
+     - yes
+     - 2dc5f68
+   * - ``agc_fft512``
+     - ``u_stage6``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=21 OUT_DW=22``
+     - 3,202
+     - 3,957
+     - 0
+     - 527
+     - 45
+     - 1824
+     - 25
+     - 2527
+     - 20
+     - 0
+     - pass
+     - yes
+     - 2dc5f68
+   * - ``agc_fft512``
+     - ``u_twiddle6``
+     - ``agc_fft_twiddle`` ``DW=22 FINE=1``
+     - 22,711
+     - 24,786
+     - 0
+     - 3,544
+     - 42
+     - 2162
+     - 16
+     - 2710
+     - 14
+     - 0
+     - pass
+     - yes
+     - 2dc5f68
+   * - ``agc_fft512``
+     - ``u_stage7``
+     - ``agc_fft_lanes`` ``IN_DW=22 OUT_DW=23 ROT_BIT=1``
+     - 1,534
+     - 2,265
+     - 0
+     - 268
+     - 51
+     - 1884
+     - 31
+     - 2556
+     - 25
+     - 0
+     - pass
+     - yes
+     - 2dc5f68
+   * - ``agc_fft512``
+     - ``u_stage8``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=23 OUT_DW=23 HALVE=1``
+     - 1,830
+     - 2,585
+     - 0
+     - 306
+     - 49
+     - 1883
+     - 31
+     - 2544
+     - 24
+     - 0
+     - pass
+     - yes
+     - 2dc5f68
+   * - ``agc_fft512``
+     - ``u_rot8``
+     - ``agc_fft_w8`` ``DW=23``
+     - 2,438
+     - 3,265
+     - 0
+     - 443
+     - 47
+     - 1934
+     - 7
+     - 2566
+     - 9
+     - 0
+     - pass
+     - yes
+     - 2dc5f68
+   * - ``agc_fft512``
+     - ``u_stage9``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=23 OUT_DW=23 HALVE=1``
+     - 1,831
+     - 2,589
+     - 0
+     - 306
+     - 49
+     - 1889
+     - 35
+     - 2547
+     - 26
+     - 0
+     - pass
+     - yes
+     - 2dc5f68
+   * - ``agc_fft512``
+     - ``u_round``
+     - ``agc_fft_round`` ``IN_DW=23``
+     - 1,481
+     - 2,137
+     - 0
+     - 231
+     - 52
+     - 2437
+     - 41
+     - 2817
+     - 27
+     - 0
+     - pass
+     - yes
+     - 2dc5f68
+   * - ``agc_ifft512``
+     - ``u_stage1``
+     - ``agc_fft_sdf`` ``IN_DW=22 OUT_DW=22 HALVE=1``
+     - 4,329
+     - 6,039
+     - 8
+     - 1,526
+     - 44
+     - 1867
+     - 31
+     - 2547
+     - 10
+     - 0
+     - pass
+     - yes
+     - 80c312c
+   * - ``agc_ifft512``
+     - ``u_stage2``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=4 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=7 CONJ=1``
+     - 5,002
+     - 6,578
+     - 8
+     - 1,579
+     - 43
+     - 1820
+     - 26
+     - 2510
+     - 4
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_ifft512``
+     - ``u_rot2``
+     - ``agc_fft_w8`` ``DW=22 A_BIT=6 CONJ=1``
+     - 6,718
+     - 7,702
+     - 0
+     - 1,001
+     - 44
+     - 1793
+     - 34
+     - 2500
+     - 22
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_ifft512``
+     - ``u_stage3``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=3 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 8,801
+     - 9,665
+     - 0
+     - 1,447
+     - 42
+     - 1928
+     - 34
+     - 2566
+     - 20
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_ifft512``
+     - ``u_twiddle3``
+     - ``agc_fft_twiddle`` ``DW=22 CONJ=1``
+     - 27,827
+     - 30,129
+     - 0
+     - 4,262
+     - 42
+     - 2152
+     - 8
+     - 2684
+     - 9
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_ifft512``
+     - ``u_stage4``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 5,964
+     - 6,776
+     - 0
+     - 961
+     - 43
+     - 1897
+     - 31
+     - 2552
+     - 20
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_ifft512``
+     - ``u_stage5``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=4 CONJ=1``
+     - 5,284
+     - 6,117
+     - 0
+     - 798
+     - 44
+     - 1787
+     - 35
+     - 2499
+     - 22
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_ifft512``
+     - ``u_rot5``
+     - ``agc_fft_w8`` ``DW=22 A_BIT=3 CONJ=1``
+     - 6,564
+     - 7,556
+     - 0
+     - 983
+     - 44
+     - 1854
+     - 36
+     - 2523
+     - 23
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_ifft512``
+     - ``u_stage6``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 3,836
+     - 4,612
+     - 0
+     - 596
+     - 45
+     - 1855
+     - 30
+     - 2542
+     - 22
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_ifft512``
+     - ``u_twiddle6``
+     - ``agc_fft_twiddle`` ``DW=22 FINE=1 CONJ=1``
+     - 22,032
+     - 24,156
+     - 0
+     - 3,472
+     - 42
+     - 2215
+     - 7
+     - 2957
+     - 11
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_ifft512``
+     - ``u_stage7``
+     - ``agc_fft_lanes`` ``IN_DW=22 OUT_DW=22 HALVE=1``
+     - 1,754
+     - 2,480
+     - 0
+     - 292
+     - 50
+     - 1926
+     - 40
+     - 2571
+     - 27
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_ifft512``
+     - ``u_stage8``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=1 CONJ=1``
+     - 1,690
+     - 2,412
+     - 0
+     - 284
+     - 50
+     - 1902
+     - 34
+     - 2568
+     - 25
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_ifft512``
+     - ``u_rot8``
+     - ``agc_fft_w8`` ``DW=22 CONJ=1``
+     - 2,338
+     - 3,114
+     - 0
+     - 424
+     - 47
+     - 1943
+     - 6
+     - 2568
+     - 11
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_ifft512``
+     - ``u_stage9``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 1,756
+     - 2,477
+     - 0
+     - 292
+     - 50
+     - 1927
+     - 38
+     - 2568
+     - 25
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_ifft512``
+     - ``u_round``
+     - ``agc_fft_round`` ``IN_DW=22 OUT_W=16``
+     - 1,319
+     - 1,909
+     - 0
+     - 206
+     - 52
+     - 2542
+     - 40
+     - 2868
+     - 27
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_cir_fft``
+     - ``u_twiddle3``
+     - ``agc_fft_twiddle`` ``DW=23``
+     - 28,752
+     - 31,311
+     - 0
+     - 4,408
+     - 42
+     - 2035
+     - 14
+     - 2748
+     - 12
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_cir_fft``
+     - ``u_stage4``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=23 OUT_DW=24 ROT_BIT=4``
+     - 6,623
+     - 7,522
+     - 0
+     - 1,057
+     - 43
+     - 1614
+     - 27
+     - 2404
+     - 17
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_cir_fft``
+     - ``u_stage5``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=24 OUT_DW=25``
+     - 4,511
+     - 5,393
+     - 0
+     - 741
+     - 44
+     - 1688
+     - 23
+     - 2450
+     - 19
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_cir_fft``
+     - ``u_rot5``
+     - ``agc_fft_w8`` ``DW=25 A_BIT=3``
+     - 7,789
+     - 8,918
+     - 0
+     - 1,142
+     - 44
+     - 1653
+     - 41
+     - 2425
+     - 27
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_cir_fft``
+     - ``u_stage6``
+     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=25 OUT_DW=26``
+     - 3,887
+     - 4,782
+     - 0
+     - 627
+     - 46
+     - 1529
+     - 29
+     - 2380
+     - 22
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_cir_fft``
+     - ``u_twiddle6``
+     - ``agc_fft_twiddle`` ``DW=26 FINE=1``
+     - 26,384
+     - 29,010
+     - 0
+     - 4,153
+     - 43
+     - 2038
+     - 11
+     - 2742
+     - 12
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_cir_fft``
+     - ``u_stage7``
+     - ``agc_fft_lanes`` ``IN_DW=26 OUT_DW=26 ROT_BIT=1``
+     - 1,759
+     - 2,603
+     - 0
+     - 308
+     - 51
+     - 1718
+     - 33
+     - 2468
+     - 26
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_cir_fft``
+     - ``u_stage8``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=26 OUT_DW=26``
+     - 1,759
+     - 2,603
+     - 0
+     - 308
+     - 51
+     - 1725
+     - 29
+     - 2472
+     - 22
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_cir_fft``
+     - ``u_rot8``
+     - ``agc_fft_w8`` ``DW=26``
+     - 2,744
+     - 3,690
+     - 0
+     - 500
+     - 47
+     - 1767
+     - 5
+     - 2487
+     - 9
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_cir_fft``
+     - ``u_stage9``
+     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=26 OUT_DW=26``
+     - 1,758
+     - 2,603
+     - 0
+     - 308
+     - 51
+     - 1694
+     - 32
+     - 2466
+     - 24
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_cir_fft``
+     - ``u_round``
+     - ``agc_fft_round`` ``IN_DW=26``
+     - 1,547
+     - 2,254
+     - 0
+     - 236
+     - 53
+     - 2521
+     - 40
+     - 2859
+     - 27
+     - 0
+     - pass
+     - yes
+     - efe10b3
+   * - ``agc_fw_weights``
+     - ``g_lane[0:7].u_cell``
+     - ``agc_fw_weight_cell``
+     - 74,807
+     - 80,299
+     - 0
+     - 11,646
+     - 57
+     - 1184
+     - 15
+     - 2834
+     - 14
+     - 0
+     - pass
+     - yes
+     - 844106b
+   * - ``agc_front_end``
+     - ``u_input_cond`` of each chain
+     - ``agc_input_cond``
+     - 9,650
+     - 10,308
+     - 0
+     - 1,401
+     - 42
+     - 1489
+     - 24
+     - 2348
+     - 13
+     - 0
+     - pass
+     - yes
+     - 984acac
+   * - ``agc_front_end``
+     - ``u_search_corr`` of each chain
+     - ``agc_golay_corr`` ``MAX_LOG2=6``
+     - 46,328
+     - 49,180
+     - 0
+     - 7,042
+     - 42
+     - 2852
+     - 29
+     - 3038
+     - 20
+     - 0
+     - pass
+     - yes
+     - 1f7042c
+   * - ``agc_front_end``
+     - ``u_detector`` of each chain
+     - ``agc_detector``
+     - 47,028
+     - 49,872
+     - 0
+     - 7,014
+     - 42
+     - 1352
+     - 25
+     - 2307
+     - 18
+     - 0
+     - pass
+     - yes
+     - 1f7042c
+   * - ``agc_front_end``
+     - ``u_derot_resamp`` of each chain
+     - ``agc_derot_resamp``
+     - 80,080
+     - 85,785
+     - 5
+     - 12,135
+     - 42
+     - 1131
+     - 21
+     - 2166
+     - 13
+     - 0
+     - pass
+     - yes
+     - 96e93f8
+   * - ``agc_front_end``
+     - ``u_slot_a_corr`` and ``u_slot_b_corr`` of each chain
+     - ``agc_golay_corr`` ``MAX_LOG2=8``
+     - 85,161
+     - 93,098
+     - 27
+     - 15,974
+     - 42
+     - 2856
+     - 28
+     - 3022
+     - 14
+     - 0
+     - pass
+     - yes
+     - 2ef7253
+   * - ``agc_front_end``
+     - ``u_timing_regress``
+     - ``agc_timing_regress``
+     - 22,996
+     - 24,446
+     - 0
+     - 3,541
+     - 42
+     - 929
+     - 23
+     - 2071
+     - 19
+     - 0
+     - pass
+     - yes
+     - 984acac
+   * - ``agc_front_end``
+     - ``u_frame_seq``
+     - ``agc_frame_seq``
+     - 8,714
+     - 11,739
+     - 0
+     - 1,420
+     - 18
+     - 930
+     - 28
+     - 1388
+     - 19
+     - 0
+     - pass
+     - yes
+     - cb6b767
+
+The trees of the rows in both tables, 3cc3c81 to 96e93f8, differ from each other only
+in the layout scripts and settings under ``syn/``, in ``tools/synth.tcl`` and
+``tools/equiv.sh`` and in this note. The row marked "changed" was run on 70cbb86 with
+the block naming of ``syn/pnr_blocks.py`` and of the equivalence script not yet
+committed, and a unit without blocks runs neither.
 
 Coverage of the top
 ~~~~~~~~~~~~~~~~~~~
@@ -2486,19 +3486,19 @@ Coverage of the top
      - through its sub-units
    * - -- ``agc_input_cond``
      - 8,254
-     - closed
+     - closed, and as a block routed up to M6
    * - -- ``agc_golay_corr`` ``MAX_LOG2=8``
      - 84,944
-     - closed (whole), and through its sub-unit
+     - closed (whole), and through its sub-unit, and as a block routed up to M6
    * - -- ``agc_golay_corr`` ``MAX_LOG2=6``
      - 46,328
-     - closed
+     - closed, and as a block routed up to M6
    * - -- -- ``agc_golay_stage``
      - 12,950
      - closed
    * - -- ``agc_derot_resamp``
      - 80,072
-     - closed (whole), and through its sub-units
+     - closed (whole), and through its sub-units, and as a block routed up to M6
    * - -- -- ``agc_nco``
      - 11,154
      - closed
@@ -2513,7 +3513,7 @@ Coverage of the top
      - closed
    * - -- ``agc_detector``
      - 46,441
-     - closed
+     - closed, and as a block routed up to M6
    * - -- ``agc_cfo_sco_est``
      - 33,136
      - closed (x don't-care)
@@ -2522,10 +3522,10 @@ Coverage of the top
      - closed
    * - -- ``agc_timing_regress``
      - 18,981
-     - closed
+     - closed, and as a block routed up to M6
    * - -- ``agc_frame_seq``
      - 6,284
-     - closed
+     - closed, and as a block routed up to M6
    * - ``agc_chan_est``
      - 111,542
      - closed (whole), and through its sub-units
@@ -2555,8 +3555,9 @@ Coverage of the top
      - through its sub-units
    * - -- ``agc_fft512``
      - 89,245
-     - through its 15 stages at its own parameters, all closed (see FFT stages at
-       the engines' widths), and the stage modules below at their defaults
+     - closed (whole, sub-units as blocks), its 15 stages at its own parameters (see
+       FFT stages at the engines' widths and Units with blocks), and the stage
+       modules below at their defaults
    * - -- -- ``agc_fft_lanes``
      - 1,127
      - closed
@@ -2580,10 +3581,10 @@ Coverage of the top
      - closed
    * - -- ``agc_fw_cir``
      - 328,256
-     - through its sub-unit
+     - closed (whole, sub-units as blocks)
    * - -- -- ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
      - 80,926
-     - closed (check with 14 GB), and through its 11 stages, all closed
+     - closed (whole, sub-units as blocks), and flat (check with 14 GB)
    * - -- ``agc_fw_control``
      - 19,778
      - closed
@@ -2592,10 +3593,10 @@ Coverage of the top
      - closed
    * - -- ``agc_fw_weights``
      - 602,844
-     - through its sub-units
+     - closed (whole, sub-units as blocks)
    * - -- -- ``agc_fw_weight_cell``
      - 74,807
-     - closed
+     - closed, and packed at 55 % and routed up to M6
    * - -- -- ``agc_fw_beta_inv``
      - 2,094
      - closed
@@ -2619,7 +3620,7 @@ Coverage of the top
      - through its sub-units
    * - -- ``agc_ifft512``
      - 101,522
-     - through its 15 stages at its own parameters, all closed
+     - closed (whole, sub-units as blocks)
    * - -- ``agc_eq_golay``
      - 2,048
      - closed
@@ -2653,21 +3654,24 @@ Coverage of the top
 
 A unit laid out through its sub-units is covered only in those sub-units. The logic of
 the unit around them, such as the glue of ``agc_front_end`` and the alignment and RAM
-lines of ``agc_fft_weights``, was not laid out. ``agc_fw_track_edge`` is the
-exception, because its own logic was laid out around its sub-units as blocks. Apart
+lines of ``agc_fft_weights``, was not laid out. The units marked "whole, sub-units as
+blocks" are the exception, because their own logic was laid out around their
+sub-units as blocks (see Units with blocks), as was that of ``agc_fw_track_edge``. Apart
 from the FFT stages, sub-units that the design instantiates with other parameters were
 laid out at their defaults only, so for example one slot correlator stage
 (``agc_golay_stage``) stands for all of them. The figures in the cells column come
 from ``make synth-unit`` with the RAM wrappers as black boxes, from the table above or
 from runs made for this list.
 
-Of the units that had not been laid out, only ``agc_fw_delay`` is under 40,000
-cells, and it is now closed. ``agc_front_end``, ``agc_fft_weights``,
-``agc_eq_demap``, ``agc_fft512``, ``agc_ifft512``, ``agc_fw_cir`` and
-``agc_fw_weights`` are past that size and are covered through their sub-units as
-listed. The cells of ``agc_fw_weights`` come from ``make synth-unit`` on e6c8be8.
-The stages of the three FFT engines are laid out at the parameters that each engine
-gives them, and the glue of each engine between its stages is not laid out.
+Of the units that had not been laid out, only ``agc_fw_delay`` is under 40,000 cells,
+and it is now closed. ``agc_front_end``, ``agc_fft_weights``, ``agc_eq_demap``,
+``agc_fft512``, ``agc_ifft512``, ``agc_fw_cir`` and ``agc_fw_weights`` are past that
+size. ``agc_fft512``, ``agc_ifft512``, ``agc_fw_cir`` and ``agc_fw_weights`` are now
+closed whole with their sub-units as blocks, and so is the CIR engine.
+``agc_front_end`` is covered through its sub-units, and some of them are also laid out
+as its blocks (see Units with blocks). ``agc_fft_weights`` and ``agc_eq_demap`` were
+not laid out whole, because their RTL is changing in this release. The cells of
+``agc_fw_weights`` come from ``make synth-unit`` on e6c8be8.
 
 Failing paths
 -------------
@@ -2759,10 +3763,14 @@ unchanged. The back end's run now meets the timer with 213 ps and the estimate w
 Not yet run
 -----------
 
-- Layout of the whole top, and of the units past 40,000 cells that are covered
-  through their sub-units (see Coverage of the top).
-- Layout of ``agc_fw_track_edge`` whole. It is laid out with its factor and weight
-  cells as blocks.
+- Layout of the whole top, and of ``agc_fft_weights``, ``agc_eq_demap`` and
+  ``agc_front_end`` whole (see Coverage of the top). All sub-units of the front end
+  but ``agc_cfo_sco_est`` are laid out as its blocks.
+- Layout of ``agc_fw_track_edge``, the FFT engines and ``agc_fw_weights`` flat. They
+  are laid out with their sub-units as blocks.
+- Layout of ``agc_cfo_sco_est`` and ``agc_frame_seq`` at the large build's parameters
+  (``NUM_CHAINS=4``, and ``NUM_STREAMS=4`` for the frame sequencer), the front end's
+  units other than ``agc_timing_regress`` whose parameters differ in that build.
 - Layout of the large build, apart from the five units at its parameters.
 - Gate-level simulation of the routed netlists.
 - A DRC or LVS deck beyond the router's own checks, which ASAP7 lacks here.

@@ -145,7 +145,7 @@ cases are listed with their figures and traced causes in `dv/tests/known_issues.
 - Detection at -5 dB meets 99 % but misses 12 (small) and 9 (large) of 2,000 frames on some stream; detection at `N_L = 32` is not specified at -5 dB.
 - The room rule of the channel estimator's descriptor queue is not proved and rests on simulation (`dv/formal/notes.rst`); the L-STF's normal exit rests on the reference detector's reports, with a proved watchdog behind it.
 - `.ci/run` takes 171 CPU-minutes on eight cores, above the aim of 160, after `make test` was held to one CPU a step (260 before); most of the rest is the coverage builds and runs (38 CPU-minutes in their build lane) and the mutants, lint and proofs (34).
-- Layout covers 91 units, sub-units and FFT stage sets of the small build and five units at the large build's parameters; the whole top, the rest of the large build and the logic between the sub-units of units past 40,000 cells are not laid out.
+- Layout covers 91 units, sub-units and FFT stage sets of the small build and five units at the large build's parameters, and the three FFT engines, `agc_fw_cir` and `agc_fw_weights` whole with their sub-units as blocks; the whole top, the rest of the large build and the logic around the sub-units of `agc_front_end`, `agc_fft_weights` and `agc_eq_demap` are not laid out.
 - The large top is synthesized in two runs and predates the registered Farrow tap select and the copy alignment (timer -34 ps then); the small top meets the timer by only 19 ps, and the apply array, `agc_eq_record` and `agc_eq_llr_lane` alone miss the timer by up to 217 ps but meet it after layout.
 - Gate-level runs are zero-delay and small-build only; the whole-top netlist ran four cases without the unit checkers and cover points.
 - `fakeregfile_128x64` is not used, because the router leaves violations at its pins, so arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the area.
