@@ -86,6 +86,10 @@ PNR_VARS_agc_fw_cir         = CORE_UTILIZATION=75 $(PNR_NO_IR_DROP)
 PNR_VARS_agc_fw_weights     = CORE_UTILIZATION=60
 PNR_MEM_KB_agc_fw_cir       = 20000000
 PNR_MEM_KB_agc_fw_weights   = 12000000
+
+# The front end's blocks take 315,000 um^2, like the CIR unit's engines.
+PNR_VARS_agc_front_end      = CORE_UTILIZATION=75
+PNR_MEM_KB_agc_front_end    = 20000000
 PNR_UNIT_MEM_KB             = $(or $(PNR_MEM_KB_$(UNIT)),$(PNR_MEM_KB))
 
 # The final report's IR drop analysis stops on a layer without resistance, and the
