@@ -2651,10 +2651,10 @@ engine, and stage 1 of the forward engine). Against its row routed up to M7, no
 block differs by more than 128 ps in setup slack (the first twiddle stage of the
 forward engine, which lost it), 9 ps in hold slack, 266 cells or 23 um^2. The table
 also holds the weight cell as a block of the weight engine, and the sub-units of the
-front end laid out so far as its blocks, routed up to M6 (all but
-``agc_cfo_sco_est``). The front end itself has not been laid out whole. The runs of
-both ``agc_golay_corr`` sets, ``agc_detector`` and ``agc_derot_resamp`` had the process
-limit at 12 GB, with resident memory watched as above, and peaked at 1.5 GB resident.
+front end, all eight laid out as its blocks, routed up to M6. The front end itself has not been laid out whole. The runs of
+both ``agc_golay_corr`` sets, ``agc_detector``, ``agc_derot_resamp`` and
+``agc_cfo_sco_est`` had the process limit at 12 GB, with resident memory watched as
+above, and peaked at 1.5 GB resident.
 
 .. list-table::
    :header-rows: 1
@@ -3428,6 +3428,22 @@ limit at 12 GB, with resident memory watched as above, and peaked at 1.5 GB resi
      - yes
      - 2ef7253
    * - ``agc_front_end``
+     - ``u_cfo_sco_est``
+     - ``agc_cfo_sco_est``
+     - 35,767
+     - 39,158
+     - 0
+     - 5,483
+     - 42
+     - 1105
+     - 27
+     - 2143
+     - 19
+     - 0
+     - pass
+     - yes
+     - 2ef7253
+   * - ``agc_front_end``
      - ``u_timing_regress``
      - ``agc_timing_regress``
      - 22,996
@@ -3516,7 +3532,7 @@ Coverage of the top
      - closed, and as a block routed up to M6
    * - -- ``agc_cfo_sco_est``
      - 33,136
-     - closed (x don't-care)
+     - closed (x don't-care), and as a block routed up to M6
    * - -- -- ``agc_cordic``
      - 6,034
      - closed
@@ -3764,8 +3780,8 @@ Not yet run
 -----------
 
 - Layout of the whole top, and of ``agc_fft_weights``, ``agc_eq_demap`` and
-  ``agc_front_end`` whole (see Coverage of the top). All sub-units of the front end
-  but ``agc_cfo_sco_est`` are laid out as its blocks.
+  ``agc_front_end`` whole (see Coverage of the top). All eight sub-units of the
+  front end are laid out as its blocks.
 - Layout of ``agc_fw_track_edge``, the FFT engines and ``agc_fw_weights`` flat. They
   are laid out with their sub-units as blocks.
 - Layout of ``agc_cfo_sco_est`` and ``agc_frame_seq`` at the large build's parameters
