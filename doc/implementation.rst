@@ -3684,8 +3684,8 @@ and it is now closed. ``agc_front_end``, ``agc_fft_weights``, ``agc_eq_demap``,
 ``agc_fft512``, ``agc_ifft512``, ``agc_fw_cir`` and ``agc_fw_weights`` are past that
 size. ``agc_fft512``, ``agc_ifft512``, ``agc_fw_cir`` and ``agc_fw_weights`` are now
 closed whole with their sub-units as blocks, and so is the CIR engine.
-``agc_front_end`` is covered through its sub-units, and some of them are also laid out
-as its blocks (see Units with blocks). ``agc_fft_weights`` and ``agc_eq_demap`` were
+``agc_front_end`` is covered through its sub-units, and all eight are also laid out as
+its blocks (see Units with blocks). ``agc_fft_weights`` and ``agc_eq_demap`` were
 not laid out whole, because their RTL is changing in this release. The cells of
 ``agc_fw_weights`` come from ``make synth-unit`` on e6c8be8.
 
