@@ -738,6 +738,13 @@ and does not time the RAM pins. On the large build it ran out of memory under th
 14 GB limit twice (with four threads and with one, 11.9 GB resident), so the large top
 has not been timed as one netlist.
 
+The rows below predate the decision update, the drift noise, the smaller copy
+alignment and the table snapshot. The small top was run on tree 47c6daa and the large
+top earlier, and neither was run again on this tree. The units that these changes touch
+were synthesized alone (their own sections), and the channel estimator, the
+equalizer, the band-edge unit, the decision update and the register block meet the
+clock there.
+
 .. list-table::
    :header-rows: 1
 
