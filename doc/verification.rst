@@ -1949,6 +1949,15 @@ not a kill. The table was committed before the first run.
   reaches (``dv/formal/notes.rst``). It makes the check 8 beats too loose, and
   ``overflow_qam64`` kills it through the checker's ``a_buffer`` alone, while the LLRs
   and records still match.
+- M53 and M54 were placed by hand on the copy alignment's Nyquist term, which only the
+  ``chan_est`` unit test's frame with the all-zero fold table reaches.
+- The drawn lines of M45 to M47 went when the drift noise rebuilt the band-edge unit's
+  word path, so each was placed by hand on a line of the same kind there, with the
+  operator of ``draw.py``. The first replacement for M47, on the round flag of the H
+  memory, survived because it changes nothing with one round a frame, and was moved to
+  the write enable of the drift-level memory. M40, M43 and M50 name the line of the
+  nearest match again, because lines added above them had moved that match to another
+  line with the same text.
 
 Gate-level simulation
 ---------------------
