@@ -2483,3 +2483,11 @@ top-level cases and unit benches (about 38) and the coverage compiles, which we 
 no option to cut further without touching the coverage data. The model's receiver and
 channel hold about half of the time of the case generation and could be vectorized
 further.
+
+The whole run on a fresh clone of tree ed4263d, with the decision update, the drift
+noise and the smaller copy alignment in, on an empty HOME and a quiet machine (load
+average below 13, all of it this run), passed in 21 min 52 s and 132 CPU-minutes (user
+7,492 s, system 440 s, under ``/usr/bin/time``). The lanes printed 25.2 CPU-minutes for
+the coverage builds and 24.5 for the mutants, lint, elaboration and proofs. ``make
+test`` took 19.0 (small) and 33.4 (large) CPU-minutes by its own counts. A two-core
+machine would need about 66 minutes.
