@@ -738,12 +738,15 @@ and does not time the RAM pins. On the large build it ran out of memory under th
 14 GB limit twice (with four threads and with one, 11.9 GB resident), so the large top
 has not been timed as one netlist.
 
-The rows below predate the decision update, the drift noise, the smaller copy
-alignment and the table snapshot. The small top was run on tree 47c6daa and the large
-top earlier, and neither was run again on this tree. The units that these changes touch
-were synthesized alone (their own sections), and the channel estimator, the
-equalizer, the band-edge unit, the decision update and the register block meet the
-clock there.
+The large rows below predate the decision update, the drift noise, the smaller copy
+alignment and the table snapshot, and were not run again. The small top was run again
+on tree 51bbc4c, with all of them, in 9 minutes: 3,320,393 cells, 550,223 flops,
+491,681 um^2, +51 ps in the timer and +124 ps in the layout estimate. Its worst path
+runs from the estimator's slot tag register into the accumulator's ``a_neg``, as
+before. The small row of the table is the earlier run on tree 47c6daa. The units that
+these changes touch were synthesized alone as well (their own sections), and the
+channel estimator, the equalizer, the band-edge unit, the decision update and the
+register block meet the clock there.
 
 .. list-table::
    :header-rows: 1
