@@ -120,7 +120,7 @@ layout figures are in `doc/implementation.rst`.
 | test plan cover points, hits summed over the build's cases | 52 of 52 | 52 of 52 | all | `make coverage` |
 | formal proofs and their planted faults (`dv/formal/faults.tsv`) | 21 jobs proved, 18 by k-induction and 3 by BMC over the whole burst, the room of the channel estimator's descriptor queue among them; 65 of 65 planted faults caught | | all proved, all caught | `make formal` |
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | 8 of 8 pass on tree 8e3108c, the same checks; the run of all six together in a call of its own, 10.7 GB | one test passes, outputs known | `make gate` |
-| gate-level runs on the whole-top netlist of `make synth`, four-state from X: `clean_qpsk`, `clean_qam16`, `reset_mid_traffic`, `reset_lstf` | 4 of 4 pass, port trace equal to the RTL run, control outputs of the top and its six units known after reset; `clean_qpsk` in 100 s and 4.3 GB | not run | one test passes, outputs known | `make gate-top` |
+| gate-level runs on the whole-top netlist of `make synth`, four-state from X: `clean_qpsk`, `clean_qam16`, `reset_mid_traffic`, `reset_lstf` | 4 of 4 pass on tree c3a134e, port trace equal to the RTL run, control outputs of the top and its six units known after reset; `clean_qpsk` in 46 s | not run | one test passes, outputs known | `make gate-top` |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 3,320,393 cells, 491,681 um^2, +51 ps, +124 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps, +3 ps, two runs on an earlier tree (known issue) | 220 MHz | `make synth` |
 | layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed, and 5 units whole with their sub-units as blocks (the three FFT engines, `agc_fw_cir`, `agc_fw_weights`): setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +4 ps (WC) and +2.8 ps (BC), 0 DRC, every routed netlist proved equal | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
 | `.ci/run` on a fresh clone with an empty HOME, eight cores | 21 min 52 s and 132 CPU-minutes, passed | | about 30 min, at most 160 CPU-min | `.ci/run` |
@@ -129,12 +129,11 @@ The BER figures come from a few hundred to a few thousand bit errors each, so th
 the order of the loss, not a tight bound. Detection and false starts are counted on
 the RTL with a one-sided 95 % bound beside each rate (`doc/verification.rst`). The
 `make test`, coverage, mutant and proof figures come from `.ci/run` on tree ed4263d, and
-the loss figures from tree fc45058 and the small top's synthesis from tree 51bbc4c, whose RTL and models are this tree's. The detection
+the loss figures from tree fc45058 and the small top's synthesis and gate-level runs from trees 51bbc4c and c3a134e, whose RTL and models are this tree's. The detection
 and false-start runs were made before this tree's changes, which touch the front end
 only in its start rule for the estimator's queue. The unit gate-level runs were made
 before this tree's changes (the large build's on tree 8e3108c), the large top's synthesis
-and the small top's gate-level runs on earlier trees, before the decision update and
-the drift noise, and `doc/implementation.rst` gives the tree of
+on an earlier tree, before the decision update and the drift noise, and `doc/implementation.rst` gives the tree of
 each layout run.
 
 ## Known issues
@@ -152,7 +151,7 @@ cases are listed with their figures and traced causes in `dv/tests/known_issues.
 - The L-STF's normal exit rests on the reference detector's reports, with a proved watchdog behind it (`dv/formal/notes.rst`).
 - Layout covers 91 units, sub-units and FFT stage sets of the small build and five units at the large build's parameters, and the three FFT engines, `agc_fw_cir` and `agc_fw_weights` whole with their sub-units as blocks; the whole top, the rest of the large build and the logic around the sub-units of `agc_front_end` (its run did not finish placement), `agc_fft_weights` and `agc_eq_demap` are not laid out.
 - The large top was last synthesized, in two runs, before the decision update, the drift noise, the smaller copy alignment and the table snapshot (-34 ps then); the small top meets the timer by 51 ps on this tree; the apply array, `agc_eq_record` and `agc_eq_llr_lane` alone miss the timer by up to 217 ps but meet it after layout.
-- Gate-level runs are zero-delay and predate this tree's changes to the back end, the equalizer, the estimator and the registers (unit netlists of the large build on tree 8e3108c, the small build's earlier, the whole small top on tree 47c6daa), and the whole-top netlist ran without the unit checkers and cover points.
+- Gate-level runs are zero-delay; the unit netlists predate this tree's changes to the back end, the equalizer, the estimator and the registers (the large build's on tree 8e3108c, the small build's earlier), the large whole top was not run, and the whole-top netlist runs without the unit checkers and cover points.
 - `fakeregfile_128x64` is not used, because the router leaves violations at its pins, so arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the area.
 - `agc_fw_track_edge` has weight cells of its own (248,164 cells with the drift noise, small build) instead of sharing the frame's.
 - A new `S_L` or `N_L` applied during a frame loads only when the detectors are idle.
