@@ -2192,6 +2192,14 @@ a known state with a frame in flight.
 ``reset_lstf``         4624        286        42.2 s       2 min 40 s         4,138,888 kB
 =====================  ==========  =========  ===========  =================  ============
 
+The four cases passed again on the netlist of tree 51bbc4c (3,320,393 cells, with the
+decision update, the drift noise and the table snapshot), run on tree c3a134e with
+``make gate-top BUILD=small GATE_CASE=<case>``, with the known-checks clean and the
+trace equal to the RTL run: ``clean_qpsk`` in 46.3 s, ``clean_qam16`` in 73.0 s,
+``reset_mid_traffic`` in 66.0 s and ``reset_lstf`` in 98.1 s of netlist run, three of
+them at once. The tracker bins' stream checker on the equalizer's ports is bound as
+well. Memory was not recorded.
+
 We checked on two copies of the whole-top netlist, outside the tree, that the checks
 still fail there. Each copy was run with ``dv/gate/run.py`` as ``make gate-top`` calls
 it, with ``--syn-root`` pointing at the copy.
