@@ -743,7 +743,7 @@ alignment and the table snapshot, and were not run again. The small top was run 
 on tree 51bbc4c, with all of them, in 9 minutes: 3,320,393 cells, 550,223 flops,
 491,681 um^2, +51 ps in the timer and +124 ps in the layout estimate. Its worst path
 runs from the estimator's slot tag register into the accumulator's ``a_neg``, as
-before. The small row of the table is the earlier run on tree 47c6daa. The units that
+before. The small row of the table is the earlier run on tree 47c6daa. ``make synth BUILD=large`` on tree e6f867d gave the back end alone 4,632,499 cells, 693,784 flops and 685,081 um^2, with +142 ps in the timer and -5 ps in the layout estimate, and the run of the rest of the top then stopped out of memory under the 14 GB limit, so the large top has no figure on this tree. The units that
 these changes touch were synthesized alone as well (their own sections), and the
 channel estimator, the equalizer, the band-edge unit, the decision update and the
 register block meet the clock there.

@@ -150,7 +150,7 @@ cases are listed with their figures and traced causes in `dv/tests/known_issues.
 - Detection at -5 dB meets 99 % but misses 12 (small) and 9 (large) of 2,000 frames on some stream; detection at `N_L = 32` is not specified at -5 dB.
 - The L-STF's normal exit rests on the reference detector's reports, with a proved watchdog behind it (`dv/formal/notes.rst`).
 - Layout covers 91 units, sub-units and FFT stage sets of the small build and five units at the large build's parameters, and the three FFT engines, `agc_fw_cir` and `agc_fw_weights` whole with their sub-units as blocks; the whole top, the rest of the large build and the logic around the sub-units of `agc_front_end` (its run did not finish placement), `agc_fft_weights` and `agc_eq_demap` are not laid out.
-- The large top was last synthesized, in two runs, before the decision update, the drift noise, the smaller copy alignment and the table snapshot (-34 ps then); the small top meets the timer by 51 ps on this tree; the apply array, `agc_eq_record` and `agc_eq_llr_lane` alone miss the timer by up to 217 ps but meet it after layout.
+- The large top is not synthesized on this tree: its back end alone (4,632,499 cells) meets the timer by 142 ps but misses the layout estimate by 5 ps, and the run of the rest stopped out of memory under the 14 GB limit; the figures in the table predate the decision update, the drift noise, the smaller copy alignment and the table snapshot; the small top meets the timer by 51 ps on this tree; the apply array, `agc_eq_record` and `agc_eq_llr_lane` alone miss the timer by up to 217 ps but meet it after layout.
 - Gate-level runs are zero-delay; the unit netlists predate this tree's changes to the back end, the equalizer, the estimator and the registers (the large build's on tree 8e3108c, the small build's earlier), the large whole top was not run, and the whole-top netlist runs without most unit checkers and the cover points.
 - `fakeregfile_128x64` is not used, because the router leaves violations at its pins, so arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the area.
 - `agc_fw_track_edge` has weight cells of its own (248,164 cells with the drift noise, small build) instead of sharing the frame's.
