@@ -92,7 +92,12 @@ which any chain is not valid is dropped for all chains, including the beats that
 valid. It is counted in ``DROPPED_CYCLE`` and does not advance the sample index. A
 cycle in which no chain is valid counts as well.
 Inside a frame such a cycle truncates the frame, which ends with error code
-``TRUNCATED``.
+``TRUNCATED``. Outside a frame the detectors keep their counters, candidates and locks
+over it, so a cycle that discards L-STF beats moves the rest of that L-STF 8 samples
+earlier against them. A frame that starts after such a cycle on peaks before it is then
+locked 8 samples off its L-STF. It ends with ``NO_BOUNDARY`` or ``STREAM_COUNT``, or with
+``PREEMPTED`` when the L-STF goes on for ``K_P`` periods at its new phase before a
+boundary is found.
 
 The sample index counts processed samples from 0 after reset, modulo 2^32. All
 indices in the status record use it.
@@ -157,7 +162,8 @@ field                 bits         meaning
                                    modulo 2^32
 ``START_IDX``         63:32        sample index of the main tone of the chain that verified
                                    first (the frame start), in the period where it verified
-``BOUNDARY_IDX``      95:64        sample index of the last L-STF chip on the main path
+``BOUNDARY_IDX``      95:64        sample index of the last L-STF chip on the main path, or
+                                   on a precursor (below)
 ``ERROR``             103:96       error code (below), 0 for a completed frame
 ``WARN``              111:104      warning bits (below)
 ``DET_MASK``          115:112      bit ``c`` set when chain ``c`` verified before the boundary
@@ -192,6 +198,8 @@ path, the latest member lock 2 to ``W_P`` samples after the first chain's
 (``units/frame_seq.rst``). The members locked on the main path then have that distance
 as their ``MAIN_TONE``, and ``BOUNDARY_IDX`` lies as far past a whole number of L-STF
 periods after ``START_IDX``.
+When no member lock lies 2 to ``W_P`` samples after the first chain's, as when every
+member locked on the precursor, ``BOUNDARY_IDX`` lies on the precursor.
 
 A new preamble whose main path lies one or two samples before the locked L-STF phase
 of a frame, or one after it, does not preempt that frame (``units/detector.rst``), and
@@ -207,12 +215,17 @@ second, and the frame then ends with ``STREAM_COUNT`` if an STF check fails. Whe
 new preamble starts more than ``K_V`` periods after the first, the two indices lie
 more than ``R_L N_L`` samples apart, which a single L-STF never gives.
 
-A transmission that stops inside its final GI leaves that GI missed. It counts in
-``MISSED_GI`` and sets the ``TRUNCATED`` warning and TUSER, but ``SNR`` and the
-``GI_ERROR`` warning are taken without it, so they describe the noise of the frame
-and not the cut. A one-block frame cut in its only GI therefore reports an SNR of 0.
-The last block of such a frame is delivered, and its hard decisions near the block
-edges may be wrong, because its FFT window includes the missing chips.
+A transmission that stops within about the first ``26 + n_t`` chips of its final GI
+leaves that GI missed. The last block's FFT window takes the last ``6 - n_t`` chips of
+the GI from the GI ahead of the block (``frame_format.rst``), so such a stop leaves it
+fewer than 32 of the 64 chips, below the half gain of the GI test
+(``units/eq_demap.rst``). The missed GI counts in ``MISSED_GI`` and sets the
+``TRUNCATED`` warning and TUSER, but ``SNR`` and the ``GI_ERROR`` warning are taken
+without it, so they describe the noise of the frame and not the cut. A one-block frame
+cut there therefore reports an SNR of 0. A later stop leaves the GI found, with TUSER 0
+and no ``TRUNCATED`` warning, and the missing chips then enter ``SNR`` and can set
+``GI_ERROR``. Either way the last block is delivered, and its hard decisions near the
+block edges may be wrong, because its FFT window includes the missing chips.
 
 ``FRAC_TIMING``, ``SLIP_INS`` and ``SLIP_DEL`` are defined for every frame that found
 its boundary, aborted or not. A completed frame holds the sum of both regression stages.
@@ -261,7 +274,8 @@ bit  name                set when
 0    ``DELAY_SPREAD``    channel energy outside the ``L_CIR`` cut exceeds the
                          delay-spread ratio
 1    ``CFO_RANGE``       the CFO estimate exceeds ``CFO_LIMIT``
-2    ``TRUNCATED``       the final GI was missed, or the frame ended before its last block
+2    ``TRUNCATED``       the final GI was missed, or the frame ended before its last
+                         block with error code 0. A nonzero error code does not set it
 3    ``CHAIN_MISSING``   a chain did not verify before the boundary
 4    ``GI_ERROR``        the mean GI error variance of a stream exceeds the predicted
                          variance times the GI ratio, over the GIs of the SNR
@@ -410,6 +424,16 @@ k     name          reset         fields
 Words 16 to 23 are Golay vector words. Bits ``[3k+2:3k]`` hold the delay exponent of
 stage ``k`` and bit ``24+k`` its weight bit, as defined in ``streams.rst``.
 
+An ``S_L`` word is supported only when a frame's own STF and CEF cannot preempt it. On
+a noiseless frame of each stream, built with the configured words and lengths, the
+detector of ``units/detector.rst`` with the configured thresholds must find no phase
+that peaks (give or take one sample) in ``K_P`` consecutive periods ending 64 samples
+or more past the first CEF chip, where the sequencer accepts preemption candidates
+(``units/frame_seq.rst``). Other ``S_L`` words are not supported. The default words
+pass. 0x02762A19, whose first five delays are those of the default GOLAY_CEF, fails,
+because it correlates with the CEF at half its peak every 64 chips, so every frame is
+preempted by its own CEF.
+
 Fold-ratio table
 ~~~~~~~~~~~~~~~~
 
@@ -491,6 +515,10 @@ in which the frame sequencer accepts a detector's verification (``units/frame_se
 the cycle before its ``frame_reserve`` pulse. A frame that starts in or after the cycle of
 the ``cfg_apply`` pulse uses the new set and the new table.
 
+The snapshot does not cover IN0, IN1, DET0 and DET1. The input conditioners and the
+detectors read them from the active set in every cycle, so they act from the copy on, in
+a frame too. The search vector is loaded by the rule below.
+
 The register block keeps the table of every started frame in a queue of eight snapshots
 (``agc_fold_queue``), from the frame's start until the FFT and weight engine has issued
 the frame's terminator. A frame holds a record slot over that time, so the eight record
@@ -570,8 +598,9 @@ APPLY with a frame field out of       the field is clamped in the active set, th
 range                                 pending word keeps the written value
 RUN written 1 while already 1         no copy
 APPLY during a frame                  the frame keeps its snapshot of the set and of the
-                                      fold table, and frames that start from the
-                                      ``cfg_apply`` cycle on use the new ones
+                                      fold table (exceptions under Configuration sets),
+                                      and frames that start from the ``cfg_apply`` cycle
+                                      on use the new ones
 RUN cleared during a frame            ``run`` low from the cycle after the write takes
                                       effect, the frame aborts with ``STOPPED``, and its
                                       terminator beats and record follow
