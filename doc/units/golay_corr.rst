@@ -111,7 +111,8 @@ A load takes effect in the next cycle. Stages that still hold older samples then
 combine them with the new delays and weights, which is why the output is undefined for
 the first ``2^K - 1`` samples. The delays of stages ``0 .. K-1`` must be a permutation
 of ``1 .. 2^(K-1)``, and the checker asserts this. Exponents and weights of stages ``K``
-and above are ignored. A ``load_log2`` below 5 acts as 5.
+and above are ignored. A ``load_log2`` below 5 acts as 5. For the ``S_L`` word of the
+search correlators a permutation is not enough (``interface.rst``, Configuration words).
 
 Right after a load, the RAM of a long line may deliver one beat read under the old
 delay. That beat only reaches outputs within the first ``2^K - 1`` samples, because a
