@@ -178,14 +178,15 @@ GI never aborts. It finishes the frame with TUSER 1 and the ``TRUNCATED`` warnin
 The final GI sets the phase and noise variance of no block, because the next frame
 starts again from ``theta_0 = 0`` and the noise variance of its own block 0. The last
 block is rotated and scaled with the result of the GI before it, like every other
-block. A transmitter that stops inside the final GI leaves it missed, and then its
-error variance measures where the transmission ended rather than the noise, so a
-missed final GI is counted in ``MISSED_GI`` but left out of the SNR and of the
-``GI_ERROR`` test (see Status record). Note that the last block's FFT window holds the
-final GI, so a cut there also leaves the end of the window without the chips that the
-circular channel model expects. The block is still delivered, and its first and last
-symbols can carry hard-decision errors that no GI shows. TUSER 1 on its last beat
-and the ``TRUNCATED`` warning are the only marks of them.
+block. A transmitter that stops early in the final GI leaves it missed, and a later stop
+leaves it found (``interface.rst``, Status records, gives the limit). The error variance
+of a missed final GI measures where the transmission ended rather than the noise, so it
+is counted in ``MISSED_GI`` but left out of the SNR and of the ``GI_ERROR`` test (see
+Status record). Note that the last block's FFT window holds the final GI, so a cut
+there also leaves the end of the window without the chips that the circular channel
+model expects. The block is still delivered, and its first and last symbols can carry
+hard-decision errors that no GI shows. After an early stop, TUSER 1 on its last beat and
+the ``TRUNCATED`` warning are the only marks of them.
 
 Flow control and reservations
 -----------------------------
