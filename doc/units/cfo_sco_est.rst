@@ -151,9 +151,14 @@ For each chain, with ``X2 = sum of XA_I^2 + XA_Q^2`` over the eight captures and
 
 The test is ``mean(|XA|^2) / N_S^2 > (SYNC0[15:0] / 4096) * (W / 64)``, the STF main-tone
 power against the mean input power per sample, with SYNC0[15:0] in UQ4.12. The default
-256 (1/16) passes a stream down to about -10 dB per chain and rejects an absent stream,
-whose ratio is about ``1 / N_S``. ``stf_power`` is the mean peak power in ``|8 h|^2``
-units (``|XA|^2 >> (2 K_S - 6)`` averaged). Every chain is checked, members or not.
+256 (1/16) passes a stream down to about -10 dB per chain and rejects an absent stream
+on a chain of noise, whose ratio is about ``1 / N_S``. Because the test is normalized by
+the chain's own input power, a chain whose stream is absent can still pass on the other
+streams it receives. In the large build the default S4 word correlates with S2 and with
+S3 at zero lag at ``N_S / 4``, a power ratio of 1/16 that equals the default threshold,
+so a stream missing from the STF alone can go on to its CEF. ``stf_power`` is the mean
+peak power in ``|8 h|^2`` units (``|XA|^2 >> (2 K_S - 6)`` averaged). Every chain is
+checked, members or not.
 
 SCO
 ---
