@@ -103,10 +103,11 @@ frame as well.
 Windowed power and gain requests
 --------------------------------
 
-The windows tile the processed beats from reset on. A beat counter ``b`` counts beats
-of the current window, and the window ends at the beat where the low ``W`` bits of
-``b`` are all ones. After a change of ``W`` the current window therefore ends within
-``2^W`` beats. The window sum is ``P = sum B_k`` over its beats.
+The windows follow one another over the processed beats from reset on. A beat counter
+``b`` counts beats of the current window from 0, the window ends at the beat where the
+low ``W`` bits of ``b`` are all ones, and ``b`` restarts at 0 after that beat. After a
+change of ``W`` the current window therefore ends within ``2^W`` beats. The window sum
+is ``P = sum B_k`` over its beats.
 
 The gain step uses a coarse logarithm in quarter octaves. For ``x >= 1`` with its
 leading one at bit ``p``, ``Lg(x) = 4 p + f``, where ``f`` is the two bits below the
