@@ -113,10 +113,13 @@ Frequency plan
 --------------
 
 The 64-chip coarse estimator is unambiguous to +-1.76 GHz / (2 x 64) = +-13.75 MHz.
-A +-60 ppm offset at a 150 GHz carrier is 9 MHz, which is the default CFO limit. A
-larger estimate sets the CFO range warning and the frame continues, so carriers above
-about 229 GHz (where 60 ppm reaches 13.75 MHz) are outside the supported range at the
-default length.
+A +-60 ppm offset at a 150 GHz carrier is 9 MHz, which is the default CFO limit, and
+reception is specified up to that limit. A larger estimate sets the CFO range warning
+and does not abort the frame. Near the ambiguity limit the L-STF correlation loses gain,
+and a detector can lock on a sidelobe four samples before the peak
+(``units/detector.rst``, Candidate search), so such a frame may end with an error code.
+Carriers above about 229 GHz (where 60 ppm reaches 13.75 MHz) are outside the range of
+the default length.
 
 With ``N_L = 32`` the coarse lag halves and the range doubles to +-27.5 MHz, which
 covers +-60 ppm up to about 458 GHz. The fine step over ``N_S`` chips is unambiguous
