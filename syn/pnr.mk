@@ -207,6 +207,8 @@ pnr-unit:
 	  'params=$(UNIT_PARAMS)' 'files=rtl/$(UNIT).v' 'libdir=rtl' 'keep=' log=$(PNR_DIR)/syn/synth.log incdir=rtl \
 	  > $(PNR_DIR)/syn/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/syn/synth.log; exit 1; }
 	@$(if $(PNR_BLOCKS_$(UNIT)),python3 syn/pnr_blocks.py $(PNR_DIR)/syn/$(UNIT).v $(PNR_BLOCKS_$(UNIT)))
+	@rm -f $(PNR_DIR)/blocks.txt
+	@$(if $(PNR_BLOCKS_$(UNIT)),printf '%s\n' $(PNR_BLOCKS_$(UNIT)) > $(PNR_DIR)/blocks.txt)
 	@cat $(PNR_DIR)/syn/summary.txt
 	@echo "laying out $(UNIT) in $(PNR_DIR)"
 	@rm -rf $(PNR_DIR)/logs $(PNR_DIR)/objects $(PNR_DIR)/reports $(PNR_DIR)/results

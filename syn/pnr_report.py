@@ -8,7 +8,8 @@ SUMMARY_KEYS = ["cells", "macros", "cell_area_um2", "macro_area_um2", "utilizati
                 "unrouted_nets", "setup_ws_ps_WC", "hold_ws_ps_WC", "setup_ws_ps_BC",
                 "hold_ws_ps_BC"]
 COLUMNS = ["unit", "cells", "macros", "area_um2", "util_%", "setup_WC", "hold_WC",
-           "setup_BC", "hold_BC", "unrouted", "drc", "equivalence", "closed"]
+           "setup_BC", "hold_BC", "unrouted", "drc", "supply", "equivalence", "closed"]
+SUPPLY_NETS = ["VDD", "VSS"]
 
 
 def read_pairs(path):
@@ -55,6 +56,20 @@ def unit_row(folder):
     except (OSError, ValueError, KeyError):
         missing.append(f"{route_path}: detailedroute__route__drc_errors")
 
+    # SUPPLY CHECK
+    # Only a unit with blocks builds its own grid and checks it.
+    if (folder / "blocks.txt").is_file():
+        supply_path = reports / "2_4_supply.txt"
+        supply = read_pairs(supply_path) if supply_path.is_file() else {}
+        unread = [net for net in SUPPLY_NETS if supply.get(net) not in ("pass", "fail")]
+        if unread:
+            missing += [f"{supply_path}: {net}" for net in unread]
+        failed = [net for net in SUPPLY_NETS if supply.get(net) == "fail"]
+        if failed:
+            row["supply"] = f"fail ({' '.join(failed)})"
+        elif not unread:
+            row["supply"] = "pass"
+
     # EQUIVALENCE
     equivalence_path = folder / "equivalence.txt"
     if equivalence_path.is_file():
@@ -73,7 +88,8 @@ def unit_row(folder):
     row["closed"] = "yes" if not missing and row["unrouted"] == 0 and row["drc"] == 0 \
         and min(row[f"{kind}_{corner}"] for kind in ("setup", "hold")
                 for corner in ("WC", "BC")) >= 0 \
-        and row["equivalence"].startswith("pass") else "no"
+        and row["equivalence"].startswith("pass") \
+        and row.get("supply", "pass") == "pass" else "no"
     return row, missing
 
 
