@@ -763,3 +763,21 @@ give the figures the model measured.
        their block 0 make 523 bit errors in the small build and 1,864 in the large
        build, in blocks that the model decodes without error); ``regs`` unit test;
        ``agc_fold_queue_chk`` and ``agc_fold_order_chk``
+   * - R5-32
+     - The supply check of a unit with blocks caught the error of the grid check and
+       only printed it, and the report script read neither that line nor the log. On a
+       copy of the tree whose grid in ``agc_fw_cir`` missed the VDD pins of one CIR
+       engine, the check failed on VDD in the log, and the unit was still routed,
+       proved equal and closed, because it skips the IR drop analysis. In a unit with
+       that analysis (``agc_fw_weights``) the same kind of fault surfaced only in the
+       final report, after routing.
+     - high
+     - A failed or unrunnable check of either net stops the grid step, and the result
+       of each net is written to ``2_4_supply.txt``. ``make pnr-unit`` lists the blocks
+       of a unit in ``blocks.txt``, and for such a unit the report script requires a
+       pass on both nets (``supply`` column) before the unit is closed.
+     - ``make pnr-unit UNIT=agc_fw_cir`` and ``UNIT=agc_fw_weights``: supply ``pass``
+       and closed on this tree. On the copy with the missed pins the grid step of
+       ``agc_fw_cir`` fails on VDD and the row reads ``fail (VDD)``, and with no grid
+       over the weight cells ``agc_fw_weights`` fails on VDD and VSS. make fails in
+       both

@@ -336,7 +336,10 @@ blocks compared at their pins, and each block is proved in its own row.
   platform's wire parasitics end at M7.
 - After the grid is built, ``syn/pnr_pdn_check.tcl`` checks both supplies for parts
   cut off from the grid, in the check's floorplan mode because the cells are not yet
-  placed. The result is in the log of the grid step (``2_4_floorplan_pdn.log``).
+  placed. A part cut off, such as a block pin that the grid misses, stops the grid step
+  with the failed nets named. The result of each net is written to ``2_4_supply.txt``,
+  and the report script counts a unit with blocks (``blocks.txt``, written by
+  ``make pnr-unit``) as closed only when both nets pass.
 
 Timing across a block border uses the block's model, whose clock-to-output delays
 and input checks contain the block's own clock tree. The paths inside a block are
