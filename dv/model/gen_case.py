@@ -1420,7 +1420,7 @@ class Stimulus:
             # FINE STEP ON
             row["sco_rel"] = 1
             if record["cfo_tol"] >= 0:
-                row["sco"] = (record["cfo"] * cfg.sco_k) >> 20
+                row["sco"] = max(-32768, min(32767, (record["cfo"] * cfg.sco_k) >> 20))
                 row["sco_tol"] = (record["cfo_tol"] * cfg.sco_k + (1 << 20) - 1) >> 20
 
             # SNR and missed GIs over the delivered blocks
