@@ -997,6 +997,7 @@ module tb_top #(
     name = case_name();
     void'($value$plusargs("stall_limit=%d", stall_limit));
     void'($value$plusargs("drain_cycles=%d", drain_cycles));
+    void'($value$plusargs("error_prints=%d", print_limit));
     read_meta();
     read_frames();
     read_gain();
