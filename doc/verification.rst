@@ -1543,6 +1543,53 @@ the frame sequencer's checker or the sinks.
 The model-level measurements above (``agc_stats.py``) are measuring runs outside CI
 as well.
 
+Known issues
+------------
+
+A test that fails on this tree is listed in ``dv/tests/known_issues.txt`` with the
+checks that it fails, how far, and the traced cause. A row reads
+
+.. code-block:: text
+
+   test  build  check<=figure[,check<=figure]  reason
+
+with ``small``, ``large`` or ``all`` as the build. The figure is the most that the
+failure may reach, in the units of the table below. ``dv/run_tests.py`` reports a listed
+test as KNOWN only when it fails by its listed checks alone, each within its figure. Any
+other failure of the test reads FAIL: another check of the testbench (a lost record, an
+abort code, a missing TLAST), a design assertion, a time-out, a crash or a failed case
+generation. A listed test that passes is reported as a pass with a note. The runner
+stops with an error on a row that names no check, so a row in the older form (test,
+build, reason) is seen at once. Rows of the coverage run differ (see Coverage and
+formal).
+
+======  ===================================================  ==========================
+check   failure in the testbench's log                        figure
+======  ===================================================  ==========================
+bits    hard bits of a beat that must match exactly           bit errors summed over
+        (``beat N hard bits ..., expected ...``)              these beats
+block   a block compared by count over its limit              largest excess over the
+        (``frame F block B: E bit errors ...``)               limit, from
+                                                              ``block_errors_s<k>.txt``
+flips   a stream's marginal flips over its limit              largest excess, from
+                                                              ``result.txt``
+snr     a record whose only differences are SNR fields        largest distance from the
+        outside their bounds                                  bound, 1/256 dB
+ber     the case's BER over its limit                         excess, ppm
+model   a decoding check of ``selftest_sco`` or               most bit errors that such a
+        ``selftest_drift``                                    check reports
+======  ===================================================  ==========================
+
+A listed case is simulated with ``+error_prints=1000``, so that the testbench prints
+every error that a long case makes and not only its first 20. The error count of
+``result.txt`` must equal the errors that the listed checks account for (blocks over
+their bound and streams over their flip limit are counted from ``result.txt``, the
+others from the log), and a line of the simulation that names a source line with an
+error or a fatal message, other than the testbench's closing count, fails the test. A
+self-test passes the rule when every failing check is one of its decoding checks and its
+closing count agrees. ``make coverage`` judges the listed cases the same way and leaves
+those that fail as their rows expect out of the coverage.
+
 Not covered yet
 ---------------
 
@@ -1567,8 +1614,9 @@ Coverage and formal
 Line and branch coverage of the RTL is measured with Verilator, once per build
 (``make coverage BUILD=small`` and ``make coverage BUILD=large``). ``dv/coverage/run.py``
 builds ``tb_top`` from ``dv/tb/tb.f`` with line and user coverage, runs every top-level
-case of the build that is not a known issue with ``+verilator+rand+reset+2
-+verilator+seed+1``, runs every unit test of ``tests.txt`` and merges the data. The unit
+case of the build with ``+verilator+rand+reset+2 +verilator+seed+1``, runs every unit
+test of ``tests.txt`` and merges the data, leaving out the cases that fail as their
+known issues expect (above). The unit
 benches start from a zero state, because ``make test`` runs them without a random
 initial state. Everything goes to ``build/cov/<build>``.
 
@@ -1583,11 +1631,14 @@ generated into the coverage folder. ``COV_JOBS`` sets the parallel jobs (``JOBS`
 
 - lines or branches of the RTL, counted over the cases and the unit tests, are below
   90 %,
-- a case or a unit test does not pass, unless the unit test is listed as
-  ``coverage:<test>`` in ``dv/tests/known_issues.txt``,
+- a case does not pass, unless it fails as its known issue expects,
+- a unit test does not pass, unless it is listed as ``coverage:<test>`` in
+  ``dv/tests/known_issues.txt``,
 - a cover point (below) is never hit over the cases of the build, unless it is listed
-  there as ``cover:<point>`` with its reason,
+  there as ``cover:<point>``,
 - the data holds no cover point at all.
+
+A ``coverage:`` or ``cover:`` row gives the build and the reason and names no check.
 
 The summary in ``build/cov/<build>/summary.txt`` lists lines and branches per RTL file,
 the totals, the totals of the top-level cases alone and the hit count of every cover

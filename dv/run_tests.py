@@ -25,12 +25,230 @@ def read_list(path):
     return rows
 
 
+# KNOWN ISSUES
+# A row reads "test build expects reason", where expects lists the checks that the test
+# fails as check<=figure joined by commas. The figure is the most by which a failure may
+# miss its limit. Rows of the coverage run name a cover point or a unit test in place of
+# the test and carry a reason only.
+KNOWN_ISSUES = "dv/tests/known_issues.txt"
+COVERAGE_PREFIXES = ("cover:", "coverage:")
+KNOWN_CHECKS = ("bits", "block", "flips", "snr", "ber", "model")
+EXPECTS = re.compile(r"^(%s)<=(\d+(\.\d+)?)$" % "|".join(KNOWN_CHECKS))
+
+
+class KnownIssue:
+    def __init__(self, reason, expects=None):
+        self.reason = reason
+        self.expects = expects or {}
+
+    def __str__(self):
+        return self.reason
+
+
+class KnownIssueError(Exception):
+    pass
+
+
+def parse_expects(text):
+    expects = {}
+    for item in text.split(","):
+        match = EXPECTS.match(item)
+        if not match or match.group(1) in expects:
+            return None
+        expects[match.group(1)] = float(match.group(2))
+    return expects
+
+
 def known_issues(build):
     known = {}
-    for row in read_list(os.path.join(ROOT, "dv/tests/known_issues.txt")):
-        if row[1] in (build, "all"):
-            known[row[0]] = " ".join(row[2:])
+    with open(os.path.join(ROOT, KNOWN_ISSUES)) as handle:
+        for number, line in enumerate(handle, 1):
+            row = line.split("#", 1)[0].split()
+            if not row:
+                continue
+            where = f"{KNOWN_ISSUES} line {number}"
+            if len(row) < 3 or row[1] not in ("small", "large", "all"):
+                raise KnownIssueError(f"{where}: not a row of test, build and reason")
+            if row[0].startswith(COVERAGE_PREFIXES):
+                issue = KnownIssue(" ".join(row[2:]))
+            else:
+                expects = parse_expects(row[2])
+                if expects is None or len(row) < 4:
+                    raise KnownIssueError(
+                        f"{where}: {row[0]} names no expected check, the row must read "
+                        f"'test build check<=figure[,check<=figure] reason' with a check "
+                        f"among {', '.join(KNOWN_CHECKS)}")
+                issue = KnownIssue(" ".join(row[3:]), expects)
+            if row[1] in (build, "all"):
+                if row[0] in known:
+                    raise KnownIssueError(f"{where}: second row of {row[0]} for the {build} build")
+                known[row[0]] = issue
     return known
+
+
+# A known issue holds only while the test fails by its listed checks alone, each within its
+# figure. The testbench prints each error as "[time] ERROR source: message" up to a limit,
+# counts them all in result.txt and closes with "FAIL <test> <first error>". A listed case
+# prints up to ERROR_PRINTS errors, so that a record mismatch after many blocks over their
+# bound is still seen. Any other error line, or an error that the listed checks do not
+# account for, is another failure.
+ERROR_PRINTS = 1000
+TB_ERROR = re.compile(r"^\[[^\]]*\] ERROR (\S+): (.*)$")
+ASSERTION = re.compile(r"(?i)\b(error|fatal)\b.*?([\w./-]+\.(sv|v|svh|vh):\d+)")
+BLOCK = re.compile(r"frame \d+ block \d+: (\d+) bit errors, the model makes \d+, the limit is (\d+)$")
+BITS = re.compile(r"beat \d+ hard bits [0-9a-f]+, expected [0-9a-f]+ \((\d+) differ( above the margin)?\)$")
+FLIPS = re.compile(r"beat \d+: \d+ flips among the \d+ marginal decisions, the limit is \d+$")
+SNR_FIELD = re.compile(r" snr\d (-?\d+)/(-?\d+)\.\.(-?\d+)")
+SNR = re.compile(r"record \d+ \(seen/expected\):(%s)+$" % SNR_FIELD.pattern)
+BER = re.compile(r"BER ([\d.]+) ppm above the limit of (\d+) ppm$")
+MODEL = re.compile(r"^FAIL .* decodes (error free with the delay correction|with the tracker, errors only "
+                   r"near half a sample): (\d+) bit errors")
+MODEL_TOTAL = re.compile(r"^(\d+) passed, (\d+) failed$")
+
+
+def read_values(path):
+    values = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 2:
+                values[fields[0]] = fields[1]
+    return values
+
+
+def last_step(text):
+    # The log holds every step of the test, and only the last one failed.
+    start = text.rfind("\n$ ")
+    return text[start + 1:] if start >= 0 else text
+
+
+def tb_error_check(source, message):
+    if source.startswith("llr_s"):
+        match = BITS.match(message)
+        if match:
+            return "bits", int(match.group(1))
+        match = BLOCK.match(message)
+        if match:
+            return "block", int(match.group(1)) - int(match.group(2))
+        if FLIPS.match(message):
+            return "flips", None
+    if source == "status" and SNR.match(message):
+        fields = [(int(seen), int(low), int(high)) for seen, low, high in SNR_FIELD.findall(message)]
+        return "snr", max(max(low - seen, seen - high) for seen, low, high in fields)
+    if source == "end":
+        match = BER.match(message)
+        if match:
+            return "ber", float(match.group(1)) - int(match.group(2))
+    return None, None
+
+
+def top_failure(name, out_dir, text, start):
+    """Figures of a top-level case that failed by the listed checks, or what else failed."""
+    result = os.path.join(ROOT, out_dir, "result.txt")
+    if not os.path.exists(result) or os.path.getmtime(result) < start:
+        return None, "no result.txt of this run"
+    values = read_values(result)
+    if values.get("verdict") != "fail":
+        return None, "result.txt gives no failing verdict"
+    errors = int(values["errors"])
+    streams = int(values["ns"])
+    figures = {}
+    counts = {"bits": 0, "block": 0, "flips": 0, "snr": 0, "ber": 0}
+    verdict_line = False
+    lines = [line.strip() for line in last_step(text).splitlines()]
+
+    # The closing count may be reported twice at its source line, as a fatal and a stop.
+    closing = {match.group(2) for match in map(ASSERTION.search, lines)
+               if match and match.string.endswith(f": {errors} errors")}
+    for line in lines:
+        match = TB_ERROR.match(line)
+        if match:
+            check, figure = tb_error_check(match.group(1), match.group(2))
+            if check is None:
+                return None, f"{match.group(1)}: {match.group(2)}"
+            counts[check] += 1
+            if check == "bits":
+                figures[check] = figures.get(check, 0) + figure
+            elif figure is not None:
+                figures[check] = max(figures.get(check, figure), figure)
+        elif line.startswith(f"FAIL {name} "):
+            verdict_line = True
+        elif ASSERTION.search(line) and ASSERTION.search(line).group(2) not in closing:
+            return None, f"design or testbench assertion: {line}"
+    if not verdict_line:
+        return None, "no FAIL line of the testbench"
+
+    # Errors past the print limit are counted from result.txt and the block traces.
+    counts["block"] = sum(int(values[f"bound_misses_s{s}"]) for s in range(streams)) \
+        if "bound_misses_s0" in values else 0
+    over = [int(values[f"marginal_errors_s{s}"]) - int(values[f"marginal_limit_s{s}"])
+            for s in range(streams)] if "marginal_errors_s0" in values else []
+    counts["flips"] = sum(1 for excess in over if excess > 0)
+    if counts["flips"]:
+        figures["flips"] = max(over)
+    for stream in range(streams):
+        trace = os.path.join(ROOT, out_dir, f"block_errors_s{stream}.txt")
+        if not os.path.exists(trace) or os.path.getmtime(trace) < start:
+            continue
+        for row in read_list(trace):
+            limit, rtl = int(row[3]), int(row[4])
+            if limit and rtl > limit:
+                figures["block"] = max(figures.get("block", 0), rtl - limit)
+    if sum(counts.values()) != errors:
+        return None, f"{errors} errors, of which the listed kinds of check account for " \
+            f"{sum(counts.values())}"
+    return figures, ""
+
+
+def model_failure(text):
+    figures = {}
+    failed = None
+    lines = last_step(text).splitlines()
+    for line in lines:
+        line = line.strip()
+        match = MODEL.match(line)
+        if match:
+            figures["model"] = max(figures.get("model", 0), int(match.group(2)))
+        elif line.startswith("FAIL ") or line.startswith("Traceback"):
+            return None, line
+        total = MODEL_TOTAL.match(line)
+        if total:
+            failed = int(total.group(2))
+    if failed is None:
+        return None, "no closing count of the self-test"
+    if failed != sum(1 for line in lines if MODEL.match(line.strip())):
+        return None, f"{failed} checks failed, not all of them listed"
+    return figures, ""
+
+
+def known_failure(issue, name, kind, out_dir, log_path, reason, start):
+    """What differs from the failure that the known issue expects, empty when nothing does,
+    and the figures of the failed checks."""
+    if not reason.startswith("exit "):
+        return reason, {}
+    with open(log_path) as handle:
+        text = handle.read()
+    if kind == "model":
+        figures, other = model_failure(text)
+    elif kind in ("top", "top-x"):
+        figures, other = top_failure(name, out_dir, text, start)
+    else:
+        return f"a {kind} test has no known checks", {}
+    if other:
+        return other, {}
+    if not figures:
+        return "no failed check", {}
+    for check, figure in sorted(figures.items()):
+        if check not in issue.expects:
+            return f"{check} failed, which the known issue does not list", figures
+        if figure > issue.expects[check] + 1e-9:
+            return f"{check} misses its limit by {figure:g}, the known issue allows " \
+                f"{issue.expects[check]:g}", figures
+    return "", figures
+
+
+def figure_text(figures):
+    return ", ".join(f"{check} {figure:g}" for check, figure in sorted(figures.items()))
 
 
 def sim_command(args, flist, top, seed, defines, plusargs, random_init):
@@ -56,7 +274,7 @@ def generate_steps(args, name, kind, out_dir):
     return []
 
 
-def simulate_steps(args, name, kind, in_dir, out_dir):
+def simulate_steps(args, name, kind, in_dir, out_dir, error_prints=0):
     nc, ns = BUILD_SHAPE[args.build]
     seed = str(args.seed)
     if kind == "model":
@@ -73,6 +291,8 @@ def simulate_steps(args, name, kind, in_dir, out_dir):
         # A top-x row runs the case again from a four-state start, every flop unknown
         defines = [("AGC_NC", nc), ("AGC_NS", ns)]
         plusargs = [f"+case_dir={in_dir}"]
+        if error_prints:
+            plusargs.append(f"+error_prints={error_prints}")
         if in_dir != out_dir:
             plusargs.append(f"+result={out_dir}/result.txt")
         return [sim_command(args, "dv/tb/tb.f", "tb_top", seed, defines, plusargs, kind == "top")]
@@ -253,6 +473,7 @@ def run_one(args, row, shared):
     generate = generate_steps(args, name, kind, out_dir)
     case = shared.get(name) if kind in ("top", "top-x") else None
     reason, cpu = "", 0.0
+    generated = True
     stamp = os.path.join(ROOT, out_dir, SHARED_STAMP)
     if os.path.exists(stamp):
         os.remove(stamp)
@@ -271,12 +492,14 @@ def run_one(args, row, shared):
         else:
             try:
                 reason, cpu = run_steps(args, generate, log)
+                generated = not reason
             finally:
                 if kind == "top" and case:
                     case["ok"], case["dir"] = not reason, out_dir
                     case["done"].set()
         if not reason and not shared_dir:
-            reason, seconds = run_steps(args, simulate_steps(args, name, kind, in_dir, out_dir),
+            prints = ERROR_PRINTS if run_name(row) in args.known else 0
+            reason, seconds = run_steps(args, simulate_steps(args, name, kind, in_dir, out_dir, prints),
                                         log)
             cpu += seconds
     status = "FAIL" if reason else "PASS"
@@ -288,6 +511,16 @@ def run_one(args, row, shared):
     if status == "PASS" and kind == "unit" and not shared_dir:
         with open(stamp, "w") as handle:
             handle.write(unit_commands(args, name, out_dir))
+    issue = args.known.get(run_name(row))
+    if status == "FAIL" and issue:
+        other, found = known_failure(issue, name, kind, out_dir, log_path, reason, start) \
+            if generated else (reason, {})
+        if other:
+            reason = f"{reason}, not its known issue: {other}"
+        else:
+            status = "KNOWN"
+            listed = ",".join(f"{check}<={figure:g}" for check, figure in sorted(issue.expects.items()))
+            reason = f"fails {figure_text(found)}, listed {listed}"
     note = f"run of {shared_dir}" if shared_dir else ""
     figures = bit_error_figures(out_dir, start) if kind in ("top", "top-x") else ""
     return run_name(row), status, reason, time.time() - start, cpu, log_path, note, figures
@@ -310,7 +543,12 @@ def main():
     rows = read_list(os.path.join(ROOT, args.list))
     if args.only:
         rows = [row for row in rows if row[0] in args.only]
-    known = known_issues(args.build)
+    try:
+        known = known_issues(args.build)
+    except KnownIssueError as error:
+        print(f"error: {error}")
+        return 2
+    args.known = known
 
     rows = [row for row in rows if args.build in row[2].split(",")]
     # Every top row is queued ahead of the top-x rows that wait for its case.
@@ -327,9 +565,9 @@ def main():
             note = f"  ({shared}, unchanged since)" if shared else ""
             note += "  (listed as a known issue, now passes)" if name in known else ""
             print(f"PASS  {name}  {seconds:.1f} s, cpu {cpu:.1f} s{note}")
-        elif name in known:
+        elif status == "KNOWN":
             known_failed += 1
-            print(f"KNOWN {name}  {reason}  [{known[name]}]  log: {log_path}")
+            print(f"KNOWN {name}  {reason}  log: {log_path}")
         else:
             failed += 1
             print(f"FAIL  {name}  {reason}  log: {log_path}")

@@ -13,7 +13,8 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 
-from run_tests import BUILD_SHAPE, SHARED_STAMP, known_issues, read_list, run_step  # noqa: E402
+from run_tests import (BUILD_SHAPE, ERROR_PRINTS, SHARED_STAMP, KnownIssueError, known_failure,  # noqa: E402
+                       known_issues, read_list, run_step)
 
 COV_ROOT = "build/cov"
 OUT = COV_ROOT
@@ -51,12 +52,10 @@ def listed_tests(build, wanted_kind):
 
 
 def top_cases(build, only):
-    known = known_issues(build)
-    names = [name for name in listed_tests(build, "top") if name not in known]
-    left_out = [name for name in listed_tests(build, "top") if name in known]
+    names = listed_tests(build, "top")
     if only:
         names = [name for name in names if name in only]
-    return names, left_out
+    return names
 
 
 # BUILD
@@ -283,6 +282,8 @@ def run_case(args, name):
     simulate = [f"{OUT}/obj/Vtb_top", f"+case_dir={case_dir}", f"+result={work_dir}/result.txt",
                 "+verilator+rand+reset+2", "+verilator+seed+1",
                 f"+verilator+coverage+file+{data}"]
+    if name in args.known:
+        simulate.append(f"+error_prints={ERROR_PRINTS}")
     status = run(simulate, f"{work_dir}/sim.log", args.timeout)
     with open(os.path.join(ROOT, work_dir, "sim.log")) as log:
         text = log.read()
@@ -292,6 +293,15 @@ def run_case(args, name):
         verdict = "PASS"
     else:
         verdict = "FAIL"
+
+    # A known issue is left out of the coverage only when it fails as its row expects.
+    issue = args.known.get(name)
+    if verdict == "FAIL" and issue:
+        other, _ = known_failure(issue, name, "top", work_dir, os.path.join(ROOT, work_dir, "sim.log"),
+                                 f"exit {status}", start)
+        verdict = "FAIL" if other else "KNOWN"
+        if other:
+            print(f"{name} fails other than its known issue: {other}")
     return name, verdict, time.time() - start
 
 
@@ -473,7 +483,12 @@ def main():
     if not args.no_build:
         build_model(args)
 
-    names, left_out = top_cases(args.build, args.only)
+    try:
+        args.known = known_issues(args.build)
+    except KnownIssueError as error:
+        print(f"error: {error}")
+        return 2
+    names = top_cases(args.build, args.only)
     units = listed_tests(args.build, "unit") if args.units is None else args.units
     pool_start = time.time()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -481,7 +496,11 @@ def main():
         results = list(pool.map(lambda name: run_case(args, name), names))
         unit_results = [job.result() for job in unit_jobs]
     pool_seconds = time.time() - pool_start
-    known = known_issues(args.build)
+    known = args.known
+    left_out = [name for name, verdict, _ in results if verdict == "KNOWN"]
+    results = [result for result in results if result[1] != "KNOWN"]
+    for name in left_out:
+        print(f"KNOWN    {name}  [{known[name]}]")
     for name, verdict, seconds in results:
         print(f"{verdict:8} {name}  {seconds:.0f} s")
     for name, verdict, seconds in unit_results:
@@ -514,9 +533,9 @@ def main():
     text += cover_text
 
     header = f"build {args.build}\n"
-    header += f"cases: {len(data)} of {len(names)} ({', '.join(sorted(n for n, _, _ in results))})\n"
+    header += f"cases: {len(data)} of {len(results)} ({', '.join(sorted(n for n, _, _ in results))})\n"
     if left_out:
-        header += f"cases left out as known issues: {', '.join(left_out)}\n"
+        header += f"cases failing as their known issues, left out: {', '.join(left_out)}\n"
     header += f"unit tests: {len(unit_data)} of {len(units)} ({', '.join(units)})\n"
     failed = [name for name, verdict, _ in results if verdict != "PASS"]
     failed += [name for name, verdict, _ in unit_results
