@@ -1110,7 +1110,8 @@ the frame sequencer's checker or the sinks.
      - N delta and zero mate terms, counted rank, slip count, DR-5
      - model
    * - ``clean_qpsk``, ``clean_qam16``, ``clean_qam64``
-     - high-SNR frame with CFO up to 8.3 MHz and integer offset, exact bits, record
+     - high-SNR frame with CFO up to 8.3 MHz, exact bits, record; ``clean_qam64``
+       without SCO and with an integer delay
      - end-to-end function, first-LLR latency (``frames.txt``)
      - both
    * - ``sco_qam16_9mhz``
@@ -1602,8 +1603,6 @@ Not covered yet
 - the loss of a gain request whose window closes in the eight lines before a reset,
   because no reset case closes such a window outside a frame,
 - random cases with an SCO, until ``RESAMPLER`` is set,
-- exact hard decisions of 16-QAM and 64-QAM frames with an SCO or a fractional delay,
-  which the model itself decodes with errors (``selftest_sco``).
 - an ``OVERFLOW`` of the resampler buffer, which needs an SCO register value above
   about 30,500 over a frame of close to 4096 blocks (``interface.rst``) and is reached
   only in the resampler's unit test, with its wider rate port.
