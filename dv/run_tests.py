@@ -96,7 +96,7 @@ ERROR_PRINTS = 1000
 TB_ERROR = re.compile(r"^\[[^\]]*\] ERROR (\S+): (.*)$")
 ASSERTION = re.compile(r"(?i)\b(error|fatal)\b.*?([\w./-]+\.(sv|v|svh|vh):\d+)")
 BLOCK = re.compile(r"frame \d+ block \d+: (\d+) bit errors, the model makes \d+, the limit is (\d+)$")
-BITS = re.compile(r"beat \d+ hard bits [0-9a-f]+, expected [0-9a-f]+ \((\d+) differ( above the margin)?\)$")
+BITS = re.compile(r"beat \d+ hard bits [0-9a-f]+, expected [0-9a-f]+ \((\d+) differ( above the margin)? *\)$")
 FLIPS = re.compile(r"beat \d+: \d+ flips among the \d+ marginal decisions, the limit is \d+$")
 SNR_FIELD = re.compile(r" snr\d (-?\d+)/(-?\d+)\.\.(-?\d+)")
 SNR = re.compile(r"record \d+ \(seen/expected\):(%s)+$" % SNR_FIELD.pattern)
@@ -157,8 +157,9 @@ def top_failure(name, out_dir, text, start):
     verdict_line = False
     lines = [line.strip() for line in last_step(text).splitlines()]
 
-    # The closing count may be reported twice at its source line, as a fatal and a stop.
-    closing = {match.group(2) for match in map(ASSERTION.search, lines)
+    # The closing count may be reported twice at its source line, as a fatal and a stop,
+    # and the two may name the file by different paths.
+    closing = {os.path.basename(match.group(2)) for match in map(ASSERTION.search, lines)
                if match and match.string.endswith(f": {errors} errors")}
     for line in lines:
         match = TB_ERROR.match(line)
@@ -173,7 +174,7 @@ def top_failure(name, out_dir, text, start):
                 figures[check] = max(figures.get(check, figure), figure)
         elif line.startswith(f"FAIL {name} "):
             verdict_line = True
-        elif ASSERTION.search(line) and ASSERTION.search(line).group(2) not in closing:
+        elif ASSERTION.search(line) and os.path.basename(ASSERTION.search(line).group(2)) not in closing:
             return None, f"design or testbench assertion: {line}"
     if not verdict_line:
         return None, "no FAIL line of the testbench"
