@@ -29,7 +29,9 @@ module agc_fw_control #(
     input wire                              cir_first,
     input wire                              cir_last,
     input wire [NUM_CHAINS*`AGC_NVAR_W-1:0] cir_nvar,
+    /* verilator lint_off UNUSEDSIGNAL */  // the record fields that the equalizer fills are zero
     input wire [            `AGC_CTX_W-1:0] cir_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Admission
     input  wire [9:0] eq_room_beats,
@@ -77,7 +79,11 @@ module agc_fw_control #(
   localparam NB_W = 13;
   localparam COUNT_W = NB_W + 6;
   localparam NVAR_SUM_W = `AGC_NVAR_W + 2;
-  localparam DESC_W = `AGC_CTX_W + `AGC_NVAR_W + 4 + 1 + 1;
+  localparam FILL_LSB = 320;  // SNR, the first record field that the equalizer fills
+  localparam FILL_W = `AGC_REC_W - FILL_LSB;
+  localparam CFG_W = `AGC_CTX_W - `AGC_REC_W;
+  localparam KEEP_W = `AGC_CTX_W - FILL_W;
+  localparam DESC_W = KEEP_W + `AGC_NVAR_W + 4 + 1 + 1;
   localparam TOKEN_W = `AGC_CTX_W + 2;
   localparam GAP_W = 10;
   localparam [6:0] FEED_LAST = 64 * FEED_ROUNDS - 1;
@@ -274,7 +280,7 @@ module agc_fw_control #(
   reg                    cap_slot_reg;
   reg                    cap_overflow_reg;
   reg  [            3:0] cap_beats_reg;
-  reg  [ `AGC_CTX_W-1:0] cap_ctx_reg;
+  reg  [     KEEP_W-1:0] cap_ctx_reg;
   reg  [`AGC_NVAR_W-1:0] cap_nvar_reg;
   reg  [ SLOTS_LOG2-1:0] cir_seq_reg;
   reg  [ NVAR_SUM_W-1:0] nvar_sum;
@@ -283,6 +289,7 @@ module agc_fw_control #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [ `AGC_ERR_W-1:0] cir_error = cir_ctx[`AGC_REC_ERROR];
+  wire [     KEEP_W-1:0] cir_keep = {cir_ctx[`AGC_CTX_W-1:`AGC_REC_W], cir_ctx[FILL_LSB-1:0]};
   wire                   cap_start = cir_valid && cir_first;
   wire                   cap_taps = (HAS_TAPS != 0) && (cir_error == `AGC_ERR_NONE);
   wire                   free_slot = slot_busy_reg[0];
@@ -291,9 +298,9 @@ module agc_fw_control #(
   wire                   cur_overflow = cap_start ? (cap_taps && !slot_ok) : cap_overflow_reg;
   wire [            3:0] cur_beat = cap_start ? 4'd0 : cap_beats_reg;
   wire                   desc_push = cir_valid && cir_last;
-  /* verilator lint_off UNUSEDSIGNAL */  // frame reservations bound the queue, the checker asserts it
+  /* verilator lint_off UNUSEDSIGNAL */  // one place per table entry, the checker asserts it
   wire                   desc_ready;
-  wire [            2:0] desc_count;
+  wire [   SLOTS_LOG2:0] desc_count;
   wire [            2:0] token_count;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                   desc_valid;
@@ -343,18 +350,21 @@ module agc_fw_control #(
     if (cap_start) begin
       cap_slot_reg     <= free_slot;
       cap_overflow_reg <= cap_taps && !slot_ok;
-      cap_ctx_reg      <= cir_ctx;
+      cap_ctx_reg      <= cir_keep;
       cap_nvar_reg     <= nvar_mean[`AGC_NVAR_W-1:0];
     end
   end
 
-  wire [`AGC_CTX_W-1:0] push_ctx = cap_start ? cir_ctx : cap_ctx_reg;
+  wire [KEEP_W-1:0] push_ctx = cap_start ? cir_keep : cap_ctx_reg;
   wire [`AGC_NVAR_W-1:0] push_nvar = cap_start ? nvar_mean[`AGC_NVAR_W-1:0] : cap_nvar_reg;
   wire [3:0] push_beats = cur_beat + 1'b1;
 
+  // One place per frame table entry, because every frame behind a head that waits for
+  // room sends its burst. The record fields that the equalizer fills are zero until then
+  // and are not kept, so the eight entries stay in flops.
   agc_fifo #(
       .DATA_W    (DESC_W),
-      .DEPTH_LOG2(2)
+      .DEPTH_LOG2(SLOTS_LOG2)
   ) u_desc_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -368,7 +378,9 @@ module agc_fw_control #(
   );
 
   // HEAD DESCRIPTOR FIELDS
-  wire [`AGC_CTX_W-1:0] head_ctx = desc_data[DESC_W-1-:`AGC_CTX_W];
+  wire [`AGC_CTX_W-1:0] head_ctx = {
+    desc_data[DESC_W-1-:CFG_W], {FILL_W{1'b0}}, desc_data[DESC_W-CFG_W-1-:FILL_LSB]
+  };
   wire [`AGC_NVAR_W-1:0] head_nvar = desc_data[6+:`AGC_NVAR_W];
   wire [3:0] head_beats = desc_data[5:2];
   wire head_slot = desc_data[1];
