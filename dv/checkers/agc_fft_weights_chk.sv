@@ -3,30 +3,33 @@ module agc_fft_weights_chk #(
     parameter BUF_BEATS = 256,
     parameter SLOTS     = 8
 ) (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       eqb_valid,
-    input wire       eqb_first,
-    input wire       eqb_last,
-    input wire       term_valid,
-    input wire       blk_admit,
-    input wire [5:0] blk_admit_beats,
-    input wire [9:0] eq_room_beats,
-    input wire       fe_ctx_valid,
-    input wire [3:0] tab_count,
-    input wire       desc_push,
-    input wire       desc_ready,
-    input wire       token_push,
-    input wire       token_ready,
-    input wire       wr_commit,
-    input wire [9:0] occupancy,
-    input wire       out_block0,
-    input wire       beta_ready,
-    input wire       blk_rd_start,
-    input wire       edge_wr_en,
-    input wire [5:0] edge_wr_addr,
-    input wire       w_rd_en,
-    input wire [5:0] w_rd_addr
+    input wire         clk,
+    input wire         rst_n,
+    input wire         eqb_valid,
+    input wire         eqb_first,
+    input wire         eqb_last,
+    input wire         term_valid,
+    input wire         blk_admit,
+    input wire [  5:0] blk_admit_beats,
+    input wire [  9:0] eq_room_beats,
+    input wire         fe_ctx_valid,
+    input wire [  3:0] tab_count,
+    input wire         desc_push,
+    input wire         desc_ready,
+    input wire [  3:0] desc_count,
+    input wire         cir_valid,
+    input wire [127:0] cir_fill,
+    input wire         token_push,
+    input wire         token_ready,
+    input wire         wr_commit,
+    input wire [  9:0] occupancy,
+    input wire         out_block0,
+    input wire         beta_ready,
+    input wire         blk_rd_start,
+    input wire         edge_wr_en,
+    input wire [  5:0] edge_wr_addr,
+    input wire         w_rd_en,
+    input wire [  5:0] w_rd_addr
 );
 
   // OUTPUT FRAMING
@@ -58,6 +61,15 @@ module agc_fft_weights_chk #(
   a_desc_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_ready)
   else $error("descriptor queue overflow");
+
+  a_desc_table :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_count <= tab_count)
+  else $error("more descriptors queued than frame table entries");
+
+  // The queue does not keep the record fields that the equalizer fills.
+  a_desc_unfilled :
+  assert property (@(posedge clk) disable iff (!rst_n) cir_valid |-> cir_fill == 128'd0)
+  else $error("CIR burst with equalizer record fields set");
 
   a_token_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) token_push |-> token_ready)
@@ -147,6 +159,9 @@ bind agc_fft_weights agc_fft_weights_chk #(
     .tab_count      (u_control.tab_count_reg),
     .desc_push      (u_control.desc_push),
     .desc_ready     (u_control.desc_ready),
+    .desc_count     (u_control.desc_count),
+    .cir_valid      (cir_valid),
+    .cir_fill       (cir_ctx[447:320]),
     .token_push     (u_control.token_push),
     .token_ready    (u_control.token_ready),
     .wr_commit      (u_control.wr_commit),
