@@ -126,7 +126,7 @@ module fw_buffer_props #(
   // INPUT RULES
   // Tags step by 8 per beat, N_B is 1 to 4096, n_t lies in -32 .. 0, a CIR burst (one
   // beat here) follows its own descriptor, and frame reservations keep the frame table
-  // and the descriptor queue from overflowing, as the unit checker asserts. A descriptor
+  // and the descriptor queue from overflowing (fw_table and fw_desc_room). A descriptor
   // with an error never comes while a frame is written, because the sequencer starts a
   // frame only after the last one's end.
   logic                  tag_known;
@@ -305,7 +305,7 @@ module fw_buffer_props #(
       assert (open_frames <= 4'(SLOTS));
       assert (3'(open_frames) == 3'(alloc_index - serve_index));
       assert (open_frames != 4'd0 || alloc_index == serve_index);
-      assert (dut.desc_count == 3'(cir_index - serve_index));
+      assert (3'(dut.desc_count) == 3'(cir_index - serve_index));
       assert (4'(dut.desc_count) + descriptors == open_frames);
       assert (descriptors <= open_frames);
       if (dut.state_reg == 2'd0) assert (dut.block_reg == 13'd0);
@@ -329,12 +329,12 @@ module fw_buffer_props #(
         if (BUFFER) assert (held >= PTR_W'(72));
       end
       assert (dut.state_reg != 2'd3);
-      if (dut.state_reg != 2'd0) assert (dut.desc_count != 3'd0);
+      if (dut.state_reg != 2'd0) assert (dut.desc_count != 4'd0);
 
       // both queues as in the flop FIFO proof
-      assert (dut.u_desc_fifo.g_flop.u_fifo.count_reg <= 3'd4);
-      assert (2'(dut.u_desc_fifo.g_flop.u_fifo.wr_ptr_reg - dut.u_desc_fifo.g_flop.u_fifo.rd_ptr_reg) ==
-              dut.u_desc_fifo.g_flop.u_fifo.count_reg[1:0]);
+      assert (dut.u_desc_fifo.g_flop.u_fifo.count_reg <= 4'd8);
+      assert (3'(dut.u_desc_fifo.g_flop.u_fifo.wr_ptr_reg - dut.u_desc_fifo.g_flop.u_fifo.rd_ptr_reg) ==
+              dut.u_desc_fifo.g_flop.u_fifo.count_reg[2:0]);
       assert (dut.u_token_fifo.g_flop.u_fifo.count_reg <= 3'd4);
       assert (2'(dut.u_token_fifo.g_flop.u_fifo.wr_ptr_reg - dut.u_token_fifo.g_flop.u_fifo.rd_ptr_reg) ==
               dut.u_token_fifo.g_flop.u_fifo.count_reg[1:0]);
@@ -388,11 +388,11 @@ module fw_buffer_props #(
     end
   end
 
-  for (genvar entry = 0; entry < 4; entry++) begin : g_desc
-    wire [1:0] place = 2'(entry) - dut.u_desc_fifo.g_flop.u_fifo.rd_ptr_reg;
+  for (genvar entry = 0; entry < SLOTS; entry++) begin : g_desc
+    wire [2:0] place = 3'(entry) - dut.u_desc_fifo.g_flop.u_fifo.rd_ptr_reg;
 
     always_comb begin
-      if (HELPERS && reset_seen && rst_n && 3'(place) < dut.desc_count) begin
+      if (HELPERS && reset_seen && rst_n && 4'(place) < dut.desc_count) begin
         assert (dut.u_desc_fifo.g_flop.u_fifo.mem[entry][NT_AT+:8] == frame_nt[3'(serve_index + 3'(place))]);
         assert ($signed(frame_nt[3'(serve_index + 3'(place))]) >= -8'sd32);
         assert ($signed(frame_nt[3'(serve_index + 3'(place))]) <= 8'sd0);

@@ -1,0 +1,20 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang agc_fifo_flop.v agc_fifo_ram.v ram_1r1w_contract.v agc_fifo.v agc_fw_control.v agc_regs_status_fifo.v fw_desc_room_props.sv --top fw_desc_room_props
+prep -top fw_desc_room_props
+
+[files]
+rtl/agc_defs.vh
+dv/formal/ram_1r1w_contract.v
+rtl/agc_fifo_flop.v
+rtl/agc_fifo_ram.v
+rtl/agc_fifo.v
+rtl/agc_fw_control.v
+rtl/agc_regs_status_fifo.v
+dv/formal/fw_desc_room_props.sv
