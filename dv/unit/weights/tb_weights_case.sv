@@ -18,6 +18,8 @@ module tb_weights_case #(
   localparam BLOCKS = 9;  // 3 from frame 1, 2 each from frames 3, 4 and 5
   localparam BIN_BEATS = 64 * BLOCKS;
   localparam STALL_END = 420;  // admission held off until this beat
+  localparam QUEUED = 8;  // frames of the queue run, one per frame table entry
+  localparam TERMS = FRAMES + QUEUED;
 
   reg rst_n = 1'b0;
 
@@ -83,6 +85,25 @@ module tb_weights_case #(
   reg [`AGC_CTX_W-1:0] cir_ctx;
   reg [9:0] eq_room_beats;
 
+  // QUEUE RUN
+  // A frame without an error waits for data beats that never come, and seven frames with
+  // an error send their descriptors and bursts behind it, so the descriptor queue holds
+  // one per table entry. An abort then ends the head, and every frame gets its terminator.
+  reg queue_run = 1'b0;
+  integer queue_cycle = 0;
+
+  function automatic [`AGC_CTX_W-1:0] queue_ctx(input integer index);
+    reg [`AGC_CTX_W-1:0] ctx;
+    begin
+      ctx = ctx_mem[0];
+      ctx[`AGC_REC_FRAME_NUM] = 32'(FRAMES + 1 + index);
+      ctx[`AGC_REC_ERROR] = (index == 0) ? `AGC_ERR_NONE : `AGC_ERR_INPUT;
+      ctx[`AGC_CTX_NB] = 13'd1;
+      ctx[`AGC_CTX_DATA_IDX] = tag_base_mem[0] + 32'(8 * (2 * BEATS));
+      queue_ctx = ctx;
+    end
+  endfunction
+
   always @(posedge clk) begin
     integer frame;
     integer offset;
@@ -125,6 +146,28 @@ module tb_weights_case #(
           cir_taps  <= (cir_len_mem[frame] == 1) ? '0 : cir_mem[8*frame+offset];
           cir_nvar  <= nvar_mem[frame];
           cir_ctx   <= ctx_mem[frame];
+        end
+      end
+      if (queue_run) begin
+        queue_cycle <= queue_cycle + 1;
+        for (frame = 0; frame < QUEUED; frame = frame + 1) begin
+          if (queue_cycle == 20 * frame + 10) begin
+            fe_ctx_valid <= 1'b1;
+            fe_ctx <= queue_ctx(frame);
+          end
+          offset = queue_cycle - (20 * frame + 15);
+          if (offset >= 0 && offset < ((frame == 0) ? cir_len_mem[0] : 1)) begin
+            cir_valid <= 1'b1;
+            cir_first <= (offset == 0);
+            cir_last  <= (offset == ((frame == 0) ? cir_len_mem[0] : 1) - 1);
+            cir_taps  <= (frame == 0) ? cir_mem[offset] : '0;
+            cir_nvar  <= nvar_mem[0];
+            cir_ctx   <= queue_ctx(frame);
+          end
+        end
+        if (queue_cycle == 20 * QUEUED + 100) begin
+          fe_data_abort <= 1'b1;
+          fe_data_abort_code <= `AGC_ERR_STOPPED;
         end
       end
     end
@@ -183,7 +226,8 @@ module tb_weights_case #(
   // EXPECTED SEQUENCE: frame 1 blocks 0..2, its terminator, frame 2 terminator, frame 3
   // blocks 0 and 1, its terminator with the abort code, frame 4 blocks 0 and 1, its
   // terminator, frame 5 (CIR burst before its first data beat) blocks 0 and 1, its
-  // terminator
+  // terminator, then the terminators of the queue run, frame 6 with the abort code and
+  // frames 7 to 13 with theirs
   integer errors = 0;
   integer bin_beat = 0;
   integer terms = 0;
@@ -191,11 +235,11 @@ module tb_weights_case #(
   integer worst = 0;
   integer worst_ratio = 0;
   integer beta_worst = 0;
-  reg [31:0] expect_frame[0:FRAMES-1];
-  reg [7:0] expect_code[0:FRAMES-1];
-  integer expect_blocks[0:FRAMES-1];
-  integer expect_nb[0:FRAMES-1];
-  integer first_block[0:FRAMES-1];
+  reg [31:0] expect_frame[0:TERMS-1];
+  reg [7:0] expect_code[0:TERMS-1];
+  integer expect_blocks[0:TERMS-1];
+  integer expect_nb[0:TERMS-1];
+  integer first_block[0:TERMS-1];
 
   initial begin
     expect_frame[0]  = 1;
@@ -218,8 +262,14 @@ module tb_weights_case #(
     expect_nb[2]     = 4;
     expect_nb[3]     = 2;
     expect_nb[4]     = 2;
-    first_block[0]   = 0;
-    for (int frame = 1; frame < FRAMES; frame++)
+    for (int frame = FRAMES; frame < TERMS; frame++) begin
+      expect_frame[frame]  = frame + 1;
+      expect_code[frame]   = (frame == FRAMES) ? `AGC_ERR_STOPPED : `AGC_ERR_INPUT;
+      expect_blocks[frame] = 0;
+      expect_nb[frame]     = 1;
+    end
+    first_block[0] = 0;
+    for (int frame = 1; frame < TERMS; frame++)
       first_block[frame] = first_block[frame-1] + expect_blocks[frame-1];
   end
 
@@ -231,7 +281,7 @@ module tb_weights_case #(
   always @(posedge clk) begin
     integer frame_index;
     integer seen;
-    if (u_dut.u_control.frame_start) begin
+    if (u_dut.u_control.frame_start && !queue_run) begin
       frame_index = -1;
       seen = 0;
       for (int frame = 0; frame < FRAMES; frame++) begin
@@ -336,7 +386,7 @@ module tb_weights_case #(
       bin_beat = bin_beat + 1;
     end
     if (term_valid) begin
-      if (terms >= FRAMES) begin
+      if (terms >= TERMS) begin
         $error("FAIL: %s extra terminator", NAME);
         errors = errors + 1;
       end else begin
@@ -361,6 +411,9 @@ module tb_weights_case #(
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     wait (terms == FRAMES && bin_beat == BIN_BEATS);
+    repeat (200) @(posedge clk);
+    queue_run <= 1'b1;
+    wait (terms == TERMS);
     repeat (200) @(posedge clk);
     if (admits != BLOCKS) begin
       $error("FAIL: %s %0d blocks admitted", NAME, admits);
