@@ -763,3 +763,19 @@ give the figures the model measured.
        their block 0 make 523 bit errors in the small build and 1,864 in the large
        build, in blocks that the model decodes without error); ``regs`` unit test;
        ``agc_fold_queue_chk`` and ``agc_fold_order_chk``
+   * - R5-25
+     - Default configuration with ``N_B`` 38, QPSK, the LLR sink stalled from the
+       start, eleven clean frames 400 to 800 chips apart. The first frame has 36 blocks
+       admitted, keeps its last two in the block buffer and waits at the head of the
+       back end for output room. Seven more frames start on the record slots, and each
+       sends its CIR burst behind it. The back end's descriptor queue had four places,
+       so the fifth burst was refused. The large build then delivered 4 records and 4
+       TLAST frames per stream for 8 started frames.
+     - high
+     - The descriptor queue has one place per frame table entry, eight, and the record
+       slots bound the table (``units/fft_weights.rst``). The queue leaves out the record
+       fields that the equalizer fills, which are zero until then, so the eight places
+       stay in flops.
+     - ``desc_queue_stall`` (both builds); ``fw_desc_room`` (room proved from the record
+       slots, planted faults U1 to U3); the queue run of the ``weights`` unit test;
+       ``a_desc_fifo`` and ``a_desc_table`` in ``agc_fft_weights_chk``

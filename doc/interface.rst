@@ -135,6 +135,12 @@ blocks for QPSK, 16-QAM and 64-QAM. The block buffer then fills and the overflow
 the frame's writing. The front end does not see a block buffer overflow, so the frame
 stays active to the end of its data field, and its slips count up to there.
 
+Frames that start while an earlier frame waits for output room queue behind it, up to
+eight frames with the waiting one, as many as the record slots allow. Each ends in
+order with its own record and terminator beat once the sink takes beats again. A frame whose data found
+the block buffer full, or whose CIR found both tap slots in use
+(``units/fft_weights.rst``), ends with ``OVERFLOW`` and no block.
+
 Gain requests
 -------------
 

@@ -1781,6 +1781,9 @@ job                   design, sizes                       method                
 ``denoise_room``      ``agc_denoise``, 2 chains, 2        k-induction, depth 4,  proved,
                       streams, zero taps, the             Bitwuzla               26 s
                       estimator's queue as a count
+``fw_desc_room``      ``agc_fw_control`` and status FIFO  k-induction, depth 2,  proved,
+                      as in ``fw_table``, queue room      Yices                  1 s
+                      proved from the record slots
 ====================  ==================================  =====================  ========
 
 ``dv/formal/notes.rst`` gives each job's assumptions, abstractions and bounds.
@@ -1832,7 +1835,10 @@ cycles after the last one ended. ``denoise_room`` shows from these that no beat 
 the denoiser's 16-beat buffer full and no threshold its two-entry queue full. The
 estimator's descriptor queue finds room for every descriptor, because the sequencer
 starts a frame only while ``ce_slot_free`` is high (``fs_progress``), and
-``chan_est_pace`` proves the room from that start rule. The bound of the front end's L-STF
+``chan_est_pace`` proves the room from that start rule. The back end's descriptor queue
+has a place for every frame table entry, and ``fw_desc_room`` proves from the record
+slots and one burst per descriptor that every burst finds room, also behind a frame
+that waits for output room. The bound of the front end's L-STF
 rests on units that no job covers, the reference chain's detector and the estimator's
 period tests and boundary report. The top-level checks of record and TLAST counts and
 the watchdog of 20000 cycles without output cover these in simulation.
@@ -1910,7 +1916,8 @@ of ``chan_est_pace`` (``a_end_after_descriptor``, ``a_room_after_end``,
 ``a_burst_beats``, ``a_good_gap``), and ``agc_eq_record_chk``, in ``agc_eq_demap_chk.sv``, those of
 ``eq_record`` (``a_record_push``, ``a_record_fields``, ``a_record_warnings``). The
 properties of ``fw_table`` are ``a_table`` of ``agc_fft_weights_chk`` and
-``a_reserve_free`` and ``a_push_reserved`` of ``agc_regs_chk``. The order checker
+``a_reserve_free`` and ``a_push_reserved`` of ``agc_regs_chk``, and those of
+``fw_desc_room`` are ``a_desc_fifo`` and ``a_desc_table`` of ``agc_fft_weights_chk``. The order checker
 ``agc_fifo_order_chk`` holds those of ``fifo_ram`` and ``fifo_ram512`` in the top-level
 testbench, and ``agc_resamp_buffer_inv_chk`` those of ``resamp_identity``.
 

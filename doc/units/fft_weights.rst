@@ -76,6 +76,13 @@ down, UQ18.6) and its beat count. Its taps go into one of two tap slots
 build). Bursts arrive in the order of the descriptors
 on ``fe_ctx``, so the n-th burst belongs to the n-th frame table entry.
 
+The descriptor queue has eight places, one per frame table entry. A frame at the head
+can wait in BLOCKS for output room as long as the sink stalls, and every frame started
+behind it sends its burst in that time, so only the table bounds the queue. The record
+slots bound the table (``interface.rst``). The queue keeps the context without the
+record fields from ``SNR`` on, which are zero until the equalizer fills them, so that
+the eight places fit in flops. Those fields leave the unit as zero.
+
 Frame sequencer
 ~~~~~~~~~~~~~~~
 
@@ -645,13 +652,19 @@ Verification
 ------------
 
 ``dv/unit/weights`` drives a synthetic estimation stream (tags wrap through 2^32 in the
-first frame), four descriptors and CIR bursts made by NumPy:
+first frame), five descriptors and CIR bursts made by NumPy:
 
 - frame 1: 16-QAM, ``N_B`` 3, ``n_t = -5``, admission held off for its first blocks
 - frame 2: error code 3 (terminator only)
 - frame 3: ``N_B`` 4, ``n_t = -16``, data abort (code 4) after two complete blocks and
   beat 40 of the third
 - frame 4: ``N_B`` 2, ``n_t = -9``
+- frame 5: ``N_B`` 2, ``n_t = -3``, its CIR burst before its first data beat
+- queue run, after the frames above: frame 6 (``N_B`` 1) sends its descriptor and
+  burst but no data, so it waits at the head, and frames 7 to 13 with error code 3
+  follow with a descriptor and a one-beat burst each. The descriptor queue then holds
+  all eight. A data abort (code 8) ends frame 6, and all eight terminators must leave
+  in order with their codes. With a queue of four places the fifth burst is refused.
 
 The same frames run in both builds at once, one DUT each, from the ``small`` and
 ``large`` folders that ``gen.py`` writes. Tap ``l`` of a burst is the path at lag
@@ -710,8 +723,10 @@ cycle of its read (``a_edge_collision``), and by a pass started by an issue
 (``a_edge_after_issue``). A unit that started its pass 45 cycles after the issue failed
 ``a_edge_written``. It also asserts: no bins and terminator in one cycle,
 64-beat blocks, admission only with room and at most one block per 64 cycles, no
-frame table, descriptor or token queue overflow, block buffer occupancy below its
-depth, and ``1/beta`` ready at block 0's last beat.
+frame table, descriptor or token queue overflow, no more descriptors queued than table
+entries (``a_desc_table``), zero equalizer record fields on the CIR bursts
+(``a_desc_unfilled``), block buffer occupancy below its depth, and ``1/beta`` ready at
+block 0's last beat.
 
 ``dv/unit/track`` runs ``agc_fw_track_factor`` with two and four chains side by side
 over 32 blocks each: the phases 0, half a sample, just below half a sample and just
