@@ -197,7 +197,9 @@ A case entry's ``aborts`` list ends frames inside a field. Each entry names its
   ``dropped_lines``. A drop is not combined with a reset or ``check_gain``.
 - ``"kind": "overflow"`` marks the case's first frame as ended by a block buffer
   overflow. It needs a single LLR stall from the start (``stall_period`` longer than
-  the case) that lasts 2048 lines past the overflow.
+  the case) that lasts 2048 lines past the overflow. On a later frame it marks a frame
+  started during the stall behind a first frame that waits for output room
+  (``verification.rst``), which ends with ``OVERFLOW`` and no block.
 
 The generator refuses a stop or a drop within 384 samples of a field edge or of the
 STF check, and one in the data field where a block's writing ends from 320 samples

@@ -226,6 +226,13 @@ never from the RTL.
   reservation). The generator refuses the case when one of these does not hold, when
   the room depends on when a block is admitted, or when a frame starts within 1024
   cycles of the end of the stall plus the time to drain it.
+- A first frame whose last block cannot be admitted during such a stall admits
+  ``floor(510 / b)`` blocks and waits for room with the rest in the block buffer, which
+  must hold them, its final GI and the block read last. It holds its admitted beats and
+  its terminator reservation and completes once the sink drains. Frames are served in
+  order, so every frame started behind it during the stall finds the buffer held and
+  ends with ``OVERFLOW`` and no block. The case marks each such frame as an overflow,
+  and the generator refuses the case when a mark and the room rule disagree.
 - Two abort causes of one frame must lie at least 128 samples apart, or the
   generator refuses the case.
 - A case's ``aborts`` end frames where the case places them (``case_files.rst``). A stop
@@ -1410,6 +1417,15 @@ the frame sequencer's checker or the sinks.
        CEF reserve the last eight beats for their terminators (``INPUT``), two clean
        frames during the stall find no terminator beat and do not start, and two frames
        after the stall start as usual
+     - R2-5, DR-9, invariant: one record and one TLAST per started frame
+     - both
+   * - ``desc_queue_stall``
+     - LLR sink stalled for its first 34600 cycles, status sink ready, eleven 38-block
+       QPSK frames at 28 dB 400 to 800 chips apart: the first admits 36 blocks and
+       waits, seven started behind it reserve the last seven beats and end with
+       ``OVERFLOW`` and no block, three count in ``MISSED_DET``; after the stall the
+       first completes with 38 blocks, the seven records and terminators follow in
+       order, and a later frame decodes exactly
      - R2-5, DR-9, invariant: one record and one TLAST per started frame
      - both
    * - ``reset_mid_traffic``

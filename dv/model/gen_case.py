@@ -670,27 +670,39 @@ class Stimulus:
     def check_reservations(self, records):
         """Checks the missed flags against the output FIFO room while the LLR sink is in its
         first stall, where nothing drains. A frame starts when the room left after the beats
-        and terminator reservations of the frames started before it is at least one."""
+        and terminator reservations of the frames started before it is at least one. A
+        frame that waits for room holds its admitted beats and its terminator reservation,
+        and every frame started behind it must be marked as an overflow."""
         case = self.case
         stall_len, stall_period = int(case["stall_len"]), int(case["stall_period"])
+        queued = [index for index, plan in enumerate(self.planned) if plan.get("queued")]
         if stall_len <= 0 or int(case["ready_pct"]) < 100:
             if any(record["missed"] for record in records) and int(case["status_ready_pct"]) >= 100:
                 raise ValueError("a frame is marked missed, but neither sink stalls")
+            if queued:
+                raise ValueError("frame %d is marked as an overflow behind a waiting frame, but the LLR sink "
+                                 "does not stall" % queued[0])
             return
         if stall_period < self.total // LANES + int(case["max_cycles"]):
-            if any(record["missed"] for record in records):
-                raise ValueError("missed frames need a single LLR stall from the start")
+            if any(record["missed"] for record in records) or queued:
+                raise ValueError("missed and queued frames need a single LLR stall from the start")
             return
+
+        def held(plan, record):
+            if plan.get("waiting") is not None:
+                return plan["waiting"] * self.block_beats(plan) + 1
+            return self.frame_beats(plan, record)
 
         held_low = held_high = 0
         started = []
+        in_stall = 0
+        waiting = None
         for index, (plan, record) in enumerate(zip(self.planned, records)):
             start = self.field_times(plan)["start"]
             beat = int(start) // LANES
             if beat + STALL_GUARD <= stall_len:
-                held_low = sum(self.frame_beats(p, r) if p["end"] + ADMIT_SETTLE <= start else 1
-                               for p, r in started)
-                held_high = sum(self.frame_beats(p, r) for p, r in started)
+                held_low = sum(held(p, r) if p["end"] + ADMIT_SETTLE <= start else 1 for p, r in started)
+                held_high = sum(held(p, r) for p, r in started)
                 if OUT_FIFO_BEATS - held_low < 1:
                     refused = True
                 elif OUT_FIFO_BEATS - held_high >= 1:
@@ -698,7 +710,7 @@ class Stimulus:
                 else:
                     raise ValueError("frame %d: room at its start is between %d and %d beats"
                                      % (index, OUT_FIFO_BEATS - held_high, OUT_FIFO_BEATS - held_low))
-            elif beat >= stall_len + held_high + STALL_GUARD:
+            elif beat >= stall_len + sum(self.frame_beats(p, r) for p, r in started[:in_stall]) + STALL_GUARD:
                 refused = False
             else:
                 raise ValueError("frame %d starts at beat %d, too close to the end of the LLR stall "
@@ -709,15 +721,50 @@ class Stimulus:
                 raise ValueError("frame %d: %s, the room rule says it %s" % (
                     index, "marked missed" if record["missed"] else "expected to start",
                     "is refused" if refused else "starts"))
-            if not refused:
-                started.append((plan, record))
+            if refused:
+                continue
+            started.append((plan, record))
+            if beat + STALL_GUARD <= stall_len:
+                in_stall = len(started)
+
+            # Behind a waiting frame the block buffer stays held until the stall ends
+            behind = waiting is not None and beat + STALL_GUARD <= stall_len
+            if behind != bool(plan.get("queued")):
+                raise ValueError("frame %d: %s, but %s" % (
+                    index, "marked as an overflow" if plan.get("queued") else "not marked as an overflow",
+                    "no frame before it waits" if waiting is None else "frame %d waits for room" % waiting))
+            if behind and self.field_times(plan)["data"] // LANES + STALL_GUARD > stall_len:
+                raise ValueError("frame %d: its data field begins too close to the end of the LLR stall" % index)
 
             # The last block must still be admitted with the frame's own terminator reserved, one
             # beat held back and the next frame's reservation possibly in, so three beats spare.
-            if not refused and record["blocks"] and beat + STALL_GUARD <= stall_len:
+            if record["blocks"] and beat + STALL_GUARD <= stall_len:
                 data = self.frame_beats(plan, dict(record, error=agc_rx.ERR_NONE))
                 if held_high + data + 3 > OUT_FIFO_BEATS:
-                    raise ValueError("frame %d: its last block cannot be admitted during the stall" % index)
+                    plan["waiting"] = self.waiting_blocks(index, plan, record)
+                    waiting = index
+                    if self.field_times(plan)["end"] // LANES + STALL_GUARD > stall_len:
+                        raise ValueError("frame %d: the LLR stall ends before its transmission" % index)
+
+    def block_beats(self, plan):
+        return agc_tx.DATA_LEN * 2 * plan["cfg"].bits_per_axis // agc_rx.LLR_PER_BEAT
+
+    def waiting_blocks(self, index, plan, record):
+        """Blocks admitted of a frame that completes after the stall. It starts with the
+        output FIFOs empty and admits (512 - 2) // b blocks of b beats, as an overflow frame
+        does. The blocks left wait in the block buffer for output room, so they, the final
+        GI and the block read last (held from 12 beats before its window) must fit its depth."""
+        if index != 0 or record["error"] != agc_rx.ERR_NONE:
+            raise ValueError("frame %d: its last block cannot be admitted during the stall" % index)
+        per_block = self.block_beats(plan)
+        admitted = (OUT_FIFO_BEATS - 2) // per_block
+        held = (record["blocks"] - admitted + 1) * agc_tx.BLOCK_LEN // LANES + agc_tx.GI_LEN // LANES + 12
+        if held > agc_tx.BLOCK_LEN // LANES * BUFFER_BLOCKS[self.build]:
+            raise ValueError("frame %d: %d blocks wait for output room, more than the block buffer holds"
+                             % (index, record["blocks"] - admitted))
+        if index + 1 < len(self.planned) and self.field_times(self.planned[index + 1])["start"] < plan["end"]:
+            raise ValueError("frame %d: the next frame starts before its blocks are admitted" % index)
+        return admitted
 
     # ABORT TIMES
     def field_times(self, plan):
@@ -1841,11 +1888,12 @@ class Stimulus:
         stops once a block no longer fits the room left after the frame's terminator beat
         and the beat held back, so the frame delivers (512 - 2) // b blocks of b beats. The
         block buffer then fills, and the overflow ends the frame's writing. The front end
-        runs the frame to its end, which is where its slips stop."""
+        runs the frame to its end, which is where its slips stop. A later frame marked as
+        an overflow is one queued behind a waiting frame."""
         case, cfg = self.case, plan["cfg"]
         if index != 0:
-            raise ValueError("frame %d: an overflow frame must come first, so the FIFOs are empty at its start"
-                             % index)
+            self.queued_outcome(plan, record, times, early)
+            return
         per_block = agc_tx.DATA_LEN * 2 * cfg.bits_per_axis // agc_rx.LLR_PER_BEAT
         admitted = (OUT_FIFO_BEATS - 2) // per_block
         buffered = BUFFER_BLOCKS[self.build]
@@ -1859,6 +1907,17 @@ class Stimulus:
                              % (overflow // LANES + 2 * STALL_GUARD))
         record.update(error=agc_rx.ERR_OVERFLOW, blocks=admitted, final_gi_missed=False, dropout=True,
                       dropout_at=overflow)
+        record["warn_mask"] &= early
+        record["warn_value"] &= early
+
+    def queued_outcome(self, plan, record, times, early):
+        """A frame that starts while an earlier frame waits for output room with its last
+        blocks in the block buffer. Frames are served in order, so its writing finds the
+        buffer held and overflows (or its CIR burst finds both tap slots in use), and it ends
+        with OVERFLOW and no block. check_reservations confirms the waiting frame."""
+        plan["queued"] = True
+        record.update(error=agc_rx.ERR_OVERFLOW, blocks=0, final_gi_missed=False, dropout=True,
+                      dropout_at=times["data"])
         record["warn_mask"] &= early
         record["warn_value"] &= early
 
