@@ -100,6 +100,7 @@ module agc_fft_weights #(
   wire [           15:0] frame_rate;
   wire                   term_issue;
   wire                   out_block0;
+  wire                   start_free;
 
   agc_fw_control #(
       .NUM_CHAINS(NC),
@@ -124,6 +125,7 @@ module agc_fft_weights #(
       .cir_last          (cir_last),
       .cir_nvar          (cir_nvar),
       .cir_ctx           (cir_ctx),
+      .start_free        (start_free),
       .eq_room_beats     (eq_room_beats),
       .blk_admit         (blk_admit),
       .blk_admit_beats   (blk_admit_beats),
@@ -333,7 +335,8 @@ module agc_fft_weights #(
       .trk_keep   (trk_keep),
       .trk_bins   (trk_bins),
       .m_valid    (pass_phase_valid),
-      .m_phase    (pass_phase)
+      .m_phase    (pass_phase),
+      .parity_free(start_free)
   );
 
   wire              edge_wr_en;

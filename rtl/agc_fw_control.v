@@ -33,6 +33,9 @@ module agc_fw_control #(
     input wire [            `AGC_CTX_W-1:0] cir_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Decision update
+    input wire start_free,  // no block of the frame two before waits for its update
+
     // Admission
     input  wire [9:0] eq_room_beats,
     output reg        blk_admit,
@@ -494,7 +497,7 @@ module agc_fw_control #(
             end else if (head_tap_overflow) begin
               term_code_reg <= `AGC_ERR_OVERFLOW;
               state_reg     <= ST_TERM;
-            end else begin
+            end else if (start_free) begin
               frame_start      <= 1'b1;
               frame_nvar       <= head_nvar;
               frame_frac       <= head_frac[16*NC-1:0];
