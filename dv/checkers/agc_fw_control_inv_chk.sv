@@ -160,7 +160,8 @@ bind agc_fw_control agc_fw_control_inv_chk #(
     .blk_rd_beat    (blk_rd_beat),
     .blk_rd_rot     (blk_rd_rot),
     .state          (state_reg),
-    .work_waiting   (desc_valid && (tab_count_reg != 4'd0)),
+    .work_waiting   (desc_valid && (tab_count_reg != 4'd0) &&
+                     (start_free || (head_error != `AGC_ERR_NONE) || head_tap_overflow)),
     .token_room     (token_ready),
     .frame_done     (head_overflow || (block_reg == head_nb) || (head_ended && !block_avail))
 );
