@@ -11,6 +11,7 @@ module fw_progress_props (
     input logic [          15:0] est_drift,
     input logic                  fe_data_abort,
     input logic [`AGC_ERR_W-1:0] fe_data_abort_code,
+    input logic                  start_free,
     input logic                  cir_valid,
     input logic                  cir_first,
     input logic                  cir_last,
@@ -66,6 +67,7 @@ module fw_progress_props (
       .cir_last          (cir_last),
       .cir_nvar          (`AGC_NVAR_W'(0)),
       .cir_ctx           (cir_ctx),
+      .start_free        (start_free),
       .eq_room_beats     (eq_room_beats),
       .blk_admit         (blk_admit),
       .blk_admit_beats   (blk_admit_beats),
@@ -104,7 +106,8 @@ module fw_progress_props (
   localparam logic [1:0] ST_TERM = 2'd2;
 
   wire [1:0] state = dut.state_reg;
-  wire       work_waiting = dut.desc_valid && (dut.tab_count_reg != 4'd0);
+  wire       work_waiting = dut.desc_valid && (dut.tab_count_reg != 4'd0) &&
+      (start_free || dut.head_error != `AGC_ERR_NONE || dut.head_tap_overflow);
   wire       token_room = dut.token_ready;
 
   // The unit note's exit rule of a frame: every block issued, or the writing ended (or
@@ -132,20 +135,24 @@ module fw_progress_props (
   end
 
   logic idle_with_work;
+  logic start_free_before;
 
   always_ff @(posedge clk) begin
-    idle_with_work <= rst_n && (state == ST_IDLE) && work_waiting;
+    idle_with_work    <= rst_n && (state == ST_IDLE) && work_waiting;
+    start_free_before <= start_free;
   end
 
   // PROPERTIES
-  // IDLE is left in the cycle after a descriptor reaches the head, TERM in the first
-  // cycle with room in the token queue, and BLOCKS within 64 cycles of its exit rule,
-  // because the last block read holds the reader for 63 cycles and the CIR feed runs
-  // for 64.
+  // IDLE is left in the cycle after a descriptor reaches the head, with the decision
+  // update's parity free for a frame that starts, TERM in the first cycle with room in
+  // the token queue, and BLOCKS within 64 cycles of its exit rule, because the last block
+  // read holds the reader for 63 cycles and the CIR feed runs for 64. A frame starts only
+  // with the parity free in the cycle before.
   always_comb begin
     if (reset_seen && rst_n) begin
       assert (state != 2'd3);
       if (idle_with_work) assert (state != ST_IDLE);
+      if (dut.frame_start) assert (start_free_before);
       if (state == ST_TERM) assert (term_wait == 8'd0);
       if (state == ST_BLOCKS) assert (done_wait <= 8'd64);
     end
