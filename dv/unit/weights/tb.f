@@ -45,5 +45,6 @@ dv/checkers/agc_fft_chk.sv
 dv/checkers/agc_fft_weights_chk.sv
 dv/checkers/agc_fw_delay_rot_chk.sv
 dv/checkers/agc_fw_control_inv_chk.sv
+dv/checkers/agc_fw_track_update_chk.sv
 dv/unit/weights/tb_weights_case.sv
 dv/unit/weights/tb_weights.sv

@@ -186,6 +186,19 @@ module tb_weights_case #(
   wire term_valid;
   wire [`AGC_CTX_W-1:0] term_ctx;
 
+  // DECISION WORDS
+  // Every equalized beat comes back as a decision word with trk_keep low, so each block
+  // passes its update without a step and the phases stay at the frame's start.
+  reg trk_valid;
+  reg trk_first;
+  reg trk_last;
+
+  always @(posedge clk) begin
+    trk_valid <= rst_n && eqb_valid;
+    trk_first <= eqb_first;
+    trk_last  <= eqb_last;
+  end
+
   agc_fft_weights #(
       .NUM_CHAINS (NC),
       .NUM_STREAMS(NS)
@@ -220,7 +233,12 @@ module tb_weights_case #(
       .eqb_ctx           (eqb_ctx),
       .eqb_beta_inv      (eqb_beta_inv),
       .term_valid        (term_valid),
-      .term_ctx          (term_ctx)
+      .term_ctx          (term_ctx),
+      .trk_valid         (trk_valid),
+      .trk_first         (trk_first),
+      .trk_last          (trk_last),
+      .trk_keep          (1'b0),
+      .trk_bins          ('0)
   );
 
   // EXPECTED SEQUENCE: frame 1 blocks 0..2, its terminator, frame 2 terminator, frame 3
