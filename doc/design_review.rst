@@ -770,12 +770,17 @@ give the figures the model measured.
        back end for output room. Seven more frames start on the record slots, and each
        sends its CIR burst behind it. The back end's descriptor queue had four places,
        so the fifth burst was refused. The large build then delivered 4 records and 4
-       TLAST frames per stream for 8 started frames.
+       TLAST frames per stream for 8 started frames. With room for every burst, the
+       third frame with a tap slot started about 140 cycles after the first frame's last
+       issue and took that frame's parity in the decision update while its last blocks
+       still waited for their updates (``a_parity_free``).
      - high
      - The descriptor queue has one place per frame table entry, eight, and the record
        slots bound the table (``units/fft_weights.rst``). The queue leaves out the record
        fields that the equalizer fills, which are zero until then, so the eight places
-       stay in flops.
+       stay in flops. The frame sequencer of the back end starts a frame only when the
+       decision update holds no block of the frame two before it (``start_free``).
      - ``desc_queue_stall`` (both builds); ``fw_desc_room`` (room proved from the record
-       slots, planted faults U1 to U3); the queue run of the ``weights`` unit test;
-       ``a_desc_fifo`` and ``a_desc_table`` in ``agc_fft_weights_chk``
+       slots, planted faults U1 to U3); ``fw_progress`` (start rule, planted fault P5);
+       the queue run of the ``weights`` unit test; ``a_desc_fifo`` and ``a_desc_table``
+       in ``agc_fft_weights_chk``, ``a_parity_free`` in ``agc_fw_track_update_chk``

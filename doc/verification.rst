@@ -1815,7 +1815,8 @@ shares its harness, so the table now runs 21 jobs. ``fs_progress`` with it prove
 and its faults G1 to G11 and H1 were caught again.
 
 The back end's progress is proved from the moment each state's exit rule holds: IDLE
-is left in the next cycle, TERM in the first cycle with room in the token queue and
+is left in the next cycle (for a frame that starts, once the decision update holds no
+block of the frame two before), TERM in the first cycle with room in the token queue and
 BLOCKS within 64 cycles. The front end's frame sequencer is treated the same way: every
 state is left in the cycle after its exit rule holds, and the STF, CEF and data field
 last ``R_S N_S + 1``, ``10 N_C`` and ``512 N_B + 64`` chips from the boundary.

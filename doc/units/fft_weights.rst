@@ -87,8 +87,9 @@ Frame sequencer
 ~~~~~~~~~~~~~~~
 
 Frames are served strictly in order. A frame starts when the previous frame's
-terminator has been issued and its burst is at the head of the queue. The sequencer
-then:
+terminator has been issued, its burst is at the head of the queue and the decision
+update holds no block of the frame two before it (``start_free``, see Decision update).
+The sequencer then:
 
 1. feeds the tap slot to the CIR engines for 64 cycles per round (taps past ``L_CIR``
    are zero), one round in the small build and two in the large build, and gives the
@@ -584,8 +585,12 @@ Decisions and error). It keeps:
 - the running phase, and the phase after each of the last 16 blocks.
 
 The two parities let the last blocks of a frame be updated while the next frame's CIR
-beats arrive. A frame must not start while blocks of the frame two before it are still
-held, which frames with a preamble between them never come near.
+beats arrive. A new frame takes the parity of the frame two before it, so the unit
+counts the blocks of each parity between their issue and their update and drives
+``parity_free`` while none of the other parity is held. The frame sequencer starts a
+frame only then. Frames with a preamble between them never wait for it, but frames that
+queue behind a frame waiting for output room can start a few hundred cycles apart,
+within the 465 cycles that a block may take to its update.
 
 The decision blocks pair with the stored blocks in order. The first word of a block
 takes the phase base, which is the frame's starting phase for the frame's block 0 and
@@ -638,6 +643,8 @@ port                          width                  meaning
                                                      (``units/tracker.rst``)
 ``m_valid``, ``m_phase``      1, NC x 16             the phase of the block issued 11 cycles
                                                      before
+``parity_free``               1                      no block of the parity that the next
+                                                     frame takes waits for its update
 ============================  =====================  ==============================================
 
 The unit expects exactly one decision block for every issued block, in order, each word
@@ -665,6 +672,9 @@ first frame), five descriptors and CIR bursts made by NumPy:
   follow with a descriptor and a one-beat burst each. The descriptor queue then holds
   all eight. A data abort (code 8) ends frame 6, and all eight terminators must leave
   in order with their codes. With a queue of four places the fifth burst is refused.
+
+The bench returns every equalized beat as a decision word with ``trk_keep`` low, so
+every block passes its update without a step and the next frame can start.
 
 The same frames run in both builds at once, one DUT each, from the ``small`` and
 ``large`` folders that ``gen.py`` writes. Tap ``l`` of a burst is the path at lag
