@@ -771,7 +771,7 @@ give the figures the model measured.
        sends its CIR burst behind it. The back end's descriptor queue had four places,
        so the fifth burst was refused. The large build then delivered 4 records and 4
        TLAST frames per stream for 8 started frames. With room for every burst, the
-       third frame with a tap slot started about 140 cycles after the first frame's last
+       third frame with a tap slot started two CIR feeds after the first frame's last
        issue and took that frame's parity in the decision update while its last blocks
        still waited for their updates (``a_parity_free``).
      - high

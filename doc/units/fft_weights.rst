@@ -588,9 +588,9 @@ The two parities let the last blocks of a frame be updated while the next frame'
 beats arrive. A new frame takes the parity of the frame two before it, so the unit
 counts the blocks of each parity between their issue and their update and drives
 ``parity_free`` while none of the other parity is held. The frame sequencer starts a
-frame only then. Frames with a preamble between them never wait for it, but frames that
-queue behind a frame waiting for output room can start a few hundred cycles apart,
-within the 465 cycles that a block may take to its update.
+frame only then. Frames with a preamble between them never wait for it. Frames that
+queue behind a frame waiting for output room can, because a frame without blocks
+takes only its CIR feed, and a block may take 465 cycles from its issue to its update.
 
 The decision blocks pair with the stored blocks in order. The first word of a block
 takes the phase base, which is the frame's starting phase for the frame's block 0 and
