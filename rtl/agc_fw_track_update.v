@@ -1160,27 +1160,6 @@ module agc_fw_track_update #(
   assign update_valid = step_line_reg[STEP_LAT-1];
   assign update_num   = step_num_reg;
   wire [2:0] update_slot = update_num[2:0];
-
-  // BLOCKS HELD PER PARITY
-  // A new frame takes the parity of the frame two before it, so the back end starts it
-  // only once every block of that parity has passed its update. Frames that queue behind
-  // a frame waiting for output room start closer than that.
-  reg [3:0] held_reg[0:1];
-  wire update_parity = slot_parity[update_slot];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      held_reg[0] <= 4'd0;
-      held_reg[1] <= 4'd0;
-    end else begin
-      held_reg[0] <= held_reg[0] + {3'd0, blk_start && !parity_reg} -
-          {3'd0, update_valid && !update_parity};
-      held_reg[1] <= held_reg[1] + {3'd0, blk_start && parity_reg} -
-          {3'd0, update_valid && update_parity};
-    end
-  end
-
-  assign parity_free = (held_reg[!parity_reg] == 4'd0);
   wire [NC*16-1:0] update_base = slot_first[update_slot] ? start_reg[slot_parity[update_slot]] :
       psi_run_reg;
   reg [NC*16-1:0] psi_next;
@@ -1205,5 +1184,26 @@ module agc_fw_track_update #(
       history_reg[update_num] <= psi_next;
     end
   end
+
+  // BLOCKS HELD PER PARITY
+  // A new frame takes the parity of the frame two before it, so the back end starts it
+  // only once every block of that parity has passed its update. Frames that queue behind
+  // a frame waiting for output room start closer than that.
+  reg [3:0] held_reg[0:1];
+  wire update_parity = slot_parity[update_slot];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg[0] <= 4'd0;
+      held_reg[1] <= 4'd0;
+    end else begin
+      held_reg[0] <= held_reg[0] + {3'd0, blk_start && !parity_reg} -
+          {3'd0, update_valid && !update_parity};
+      held_reg[1] <= held_reg[1] + {3'd0, blk_start && parity_reg} -
+          {3'd0, update_valid && update_parity};
+    end
+  end
+
+  assign parity_free = (held_reg[!parity_reg] == 4'd0);
 
 endmodule
