@@ -1812,7 +1812,9 @@ catch them. All 56 rows of that table were caught, in 412 s one at a time in the
 run. With the rows of the three newest jobs the table has 63, and ``make formal JOBS=2``
 proved all 22 jobs in 403 s and caught all 63 rows in 236 s more. The descriptor pacing was then moved into ``fs_progress``, which
 shares its harness, so the table now runs 21 jobs. ``fs_progress`` with it proved in 3 s,
-and its faults G1 to G11 and H1 were caught again.
+and its faults G1 to G11 and H1 were caught again. With ``fw_desc_room`` the table runs
+22 jobs and 69 planted faults, and ``make formal JOBS=2`` proved all 22 jobs in 182 s and
+caught all 69 faults in 175 s more.
 
 The back end's progress is proved from the moment each state's exit rule holds: IDLE
 is left in the next cycle (for a frame that starts, once the decision update holds no
