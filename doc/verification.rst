@@ -226,6 +226,13 @@ never from the RTL.
   reservation). The generator refuses the case when one of these does not hold, when
   the room depends on when a block is admitted, or when a frame starts within 1024
   cycles of the end of the stall plus the time to drain it.
+- A first frame whose last block cannot be admitted during such a stall admits
+  ``floor(510 / b)`` blocks and waits for room with the rest in the block buffer, which
+  must hold them, its final GI and the block read last. It holds its admitted beats and
+  its terminator reservation and completes once the sink drains. Frames are served in
+  order, so every frame started behind it during the stall finds the buffer held and
+  ends with ``OVERFLOW`` and no block. The case marks each such frame as an overflow,
+  and the generator refuses the case when a mark and the room rule disagree.
 - Two abort causes of one frame must lie at least 128 samples apart, or the
   generator refuses the case.
 - A case's ``aborts`` end frames where the case places them (``case_files.rst``). A stop
@@ -1413,6 +1420,15 @@ the frame sequencer's checker or the sinks.
        after the stall start as usual
      - R2-5, DR-9, invariant: one record and one TLAST per started frame
      - both
+   * - ``desc_queue_stall``
+     - LLR sink stalled for its first 34600 cycles, status sink ready, eleven 38-block
+       QPSK frames at 28 dB 400 to 800 chips apart: the first admits 36 blocks and
+       waits, seven started behind it reserve the last seven beats and end with
+       ``OVERFLOW`` and no block, three count in ``MISSED_DET``; after the stall the
+       first completes with 38 blocks, the seven records and terminators follow in
+       order, and a later frame decodes exactly
+     - R2-5, DR-9, invariant: one record and one TLAST per started frame
+     - both
    * - ``reset_mid_traffic``
      - reset while frame 1's last blocks are in the back end, registers rewritten,
        only frame 2 expected, an access in the first cycle after each reset
@@ -1831,6 +1847,9 @@ job                   design, sizes                       method                
 ``denoise_room``      ``agc_denoise``, 2 chains, 2        k-induction, depth 4,  proved,
                       streams, zero taps, the             Bitwuzla               26 s
                       estimator's queue as a count
+``fw_desc_room``      ``agc_fw_control`` and status FIFO  k-induction, depth 2,  proved,
+                      as in ``fw_table``, queue room      Yices                  1 s
+                      proved from the record slots
 ====================  ==================================  =====================  ========
 
 ``dv/formal/notes.rst`` gives each job's assumptions, abstractions and bounds.
@@ -1843,10 +1862,13 @@ catch them. All 56 rows of that table were caught, in 412 s one at a time in the
 run. With the rows of the three newest jobs the table has 63, and ``make formal JOBS=2``
 proved all 22 jobs in 403 s and caught all 63 rows in 236 s more. The descriptor pacing was then moved into ``fs_progress``, which
 shares its harness, so the table now runs 21 jobs. ``fs_progress`` with it proved in 3 s,
-and its faults G1 to G11 and H1 were caught again.
+and its faults G1 to G11 and H1 were caught again. With ``fw_desc_room`` the table runs
+22 jobs and 69 planted faults, and ``make formal JOBS=2`` proved all 22 jobs in 182 s and
+caught all 69 faults in 175 s more.
 
 The back end's progress is proved from the moment each state's exit rule holds: IDLE
-is left in the next cycle, TERM in the first cycle with room in the token queue and
+is left in the next cycle (for a frame that starts, once the decision update holds no
+block of the frame two before), TERM in the first cycle with room in the token queue and
 BLOCKS within 64 cycles. The front end's frame sequencer is treated the same way: every
 state is left in the cycle after its exit rule holds, and the STF, CEF and data field
 last ``R_S N_S + 1``, ``10 N_C`` and ``512 N_B + 64`` chips from the boundary.
@@ -1882,7 +1904,10 @@ cycles after the last one ended. ``denoise_room`` shows from these that no beat 
 the denoiser's 16-beat buffer full and no threshold its two-entry queue full. The
 estimator's descriptor queue finds room for every descriptor, because the sequencer
 starts a frame only while ``ce_slot_free`` is high (``fs_progress``), and
-``chan_est_pace`` proves the room from that start rule. The bound of the front end's L-STF
+``chan_est_pace`` proves the room from that start rule. The back end's descriptor queue
+has a place for every frame table entry, and ``fw_desc_room`` proves from the record
+slots and one burst per descriptor that every burst finds room, also behind a frame
+that waits for output room. The bound of the front end's L-STF
 rests on units that no job covers, the reference chain's detector and the estimator's
 period tests and boundary report. The top-level checks of record and TLAST counts and
 the watchdog of 20000 cycles without output cover these in simulation.
@@ -1960,7 +1985,8 @@ of ``chan_est_pace`` (``a_end_after_descriptor``, ``a_room_after_end``,
 ``a_burst_beats``, ``a_good_gap``), and ``agc_eq_record_chk``, in ``agc_eq_demap_chk.sv``, those of
 ``eq_record`` (``a_record_push``, ``a_record_fields``, ``a_record_warnings``). The
 properties of ``fw_table`` are ``a_table`` of ``agc_fft_weights_chk`` and
-``a_reserve_free`` and ``a_push_reserved`` of ``agc_regs_chk``. The order checker
+``a_reserve_free`` and ``a_push_reserved`` of ``agc_regs_chk``, and those of
+``fw_desc_room`` are ``a_desc_fifo`` and ``a_desc_table`` of ``agc_fft_weights_chk``. The order checker
 ``agc_fifo_order_chk`` holds those of ``fifo_ram`` and ``fifo_ram512`` in the top-level
 testbench, and ``agc_resamp_buffer_inv_chk`` those of ``resamp_identity``.
 

@@ -76,12 +76,20 @@ down, UQ18.6) and its beat count. Its taps go into one of two tap slots
 build). Bursts arrive in the order of the descriptors
 on ``fe_ctx``, so the n-th burst belongs to the n-th frame table entry.
 
+The descriptor queue has eight places, one per frame table entry. A frame at the head
+can wait in BLOCKS for output room as long as the sink stalls, and every frame started
+behind it sends its burst in that time, so only the table bounds the queue. The record
+slots bound the table (``interface.rst``). The queue keeps the context without the
+record fields from ``SNR`` on, which are zero until the equalizer fills them, so that
+the eight places fit in flops. Those fields leave the unit as zero.
+
 Frame sequencer
 ~~~~~~~~~~~~~~~
 
 Frames are served strictly in order. A frame starts when the previous frame's
-terminator has been issued and its burst is at the head of the queue. The sequencer
-then:
+terminator has been issued, its burst is at the head of the queue and the decision
+update holds no block of the frame two before it (``start_free``, see Decision update).
+The sequencer then:
 
 1. feeds the tap slot to the CIR engines for 64 cycles per round (taps past ``L_CIR``
    are zero), one round in the small build and two in the large build, and gives the
@@ -577,8 +585,12 @@ Decisions and error). It keeps:
 - the running phase, and the phase after each of the last 16 blocks.
 
 The two parities let the last blocks of a frame be updated while the next frame's CIR
-beats arrive. A frame must not start while blocks of the frame two before it are still
-held, which frames with a preamble between them never come near.
+beats arrive. A new frame takes the parity of the frame two before it, so the unit
+counts the blocks of each parity between their issue and their update and drives
+``parity_free`` while none of the other parity is held. The frame sequencer starts a
+frame only then. Frames with a preamble between them never wait for it. Frames that
+queue behind a frame waiting for output room can, because a frame without blocks
+takes only its CIR feed, and a block may take 465 cycles from its issue to its update.
 
 The decision blocks pair with the stored blocks in order. The first word of a block
 takes the phase base, which is the frame's starting phase for the frame's block 0 and
@@ -631,6 +643,8 @@ port                          width                  meaning
                                                      (``units/tracker.rst``)
 ``m_valid``, ``m_phase``      1, NC x 16             the phase of the block issued 11 cycles
                                                      before
+``parity_free``               1                      no block of the parity that the next
+                                                     frame takes waits for its update
 ============================  =====================  ==============================================
 
 The unit expects exactly one decision block for every issued block, in order, each word
@@ -645,13 +659,22 @@ Verification
 ------------
 
 ``dv/unit/weights`` drives a synthetic estimation stream (tags wrap through 2^32 in the
-first frame), four descriptors and CIR bursts made by NumPy:
+first frame), five descriptors and CIR bursts made by NumPy:
 
 - frame 1: 16-QAM, ``N_B`` 3, ``n_t = -5``, admission held off for its first blocks
 - frame 2: error code 3 (terminator only)
 - frame 3: ``N_B`` 4, ``n_t = -16``, data abort (code 4) after two complete blocks and
   beat 40 of the third
 - frame 4: ``N_B`` 2, ``n_t = -9``
+- frame 5: ``N_B`` 2, ``n_t = -3``, its CIR burst before its first data beat
+- queue run, after the frames above: frame 6 (``N_B`` 1) sends its descriptor and
+  burst but no data, so it waits at the head, and frames 7 to 13 with error code 3
+  follow with a descriptor and a one-beat burst each. The descriptor queue then holds
+  all eight. A data abort (code 8) ends frame 6, and all eight terminators must leave
+  in order with their codes. With a queue of four places the fifth burst is refused.
+
+The bench returns every equalized beat as a decision word with ``trk_keep`` low, so
+every block passes its update without a step and the next frame can start.
 
 The same frames run in both builds at once, one DUT each, from the ``small`` and
 ``large`` folders that ``gen.py`` writes. Tap ``l`` of a burst is the path at lag
@@ -710,8 +733,10 @@ cycle of its read (``a_edge_collision``), and by a pass started by an issue
 (``a_edge_after_issue``). A unit that started its pass 45 cycles after the issue failed
 ``a_edge_written``. It also asserts: no bins and terminator in one cycle,
 64-beat blocks, admission only with room and at most one block per 64 cycles, no
-frame table, descriptor or token queue overflow, block buffer occupancy below its
-depth, and ``1/beta`` ready at block 0's last beat.
+frame table, descriptor or token queue overflow, no more descriptors queued than table
+entries (``a_desc_table``), zero equalizer record fields on the CIR bursts
+(``a_desc_unfilled``), block buffer occupancy below its depth, and ``1/beta`` ready at
+block 0's last beat.
 
 ``dv/unit/track`` runs ``agc_fw_track_factor`` with two and four chains side by side
 over 32 blocks each: the phases 0, half a sample, just below half a sample and just
