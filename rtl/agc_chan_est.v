@@ -185,6 +185,27 @@ module agc_chan_est #(
     end
   end
 
+  // LAG OF EVERY CHAIN'S OWN LOCK
+  // The resampler keeps the frame's whole-sample alignment and applies only the chain's
+  // own fraction, so a chain's path lies at its lock's distance from the main path. The
+  // main path lies 0 to 31 samples past whole L-STF periods after START_IDX.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        63:0] tone_field = head_ctx[`AGC_REC_MAIN_TONE];
+  wire [        31:0] start_field = head_ctx[`AGC_REC_START_IDX];
+  wire [        31:0] boundary_field = head_ctx[`AGC_REC_BOUNDARY_IDX];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         4:0] main_shift = boundary_field[4:0] - start_field[4:0];
+  reg  [NS*LAG_W-1:0] own_lag_reg;
+
+  always @(posedge clk) begin
+    if (arm) begin
+      for (s = 0; s < NS; s = s + 1) begin
+        own_lag_reg[s*LAG_W+:LAG_W] <= {{(LAG_W - 7) {tone_field[s*16+6]}}, tone_field[s*16+:7]} -
+            {{(LAG_W - 5) {1'b0}}, main_shift};
+      end
+    end
+  end
+
   agc_chan_est_recip u_recip (
       .count(noise_lags),
       .recip(recip)
@@ -324,6 +345,7 @@ module agc_chan_est #(
       .flush         (flush),
       .cef_log2      (cef_log2_reg),
       .pre_lags      (pre_lags_reg),
+      .own_lag       (own_lag_reg),
       .lead_lags     (lead_lags_reg),
       .cir_len       (cir_len_reg),
       .pre_ratio     (pre_ratio_reg),

@@ -13,6 +13,7 @@ module agc_chan_est_stats #(
     // Frame settings
     input wire [               3:0] cef_log2,
     input wire [               5:0] pre_lags,
+    input wire [NUM_STREAMS*10-1:0] own_lag,
     input wire [               6:0] lead_lags,
     input wire [               6:0] cir_len,
     input wire [              15:0] pre_ratio,
@@ -81,6 +82,44 @@ module agc_chan_est_stats #(
     pre_ratio_reg <= pre_ratio;
     spread_ratio_reg <= spread_ratio;
     cir_len_reg <= cir_len;
+  end
+
+  // OWN LAGS
+  // The main tap of a diagonal CIR is the stronger of lag 0 and the lag of its chain's
+  // own lock. The decision waits for the later of the two, unless that lag lies beyond
+  // the window. n_r(s) never lies after the chain's own lag, clamped to -W_P .. 0.
+  reg        [NS*LAG_W-1:0] own_lag_reg;
+  reg        [NS*LAG_W-1:0] lag_floor;
+  reg        [NS*LAG_W-1:0] floor_next;
+  reg signed [   LAG_W-1:0] lag_last;
+  reg signed [   LAG_W-1:0] own_max;
+  reg signed [   LAG_W-1:0] own_now;
+  integer                   s;
+
+  always @* begin
+    own_max = {LAG_W{1'b0}};
+    for (s = 0; s < NS; s = s + 1) begin
+      own_now = own_lag[s*LAG_W+:LAG_W];
+      if (own_now > own_max) begin
+        own_max = own_now;
+      end
+      if (own_now > 0) begin
+        floor_next[s*LAG_W+:LAG_W] = {LAG_W{1'b0}};
+      end else if (own_now < first_lag) begin
+        floor_next[s*LAG_W+:LAG_W] = first_lag;
+      end else begin
+        floor_next[s*LAG_W+:LAG_W] = own_now;
+      end
+    end
+    if (own_max >= window_end) begin
+      own_max = window_end - 10'sd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    own_lag_reg <= own_lag;
+    lag_last <= own_max;
+    lag_floor <= floor_next;
   end
 
   // STAGE F: POWERS AND LANE LAGS
@@ -152,23 +191,40 @@ module agc_chan_est_stats #(
   // and the compare with {main_power, 0} stands in for the round-up and saturation. This
   // keeps the product stage to the multiply alone. Powers are at most 2^31, so the product
   // fits 47 bits and the old saturation never acted.
-  reg         [NS*HEAD_LANES*SCALED_W-1:0] head_scaled;
-  reg         [      HEAD_BEATS*LAG_W-1:0] head_lag0;
-  reg         [            HEAD_BEATS-1:0] head_ok;
-  reg                                      head_frozen;
-  reg         [              NS*POW_W-1:0] main_power;
-  reg                                      main_new;
-  reg         [     NS*LANES*SCALED_W-1:0] scaled;
-  reg         [                      46:0] scaled_full;
-  wire signed [                 LAG_W-1:0] f_lag0 = f_lag[LAG_W-1:0];
-  wire                                     holds_main = (f_lag0 <= 0) && (f_lag0 > -10'sd8);
-  wire        [                       2:0] main_lane = 3'd0 - f_lag0[2:0];
-  reg         [              NS*POW_W-1:0] main_pick;
-  integer                                  s;
+  reg [NS*HEAD_LANES*SCALED_W-1:0] head_scaled;
+  reg [HEAD_BEATS*LAG_W-1:0] head_lag0;
+  reg [HEAD_BEATS-1:0] head_ok;
+  reg head_frozen;
+  reg [NS*POW_W-1:0] main_power;
+  reg [NS*POW_W-1:0] main_best;
+  reg main_done;
+  reg main_new;
+  reg [NS*LANES*SCALED_W-1:0] scaled;
+  reg [46:0] scaled_full;
+  wire signed [LAG_W-1:0] f_lag0 = f_lag[LAG_W-1:0];
+  wire holds_main = (f_lag0 <= 0) && (f_lag0 > -10'sd8);
+  wire [2:0] main_lane = 3'd0 - f_lag0[2:0];
+  wire holds_last = (f_lag0 <= lag_last) && (f_lag0 > lag_last - 10'sd8);
+  reg [LAG_W-1:0] own_lane;
+  reg [POW_W-1:0] zero_pick;
+  reg [POW_W-1:0] own_pick;
+  reg [POW_W-1:0] best_now;
 
   always @* begin
     for (s = 0; s < NS; s = s + 1) begin
-      main_pick[s*POW_W+:POW_W] = f_power[((s*NS+s)*LANES+{29'd0, main_lane})*POW_W+:POW_W];
+      own_lane = own_lag_reg[s*LAG_W+:LAG_W] - f_lag0;
+      zero_pick = holds_main ?
+          f_power[((s*NS+s)*LANES+{29'd0, main_lane})*POW_W+:POW_W] : {POW_W{1'b0}};
+      own_pick = (own_lane[LAG_W-1:3] == {(LAG_W - 3) {1'b0}}) ?
+          f_power[((s*NS+s)*LANES+{29'd0, own_lane[2:0]})*POW_W+:POW_W] : {POW_W{1'b0}};
+      best_now = main_power[s*POW_W+:POW_W];
+      if (zero_pick > best_now) begin
+        best_now = zero_pick;
+      end
+      if (own_pick > best_now) begin
+        best_now = own_pick;
+      end
+      main_best[s*POW_W+:POW_W] = best_now;
     end
   end
 
@@ -185,6 +241,7 @@ module agc_chan_est_stats #(
     if (!rst_n || arm) begin
       head_ok <= {HEAD_BEATS{1'b0}};
       head_frozen <= 1'b0;
+      main_done <= 1'b0;
       main_new <= 1'b0;
     end else begin
       main_new <= 1'b0;
@@ -192,9 +249,20 @@ module agc_chan_est_stats #(
         head_ok <= {1'b1, head_ok[HEAD_BEATS-1:1]};
         if (holds_main) begin
           head_frozen <= 1'b1;
-          main_new <= 1'b1;
         end
       end
+      if (f_stream && !main_done && holds_last) begin
+        main_done <= 1'b1;
+        main_new  <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arm) begin
+      main_power <= {NS * POW_W{1'b0}};
+    end else if (f_stream && !main_done) begin
+      main_power <= main_best;
     end
   end
 
@@ -206,7 +274,6 @@ module agc_chan_est_stats #(
           scaled[s*LANES*SCALED_W+:LANES*SCALED_W],
           head_scaled[s*HEAD_LANES*SCALED_W+LANES*SCALED_W+:(HEAD_BEATS-1)*LANES*SCALED_W]
         };
-        main_power[s*POW_W+:POW_W] <= main_pick[s*POW_W+:POW_W];
       end
     end
   end
@@ -305,6 +372,9 @@ module agc_chan_est_stats #(
     for (s = 0; s < NS; s = s + 1) begin
       if ($signed(precursor_reg[s*LAG_W+:LAG_W]) < joint) begin
         joint = precursor_reg[s*LAG_W+:LAG_W];
+      end
+      if ($signed(lag_floor[s*LAG_W+:LAG_W]) < joint) begin
+        joint = lag_floor[s*LAG_W+:LAG_W];
       end
     end
   end

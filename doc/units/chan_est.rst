@@ -333,22 +333,48 @@ where ``g`` is the channel in ADC LSB per chip. The tap power is
 Precursor search and cut
 ------------------------
 
-For every stream ``s`` we search the diagonal CIR (chain ``s``, stream ``s``). We take
-``P_m(s) = P_ss(0)`` and flag a lag ``n`` in ``-W_P .. -2`` when
+For every stream ``s`` we search the diagonal CIR (chain ``s``, stream ``s``). The
+resampler aligns every chain to the main path by whole samples and applies only the
+chain's own fraction, which the timing regression measured from the chain's own lock
+(``units/derot_resamp.rst``). A chain that locked ``k`` samples from the main path
+therefore has its path at lag ``k`` of its own CIRs. The descriptor gives this own lag
+of chain ``s`` as
+
+.. code-block:: text
+
+   d      = (BOUNDARY_IDX - START_IDX) mod 32
+   L(s)   = MAIN_TONE(s) - d
+
+because the main path lies 0 to 31 samples past whole L-STF periods after START_IDX
+(``units/frame_seq.rst``). ``L(s)`` is 0 for a chain locked on the main path, ``-d`` for
+a chain locked on a precursor or on a path of its own ahead of the others, and 1 for a
+chain that locked on the later neighbour of a path near half a sample. The main tap is
+the stronger of the two places where the chain's path can lie,
+
+.. code-block:: text
+
+   P_m(s) = max( P_ss(0), P_ss(L(s)) )
+
+where a lag outside the captured window counts as zero power. We flag a lag ``n`` in
+``-W_P .. -2`` when
 
 .. code-block:: text
 
    P_ss(n) * r_p > 256 * P_m(s)
 
-which is eq. 24 without the logarithm. ``n_r(s)`` is the smallest flagged lag, or 0 when
-no lag is flagged. Lag -1 is never flagged. The margin keeps it in the cut whatever
+which is eq. 24 without the logarithm. ``n_r(s)`` is the smallest flagged lag or
+``min(0, max(L(s), -W_P))``, whichever is earlier, so that every chain's own path keeps
+the full margin ahead of it. Lag -1 is never flagged, and it becomes ``n_t`` only as a
+chain's own lag. The margin keeps it in the cut whatever
 ``n_t`` is, and near half a sample the pulse's tail there lies at about the precursor
 ratio, where the model's floating-point powers and the RTL's integer ones could fall on
 either side of the rule (``half_sample_sco_qam64``). The sequencer places ``T`` from
 the main path even when the reference chain's detector locked on a precursor
 (``units/frame_seq.rst``), so lag 0 holds the main path and the precursor lies at a
 negative lag. The joint timing is ``n_t = min_s n_r(s)`` (eq. 25), so
-``-W_P <= n_t <= 0``. The search window is not widened by the margin. Every CIR is cut
+``-W_P <= n_t <= 0``. Chains whose paths lie a few samples apart (different cable or
+antenna delays) all fall inside the cut in this way, and the data FFT windows start
+ahead of the earliest of them. The search window is not widened by the margin. Every CIR is cut
 to ``L_CIR`` taps starting ``M_P`` lags ahead of ``n_t``, so tap ``k`` of the cut is
 ``h_cs(n_t - M_P + k)`` and the cut is the lag set ``n_t - M_P .. n_t - M_P + L_CIR - 1``.
 The data FFT windows start at the same lag (frame format note).
@@ -424,7 +450,7 @@ shown.
 case                                                         code
 ===========================================================  ===========================
 ``fe_ce_abort`` before the CIR read-out starts               ``fe_ce_abort_code``
-``256 * P_ss(0) < r_c * fe_stf_power[s]`` for any stream     ``NO_CEF``, ``ce_fail``
+``256 * P_m(s) < r_c * fe_stf_power[s]`` for any stream       ``NO_CEF``, ``ce_fail``
 the first beat that reaches the window has ``p > 0``         ``NO_CEF``, ``ce_fail``
 ===========================================================  ===========================
 
@@ -460,9 +486,13 @@ is ``(t - T) / 8`` modulo ``N_C / 8``, so the RAM position ``q`` of lag ``tau`` 
 which is why ``N_C`` must be at least 32.
 
 The last segment produces every final value once, in lag order. We round and square
-these values as they pass. The precursor lags and the main tap of the diagonal CIRs are
-kept in a five-beat register, which is frozen at the beat that holds lag 0. Flags and a
-priority encoder then give ``n_r``, and one cycle later ``n_t``. The register keeps each
+these values as they pass. The precursor lags of the diagonal CIRs are kept in a
+five-beat register, which is frozen at the beat that holds lag 0. ``P_m(s)`` is kept as
+a running maximum that takes lag 0 and lag ``L(s)`` as they pass, and the decision waits
+for the beat that holds the later of lag 0 and every ``L(s)`` inside the window. Only a
+chain whose own lag lies after lag 0 delays it, by the beats between the two. Flags and
+a priority encoder then give ``n_r``, and one cycle later ``n_t``, which also takes the
+bound ``min(0, max(L(s), -W_P))`` registered at the arm. The register keeps each
 scaled precursor power as twice ``floor(P r_p / 256)`` plus a sticky bit, set when the
 remainder is not zero, and the flag compares this with ``2 P_m``. That is the precursor
 rule exactly, and the product stage holds only the 32 x 16 multiply. The delay-spread
@@ -479,7 +509,9 @@ long before the first tap arrives.
 
 The capture start, the lag of every tap beat and the re-read all use the lead
 ``W_P + M_P``, which is registered when a capture is armed. The head register still
-covers ``-W_P .. 0`` only, and the flags leave out lag -1. The cut start ``n_t - M_P``
+covers ``-W_P .. 0`` only, and the flags leave out lag -1. The own lags are formed from
+the descriptor when a capture is armed and registered again at the port of the
+statistics block. The cut start ``n_t - M_P``
 is registered in the same cycle as ``n_t``, and the record keeps ``n_t``. With the
 defaults the re-read now covers about 46 lags, and the first CIR beat still leaves 20
 cycles after the last captured sample. In the large capture the lags come from the
@@ -499,7 +531,10 @@ and no fractional timing, for which the alignment leaves the capture as it is, e
 in the four aligned frames at the end. Their expected taps come from the model's kept
 taps applied to the exact copy sums with the arithmetic of the filter above, and they are
 compared within the tolerance of the copy alignment. The fold-ratio table is the reset
-table but in the frame that loads the all-zero one. Frames of the large build lie 112 beats apart,
+table but in the frame that loads the all-zero one. Every descriptor carries a random
+START_IDX and a BOUNDARY_IDX 0 to 31 samples past whole periods after it, with MAIN_TONE
+set to the frame's own lags. The frames with own lags other than 0 set the STF power
+so that the CEF floor lies at half the path's power, which a check at lag 0 alone fails. Frames of the large build lie 112 beats apart,
 because the replay keeps the unit busy longer.
 
 ==============================================  ===========================================
@@ -536,6 +571,13 @@ large build, -60 ppm, all-zero fold-ratio       delay factor alone, Nyquist part
 table, random chain phases                      taps, precursor at -3
 large build, +60 ppm, ``W_P = 32``, one chain   floored fold factor, widest window
 on the folded null
+chain 1's path alone at lag 1, own lag 1        no ``NO_CEF``, ``n_t = 0``
+chain 0's path alone at -3, own lag -3,         no ``NO_CEF``, ``n_t = -3`` from the own lag
+``r_p`` below 256
+chain 1's path alone at -1, own lag -1          ``n_t = -1``
+chain 0's path alone at -20, own lag -20        ``n_t = -16``, own lag clamped to ``-W_P``
+``N_C = 64``, ``W_P = 32``, own lag 30 past     lag 0 stays the main tap
+the window end
 ==============================================  ===========================================
 
 The same test runs the tap generator alone, with four chains, against the model's kept
@@ -580,11 +622,11 @@ the large build). The large row contains the copy alignment.
 build    cells     registers  area        WNS timer  WNS layout  worst path
                               (um^2)                 estimate
 =======  ========  =========  ==========  =========  ==========  ==================================
-small    111,643   19,413                 719 ps     122 ps      precursor scaling into the head
+small    112,191   19,472     16,387      604 ps     159 ps      precursor scaling into the head
                                                                  register
-large    587,544   73,285     85,559      46 ps      63 ps       slot tag into the add stage
-                                                                 (timer), precursor scaling
-                                                                 (estimate)
+large    586,712   73,392     85,503      115 ps     16 ps       capture start into the add
+                                                                 stage (timer), precursor
+                                                                 scaling (estimate)
 =======  ========  =========  ==========  =========  ==========  ==================================
 
 The noise variance adds its rounding half in the product stage, so its last stage

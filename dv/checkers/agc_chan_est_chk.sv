@@ -5,30 +5,31 @@ module agc_chan_est_chk #(
     parameter NUM_CHAINS  = 2,
     parameter NUM_STREAMS = 2
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  fe_ctx_valid,
-    input logic                  queue_ready,
-    input logic                  fe_ce_abort,
-    input logic [`AGC_IDX_W-1:0] slot_tag,
-    input logic                  ce_fail,
-    input logic                  cir_valid,
-    input logic                  cir_first,
-    input logic                  cir_last,
-    input logic [`AGC_CTX_W-1:0] cir_ctx,
-    input logic [           2:0] state_reg,
-    input logic [`AGC_IDX_W-1:0] cef_idx_reg,
-    input logic                  rd_req,
-    input logic                  accept,
-    input logic [           9:0] timing,
-    input logic [           9:0] cut_start,
-    input logic [           5:0] pre_lags_reg,
-    input logic                  cut_known,
-    input logic                  out_beat,
-    input logic                  noise_done,
-    input logic                  pop,
-    input logic [           2:0] queue_count,
-    input logic [          31:0] head_frame
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      fe_ctx_valid,
+    input logic                      queue_ready,
+    input logic                      fe_ce_abort,
+    input logic [    `AGC_IDX_W-1:0] slot_tag,
+    input logic                      ce_fail,
+    input logic                      cir_valid,
+    input logic                      cir_first,
+    input logic                      cir_last,
+    input logic [    `AGC_CTX_W-1:0] cir_ctx,
+    input logic [               2:0] state_reg,
+    input logic [    `AGC_IDX_W-1:0] cef_idx_reg,
+    input logic                      rd_req,
+    input logic                      accept,
+    input logic [               9:0] timing,
+    input logic [               9:0] cut_start,
+    input logic [               5:0] pre_lags_reg,
+    input logic [NUM_STREAMS*10-1:0] own_lag_reg,
+    input logic                      cut_known,
+    input logic                      out_beat,
+    input logic                      noise_done,
+    input logic                      pop,
+    input logic [               2:0] queue_count,
+    input logic [              31:0] head_frame
 );
 
   localparam logic [2:0] STATE_CAPTURE = 3'd1;
@@ -104,12 +105,27 @@ module agc_chan_est_chk #(
   a_read_outside_capture :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req |-> (!accept && state_reg != STATE_CAPTURE));
+  // n_t lies at or before every chain's own lag, clamped to the search window, and
+  // lag -1 is reached only through a chain's own lag
+  logic signed [9:0] own_floor;
+  logic              own_minus_one;
+
+  always_comb begin
+    own_floor = '0;
+    own_minus_one = 1'b0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if ($signed(own_lag_reg[s*10+:10]) < own_floor) own_floor = own_lag_reg[s*10+:10];
+      if ($signed(own_lag_reg[s*10+:10]) == -10'sd1) own_minus_one = 1'b1;
+    end
+    if (own_floor < -$signed({4'd0, pre_lags_reg})) own_floor = -$signed({4'd0, pre_lags_reg});
+  end
+
   a_timing_in_window :
   assert property (@(posedge clk) disable iff (!rst_n) cut_known |-> ($signed(
       timing
-  ) <= 0 && $signed(
+  ) <= own_floor && ($signed(
       timing
-  ) != -1 && $signed(
+  ) != -1 || own_minus_one) && $signed(
       timing
   ) >= -$signed(
       {4'd0, pre_lags_reg}
@@ -202,6 +218,7 @@ bind agc_chan_est agc_chan_est_chk #(
     .timing      (timing),
     .cut_start   (cut_start),
     .pre_lags_reg(pre_lags_reg),
+    .own_lag_reg (own_lag_reg),
     .cut_known   (u_stats.cut_known),
     .out_beat    (out_beat),
     .noise_done  (noise_done),

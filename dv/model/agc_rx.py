@@ -986,9 +986,17 @@ class Receiver:
                     cir[chain, pair_index] = estimates[0] / scale
         result.cir_raw = cir
         zero = cfg.w_p + margin
+        # A chain's resampler keeps the frame's whole-sample alignment and applies only the
+        # chain's own fraction, so its path lies at the lag of its own lock
+        own_lag = [int(tones[chain]) - shift for chain in range(self.num_chains)]
+        main_power = np.zeros(self.num_chains)
         for chain in range(self.num_chains):
-            main = abs(cir[chain, chain, zero]) ** 2
-            if main < cfg.cef_power_ratio * stf_power[chain] / n_s ** 2:
+            diagonal = np.abs(cir[chain, chain]) ** 2
+            main_power[chain] = diagonal[zero]
+            if 0 <= zero + own_lag[chain] < len(lags):
+                main_power[chain] = max(main_power[chain], diagonal[zero + own_lag[chain]])
+        for chain in range(self.num_chains):
+            if main_power[chain] < cfg.cef_power_ratio * stf_power[chain] / n_s ** 2:
                 result.error = ERR_NO_CEF
                 result.end = boundary + cef_offset + layout.cef_len
                 return result
@@ -997,7 +1005,8 @@ class Receiver:
         n_t = 0
         for stream in range(self.num_streams):
             diagonal = np.abs(cir[stream, stream]) ** 2
-            main = diagonal[zero]
+            main = main_power[stream]
+            n_t = min(n_t, max(own_lag[stream], -cfg.w_p))
             for lag in range(-cfg.w_p, -1):
                 if diagonal[zero + lag] * cfg.precursor_ratio > main:
                     n_t = min(n_t, lag)
@@ -1009,7 +1018,7 @@ class Receiver:
         outside = np.ones(len(lags), dtype=bool)
         outside[cut] = False
         for chain in range(self.num_chains):
-            main = abs(cir[chain, chain, zero]) ** 2
+            main = main_power[chain]
             if np.any(np.abs(cir[chain][:, outside]) ** 2 > cfg.delay_spread_ratio * main):
                 result.warn(WARN_DELAY_SPREAD)
 

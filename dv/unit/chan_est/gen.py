@@ -37,10 +37,13 @@ WORD_INDEX = {
 }
 
 # Context fields (bit positions)
+REC_START = 32
+REC_BOUNDARY = 64
 REC_ERROR = 96
 REC_WARN = 104
 REC_NT = 120
 REC_SCO = 176
+REC_MAIN_TONE = 192
 REC_FRAC = 256
 ACC_W = 24
 ALIGN_SHIFT = 8                         # data LSBs below the alignment's products
@@ -108,6 +111,7 @@ class Build:
         self.nc = chains
         self.ns = streams
         self.rng = np.random.default_rng(7 if chains == 2 else 11)
+        self.index_rng = np.random.default_rng(5 if chains == 2 else 13)
         self.beats = []
         self.ctl = []
         self.desc_ctx = []
@@ -139,8 +143,18 @@ class Build:
         for _ in range(count):
             self.add_beat(self.junk_beat())
 
-    def descriptor(self, cfg, stf, cef_idx, large, code=0, sco=0, frac=None):
+    def descriptor(self, cfg, stf, cef_idx, large, code=0, sco=0, frac=None, own_lags=None):
         ctx = int.from_bytes(self.rng.bytes(CTX_W // 8), "little")
+        # The main path lies d samples past whole L-STF periods after START_IDX, and chain c's
+        # lock own_lags[c] samples from it
+        start = int(self.index_rng.integers(0, 1 << 32))
+        shift = int(self.index_rng.integers(0, 32))
+        boundary = (start + 64 * int(self.index_rng.integers(0, 1 << 20)) + shift) & 0xFFFFFFFF
+        ctx &= ~(0xFFFFFFFF << REC_START) & ~(0xFFFFFFFF << REC_BOUNDARY)
+        ctx &= ~(((1 << (16 * self.nc)) - 1) << REC_MAIN_TONE)
+        ctx |= (start << REC_START) | (boundary << REC_BOUNDARY)
+        for chain, lag in enumerate(own_lags or [0] * self.nc):
+            ctx |= ((shift + lag) & 0xFFFF) << (REC_MAIN_TONE + 16 * chain)
         if self.ns > 2:
             # The SCO and the fractional timing set the copy alignment of the large build.
             ctx &= ~(0xFFFF << REC_SCO) & ~(((1 << (16 * self.nc)) - 1) << REC_FRAC)
@@ -184,8 +198,9 @@ class Build:
     def frame(self, cef_log2=7, pre_lags=16, cir_len=64, large=False, channel=None,
               sigma=0.0, stf_scale=0.0, abort_at=None, extra_error_at=None, late=False,
               check_invariant=False, golay_words=None, desc_at=None, abort_after_last=None,
-              pre_ratio=None, sco=0, frac=None, full_band=False):
+              pre_ratio=None, sco=0, frac=None, full_band=False, own_lags=None):
         nc, ns = self.nc, self.ns
+        own = list(own_lags or [0] * nc)
         fold = FULL_BAND if full_band else 0
         large = large and ns > 2
         cfg = list(self.defaults)
@@ -363,7 +378,10 @@ class Build:
         pre_ratio = cfg[WORD_INDEX["CE0"]] & 0xFFFF
         spread_ratio = cfg[WORD_INDEX["CE0"]] >> 16
         cef_ratio = cfg[WORD_INDEX["SYNC0"]] >> 16
-        main = [at(power[s, s], 0) for s in range(ns)]
+        # The main tap is the stronger of lag 0 and the chain's own lag inside the window, and
+        # n_r(s) lies at or before the own lag clamped to -W_P .. 0
+        main = [max(at(power[s, s], 0), at(power[s, s], own[s]) if -lead <= own[s] < n - lead else 0)
+                for s in range(ns)]
         found = []
         for s in range(ns):
             first = 0
@@ -371,7 +389,7 @@ class Build:
                 if at(power[s, s], lag) * pre_ratio > 256 * main[s]:
                     first = lag
                     break
-            found.append(first)
+            found.append(min(first, max(min(own[s], 0), -pre_lags)))
         timing = min(found)
         cut = timing - MARGIN
         outside = [lag for lag in range(-lead, n - lead)
@@ -401,7 +419,7 @@ class Build:
         last_beat = ((last_sample - first_tag) & 0xFFFFFFFF) // LANES
         if abort_after_last is not None:
             abort_at = last_beat + abort_after_last
-        desc, ctx = self.descriptor(cfg, stf, cef_idx, large, sco=sco, frac=frac)
+        desc, ctx = self.descriptor(cfg, stf, cef_idx, large, sco=sco, frac=frac, own_lags=own)
         if desc_at is not None:
             self.ctl[desc_at] |= 1 | (desc << 8) | STEADY | fold
             desc_beat = None
@@ -456,7 +474,7 @@ class Build:
         if error_desc is not None:
             self.expect(error_ctx, [0] * self.nc, [0], False)
         summary = f"{self.name}: N_C {n} W_P {pre_lags} L_CIR {cir_len} n_t {timing} spread {int(spread)}"
-        summary += f" weak {int(weak)} nvar {nvar}"
+        summary += f" weak {int(weak)} own {own} nvar {nvar}"
         print(summary)
 
     def error_only(self, code):
@@ -686,6 +704,38 @@ def build(name, chains, streams, out_dir):
         bench.frame(channel=channel, large=large, pre_lags=32, sigma=6.0, sco=16106,
                     frac=[null, 0, 1024, -1024])
         bench.gap()
+
+    # Chains whose paths lie apart from the main path. The STF power puts the CEF floor at
+    # half the path's power, so a check at lag 0 would fail every one of these frames.
+    cef_ratio = bench.defaults[WORD_INDEX["SYNC0"]] >> 16
+    half_floor = 128.0 / cef_ratio
+    apart = [
+        # chain 1 one sample late, as a half-sample tie resolves
+        (dict(), [(1, 1, 1)]),
+        # chain 0 three samples early, below the precursor ratio, so the own lag sets n_t
+        (dict(pre_ratio=200), [(0, 0, -3)]),
+        # chain 1 one sample early, n_t on lag -1
+        (dict(), [(1, 1, -1)]),
+        # chain 0 ahead of the search window, n_t clamped to -W_P
+        (dict(), [(0, 0, -20)]),
+    ]
+    for settings, moves in apart:
+        channel = sparse_channel(rng, chains, streams)
+        own = [0] * chains
+        for chain, stream, lag in moves:
+            gain = channel[chain][stream].pop(0)
+            channel[chain][stream].pop(lag, None)
+            channel[chain][stream][lag] = gain
+            own[chain] = lag
+        bench.frame(channel=channel, large=large, sigma=3.0, stf_scale=half_floor, own_lags=own,
+                    **settings)
+        bench.gap()
+    # An own lag past the window end is not searched, and lag 0 stays the main tap
+    channel = sparse_channel(rng, chains, streams)
+    bench.frame(channel=channel, large=large, cef_log2=6, pre_lags=32, cir_len=16, sigma=3.0,
+                stf_scale=half_floor, own_lags=[0, 30] + [0] * (chains - 2),
+                golay_words=(0x12000000 | short_delays, 0x13000000 | short_delays))
+    bench.gap()
     bench.gap(40)
     bench.write(out_dir)
 
