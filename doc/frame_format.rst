@@ -96,6 +96,11 @@ build). Block ``b``'s FFT window starts at ``T_data + 64 + 512 b + n_t - M_P``, 
 precursor margin. The window and the CIR cut start at the same lag, so cut tap ``k`` is
 the circular delay ``k`` of the window.
 
+Every chain is sampled on the chip grid of the main path, each with its own fractional
+timing. A chain whose path lies whole samples from the main path, for example through a
+longer cable, keeps that distance as a lag of its own CIRs, and ``n_t`` lies at or
+before it (channel estimator note).
+
 Overall pulse
 -------------
 

@@ -171,7 +171,8 @@ field                 bits         meaning
                                    samples of the chain's main tone from ``START_IDX``
 ``FRAC_TIMING``       319:256      chain ``c`` at ``[256+16c+15:256+16c]``, signed fractional
                                    offset in force in the chain's resampler when the frame
-                                   left the STF or ended, 2^-12 sample
+                                   left the STF or ended, 2^-12 sample, from the chain's
+                                   main tone
 ``SNR``               383:320      stream ``s`` at ``[320+16s+15:320+16s]``, signed dB in Q8.8,
                                    from the GIs of the delivered blocks without a missed
                                    final GI, 0 when no GI is left
@@ -192,6 +193,13 @@ path, the latest member lock 2 to ``W_P`` samples after the first chain's
 (``units/frame_seq.rst``). The members locked on the main path then have that distance
 as their ``MAIN_TONE``, and ``BOUNDARY_IDX`` lies as far past a whole number of L-STF
 periods after ``START_IDX``.
+
+The chains of one frame can lock on different samples, when their paths lie whole
+samples apart or near half a sample between two locks. A chain's path then lies at its
+main tone plus its ``FRAC_TIMING``, both taken from its own lock, and
+``START_IDX + MAIN_TONE`` of two chains near half a sample can differ by one while
+``MAIN_TONE + FRAC_TIMING`` agrees. Such frames are received like any other, with
+``NT`` at or before every chain's path (``units/chan_est.rst``).
 
 A new preamble whose main path lies one or two samples before the locked L-STF phase
 of a frame, or one after it, does not preempt that frame (``units/detector.rst``), and

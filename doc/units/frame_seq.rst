@@ -182,6 +182,18 @@ the reference report stays with ``p_b``:
 - START_IDX and MAIN_TONE keep the locks as they are, so BOUNDARY_IDX lies ``d``
   samples past a whole number of periods after START_IDX.
 
+Every chain's resampler is aligned to ``p_m`` by whole samples and applies only the
+chain's own fraction, which the timing regression measures from the chain's own lock.
+A chain's MAIN_TONE and FRAC_TIMING therefore refer to the same point, its lock, and the
+chain's path reaches the channel estimator at lag ``off(c) - d`` of its own CIRs. This
+holds for a precursor lock, for chains whose paths lie a few samples apart and for a
+path near half a sample, where neighbouring chains can lock on either side of it
+(MAIN_TONE 0 with FRAC_TIMING +0.5 on one chain and MAIN_TONE 1 with -0.5 on another
+describe the same timing). The channel estimator takes ``off(c) - d`` from the
+descriptor and looks for each chain's main tap there as well as at lag 0
+(``units/chan_est.rst``). The alignment stays common because every chain's output beat
+must carry the same chip index, and the shared window and slips keep the chains in step.
+
 The limits follow the precursor search. It never flags lag -1, and a member one sample
 after the reference sees the same path near half a sample, so that member does not move
 the boundary. A lock more than ``W_P`` samples after the reference cannot be a precursor
