@@ -26,7 +26,9 @@ llr_marginal_s<k>.txt  with ``exact = 2``, the marginal decisions of the blocks 
                        that pass), then ``beat mask`` for every beat of ``llr_s<k>.hex`` that has
                        one, in beat order from 0, with bit ``i`` of the hex mask for slot ``i``
 status.txt             one line per expected record: ``frame error det_mask boundary nt blocks
-                       warn_mask warn_value cfo cfo_tol``; ``cfo_tol < 0`` skips the CFO check
+                       warn_mask warn_value cfo cfo_tol boundary_tol``; ``cfo_tol < 0`` skips the
+                       CFO check, and ``BOUNDARY_IDX`` passes within ``boundary_tol`` of
+                       ``boundary``
 fields.txt             one line per expected record with the remaining fields (below)
 counters.txt           expected event counters, IRQ_STATUS and STATUS at the end of the case
                        (below)
@@ -133,7 +135,12 @@ insertions minus deletions.
 
 Case entries in ``dv/tests/cases/cases.json`` take a frame's SCO from its CFO through
 the carrier of ``SCO_K`` and draw a fractional delay per chain within a quarter of a
-sample, unless the case or the frame sets ``frac``. Every chain is rendered through the
+sample, unless the case or the frame sets ``frac``. A ``frac`` beyond half a sample delays that chain's path by whole samples as well. Such
+chains lock their main tones whole samples apart, so ``START_IDX`` and every ``MAIN_TONE``
+entry are compared within the spread of the chains' rounded delays, and the model's
+boundary is taken within it. A case with ``"either_tone": 1`` lets every chain lock on
+either neighbour of a half-sample delay, which widens ``START_IDX``, ``MAIN_TONE`` and
+``BOUNDARY_IDX`` by one sample. Every chain is rendered through the
 raised-cosine pulse of the frame format note, unless the case or the frame sets
 ``"pulse": "full_band"``. The raised cosine has an excess bandwidth of 0.2 unless the
 case sets ``roll_off``.

@@ -1229,6 +1229,13 @@ the frame sequencer's checker or the sinks.
        model
      - quadratic-regression timing
      - both
+   * - ``chain_lock_split_half``
+     - twelve 2-block QPSK frames 600 chips apart, one path per chain 10.5 samples late
+       on every chain (``either_tone``): error 0 and exact bits in every frame, also
+       where the chains lock their main tones on different neighbours, BOUNDARY_IDX,
+       START_IDX and MAIN_TONE within one sample
+     - fractional timing of exactly half a sample, per-chain MAIN_TONE and FRAC_TIMING
+     - both
    * - ``cfo_ambiguity_sco``
      - 13.7 MHz with its 91 ppm SCO at the default carrier, exact bits
      - frequency plan, SCO

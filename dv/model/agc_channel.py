@@ -195,8 +195,11 @@ def render_frame(chips, channel, boundary_chip, boundary_rx, rx_length):
     for chain in range(channel.num_chains):
         signal, lead = multipath(chips, channel.taps[chain], 0)
         # chip k of signal is tx chip k - lead on the main path
-        first = boundary_rx + (-lead - boundary_chip - KERNEL_HALF) / stretch
+        # A chain delayed by more than half a sample widens its span by the whole samples
+        early = max(0, int(np.ceil(-channel.frac[chain] - 0.5)))
         late = max([int(np.ceil(lag)) for taps in channel.taps[chain] for lag, _ in taps.off_grid] + [0])
+        late += max(0, int(np.ceil(channel.frac[chain] - 0.5)))
+        first = boundary_rx + (-lead - boundary_chip - KERNEL_HALF - early) / stretch
         last = boundary_rx + (len(signal) + late - lead - boundary_chip + KERNEL_HALF) / stretch
         start = max(0, int(np.floor(first)))
         stop = min(rx_length, int(np.ceil(last)) + 1)

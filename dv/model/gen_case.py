@@ -161,6 +161,7 @@ CASE_DEFAULTS = {
     "roll_off": agc_channel.ROLL_OFF,  # excess bandwidth of the raised-cosine pulse
     "fold_table": "match",           # match: fold-ratio table of the case's pulse, default: the reset table
     "fold_copies": [],               # {"frame", "field", "chips", "block", "roll_off" or "zero"}: a table copied there
+    "either_tone": 0,                # 1: a chain's main tone may be either neighbour of a half-sample delay
 }
 REGISTERS = {"IRQ_STATUS": 0x00C, "IRQ_ENABLE": 0x010}
 
@@ -1085,7 +1086,9 @@ class Stimulus:
                 self.check_joined(index, plan, record, results)
             if not record.get("model", True):
                 continue
-            match = [r for r in results if r.boundary is not None and abs(r.boundary - plan["boundary"]) <= 2]
+            low, high = self.lock_offsets(plan)
+            match = [r for r in results if r.boundary is not None
+                     and -2 + low <= r.boundary - plan["boundary"] <= 2 + high]
             if not match:
                 raise ValueError("frame %d: the model finds no frame near boundary %d" % (index, plan["boundary"]))
             # After an L-STF cut the model's first pass can follow the old frame to its
@@ -1101,7 +1104,10 @@ class Stimulus:
                 record["boundary"] = result.boundary
             plan["model"] = result
             check_long_lstf(index, result, record, "expected")
-            self.check_half_sample(plan, result)
+            if self.case["either_tone"]:
+                record["boundary_tol"] = 1
+            else:
+                self.check_half_sample(plan, result)
             if plan["spec"]["mask_boundary"]:
                 self.check_masked_peaks(plan, result)
             for key, value in (("error", result.error), ("boundary", result.boundary),
@@ -1341,6 +1347,14 @@ class Stimulus:
                 start += step
         return start
 
+    def lock_offsets(self, plan):
+        """Least and greatest main-tone lock of the chains against chain 0's, in samples:
+        the chains' paths rounded to whole samples, and one sample either way where a
+        half-sample delay may lock on either neighbour."""
+        locks = np.round(np.asarray(plan["channel"].frac, dtype=float))
+        either = 1 if self.case["either_tone"] else 0
+        return int(min(0, np.min(locks - locks[0]))) - either, int(max(0, np.max(locks - locks[0]))) + either
+
     @staticmethod
     def tolerance(snr_db):
         for lowest, coarse, frac in RECORD_TOLERANCE:
@@ -1381,7 +1395,8 @@ class Stimulus:
             stage = self.stage(plan, record)
             certain, possible = self.early_periods(plan)
             start = self.start_index(plan) - offset
-            row = {"start_low": start - cfg.n_l * possible, "start_high": start - cfg.n_l * certain,
+            low, high = self.lock_offsets(plan)
+            row = {"start_low": start - cfg.n_l * possible + low, "start_high": start - cfg.n_l * certain + high,
                    "stf_mask": -1, "tone_tol": -1, "frac": [0] * 4, "frac_tol": -1, "coarse": 0,
                    "coarse_tol": -1, "sco_k": cfg.sco_k, "sco": 0, "sco_tol": -1, "sco_rel": 0,
                    "snr_check": 0, "snr_low": [0] * 4, "snr_high": [0] * 4, "missed_low": -1,
@@ -1406,6 +1421,8 @@ class Stimulus:
             if model is not None and model.shift:
                 row["tone_tol"] = max(abs(int(model.tones[chain])) for chain in range(self.num_chains)
                                       if model.det_mask >> chain & 1)
+            low, high = self.lock_offsets(plan)
+            row["tone_tol"] = max(row["tone_tol"], high, -low)
             # The regression fit is biased toward zero, so the reference is the model's own
             # estimate where it has one and the channel's delay otherwise
             # estimate where it has one and the channel's delay otherwise. The model's value is
@@ -1755,10 +1772,10 @@ class Stimulus:
                         handle.write("%d %016x\n" % (beat, mask))
         with open(os.path.join(out_dir, "status.txt"), "w") as handle:
             for number, record in enumerate(records):
-                handle.write("%d %d %d %d %d %d %d %d %d %d\n" % (
+                handle.write("%d %d %d %d %d %d %d %d %d %d %d\n" % (
                     number, record["error"], record["det_mask"], record["boundary"], record["nt"],
                     record["blocks"], record["warn_mask"], record["warn_value"], record["cfo"],
-                    record["cfo_tol"]))
+                    record["cfo_tol"], record.get("boundary_tol", 0)))
         if int(self.case["check_gain"]):
             with open(os.path.join(out_dir, "gain.txt"), "w") as handle:
                 for beat, chain, step, certain in self.gain_lines(records):

@@ -197,10 +197,10 @@ module agc_status_sink #(
   endtask
 
   // RECORD COMPARE
-  // status.txt: frame error det_mask boundary nt blocks warn_mask warn_value cfo cfo_tol
+  // status.txt: frame error det_mask boundary nt blocks warn_mask warn_value cfo cfo_tol boundary_tol
   task automatic compare_record(input logic [`AGC_REC_W-1:0] seen);
-    longint frame, error, det_mask, boundary, nt, blocks, warn_mask, warn_value, cfo, cfo_tol;
-    longint seen_nt, seen_cfo;
+    longint frame, error, det_mask, boundary, nt, blocks, warn_mask, warn_value, cfo, cfo_tol, boundary_tol;
+    longint seen_nt, seen_cfo, seen_boundary;
     int     count;
     string  diff;
 
@@ -209,9 +209,9 @@ module agc_status_sink #(
       if (fd == 0)
         $fatal(1, "cannot open %s", case_path("status.txt"));
     end
-    count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", frame, error, det_mask, boundary, nt,
-                    blocks, warn_mask, warn_value, cfo, cfo_tol);
-    if (count != 10) begin
+    count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", frame, error, det_mask, boundary, nt,
+                    blocks, warn_mask, warn_value, cfo, cfo_tol, boundary_tol);
+    if (count != 11) begin
       tb_error("status", $sformatf("status.txt ends before record %0d", records));
       return;
     end
@@ -225,7 +225,9 @@ module agc_status_sink #(
       diff = {diff, $sformatf(" error %0d/%0d", seen[`AGC_REC_ERROR], error)};
     if (seen[`AGC_REC_DET_MASK] !== det_mask[3:0])
       diff = {diff, $sformatf(" det_mask %h/%h", seen[`AGC_REC_DET_MASK], det_mask[3:0])};
-    if (seen[`AGC_REC_BOUNDARY_IDX] !== boundary[31:0])
+    seen_boundary = longint'(seen[`AGC_REC_BOUNDARY_IDX]);
+    if ($isunknown(seen[`AGC_REC_BOUNDARY_IDX]) || seen_boundary - boundary > boundary_tol ||
+        boundary - seen_boundary > boundary_tol)
       diff = {diff, $sformatf(" boundary %0d/%0d", seen[`AGC_REC_BOUNDARY_IDX], boundary)};
     if (seen_nt != nt || $isunknown(seen[`AGC_REC_NT]))
       diff = {diff, $sformatf(" nt %0d/%0d", seen_nt, nt)};
