@@ -1236,6 +1236,12 @@ the frame sequencer's checker or the sinks.
        START_IDX and MAIN_TONE within one sample
      - fractional timing of exactly half a sample, per-chain MAIN_TONE and FRAC_TIMING
      - both
+   * - ``chain_offset_late``, ``chain_offset_early``
+     - 2-block QPSK frames 600 chips apart, one path per chain at 10 samples, chain 1's
+       0.8, 1, 2 and 3 samples later (1 and 3 samples earlier, so it verifies first):
+       error 0 and exact bits, START_IDX and MAIN_TONE within the chains' lock spread
+     - per-chain delay, per-chain MAIN_TONE and FRAC_TIMING
+     - both
    * - ``cfo_ambiguity_sco``
      - 13.7 MHz with its 91 ppm SCO at the default carrier, exact bits
      - frequency plan, SCO

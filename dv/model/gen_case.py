@@ -1396,6 +1396,10 @@ class Stimulus:
             certain, possible = self.early_periods(plan)
             start = self.start_index(plan) - offset
             low, high = self.lock_offsets(plan)
+            if low or high:
+                # The chain that verifies first can be any of them, whatever the model took
+                plain = self.start_index(dict(plan, model=None)) - offset
+                low, high = min(start, plain) - start + low, max(start, plain) - start + high
             row = {"start_low": start - cfg.n_l * possible + low, "start_high": start - cfg.n_l * certain + high,
                    "stf_mask": -1, "tone_tol": -1, "frac": [0] * 4, "frac_tol": -1, "coarse": 0,
                    "coarse_tol": -1, "sco_k": cfg.sco_k, "sco": 0, "sco_tol": -1, "sco_rel": 0,
