@@ -763,3 +763,23 @@ give the figures the model measured.
        their block 0 make 523 bit errors in the small build and 1,864 in the large
        build, in blocks that the model decodes without error); ``regs`` unit test;
        ``agc_fold_queue_chk`` and ``agc_fold_order_chk``
+   * - R5-26
+     - Chains whose main tones lock on different samples, both builds. With every
+       chain's path 10.5 samples late, a frame whose chains split between the two
+       neighbours (MAIN_TONE 0 and 1 with FRAC_TIMING +0.50 and -0.50, the same timing)
+       ended with NO_CEF, as did every frame with one chain's path 0.8 to 3 samples after
+       the others or 1 to 3 samples before them. The resampler aligns every chain to the
+       main path by whole samples and applies only the chain's own fraction, which is
+       measured from its own lock, so such a chain's path lies whole lags off lag 0 of
+       its CIR. The CEF power check compared ``P_ss(0)`` with a floor taken from the STF
+       power at the chain's own lock.
+     - high
+     - The channel estimator takes each chain's own lag ``MAIN_TONE - d`` from the
+       descriptor. Its main tap is the stronger of lag 0 and the own lag, for the CEF
+       check, the precursor flags and the delay-spread floor, and ``n_t`` lies at or
+       before every chain's own lag, so every path keeps the margin in the cut and the
+       FFT window (``units/chan_est.rst``). The resampler, the record fields and the
+       sequencer keep their rules, now stated in their notes. The model follows.
+     - ``chain_lock_split_half``, ``chain_offset_late``, ``chain_offset_early`` in both
+       builds; five frames of ``unit-chan_est`` with a chain's path alone at lags 1, -3,
+       -1, -20 and past the window; ``a_timing_in_window`` in ``agc_chan_est_chk``
