@@ -364,11 +364,11 @@ where a lag outside the captured window counts as zero power. We flag a lag ``n`
 
 which is eq. 24 without the logarithm. ``n_r(s)`` is the smallest flagged lag or
 ``min(0, max(L(s), -W_P))``, whichever is earlier, so that every chain's own path keeps
-the full margin ahead of it. Lag -1 is never flagged, and it becomes ``n_t`` only as a
-chain's own lag. The margin keeps it in the cut whatever
-``n_t`` is, and near half a sample the pulse's tail there lies at about the precursor
-ratio, where the model's floating-point powers and the RTL's integer ones could fall on
-either side of the rule (``half_sample_sco_qam64``). The sequencer places ``T`` from
+the full margin ahead of it. Lag -1 is never flagged. The margin keeps it in the cut
+whatever ``n_t`` is, and near half a sample the pulse's tail there lies at about the
+precursor ratio, where the model's floating-point powers and the RTL's integer ones could
+fall on either side of the rule (``half_sample_sco_qam64``). It becomes ``n_t`` only as a
+chain's own lag. The sequencer places ``T`` from
 the main path even when the reference chain's detector locked on a precursor
 (``units/frame_seq.rst``), so lag 0 holds the main path and the precursor lies at a
 negative lag. The joint timing is ``n_t = min_s n_r(s)`` (eq. 25), so
