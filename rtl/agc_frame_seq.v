@@ -16,6 +16,7 @@ module agc_frame_seq #(
     input  wire                             ce_slot_free,
     output wire                             frame_reserve,
     input  wire                             all_valid,
+    input  wire                             cycle_dropped,
     input  wire [           NUM_CHAINS-1:0] in_abort,
     input  wire                             cond_valid,
     input  wire [           `AGC_IDX_W-1:0] cond_tag,
@@ -694,7 +695,7 @@ module agc_frame_seq #(
       stf_start_reg     <= 1'b0;
       preempt_reg       <= 1'b0;
       missed_reg        <= missed_now;
-      dropped_reg       <= !all_valid;
+      dropped_reg       <= cycle_dropped;
       fine_late_reg     <= 1'b0;
 
       // frame start

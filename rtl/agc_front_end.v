@@ -75,6 +75,7 @@ module agc_front_end #(
   end
 
   wire all_valid = tready_reg && (&s_axis_adc_tvalid);
+  wire cycle_dropped = tready_reg && !(&s_axis_adc_tvalid);
 
   // SEARCH VECTOR LOAD
   wire [31:0] golay_l = `AGC_CFG(cfg_active, `AGC_CW_GOLAY_L, 31, 0);
@@ -466,6 +467,7 @@ module agc_front_end #(
       .ce_slot_free      (ce_slot_free),
       .frame_reserve     (frame_reserve),
       .all_valid         (all_valid),
+      .cycle_dropped     (cycle_dropped),
       .in_abort          (in_abort),
       .cond_valid        (cond_valid[0]),
       .cond_tag          (cond_tag[0+:IDX_W]),

@@ -6,6 +6,7 @@ module agc_front_end_chk #(
     input logic                  clk,
     input logic                  rst_n,
     input logic [NUM_CHAINS-1:0] tready,
+    input logic [NUM_CHAINS-1:0] tvalid,
     input logic                  align_load,
     input logic                  coarse_rate_load,
     input logic                  staged_load,
@@ -23,7 +24,6 @@ module agc_front_end_chk #(
     input logic [`AGC_IDX_W-1:0] boundary_idx,
     input logic [`AGC_IDX_W-1:0] search_tag,
     input logic                  frame_active,
-    input logic                  all_valid,
     input logic                  ev_dropped_cycle,
     input logic                  search_load,
     input logic [NUM_CHAINS-1:0] det_busy,
@@ -113,11 +113,12 @@ module agc_front_end_chk #(
   c_grid_slip :
   cover property (@(posedge clk) disable iff (!rst_n) resamp_emit && resamp_held && slip_beat);
 
-  // every missing input beat is counted, inside a frame or not
+  // every missing input beat is counted, inside a frame or not, and no cycle in reset
+  a_dropped_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> (ev_dropped_cycle == $past(
-      !all_valid
+      tready[0] && tvalid != '1
   )));
 
   // the search vector is reloaded under a pending candidate only between frames, and
@@ -161,6 +162,7 @@ bind agc_front_end agc_front_end_chk #(
     .clk             (clk),
     .rst_n           (rst_n),
     .tready          (s_axis_adc_tready),
+    .tvalid          (s_axis_adc_tvalid),
     .align_load      (align_load),
     .coarse_rate_load(u_frame_seq.coarse_wait_reg[1] && u_frame_seq.state_reg == 3'd2),
     .staged_load     (load_at && (rate_load || frac_load || hold_load)),
@@ -178,7 +180,6 @@ bind agc_front_end agc_front_end_chk #(
     .boundary_idx    (u_frame_seq.ref_pb_reg),
     .search_tag      (g_chain[0].search_tag),
     .frame_active    (frame_active),
-    .all_valid       (all_valid),
     .ev_dropped_cycle(ev_dropped_cycle),
     .search_load     (search_load_reg),
     .det_busy        (det_busy),
