@@ -667,6 +667,7 @@ module agc_cfo_sco_est #(
   wire                        angle_valid;
   wire [         ANGLE_W-1:0] angle;
   reg  [      CORDIC_LAT-1:0] kind_pipe_reg;  // 1 for the fine step
+  reg  [      CORDIC_LAT-1:0] live_pipe_reg;  // launched since the last clear
   reg  [CORDIC_LAT*PER_W-1:0] per_pipe_reg;
 
   agc_cordic #(
@@ -687,6 +688,13 @@ module agc_cfo_sco_est #(
     per_pipe_reg <= {per_pipe_reg[0+:(CORDIC_LAT-1)*PER_W], cordic_per_reg};
   end
 
+  // A clear drops the operations in flight, because their frame has ended.
+  always @(posedge clk) begin
+    if (!rst_n || clear) live_pipe_reg <= {CORDIC_LAT{1'b0}};
+    else live_pipe_reg <= {live_pipe_reg[CORDIC_LAT-2:0], cordic_coarse_reg || cordic_fine_reg};
+  end
+
+  wire               angle_live = angle_valid && live_pipe_reg[CORDIC_LAT-1];
   wire               angle_fine = kind_pipe_reg[CORDIC_LAT-1];
   wire [  PER_W-1:0] angle_per = per_pipe_reg[(CORDIC_LAT-1)*PER_W+:PER_W];
 
@@ -706,7 +714,7 @@ module agc_cfo_sco_est #(
   reg                sco_load_reg;
   reg  [ANGLE_W-1:0] sco_cfo_reg;
 
-  wire               coarse_ready = angle_valid && !angle_fine && angle_per == bnd_per_reg;
+  wire               coarse_ready = angle_live && !angle_fine && angle_per == bnd_per_reg;
   wire               coarse_early = angle_seen_reg && angle_per_reg == bnd_per_reg;
   wire [ANGLE_W-1:0] coarse_angle = coarse_ready ? angle : angle_reg;
   wire [ANGLE_W-1:0] coarse_new = $signed(coarse_angle) >>> lag_log2;
@@ -733,7 +741,7 @@ module agc_cfo_sco_est #(
       bnd_valid_reg  <= 1'b0;
       fine_valid_reg <= 1'b0;
       sco_load_reg   <= 1'b0;
-      if (angle_valid && !angle_fine) begin
+      if (angle_live && !angle_fine) begin
         angle_seen_reg <= 1'b1;
         angle_per_reg  <= angle_per;
         angle_reg      <= angle;
@@ -750,7 +758,7 @@ module agc_cfo_sco_est #(
         sco_load_reg     <= 1'b1;
         sco_cfo_reg      <= coarse_new;
       end
-      if (angle_valid && angle_fine) begin
+      if (angle_live && angle_fine) begin
         fine_valid_reg <= 1'b1;
         fine_reg       <= total_new;
         fine_range_reg <= total_mag > cfg_cfo_limit;

@@ -55,6 +55,7 @@ ERR_PREEMPTED = 6
 ERR_STOPPED = 8
 
 CFO_TOL = 50
+DROPOUT_CHIP = 1136               # STF chip where chain 1 falls silent in dropout_fine
 MASKING_GAIN = 3.0                # inverted period of boundary_without_peak, 10 dB above the L-STF
 
 
@@ -64,6 +65,7 @@ def cfo_record(cfo_hz):
 
 # WORDS FOR THE OTHER LENGTHS
 LSTF32_WORDS = {"FRAME0": 0x00001775, "GOLAY_L": 0x12002303}
+RL16_WORDS = {"FRAME1": 0x00040E10}
 LONG_WORDS = {"FRAME0": 0x00001886, "GOLAY_S1": 0x34EE9CA0, "GOLAY_S2": 0x49F160CD,
               "GOLAY_S3": 0x26F59832, "GOLAY_S4": 0x13EA0A5E,
               "GOLAY_CEF": 0x32F32A19, "GOLAY_MATE": 0x33F32A19}
@@ -394,6 +396,17 @@ def build_cases(rng):
     case.expect(ERR_NONE, ENDS_WITH_DESCRIPTOR, first + stop + 2 * cfg.n_l + 2, CHECK_ALL & ~CHECK_DET,
                 -2.0e6)
     case.render()
+    cases.append(case)
+
+    # One chain silent for 80 beats of the STF, so the dropout event ends the frame while
+    # the fine step's CORDIC operation is in flight.
+    case = Case("dropout_fine", rng, cfg, RL16_WORDS)
+    case.send(case.frame_chips(), first, cfo_hz)
+    case.expect(ERR_INPUT, ENDS_WITH_DESCRIPTOR, first,
+                CHECK_BOUNDARY | CHECK_CEF | CHECK_DATA | CHECK_DET, stf=0)
+    case.render()
+    silent = first + case.layout.stf + DROPOUT_CHIP
+    case.samples[1, silent:silent + 80 * LANES] = 0
     cases.append(case)
 
     # Only the first case starts from unknown register contents, so a restart runs first.

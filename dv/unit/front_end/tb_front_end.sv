@@ -246,6 +246,17 @@ module tb_front_end;
     end
   end
 
+  // ESTIMATOR RESULTS AFTER A CLEAR
+  // A fine result may only come between an STF start and the next clear.
+  logic est_cleared;
+  int late_fine;
+
+  always @(posedge clk) begin
+    if (!rst_n || dut.u_cfo_sco_est.clear) est_cleared <= 1'b1;
+    else if (dut.u_cfo_sco_est.stf_start) est_cleared <= 1'b0;
+    if (rst_n && dut.u_cfo_sco_est.fine_valid && est_cleared) late_fine++;
+  end
+
   // CASE DRIVER
   logic [LINE_W-1:0] line_mem[MAX_LINES];
   int errors = 0;
@@ -259,6 +270,45 @@ module tb_front_end;
                              input longint seen, input longint want);
     if (seen != want)
       fail(index, $sformatf("frame %0d %s %0d, expected %0d", frame, name, seen, want));
+  endtask
+
+  // DROPPED CYCLES AROUND A RESET
+  // tvalid stays high before, during and after a reset of 3 cycles, so nothing may be
+  // counted. One cycle without chain 0 afterwards must be counted once.
+  task automatic check_reset_drops();
+    int pulses;
+    cfg_active = cfg_default;
+    adc_tvalid <= '1;
+    rst_n      <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n  <= 1'b1;
+    pulses = 0;
+    repeat (16) begin
+      @(posedge clk);
+      if (ev_dropped_cycle) pulses++;
+    end
+    if (pulses != 0) begin
+      errors++;
+      $error("%0d dropped cycles counted around a reset with every tvalid high", pulses);
+    end
+    adc_tvalid <= 2'b10;
+    @(posedge clk);
+    adc_tvalid <= '1;
+    pulses = 0;
+    repeat (8) begin
+      @(posedge clk);
+      if (ev_dropped_cycle) pulses++;
+    end
+    if (pulses != 1) begin
+      errors++;
+      $error("%0d dropped cycles counted for one cycle without chain 0", pulses);
+    end
+    adc_tvalid <= '0;
+    rst_n      <= 1'b0;
   endtask
 
   task automatic run_case(input int index, input string dir, input int lines, input int missed_want,
@@ -290,6 +340,7 @@ module tb_front_end;
     while (adc_tready != '1) @(posedge clk);
 
     monitor_on = 1'b1;
+    late_fine = 0;
     reserves = 0;
     frame_ends = 0;
     missed = 0;
@@ -333,6 +384,7 @@ module tb_front_end;
     if (preempts != preempts_want)
       fail(index, $sformatf("%0d preemptions, expected %0d", preempts, preempts_want));
     if (misplaced != 0) fail(index, "message outside a frame");
+    if (late_fine != 0) fail(index, $sformatf("%0d fine CFO results after a clear", late_fine));
     if (misaligned != 0) fail(index, $sformatf("%0d misaligned estimation beats", misaligned));
 
     // messages of every started frame
@@ -434,6 +486,7 @@ module tb_front_end;
     end
     // let the default words settle before the first case copies them
     #1;
+    check_reset_drops();
     code = $fscanf(file, "%d", cases);
     if (code != 1) begin
       errors++;
