@@ -1765,6 +1765,8 @@ job                   design, sizes                       method                
                       blocks, one chain                   Bitwuzla               141 s
 ``fw_progress``       ``agc_fw_control``, 2 buffered      k-induction, depth 2,  proved,
                       blocks, one chain                   Yices                  1 s
+``fw_progress_large`` as ``fw_progress``, two CIR         k-induction, depth 2,  proved,
+                      rounds (the large build's feed)     Yices                  1 s
 ``fw_table``          ``agc_fw_control`` as in            k-induction, depth 2,  proved,
                       ``fw_progress``, status FIFO of 8   Yices                  2 s
                       records
@@ -1792,12 +1794,14 @@ turn the property module's induction helpers off, so that only the properties ca
 catch them. All 56 rows of that table were caught, in 412 s one at a time in the later
 run. With the rows of the three newest jobs the table has 63, and ``make formal JOBS=2``
 proved all 22 jobs in 403 s and caught all 63 rows in 236 s more. The descriptor pacing was then moved into ``fs_progress``, which
-shares its harness, so the table now runs 21 jobs. ``fs_progress`` with it proved in 3 s,
-and its faults G1 to G11 and H1 were caught again.
+shares its harness, so the table ran 21 jobs. ``fs_progress`` with it proved in 3 s,
+and its faults G1 to G11 and H1 were caught again. ``fw_progress_large`` makes 22 jobs,
+and its fault P5 is caught at cycle 132.
 
 The back end's progress is proved from the moment each state's exit rule holds: IDLE
 is left in the next cycle, TERM in the first cycle with room in the token queue and
-BLOCKS within 64 cycles. The front end's frame sequencer is treated the same way: every
+BLOCKS within 64 cycles for each round of the CIR feed (64 in the small build and 128
+in the large build). The front end's frame sequencer is treated the same way: every
 state is left in the cycle after its exit rule holds, and the STF, CEF and data field
 last ``R_S N_S + 1``, ``10 N_C`` and ``512 N_B + 64`` chips from the boundary.
 ``fw_order`` proves that the back end starts the blocks of every frame in order from

@@ -1,8 +1,9 @@
 `include "agc_defs.vh"
 
 module agc_fw_control_inv_chk #(
-    parameter BUF_BLOCKS = 4,
-    parameter PTR_W      = 9
+    parameter BUF_BLOCKS  = 4,
+    parameter FEED_ROUNDS = 1,
+    parameter PTR_W       = 9
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -116,7 +117,9 @@ module agc_fw_control_inv_chk #(
 
   // PROGRESS
   // IDLE is left in the cycle after a descriptor reaches the head, TERM in the first
-  // cycle with room in the token queue, and BLOCKS within 64 cycles of its exit rule.
+  // cycle with room in the token queue, and BLOCKS once the last block's 63 read cycles
+  // and the CIR feed of 64 cycles a round are over.
+  localparam int BLOCKS_WAIT = 64 * FEED_ROUNDS;
   localparam logic [1:0] ST_IDLE = 2'd0;
   localparam logic [1:0] ST_BLOCKS = 2'd1;
   localparam logic [1:0] ST_TERM = 2'd2;
@@ -135,13 +138,14 @@ module agc_fw_control_inv_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (state == ST_TERM && token_room) |=> state != ST_TERM);
   a_blocks_left :
-  assert property (@(posedge clk) disable iff (!rst_n) state == ST_BLOCKS |-> done_wait <= 64);
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_BLOCKS |-> done_wait <= BLOCKS_WAIT);
 
 endmodule
 
 bind agc_fw_control agc_fw_control_inv_chk #(
-    .BUF_BLOCKS(BUF_BLOCKS),
-    .PTR_W     (PTR_W)
+    .BUF_BLOCKS (BUF_BLOCKS),
+    .FEED_ROUNDS(FEED_ROUNDS),
+    .PTR_W      (PTR_W)
 ) u_agc_fw_control_inv_chk (
     .clk            (clk),
     .rst_n          (rst_n),

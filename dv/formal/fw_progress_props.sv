@@ -1,7 +1,9 @@
 // Progress of the back end's frame sequencer: every state is left within its bound.
 `include "agc_defs.vh"
 
-module fw_progress_props (
+module fw_progress_props #(
+    parameter int FEED_ROUNDS = 1
+) (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  fe_ctx_valid,
@@ -22,6 +24,7 @@ module fw_progress_props (
 
   localparam int BUF_BLOCKS = 2;
   localparam int PTR_W = $clog2(64 * BUF_BLOCKS) + 1;
+  localparam int BLOCKS_WAIT = 64 * FEED_ROUNDS;
 
   logic                   blk_admit;
   logic [            5:0] blk_admit_beats;
@@ -49,7 +52,7 @@ module fw_progress_props (
       .NUM_CHAINS (1),
       .BUF_BLOCKS (BUF_BLOCKS),
       .HAS_TAPS   (1),
-      .FEED_ROUNDS(1),
+      .FEED_ROUNDS(FEED_ROUNDS),
       .START_GAP  (1)
   ) dut (
       .clk               (clk),
@@ -139,15 +142,15 @@ module fw_progress_props (
 
   // PROPERTIES
   // IDLE is left in the cycle after a descriptor reaches the head, TERM in the first
-  // cycle with room in the token queue, and BLOCKS within 64 cycles of its exit rule,
-  // because the last block read holds the reader for 63 cycles and the CIR feed runs
-  // for 64.
+  // cycle with room in the token queue, and BLOCKS within 64 cycles a CIR round of its
+  // exit rule, because the last block read holds the reader for 63 cycles and the CIR
+  // feed runs for 64 a round.
   always_comb begin
     if (reset_seen && rst_n) begin
       assert (state != 2'd3);
       if (idle_with_work) assert (state != ST_IDLE);
       if (state == ST_TERM) assert (term_wait == 8'd0);
-      if (state == ST_BLOCKS) assert (done_wait <= 8'd64);
+      if (state == ST_BLOCKS) assert (done_wait <= 8'(BLOCKS_WAIT));
     end
   end
 
@@ -180,16 +183,16 @@ module fw_progress_props (
   // INDUCTION HELPERS
   // The reader and the feed are busy only in BLOCKS, and both count down from the
   // moment the exit rule holds.
-  wire [6:0] feed_left = dut.feed_active_reg ? 7'd64 - dut.feed_count_reg : 7'd0;
+  wire [7:0] feed_left = dut.feed_active_reg ? 8'(BLOCKS_WAIT) - 8'(dut.feed_count_reg) : 8'd0;
 
   always_comb begin
     if (reset_seen && rst_n) begin
-      assert (!dut.feed_active_reg || dut.feed_count_reg <= 7'd63);
+      assert (!dut.feed_active_reg || 8'(dut.feed_count_reg) < 8'(BLOCKS_WAIT));
       assert (dut.busy_reg <= 7'd63);
       if (state != ST_BLOCKS) assert (dut.busy_reg == 7'd0 && !dut.feed_active_reg);
       if (state == ST_BLOCKS) begin
-        assert (8'(done_wait) + 8'(dut.busy_reg) <= 8'd64);
-        assert (8'(done_wait) + 8'(feed_left) <= 8'd64);
+        assert (9'(done_wait) + 9'(dut.busy_reg) <= 9'(BLOCKS_WAIT));
+        assert (9'(done_wait) + 9'(feed_left) <= 9'(BLOCKS_WAIT));
       end
     end
   end
