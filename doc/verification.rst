@@ -1872,6 +1872,13 @@ The order checkers keep a reference queue and are bound to ``agc_fifo_flop``,
 ``agc_fifo_ram`` and ``agc_regs_status_fifo``. The RAM FIFO counts a word before it
 reaches the output, so ``a_valid_stored`` is off there.
 
+Every checker property is off while ``rst_n`` is low and at every edge that samples it
+low (``in_reset`` of each checker), because a reset of one cycle has released ``rst_n``
+again when that edge's attempts start. A property that looks back with ``$past``,
+``$stable``, ``$rose``, ``$fell`` or a register of its own also needs ``rst_n`` high at
+every edge it looks back to (``$past(rst_n)``, or a count of edges since reset for a
+longer reach), so no comparison spans a reset edge.
+
 The newer proofs have checkers of their own, bound to every instance of the unit in the
 unit tests that contain it and in the top-level testbench.
 

@@ -21,6 +21,12 @@ module agc_cfo_sco_est_chk #(
     input logic s2_close
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int CORDIC_LAT = 11;
   logic stf_seen;
 
@@ -40,25 +46,29 @@ module agc_cfo_sco_est_chk #(
   end
 
   // boundaries end with the STF start, and a fine result only comes after it
-  assert property (@(posedge clk) disable iff (!rst_n || clear) bnd_valid |-> !stf_seen);
-  assert property (@(posedge clk) disable iff (!rst_n || clear) fine_valid |-> stf_seen);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || clear) bnd_valid |-> !stf_seen);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || clear) fine_valid |-> stf_seen);
 
   // the CORDIC returns every operation after its fixed latency
-  assert property (@(posedge clk) disable iff (!rst_n) cordic_launch |-> ##CORDIC_LAT angle_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) angle_valid |-> launch_pipe[CORDIC_LAT-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) cordic_launch |-> ##CORDIC_LAT angle_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) angle_valid |-> launch_pipe[CORDIC_LAT-1]);
 
   // a pending boundary gets its coarse angle within two periods, unless a clear ends it
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && $rose(
       bnd_wait_reg
   ) |-> ##[1:16] !bnd_wait_reg);
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && $fell(
       bnd_wait_reg
   ) && !$past(
       clear
   ) |-> bnd_valid);
 
   // the fine step closes once per frame
-  assert property (@(posedge clk) disable iff (!rst_n) fine_valid |=> !fine_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fine_valid |=> !fine_valid);
 
   // STAGE-2 REGRESSION REPORTS
   localparam int PEAKS = 8;
@@ -120,14 +130,18 @@ module agc_cfo_sco_est_chk #(
   end
 
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_s2
-    assert property (@(posedge clk) disable iff (!rst_n) s2_valid[c] |-> s2_found[c] && s2_room[c]);
+    assert property (@(posedge clk) disable iff (!rst_n || in_reset) s2_valid[c] |-> s2_found[c] && s2_room[c]);
   end
 
   // the stage-2 close follows the eighth report of every chain, once per STF
-  assert property (@(posedge clk) disable iff (!rst_n) s2_close |-> &s2_full);
-  assert property (@(posedge clk) disable iff (!rst_n || clear) s2_close |-> stf_seen);
-  assert property (@(posedge clk) disable iff (!rst_n) s2_close |=> !s2_close);
-  assert property (@(posedge clk) disable iff (!rst_n || clear) $rose(&s2_full) |-> s2_close);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s2_close |-> &s2_full);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || clear) s2_close |-> stf_seen);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s2_close |=> !s2_close);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || clear) $past(
+      rst_n
+  ) && $rose(
+      &s2_full
+  ) |-> s2_close);
 
 endmodule
 

@@ -31,36 +31,42 @@ module agc_chan_est_chk #(
     input logic [          31:0] head_frame
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam logic [2:0] STATE_CAPTURE = 3'd1;
   localparam logic [2:0] STATE_OUTPUT = 3'd4;
 
   // DESCRIPTOR QUEUE
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_ctx_valid |-> queue_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fe_ctx_valid |-> queue_ready);
   a_abort_after_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_ctx_valid |-> !fe_ce_abort);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fe_ctx_valid |-> !fe_ce_abort);
 
   // CIR BURSTS
   a_first_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) cir_first |-> cir_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) cir_first |-> cir_valid);
   a_last_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) cir_last |-> cir_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) cir_last |-> cir_valid);
   a_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (cir_valid && !cir_last) |=> (cir_valid && !cir_first));
   a_first_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (cir_valid && cir_last) |=> (!cir_valid || cir_first));
   a_error_one_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (cir_valid && cir_first && cir_ctx[`AGC_REC_ERROR] != `AGC_ERR_NONE) |-> cir_last);
   a_fail_with_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       ce_fail |-> (cir_valid && cir_first && cir_ctx[`AGC_REC_ERROR] == `AGC_ERR_NO_CEF));
   a_fail_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ce_fail |=> !ce_fail);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) ce_fail |=> !ce_fail);
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !$isunknown(
       {cir_valid, cir_first, cir_last, ce_fail}
   ));
 
@@ -88,24 +94,24 @@ module agc_chan_est_chk #(
   end
 
   a_burst_per_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n) taken - ended == int'(queue_count) + int'(popped));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) taken - ended == int'(queue_count) + int'(popped));
   a_last_after_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) (cir_valid && cir_last) == popped);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (cir_valid && cir_last) == popped);
   a_first_once :
-  assert property (@(posedge clk) disable iff (!rst_n) cir_valid |-> (cir_first == !in_burst));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) cir_valid |-> (cir_first == !in_burst));
   a_burst_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (cir_valid && cir_first) |-> cir_ctx[`AGC_REC_FRAME_NUM] == head_frame_before);
 
   // CAPTURE AND READS
   a_tag_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       accept |-> (slot_tag[2:0] == cef_idx_reg[2:0]));
   a_read_outside_capture :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       rd_req |-> (!accept && state_reg != STATE_CAPTURE));
   a_timing_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_known |-> ($signed(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) cut_known |-> ($signed(
       timing
   ) <= 0 && $signed(
       timing
@@ -115,7 +121,7 @@ module agc_chan_est_chk #(
       {4'd0, pre_lags_reg}
   )));
   a_cut_at_margin :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_known |-> ($signed(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) cut_known |-> ($signed(
       cut_start
   ) == $signed(
       timing
@@ -123,9 +129,9 @@ module agc_chan_est_chk #(
       {4'd0, `AGC_CIR_MARGIN}
   )));
   a_beats_in_output :
-  assert property (@(posedge clk) disable iff (!rst_n) out_beat |-> state_reg == STATE_OUTPUT);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) out_beat |-> state_reg == STATE_OUTPUT);
   a_cut_before_output :
-  assert property (@(posedge clk) disable iff (!rst_n) noise_done |-> cut_known);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) noise_done |-> cut_known);
 
   // CIR STREAM PACING
   // The rules that the denoiser's room rests on: a burst ends only for a descriptor taken
@@ -163,14 +169,14 @@ module agc_chan_est_chk #(
   end
 
   a_end_after_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (cir_valid && cir_last) |-> accepted_count - accepted_before - ended >= 1);
   a_room_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n) (cir_valid && cir_last) |-> queue_count <= 3'd3);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (cir_valid && cir_last) |-> queue_count <= 3'd3);
   a_burst_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) (cir_valid && !cir_first) |-> burst_beats < 8);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (cir_valid && !cir_first) |-> burst_beats < 8);
   a_good_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (cir_valid && cir_first && cir_good) |-> since_good >= GOOD_GAP);
 
   c_fail :
@@ -230,14 +236,20 @@ module agc_chan_est_align_chk #(
     input logic [           9:0] m_lag0
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   // The filter span of 8 lags on either side of the window must stay clear of the wrap.
   a_taps_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (start && window != 0) |-> taps_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (start && window != 0) |-> taps_ready);
   a_window_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (start && window != 0) |-> (int'(window) + 16 <= 8 * (int'(word_mask) + 1)));
   a_no_read_of_write :
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_en && wr_en) |-> rd_addr != wr_addr);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (rd_en && wr_en) |-> rd_addr != wr_addr);
 
   // Replayed beats follow in lag order, eight lags apart.
   logic       replaying;
@@ -253,7 +265,7 @@ module agc_chan_est_align_chk #(
   end
 
   a_lag_order :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset || flush)
       (m_valid && replaying) |-> m_lag0 == next_lag0);
 
   c_aligned :

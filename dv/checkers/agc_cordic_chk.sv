@@ -16,24 +16,30 @@ module agc_cordic_chk #(
     input logic signed [    IW-1:0] y_down_reg[1:STAGES-1]
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   // A stage is checked only while it holds a valid operand, because the pipeline
   // carries unknown values until the first input has passed.
   for (genvar stage = 1; stage < STAGES; stage++) begin : g_stage
 
     // EARLY SIGN MATCHES THE PICKED CANDIDATE
     a_sign :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || in_reset)
         valid_reg[stage] |->
         sign_z_reg[stage] == (pick_z_reg[stage] ? y_down_reg[stage][IW-1] : y_reg[stage][IW-1]));
 
     // COPIES AGREE
     if (stage < STAGES - 1) begin : g_copies
       a_pick :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset)
           valid_reg[stage] |->
           pick_x_reg[stage] == pick_z_reg[stage] && pick_y_reg[stage] == pick_z_reg[stage]);
       a_sign_copy :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset)
           valid_reg[stage] |->
           sign_x_reg[stage] == sign_z_reg[stage] && sign_y_reg[stage] == sign_z_reg[stage]);
     end

@@ -21,6 +21,12 @@ module agc_denoise_chk (
     input logic                  lambda_pop
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int DEPTH = 16;
   localparam int MIN_LAST_GAP = 5;
 
@@ -50,54 +56,54 @@ module agc_denoise_chk (
 
   // INPUT BURSTS
   a_in_first_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) s_cir_first |-> s_cir_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_cir_first |-> s_cir_valid);
   a_in_last_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) s_cir_last |-> s_cir_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_cir_last |-> s_cir_valid);
   a_in_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (s_cir_valid && !s_cir_last) |=> (s_cir_valid && !s_cir_first));
   a_in_starts_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (s_cir_valid && s_cir_last) |=> (!s_cir_valid || s_cir_first));
   a_in_error_one_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (s_cir_valid && s_cir_first && in_error) |-> s_cir_last);
   a_len_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (s_cir_valid && s_cir_first && !in_error) |-> (cfg_len >= 7'd1 && cfg_len <= 7'd64));
   a_burst_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (s_cir_valid && s_cir_first && !in_error) |-> (s_cir_last == (cfg_len <= 7'd8)));
   a_burst_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (s_cir_valid && !s_cir_first && beat_good) |-> (s_cir_last == (beats_left_reg == 4'd1)));
   a_good_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       good_last |-> (since_good_last_reg >= 8'(MIN_LAST_GAP)));
 
   // BUFFERS
   a_buffer_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       write |-> (5'(wr_ptr_reg - rd_ptr_reg) < 5'(DEPTH)));
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       lambda_push |-> (lambda_count_reg != 2'd2 || lambda_pop));
   a_queue_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) lambda_pop |-> (lambda_count_reg != 2'd0));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) lambda_pop |-> (lambda_count_reg != 2'd0));
 
   // OUTPUT BURSTS
   a_out_first_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cir_first |-> m_cir_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) m_cir_first |-> m_cir_valid);
   a_out_last_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cir_last |-> m_cir_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) m_cir_last |-> m_cir_valid);
   a_out_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (m_cir_valid && !m_cir_last) |=> (m_cir_valid && !m_cir_first));
   a_out_error_one_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (m_cir_valid && m_cir_first && out_error) |-> m_cir_last);
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !$isunknown(
       {m_cir_valid, m_cir_first, m_cir_last}
   ));
 
@@ -130,14 +136,15 @@ module agc_denoise_chk (
   end
 
   a_beat_order :
-  assert property (@(posedge clk) disable iff (!rst_n) order_match);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) order_match);
   a_out_first_once :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cir_valid |-> (m_cir_first == !out_burst));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) m_cir_valid |-> (m_cir_first == !out_burst));
 
   c_queue_full :
   cover property (@(posedge clk) lambda_count_reg == 2'd2);
   c_error_behind_burst :
-  cover property (@(posedge clk) m_cir_valid && m_cir_first && out_error && !$past(m_cir_last));
+  cover property (@(posedge clk)
+      $past(rst_n) && m_cir_valid && m_cir_first && out_error && !$past(m_cir_last));
 
 endmodule
 

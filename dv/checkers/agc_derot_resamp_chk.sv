@@ -35,6 +35,12 @@ module agc_derot_resamp_chk (
     input logic [          15:0] emit_drift
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int LANES = `AGC_LANES;
   localparam int NEED = 13;
   localparam int NEED_HELD = 14;
@@ -83,25 +89,25 @@ module agc_derot_resamp_chk (
 
   // Output samples equal consumed input samples plus insertions minus deletions.
   a_slip_balance :
-  assert property (@(posedge clk) disable iff (!rst_n) produced == consumed + insertions - deletions);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) produced == consumed + insertions - deletions);
 
   // Every sample written is consumed, skipped at a realignment, dropped at an overflow or held.
   a_buffer_balance :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       written == consumed + skipped + dropped + fill + LANES * fifo_count);
 
   a_fill_range :
-  assert property (@(posedge clk) disable iff (!rst_n) fill <= WINDOW);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fill <= WINDOW);
 
   a_emit_needs_window :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> fill >= NEED);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) emit |-> fill >= NEED);
 
   a_take_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       emit |-> (shift == (ins ? 7 : (del ? 9 : 8)) && !(ins && del)));
 
   a_drop_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_dropped |-> buf_push && fifo_count == 32);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) buf_dropped |-> buf_push && fifo_count == 32);
 
   // HELD MODE
   // The checker keeps its own copy of the grid and of the staged chip, with the loads of a
@@ -144,36 +150,36 @@ module agc_derot_resamp_chk (
 
   // staged loads act at the first emit at or after their chip, and at no other
   a_staged_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> due == staged_due);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) emit |-> due == staged_due);
 
   // a held emit slips only on the beat that holds the last chip before a grid point
   a_held_slip_on_grid :
-  assert property (@(posedge clk) disable iff (!rst_n) emit && emit_held && (ins || del) |-> slip_beat);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) emit && emit_held && (ins || del) |-> slip_beat);
 
   a_held_needs_window :
-  assert property (@(posedge clk) disable iff (!rst_n) emit && emit_held |-> fill >= NEED_HELD);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) emit && emit_held |-> fill >= NEED_HELD);
 
   // the Farrow phase stands still from the entry beat until the next restart
   a_held_phase_constant :
-  assert property (@(posedge clk) disable iff (!rst_n) (held || (emit && emit_held)) && !restart |=>
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (held || (emit && emit_held)) && !restart |=>
       mu == $past(
       mu
   ));
 
   a_free_no_drift :
-  assert property (@(posedge clk) disable iff (!rst_n) emit && !emit_held |-> emit_drift == 16'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) emit && !emit_held |-> emit_drift == 16'd0);
 
   a_restart_leaves_held :
-  assert property (@(posedge clk) disable iff (!rst_n) restart && !(hold_load && !load_at) |=> !held);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) restart && !(hold_load && !load_at) |=> !held);
 
   c_held_insertion :
-  cover property (@(posedge clk) disable iff (!rst_n) emit && emit_held && ins);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) emit && emit_held && ins);
 
   c_held_deletion :
-  cover property (@(posedge clk) disable iff (!rst_n) emit && emit_held && del);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) emit && emit_held && del);
 
   c_staged_entry :
-  cover property (@(posedge clk) disable iff (!rst_n) emit && due && emit_held && !held);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) emit && due && emit_held && !held);
 
   // INPUT CONTRACT
   logic        have_input;
@@ -189,15 +195,15 @@ module agc_derot_resamp_chk (
   end
 
   a_input_tags_consecutive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (s_valid && have_input) |-> s_tag == last_input_tag + LANES);
 
   // OUTPUT
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !$isunknown(m_valid));
 
   a_output_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> ##FARROW_LATENCY m_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) emit |-> ##FARROW_LATENCY m_valid);
 
   // Tags step by one beat except after a realignment or a restart.
   always @(posedge clk) begin
@@ -215,17 +221,17 @@ module agc_derot_resamp_chk (
   end
 
   a_tag_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (emit && !realigned) ##FARROW_LATENCY m_valid |-> have_output && m_tag == last_output_tag + LANES);
 
   c_insertion :
-  cover property (@(posedge clk) disable iff (!rst_n) m_valid && m_ins);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) m_valid && m_ins);
 
   c_deletion :
-  cover property (@(posedge clk) disable iff (!rst_n) m_valid && m_del);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) m_valid && m_del);
 
   c_bubble_after_deletion :
-  cover property (@(posedge clk) disable iff (!rst_n) emit && del ##1 !emit);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) emit && del ##1 !emit);
 
 endmodule
 

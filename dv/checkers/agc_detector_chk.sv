@@ -24,38 +24,54 @@ module agc_detector_chk (
     input logic [           4:0] settle_reg
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam logic [1:0] ST_SCAN = 2'd1;
   localparam logic [1:0] ST_CAND = 2'd2;
   localparam logic [1:0] ST_LOCK = 2'd3;
 
   // input tags step by one beat and sit on beat boundaries
-  assert property (@(posedge clk) disable iff (!rst_n) c_valid |-> c_tag[2:0] == 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) c_valid |-> c_tag[2:0] == 3'd0);
 
   // a verification is always a report of a hit at the candidate phase
-  assert property (@(posedge clk) disable iff (!rst_n) ver_valid |-> pk_valid && pk_hit);
-  assert property (@(posedge clk) disable iff (!rst_n) pk_valid |-> pk_idx[4:0] == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) ver_valid |-> pk_valid && pk_hit);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && pk_valid |-> pk_idx[4:0] == $past(
       phase_reg[4:0]
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) pk_valid && !short_lstf |-> pk_idx[5] == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && pk_valid && !short_lstf |-> pk_idx[5] == $past(
       phase_reg[5]
   ));
 
   // at N_L = 32 only the phases below 32 are used
-  assert property (@(posedge clk) disable iff (!rst_n) short_lstf && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && short_lstf && $past(
       short_lstf
   ) && !$past(
       flush
   ) && state_reg[1] |-> !phase_reg[5]);
 
   // a checked candidate keeps its phase unless it fails, and is scanned again only on a low count
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && $past(
       state_reg
   ) == ST_CAND && state_reg == ST_CAND && phase_reg != $past(
       phase_reg
   ) |-> $past(
       count_at
   ) == 6'd0);
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && $past(
       state_reg
   ) == ST_CAND && state_reg == ST_SCAN |-> $past(
       count_at
@@ -64,16 +80,20 @@ module agc_detector_chk (
   ) == 6'd2);
 
   // reports only in the locked state or at the verifying check
-  assert property (@(posedge clk) disable iff (!rst_n) pk_valid && !ver_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && pk_valid && !ver_valid |-> $past(
       state_reg
   ) == ST_LOCK);
-  assert property (@(posedge clk) disable iff (!rst_n) ver_valid |-> state_reg == ST_LOCK);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) ver_valid |-> state_reg == ST_LOCK);
 
   // nothing is reported while the correlator output settles
-  assert property (@(posedge clk) disable iff (!rst_n) settle_reg != 5'd0 |-> !ver_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) settle_reg != 5'd0 |-> !ver_valid);
 
   // a held lock is never dropped by a missing peak
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && $past(
       state_reg
   ) == ST_LOCK && $past(
       hold
@@ -84,18 +104,20 @@ module agc_detector_chk (
   ) |-> state_reg == ST_LOCK);
 
   // a flush or drop always leaves the state idle
-  assert property (@(posedge clk) disable iff (!rst_n) flush || drop |=> !busy);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) flush || drop |=> !busy);
 
   // a peak counted across a beat boundary is reported once
-  assert property (@(posedge clk) disable iff (!rst_n) pre_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && pre_valid && $past(
       pre_valid
   ) |-> pre_idx - $past(
       pre_idx
   ) >= 32'd3);
 
   // events are single pulses on distinct checks
-  assert property (@(posedge clk) disable iff (!rst_n) ev_false_start |-> !ver_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) take |=> state_reg == ST_LOCK || $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) ev_false_start |-> !ver_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) take |=> state_reg == ST_LOCK || $past(
       flush
   ) || $past(
       drop

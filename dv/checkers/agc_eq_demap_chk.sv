@@ -34,44 +34,50 @@ module agc_eq_demap_chk #(
     input logic [    NUM_STREAMS-1:0] m_axis_llr_tuser
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   // INPUT CONTRACT
   a_term_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(eqb_valid && term_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !(eqb_valid && term_valid));
   a_block_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (eqb_valid && eqb_first) |=> (eqb_valid && !eqb_first && !eqb_last) [* 62] ##1 (eqb_valid && eqb_last));
   a_desc_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (eqb_valid && eqb_last) |-> desc_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (eqb_valid && eqb_last) |-> desc_push_ready);
   a_token_room :
-  assert property (@(posedge clk) disable iff (!rst_n) term_valid |-> tok_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) term_valid |-> tok_push_ready);
 
   // TRANSFORMS IN LOCKSTEP
   a_ifft_lockstep :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (ifft_valid_all == {NUM_STREAMS{ifft_valid_all[0]}}) && (ifft_first_all == {NUM_STREAMS{ifft_first_all[0]}}));
   a_ifft_desc :
-  assert property (@(posedge clk) disable iff (!rst_n) (ifft_valid_all[0] && ifft_first_all[0]) |-> desc_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (ifft_valid_all[0] && ifft_first_all[0]) |-> desc_valid);
 
   // DELAY LINE
   // Blocks are at least 64 cycles apart (a_block_shape), so block 1 leaves the long delay
   // after block 0 has left the short one. Block 0 falls back to the long delay right
   // after another block, so the two taps never meet and beats leave in order.
   a_delay_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n) !(d0_short && d0_long));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !(d0_short && d0_long));
   a_delay_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       ((d0_short || d0_long) && (d0_beat != 6'd63)) |=> ((d0_short || d0_long) && (d0_beat == $past(
       d0_beat
   ) + 6'd1)));
   a_delay_whole_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       ((d0_short || d0_long) && (d0_beat != 6'd63)) |=> (d0_short == $past(
       d0_short
   )));
   c_block0_short :
-  cover property (@(posedge clk) disable iff (!rst_n) d0_short && d0_first);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) d0_short && d0_first);
   c_block0_long :
-  cover property (@(posedge clk) disable iff (!rst_n) d0_long && d0_first && d0_block0);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) d0_long && d0_first && d0_block0);
 
   // BLOCK PARAMETERS READY BEFORE THEIR FIRST BEAT
   logic rot_fresh;
@@ -94,28 +100,28 @@ module agc_eq_demap_chk #(
   end
 
   a_rotation_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) d0_first |-> rot_fresh);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) d0_first |-> rot_fresh);
   a_scale_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) block_first_scale |-> scale_fresh);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) block_first_scale |-> scale_fresh);
   a_rotation_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) rot_ready[0] |-> !rot_fresh);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) rot_ready[0] |-> !rot_fresh);
   a_scale_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) scale_ready[0] |-> !scale_fresh);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) scale_ready[0] |-> !scale_fresh);
 
   // The output stage reads the GI result with the last beat, so it may arrive in that cycle.
   a_gi_before_end :
-  assert property (@(posedge clk) disable iff (!rst_n) (pk_valid && pk_last) |-> (gi_fresh || gi_done[0]));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (pk_valid && pk_last) |-> (gi_fresh || gi_done[0]));
   a_gi_not_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) gi_done[0] |-> !gi_fresh);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) gi_done[0] |-> !gi_fresh);
   a_pack_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) (pk_valid && pk_last) |-> pk_fill_empty);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (pk_valid && pk_last) |-> pk_fill_empty);
 
   // AXI4-STREAM STABILITY
   genvar s;
   generate
     for (s = 0; s < NUM_STREAMS; s++) begin : g_axis
       a_llr_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset)
           (m_axis_llr_tvalid[s] && !m_axis_llr_tready[s]) |=> (m_axis_llr_tvalid[s]
           && $stable(
           m_axis_llr_tdata[384*s+:384]
@@ -152,6 +158,12 @@ module agc_eq_output_chk #(
     input logic [              5:0] blk_admit_beats
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int DEPTH = 1 << DEPTH_LOG2;
 
   int room_min;
@@ -166,33 +178,33 @@ module agc_eq_output_chk #(
 
   // FIFOS NEVER REFUSE OR OVERFILL
   a_no_refusal :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_write |-> (&fifo_ready));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fifo_write |-> (&fifo_ready));
   genvar g;
   generate
     for (g = 0; g < NUM_STREAMS; g++) begin : g_count
       a_depth :
-      assert property (@(posedge clk) disable iff (!rst_n) fifo_count[COUNT_W*g+:COUNT_W] <= DEPTH);
+      assert property (@(posedge clk) disable iff (!rst_n || in_reset) fifo_count[COUNT_W*g+:COUNT_W] <= DEPTH);
     end
   endgenerate
 
   // RESERVATIONS
   a_room_formula :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
       rst_n
   ) |-> (int'(eq_room_beats) == ((room_min > 1) ? room_min - 1 : 0)) &&
       (term_slot_free == (room_min >= 1)));
   a_room_nonneg :
-  assert property (@(posedge clk) disable iff (!rst_n) room_min >= 0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) room_min >= 0);
   a_inflight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight_reg <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) inflight_reg <= DEPTH);
   a_admit_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_admit |-> (blk_admit_beats <= eq_room_beats));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) blk_admit |-> (blk_admit_beats <= eq_room_beats));
 
   // ONE WRITE A CYCLE
   a_token_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) tok_take |-> !pk_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) tok_take |-> !pk_valid);
   a_single_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(write_data && term_write));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !(write_data && term_write));
 
 endmodule
 
@@ -260,6 +272,12 @@ module agc_eq_record_chk (
     input logic [`AGC_REC_W-1:0] rec_data
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int LATENCY = 5;  // token taken to record pushed
   localparam logic [7:0] ADDED_WARN = (8'd1 << `AGC_WARN_TRUNCATED) | (8'd1 << `AGC_WARN_GI_ERROR);
 
@@ -284,13 +302,13 @@ module agc_eq_record_chk (
 
   // ONE RECORD PER TOKEN, ITS OWN
   a_record_push :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid == taken[LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) rec_valid == taken[LATENCY-1]);
   a_record_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       rec_valid |-> (rec_data[95:0] == own[95:0]) && (rec_data[319:112] == own[319:112]) &&
       (rec_data[`AGC_REC_ERROR] == own_code));
   a_record_warnings :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       rec_valid |-> ((rec_data[`AGC_REC_WARN] & ~ADDED_WARN) == (own[`AGC_REC_WARN] & ~ADDED_WARN)) &&
       ((rec_data[`AGC_REC_WARN] & own[`AGC_REC_WARN]) == own[`AGC_REC_WARN]));
 

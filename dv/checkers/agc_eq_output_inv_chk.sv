@@ -14,6 +14,12 @@ module agc_eq_output_inv_chk #(
     input logic                   term_pending
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   // TLASTS AND RECORDS PER TOKEN
   // Every stream gets one TLAST word per frame, written either with the frame's last
   // block or as a terminator, and every token taken requests one record.
@@ -34,12 +40,12 @@ module agc_eq_output_inv_chk #(
   end
 
   a_tlast_per_token :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       tlast_words == tokens_taken + int'(ended && !term_pending));
   a_record_per_token :
-  assert property (@(posedge clk) disable iff (!rst_n) records + int'(rec_req) == tokens_taken);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) records + int'(rec_req) == tokens_taken);
   a_write_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_write |-> (&fifo_ready));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fifo_write |-> (&fifo_ready));
 
 endmodule
 

@@ -12,6 +12,12 @@ module agc_eq_track_stream_chk (
     input logic trk_keep
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int LATENCY = 330;  // word 63 after the block's first eqb beat
   localparam int QUEUE = 8;
 
@@ -46,29 +52,29 @@ module agc_eq_track_stream_chk (
 
   // BLOCK SHAPE
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !$isunknown(
       trk_valid
   ) && (!trk_valid || !$isunknown(
       {trk_first, trk_last, trk_keep}
   )));
   a_first_opens :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       trk_valid |-> (trk_first == (word_reg == 7'd64)));
   a_last_at_63 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       trk_valid |-> (trk_last == (trk_first ? 1'b0 : (word_reg == 7'd63))));
 
   // ONE BLOCK OUT PER BLOCK IN
   a_out_after_in :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (trk_valid && trk_first) |-> (outstanding != 8'd0));
   a_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 8'(QUEUE - 1));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) outstanding <= 8'(QUEUE - 1));
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (trk_valid && trk_last) |-> (cycle_reg - start_reg[blocks_out_reg%QUEUE] <= LATENCY));
   a_not_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (outstanding != 8'd0) |-> (cycle_reg - start_reg[blocks_out_reg%QUEUE] <= LATENCY));
 
   c_block_out :
@@ -93,14 +99,20 @@ module agc_eq_track_queue_chk (
     input logic keep_valid
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   a_rot_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rot_push |-> rot_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) rot_push |-> rot_push_ready);
   a_keep_room :
-  assert property (@(posedge clk) disable iff (!rst_n) keep_push |-> keep_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) keep_push |-> keep_push_ready);
   a_rot_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> rot_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) pop |-> rot_valid);
   a_keep_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> keep_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) pop |-> keep_valid);
 
 endmodule
 

@@ -10,9 +10,15 @@ module agc_fft_chk #(
     input wire m_first
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   // INPUT FRAMING
   property block_of_64(valid, first);
-    @(posedge clk) disable iff (!rst_n) valid && first |=> valid [* 63];
+    @(posedge clk) disable iff (!rst_n || in_reset) valid && first |=> valid [* 63];
   endproperty
 
   a_input_block :
@@ -25,11 +31,11 @@ module agc_fft_chk #(
   else $error("output block shorter than 64 beats");
 
   a_first_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) m_first |-> m_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) m_first |-> m_valid)
   else $error("first flag without valid");
 
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       s_valid && s_first |-> ##LATENCY m_valid && m_first)
   else $error("block left the engine with the wrong latency");
 

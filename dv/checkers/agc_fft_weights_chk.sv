@@ -29,42 +29,50 @@ module agc_fft_weights_chk #(
     input wire [5:0] w_rd_addr
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   // OUTPUT FRAMING
   a_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(eqb_valid && term_valid))
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !(eqb_valid && term_valid))
   else $error("bins and terminator in one cycle");
 
   a_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       eqb_valid && eqb_first |=> eqb_valid [* 62] ##1 eqb_valid && eqb_last)
   else $error("equalized block not 64 consecutive beats");
 
   // ADMISSION
   a_admit_room :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_admit |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && blk_admit |-> $past(
       eq_room_beats
   ) >= {4'd0, blk_admit_beats})
   else $error("block admitted without room");
 
   a_admit_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_admit |=> !blk_admit [* 63])
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) blk_admit |=> !blk_admit [* 63])
   else $error("blocks admitted closer than a block apart");
 
   // QUEUES
   a_table :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_ctx_valid |-> tab_count < SLOTS)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fe_ctx_valid |-> tab_count < SLOTS)
   else $error("frame table full at a descriptor");
 
   a_desc_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_push |-> desc_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) desc_push |-> desc_ready)
   else $error("descriptor queue overflow");
 
   a_token_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) token_push |-> token_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) token_push |-> token_ready)
   else $error("token queue overflow");
 
   a_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_commit |-> occupancy < BUF_BEATS)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) wr_commit |-> occupancy < BUF_BEATS)
   else $error("block buffer written past its depth");
 
   // BIAS READY FOR BLOCK 0
@@ -79,7 +87,7 @@ module agc_fft_weights_chk #(
   end
 
   a_beta :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       eqb_valid && eqb_last && block0_reg |-> beta_ready)
   else $error("bias reciprocal not ready at the end of block 0");
 
@@ -114,17 +122,17 @@ module agc_fft_weights_chk #(
   end
 
   a_edge_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       w_rd_en |-> word_pass_reg[w_rd_addr] == read_pass_now)
   else $error("band-edge word %0d read with the weights of another block", w_rd_addr);
 
   a_edge_collision :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       !(edge_wr_en && w_rd_en && (edge_wr_addr == w_rd_addr)))
   else $error("band-edge word written and read in one cycle");
 
   a_edge_after_issue :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       edge_wr_en && (edge_wr_addr == 6'd0) |->
       (write_pass_now == issue_count_reg) || (write_pass_now + 16'd1 == issue_count_reg))
   else $error("band-edge pass without its block's issue");

@@ -13,19 +13,25 @@ module agc_fifo_chk #(
     input logic [DEPTH_LOG2:0]   count
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int DEPTH = 1 << DEPTH_LOG2;
 
   // OCCUPANCY
-  a_count_bound : assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
-  a_ready_full : assert property (@(posedge clk) disable iff (!rst_n) s_ready == (count < DEPTH));
-  a_no_valid_empty : assert property (@(posedge clk) disable iff (!rst_n) (count == 0) |-> !m_valid);
+  a_count_bound : assert property (@(posedge clk) disable iff (!rst_n || in_reset) count <= DEPTH);
+  a_ready_full : assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_ready == (count < DEPTH));
+  a_no_valid_empty : assert property (@(posedge clk) disable iff (!rst_n || in_reset) (count == 0) |-> !m_valid);
 
   // OUTPUT HELD UNTIL TAKEN
-  a_hold : assert property (@(posedge clk) disable iff (!rst_n)
+  a_hold : assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (m_valid && !m_ready) |=> (m_valid && $stable(m_data)));
 
   // COUNT TRACKS HANDSHAKES
-  a_count_step : assert property (@(posedge clk) disable iff (!rst_n)
+  a_count_step : assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       $past(rst_n) |-> count == $past(count) + ($past(s_valid && s_ready) ? 1 : 0) - ($past(m_valid && m_ready) ? 1 : 0));
 
 endmodule

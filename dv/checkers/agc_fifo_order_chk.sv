@@ -18,6 +18,12 @@ module agc_fifo_order_chk #(
     input logic [DEPTH_LOG2:0] count
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   // REFERENCE QUEUE
   logic [DATA_W-1:0] model[$];
   logic [DATA_W-1:0] front;
@@ -42,10 +48,10 @@ module agc_fifo_order_chk #(
   end
 
   // NOTHING LOST, DUPLICATED OR REORDERED
-  a_level : assert property (@(posedge clk) disable iff (!rst_n) int'(count) == level);
-  a_valid_stored : assert property (@(posedge clk) disable iff (!rst_n)
+  a_level : assert property (@(posedge clk) disable iff (!rst_n || in_reset) int'(count) == level);
+  a_valid_stored : assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       STORED_VISIBLE != 0 && count != 0 |-> m_valid);
-  a_order : assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_data === front);
+  a_order : assert property (@(posedge clk) disable iff (!rst_n || in_reset) m_valid |-> m_data === front);
 
 endmodule
 
@@ -65,6 +71,12 @@ module agc_status_order_chk #(
     input logic                  m_axis_tready,
     input logic                  m_axis_tlast
 );
+
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
 
   localparam int BEATS = `AGC_REC_BEATS;
 
@@ -101,14 +113,14 @@ module agc_status_order_chk #(
   end
 
   // RESERVATIONS
-  a_reserved_step : assert property (@(posedge clk) disable iff (!rst_n)
+  a_reserved_step : assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       $past(rst_n) |-> rec_reserved == $past(rec_reserved)
       + ($past(frame_reserve && rec_slot_free) ? 1 : 0) - ($past(rec_valid) ? 1 : 0));
 
   // RECORDS IN ORDER
-  a_level : assert property (@(posedge clk) disable iff (!rst_n) int'(rec_count) == level);
-  a_beat_range : assert property (@(posedge clk) disable iff (!rst_n) beat < BEATS);
-  a_order : assert property (@(posedge clk) disable iff (!rst_n)
+  a_level : assert property (@(posedge clk) disable iff (!rst_n || in_reset) int'(rec_count) == level);
+  a_beat_range : assert property (@(posedge clk) disable iff (!rst_n || in_reset) beat < BEATS);
+  a_order : assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       m_axis_tvalid |-> m_axis_tdata == front_beat);
 
 endmodule

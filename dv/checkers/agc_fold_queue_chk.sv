@@ -18,19 +18,25 @@ module agc_fold_queue_chk #(
     input logic [DEPTH_LOG2-1:0] rd_addr
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int DEPTH = 1 << DEPTH_LOG2;
 
   // BOUNDS
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       frame_reserve && !edge_release |-> count < DEPTH);
   a_release_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) edge_release |-> count != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) edge_release |-> count != 0);
   a_take_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       edge_take |-> count > (DEPTH_LOG2 + 1)'(edge_release));
   a_take_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       edge_take && frame_reserve |-> rd_addr != wr_ptr);
 
   // SHADOW QUEUE
@@ -74,11 +80,11 @@ module agc_fold_queue_chk #(
 
   // COVERAGE
   c_start_behind :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_reserve && count != 0);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) frame_reserve && count != 0);
   c_take_behind :
-  cover property (@(posedge clk) disable iff (!rst_n) edge_take && count >= 2);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) edge_take && count >= 2);
   c_copy_at_start :
-  cover property (@(posedge clk) disable iff (!rst_n) frame_reserve && table_active != last_table);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) frame_reserve && table_active != last_table);
 
 endmodule
 

@@ -33,6 +33,12 @@ module agc_frame_seq_chk (
     input logic                  est_del
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam logic [2:0] ST_STF = 3'd2;
 
   logic started;
@@ -58,58 +64,60 @@ module agc_frame_seq_chk (
 
   // a frame starts only with its record slot, terminator beat and descriptor place free
   // and RUN set
-  assert property (@(posedge clk) disable iff (!rst_n) frame_reserve |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(rst_n) && frame_reserve |-> $past(
       rec_slot_free && term_slot_free && ce_slot_free && run
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) frame_reserve |=> frame_active);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) frame_reserve |=> frame_active);
 
   // exactly one descriptor per started frame, before any abort of the CEF or data
-  assert property (@(posedge clk) disable iff (!rst_n) fe_ctx_valid |-> started && !ctx_sent);
-  assert property (@(posedge clk) disable iff (!rst_n) fe_ce_abort |-> ctx_sent && !ended);
-  assert property (@(posedge clk) disable iff (!rst_n) fe_data_abort |-> ctx_sent && !ended);
-  assert property (@(posedge clk) disable iff (!rst_n) frame_reserve && started |-> ctx_sent);
-  assert property (@(posedge clk) disable iff (!rst_n) !(fe_ce_abort && fe_data_abort));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fe_ctx_valid |-> started && !ctx_sent);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fe_ce_abort |-> ctx_sent && !ended);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fe_data_abort |-> ctx_sent && !ended);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) frame_reserve && started |-> ctx_sent);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !(fe_ce_abort && fe_data_abort));
 
   // every descriptor field is defined
-  assert property (@(posedge clk) disable iff (!rst_n) fe_ctx_valid |-> !$isunknown(fe_ctx));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fe_ctx_valid |-> !$isunknown(fe_ctx));
 
   // abort codes are from the list and never zero
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       fe_ce_abort |-> fe_ce_abort_code inside {[8'd1 : 8'd8]});
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       fe_data_abort |-> fe_data_abort_code inside {[8'd1 : 8'd8]});
 
   // descriptor pacing, taken by the channel estimator as its input rule
   a_descriptor_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_ctx_valid |=> !fe_ctx_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fe_ctx_valid |=> !fe_ctx_valid);
   a_descriptor_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_ctx_valid |-> !fe_ce_abort);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fe_ctx_valid |-> !fe_ce_abort);
 
   // a preempted frame always sends its abort message in the same cycle
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       ev_preempt |-> fe_ce_abort || fe_data_abort || (fe_ctx_valid && fe_ctx[`AGC_REC_ERROR] == 8'd6));
 
   // the boundary loads go out together
-  assert property (@(posedge clk) disable iff (!rst_n) align_load |-> freq_load && slot_a_load && !slot_a_cef);
-  assert property (@(posedge clk) disable iff (!rst_n) slot_b_load |-> slot_a_load && slot_a_cef);
-  assert property (@(posedge clk) disable iff (!rst_n) slot_b_load |-> fe_ctx_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) align_load |-> freq_load && slot_a_load && !slot_a_cef);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) slot_b_load |-> slot_a_load && slot_a_cef);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) slot_b_load |-> fe_ctx_valid);
 
   // the fine CFO is ready before the CEF reaches the derotator
-  assert property (@(posedge clk) disable iff (!rst_n) !fine_late);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !fine_late);
 
   // resampler rates and offsets change only at a frame start or in the STF
   a_rate_load_when :
-  assert property (@(posedge clk) disable iff (!rst_n) rate_load |-> phase_clear || $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      $past(rst_n) && rate_load |-> phase_clear || $past(
       state
   ) == ST_STF);
   a_frac_load_when :
-  assert property (@(posedge clk) disable iff (!rst_n) frac_load |-> phase_clear || $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      $past(rst_n) && frac_load |-> phase_clear || $past(
       state
   ) == ST_STF);
 
   // a slip event follows every slip of chain 0 inside a frame, and nothing else
   a_slip_event :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_slip == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(rst_n) |-> ev_slip == $past(
       frame_active && est_valid && (est_ins || est_del)
   ));
 
@@ -179,6 +187,12 @@ module agc_frame_seq_progress_chk #(
     input logic        fe_ctx_valid
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam logic [2:0] ST_IDLE = 3'd0;
   localparam logic [2:0] ST_LSTF = 3'd1;
   localparam logic [2:0] ST_STF = 3'd2;
@@ -207,15 +221,15 @@ module agc_frame_seq_progress_chk #(
   // Every state is left in the cycle after its exit rule holds, and the fields last
   // R_S N_S + 1, 10 N_C (20 N_C for four streams) and 512 N_B + 64 chips from p_b.
   a_state_left :
-  assert property (@(posedge clk) disable iff (!rst_n) exit_due |=> state != $past(state));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) exit_due |=> state != $past(state));
   a_stf_chips :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       field_state |-> cef_idx == pb + 32'd1 + ({24'd0, cfg_rs} << cfg_ks));
   a_cef_chips :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       field_state |-> data_idx == cef_idx + ((32'd10 << cfg_kc) << LARGE_CEF));
   a_data_chips :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       field_state |-> end_idx == data_idx + ({19'd0, cfg_nb} << 9) + 32'd64);
 
   // L-STF WATCHDOG
@@ -238,7 +252,7 @@ module agc_frame_seq_progress_chk #(
   end
 
   a_lstf_deadline :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       lstf_due |-> ##2 ($past(state) != ST_LSTF || state != ST_LSTF));
 
   // ONE DESCRIPTOR PER FRAME
@@ -251,7 +265,7 @@ module agc_frame_seq_progress_chk #(
   end
 
   a_one_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       undescribed + int'(frame_reserve) - int'(fe_ctx_valid) ==
           int'(state == ST_LSTF || state == ST_STF));
 
@@ -307,6 +321,12 @@ module agc_frame_seq_long_chk #(
     input logic                     long_lstf
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam logic [2:0] ST_IDLE = 3'd0;
   localparam logic [2:0] ST_LSTF = 3'd1;
 
@@ -345,13 +365,14 @@ module agc_frame_seq_long_chk #(
   // LONG_LSTF RULE
   // A reference report in the L-STF lies whole periods after the start index.
   a_long_report_period :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       counted |-> (short_lstf ? lead[4:0] == 5'd0 : lead[5:0] == 6'd0));
   a_long_set :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       third |-> ##2 (long_lstf || $past(state) != ST_LSTF));
   a_long_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(long_lstf) |-> $past(third, 2));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      $past(rst_n) && $past(rst_n, 2) && $rose(long_lstf) |-> $past(third, 2));
 
 endmodule
 
@@ -387,6 +408,12 @@ module agc_frame_seq_main_chk #(
     input logic [            31:0] pb
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   // LATEST MEMBER LOCK IN THE PRECURSOR WINDOW
   int latest;
   int offset;
@@ -404,12 +431,11 @@ module agc_frame_seq_main_chk #(
   // The boundary loads follow the boundary report by a cycle, and the move is taken from
   // the offsets of the cycle before that report.
   a_main_path :
-  assert property (@(posedge clk) disable iff (!rst_n) align_load |-> pb - ref_pb == 32'($past(
-      latest, 2
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      $past(rst_n) && $past(rst_n, 2) && align_load |-> pb - ref_pb == 32'($past(latest, 2)));
 
   c_main_path_moved :
-  cover property (@(posedge clk) disable iff (!rst_n) align_load && pb != ref_pb);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) align_load && pb != ref_pb);
 
 endmodule
 

@@ -34,6 +34,12 @@ module agc_front_end_chk #(
     input logic [NUM_CHAINS-1:0] s1_valid
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int DEADLINE_CYCLES = 32;
 
   // tready is low in reset and high from the first cycle after it
@@ -42,12 +48,12 @@ module agc_front_end_chk #(
 
   // the boundary loads arrive within 32 cycles of the beat holding p_b leaving the
   // search correlator; inside a frame every cycle carries a beat
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       align_load |-> (search_tag - {boundary_idx[`AGC_IDX_W-1:3], 3'b000}) <= 32'(8 * DEADLINE_CYCLES));
 
   // the coarse SCO reaches the resamplers one cycle after this
   a_coarse_rate_deadline :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       coarse_rate_load |-> (search_tag - {boundary_idx[`AGC_IDX_W-1:3], 3'b000}) <= 32'(8 * (DEADLINE_CYCLES - 1)));
 
   // STAGED LOADS, GRID AND RESIDUAL DELAY OF CHAIN 0
@@ -83,39 +89,39 @@ module agc_front_end_chk #(
   // a staged load (the coarse rate at p_b + 513, the fine step at T) arrives while the read
   // point is still before its chip
   a_staged_load_early :
-  assert property (@(posedge clk) disable iff (!rst_n) staged_load |-> $signed(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) staged_load |-> $signed(
       load_chip - resamp_chip
   ) > 0);
 
   // and acts exactly at that chip
   a_staged_load_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       resamp_emit && resamp_due |-> resamp_chip == stage_chip);
 
   // the stage-1 offset acts at once, before the first stage-2 capture at N_S = 128
   // (p_b + 385) with two beats of Farrow taps to spare
   a_stage1_before_captures :
-  assert property (@(posedge clk) disable iff (!rst_n) stage1_load |-> $signed(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) stage1_load |-> $signed(
       (boundary_idx + 32'd369) - resamp_chip
   ) > 0);
 
   // the grid is set before the resampler reads the first beat that can slip
   a_grid_early :
-  assert property (@(posedge clk) disable iff (!rst_n) grid_load |-> $signed(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) grid_load |-> $signed(
       (grid_chip - 32'd8) - resamp_chip
   ) > 0);
 
   // once a grid point has passed, every held beat stays within 0.6 sample of the SCO
   a_drift_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       resamp_emit && resamp_held && grid_passed |-> drift < DRIFT_LIMIT && drift > -DRIFT_LIMIT);
 
   c_grid_slip :
-  cover property (@(posedge clk) disable iff (!rst_n) resamp_emit && resamp_held && slip_beat);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) resamp_emit && resamp_held && slip_beat);
 
   // every missing input beat is counted, inside a frame or not, and no cycle in reset
   a_dropped_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
       rst_n
   ) |-> (ev_dropped_cycle == $past(
       tready[0] && tvalid != '1
@@ -123,14 +129,16 @@ module agc_front_end_chk #(
 
   // the search vector is reloaded under a pending candidate only between frames, and
   // never under a verified lock
-  assert property (@(posedge clk) disable iff (!rst_n) search_load |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && search_load |-> $past(
       det_busy
   ) == '0 || (!$past(
       frame_active
   ) && $past(
       det_locked
   ) == '0));
-  assert property (@(posedge clk) disable iff (!rst_n) search_load |=> !frame_active);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) search_load |=> !frame_active);
 
   // STAGE-1 TIMING
   // The first offset load after the boundary is the stage-1 result. It is due from the
@@ -144,12 +152,12 @@ module agc_front_end_chk #(
   end
 
   a_stage1_deadline :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       stage1_due && in_stf |-> (search_tag - {boundary_idx[`AGC_IDX_W-1:3], 3'b000}) <= 32'(8 * DEADLINE_CYCLES));
 
   // no stage-1 report follows the close
   a_stage1_after_close :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_close |=> s1_valid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s1_close |=> s1_valid == '0);
 
   c_stage1_load :
   cover property (@(posedge clk) stage1_due && in_stf && frac_load);

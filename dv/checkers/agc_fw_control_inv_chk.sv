@@ -27,6 +27,12 @@ module agc_fw_control_inv_chk #(
     input logic                  frame_done
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int BUF_BEATS = 64 * BUF_BLOCKS;
 
   // FRAMES IN DESCRIPTOR ORDER
@@ -91,28 +97,28 @@ module agc_fw_control_inv_chk #(
 
   // BUFFER NEVER OVERFLOWS
   a_block_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       blk_rd_start |-> PTR_W'(buf_wr_ptr - blk_rd_beat) >= PTR_W'(64 + (blk_rd_rot != 3'd0)));
   a_block_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       blk_rd_start |-> PTR_W'(buf_wr_ptr - blk_rd_beat) < PTR_W'(BUF_BEATS));
   a_write_behind_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (buf_wr_en && reading) |-> PTR_W'(buf_wr_ptr - read_beat) < PTR_W'(BUF_BEATS));
 
   // BLOCKS IN ORDER
   a_block_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       blk_rd_start |-> frame_known && blk_rd_beat == expected_beat &&
           blk_rd_rot == shifts[0][2:0] && issued < int'(block_counts[0]));
 
   // CREDITS
   // The room for an admitted block is asserted by a_admit_room of agc_fft_weights_chk.
   a_admit_read :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_admit |-> blk_rd_start);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) blk_admit |-> blk_rd_start);
   a_admit_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      blk_admit |-> blk_admit_beats == (($past(head_mod) == `AGC_MOD_QPSK) ? 6'd14 :
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      $past(rst_n) && blk_admit |-> blk_admit_beats == (($past(head_mod) == `AGC_MOD_QPSK) ? 6'd14 :
                                         ($past(head_mod) == `AGC_MOD_QAM16) ? 6'd28 : 6'd42));
 
   // PROGRESS
@@ -132,13 +138,13 @@ module agc_fw_control_inv_chk #(
   end
 
   a_idle_left :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (state == ST_IDLE && work_waiting) |=> state != ST_IDLE);
   a_term_left :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (state == ST_TERM && token_room) |=> state != ST_TERM);
   a_blocks_left :
-  assert property (@(posedge clk) disable iff (!rst_n) state == ST_BLOCKS |-> done_wait <= BLOCKS_WAIT);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) state == ST_BLOCKS |-> done_wait <= BLOCKS_WAIT);
 
 endmodule
 
@@ -180,6 +186,12 @@ module agc_fw_control_term_chk (
     input logic [3:0] tab_count
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   // ONE TERMINATOR PER ENTRY
   int entries;
   int unterminated;
@@ -195,11 +207,11 @@ module agc_fw_control_term_chk (
   end
 
   a_entry_count :
-  assert property (@(posedge clk) disable iff (!rst_n) entries == int'(tab_count));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) entries == int'(tab_count));
   a_terminator_per_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) unterminated == 0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) unterminated == 0);
   a_release_terminates :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       release_entry |-> token_push && token_ready && !issue_block);
 
 endmodule

@@ -18,53 +18,62 @@ module agc_fw_delay_rot_chk #(
     input wire start_first
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
+  // CYCLES OUT OF RESET
+  // A latency check looks back only over edges that sampled rst_n high.
+  localparam int SETTLE = (ROT_LAT > PHASE_LAT) ? ROT_LAT : PHASE_LAT;
+  int settled;
+
+  always @(posedge clk) begin
+    if (!rst_n) settled <= 0;
+    else if (settled < SETTLE) settled <= settled + 1;
+  end
+
   // LATENCY AND FLAGS
   a_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, ROT_LAT
-  ) |-> m_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) settled >= ROT_LAT |-> m_valid == $past(
       s_valid, ROT_LAT
   ))
   else $error("rotated beat not %0d cycles after its input beat", ROT_LAT);
 
   a_first :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, ROT_LAT
-  ) |-> m_first == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) settled >= ROT_LAT |-> m_first == $past(
       s_valid && s_first, ROT_LAT
   ))
   else $error("first flag not kept through the rotation");
 
   a_last :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, ROT_LAT
-  ) |-> m_last == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) settled >= ROT_LAT |-> m_last == $past(
       s_valid && s_last, ROT_LAT
   ))
   else $error("last flag not kept through the rotation");
 
   // PHASE ALIGNED WITH THE BINS
   a_phase_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, PHASE_LAT
-  ) |-> s_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) settled >= PHASE_LAT |-> s_valid == $past(
       start_valid, PHASE_LAT
   ))
   else $error("phase of a beat not ready with its bins");
 
   a_phase_first :
-  assert property (@(posedge clk) disable iff (!rst_n) s_valid && s_first |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
+      settled >= PHASE_LAT && s_valid && s_first |-> $past(
       start_first, PHASE_LAT
   ))
   else $error("block phase did not start %0d cycles ahead of its bins", PHASE_LAT);
 
   // DELAY QUEUE
   a_drift_push :
-  assert property (@(posedge clk) disable iff (!rst_n) drift_valid |-> drift_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) drift_valid |-> drift_ready)
   else $error("block delay queue overflow");
 
   a_drift_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) start_first |-> drift_avail)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) start_first |-> drift_avail)
   else $error("block reached the rotation without its delay");
 
 endmodule

@@ -18,6 +18,12 @@ module agc_fw_track_edge_chk #(
     input logic [          47:0] raised_nvar
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int BLOCK_CYCLES = 64;
 
   logic [7:0] since_start_reg;
@@ -47,20 +53,20 @@ module agc_fw_track_edge_chk #(
   // A pass holds its block's delay and phase for 64 cycles, and the noise of the pass
   // before stays in the cells until the first words of the next frame's pass arrive.
   a_start_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       blk_start |-> since_start_reg >= 8'(BLOCK_CYCLES));
   a_frame_after_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       frame_start |-> since_start_reg >= 8'(BLOCK_CYCLES));
 
   // WEIGHT STREAM
   a_words_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (m_valid && m_addr != 6'd63) |=> (m_valid && m_addr == $past(
       m_addr
   ) + 6'd1));
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({m_valid, blk_start}));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !$isunknown({m_valid, blk_start}));
 
   // DRIFT-NOISE SCALE
   // D never exceeds one, a lane whose every D is one keeps its rows, and the noise raised
@@ -80,13 +86,13 @@ module agc_fw_track_edge_chk #(
   endfunction
 
   a_scale_at_most_one :
-  assert property (@(posedge clk) disable iff (!rst_n) scale_valid |-> scale_in_range(scale));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) scale_valid |-> scale_in_range(scale));
   a_plain_lane_not_raised :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       scale_valid |=> (!lane_plain($past(scale), 0) || raise[3:0] == 4'd0) &&
       (!lane_plain($past(scale), 1) || raise[7:4] == 4'd0));
   a_noise_raise_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       scaled_valid |-> (raised_nvar[23:0] >> {raise[3:0], 1'b0}) == nvar &&
       (raised_nvar[47:24] >> {raise[7:4], 1'b0}) == nvar);
 

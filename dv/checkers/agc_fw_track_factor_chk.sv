@@ -13,6 +13,12 @@ module agc_fw_track_factor_chk (
     input logic [5:0] m_word
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int BLOCK_CYCLES = 64;
 
   logic [7:0] since_start_reg;
@@ -31,23 +37,23 @@ module agc_fw_track_factor_chk (
   // A start reloads the phase table that the block before still reads, so starts must be
   // a block apart.
   a_start_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       start |-> since_start_reg >= 8'(BLOCK_CYCLES));
   a_load_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) start |=> load_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) start |=> load_reg);
 
   // FACTOR STREAM
   a_first_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) m_first |-> (m_valid && m_word == 6'd0));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) m_first |-> (m_valid && m_word == 6'd0));
   a_last_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) m_last |-> (m_valid && m_word == 6'd63));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) m_last |-> (m_valid && m_word == 6'd63));
   a_no_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (m_valid && !m_last) |=> (m_valid && m_word == $past(
       m_word
   ) + 6'd1));
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !$isunknown(
       {m_valid, m_first, m_last, busy_reg}
   ));
 

@@ -20,6 +20,12 @@ module agc_fw_track_update_chk (
     input logic       update_parity
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int SLOTS = 8;
   localparam int LATENCY = 8;
 
@@ -55,41 +61,41 @@ module agc_fw_track_update_chk (
   // A block's slot is reused by the issue eight blocks later, so its update must have
   // passed by then.
   a_store_room :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_start |-> issued - updated < SLOTS);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) blk_start |-> issued - updated < SLOTS);
 
   // PAIRING
   // Every decision block takes the oldest stored block whose decisions have not come, and
   // each of its words comes after that block's forward bin of the same word.
   a_words_stored :
-  assert property (@(posedge clk) disable iff (!rst_n) (trk_valid && trk_first) |-> begun < issued);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (trk_valid && trk_first) |-> begun < issued);
   a_words_after_bins :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       trk_valid |-> (begun - (trk_first ? 0 : 1) < binned) ||
       (begun - (trk_first ? 0 : 1) == binned && y_beat > x_word));
   a_first_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       trk_valid |-> (trk_first == (x_word == 6'd0)) && (trk_last == (x_word == 6'd63)));
 
   // UPDATE ORDER
   // Updates pass in block order, and an updating block's first word must find the update
   // of the block two before it done.
   a_update_order :
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> update_num == 4'(updated));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) update_valid |-> update_num == 4'(updated));
   a_phase_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (trk_valid && trk_first) |-> updated >= begun - 1);
   a_history_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (m_valid && !early_reg) |-> updated > issued - 1 - LATENCY);
 
   // FRAME PARITY
   // A frame reuses the H copy, table and start phase of the frame two before, so none of
   // that frame's blocks may still be held.
   a_parity_free :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> held[!parity_reg] == 0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) frame_start |-> held[!parity_reg] == 0);
 
   a_control_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !$isunknown(
       {frame_start, blk_start, y_valid, trk_valid, update_valid}
   ));
 

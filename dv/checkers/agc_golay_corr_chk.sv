@@ -15,6 +15,12 @@ module agc_golay_corr_chk #(
     input logic [`AGC_XBEAT_W-1:0] m_xc
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int LATENCY = `AGC_GOLAY_STAGES + 1;
   localparam int MIN_LOG2 = 5;
 
@@ -42,34 +48,34 @@ module agc_golay_corr_chk #(
 
   // LOAD
   a_load_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       load |-> (int'(load_log2) >= MIN_LOG2 && int'(load_log2) <= MAX_LOG2));
 
   a_load_permutation :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> is_permutation(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) load |-> is_permutation(
       load_word, int'(load_log2)
   ));
 
   // FIXED LATENCY
   a_valid_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) settled >= LATENCY |-> m_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) settled >= LATENCY |-> m_valid == $past(
       s_valid, LATENCY
   ));
 
   a_tag_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (settled >= LATENCY && m_valid) |-> m_tag == $past(
       s_tag, LATENCY
   ));
 
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !$isunknown(m_valid));
 
   a_tag_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> !$isunknown(m_tag));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) m_valid |-> !$isunknown(m_tag));
 
   c_output_beat :
-  cover property (@(posedge clk) disable iff (!rst_n) m_valid);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) m_valid);
 
 endmodule
 

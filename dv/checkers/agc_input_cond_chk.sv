@@ -17,6 +17,12 @@ module agc_input_cond_chk (
     input logic                       ev_dropout
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int BEAT_LATENCY = 4;
   localparam int LANES = `AGC_LANES;
   localparam int ADC_W = `AGC_ADC_W;
@@ -43,14 +49,14 @@ module agc_input_cond_chk (
 
   // CONDITIONED STREAM
   a_first_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) (m_valid && !have_tag) |-> m_tag == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (m_valid && !have_tag) |-> m_tag == '0);
 
   a_tag_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (m_valid && have_tag) |-> m_tag == last_tag + LANES);
 
   a_beat_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) settled >= BEAT_LATENCY |-> m_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) settled >= BEAT_LATENCY |-> m_valid == $past(
       all_valid, BEAT_LATENCY
   ));
 
@@ -91,47 +97,54 @@ module agc_input_cond_chk (
   end
 
   a_dc_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       (m_valid && have_offset && last_held) |-> offset == last_offset);
 
   c_dc_held :
-  cover property (@(posedge clk) disable iff (!rst_n) m_valid && have_offset && last_held);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) m_valid && have_offset && last_held);
 
   a_controls_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !$isunknown(
       {m_valid, gain_req_valid, in_abort, ev_clip, ev_dropout}
   ));
 
   // EVENTS AND ABORTS
   a_abort_has_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_abort |-> (ev_clip || ev_dropout) && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && in_abort |-> (ev_clip || ev_dropout) && $past(
       frame_active
   ));
 
   a_event_in_frame_aborts :
-  assert property (@(posedge clk) disable iff (!rst_n) ((ev_clip || ev_dropout) && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && ((ev_clip || ev_dropout) && $past(
       frame_active
   )) |-> in_abort);
 
   a_dropout_once_per_run :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_dropout |=> !ev_dropout);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) ev_dropout |=> !ev_dropout);
 
   // GAIN REQUESTS
   a_no_request_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_req_valid |-> !$past(frame_active));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && gain_req_valid |-> !$past(
+      frame_active
+  ));
 
   a_request_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_req_valid |=> !gain_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) gain_req_valid |=> !gain_req_valid);
 
   a_request_nonzero :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_req_valid |-> gain_req_step != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) gain_req_valid |-> gain_req_step != '0);
 
   c_abort :
-  cover property (@(posedge clk) disable iff (!rst_n) in_abort);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) in_abort);
 
   c_request_down :
-  cover property (@(posedge clk) disable iff (!rst_n) gain_req_valid && gain_req_step[4]);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) gain_req_valid && gain_req_step[4]);
 
 endmodule
 

@@ -28,6 +28,12 @@ module agc_regs_axil_inv_chk (
     input logic [            31:0] rd_data
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int AW = `AGC_AXIL_AW;
 
   wire aw_fire = s_axil_awvalid && s_axil_awready;
@@ -108,50 +114,45 @@ module agc_regs_axil_inv_chk (
 
   // READY WHILE NOTHING OPEN
   a_aw_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> s_axil_awready == !aw_open);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(rst_n) |-> s_axil_awready == !aw_open);
   a_w_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> s_axil_wready == !w_open);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(rst_n) |-> s_axil_wready == !w_open);
   a_ar_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> s_axil_arready == !ar_open);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(rst_n) |-> s_axil_arready == !ar_open);
 
   // ONE RESPONSE PER REQUEST, IN ORDER, AT A FIXED LATENCY
   a_write_effect :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> wr_valid == write_due);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(rst_n) |-> wr_valid == write_due);
   a_write_payload :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       wr_valid |-> (wr_addr == aw_addr && wr_data == w_data && wr_strb == w_strb));
   a_write_response :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> s_axil_bvalid == write_done);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(rst_n) |-> s_axil_bvalid == write_done);
   a_write_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       writes_done == write_responses + int'(write_done));
   a_read_address :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_open |-> rd_addr == ar_addr);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) ar_open |-> rd_addr == ar_addr);
   a_read_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       $past(rst_n) |-> s_axil_rvalid == (ar_open && ar_age >= 2'd2));
   a_read_data :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> s_axil_rdata == r_data);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_axil_rvalid |-> s_axil_rdata == r_data);
   a_read_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       reads_taken == read_responses + int'(ar_open));
   a_okay :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bresp == 2'b00 && s_axil_rresp == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_axil_bresp == 2'b00 && s_axil_rresp == 2'b00);
 
   // HELD WHILE STALLED
   a_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
   a_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata) && $stable(s_axil_rresp));
 
   // QUIET IN RESET
-  // in_reset is high after every edge that sampled rst_n low.
-  logic in_reset = 1'b0;
-
-  always_ff @(posedge clk) in_reset <= !rst_n;
-
   a_reset_quiet :
   assert property (@(posedge clk) in_reset |->
       !(s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid || wr_valid));

@@ -39,6 +39,12 @@ module agc_regs_chk #(
     input logic [         2:0] irq_enable_reg
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int DEPTH = 1 << DEPTH_LOG2;
   localparam int REC_BEATS = 7;
 
@@ -73,47 +79,47 @@ module agc_regs_chk #(
 
   // AXI4-LITE
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_open <= 1 && w_open <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) aw_open <= 1 && w_open <= 1);
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_open <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) ar_open <= 1);
   a_b_after_aw_w :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       s_axil_bvalid |-> aw_open == 1 && w_open == 1);
   a_r_after_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_open == 1);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_axil_rvalid |-> ar_open == 1);
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ));
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
       s_axil_rresp
   ));
   a_b_okay :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> s_axil_bresp == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_axil_bvalid |-> s_axil_bresp == 2'b00);
   a_r_okay :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> s_axil_rresp == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s_axil_rvalid |-> s_axil_rresp == 2'b00);
 
   // RECORD FIFO AND RESERVATIONS
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       int'(rec_count) + int'(rec_reserved) <= DEPTH);
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
       rst_n
   ) |-> rec_slot_free == (int'(rec_count) + int'(rec_reserved) < DEPTH));
   a_reserve_free :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_reserve |-> rec_slot_free);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) frame_reserve |-> rec_slot_free);
   a_push_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_reserved != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) rec_valid |-> rec_reserved != 0);
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> int'(rec_count) < DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) rec_valid |-> int'(rec_count) < DEPTH);
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       m_axis_status_tvalid && !m_axis_status_tready |=> m_axis_status_tvalid &&
       $stable(
       m_axis_status_tdata
@@ -121,9 +127,9 @@ module agc_regs_chk #(
       m_axis_status_tlast
   ));
   a_valid_stored :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_status_tvalid |-> rec_count != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) m_axis_status_tvalid |-> rec_count != 0);
   a_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       m_axis_status_tvalid |-> m_axis_status_tlast == (beat == REC_BEATS - 1));
 
   // CONFIGURATION AND INTERRUPT
@@ -148,27 +154,35 @@ module agc_regs_chk #(
   assign active_wp   = `AGC_CFG(cfg_active, `AGC_CW_FRAME2, 29, 24);
 
   a_apply_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_apply |=> !cfg_apply);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) cfg_apply |=> !cfg_apply);
   a_active_on_apply :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(cfg_active) |-> cfg_apply);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && !$stable(
+      cfg_active
+  ) |-> cfg_apply);
   a_fold_on_apply :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(fold_table) |-> cfg_apply);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) $past(
+      rst_n
+  ) && !$stable(
+      fold_table
+  ) |-> cfg_apply);
   a_frame_lengths :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       active_kl inside {4'd5, 4'd6} && active_ks inside {4'd7, 4'd8} &&
       active_kc inside {4'd7, 4'd8} && active_mod != 2'd3);
   a_frame_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       active_rl >= 8'd8 && active_rs >= 8'd14 && active_nb inside {[13'd1 : 13'd4096]} &&
       active_lcir inside {[7'd1 : 7'd64]} && active_wp <= 6'd32);
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_reg & irq_enable_reg));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) irq == |(irq_status_reg & irq_enable_reg));
 
   // COVERAGE
   c_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !rec_slot_free);
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset) !rec_slot_free);
   c_push_pop :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || in_reset)
       rec_valid && m_axis_status_tvalid && m_axis_status_tready && m_axis_status_tlast);
 
 endmodule

@@ -25,6 +25,12 @@ module agc_resamp_buffer_inv_chk (
     input logic [     `AGC_LANES*2*5-1:0] taps
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int GS = 2 * `AGC_RESAMP_GW;
   localparam int LANES = `AGC_LANES;
 
@@ -106,21 +112,21 @@ module agc_resamp_buffer_inv_chk (
   end
 
   a_chip_balance :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       chips_out == samples_taken + insertions - deletions);
   a_sample_balance :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       samples_in == samples_taken + samples_skipped + int'(fill) + LANES * int'(fifo_count));
   a_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       emit |-> (take == (ins ? 6'd7 : (del ? 6'd9 : 6'd8))) && !(ins && del));
   a_emit_fill :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset)
       emit |-> fill >= (emit_held ? 6'd14 : 6'd13));
   a_window_samples :
-  assert property (@(posedge clk) disable iff (!rst_n) window_match);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) window_match);
   a_fifo_samples :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_match);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) fifo_match);
 
   // TAP SELECTS
   // The I and Q copies of a lane's select must agree, and both must be the one-hot
@@ -146,9 +152,9 @@ module agc_resamp_buffer_inv_chk (
   end
 
   a_tap_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) copies_match);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) copies_match);
   a_tap_select :
-  assert property (@(posedge clk) disable iff (!rst_n) selects_match);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) selects_match);
 
 endmodule
 

@@ -20,6 +20,12 @@ module agc_timing_regress_chk #(
     input logic [    NUM_CHAINS*`AGC_IDX_W-1:0] s1_picked_idx
 );
 
+  // Properties are also off after an edge that sampled rst_n low, because a reset of one
+  // cycle has already released rst_n when that edge's attempts start.
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= !rst_n;
+
   localparam int STAGE2_LATENCY = 15;
   localparam int STAGE1_FIRST = 1;
   localparam int STAGE1_LAST = 14;
@@ -40,7 +46,7 @@ module agc_timing_regress_chk #(
   wire stage2_due = close_pipe[STAGE2_LATENCY-1];
 
   a_stage2_result :
-  assert property (@(posedge clk) disable iff (!rst_n) (frac_valid && frac_stage) == stage2_due);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) (frac_valid && frac_stage) == stage2_due);
 
   // STAGE-1 RESULTS
   // The first close after a clear gives one result, from the next cycle on and no later than
@@ -70,10 +76,10 @@ module agc_timing_regress_chk #(
   end
 
   a_stage1_result_when :
-  assert property (@(posedge clk) disable iff (!rst_n) frac_valid && !frac_stage |->
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) frac_valid && !frac_stage |->
       s1_pending && s1_age >= STAGE1_FIRST);
   a_stage1_result_late :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_pending |-> s1_age <= STAGE1_LAST);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s1_pending |-> s1_age <= STAGE1_LAST);
 
   // STAGE-1 REPORT SET
   // Every report the unit takes is logged here, deeper than the unit's own history. At the
@@ -115,7 +121,7 @@ module agc_timing_regress_chk #(
   end
 
   a_stage1_report_set :
-  assert property (@(posedge clk) disable iff (!rst_n) frac_valid && !frac_stage |->
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) frac_valid && !frac_stage |->
       s1_picked == want_any && s1_picked_idx == want_idx);
 
   // a chain whose whole log lies after the window may have older reports inside it
@@ -126,15 +132,15 @@ module agc_timing_regress_chk #(
   end
 
   a_stage1_log :
-  assert property (@(posedge clk) disable iff (!rst_n) frac_valid && !frac_stage |-> log_short == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) frac_valid && !frac_stage |-> log_short == '0);
 
   // INPUT RULES
   a_one_close :
-  assert property (@(posedge clk) disable iff (!rst_n) !(s1_close && s2_close));
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) !(s1_close && s2_close));
   a_stage2_after_stage1 :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_close |-> !s1_pending);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s2_close |-> !s1_pending);
   a_no_report_at_stage2_close :
-  assert property (@(posedge clk) disable iff (!rst_n) s2_close |-> s1_valid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || in_reset) s2_close |-> s1_valid == '0);
 
   // RESULT RANGE
   logic signed [`AGC_TR_FRAC_W-1:0] stage1_frac[NUM_CHAINS];
@@ -150,10 +156,11 @@ module agc_timing_regress_chk #(
   end
 
   // Previous values are kept in registers of their own, because Verilator 5.052 gives every
-  // turn of a generate loop the $past register of the first turn.
+  // turn of a generate loop the $past register of the first turn. A reset counts as a
+  // clear, so that no comparison reaches back across it.
   logic clear_last;
 
-  always_ff @(posedge clk) clear_last <= clear;
+  always_ff @(posedge clk) clear_last <= clear || !rst_n;
 
   for (genvar chain = 0; chain < NUM_CHAINS; chain++) begin : g_chain
     wire signed  [`AGC_TR_FRAC_W-1:0] total = frac[chain*`AGC_TR_FRAC_W+:`AGC_TR_FRAC_W];
@@ -163,24 +170,24 @@ module agc_timing_regress_chk #(
     always_ff @(posedge clk) total_last <= total;
 
     a_no_collision :
-    assert property (@(posedge clk) disable iff (!rst_n) !(s1_valid[chain] && s2_valid[chain]));
+    assert property (@(posedge clk) disable iff (!rst_n || in_reset) !(s1_valid[chain] && s2_valid[chain]));
     a_stage1_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n) s1_valid[chain] |=> !s1_valid[chain] [* 3]);
+    assert property (@(posedge clk) disable iff (!rst_n || in_reset) s1_valid[chain] |=> !s1_valid[chain] [* 3]);
     a_stage2_spacing :
-    assert property (@(posedge clk) disable iff (!rst_n) s2_valid[chain] |=> !s2_valid[chain] [* 3]);
+    assert property (@(posedge clk) disable iff (!rst_n || in_reset) s2_valid[chain] |=> !s2_valid[chain] [* 3]);
 
     a_stage1_range :
-    assert property (@(posedge clk) disable iff (!rst_n) frac_valid && !frac_stage |->
+    assert property (@(posedge clk) disable iff (!rst_n || in_reset) frac_valid && !frac_stage |->
         int'(total) >= -STAGE_LIMIT && int'(total) <= STAGE_LIMIT);
     a_stage2_range :
-    assert property (@(posedge clk) disable iff (!rst_n) frac_valid && frac_stage |->
+    assert property (@(posedge clk) disable iff (!rst_n || in_reset) frac_valid && frac_stage |->
         int'(residual) >= -STAGE_LIMIT && int'(residual) <= STAGE_LIMIT &&
         int'(total) >= -TOTAL_LIMIT && int'(total) <= TOTAL_LIMIT);
     a_held :
-    assert property (@(posedge clk) disable iff (!rst_n) !frac_valid && !clear_last |->
+    assert property (@(posedge clk) disable iff (!rst_n || in_reset) !frac_valid && !clear_last |->
         total == total_last);
     a_cleared :
-    assert property (@(posedge clk) disable iff (!rst_n) clear_last |-> total == 0);
+    assert property (@(posedge clk) disable iff (!rst_n || in_reset) clear_last |-> total == 0);
   end
 
   c_stage2 :
