@@ -341,8 +341,9 @@ failed there.
        port, one for each frame ended by a drop. A single such cycle falls inside the
        counter check's 8-cycle allowance, so the four one-drop cases pass with it.
      - medium
-     - The frame sequencer counts every cycle without ``all_valid``, including the one
-       that ends a frame, and the front-end checker asserts it in every cycle.
+     - The frame sequencer counts every cycle out of reset with a chain not valid,
+       including the one that ends a frame, and the front-end checker asserts it in
+       every cycle.
      - ``dropped_cycle_count`` (both builds), ``front_end`` unit test
    * - R3-16
      - Ten one-block frames 300 samples apart (``status_stall_short_frames``), and a
@@ -763,3 +764,53 @@ give the figures the model measured.
        their block 0 make 523 bit errors in the small build and 1,864 in the large
        build, in blocks that the model decodes without error); ``regs`` unit test;
        ``agc_fold_queue_chk`` and ``agc_fold_order_chk``
+   * - R5-28
+     - Every chain's ``tvalid`` high before, during and after a reset of 3 cycles, and
+       CNT 14 read in the first cycle after reset: DROPPED_CYCLE reads 1, where a reset
+       must leave it at 0. ``all_valid`` includes ``tready``, which is still low in the
+       last reset cycle, and the sequencer registered ``!all_valid`` at the edge that
+       ends reset. The front-end checker asserted the same.
+     - low
+     - The front end passes ``cycle_dropped`` (``tready`` high and a chain not valid),
+       and the sequencer pulses ``ev_dropped_cycle`` from it (``units/frame_seq.rst``).
+       The front-end checker compares the event with ``tready`` and ``tvalid`` at the
+       port (``a_dropped_cycle``).
+     - ``dropped_cycle_after_reset`` (both builds); ``front_end`` unit test (reset of 3
+       cycles with every ``tvalid`` high)
+   * - R5-29
+     - Default lengths, QPSK, ``R_L = 16``, one chain's samples zero for 80 beats from
+       STF chip 1088: the dropout event ends the frame with INPUT while the fine step's
+       CORDIC operation is in flight. ``fine_valid`` pulses after the clear and rewrites
+       the fine CFO and SCO for a frame that has ended, and the estimator's checker
+       fires. The CORDIC's kind pipe was reset by ``rst_n`` only, and every result was
+       taken.
+     - medium
+     - A pipe beside the CORDIC marks the operations launched since the last clear, and
+       only those give a coarse or fine result (``units/cfo_sco_est.rst``).
+     - ``dropout_fine_in_flight`` (both builds); ``dropout_fine`` in the ``front_end``
+       unit test (clear 3 cycles after the fine launch)
+   * - R5-30
+     - Configuration written and RUN set, then ``rst_n`` low for exactly one cycle with a
+       frame in its preamble: ``a_active_on_apply`` fires, and in the large build the
+       held-lock property of ``agc_detector_chk``. With the reset in the L-STF, STF or
+       CEF, ``a_output_latency`` of the resampler checker and ``a_hold`` of the channel
+       estimator's descriptor queue fire as well. ``disable iff`` reads the current
+       ``rst_n``, which such a reset has released at the edge that samples it low, and
+       ``$past`` and ``$stable`` reach back to the state before the reset.
+     - low
+     - Every checker is also disabled at the edge after which ``rst_n`` was sampled low,
+       and every property that looks back asks for ``rst_n`` high at each edge it looks
+       back to (checker rules in ``verification.rst``). The formal property modules use
+       no sampled-value function and prove their properties with a free reset.
+     - ``reset_one_cycle`` (both builds)
+   * - R5-31
+     - Large build, ``N_B`` 1 or 2, a dropped input cycle or RUN cleared anywhere in the
+       last block: ``a_blocks_left`` stops the run, although the frame ends with its
+       record and terminator. The property bounded BLOCKS to 64 cycles after its exit
+       rule, but BLOCKS also waits for the CIR feed, which runs 128 cycles in the large
+       build. ``fw_progress`` proved the bound with one CIR round only.
+     - low
+     - The checker's bound is 64 cycles for each CIR round of the unit (``FEED_ROUNDS``).
+       The proof takes the rounds as a parameter, and ``fw_progress_large`` proves the
+       bound of 128 with two (``dv/formal/notes.rst``).
+     - ``abort_last_block`` (both builds); ``fw_progress_large`` (planted fault P5)

@@ -446,7 +446,7 @@ k       name                counts
                             ``SLIP_INS`` and ``SLIP_DEL`` below saturation)
 13      MISSED_DET          verified detections that found no free record slot or terminator
                             beat
-14      DROPPED_CYCLE       input cycles dropped because a chain was not valid
+14      DROPPED_CYCLE       cycles out of reset dropped because a chain was not valid
 15      WARN                records with any warning bit set
 16..19  CLIP ``c``          saturation events of chain ``c = k - 16``
 20..23  DROPOUT ``c``       dropout events of chain ``c = k - 20``

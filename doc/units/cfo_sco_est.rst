@@ -166,7 +166,8 @@ CORDIC
 ------
 
 ``agc_cordic`` is a vectoring CORDIC with 20 iterations and a latency of 11 cycles at
-one operation per cycle. The first stage holds the half-plane fold and the first
+one operation per cycle. A ``clear`` drops the operations in flight, so no coarse or fine
+result of an ended frame leaves the estimator after it. The first stage holds the half-plane fold and the first
 iteration, the nine middle stages two iterations each and the last stage the 20th
 iteration, which only changes the angle. A middle stage registers both outcomes of its
 second iteration and the next stage picks one by the registered sign. Inputs are

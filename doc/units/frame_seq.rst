@@ -478,7 +478,10 @@ the expected messages, taken from the transmit timing. The testbench checks one
 descriptor per started frame, at most one abort message in the right port, the
 boundary, CEF and data indices, the masks, the CFO within 50 units, ``frame_active``
 at the end, ``ev_missed_det`` and ``ev_preempt``, and ``est_tag mod 8 = (p_m + 1) mod 8``
-from 512 samples after the boundary to the end of the frame. No case joins a preamble
+from 512 samples after the boundary to the end of the frame. It also fails on a fine CFO
+result of the estimator between a clear and the next STF start. Before the cases, a
+reset of 3 cycles with every ``tvalid`` high must give no ``ev_dropped_cycle``, and one
+cycle with a chain not valid after it exactly one. No case joins a preamble
 at the locked phase, so ``LONG_LSTF`` must stay clear in every descriptor, which
 ``no_boundary`` and ``no_boundary_lstf32`` test with an STF that runs on into the lock.
 
@@ -525,13 +528,19 @@ preempt_lstf_late2      as ``preempt_lstf_near`` with the second frame starting 
                         chips after the cut, its main path two chips after the locked
                         phase, PREEMPTED descriptor, then the restarted frame with
                         exact indices
+dropout_fine            ``R_L = 16``, chain 2 silent for 80 beats from STF chip 1136,
+                        so the dropout ends the frame 3 cycles after the fine step's
+                        CORDIC launch, INPUT descriptor and no fine result after the
+                        clear
 ======================  ============================================================
 
 Other events
 ------------
 
-``ev_dropped_cycle`` is pulsed one cycle after every cycle without ``all_valid``,
-including the one that ends a frame with ``TRUNCATED``, and ``ev_missed_det`` one cycle after a missed start.
+``ev_dropped_cycle`` is pulsed one cycle after every cycle in which ``s_axis_adc_tready``
+is high and a chain is not valid (``cycle_dropped`` from the front end), including the
+one that ends a frame with ``TRUNCATED``. The last reset cycle, with ``tready`` still
+low, is not counted. ``ev_missed_det`` is pulsed one cycle after a missed start.
 
 Reset
 -----
