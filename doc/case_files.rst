@@ -40,6 +40,9 @@ frames.txt             one line per transmitted frame: ``first_beat last_cef_bea
 gain.txt               with ``check_gain``, one line per possible gain request: ``line chain step
                        certain``, where ``line`` is the ADC line of the window's last beat and
                        ``certain`` is 1 when the request must come
+nvar.txt               with ``check_nvar``, one line per completed frame: ``frame low0 high0 ..
+                       low3 high3``, the range of ``cir_nvar`` per chain (UQ18.6) on the CIR
+                       stream into the denoiser, 0.5 dB and 2 LSB either side of the model's
 case.json              a random case as drawn from its seed, in the form of ``cases.json``
 records.txt            written by the testbench in a measuring run: one record per line, 448
                        bits in hex
@@ -85,6 +88,7 @@ measure             1: compare nothing and log the records (measuring run)
 slip_edge           1: at least one slip must fall in the GI beats (0 to 7) of a data block, where every window boundary lies
 dropped_lines       lines of adc.hex with a valid bit low, which the ADC model must present (0 when
                     absent)
+nvar_frames         lines in nvar.txt, each of which must meet its CIR burst (0 when absent)
 ==================  ==========================================================================
 
 The first-LLR latency in ``result.txt`` counts cycles from the ADC cycle of
@@ -180,6 +184,11 @@ RTL's bit errors in them), ``bound_misses_s<k>``, ``marginal_bits_s<k>``,
 ``result.txt``. The writer also puts each stream's marginal decisions, their expected
 flips and the limit into ``model.txt``. A case that needs
 ``SCO_K = 0`` or ``frac = 0`` says why in its ``note``.
+
+A frame with ``"gi_clean": true`` has the ``GI_ERROR`` bit of its record checked clear.
+The generator refuses it unless the model's GI error ratio lies below half the
+register's GI ratio. A case with ``"check_nvar": 1`` writes ``nvar.txt``, and the
+testbench compares the noise variance of every completed frame's CIR burst with it.
 
 A frame with ``"mask_boundary": a`` has ``j a`` times ``S_L`` with every other chip negated
 added to its inverted L-STF period on every stream. The sequence is orthogonal to ``S_L``

@@ -1522,6 +1522,13 @@ the frame sequencer's checker or the sinks.
        against the model
      - level step, gain requests
      - both
+   * - ``level_sweep_qam16``
+     - ten 2-block 16-QAM frames at 24 dB, one path per chain, the level stepped
+       between frames from 6.5 dB below ``P_target`` to 17 dB above it, inside the
+       8 dB gain hold and above it: records and LLRs against the model, ``GI_ERROR``
+       clear, and every chain's ``cir_nvar`` within 0.5 dB of the model's
+     - any level inside the gain hold, noise variance, ``GI_ERROR``
+     - both
    * - ``golay_rewrite_mid_frame``
      - ``GOLAY_L``, ``GOLAY_CEF`` and ``GOLAY_MATE`` rewritten with APPLY in block 2 of
        frame 1: frame 1 decodes with its snapshot, frame 2 with the new vectors

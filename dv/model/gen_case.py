@@ -37,6 +37,9 @@ LANES = 8
 CFO_TOL_DEFAULT = 50                 # record units of 2^-24 cycle per chip, about 5 kHz
 WARN_CERTAIN = 0x2F                   # GI_ERROR depends on the fixed-point noise floor
 GI_ERROR_MARGIN = 4.0                 # model ratio over the register limit for a certain warning
+GI_CLEAN_MARGIN = 2.0                 # register limit over the model ratio for a certain absence
+NVAR_TOL_DB = 0.5                     # CIR noise variance against the model's
+NVAR_TOL_LSB = 2                      # and its UQ18.6 rounding
 ABORT_GUARD = 128                     # least spacing of two abort causes, in samples
 IN_ABORT_DELAY = 7 * LANES            # input beat to in_abort
 CE_FAIL_DELAY = 19 * LANES            # last captured sample to the error beat
@@ -118,6 +121,7 @@ FRAME_DEFAULTS = {
     "start_after": None,             # chips after the previous frame's first chip, overlapping it
     "missed": False,                 # verified while no record slot or terminator beat was free
     "gi_error": False,               # GI_ERROR warning expected, the model must show a wide margin
+    "gi_clean": False,               # GI_ERROR checked clear, the model must show a wide margin
     "expect": {},                    # record fields fixed by the case
     "undetected": False,             # never verified, so no record and no output
     "joins": False,                  # L-STF near the locked phase of the frame before, which goes on with it
@@ -162,6 +166,7 @@ CASE_DEFAULTS = {
     "fold_table": "match",           # match: fold-ratio table of the case's pulse, default: the reset table
     "fold_copies": [],               # {"frame", "field", "chips", "block", "roll_off" or "zero"}: a table copied there
     "either_tone": 0,                # 1: a chain's main tone may be either neighbour of a half-sample delay
+    "check_nvar": 0,                 # 1: compare the CIR stream's noise variance with the model's
 }
 REGISTERS = {"IRQ_STATUS": 0x00C, "IRQ_ENABLE": 0x010}
 
@@ -625,6 +630,11 @@ class Stimulus:
                 record["warn_mask"] |= 1 << agc_rx.WARN_GI_ERROR
                 record["warn_value"] |= 1 << agc_rx.WARN_GI_ERROR
                 record["gi_error"] = True
+            if spec["gi_clean"]:
+                if spec["gi_error"]:
+                    raise ValueError("frame %d: GI_ERROR both expected and checked clear" % index)
+                record["warn_mask"] |= 1 << agc_rx.WARN_GI_ERROR
+                record["gi_clean"] = True
             cut = spec["cut"]
             early = (1 << agc_rx.WARN_CHAIN_MISSING) | (1 << agc_rx.WARN_CFO_RANGE) | LONG_LSTF
             times = self.field_times(plan)
@@ -1128,6 +1138,12 @@ class Stimulus:
                     raise ValueError("frame %d: model GI error ratio %s is below %.1f, the warning is not certain"
                                      % (index, ratio, limit))
                 notes.append("frame %d: model GI error ratio %.1f" % (index, ratio))
+            if record.get("gi_clean") and record["error"] == agc_rx.ERR_NONE:
+                limit = plan["cfg"].gi_ratio / GI_CLEAN_MARGIN
+                ratio = result.gi_error_ratio
+                if ratio is None or ratio > limit:
+                    raise ValueError("frame %d: model GI error ratio %s is above %.1f, GI_ERROR may be set"
+                                     % (index, ratio, limit))
             if result.hard is not None:
                 count = min(result.hard.shape[1], record["blocks"] * agc_tx.DATA_LEN * 2 * plan["cfg"].bits_per_axis)
                 wrong = result.hard[:, :count] != plan["bits"][:, :count]
@@ -1830,7 +1846,37 @@ class Stimulus:
             for note in notes:
                 handle.write("note %s\n" % note)
         self.write_dropped_cycles(out_dir)
+        if int(self.case["check_nvar"]):
+            self.write_nvar(out_dir, records)
         return notes, errors, total
+
+    def write_nvar(self, out_dir, records):
+        """nvar.txt: the frame number and a UQ18.6 range per chain of the CIR stream's noise
+        variance, around the model's estimate, for every frame that completes."""
+        if int(self.case["reset_beat"]) >= 0:
+            raise ValueError("the noise variance check counts frames from the first reset only")
+        rows = []
+        for number, (plan, record) in enumerate(zip(self.planned, records)):
+            result = plan.get("model")
+            if record["error"] != agc_rx.ERR_NONE or result is None or result.noise_var is None:
+                continue
+            row = [number]
+            for chain in range(4):
+                if chain < self.num_chains:
+                    value = float(result.noise_var[chain]) * 64.0
+                    low = int(np.floor(value * 10.0 ** (-NVAR_TOL_DB / 10.0))) - NVAR_TOL_LSB
+                    high = int(np.ceil(value * 10.0 ** (NVAR_TOL_DB / 10.0))) + NVAR_TOL_LSB
+                    row += [max(low, 0), high]
+                else:
+                    row += [0, 0]
+            rows.append(row)
+        if not rows:
+            raise ValueError("check_nvar: no frame has a noise variance to compare")
+        with open(os.path.join(out_dir, "nvar.txt"), "w") as handle:
+            for row in rows:
+                handle.write(" ".join("%d" % value for value in row) + "\n")
+        with open(os.path.join(out_dir, "meta.txt"), "a") as handle:
+            handle.write("nvar_frames %d\n" % len(rows))
 
     # ABORTS INSIDE A FRAME
     # Entries of the case's "aborts" list end a frame where the case says: "stop" clears RUN

@@ -5,6 +5,7 @@ package agc_tb_pkg;
   int    error_count = 0;
   string first_error = "";
   int    print_limit = 20;
+  int    nvar_compared = 0;          // CIR bursts whose noise variance was compared
 
   function automatic void tb_error(string source, string message);
     if (error_count == 0)

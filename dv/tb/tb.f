@@ -33,5 +33,6 @@ dv/tb/agc_llr_sink.sv
 dv/tb/agc_status_sink.sv
 dv/tb/agc_irq_monitor.sv
 dv/tb/agc_slip_monitor.sv
+dv/tb/agc_nvar_monitor.sv
 dv/tb/agc_cover.sv
 dv/tb/tb_top.sv

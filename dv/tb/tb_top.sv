@@ -46,6 +46,7 @@ module tb_top #(
   int     meta_reset_in_record = 0;
   int     meta_measure         = 0;
   int     meta_dropped_lines   = 0;
+  int     meta_nvar_frames     = 0;
   int     stall_limit          = 20000;
   int     drain_cycles         = 2000;
   string  name;
@@ -438,6 +439,7 @@ module tb_top #(
         "reset_in_record":  meta_reset_in_record = value;
         "measure":          meta_measure      = value;
         "dropped_lines":    meta_dropped_lines = value;
+        "nvar_frames":      meta_nvar_frames  = value;
         default: begin
           if ($sscanf(key, "llr_beats_s%d", stream) == 1 && stream >= 0 && stream < NUM_STREAMS)
             meta_llr_beats[stream] = value;
@@ -667,6 +669,9 @@ module tb_top #(
     if (adc_lines_dropped != meta_dropped_lines)
       tb_error("premise", $sformatf("%0d ADC lines presented with a chain not valid, the case has %0d",
                                     adc_lines_dropped, meta_dropped_lines));
+    if (nvar_compared != meta_nvar_frames)
+      tb_error("premise", $sformatf("noise variance of %0d CIR bursts compared, the case has %0d", nvar_compared,
+                                    meta_nvar_frames));
     if (axil_writes_dropped < meta_min_dropped)
       tb_error("premise", $sformatf("%0d writes abandoned by the reset, expected at least %0d",
                                     axil_writes_dropped, meta_min_dropped));
