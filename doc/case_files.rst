@@ -89,6 +89,8 @@ slip_edge           1: at least one slip must fall in the GI beats (0 to 7) of a
 dropped_lines       lines of adc.hex with a valid bit low, which the ADC model must present (0 when
                     absent)
 nvar_frames         lines in nvar.txt, each of which must meet its CIR burst (0 when absent)
+reset_read          counter read in the first cycle after the mid-run reset instead of ID, which
+                    must read 0 (-1 for none)
 ==================  ==========================================================================
 
 The first-LLR latency in ``result.txt`` counts cycles from the ADC cycle of
@@ -218,6 +220,6 @@ A case entry's ``aborts`` list ends frames inside a field. Each entry names its
   (``verification.rst``), which ends with ``OVERFLOW`` and no block.
 
 The generator refuses a stop or a drop within 384 samples of a field edge or of the
-STF check, and one in the data field where a block's writing ends from 320 samples
+STF check (within an entry's ``end_guard``, at least 128 samples, of the frame's end), and one in the data field where a block's writing ends from 320 samples
 before it to 128 samples after it. The expected records are described in
 ``verification.rst``.

@@ -135,7 +135,7 @@ each placed at an absolute sample or at a field of a frame. A tone is given by i
 signal, tone and noise together, as the gain control would have settled. A gain step
 scales signal and noise until the next step, so a large one clips the ADC. It applies to
 every chain unless it lists its own (``chains``), which can fade one chain. A dropout
-sets the ADC samples to zero.
+sets the ADC samples of every chain, or of its ``chains``, to zero.
 Writes between frames go 64 beats before the next frame, followed by CTRL with RUN and
 APPLY. A case can
 also write IRQ_ENABLE and IRQ_STATUS a given number of chips after a frame's first chip
@@ -1492,11 +1492,24 @@ the frame sequencer's checker or the sinks.
        blocks and a terminator
      - dropout in mid-frame
      - both
+   * - ``dropout_fine_in_flight``
+     - ``R_L = 16``, chain 1 at zero for 80 beats from STF chip 1136: the dropout event
+       ends the frame with ``INPUT`` while the fine step's CORDIC operation is in flight,
+       no result of it after the clear, then a frame decoded exactly
+     - dropout in the STF, abort with a CORDIC result in flight
+     - both
    * - ``stop_lstf``, ``stop_stf``, ``stop_cef``, ``stop_data``
      - RUN cleared in the L-STF, the STF, the CEF and block 3 of a 16-QAM frame:
        ``STOPPED`` with no block (three in the data) and a terminator, counters and
        IRQ_STATUS, then RUN set again and a frame decoded exactly
      - RUN cleared during a frame
+     - both
+   * - ``abort_last_block``
+     - a dropped cycle on chain 1 in the only block of a 1-block frame and RUN cleared in
+       the last block of a 2-block frame, 160 samples before each frame's end:
+       ``TRUNCATED`` with no block and ``STOPPED`` with one block, each with its
+       terminator, then a frame decoded exactly
+     - an abort in the last block while the CIR feed may still run
      - both
    * - ``overflow_qam64``, ``overflow_qpsk``
      - LLR sink stalled for its first 5000 and 7000 cycles under a 24-block 64-QAM and a
@@ -1516,6 +1529,12 @@ the frame sequencer's checker or the sinks.
        data, then a frame decoded exactly: ``DROPPED_CYCLE`` must count all twelve,
        more than the counter check's 8-cycle allowance (known issue)
      - ``DROPPED_CYCLE`` inside a frame
+     - both
+   * - ``dropped_cycle_after_reset``
+     - every chain valid before, during and after a reset of 3 cycles between two
+       frames, ``DROPPED_CYCLE`` read with its AR in the first cycle after the reset:
+       it reads 0, then a clean frame
+     - counters at their reset values after reset
      - both
    * - ``level_step``
      - the idle level steps by +18, +40 and -40 dB: every gain request and its step
@@ -1548,6 +1567,12 @@ the frame sequencer's checker or the sinks.
        its L-STF state, and chain 0 verifies on the rest of the STF and starts a frame
        that ends STREAM_COUNT
      - reset in every frame phase
+     - both
+   * - ``reset_one_cycle``
+     - configuration written and RUN set, then ``rst_n`` low for exactly one cycle in
+       frame 0's L-STF: no checker fires across the reset, the L-STF is found again and
+       both frames decode
+     - the shortest reset
      - both
    * - ``reset_lstf_state``, ``reset_stf_state``
      - reset 12 L-STF periods into a frame, four periods after its start, with the

@@ -167,6 +167,7 @@ CASE_DEFAULTS = {
     "fold_copies": [],               # {"frame", "field", "chips", "block", "roll_off" or "zero"}: a table copied there
     "either_tone": 0,                # 1: a chain's main tone may be either neighbour of a half-sample delay
     "check_nvar": 0,                 # 1: compare the CIR stream's noise variance with the model's
+    "reset_read": -1,                # counter read in the first cycle after the mid-run reset
 }
 REGISTERS = {"IRQ_STATUS": 0x00C, "IRQ_ENABLE": 0x010}
 
@@ -407,8 +408,8 @@ class Stimulus:
             received = received * profile
         self.samples = agc_channel.adc(received, scale)
         if self.case["impair"]:
-            for first, count in zeroed:
-                self.samples[:, first:first + count] = 0
+            for first, count, chains in zeroed:
+                self.samples[chains, first:first + count] = 0
         self.planned = planned
         self.register_writes()
         self.abort_writes()
@@ -450,7 +451,7 @@ class Stimulus:
                     if "until" in item:
                         steps[chain].append((self.where_sample(item["until"], planned), 0.0))
             elif item["kind"] == "dropout":
-                zeroed.append((first, int(item["samples"])))
+                zeroed.append((first, int(item["samples"]), item.get("chains", list(range(self.num_chains)))))
             else:
                 raise ValueError("unknown impairment %s" % item["kind"])
         profile = np.array([agc_impair.gain_profile(total, chain_steps) for chain_steps in steps])
@@ -965,7 +966,9 @@ class Stimulus:
         record["warn_mask"] &= early
         record["warn_value"] &= early
         if when < times["cef"]:
+            # STF_MASK is loaded with the fine step's result, which the event can precede
             record["cfo_tol"] = -1
+            record["stf_mask"] = -1
 
     def expected_nt(self, channel, cfg):
         n_t = 0
@@ -1832,7 +1835,7 @@ class Stimulus:
         meta += [("records", len(records)), ("exact", exact), ("max_ber_ppm", max_ber_ppm)]
         for key in ("ready_pct", "stall_period", "stall_len", "status_ready_pct", "reset_beat",
                     "reset_len", "max_cycles", "seed", "axil_gap", "min_irq_collisions", "check_gain",
-                    "min_writes_dropped", "reset_in_record", "slip_edge"):
+                    "min_writes_dropped", "reset_in_record", "slip_edge", "reset_read"):
             meta.append((key, int(self.case[key])))
         with open(os.path.join(out_dir, "meta.txt"), "w") as handle:
             for key, value in meta:
@@ -1916,18 +1919,22 @@ class Stimulus:
                 continue
             code = {"stop": agc_rx.ERR_STOPPED, "drop": agc_rx.ERR_TRUNCATED}[entry["kind"]]
             when = self.abort_sample(entry)
-            self.abort_outcome(plan, record, times, when, code, early)
+            self.abort_outcome(plan, record, times, when, code, early, int(entry.get("end_guard", FIELD_GUARD)))
             decided = when
         return decided
 
-    def abort_outcome(self, plan, record, times, when, code, early):
+    def abort_outcome(self, plan, record, times, when, code, early, end_guard=FIELD_GUARD):
         """A frame ended at sample when. Before the boundary the record has the start only,
         before the data field no block, and in the data field the blocks written before the
-        abort (the writer runs behind the input by the estimation path)."""
+        abort (the writer runs behind the input by the estimation path). An entry's
+        end_guard brings the abort closer to the frame's end, into its last block."""
         edges = (times["start"], plan["boundary"], times["stf_check"], times["cef"], times["data"], times["end"])
         if when <= edges[0] or when >= edges[-1]:
             raise ValueError("abort at %d outside the frame (%d to %d)" % (when, edges[0], edges[-1]))
-        near = [edge for edge in edges if abs(when - edge) < FIELD_GUARD]
+        if end_guard < WRITE_LAG:
+            raise ValueError("an end guard below %d samples leaves the last block's writing open" % WRITE_LAG)
+        near = [edge for edge in edges[:-1] if abs(when - edge) < FIELD_GUARD]
+        near += [edges[-1]] if edges[-1] - when < end_guard else []
         if near:
             raise ValueError("abort at %d within %d samples of a field edge at %d" % (when, FIELD_GUARD, near[0]))
         blocks = 0

@@ -15,6 +15,7 @@ module agc_axil_bfm #(
     input  int                       gap_max,       // longest random delay in cycles
     input  int                       writes,        // lines in axil.hex
     input  int                       line,          // ADC line presented this cycle
+    input  int                       reset_read,    // counter read in the first cycle after a mid-run reset, -1 for ID
 
     output logic [`AGC_AXIL_AW-1:0]  awaddr,
     output logic [2:0]               awprot,
@@ -223,11 +224,20 @@ module agc_axil_bfm #(
   // FIRST CYCLE AFTER RESET
   // A write of FRAME0's reset value and a read of ID are both offered in the first cycle
   // after reset, and all three handshakes must complete in that cycle. The write changes
-  // nothing because both configuration sets hold their reset values then.
+  // nothing because both configuration sets hold their reset values then. After a reset
+  // with the ADC running, a case may read a counter there instead, which must be 0.
   task automatic post_reset_access();
     bit b_done, r_done;
     bit first;
+    logic [`AGC_AXIL_AW-1:0] read_addr;
+    logic [31:0]             read_value;
 
+    read_addr  = `AGC_REG_ID;
+    read_value = ID_VALUE;
+    if (reset_read >= 0 && line >= 0) begin
+      read_addr  = `AGC_AXIL_AW'(`AGC_REG_CNT_BASE + 4 * reset_read);
+      read_value = '0;
+    end
     aborted = 1'b0;
     b_done  = 1'b0;
     r_done  = 1'b0;
@@ -236,7 +246,7 @@ module agc_axil_bfm #(
     awprot  <= 3'b000;
     wdata   <= `AGC_DEF_FRAME0;
     wstrb   <= 4'hF;
-    araddr  <= `AGC_REG_ID;
+    araddr  <= read_addr;
     arprot  <= 3'b000;
     awvalid <= 1'b1;
     wvalid  <= 1'b1;
@@ -267,8 +277,9 @@ module agc_axil_bfm #(
       if (rready && rvalid === 1'b1) begin
         r_done = 1'b1;
         rready <= 1'b0;
-        if (rresp !== 2'b00 || rdata !== ID_VALUE)
-          tb_error("axil", $sformatf("ID read after reset gave %h (%b), expected %h", rdata, rresp, ID_VALUE));
+        if (rresp !== 2'b00 || rdata !== read_value)
+          tb_error("axil", $sformatf("read of %h after reset gave %h (%b), expected %h", read_addr, rdata, rresp,
+                                     read_value));
       end
     end
     writes_done++;

@@ -47,6 +47,7 @@ module tb_top #(
   int     meta_measure         = 0;
   int     meta_dropped_lines   = 0;
   int     meta_nvar_frames     = 0;
+  int     meta_reset_read      = -1;
   int     stall_limit          = 20000;
   int     drain_cycles         = 2000;
   string  name;
@@ -193,6 +194,7 @@ module tb_top #(
       .gap_max          (meta_axil_gap),
       .writes           (meta_axil_writes),
       .line             (adc_line),
+      .reset_read       (meta_reset_read),
       .awaddr           (awaddr),
       .awprot           (awprot),
       .awvalid          (awvalid),
@@ -440,6 +442,7 @@ module tb_top #(
         "measure":          meta_measure      = value;
         "dropped_lines":    meta_dropped_lines = value;
         "nvar_frames":      meta_nvar_frames  = value;
+        "reset_read":       meta_reset_read   = value;
         default: begin
           if ($sscanf(key, "llr_beats_s%d", stream) == 1 && stream >= 0 && stream < NUM_STREAMS)
             meta_llr_beats[stream] = value;
