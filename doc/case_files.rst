@@ -26,7 +26,9 @@ llr_marginal_s<k>.txt  with ``exact = 2``, the marginal decisions of the blocks 
                        that pass), then ``beat mask`` for every beat of ``llr_s<k>.hex`` that has
                        one, in beat order from 0, with bit ``i`` of the hex mask for slot ``i``
 status.txt             one line per expected record: ``frame error det_mask boundary nt blocks
-                       warn_mask warn_value cfo cfo_tol``; ``cfo_tol < 0`` skips the CFO check
+                       warn_mask warn_value cfo cfo_tol boundary_tol``; ``cfo_tol < 0`` skips the
+                       CFO check, and ``BOUNDARY_IDX`` passes within ``boundary_tol`` of
+                       ``boundary``
 fields.txt             one line per expected record with the remaining fields (below)
 counters.txt           expected event counters, IRQ_STATUS and STATUS at the end of the case
                        (below)
@@ -38,6 +40,9 @@ frames.txt             one line per transmitted frame: ``first_beat last_cef_bea
 gain.txt               with ``check_gain``, one line per possible gain request: ``line chain step
                        certain``, where ``line`` is the ADC line of the window's last beat and
                        ``certain`` is 1 when the request must come
+nvar.txt               with ``check_nvar``, one line per completed frame: ``frame low0 high0 ..
+                       low3 high3``, the range of ``cir_nvar`` per chain (UQ18.6) on the CIR
+                       stream into the denoiser, 0.5 dB and 2 LSB either side of the model's
 case.json              a random case as drawn from its seed, in the form of ``cases.json``
 records.txt            written by the testbench in a measuring run: one record per line, 448
                        bits in hex
@@ -83,6 +88,9 @@ measure             1: compare nothing and log the records (measuring run)
 slip_edge           1: at least one slip must fall in the GI beats (0 to 7) of a data block, where every window boundary lies
 dropped_lines       lines of adc.hex with a valid bit low, which the ADC model must present (0 when
                     absent)
+nvar_frames         lines in nvar.txt, each of which must meet its CIR burst (0 when absent)
+reset_read          counter read in the first cycle after the mid-run reset instead of ID, which
+                    must read 0 (-1 for none)
 ==================  ==========================================================================
 
 The first-LLR latency in ``result.txt`` counts cycles from the ADC cycle of
@@ -133,7 +141,12 @@ insertions minus deletions.
 
 Case entries in ``dv/tests/cases/cases.json`` take a frame's SCO from its CFO through
 the carrier of ``SCO_K`` and draw a fractional delay per chain within a quarter of a
-sample, unless the case or the frame sets ``frac``. Every chain is rendered through the
+sample, unless the case or the frame sets ``frac``. A ``frac`` beyond half a sample delays that chain's path by whole samples as well. Such
+chains lock their main tones whole samples apart, so ``START_IDX`` and every ``MAIN_TONE``
+entry are compared within the spread of the chains' rounded delays, and the model's
+boundary is taken within it. A case with ``"either_tone": 1`` lets every chain lock on
+either neighbour of a half-sample delay, which widens ``START_IDX``, ``MAIN_TONE`` and
+``BOUNDARY_IDX`` by one sample. Every chain is rendered through the
 raised-cosine pulse of the frame format note, unless the case or the frame sets
 ``"pulse": "full_band"``. The raised cosine has an excess bandwidth of 0.2 unless the
 case sets ``roll_off``.
@@ -174,6 +187,11 @@ RTL's bit errors in them), ``bound_misses_s<k>``, ``marginal_bits_s<k>``,
 flips and the limit into ``model.txt``. A case that needs
 ``SCO_K = 0`` or ``frac = 0`` says why in its ``note``.
 
+A frame with ``"gi_clean": true`` has the ``GI_ERROR`` bit of its record checked clear.
+The generator refuses it unless the model's GI error ratio lies below half the
+register's GI ratio. A case with ``"check_nvar": 1`` writes ``nvar.txt``, and the
+testbench compares the noise variance of every completed frame's CIR burst with it.
+
 A frame with ``"mask_boundary": a`` has ``j a`` times ``S_L`` with every other chip negated
 added to its inverted L-STF period on every stream. The sequence is orthogonal to ``S_L``
 at the main tone, so it hides every chain's detector peak there while the combined AC
@@ -197,9 +215,11 @@ A case entry's ``aborts`` list ends frames inside a field. Each entry names its
   ``dropped_lines``. A drop is not combined with a reset or ``check_gain``.
 - ``"kind": "overflow"`` marks the case's first frame as ended by a block buffer
   overflow. It needs a single LLR stall from the start (``stall_period`` longer than
-  the case) that lasts 2048 lines past the overflow.
+  the case) that lasts 2048 lines past the overflow. On a later frame it marks a frame
+  started during the stall behind a first frame that waits for output room
+  (``verification.rst``), which ends with ``OVERFLOW`` and no block.
 
 The generator refuses a stop or a drop within 384 samples of a field edge or of the
-STF check, and one in the data field where a block's writing ends from 320 samples
+STF check (within an entry's ``end_guard``, at least 128 samples, of the frame's end), and one in the data field where a block's writing ends from 320 samples
 before it to 128 samples after it. The expected records are described in
 ``verification.rst``.

@@ -135,7 +135,7 @@ each placed at an absolute sample or at a field of a frame. A tone is given by i
 signal, tone and noise together, as the gain control would have settled. A gain step
 scales signal and noise until the next step, so a large one clips the ADC. It applies to
 every chain unless it lists its own (``chains``), which can fade one chain. A dropout
-sets the ADC samples to zero.
+sets the ADC samples of every chain, or of its ``chains``, to zero.
 Writes between frames go 64 beats before the next frame, followed by CTRL with RUN and
 APPLY. A case can
 also write IRQ_ENABLE and IRQ_STATUS a given number of chips after a frame's first chip
@@ -226,6 +226,13 @@ never from the RTL.
   reservation). The generator refuses the case when one of these does not hold, when
   the room depends on when a block is admitted, or when a frame starts within 1024
   cycles of the end of the stall plus the time to drain it.
+- A first frame whose last block cannot be admitted during such a stall admits
+  ``floor(510 / b)`` blocks and waits for room with the rest in the block buffer, which
+  must hold them, its final GI and the block read last. It holds its admitted beats and
+  its terminator reservation and completes once the sink drains. Frames are served in
+  order, so every frame started behind it during the stall finds the buffer held and
+  ends with ``OVERFLOW`` and no block. The case marks each such frame as an overflow,
+  and the generator refuses the case when a mark and the room rule disagree.
 - Two abort causes of one frame must lie at least 128 samples apart, or the
   generator refuses the case.
 - A case's ``aborts`` end frames where the case places them (``case_files.rst``). A stop
@@ -1222,6 +1229,19 @@ the frame sequencer's checker or the sinks.
        model
      - quadratic-regression timing
      - both
+   * - ``chain_lock_split_half``
+     - twelve 2-block QPSK frames 600 chips apart, one path per chain 10.5 samples late
+       on every chain (``either_tone``): error 0 and exact bits in every frame, also
+       where the chains lock their main tones on different neighbours, BOUNDARY_IDX,
+       START_IDX and MAIN_TONE within one sample
+     - fractional timing of exactly half a sample, per-chain MAIN_TONE and FRAC_TIMING
+     - both
+   * - ``chain_offset_late``, ``chain_offset_early``
+     - 2-block QPSK frames 600 chips apart, one path per chain at 10 samples, chain 1's
+       0.8, 1, 2 and 3 samples later (1 and 3 samples earlier, so it verifies first):
+       error 0 and exact bits, START_IDX and MAIN_TONE within the chains' lock spread
+     - per-chain delay, per-chain MAIN_TONE and FRAC_TIMING
+     - both
    * - ``cfo_ambiguity_sco``
      - 13.7 MHz with its 91 ppm SCO at the default carrier, exact bits
      - frequency plan, SCO
@@ -1412,6 +1432,15 @@ the frame sequencer's checker or the sinks.
        after the stall start as usual
      - R2-5, DR-9, invariant: one record and one TLAST per started frame
      - both
+   * - ``desc_queue_stall``
+     - LLR sink stalled for its first 34600 cycles, status sink ready, eleven 38-block
+       QPSK frames at 28 dB 400 to 800 chips apart: the first admits 36 blocks and
+       waits, seven started behind it reserve the last seven beats and end with
+       ``OVERFLOW`` and no block, three count in ``MISSED_DET``; after the stall the
+       first completes with 38 blocks, the seven records and terminators follow in
+       order, and a later frame decodes exactly
+     - R2-5, DR-9, invariant: one record and one TLAST per started frame
+     - both
    * - ``reset_mid_traffic``
      - reset while frame 1's last blocks are in the back end, registers rewritten,
        only frame 2 expected, an access in the first cycle after each reset
@@ -1463,11 +1492,24 @@ the frame sequencer's checker or the sinks.
        blocks and a terminator
      - dropout in mid-frame
      - both
+   * - ``dropout_fine_in_flight``
+     - ``R_L = 16``, chain 1 at zero for 80 beats from STF chip 1136: the dropout event
+       ends the frame with ``INPUT`` while the fine step's CORDIC operation is in flight,
+       no result of it after the clear, then a frame decoded exactly
+     - dropout in the STF, abort with a CORDIC result in flight
+     - both
    * - ``stop_lstf``, ``stop_stf``, ``stop_cef``, ``stop_data``
      - RUN cleared in the L-STF, the STF, the CEF and block 3 of a 16-QAM frame:
        ``STOPPED`` with no block (three in the data) and a terminator, counters and
        IRQ_STATUS, then RUN set again and a frame decoded exactly
      - RUN cleared during a frame
+     - both
+   * - ``abort_last_block``
+     - a dropped cycle on chain 1 in the only block of a 1-block frame and RUN cleared in
+       the last block of a 2-block frame, 160 samples before each frame's end:
+       ``TRUNCATED`` with no block and ``STOPPED`` with one block, each with its
+       terminator, then a frame decoded exactly
+     - an abort in the last block while the CIR feed may still run
      - both
    * - ``overflow_qam64``, ``overflow_qpsk``
      - LLR sink stalled for its first 5000 and 7000 cycles under a 24-block 64-QAM and a
@@ -1488,10 +1530,23 @@ the frame sequencer's checker or the sinks.
        more than the counter check's 8-cycle allowance (known issue)
      - ``DROPPED_CYCLE`` inside a frame
      - both
+   * - ``dropped_cycle_after_reset``
+     - every chain valid before, during and after a reset of 3 cycles between two
+       frames, ``DROPPED_CYCLE`` read with its AR in the first cycle after the reset:
+       it reads 0, then a clean frame
+     - counters at their reset values after reset
+     - both
    * - ``level_step``
      - the idle level steps by +18, +40 and -40 dB: every gain request and its step
        against the model
      - level step, gain requests
+     - both
+   * - ``level_sweep_qam16``
+     - ten 2-block 16-QAM frames at 24 dB, one path per chain, the level stepped
+       between frames from 6.5 dB below ``P_target`` to 17 dB above it, inside the
+       8 dB gain hold and above it: records and LLRs against the model, ``GI_ERROR``
+       clear, and every chain's ``cir_nvar`` within 0.5 dB of the model's
+     - any level inside the gain hold, noise variance, ``GI_ERROR``
      - both
    * - ``golay_rewrite_mid_frame``
      - ``GOLAY_L``, ``GOLAY_CEF`` and ``GOLAY_MATE`` rewritten with APPLY in block 2 of
@@ -1512,6 +1567,12 @@ the frame sequencer's checker or the sinks.
        its L-STF state, and chain 0 verifies on the rest of the STF and starts a frame
        that ends STREAM_COUNT
      - reset in every frame phase
+     - both
+   * - ``reset_one_cycle``
+     - configuration written and RUN set, then ``rst_n`` low for exactly one cycle in
+       frame 0's L-STF: no checker fires across the reset, the L-STF is found again and
+       both frames decode
+     - the shortest reset
      - both
    * - ``reset_lstf_state``, ``reset_stf_state``
      - reset 12 L-STF periods into a frame, four periods after its start, with the
