@@ -118,7 +118,7 @@ layout figures are in `doc/implementation.rst`.
 | mutants (50 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 47 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
 | line and branch coverage, top-level cases and unit tests | 99.4 % lines, 98.5 % branches (top-level cases alone 91.2 %, 97.5 %), 16 unit tests | 99.6 % lines, 99.1 % branches (top-level cases alone 92.2 %, 98.1 %), 16 unit tests | 90 % | `make coverage` |
 | test plan cover points, hits summed over the build's cases | 52 of 52 | 52 of 52 | all | `make coverage` |
-| formal proofs and their planted faults (`dv/formal/faults.tsv`) | 21 jobs proved, 18 by k-induction and 3 by BMC over the whole burst, the room of the channel estimator's descriptor queue among them; 65 of 65 planted faults caught | | all proved, all caught | `make formal` |
+| formal proofs and their planted faults (`dv/formal/faults.tsv`) | 22 jobs proved, 19 by k-induction and 3 by BMC over the whole burst, the room of the channel estimator's descriptor queue and the back end's BLOCKS bound at both builds' CIR feeds among them; 66 of 66 planted faults caught | | all proved, all caught | `make formal` |
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | 8 of 8 pass on tree 8e3108c, the same checks; the run of all six together in a call of its own, 10.7 GB | one test passes, outputs known | `make gate` |
 | gate-level runs on the whole-top netlist of `make synth`, four-state from X: `clean_qpsk`, `clean_qam16`, `reset_mid_traffic`, `reset_lstf` | 4 of 4 pass on tree c3a134e, port trace equal to the RTL run, control outputs of the top and its six units known after reset; `clean_qpsk` in 46 s | not run | one test passes, outputs known | `make gate-top` |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 3,320,393 cells, 491,681 um^2, +51 ps, +124 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps, +3 ps, two runs on an earlier tree (known issue) | 220 MHz | `make synth` |
