@@ -801,7 +801,8 @@ give the figures the model measured.
      - Every checker is also disabled at the edge after which ``rst_n`` was sampled low,
        and every property that looks back asks for ``rst_n`` high at each edge it looks
        back to (checker rules in ``verification.rst``). The formal property modules use
-       no sampled-value function and prove their properties with a free reset.
+       no sampled-value function, and those with a reset take ``rst_n`` as a free
+       input, so their proofs cover a reset of one cycle.
      - ``reset_one_cycle`` (both builds)
    * - R5-31
      - Large build, ``N_B`` 1 or 2, a dropped input cycle or RUN cleared anywhere in the
