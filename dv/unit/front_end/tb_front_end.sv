@@ -248,13 +248,17 @@ module tb_front_end;
 
   // ESTIMATOR RESULTS AFTER A CLEAR
   // A fine result may only come between an STF start and the next clear.
+  // At least one clear must meet a fine CORDIC operation in flight, or the check is empty.
   logic est_cleared;
   int late_fine;
+  int clears_in_flight = 0;
 
   always @(posedge clk) begin
     if (!rst_n || dut.u_cfo_sco_est.clear) est_cleared <= 1'b1;
     else if (dut.u_cfo_sco_est.stf_start) est_cleared <= 1'b0;
     if (rst_n && dut.u_cfo_sco_est.fine_valid && est_cleared) late_fine++;
+    if (rst_n && dut.u_cfo_sco_est.clear && dut.u_cfo_sco_est.kind_pipe_reg != '0)
+      clears_in_flight++;
   end
 
   // CASE DRIVER
@@ -528,6 +532,10 @@ module tb_front_end;
       run_case(index, dir, lines, missed_want, preempts_want);
     end
     $fclose(file);
+    if (clears_in_flight == 0) begin
+      errors++;
+      $error("no clear met a fine CORDIC operation in flight");
+    end
     if (errors == 0) $display("PASS front_end: %0d cases", cases);
     else $display("FAIL front_end: %0d errors", errors);
     $finish;
