@@ -135,7 +135,7 @@ each placed at an absolute sample or at a field of a frame. A tone is given by i
 signal, tone and noise together, as the gain control would have settled. A gain step
 scales signal and noise until the next step, so a large one clips the ADC. It applies to
 every chain unless it lists its own (``chains``), which can fade one chain. A dropout
-sets the ADC samples to zero.
+sets the ADC samples of every chain, or of its ``chains``, to zero.
 Writes between frames go 64 beats before the next frame, followed by CTRL with RUN and
 APPLY. A case can
 also write IRQ_ENABLE and IRQ_STATUS a given number of chips after a frame's first chip
@@ -1493,11 +1493,24 @@ the frame sequencer's checker or the sinks.
        blocks and a terminator
      - dropout in mid-frame
      - both
+   * - ``dropout_fine_in_flight``
+     - ``R_L = 16``, chain 1 at zero for 80 beats from STF chip 1136: the dropout event
+       ends the frame with ``INPUT`` while the fine step's CORDIC operation is in flight,
+       no result of it after the clear, then a frame decoded exactly
+     - dropout in the STF, abort with a CORDIC result in flight
+     - both
    * - ``stop_lstf``, ``stop_stf``, ``stop_cef``, ``stop_data``
      - RUN cleared in the L-STF, the STF, the CEF and block 3 of a 16-QAM frame:
        ``STOPPED`` with no block (three in the data) and a terminator, counters and
        IRQ_STATUS, then RUN set again and a frame decoded exactly
      - RUN cleared during a frame
+     - both
+   * - ``abort_last_block``
+     - a dropped cycle on chain 1 in the only block of a 1-block frame and RUN cleared in
+       the last block of a 2-block frame, 160 samples before each frame's end:
+       ``TRUNCATED`` with no block and ``STOPPED`` with one block, each with its
+       terminator, then a frame decoded exactly
+     - an abort in the last block while the CIR feed may still run
      - both
    * - ``overflow_qam64``, ``overflow_qpsk``
      - LLR sink stalled for its first 5000 and 7000 cycles under a 24-block 64-QAM and a
@@ -1518,10 +1531,23 @@ the frame sequencer's checker or the sinks.
        more than the counter check's 8-cycle allowance (known issue)
      - ``DROPPED_CYCLE`` inside a frame
      - both
+   * - ``dropped_cycle_after_reset``
+     - every chain valid before, during and after a reset of 3 cycles between two
+       frames, ``DROPPED_CYCLE`` read with its AR in the first cycle after the reset:
+       it reads 0, then a clean frame
+     - counters at their reset values after reset
+     - both
    * - ``level_step``
      - the idle level steps by +18, +40 and -40 dB: every gain request and its step
        against the model
      - level step, gain requests
+     - both
+   * - ``level_sweep_qam16``
+     - ten 2-block 16-QAM frames at 24 dB, one path per chain, the level stepped
+       between frames from 6.5 dB below ``P_target`` to 17 dB above it, inside the
+       8 dB gain hold and above it: records and LLRs against the model, ``GI_ERROR``
+       clear, and every chain's ``cir_nvar`` within 0.5 dB of the model's
+     - any level inside the gain hold, noise variance, ``GI_ERROR``
      - both
    * - ``golay_rewrite_mid_frame``
      - ``GOLAY_L``, ``GOLAY_CEF`` and ``GOLAY_MATE`` rewritten with APPLY in block 2 of
@@ -1542,6 +1568,12 @@ the frame sequencer's checker or the sinks.
        its L-STF state, and chain 0 verifies on the rest of the STF and starts a frame
        that ends STREAM_COUNT
      - reset in every frame phase
+     - both
+   * - ``reset_one_cycle``
+     - configuration written and RUN set, then ``rst_n`` low for exactly one cycle in
+       frame 0's L-STF: no checker fires across the reset, the L-STF is found again and
+       both frames decode
+     - the shortest reset
      - both
    * - ``reset_lstf_state``, ``reset_stf_state``
      - reset 12 L-STF periods into a frame, four periods after its start, with the
@@ -1844,6 +1876,8 @@ job                   design, sizes                       method                
                       blocks, one chain                   Bitwuzla               141 s
 ``fw_progress``       ``agc_fw_control``, 2 buffered      k-induction, depth 2,  proved,
                       blocks, one chain                   Yices                  1 s
+``fw_progress_large`` as ``fw_progress``, two CIR         k-induction, depth 2,  proved,
+                      rounds (the large build's feed)     Yices                  1 s
 ``fw_table``          ``agc_fw_control`` as in            k-induction, depth 2,  proved,
                       ``fw_progress``, status FIFO of 8   Yices                  2 s
                       records
@@ -1874,15 +1908,16 @@ turn the property module's induction helpers off, so that only the properties ca
 catch them. All 56 rows of that table were caught, in 412 s one at a time in the later
 run. With the rows of the three newest jobs the table has 63, and ``make formal JOBS=2``
 proved all 22 jobs in 403 s and caught all 63 rows in 236 s more. The descriptor pacing was then moved into ``fs_progress``, which
-shares its harness, so the table now runs 21 jobs. ``fs_progress`` with it proved in 3 s,
-and its faults G1 to G11 and H1 were caught again. With ``fw_desc_room`` the table runs
-22 jobs and 69 planted faults, and ``make formal JOBS=2`` proved all 22 jobs in 182 s and
-caught all 69 faults in 175 s more.
+shares its harness, so the table ran 21 jobs. ``fs_progress`` with it proved in 3 s,
+and its faults G1 to G11 and H1 were caught again. ``fw_desc_room`` and
+``fw_progress_large`` make 23 jobs. Fault P6 of ``fw_progress_large`` is caught at
+cycle 132.
 
 The back end's progress is proved from the moment each state's exit rule holds: IDLE
 is left in the next cycle (for a frame that starts, once the decision update holds no
 block of the frame two before), TERM in the first cycle with room in the token queue and
-BLOCKS within 64 cycles. The front end's frame sequencer is treated the same way: every
+BLOCKS within 64 cycles for each round of the CIR feed (64 in the small build and 128
+in the large build). The front end's frame sequencer is treated the same way: every
 state is left in the cycle after its exit rule holds, and the STF, CEF and data field
 last ``R_S N_S + 1``, ``10 N_C`` and ``512 N_B + 64`` chips from the boundary.
 ``fw_order`` proves that the back end starts the blocks of every frame in order from
@@ -1955,6 +1990,13 @@ record order                           ``a_level``, ``a_order``
 The order checkers keep a reference queue and are bound to ``agc_fifo_flop``,
 ``agc_fifo_ram`` and ``agc_regs_status_fifo``. The RAM FIFO counts a word before it
 reaches the output, so ``a_valid_stored`` is off there.
+
+Every checker property is off while ``rst_n`` is low and at every edge that samples it
+low (``in_reset`` of each checker), because a reset of one cycle has released ``rst_n``
+again when that edge's attempts start. A property that looks back with ``$past``,
+``$stable``, ``$rose``, ``$fell`` or a register of its own also needs ``rst_n`` high at
+every edge it looks back to (``$past(rst_n)``, or a count of edges since reset for a
+longer reach), so no comparison spans a reset edge.
 
 The newer proofs have checkers of their own, bound to every instance of the unit in the
 unit tests that contain it and in the top-level testbench.

@@ -46,6 +46,8 @@ module tb_top #(
   int     meta_reset_in_record = 0;
   int     meta_measure         = 0;
   int     meta_dropped_lines   = 0;
+  int     meta_nvar_frames     = 0;
+  int     meta_reset_read      = -1;
   int     stall_limit          = 20000;
   int     drain_cycles         = 2000;
   string  name;
@@ -192,6 +194,7 @@ module tb_top #(
       .gap_max          (meta_axil_gap),
       .writes           (meta_axil_writes),
       .line             (adc_line),
+      .reset_read       (meta_reset_read),
       .awaddr           (awaddr),
       .awprot           (awprot),
       .awvalid          (awvalid),
@@ -438,6 +441,8 @@ module tb_top #(
         "reset_in_record":  meta_reset_in_record = value;
         "measure":          meta_measure      = value;
         "dropped_lines":    meta_dropped_lines = value;
+        "nvar_frames":      meta_nvar_frames  = value;
+        "reset_read":       meta_reset_read   = value;
         default: begin
           if ($sscanf(key, "llr_beats_s%d", stream) == 1 && stream >= 0 && stream < NUM_STREAMS)
             meta_llr_beats[stream] = value;
@@ -667,6 +672,9 @@ module tb_top #(
     if (adc_lines_dropped != meta_dropped_lines)
       tb_error("premise", $sformatf("%0d ADC lines presented with a chain not valid, the case has %0d",
                                     adc_lines_dropped, meta_dropped_lines));
+    if (nvar_compared != meta_nvar_frames)
+      tb_error("premise", $sformatf("noise variance of %0d CIR bursts compared, the case has %0d", nvar_compared,
+                                    meta_nvar_frames));
     if (axil_writes_dropped < meta_min_dropped)
       tb_error("premise", $sformatf("%0d writes abandoned by the reset, expected at least %0d",
                                     axil_writes_dropped, meta_min_dropped));
