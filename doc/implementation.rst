@@ -552,7 +552,7 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 172
 
 An earlier layout of ``agc_frame_seq``, run by hand before ``make pnr`` existed, missed
-hold at its input ports. It is replaced by the ``make pnr`` row under Layout per unit.
+hold at its input ports. It is replaced by its row under Layout per unit.
 
 Units without parameters were built with their defaults, which are those of the
 small build. The slowest run was ``agc_fft_weights`` at 7 minutes and 8.8 GB. The
@@ -1122,19 +1122,19 @@ Layout per unit
      - yes
      - aeba0c7
    * - ``agc_frame_seq``
-     - 8,461
-     - 11,415
+     - 8,724
+     - 11,714
      - 0
-     - 1,380
+     - 1,416
      - 18
-     - 804
-     - 23
-     - 1324
+     - 981
+     - 30
+     - 1406
      - 20
      - 0
      - pass
      - yes
-     - b9c83aa
+     - 572e90e
    * - ``agc_fw_buffer`` ``NUM_CHAINS=4 BUF_BLOCKS=8``
      - 8,191
      - 20,766
@@ -1304,19 +1304,19 @@ Layout per unit
      - yes
      - bf94c6d
    * - ``agc_fw_control``
-     - 22,138
-     - 24,817
+     - 26,916
+     - 29,438
      - 0
-     - 3,724
-     - 43
-     - 707
-     - 32
-     - 1278
-     - 24
+     - 4,161
+     - 42
+     - 755
+     - 33
+     - 1299
+     - 23
      - 0
      - pass
      - yes
-     - 52a14fc
+     - 572e90e
    * - ``agc_fft_twiddle``
      - 21,422
      - 23,130
@@ -1402,19 +1402,19 @@ Layout per unit
      - yes
      - e6c8be8
    * - ``agc_cfo_sco_est``
-     - 35,767
-     - 39,167
+     - 35,822
+     - 39,196
      - 0
-     - 5,481
+     - 5,491
      - 42
-     - 1098
-     - 26
-     - 2148
-     - 17
+     - 1076
+     - 10
+     - 2145
+     - 11
      - 0
      - pass
      - yes
-     - a7b524a
+     - 572e90e
    * - ``agc_fw_delay_rot``
      - 41,302
      - 44,670
@@ -1635,11 +1635,19 @@ slow corner (WC) and the fast corner (BC), after extraction of the routed design
 counts the router's violations at the end of the route. Every net of every row is
 routed.
 
-Rows on a7b524a, 52a14fc, b1a24bb and d538e43 come from this release's RTL, laid out
-with ``make pnr-unit`` on two cores, two units at a time: ``agc_frame_seq``,
-``agc_detector``, ``agc_cfo_sco_est`` (now proved without treating the reference's x as
-don't-care, since its index stays inside ``pk_idx``), ``agc_regs``, ``agc_fw_control``
-and the new ``agc_fw_track_start`` and ``agc_regs_fold``. Those trees differ from each
+Rows on 572e90e (``agc_frame_seq``, ``agc_fw_control`` and ``agc_cfo_sco_est``) come
+from the RTL with the descriptor queue of eight places, the estimator's clear that
+drops CORDIC results in flight and the frame sequencer's ``cycle_dropped`` input. Each
+was laid out with ``make pnr-unit UNIT=<unit>`` on three cores, one run at a time, and
+``agc_cfo_sco_est`` with ``PNR_MEM_KB=12000000``. The frame sequencer and the estimator
+are blocks of ``agc_front_end``, so they are routed up to M6, and these rows are also
+their rows as blocks. Each run took one to three minutes from synthesis to the end of
+the check and peaked at 1.0 GB resident or less, and every check passed with the
+reference's x held to its value.
+
+Rows on 52a14fc, b1a24bb and d538e43 come from the release's RTL, laid out with
+``make pnr-unit`` on two cores, two units at a time: ``agc_detector``, ``agc_regs`` and
+the new ``agc_fw_track_start`` and ``agc_regs_fold``. Those trees differ from each
 other only outside ``rtl/`` and ``syn/``.
 
 Rows on e212ea8 (``agc_derot_resamp``, ``agc_resamp_buffer`` and
@@ -1655,12 +1663,9 @@ of a shared machine, and each unit was laid out at its default parameters, which
 those of the small build, unless parameters are given. The trees differ only in the
 layout scripts and in the RAM wrappers, which these units do not use unless they have
 macros. Runs made before the tree was recorded are marked 2c56775, the tree whose
-layout scripts they used. The check of ``agc_cfo_sco_est`` was repeated by
-``make pnr-check`` on 7d594d8 (see below). Most units took one to five minutes from
-synthesis to the end of the check, and the largest up to about ten. The equivalence
-check of ``agc_cfo_sco_est`` took about 12 minutes, 11 of them in the first run,
-which found no answer. On the trees from e6c8be8 on, the checks of ``agc_denoise``
-and ``agc_fw_delay_rot`` took 13 and 16 minutes.
+layout scripts they used. Most units took one to five minutes from synthesis to the
+end of the check, and the largest up to about ten. On the trees from e6c8be8 on, the
+checks of ``agc_denoise`` and ``agc_fw_delay_rot`` took 13 and 16 minutes.
 
 Rows on e6c8be8 and the trees after it (516fab2, b8fa091, 60ab33e and bf94c6d) were laid out
 one unit at a time with ``make pnr-unit``, the step that ``make pnr`` runs for each
@@ -1891,11 +1896,6 @@ delays on the ideal edge and on the tree, were:
      - 110,809
      - 172,518
      - 131,420
-
-The check of ``agc_cfo_sco_est`` found no answer with the reference's x held to its
-value (exit 2). Its findings name an x at ``ref_idx``, a read of ``pk_idx`` that can
-pass the end of its 64 entries, and the check passed with that x as don't-care, so the
-row claims less than the others.
 
 ``agc_fifo`` with ``DATA_W=384 DEPTH_LOG2=8`` was first laid out with its 256 words in
 two banks of ``fakeregfile_128x64``. The router left 1,817 violations with the 2 um
@@ -2803,11 +2803,12 @@ with at least 1529 ps of setup slack at WC (stage 6 of the CIR engine), and at l
 engine, and stage 1 of the forward engine). Against its row routed up to M7, no
 block differs by more than 128 ps in setup slack (the first twiddle stage of the
 forward engine, which lost it), 9 ps in hold slack, 266 cells or 23 um^2. The table
-also holds the weight cell as a block of the weight engine, and the sub-units of the
-front end, all eight laid out as its blocks, routed up to M6. The front end itself has not been laid out whole. The runs of
-both ``agc_golay_corr`` sets, ``agc_detector``, ``agc_derot_resamp`` and
-``agc_cfo_sco_est`` had the process limit at 12 GB, with resident memory watched as
-above, and peaked at 1.5 GB resident.
+also holds the weight cell as a block of the weight engine, and six of the eight
+sub-units of the front end, laid out as its blocks and routed up to M6. The other two,
+``agc_cfo_sco_est`` and ``agc_frame_seq``, have their rows under Layout per unit. The
+front end itself has not been laid out whole. The runs of both ``agc_golay_corr`` sets,
+``agc_detector`` and ``agc_derot_resamp`` had the process limit at 12 GB, with resident
+memory watched as above, and peaked at 1.5 GB resident.
 
 .. list-table::
    :header-rows: 1
@@ -3581,22 +3582,6 @@ above, and peaked at 1.5 GB resident.
      - yes
      - 2ef7253
    * - ``agc_front_end``
-     - ``u_cfo_sco_est``
-     - ``agc_cfo_sco_est``
-     - 35,767
-     - 39,158
-     - 0
-     - 5,483
-     - 42
-     - 1105
-     - 27
-     - 2143
-     - 19
-     - 0
-     - pass
-     - yes
-     - 2ef7253
-   * - ``agc_front_end``
      - ``u_timing_regress``
      - ``agc_timing_regress``
      - 22,996
@@ -3612,22 +3597,6 @@ above, and peaked at 1.5 GB resident.
      - pass
      - yes
      - 984acac
-   * - ``agc_front_end``
-     - ``u_frame_seq``
-     - ``agc_frame_seq``
-     - 8,714
-     - 11,739
-     - 0
-     - 1,420
-     - 18
-     - 930
-     - 28
-     - 1388
-     - 19
-     - 0
-     - pass
-     - yes
-     - cb6b767
 
 The trees of the rows in both tables, 3cc3c81 to 96e93f8, differ from each other only
 in the layout scripts and settings under ``syn/``, in ``tools/synth.tcl`` and
@@ -3685,7 +3654,7 @@ Coverage of the top
      - closed, and as a block routed up to M6
    * - -- ``agc_cfo_sco_est``
      - 33,136
-     - closed (x don't-care), and as a block routed up to M6
+     - closed as a block routed up to M6
    * - -- -- ``agc_cordic``
      - 6,034
      - closed
@@ -3694,7 +3663,7 @@ Coverage of the top
      - closed, and as a block routed up to M6
    * - -- ``agc_frame_seq``
      - 6,284
-     - closed, and as a block routed up to M6
+     - closed as a block routed up to M6
    * - ``agc_chan_est``
      - 111,542
      - closed (whole), and through its sub-units
