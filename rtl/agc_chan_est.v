@@ -53,6 +53,7 @@ module agc_chan_est #(
   localparam TAP_C_W = `AGC_CIR_TAP_W;
   localparam NUM_CIRS = NC * NS;
   localparam TAPS_W = NUM_CIRS * LANES * TAP_C_W;
+  localparam FINES_W = NUM_CIRS * LANES * 2 * `AGC_CIR_FINE_W;
   localparam STREAMS_LOG2 = (NS > 2) ? 2 : 1;
   localparam QUEUE_W = `AGC_CTX_W + NC * 32;
   localparam LAG_W = 10;
@@ -245,6 +246,7 @@ module agc_chan_est #(
   wire [            LAG_W-1:0] tap_lag0;
   wire [            LANES-1:0] tap_final;
   wire [           TAPS_W-1:0] tap_data;
+  wire [          FINES_W-1:0] tap_fine;
 
   // SLOT INPUT REGISTER
   // The slot beats are registered at the port, because the capture window compare in
@@ -299,7 +301,8 @@ module agc_chan_est #(
       .tap_word        (tap_word),
       .tap_lag0        (tap_lag0),
       .tap_final       (tap_final),
-      .tap_data        (tap_data)
+      .tap_data        (tap_data),
+      .tap_fine        (tap_fine)
   );
 
   // STATISTICS
@@ -339,6 +342,7 @@ module agc_chan_est #(
       .tap_lag0      (tap_lag0),
       .tap_final     (tap_final),
       .tap_data      (tap_data),
+      .tap_fine      (tap_fine),
       .timing        (timing),
       .cut_start     (cut_start),
       .spread        (spread),

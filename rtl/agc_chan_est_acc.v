@@ -38,13 +38,14 @@ module agc_chan_est_acc #(
     input wire [4:0] rd_word,
 
     // Tap stream
-    output reg                                               tap_valid,
-    output reg [                                        1:0] tap_kind,
-    output reg                                               tap_last,
-    output reg [                                        4:0] tap_word,
-    output reg [                                        9:0] tap_lag0,
-    output reg [                                        7:0] tap_final,
-    output reg [NUM_CHAINS*NUM_STREAMS*8*`AGC_CIR_TAP_W-1:0] tap_data
+    output reg                                                  tap_valid,
+    output reg [                                           1:0] tap_kind,
+    output reg                                                  tap_last,
+    output reg [                                           4:0] tap_word,
+    output reg [                                           9:0] tap_lag0,
+    output reg [                                           7:0] tap_final,
+    output reg [   NUM_CHAINS*NUM_STREAMS*8*`AGC_CIR_TAP_W-1:0] tap_data,
+    output reg [NUM_CHAINS*NUM_STREAMS*8*2*`AGC_CIR_FINE_W-1:0] tap_fine
 );
 
   localparam NC = NUM_CHAINS;
@@ -54,6 +55,7 @@ module agc_chan_est_acc #(
   localparam ACC_W = XW + 4;
   localparam ACC_C_W = 2 * ACC_W;
   localparam TAP_W = `AGC_CIR_W;
+  localparam FINE_W = `AGC_CIR_FINE_W;
   localparam WORD_W = NS * LANES * ACC_C_W;
   localparam ADDR_W = 5;
   localparam POS_W = 16;
@@ -418,12 +420,18 @@ module agc_chan_est_acc #(
   end
 
   // STAGE E: ROUND TO TAPS
+  // The bits of the sum just below the tap LSB go along with every tap, so that the noise
+  // sums need not square the rounded taps.
   wire from_capture = d_valid && d_stream && !replay;
   wire [NC*WORD_W-1:0] round_src = from_capture ? d_acc : align_valid ? align_data : ram_rd_data;
   wire [3:0] round_shift = cef_log2 + {3'd0, large_cef};
   reg [NC*NS*LANES*`AGC_CIR_TAP_W-1:0] taps;
+  reg [NC*NS*LANES*2*FINE_W-1:0] fines;
   reg signed [ACC_W:0] biased;
   reg signed [ACC_W:0] shifted;
+  /* verilator lint_off UNUSEDSIGNAL */  // bits of the tap itself
+  reg [ACC_W:0] below;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [ACC_W:0] half;
   integer idx;
 
@@ -433,6 +441,8 @@ module agc_chan_est_acc #(
     for (idx = 0; idx < NC * NS * LANES * 2; idx = idx + 1) begin
       biased = $signed({round_src[idx*ACC_W+ACC_W-1], round_src[idx*ACC_W+:ACC_W]}) + $signed(half);
       shifted = biased >>> round_shift;
+      below = biased >> (round_shift - FINE_W[3:0]);
+      fines[idx*FINE_W+:FINE_W] = below[FINE_W-1:0];
       if (shifted > 32767) begin
         taps[idx*TAP_W+:TAP_W] = 16'h7fff;
       end else if (shifted < -32768) begin
@@ -458,6 +468,7 @@ module agc_chan_est_acc #(
     tap_lag0  <= align_valid ? align_lag0 : d_lag0;
     tap_final <= from_capture ? d_final : align_valid ? align_final : {LANES{1'b1}};
     tap_data  <= taps;
+    tap_fine  <= fines;
   end
 
 endmodule

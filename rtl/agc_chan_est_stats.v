@@ -23,13 +23,14 @@ module agc_chan_est_stats #(
     input wire                      reread_started,
 
     // Tap stream
-    input wire                                               tap_valid,
-    input wire [                                        1:0] tap_kind,
-    input wire                                               tap_last,
-    input wire [                                        4:0] tap_word,
-    input wire [                                        9:0] tap_lag0,
-    input wire [                                        7:0] tap_final,
-    input wire [NUM_CHAINS*NUM_STREAMS*8*`AGC_CIR_TAP_W-1:0] tap_data,
+    input wire                                                  tap_valid,
+    input wire [                                           1:0] tap_kind,
+    input wire                                                  tap_last,
+    input wire [                                           4:0] tap_word,
+    input wire [                                           9:0] tap_lag0,
+    input wire [                                           7:0] tap_final,
+    input wire [   NUM_CHAINS*NUM_STREAMS*8*`AGC_CIR_TAP_W-1:0] tap_data,
+    input wire [NUM_CHAINS*NUM_STREAMS*8*2*`AGC_CIR_FINE_W-1:0] tap_fine,
 
     // Results
     output reg  [                       9:0] timing,
@@ -51,8 +52,14 @@ module agc_chan_est_stats #(
   localparam LAG_W = 10;
   localparam CHAIN_SUM_W = POW_W + 2;
   localparam BEAT_SUM_W = CHAIN_SUM_W + 3;
-  localparam NOISE_W = 42;
+  localparam FINE_W = `AGC_CIR_FINE_W;
+  localparam ERROR_W = FINE_W + 1;  // sum less the tap, in 2^-ERROR_W tap LSB
+  localparam FINE_SHIFT = 2 * ERROR_W;  // fraction bits of a fine power
+  localparam LANE_FINE_W = CHAIN_SUM_W;  // signed
+  localparam BEAT_FINE_W = LANE_FINE_W + 3;
+  localparam NOISE_W = 56;
   localparam SLICE_W = 14;
+  localparam SLICES = 4;
   localparam PART_W = SLICE_W + 25;
   localparam PRODUCT_W = NOISE_W + 25;
   localparam SCALED_W = 40;
@@ -84,7 +91,19 @@ module agc_chan_est_stats #(
   end
 
   // STAGE F: POWERS AND LANE LAGS
+  // A tap h and the sum bits below it give the sum as q = 2^ERROR_W h + e, with e odd. The
+  // noise sums need q^2 = 2^FINE_SHIFT h^2 + 2^(ERROR_W + 1) h e + e^2, so only the last two
+  // terms are formed here, over the streams of each chain and lane, and the squares of the
+  // taps serve the precursor search as well.
   reg [NC*NS*LANES*POW_W-1:0] power;
+  reg [NC*LANES*LANE_FINE_W-1:0] lane_fine;
+  reg [FINE_W-1:0] below_i;
+  reg [FINE_W-1:0] below_q;
+  reg signed [ERROR_W-1:0] error_i;
+  reg signed [ERROR_W-1:0] error_q;
+  reg signed [LANE_FINE_W-1:0] tap_error;
+  reg signed [LANE_FINE_W-1:0] error_square;
+  reg signed [LANE_FINE_W-1:0] fine_sum;
   reg [LANES*LAG_W-1:0] lane_lag;
   reg [LANES-1:0] lane_ok;
   reg signed [TAP_W-1:0] tap_i;
@@ -98,6 +117,8 @@ module agc_chan_est_stats #(
   /* verilator lint_on UNUSEDSIGNAL */
   integer idx;
   integer j;
+  integer chain;
+  integer stream;
 
   always @* begin
     for (idx = 0; idx < NC * NS * LANES; idx = idx + 1) begin
@@ -106,6 +127,24 @@ module agc_chan_est_stats #(
       square_i = tap_i * tap_i;
       square_q = tap_q * tap_q;
       power[idx*POW_W+:POW_W] = $unsigned(square_i) + $unsigned(square_q);
+    end
+    for (chain = 0; chain < NC; chain = chain + 1) begin
+      for (j = 0; j < LANES; j = j + 1) begin
+        fine_sum = {LANE_FINE_W{1'b0}};
+        for (stream = 0; stream < NS; stream = stream + 1) begin
+          idx = (chain * NS + stream) * LANES + j;
+          tap_i = tap_data[idx*2*TAP_W+:TAP_W];
+          tap_q = tap_data[idx*2*TAP_W+TAP_W+:TAP_W];
+          below_i = tap_fine[idx*2*FINE_W+:FINE_W];
+          below_q = tap_fine[idx*2*FINE_W+FINE_W+:FINE_W];
+          error_i = $signed({~below_i[FINE_W-1], below_i[FINE_W-2:0], 1'b1});
+          error_q = $signed({~below_q[FINE_W-1], below_q[FINE_W-2:0], 1'b1});
+          tap_error = tap_i * error_i + tap_q * error_q;
+          error_square = error_i * error_i + error_q * error_q;
+          fine_sum = fine_sum + (tap_error <<< (ERROR_W + 1)) + error_square;
+        end
+        lane_fine[(chain*LANES+j)*LANE_FINE_W+:LANE_FINE_W] = fine_sum;
+      end
     end
     ring_pos = 10'd0;
     for (j = 0; j < LANES; j = j + 1) begin
@@ -121,13 +160,14 @@ module agc_chan_est_stats #(
     end
   end
 
-  reg                          f_valid;
-  reg  [                  1:0] f_kind;
-  reg                          f_last;
-  reg  [NC*NS*LANES*POW_W-1:0] f_power;
-  reg  [      LANES*LAG_W-1:0] f_lag;
-  reg  [            LANES-1:0] f_ok;
-  wire                         f_stream = f_valid && (f_kind == KIND_STREAM);
+  reg                             f_valid;
+  reg  [                     1:0] f_kind;
+  reg                             f_last;
+  reg  [   NC*NS*LANES*POW_W-1:0] f_power;
+  reg  [NC*LANES*LANE_FINE_W-1:0] f_fine;
+  reg  [         LANES*LAG_W-1:0] f_lag;
+  reg  [               LANES-1:0] f_ok;
+  wire                            f_stream = f_valid && (f_kind == KIND_STREAM);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -141,6 +181,7 @@ module agc_chan_est_stats #(
     f_kind <= tap_kind;
     f_last <= tap_last;
     f_power <= power;
+    f_fine <= lane_fine;
     f_lag <= lane_lag;
     f_ok <= lane_ok;
   end
@@ -325,6 +366,7 @@ module agc_chan_est_stats #(
   wire classify = f_valid && ((f_kind == KIND_REREAD) ||
       (cut_known && (early_known || !reread_started)));
   reg [NC*LANES*CHAIN_SUM_W-1:0] chain_sum;
+  reg [NC*LANES*LANE_FINE_W-1:0] chain_fine;
   reg [LANES-1:0] outside;
   reg spread_hit;
   reg signed [LAG_W-1:0] lane_lag_now;
@@ -338,8 +380,13 @@ module agc_chan_est_stats #(
     end
     spread_hit = 1'b0;
     chain_sum  = {NC * LANES * CHAIN_SUM_W{1'b0}};
+    chain_fine = {NC * LANES * LANE_FINE_W{1'b0}};
     for (c = 0; c < NC; c = c + 1) begin
       for (j = 0; j < LANES; j = j + 1) begin
+        if (outside[j]) begin
+          chain_fine[(c*LANES+j)*LANE_FINE_W+:LANE_FINE_W] =
+              f_fine[(c*LANES+j)*LANE_FINE_W+:LANE_FINE_W];
+        end
         for (s = 0; s < NS; s = s + 1) begin
           lane_power = f_power[((c*NS+s)*LANES+j)*POW_W+:POW_W];
           if (outside[j]) begin
@@ -357,6 +404,7 @@ module agc_chan_est_stats #(
   reg                            g_valid;
   reg                            g_last;
   reg [NC*LANES*CHAIN_SUM_W-1:0] g_sum;
+  reg [NC*LANES*LANE_FINE_W-1:0] g_fine;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -369,7 +417,8 @@ module agc_chan_est_stats #(
   end
 
   always @(posedge clk) begin
-    g_sum <= chain_sum;
+    g_sum  <= chain_sum;
+    g_fine <= chain_fine;
   end
 
   always @(posedge clk) begin
@@ -388,20 +437,31 @@ module agc_chan_est_stats #(
 
   // STAGE H: LANE SUM
   reg [NC*BEAT_SUM_W-1:0] beat_sum;
+  reg [NC*BEAT_FINE_W-1:0] beat_fine;
+  reg signed [BEAT_FINE_W-1:0] lane_term;
+  reg signed [BEAT_FINE_W-1:0] fine_total;
 
   always @* begin
     beat_sum = {NC * BEAT_SUM_W{1'b0}};
     for (c = 0; c < NC; c = c + 1) begin
+      fine_total = {BEAT_FINE_W{1'b0}};
       for (j = 0; j < LANES; j = j + 1) begin
         beat_sum[c*BEAT_SUM_W+:BEAT_SUM_W] = beat_sum[c*BEAT_SUM_W+:BEAT_SUM_W] +
             {3'd0, g_sum[(c*LANES+j)*CHAIN_SUM_W+:CHAIN_SUM_W]};
+        lane_term = {
+          {(BEAT_FINE_W - LANE_FINE_W) {g_fine[(c*LANES+j)*LANE_FINE_W+LANE_FINE_W-1]}},
+          g_fine[(c*LANES+j)*LANE_FINE_W+:LANE_FINE_W]
+        };
+        fine_total = fine_total + lane_term;
       end
+      beat_fine[c*BEAT_FINE_W+:BEAT_FINE_W] = fine_total;
     end
   end
 
-  reg                     h_valid;
-  reg                     h_last;
-  reg [NC*BEAT_SUM_W-1:0] h_sum;
+  reg                      h_valid;
+  reg                      h_last;
+  reg [ NC*BEAT_SUM_W-1:0] h_sum;
+  reg [NC*BEAT_FINE_W-1:0] h_fine;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -414,11 +474,24 @@ module agc_chan_est_stats #(
   end
 
   always @(posedge clk) begin
-    h_sum <= beat_sum;
+    h_sum  <= beat_sum;
+    h_fine <= beat_fine;
   end
 
   // STAGE I: NOISE ACCUMULATORS
+  // The sums hold the powers in 2^-FINE_SHIFT tap LSB squared.
   reg [NC*NOISE_W-1:0] noise;
+  reg [NC*NOISE_W-1:0] beat_noise;
+
+  always @* begin
+    for (c = 0; c < NC; c = c + 1) begin
+      beat_noise[c*NOISE_W+:NOISE_W] =
+          {{(NOISE_W - BEAT_SUM_W - FINE_SHIFT) {1'b0}}, h_sum[c*BEAT_SUM_W+:BEAT_SUM_W],
+           {FINE_SHIFT{1'b0}}} +
+          {{(NOISE_W - BEAT_FINE_W) {h_fine[c*BEAT_FINE_W+BEAT_FINE_W-1]}},
+           h_fine[c*BEAT_FINE_W+:BEAT_FINE_W]};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || arm) begin
@@ -428,8 +501,7 @@ module agc_chan_est_stats #(
       noise_done <= h_valid && h_last;
       if (h_valid) begin
         for (c = 0; c < NC; c = c + 1) begin
-          noise[c*NOISE_W+:NOISE_W] <= noise[c*NOISE_W+:NOISE_W] +
-              {{(NOISE_W - BEAT_SUM_W) {1'b0}}, h_sum[c*BEAT_SUM_W+:BEAT_SUM_W]};
+          noise[c*NOISE_W+:NOISE_W] <= noise[c*NOISE_W+:NOISE_W] + beat_noise[c*NOISE_W+:NOISE_W];
         end
       end
     end
@@ -440,25 +512,26 @@ module agc_chan_est_stats #(
   // take four cycles to the first beat, so nvar is settled by then. The rounding half is
   // registered from the frame setting and added with the partial products, so that the
   // last stage holds only the shift.
-  reg     [ NC*3*PART_W-1:0] partial;
-  reg     [NC*PRODUCT_W-1:0] product;
-  reg     [   PRODUCT_W-1:0] rounded;
-  reg     [   PRODUCT_W-1:0] round_half;
-  integer                    k;
+  reg     [NC*SLICES*PART_W-1:0] partial;
+  reg     [    NC*PRODUCT_W-1:0] product;
+  reg     [       PRODUCT_W-1:0] rounded;
+  reg     [       PRODUCT_W-1:0] round_half;
+  integer                        k;
 
   always @(posedge clk) begin
-    round_half <= {{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (nvar_shift - 5'd1);
+    round_half <= ({{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (nvar_shift - 5'd1)) << FINE_SHIFT;
   end
 
   always @(posedge clk) begin
     for (c = 0; c < NC; c = c + 1) begin
-      for (k = 0; k < 3; k = k + 1) begin
-        partial[(c*3+k)*PART_W+:PART_W] <= noise[c*NOISE_W+k*SLICE_W+:SLICE_W] * recip;
+      for (k = 0; k < SLICES; k = k + 1) begin
+        partial[(c*SLICES+k)*PART_W+:PART_W] <= noise[c*NOISE_W+k*SLICE_W+:SLICE_W] * recip;
       end
       product[c*PRODUCT_W+:PRODUCT_W] <=
-          {{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*3)*PART_W+:PART_W]} +
-          ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*3+1)*PART_W+:PART_W]} << SLICE_W) +
-          ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*3+2)*PART_W+:PART_W]} << (2 * SLICE_W)) +
+          {{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*SLICES)*PART_W+:PART_W]} +
+          ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*SLICES+1)*PART_W+:PART_W]} << SLICE_W) +
+          ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*SLICES+2)*PART_W+:PART_W]} << (2 * SLICE_W)) +
+          ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*SLICES+3)*PART_W+:PART_W]} << (3 * SLICE_W)) +
           round_half;
     end
   end
@@ -467,7 +540,7 @@ module agc_chan_est_stats #(
 
   always @* begin
     for (c = 0; c < NC; c = c + 1) begin
-      rounded = product[c*PRODUCT_W+:PRODUCT_W] >> nvar_shift;
+      rounded = (product[c*PRODUCT_W+:PRODUCT_W] >> FINE_SHIFT) >> nvar_shift;
       nvar_next[c*NVAR_W+:NVAR_W] = (|rounded[PRODUCT_W-1:NVAR_W]) ? {NVAR_W{1'b1}} :
           rounded[NVAR_W-1:0];
     end

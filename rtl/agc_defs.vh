@@ -35,6 +35,7 @@
 // CHANNEL AND BACK END
 `define AGC_CIR_W          16                // CIR tap I or Q, 3 fractional bits
 `define AGC_CIR_TAP_W      32                // {Q, I}
+`define AGC_CIR_FINE_W     6                 // tap bits below the LSB, for the noise sums
 `define AGC_CIR_MAX        64
 `define AGC_CIR_MARGIN     6'd6              // M_P, cut and FFT window lead on n_t
 `define AGC_NVAR_W         24                // noise variance, UQ18.6 in ADC LSB squared

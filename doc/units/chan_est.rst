@@ -364,20 +364,38 @@ Noise variance
 --------------
 
 The noise variance of chain ``c`` comes from every lag of the window that lies outside
-the cut (``N_C - L_CIR`` lags), over all ``NS`` CIRs of the chain. With ``S_c`` the sum of ``P_cs(tau)`` over
-those lags, ``M = N_C - L_CIR`` and ``R(M) = floor(2^24 / M + 1/2)`` from a constant
-table (``rtl/agc_chan_est_recip.v``, made by ``dv/gen/chan_est_recip.py``):
+the cut (``N_C - L_CIR`` lags), over all ``NS`` CIRs of the chain. A tap's noise power is
+only ``sigma^2 / 16`` tap LSB squared at ``N_C = 128`` (``sigma^2`` the noise variance
+of the data in ADC LSB squared) and half that in the large capture. Rounded taps would
+turn most noise lags into zero at the low end of the gain hold, so the sum keeps
+``F = 6`` bits of ``A_cs(tau)`` below the tap LSB. Each part (I or Q) of a tap is taken
+at ``2^-(F+1)`` tap LSB as
+
+.. code-block:: text
+
+   u        = floor( A_cs(tau) / 2^(k-F) )
+   q        = 2^(F+1) h_cs(tau) + 2 ((u + 2^(F-1)) mod 2^F) + 1 - 2^F
+
+which is ``2 u + 1`` for every tap that is not saturated, the sum with a centred error
+of at most half of ``2^-F`` tap LSB. With ``Q_cs(tau) = q_I^2 + q_Q^2``, ``S_c`` the sum
+of ``Q_cs(tau)`` over those lags, ``M = N_C - L_CIR`` and ``R(M) = floor(2^24 / M +
+1/2)`` from a constant table (``rtl/agc_chan_est_recip.v``, made by
+``dv/gen/chan_est_recip.py``):
 
 .. code-block:: text
 
    g        = K_C + 3 - log2(NS)       small capture
    g        = K_C + 4 - log2(NS)       large capture
-   nvar_c   = min( 2^24 - 1, floor( (S_c * R(M) * 2^g + 2^23) / 2^24 ) )
+   nvar_c   = min( 2^24 - 1, floor( (S_c * R(M) * 2^g + 2^37) / 2^38 ) )
 
 This is ``N_C / 8`` times the mean tap power in the small capture and ``N_C / 4`` times
 it in the large one, in UQ18.6. A large-capture tap sums 16 correlations and is divided
 by ``2 N_C``, so its noise power is half that of a small-capture tap. Both give the
-per-sample noise variance of the data in ADC LSB squared.
+per-sample noise variance of the data in ADC LSB squared. The error of ``q`` adds
+``2^-(2F+1) / 3`` tap LSB squared to a tap's power, which is 0.07 dB of the noise that
+ADC rounding alone leaves in the large capture at ``N_C = 256``. The unit test asserts
+that every expected ``nvar_c`` lies within 0.1 dB (or one LSB) of the same variance
+computed from the unrounded sums.
 
 Delay spread
 ------------
@@ -477,6 +495,13 @@ noise variance at its port, because the products and the cut compare behind them
 cannot also carry the port delay. These settings are loaded when a capture is armed,
 long before the first tap arrives.
 
+The tap stream carries the ``F`` sum bits below the LSB of every tap part. Beside the
+tap powers the statistics block forms ``2^(F+2) h e + e^2`` per part, with ``e = q -
+2^(F+1) h``, and sums it over the CIRs of each chain and lane. The noise sums then add
+``2^(2F+2) P_cs(tau)`` to it, so the squares of the taps serve the precursor search and
+the noise alike. The sums grow to 56 bits, and the product with ``R(M)`` takes four
+14-bit slices.
+
 The capture start, the lag of every tap beat and the re-read all use the lead
 ``W_P + M_P``, which is registered when a capture is armed. The head register still
 covers ``-W_P .. 0`` only, and the flags leave out lag -1. The cut start ``n_t - M_P``
@@ -496,7 +521,7 @@ value from the rules above. On noiseless input the model checks ``C = 8 N_C g``
 each stream sent alone, and zero from the other streams. The slot stream carries random
 bubbles, and its tags wrap through zero. The large build's descriptors carry no SCO
 and no fractional timing, for which the alignment leaves the capture as it is, except
-in the four aligned frames at the end. Their expected taps come from the model's kept
+in the four aligned frames. Their expected taps come from the model's kept
 taps applied to the exact copy sums with the arithmetic of the filter above, and they are
 compared within the tolerance of the copy alignment. The fold-ratio table is the reset
 table but in the frame that loads the all-zero one. Frames of the large build lie 112 beats apart,
@@ -536,6 +561,9 @@ large build, -60 ppm, all-zero fold-ratio       delay factor alone, Nyquist part
 table, random chain phases                      taps, precursor at -3
 large build, +60 ppm, ``W_P = 32``, one chain   floored fold factor, widest window
 on the folded null
+noise of 0.7 LSB rms per part                   noise variance where a tap's noise power
+                                                is below a quarter of its LSB squared
+noise of 0.5 LSB rms per part, ``N_C = 256``    the same over the longest window
 ==============================================  ===========================================
 
 The same test runs the tap generator alone, with four chains, against the model's kept

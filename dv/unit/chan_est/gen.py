@@ -23,6 +23,9 @@ STEADY = 1 << 18
 FULL_BAND = 1 << 19                     # ctl bit with a descriptor: the all-zero fold-ratio table
 FOLD_ENTRIES = 52
 MARGIN = 6
+FINE_BITS = 6                           # sum bits below the tap LSB in the noise sums
+FINE_SHIFT = 2 * (FINE_BITS + 1)        # fraction bits of a fine power
+NVAR_CLOSE_DB = 0.1                     # expected nvar against the exact one
 
 ERR_STREAM_COUNT = 2
 ERR_INPUT = 3
@@ -347,11 +350,20 @@ class Build:
         shift = cef_log2 + (1 if large else 0)
         taps = {}
         power = {}
+        fine_power = {}
+        exact_power = {}
         for key, (acc_i, acc_q) in acc.items():
             tap_i = sat16((acc_i + (1 << (shift - 1))) >> shift)
             tap_q = sat16((acc_q + (1 << (shift - 1))) >> shift)
             taps[key] = (tap_i, tap_q)
             power[key] = tap_i * tap_i + tap_q * tap_q
+            # Each part as 2^(FINE_BITS + 1) h plus the odd error from the bits below the LSB
+            parts = []
+            for tap, value in ((tap_i, acc_i), (tap_q, acc_q)):
+                below = ((value + (1 << (shift - 1))) >> (shift - FINE_BITS)) & ((1 << FINE_BITS) - 1)
+                parts.append((tap << (FINE_BITS + 1)) + 2 * below + 1 - (1 << FINE_BITS))
+            fine_power[key] = parts[0] * parts[0] + parts[1] * parts[1]
+            exact_power[key] = (acc_i.astype(float) ** 2 + acc_q.astype(float) ** 2) / 4.0 ** shift
             if check_invariant and sigma == 0:
                 for lag, gain in channel[key[0]][key[1]].items():
                     assert tap_i[lag + lead] == 8 * int(gain.real)
@@ -385,8 +397,17 @@ class Build:
         nvar = []
         spread = False
         for chain in range(nc):
-            total_power = sum(at(power[chain, s], lag) for s in range(ns) for lag in outside)
-            nvar.append(min((1 << 24) - 1, (total_power * recip * (1 << gain_log2) + (1 << 23)) >> 24))
+            total_power = sum(at(fine_power[chain, s], lag) for s in range(ns) for lag in outside)
+            nvar.append(min((1 << 24) - 1, (total_power * recip * (1 << gain_log2) + (1 << (23 + FINE_SHIFT)))
+                            >> (24 + FINE_SHIFT)))
+            # The variance from the unrounded sums, in UQ18.6
+            positions = np.array(outside) + lead
+            exact = (sum(np.sum(exact_power[chain, s][positions]) for s in range(ns)) / count
+                     * 2.0 ** gain_log2)
+            if exact > 0:
+                error_db = 10.0 * np.log10(max(nvar[-1], 0.5) / exact)
+                assert abs(error_db) <= NVAR_CLOSE_DB or abs(nvar[-1] - exact) <= 1.0, \
+                    f"chain {chain} nvar {nvar[-1]} against {exact:.2f} from the unrounded sums"
             for s in range(ns):
                 for lag in outside:
                     if 256 * at(power[chain, s], lag) > spread_ratio * main[chain]:
@@ -686,6 +707,15 @@ def build(name, chains, streams, out_dir):
         bench.frame(channel=channel, large=large, pre_lags=32, sigma=6.0, sco=16106,
                     frac=[null, 0, 1024, -1024])
         bench.gap()
+
+    # Noise a few dB below the gain target, where the noise power of a tap lies below a
+    # quarter of its LSB squared, in the small and the large capture at N_C = 128 and 256
+    channel = sparse_channel(rng, chains, streams)
+    bench.frame(channel=channel, large=large, sigma=0.7)
+    bench.gap()
+    channel = sparse_channel(rng, chains, streams)
+    bench.frame(channel=channel, large=large, cef_log2=8, sigma=0.5,
+                golay_words=(0x32000000 | long_delays, 0x33000000 | long_delays))
     bench.gap(40)
     bench.write(out_dir)
 
