@@ -226,6 +226,13 @@ never from the RTL.
   reservation). The generator refuses the case when one of these does not hold, when
   the room depends on when a block is admitted, or when a frame starts within 1024
   cycles of the end of the stall plus the time to drain it.
+- A first frame whose last block cannot be admitted during such a stall admits
+  ``floor(510 / b)`` blocks and waits for room with the rest in the block buffer, which
+  must hold them, its final GI and the block read last. It holds its admitted beats and
+  its terminator reservation and completes once the sink drains. Frames are served in
+  order, so every frame started behind it during the stall finds the buffer held and
+  ends with ``OVERFLOW`` and no block. The case marks each such frame as an overflow,
+  and the generator refuses the case when a mark and the room rule disagree.
 - Two abort causes of one frame must lie at least 128 samples apart, or the
   generator refuses the case.
 - A case's ``aborts`` end frames where the case places them (``case_files.rst``). A stop
@@ -1222,6 +1229,19 @@ the frame sequencer's checker or the sinks.
        model
      - quadratic-regression timing
      - both
+   * - ``chain_lock_split_half``
+     - twelve 2-block QPSK frames 600 chips apart, one path per chain 10.5 samples late
+       on every chain (``either_tone``): error 0 and exact bits in every frame, also
+       where the chains lock their main tones on different neighbours, BOUNDARY_IDX,
+       START_IDX and MAIN_TONE within one sample
+     - fractional timing of exactly half a sample, per-chain MAIN_TONE and FRAC_TIMING
+     - both
+   * - ``chain_offset_late``, ``chain_offset_early``
+     - 2-block QPSK frames 600 chips apart, one path per chain at 10 samples, chain 1's
+       0.8, 1, 2 and 3 samples later (1 and 3 samples earlier, so it verifies first):
+       error 0 and exact bits, START_IDX and MAIN_TONE within the chains' lock spread
+     - per-chain delay, per-chain MAIN_TONE and FRAC_TIMING
+     - both
    * - ``cfo_ambiguity_sco``
      - 13.7 MHz with its 91 ppm SCO at the default carrier, exact bits
      - frequency plan, SCO
@@ -1412,6 +1432,15 @@ the frame sequencer's checker or the sinks.
        after the stall start as usual
      - R2-5, DR-9, invariant: one record and one TLAST per started frame
      - both
+   * - ``desc_queue_stall``
+     - LLR sink stalled for its first 34600 cycles, status sink ready, eleven 38-block
+       QPSK frames at 28 dB 400 to 800 chips apart: the first admits 36 blocks and
+       waits, seven started behind it reserve the last seven beats and end with
+       ``OVERFLOW`` and no block, three count in ``MISSED_DET``; after the stall the
+       first completes with 38 blocks, the seven records and terminators follow in
+       order, and a later frame decodes exactly
+     - R2-5, DR-9, invariant: one record and one TLAST per started frame
+     - both
    * - ``reset_mid_traffic``
      - reset while frame 1's last blocks are in the back end, registers rewritten,
        only frame 2 expected, an access in the first cycle after each reset
@@ -1492,6 +1521,13 @@ the frame sequencer's checker or the sinks.
      - the idle level steps by +18, +40 and -40 dB: every gain request and its step
        against the model
      - level step, gain requests
+     - both
+   * - ``level_sweep_qam16``
+     - ten 2-block 16-QAM frames at 24 dB, one path per chain, the level stepped
+       between frames from 6.5 dB below ``P_target`` to 17 dB above it, inside the
+       8 dB gain hold and above it: records and LLRs against the model, ``GI_ERROR``
+       clear, and every chain's ``cir_nvar`` within 0.5 dB of the model's
+     - any level inside the gain hold, noise variance, ``GI_ERROR``
      - both
    * - ``golay_rewrite_mid_frame``
      - ``GOLAY_L``, ``GOLAY_CEF`` and ``GOLAY_MATE`` rewritten with APPLY in block 2 of

@@ -37,6 +37,9 @@ LANES = 8
 CFO_TOL_DEFAULT = 50                 # record units of 2^-24 cycle per chip, about 5 kHz
 WARN_CERTAIN = 0x2F                   # GI_ERROR depends on the fixed-point noise floor
 GI_ERROR_MARGIN = 4.0                 # model ratio over the register limit for a certain warning
+GI_CLEAN_MARGIN = 2.0                 # register limit over the model ratio for a certain absence
+NVAR_TOL_DB = 0.5                     # CIR noise variance against the model's
+NVAR_TOL_LSB = 2                      # and its UQ18.6 rounding
 ABORT_GUARD = 128                     # least spacing of two abort causes, in samples
 IN_ABORT_DELAY = 7 * LANES            # input beat to in_abort
 CE_FAIL_DELAY = 19 * LANES            # last captured sample to the error beat
@@ -118,6 +121,7 @@ FRAME_DEFAULTS = {
     "start_after": None,             # chips after the previous frame's first chip, overlapping it
     "missed": False,                 # verified while no record slot or terminator beat was free
     "gi_error": False,               # GI_ERROR warning expected, the model must show a wide margin
+    "gi_clean": False,               # GI_ERROR checked clear, the model must show a wide margin
     "expect": {},                    # record fields fixed by the case
     "undetected": False,             # never verified, so no record and no output
     "joins": False,                  # L-STF near the locked phase of the frame before, which goes on with it
@@ -161,6 +165,8 @@ CASE_DEFAULTS = {
     "roll_off": agc_channel.ROLL_OFF,  # excess bandwidth of the raised-cosine pulse
     "fold_table": "match",           # match: fold-ratio table of the case's pulse, default: the reset table
     "fold_copies": [],               # {"frame", "field", "chips", "block", "roll_off" or "zero"}: a table copied there
+    "either_tone": 0,                # 1: a chain's main tone may be either neighbour of a half-sample delay
+    "check_nvar": 0,                 # 1: compare the CIR stream's noise variance with the model's
 }
 REGISTERS = {"IRQ_STATUS": 0x00C, "IRQ_ENABLE": 0x010}
 
@@ -624,6 +630,11 @@ class Stimulus:
                 record["warn_mask"] |= 1 << agc_rx.WARN_GI_ERROR
                 record["warn_value"] |= 1 << agc_rx.WARN_GI_ERROR
                 record["gi_error"] = True
+            if spec["gi_clean"]:
+                if spec["gi_error"]:
+                    raise ValueError("frame %d: GI_ERROR both expected and checked clear" % index)
+                record["warn_mask"] |= 1 << agc_rx.WARN_GI_ERROR
+                record["gi_clean"] = True
             cut = spec["cut"]
             early = (1 << agc_rx.WARN_CHAIN_MISSING) | (1 << agc_rx.WARN_CFO_RANGE) | LONG_LSTF
             times = self.field_times(plan)
@@ -670,27 +681,39 @@ class Stimulus:
     def check_reservations(self, records):
         """Checks the missed flags against the output FIFO room while the LLR sink is in its
         first stall, where nothing drains. A frame starts when the room left after the beats
-        and terminator reservations of the frames started before it is at least one."""
+        and terminator reservations of the frames started before it is at least one. A
+        frame that waits for room holds its admitted beats and its terminator reservation,
+        and every frame started behind it must be marked as an overflow."""
         case = self.case
         stall_len, stall_period = int(case["stall_len"]), int(case["stall_period"])
+        queued = [index for index, plan in enumerate(self.planned) if plan.get("queued")]
         if stall_len <= 0 or int(case["ready_pct"]) < 100:
             if any(record["missed"] for record in records) and int(case["status_ready_pct"]) >= 100:
                 raise ValueError("a frame is marked missed, but neither sink stalls")
+            if queued:
+                raise ValueError("frame %d is marked as an overflow behind a waiting frame, but the LLR sink "
+                                 "does not stall" % queued[0])
             return
         if stall_period < self.total // LANES + int(case["max_cycles"]):
-            if any(record["missed"] for record in records):
-                raise ValueError("missed frames need a single LLR stall from the start")
+            if any(record["missed"] for record in records) or queued:
+                raise ValueError("missed and queued frames need a single LLR stall from the start")
             return
+
+        def held(plan, record):
+            if plan.get("waiting") is not None:
+                return plan["waiting"] * self.block_beats(plan) + 1
+            return self.frame_beats(plan, record)
 
         held_low = held_high = 0
         started = []
+        in_stall = 0
+        waiting = None
         for index, (plan, record) in enumerate(zip(self.planned, records)):
             start = self.field_times(plan)["start"]
             beat = int(start) // LANES
             if beat + STALL_GUARD <= stall_len:
-                held_low = sum(self.frame_beats(p, r) if p["end"] + ADMIT_SETTLE <= start else 1
-                               for p, r in started)
-                held_high = sum(self.frame_beats(p, r) for p, r in started)
+                held_low = sum(held(p, r) if p["end"] + ADMIT_SETTLE <= start else 1 for p, r in started)
+                held_high = sum(held(p, r) for p, r in started)
                 if OUT_FIFO_BEATS - held_low < 1:
                     refused = True
                 elif OUT_FIFO_BEATS - held_high >= 1:
@@ -698,7 +721,7 @@ class Stimulus:
                 else:
                     raise ValueError("frame %d: room at its start is between %d and %d beats"
                                      % (index, OUT_FIFO_BEATS - held_high, OUT_FIFO_BEATS - held_low))
-            elif beat >= stall_len + held_high + STALL_GUARD:
+            elif beat >= stall_len + sum(self.frame_beats(p, r) for p, r in started[:in_stall]) + STALL_GUARD:
                 refused = False
             else:
                 raise ValueError("frame %d starts at beat %d, too close to the end of the LLR stall "
@@ -709,15 +732,50 @@ class Stimulus:
                 raise ValueError("frame %d: %s, the room rule says it %s" % (
                     index, "marked missed" if record["missed"] else "expected to start",
                     "is refused" if refused else "starts"))
-            if not refused:
-                started.append((plan, record))
+            if refused:
+                continue
+            started.append((plan, record))
+            if beat + STALL_GUARD <= stall_len:
+                in_stall = len(started)
+
+            # Behind a waiting frame the block buffer stays held until the stall ends
+            behind = waiting is not None and beat + STALL_GUARD <= stall_len
+            if behind != bool(plan.get("queued")):
+                raise ValueError("frame %d: %s, but %s" % (
+                    index, "marked as an overflow" if plan.get("queued") else "not marked as an overflow",
+                    "no frame before it waits" if waiting is None else "frame %d waits for room" % waiting))
+            if behind and self.field_times(plan)["data"] // LANES + STALL_GUARD > stall_len:
+                raise ValueError("frame %d: its data field begins too close to the end of the LLR stall" % index)
 
             # The last block must still be admitted with the frame's own terminator reserved, one
             # beat held back and the next frame's reservation possibly in, so three beats spare.
-            if not refused and record["blocks"] and beat + STALL_GUARD <= stall_len:
+            if record["blocks"] and beat + STALL_GUARD <= stall_len:
                 data = self.frame_beats(plan, dict(record, error=agc_rx.ERR_NONE))
                 if held_high + data + 3 > OUT_FIFO_BEATS:
-                    raise ValueError("frame %d: its last block cannot be admitted during the stall" % index)
+                    plan["waiting"] = self.waiting_blocks(index, plan, record)
+                    waiting = index
+                    if self.field_times(plan)["end"] // LANES + STALL_GUARD > stall_len:
+                        raise ValueError("frame %d: the LLR stall ends before its transmission" % index)
+
+    def block_beats(self, plan):
+        return agc_tx.DATA_LEN * 2 * plan["cfg"].bits_per_axis // agc_rx.LLR_PER_BEAT
+
+    def waiting_blocks(self, index, plan, record):
+        """Blocks admitted of a frame that completes after the stall. It starts with the
+        output FIFOs empty and admits (512 - 2) // b blocks of b beats, as an overflow frame
+        does. The blocks left wait in the block buffer for output room, so they, the final
+        GI and the block read last (held from 12 beats before its window) must fit its depth."""
+        if index != 0 or record["error"] != agc_rx.ERR_NONE:
+            raise ValueError("frame %d: its last block cannot be admitted during the stall" % index)
+        per_block = self.block_beats(plan)
+        admitted = (OUT_FIFO_BEATS - 2) // per_block
+        held = (record["blocks"] - admitted + 1) * agc_tx.BLOCK_LEN // LANES + agc_tx.GI_LEN // LANES + 12
+        if held > agc_tx.BLOCK_LEN // LANES * BUFFER_BLOCKS[self.build]:
+            raise ValueError("frame %d: %d blocks wait for output room, more than the block buffer holds"
+                             % (index, record["blocks"] - admitted))
+        if index + 1 < len(self.planned) and self.field_times(self.planned[index + 1])["start"] < plan["end"]:
+            raise ValueError("frame %d: the next frame starts before its blocks are admitted" % index)
+        return admitted
 
     # ABORT TIMES
     def field_times(self, plan):
@@ -1038,7 +1096,9 @@ class Stimulus:
                 self.check_joined(index, plan, record, results)
             if not record.get("model", True):
                 continue
-            match = [r for r in results if r.boundary is not None and abs(r.boundary - plan["boundary"]) <= 2]
+            low, high = self.lock_offsets(plan)
+            match = [r for r in results if r.boundary is not None
+                     and -2 + low <= r.boundary - plan["boundary"] <= 2 + high]
             if not match:
                 raise ValueError("frame %d: the model finds no frame near boundary %d" % (index, plan["boundary"]))
             # After an L-STF cut the model's first pass can follow the old frame to its
@@ -1054,7 +1114,10 @@ class Stimulus:
                 record["boundary"] = result.boundary
             plan["model"] = result
             check_long_lstf(index, result, record, "expected")
-            self.check_half_sample(plan, result)
+            if self.case["either_tone"]:
+                record["boundary_tol"] = 1
+            else:
+                self.check_half_sample(plan, result)
             if plan["spec"]["mask_boundary"]:
                 self.check_masked_peaks(plan, result)
             for key, value in (("error", result.error), ("boundary", result.boundary),
@@ -1075,6 +1138,12 @@ class Stimulus:
                     raise ValueError("frame %d: model GI error ratio %s is below %.1f, the warning is not certain"
                                      % (index, ratio, limit))
                 notes.append("frame %d: model GI error ratio %.1f" % (index, ratio))
+            if record.get("gi_clean") and record["error"] == agc_rx.ERR_NONE:
+                limit = plan["cfg"].gi_ratio / GI_CLEAN_MARGIN
+                ratio = result.gi_error_ratio
+                if ratio is None or ratio > limit:
+                    raise ValueError("frame %d: model GI error ratio %s is above %.1f, GI_ERROR may be set"
+                                     % (index, ratio, limit))
             if result.hard is not None:
                 count = min(result.hard.shape[1], record["blocks"] * agc_tx.DATA_LEN * 2 * plan["cfg"].bits_per_axis)
                 wrong = result.hard[:, :count] != plan["bits"][:, :count]
@@ -1294,6 +1363,14 @@ class Stimulus:
                 start += step
         return start
 
+    def lock_offsets(self, plan):
+        """Least and greatest main-tone lock of the chains against chain 0's, in samples:
+        the chains' paths rounded to whole samples, and one sample either way where a
+        half-sample delay may lock on either neighbour."""
+        locks = np.round(np.asarray(plan["channel"].frac, dtype=float))
+        either = 1 if self.case["either_tone"] else 0
+        return int(min(0, np.min(locks - locks[0]))) - either, int(max(0, np.max(locks - locks[0]))) + either
+
     @staticmethod
     def tolerance(snr_db):
         for lowest, coarse, frac in RECORD_TOLERANCE:
@@ -1334,7 +1411,12 @@ class Stimulus:
             stage = self.stage(plan, record)
             certain, possible = self.early_periods(plan)
             start = self.start_index(plan) - offset
-            row = {"start_low": start - cfg.n_l * possible, "start_high": start - cfg.n_l * certain,
+            low, high = self.lock_offsets(plan)
+            if low or high:
+                # The chain that verifies first can be any of them, whatever the model took
+                plain = self.start_index(dict(plan, model=None)) - offset
+                low, high = min(start, plain) - start + low, max(start, plain) - start + high
+            row = {"start_low": start - cfg.n_l * possible + low, "start_high": start - cfg.n_l * certain + high,
                    "stf_mask": -1, "tone_tol": -1, "frac": [0] * 4, "frac_tol": -1, "coarse": 0,
                    "coarse_tol": -1, "sco_k": cfg.sco_k, "sco": 0, "sco_tol": -1, "sco_rel": 0,
                    "snr_check": 0, "snr_low": [0] * 4, "snr_high": [0] * 4, "missed_low": -1,
@@ -1359,6 +1441,8 @@ class Stimulus:
             if model is not None and model.shift:
                 row["tone_tol"] = max(abs(int(model.tones[chain])) for chain in range(self.num_chains)
                                       if model.det_mask >> chain & 1)
+            low, high = self.lock_offsets(plan)
+            row["tone_tol"] = max(row["tone_tol"], high, -low)
             # The regression fit is biased toward zero, so the reference is the model's own
             # estimate where it has one and the channel's delay otherwise
             # estimate where it has one and the channel's delay otherwise. The model's value is
@@ -1708,10 +1792,10 @@ class Stimulus:
                         handle.write("%d %016x\n" % (beat, mask))
         with open(os.path.join(out_dir, "status.txt"), "w") as handle:
             for number, record in enumerate(records):
-                handle.write("%d %d %d %d %d %d %d %d %d %d\n" % (
+                handle.write("%d %d %d %d %d %d %d %d %d %d %d\n" % (
                     number, record["error"], record["det_mask"], record["boundary"], record["nt"],
                     record["blocks"], record["warn_mask"], record["warn_value"], record["cfo"],
-                    record["cfo_tol"]))
+                    record["cfo_tol"], record.get("boundary_tol", 0)))
         if int(self.case["check_gain"]):
             with open(os.path.join(out_dir, "gain.txt"), "w") as handle:
                 for beat, chain, step, certain in self.gain_lines(records):
@@ -1762,7 +1846,37 @@ class Stimulus:
             for note in notes:
                 handle.write("note %s\n" % note)
         self.write_dropped_cycles(out_dir)
+        if int(self.case["check_nvar"]):
+            self.write_nvar(out_dir, records)
         return notes, errors, total
+
+    def write_nvar(self, out_dir, records):
+        """nvar.txt: the frame number and a UQ18.6 range per chain of the CIR stream's noise
+        variance, around the model's estimate, for every frame that completes."""
+        if int(self.case["reset_beat"]) >= 0:
+            raise ValueError("the noise variance check counts frames from the first reset only")
+        rows = []
+        for number, (plan, record) in enumerate(zip(self.planned, records)):
+            result = plan.get("model")
+            if record["error"] != agc_rx.ERR_NONE or result is None or result.noise_var is None:
+                continue
+            row = [number]
+            for chain in range(4):
+                if chain < self.num_chains:
+                    value = float(result.noise_var[chain]) * 64.0
+                    low = int(np.floor(value * 10.0 ** (-NVAR_TOL_DB / 10.0))) - NVAR_TOL_LSB
+                    high = int(np.ceil(value * 10.0 ** (NVAR_TOL_DB / 10.0))) + NVAR_TOL_LSB
+                    row += [max(low, 0), high]
+                else:
+                    row += [0, 0]
+            rows.append(row)
+        if not rows:
+            raise ValueError("check_nvar: no frame has a noise variance to compare")
+        with open(os.path.join(out_dir, "nvar.txt"), "w") as handle:
+            for row in rows:
+                handle.write(" ".join("%d" % value for value in row) + "\n")
+        with open(os.path.join(out_dir, "meta.txt"), "a") as handle:
+            handle.write("nvar_frames %d\n" % len(rows))
 
     # ABORTS INSIDE A FRAME
     # Entries of the case's "aborts" list end a frame where the case says: "stop" clears RUN
@@ -1841,11 +1955,12 @@ class Stimulus:
         stops once a block no longer fits the room left after the frame's terminator beat
         and the beat held back, so the frame delivers (512 - 2) // b blocks of b beats. The
         block buffer then fills, and the overflow ends the frame's writing. The front end
-        runs the frame to its end, which is where its slips stop."""
+        runs the frame to its end, which is where its slips stop. A later frame marked as
+        an overflow is one queued behind a waiting frame."""
         case, cfg = self.case, plan["cfg"]
         if index != 0:
-            raise ValueError("frame %d: an overflow frame must come first, so the FIFOs are empty at its start"
-                             % index)
+            self.queued_outcome(plan, record, times, early)
+            return
         per_block = agc_tx.DATA_LEN * 2 * cfg.bits_per_axis // agc_rx.LLR_PER_BEAT
         admitted = (OUT_FIFO_BEATS - 2) // per_block
         buffered = BUFFER_BLOCKS[self.build]
@@ -1859,6 +1974,17 @@ class Stimulus:
                              % (overflow // LANES + 2 * STALL_GUARD))
         record.update(error=agc_rx.ERR_OVERFLOW, blocks=admitted, final_gi_missed=False, dropout=True,
                       dropout_at=overflow)
+        record["warn_mask"] &= early
+        record["warn_value"] &= early
+
+    def queued_outcome(self, plan, record, times, early):
+        """A frame that starts while an earlier frame waits for output room with its last
+        blocks in the block buffer. Frames are served in order, so its writing finds the
+        buffer held and overflows (or its CIR burst finds both tap slots in use), and it ends
+        with OVERFLOW and no block. check_reservations confirms the waiting frame."""
+        plan["queued"] = True
+        record.update(error=agc_rx.ERR_OVERFLOW, blocks=0, final_gi_missed=False, dropout=True,
+                      dropout_at=times["data"])
         record["warn_mask"] &= early
         record["warn_value"] &= early
 
