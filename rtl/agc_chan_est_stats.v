@@ -55,8 +55,10 @@ module agc_chan_est_stats #(
   localparam FINE_W = `AGC_CIR_FINE_W;
   localparam ERROR_W = FINE_W + 1;  // sum less the tap, in 2^-ERROR_W tap LSB
   localparam FINE_SHIFT = 2 * ERROR_W;  // fraction bits of a fine power
-  localparam LANE_FINE_W = CHAIN_SUM_W;  // signed
-  localparam BEAT_FINE_W = LANE_FINE_W + 3;
+  localparam LANE_CROSS_W = 26;  // signed
+  localparam LANE_SQUARE_W = 16;
+  localparam BEAT_CROSS_W = LANE_CROSS_W + 3;
+  localparam BEAT_SQUARE_W = LANE_SQUARE_W + 3;
   localparam NOISE_W = 56;
   localparam SLICE_W = 14;
   localparam SLICES = 4;
@@ -92,18 +94,21 @@ module agc_chan_est_stats #(
 
   // STAGE F: POWERS AND LANE LAGS
   // A tap h and the sum bits below it give the sum as q = 2^ERROR_W h + e, with e odd. The
-  // noise sums need q^2 = 2^FINE_SHIFT h^2 + 2^(ERROR_W + 1) h e + e^2, so only the last two
-  // terms are formed here, over the streams of each chain and lane, and the squares of the
-  // taps serve the precursor search as well.
+  // noise sums need q^2 = 2^FINE_SHIFT h^2 + 2^(ERROR_W + 1) h e + e^2, so only the sums of
+  // h e and e^2 over the streams of each chain and lane are formed here, and the squares of
+  // the taps serve the precursor search as well. The two sums are kept apart and shifted
+  // into place in the accumulators, which keeps their adders short.
   reg [NC*NS*LANES*POW_W-1:0] power;
-  reg [NC*LANES*LANE_FINE_W-1:0] lane_fine;
+  reg [NC*LANES*LANE_CROSS_W-1:0] lane_cross;
+  reg [NC*LANES*LANE_SQUARE_W-1:0] lane_square;
   reg [FINE_W-1:0] below_i;
   reg [FINE_W-1:0] below_q;
   reg signed [ERROR_W-1:0] error_i;
   reg signed [ERROR_W-1:0] error_q;
-  reg signed [LANE_FINE_W-1:0] tap_error;
-  reg signed [LANE_FINE_W-1:0] error_square;
-  reg signed [LANE_FINE_W-1:0] fine_sum;
+  reg signed [LANE_CROSS_W-1:0] cross_sum;
+  reg [LANE_SQUARE_W-1:0] square_sum;
+  reg signed [2*ERROR_W-1:0] square_part_i;
+  reg signed [2*ERROR_W-1:0] square_part_q;
   reg [LANES*LAG_W-1:0] lane_lag;
   reg [LANES-1:0] lane_ok;
   reg signed [TAP_W-1:0] tap_i;
@@ -130,7 +135,8 @@ module agc_chan_est_stats #(
     end
     for (chain = 0; chain < NC; chain = chain + 1) begin
       for (j = 0; j < LANES; j = j + 1) begin
-        fine_sum = {LANE_FINE_W{1'b0}};
+        cross_sum  = {LANE_CROSS_W{1'b0}};
+        square_sum = {LANE_SQUARE_W{1'b0}};
         for (stream = 0; stream < NS; stream = stream + 1) begin
           idx = (chain * NS + stream) * LANES + j;
           tap_i = tap_data[idx*2*TAP_W+:TAP_W];
@@ -139,11 +145,13 @@ module agc_chan_est_stats #(
           below_q = tap_fine[idx*2*FINE_W+FINE_W+:FINE_W];
           error_i = $signed({~below_i[FINE_W-1], below_i[FINE_W-2:0], 1'b1});
           error_q = $signed({~below_q[FINE_W-1], below_q[FINE_W-2:0], 1'b1});
-          tap_error = tap_i * error_i + tap_q * error_q;
-          error_square = error_i * error_i + error_q * error_q;
-          fine_sum = fine_sum + (tap_error <<< (ERROR_W + 1)) + error_square;
+          cross_sum = cross_sum + tap_i * error_i + tap_q * error_q;
+          square_part_i = error_i * error_i;
+          square_part_q = error_q * error_q;
+          square_sum = square_sum + {2'd0, square_part_i} + {2'd0, square_part_q};
         end
-        lane_fine[(chain*LANES+j)*LANE_FINE_W+:LANE_FINE_W] = fine_sum;
+        lane_cross[(chain*LANES+j)*LANE_CROSS_W+:LANE_CROSS_W] = cross_sum;
+        lane_square[(chain*LANES+j)*LANE_SQUARE_W+:LANE_SQUARE_W] = square_sum;
       end
     end
     ring_pos = 10'd0;
@@ -160,14 +168,15 @@ module agc_chan_est_stats #(
     end
   end
 
-  reg                             f_valid;
-  reg  [                     1:0] f_kind;
-  reg                             f_last;
-  reg  [   NC*NS*LANES*POW_W-1:0] f_power;
-  reg  [NC*LANES*LANE_FINE_W-1:0] f_fine;
-  reg  [         LANES*LAG_W-1:0] f_lag;
-  reg  [               LANES-1:0] f_ok;
-  wire                            f_stream = f_valid && (f_kind == KIND_STREAM);
+  reg                               f_valid;
+  reg  [                       1:0] f_kind;
+  reg                               f_last;
+  reg  [     NC*NS*LANES*POW_W-1:0] f_power;
+  reg  [ NC*LANES*LANE_CROSS_W-1:0] f_cross;
+  reg  [NC*LANES*LANE_SQUARE_W-1:0] f_square;
+  reg  [           LANES*LAG_W-1:0] f_lag;
+  reg  [                 LANES-1:0] f_ok;
+  wire                              f_stream = f_valid && (f_kind == KIND_STREAM);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -181,7 +190,8 @@ module agc_chan_est_stats #(
     f_kind <= tap_kind;
     f_last <= tap_last;
     f_power <= power;
-    f_fine <= lane_fine;
+    f_cross <= lane_cross;
+    f_square <= lane_square;
     f_lag <= lane_lag;
     f_ok <= lane_ok;
   end
@@ -366,7 +376,8 @@ module agc_chan_est_stats #(
   wire classify = f_valid && ((f_kind == KIND_REREAD) ||
       (cut_known && (early_known || !reread_started)));
   reg [NC*LANES*CHAIN_SUM_W-1:0] chain_sum;
-  reg [NC*LANES*LANE_FINE_W-1:0] chain_fine;
+  reg [NC*LANES*LANE_CROSS_W-1:0] chain_cross;
+  reg [NC*LANES*LANE_SQUARE_W-1:0] chain_square;
   reg [LANES-1:0] outside;
   reg spread_hit;
   reg signed [LAG_W-1:0] lane_lag_now;
@@ -379,13 +390,16 @@ module agc_chan_est_stats #(
       outside[j]   = f_ok[j] && !(lane_lag_now >= $signed(cut_start) && lane_lag_now < cut_end);
     end
     spread_hit = 1'b0;
-    chain_sum  = {NC * LANES * CHAIN_SUM_W{1'b0}};
-    chain_fine = {NC * LANES * LANE_FINE_W{1'b0}};
+    chain_sum = {NC * LANES * CHAIN_SUM_W{1'b0}};
+    chain_cross = {NC * LANES * LANE_CROSS_W{1'b0}};
+    chain_square = {NC * LANES * LANE_SQUARE_W{1'b0}};
     for (c = 0; c < NC; c = c + 1) begin
       for (j = 0; j < LANES; j = j + 1) begin
         if (outside[j]) begin
-          chain_fine[(c*LANES+j)*LANE_FINE_W+:LANE_FINE_W] =
-              f_fine[(c*LANES+j)*LANE_FINE_W+:LANE_FINE_W];
+          chain_cross[(c*LANES+j)*LANE_CROSS_W+:LANE_CROSS_W] =
+              f_cross[(c*LANES+j)*LANE_CROSS_W+:LANE_CROSS_W];
+          chain_square[(c*LANES+j)*LANE_SQUARE_W+:LANE_SQUARE_W] =
+              f_square[(c*LANES+j)*LANE_SQUARE_W+:LANE_SQUARE_W];
         end
         for (s = 0; s < NS; s = s + 1) begin
           lane_power = f_power[((c*NS+s)*LANES+j)*POW_W+:POW_W];
@@ -401,10 +415,11 @@ module agc_chan_est_stats #(
     end
   end
 
-  reg                            g_valid;
-  reg                            g_last;
-  reg [NC*LANES*CHAIN_SUM_W-1:0] g_sum;
-  reg [NC*LANES*LANE_FINE_W-1:0] g_fine;
+  reg                              g_valid;
+  reg                              g_last;
+  reg [  NC*LANES*CHAIN_SUM_W-1:0] g_sum;
+  reg [ NC*LANES*LANE_CROSS_W-1:0] g_cross;
+  reg [NC*LANES*LANE_SQUARE_W-1:0] g_square;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -417,8 +432,9 @@ module agc_chan_est_stats #(
   end
 
   always @(posedge clk) begin
-    g_sum  <= chain_sum;
-    g_fine <= chain_fine;
+    g_sum <= chain_sum;
+    g_cross <= chain_cross;
+    g_square <= chain_square;
   end
 
   always @(posedge clk) begin
@@ -437,31 +453,37 @@ module agc_chan_est_stats #(
 
   // STAGE H: LANE SUM
   reg [NC*BEAT_SUM_W-1:0] beat_sum;
-  reg [NC*BEAT_FINE_W-1:0] beat_fine;
-  reg signed [BEAT_FINE_W-1:0] lane_term;
-  reg signed [BEAT_FINE_W-1:0] fine_total;
+  reg [NC*BEAT_CROSS_W-1:0] beat_cross;
+  reg [NC*BEAT_SQUARE_W-1:0] beat_square;
+  reg signed [BEAT_CROSS_W-1:0] cross_term;
+  reg signed [BEAT_CROSS_W-1:0] cross_total;
+  reg [BEAT_SQUARE_W-1:0] square_total;
 
   always @* begin
     beat_sum = {NC * BEAT_SUM_W{1'b0}};
     for (c = 0; c < NC; c = c + 1) begin
-      fine_total = {BEAT_FINE_W{1'b0}};
+      cross_total  = {BEAT_CROSS_W{1'b0}};
+      square_total = {BEAT_SQUARE_W{1'b0}};
       for (j = 0; j < LANES; j = j + 1) begin
         beat_sum[c*BEAT_SUM_W+:BEAT_SUM_W] = beat_sum[c*BEAT_SUM_W+:BEAT_SUM_W] +
             {3'd0, g_sum[(c*LANES+j)*CHAIN_SUM_W+:CHAIN_SUM_W]};
-        lane_term = {
-          {(BEAT_FINE_W - LANE_FINE_W) {g_fine[(c*LANES+j)*LANE_FINE_W+LANE_FINE_W-1]}},
-          g_fine[(c*LANES+j)*LANE_FINE_W+:LANE_FINE_W]
+        cross_term = {
+          {(BEAT_CROSS_W - LANE_CROSS_W) {g_cross[(c*LANES+j)*LANE_CROSS_W+LANE_CROSS_W-1]}},
+          g_cross[(c*LANES+j)*LANE_CROSS_W+:LANE_CROSS_W]
         };
-        fine_total = fine_total + lane_term;
+        cross_total = cross_total + cross_term;
+        square_total = square_total + {3'd0, g_square[(c*LANES+j)*LANE_SQUARE_W+:LANE_SQUARE_W]};
       end
-      beat_fine[c*BEAT_FINE_W+:BEAT_FINE_W] = fine_total;
+      beat_cross[c*BEAT_CROSS_W+:BEAT_CROSS_W] = cross_total;
+      beat_square[c*BEAT_SQUARE_W+:BEAT_SQUARE_W] = square_total;
     end
   end
 
-  reg                      h_valid;
-  reg                      h_last;
-  reg [ NC*BEAT_SUM_W-1:0] h_sum;
-  reg [NC*BEAT_FINE_W-1:0] h_fine;
+  reg                        h_valid;
+  reg                        h_last;
+  reg [   NC*BEAT_SUM_W-1:0] h_sum;
+  reg [ NC*BEAT_CROSS_W-1:0] h_cross;
+  reg [NC*BEAT_SQUARE_W-1:0] h_square;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -474,8 +496,9 @@ module agc_chan_est_stats #(
   end
 
   always @(posedge clk) begin
-    h_sum  <= beat_sum;
-    h_fine <= beat_fine;
+    h_sum <= beat_sum;
+    h_cross <= beat_cross;
+    h_square <= beat_square;
   end
 
   // STAGE I: NOISE ACCUMULATORS
@@ -488,8 +511,9 @@ module agc_chan_est_stats #(
       beat_noise[c*NOISE_W+:NOISE_W] =
           {{(NOISE_W - BEAT_SUM_W - FINE_SHIFT) {1'b0}}, h_sum[c*BEAT_SUM_W+:BEAT_SUM_W],
            {FINE_SHIFT{1'b0}}} +
-          {{(NOISE_W - BEAT_FINE_W) {h_fine[c*BEAT_FINE_W+BEAT_FINE_W-1]}},
-           h_fine[c*BEAT_FINE_W+:BEAT_FINE_W]};
+          {{(NOISE_W - BEAT_CROSS_W - ERROR_W - 1) {h_cross[c*BEAT_CROSS_W+BEAT_CROSS_W-1]}},
+           h_cross[c*BEAT_CROSS_W+:BEAT_CROSS_W], {(ERROR_W + 1) {1'b0}}} +
+          {{(NOISE_W - BEAT_SQUARE_W) {1'b0}}, h_square[c*BEAT_SQUARE_W+:BEAT_SQUARE_W]};
     end
   end
 
