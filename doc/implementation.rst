@@ -465,16 +465,16 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 63
    * - ``synth-unit``
      - ``agc_chan_est_stats``
-     - 56,196
-     - 5,840
-     - 273
-     - 81
+     - 75,529
+     - 7,201
+     - 404
+     - 158
    * - ``synth-unit``
      - ``agc_chan_est_stats`` ``NUM_CHAINS=4 NUM_STREAMS=4``
-     - 148,830
-     - 13,524
-     - 430
-     - 308
+     - 215,655
+     - 16,351
+     - 128
+     - 134
    * - ``synth-unit``
      - ``agc_chan_est_align`` ``NUM_CHAINS=4``
      - 266,938

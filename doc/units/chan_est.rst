@@ -495,11 +495,13 @@ noise variance at its port, because the products and the cut compare behind them
 cannot also carry the port delay. These settings are loaded when a capture is armed,
 long before the first tap arrives.
 
-The tap stream carries the ``F`` sum bits below the LSB of every tap part. Beside the
-tap powers the statistics block forms ``2^(F+2) h e + e^2`` per part, with ``e = q -
-2^(F+1) h``, and sums it over the CIRs of each chain and lane. The noise sums then add
-``2^(2F+2) P_cs(tau)`` to it, so the squares of the taps serve the precursor search and
-the noise alike. The sums grow to 56 bits, and the product with ``R(M)`` takes four
+The tap stream carries the ``F`` sum bits below the LSB of every tap part. With ``e =
+q - 2^(F+1) h``, a part's square is ``2^(2F+2) h^2 + 2^(F+2) h e + e^2``. Beside the
+tap powers the statistics block sums ``h e`` and ``e^2`` over the CIRs of each chain and
+lane, and the noise accumulators shift both sums and the tap powers into place, so the
+squares of the taps serve the precursor search and the noise alike. The two sums stay
+apart until then, because one signed sum behind the products missed the clock in the
+large build. The noise sums grow to 56 bits, and the product with ``R(M)`` takes four
 14-bit slices.
 
 The capture start, the lag of every tap beat and the re-read all use the lead
