@@ -143,7 +143,8 @@ cases are listed with their figures and traced causes in `dv/tests/known_issues.
 
 - The 64-QAM loss cannot be measured: the model levels off above BER 1.96e-4 (3.3e-4 small, 2.0e-4 large, at 40 dB) and the RTL with it, mostly from the chain phase's error, while the known-channel bound with the drift noise reaches the target (38.4 dB and 32.5 dB).
 - The RTL's record SNR falls below its bound in `drift_half_sample_qpsk` (both builds), `drift_half_sample_qam16` (small), `half_sample_timing` and `random_2_sco` (large), and stream 2 of `sco_minus60_qam64` (large) errs more than the model: traced to the denoiser's half-octave median, which on CIR taps with 3 fraction bits sets the threshold of weak CIRs up to 17 times the model's exact median.
-- Blocks over their count bound, mostly floor blocks that the model decodes without error (3 to 5 RTL bit errors against 2): `drift_minus60_qam64` (both builds), `drift_plus60_qam64` and `sco_plus60_qam64` (large), and in `make measure` `random_long_108`, `random_long_110` and `random_long_118` (large) and the 4096-block drift and SCO cases; in `drift_minus60_qam64_long` (small) the RTL makes 2.9 times the model's bit errors, not traced.
+- Blocks over their count bound, mostly floor blocks that the model decodes without error (3 to 5 RTL bit errors against 2): `drift_minus60_qam64` (both builds), `drift_qam64_9mhz` (small), `sco_plus60_qam64` (large), and in `make measure` `random_long_108`, `random_long_110` and `random_long_118` (large) and the 4096-block drift and SCO cases; in `drift_minus60_qam64_long` (small) the RTL makes 2.9 times the model's bit errors, not traced.
+- `level_sweep_qam16` (both builds) fails its noise-variance window at the levels from 6.5 to 1 dB below `P_target`: the RTL's variance holds the 0.2 to 0.5 LSB^2 that the derotator's and the resampler's rounding add to the samples, which the model's unrounded samples lack, and in the small build record 0's SNR lies under its bound for the same reason; `GI_ERROR` stays clear.
 - The full-band `sco_*` cases and `selftest_sco` show the model's own errors with the band-edge correction off; `selftest_drift` fails 1 of 15 checks on one block near the folded null.
 - The copy alignment's tap count at `N_C = 256` is open (`doc/units/chan_est.rst`).
 - A preamble joined within two samples of a locked L-STF phase does not preempt, and the frame usually ends NO_BOUNDARY, flagged `LONG_LSTF` when the new L-STF starts four or more periods late.
