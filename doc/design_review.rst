@@ -763,3 +763,26 @@ give the figures the model measured.
        their block 0 make 523 bit errors in the small build and 1,864 in the large
        build, in blocks that the model decodes without error); ``regs`` unit test;
        ``agc_fold_queue_chk`` and ``agc_fold_order_chk``
+   * - R5-27
+     - 16-QAM, 24 dB per chain, one path, the signal 6.5 dB below ``P_target`` (inside
+       the gain hold): the noise variance on the CIR stream reads 0 to 24 in both
+       builds against about 65 (UQ18.6), and the large build's records carry
+       ``GI_ERROR`` from 3.8 to 6.5 dB below the target. The noise sum squared the taps
+       after rounding to the tap LSB, and a tap's noise power is ``sigma^2 / 16`` tap
+       LSB squared at ``N_C = 128`` and half that in the large capture, so most noise
+       lags rounded to zero. At higher levels the rounding added 1/6 LSB squared to
+       every tap instead. The MMSE regularization, block 0's noise scale and the
+       ``GI_ERROR`` prediction all take this variance.
+     - high
+     - The noise sum keeps six sum bits below the tap LSB, each part taken at 2^-7 tap
+       LSB with a centred error (``units/chan_est.rst``, Noise variance). The statistics
+       block forms the extra terms beside the tap powers, so the squares are shared.
+       The model already forms the variance from the unrounded CIR. The RTL's variance
+       lies 0.2 to 0.5 LSB squared above the model's, which is the noise that the
+       derotator's and the resampler's rounding to the ADC LSB add to the data, and
+       which the model's unrounded samples lack.
+     - ``chan_est`` unit test (every expected ``nvar`` within 0.1 dB of the variance
+       from the unrounded sums, two frames with 0.5 and 0.7 LSB rms of noise; the old
+       rounding fails it at the first noisy frame); ``level_sweep_qam16`` in both
+       builds (``GI_ERROR`` clear on every frame, its noise-variance window a known
+       issue)
