@@ -1637,6 +1637,8 @@ flips   a stream's marginal flips over its limit              largest excess, fr
                                                               ``result.txt``
 snr     a record whose only differences are SNR fields        largest distance from the
         outside their bounds                                  bound, 1/256 dB
+nvar    a chain's noise variance on the CIR stream outside    largest distance from the
+        the case's window (``frame F noise variance ...``)    window, UQ18.6
 ber     the case's BER over its limit                         excess, ppm
 model   a decoding check of ``selftest_sco`` or               most bit errors that such a
         ``selftest_drift``                                    check reports

@@ -24,13 +24,14 @@ module agc_chan_est_stats #(
     input wire                      reread_started,
 
     // Tap stream
-    input wire                                               tap_valid,
-    input wire [                                        1:0] tap_kind,
-    input wire                                               tap_last,
-    input wire [                                        4:0] tap_word,
-    input wire [                                        9:0] tap_lag0,
-    input wire [                                        7:0] tap_final,
-    input wire [NUM_CHAINS*NUM_STREAMS*8*`AGC_CIR_TAP_W-1:0] tap_data,
+    input wire                                                  tap_valid,
+    input wire [                                           1:0] tap_kind,
+    input wire                                                  tap_last,
+    input wire [                                           4:0] tap_word,
+    input wire [                                           9:0] tap_lag0,
+    input wire [                                           7:0] tap_final,
+    input wire [   NUM_CHAINS*NUM_STREAMS*8*`AGC_CIR_TAP_W-1:0] tap_data,
+    input wire [NUM_CHAINS*NUM_STREAMS*8*2*`AGC_CIR_FINE_W-1:0] tap_fine,
 
     // Results
     output reg  [                       9:0] timing,
@@ -52,8 +53,16 @@ module agc_chan_est_stats #(
   localparam LAG_W = 10;
   localparam CHAIN_SUM_W = POW_W + 2;
   localparam BEAT_SUM_W = CHAIN_SUM_W + 3;
-  localparam NOISE_W = 42;
+  localparam FINE_W = `AGC_CIR_FINE_W;
+  localparam ERROR_W = FINE_W + 1;  // sum less the tap, in 2^-ERROR_W tap LSB
+  localparam FINE_SHIFT = 2 * ERROR_W;  // fraction bits of a fine power
+  localparam LANE_CROSS_W = 26;  // signed
+  localparam LANE_SQUARE_W = 16;
+  localparam BEAT_CROSS_W = LANE_CROSS_W + 3;
+  localparam BEAT_SQUARE_W = LANE_SQUARE_W + 3;
+  localparam NOISE_W = 56;
   localparam SLICE_W = 14;
+  localparam SLICES = 4;
   localparam PART_W = SLICE_W + 25;
   localparam PRODUCT_W = NOISE_W + 25;
   localparam SCALED_W = 40;
@@ -123,7 +132,22 @@ module agc_chan_est_stats #(
   end
 
   // STAGE F: POWERS AND LANE LAGS
+  // A tap h and the sum bits below it give the sum as q = 2^ERROR_W h + e, with e odd. The
+  // noise sums need q^2 = 2^FINE_SHIFT h^2 + 2^(ERROR_W + 1) h e + e^2, so only the sums of
+  // h e and e^2 over the streams of each chain and lane are formed here, and the squares of
+  // the taps serve the precursor search as well. The two sums are kept apart and shifted
+  // into place in the accumulators, which keeps their adders short.
   reg [NC*NS*LANES*POW_W-1:0] power;
+  reg [NC*LANES*LANE_CROSS_W-1:0] lane_cross;
+  reg [NC*LANES*LANE_SQUARE_W-1:0] lane_square;
+  reg [FINE_W-1:0] below_i;
+  reg [FINE_W-1:0] below_q;
+  reg signed [ERROR_W-1:0] error_i;
+  reg signed [ERROR_W-1:0] error_q;
+  reg signed [LANE_CROSS_W-1:0] cross_sum;
+  reg [LANE_SQUARE_W-1:0] square_sum;
+  reg signed [2*ERROR_W-1:0] square_part_i;
+  reg signed [2*ERROR_W-1:0] square_part_q;
   reg [LANES*LAG_W-1:0] lane_lag;
   reg [LANES-1:0] lane_ok;
   reg signed [TAP_W-1:0] tap_i;
@@ -137,6 +161,8 @@ module agc_chan_est_stats #(
   /* verilator lint_on UNUSEDSIGNAL */
   integer idx;
   integer j;
+  integer chain;
+  integer stream;
 
   always @* begin
     for (idx = 0; idx < NC * NS * LANES; idx = idx + 1) begin
@@ -145,6 +171,27 @@ module agc_chan_est_stats #(
       square_i = tap_i * tap_i;
       square_q = tap_q * tap_q;
       power[idx*POW_W+:POW_W] = $unsigned(square_i) + $unsigned(square_q);
+    end
+    for (chain = 0; chain < NC; chain = chain + 1) begin
+      for (j = 0; j < LANES; j = j + 1) begin
+        cross_sum  = {LANE_CROSS_W{1'b0}};
+        square_sum = {LANE_SQUARE_W{1'b0}};
+        for (stream = 0; stream < NS; stream = stream + 1) begin
+          idx = (chain * NS + stream) * LANES + j;
+          tap_i = tap_data[idx*2*TAP_W+:TAP_W];
+          tap_q = tap_data[idx*2*TAP_W+TAP_W+:TAP_W];
+          below_i = tap_fine[idx*2*FINE_W+:FINE_W];
+          below_q = tap_fine[idx*2*FINE_W+FINE_W+:FINE_W];
+          error_i = $signed({~below_i[FINE_W-1], below_i[FINE_W-2:0], 1'b1});
+          error_q = $signed({~below_q[FINE_W-1], below_q[FINE_W-2:0], 1'b1});
+          cross_sum = cross_sum + tap_i * error_i + tap_q * error_q;
+          square_part_i = error_i * error_i;
+          square_part_q = error_q * error_q;
+          square_sum = square_sum + {2'd0, square_part_i} + {2'd0, square_part_q};
+        end
+        lane_cross[(chain*LANES+j)*LANE_CROSS_W+:LANE_CROSS_W] = cross_sum;
+        lane_square[(chain*LANES+j)*LANE_SQUARE_W+:LANE_SQUARE_W] = square_sum;
+      end
     end
     ring_pos = 10'd0;
     for (j = 0; j < LANES; j = j + 1) begin
@@ -160,13 +207,15 @@ module agc_chan_est_stats #(
     end
   end
 
-  reg                          f_valid;
-  reg  [                  1:0] f_kind;
-  reg                          f_last;
-  reg  [NC*NS*LANES*POW_W-1:0] f_power;
-  reg  [      LANES*LAG_W-1:0] f_lag;
-  reg  [            LANES-1:0] f_ok;
-  wire                         f_stream = f_valid && (f_kind == KIND_STREAM);
+  reg                               f_valid;
+  reg  [                       1:0] f_kind;
+  reg                               f_last;
+  reg  [     NC*NS*LANES*POW_W-1:0] f_power;
+  reg  [ NC*LANES*LANE_CROSS_W-1:0] f_cross;
+  reg  [NC*LANES*LANE_SQUARE_W-1:0] f_square;
+  reg  [           LANES*LAG_W-1:0] f_lag;
+  reg  [                 LANES-1:0] f_ok;
+  wire                              f_stream = f_valid && (f_kind == KIND_STREAM);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -180,6 +229,8 @@ module agc_chan_est_stats #(
     f_kind <= tap_kind;
     f_last <= tap_last;
     f_power <= power;
+    f_cross <= lane_cross;
+    f_square <= lane_square;
     f_lag <= lane_lag;
     f_ok <= lane_ok;
   end
@@ -395,6 +446,8 @@ module agc_chan_est_stats #(
   wire classify = f_valid && ((f_kind == KIND_REREAD) ||
       (cut_known && (early_known || !reread_started)));
   reg [NC*LANES*CHAIN_SUM_W-1:0] chain_sum;
+  reg [NC*LANES*LANE_CROSS_W-1:0] chain_cross;
+  reg [NC*LANES*LANE_SQUARE_W-1:0] chain_square;
   reg [LANES-1:0] outside;
   reg spread_hit;
   reg signed [LAG_W-1:0] lane_lag_now;
@@ -407,9 +460,17 @@ module agc_chan_est_stats #(
       outside[j]   = f_ok[j] && !(lane_lag_now >= $signed(cut_start) && lane_lag_now < cut_end);
     end
     spread_hit = 1'b0;
-    chain_sum  = {NC * LANES * CHAIN_SUM_W{1'b0}};
+    chain_sum = {NC * LANES * CHAIN_SUM_W{1'b0}};
+    chain_cross = {NC * LANES * LANE_CROSS_W{1'b0}};
+    chain_square = {NC * LANES * LANE_SQUARE_W{1'b0}};
     for (c = 0; c < NC; c = c + 1) begin
       for (j = 0; j < LANES; j = j + 1) begin
+        if (outside[j]) begin
+          chain_cross[(c*LANES+j)*LANE_CROSS_W+:LANE_CROSS_W] =
+              f_cross[(c*LANES+j)*LANE_CROSS_W+:LANE_CROSS_W];
+          chain_square[(c*LANES+j)*LANE_SQUARE_W+:LANE_SQUARE_W] =
+              f_square[(c*LANES+j)*LANE_SQUARE_W+:LANE_SQUARE_W];
+        end
         for (s = 0; s < NS; s = s + 1) begin
           lane_power = f_power[((c*NS+s)*LANES+j)*POW_W+:POW_W];
           if (outside[j]) begin
@@ -424,9 +485,11 @@ module agc_chan_est_stats #(
     end
   end
 
-  reg                            g_valid;
-  reg                            g_last;
-  reg [NC*LANES*CHAIN_SUM_W-1:0] g_sum;
+  reg                              g_valid;
+  reg                              g_last;
+  reg [  NC*LANES*CHAIN_SUM_W-1:0] g_sum;
+  reg [ NC*LANES*LANE_CROSS_W-1:0] g_cross;
+  reg [NC*LANES*LANE_SQUARE_W-1:0] g_square;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -440,6 +503,8 @@ module agc_chan_est_stats #(
 
   always @(posedge clk) begin
     g_sum <= chain_sum;
+    g_cross <= chain_cross;
+    g_square <= chain_square;
   end
 
   always @(posedge clk) begin
@@ -458,20 +523,37 @@ module agc_chan_est_stats #(
 
   // STAGE H: LANE SUM
   reg [NC*BEAT_SUM_W-1:0] beat_sum;
+  reg [NC*BEAT_CROSS_W-1:0] beat_cross;
+  reg [NC*BEAT_SQUARE_W-1:0] beat_square;
+  reg signed [BEAT_CROSS_W-1:0] cross_term;
+  reg signed [BEAT_CROSS_W-1:0] cross_total;
+  reg [BEAT_SQUARE_W-1:0] square_total;
 
   always @* begin
     beat_sum = {NC * BEAT_SUM_W{1'b0}};
     for (c = 0; c < NC; c = c + 1) begin
+      cross_total  = {BEAT_CROSS_W{1'b0}};
+      square_total = {BEAT_SQUARE_W{1'b0}};
       for (j = 0; j < LANES; j = j + 1) begin
         beat_sum[c*BEAT_SUM_W+:BEAT_SUM_W] = beat_sum[c*BEAT_SUM_W+:BEAT_SUM_W] +
             {3'd0, g_sum[(c*LANES+j)*CHAIN_SUM_W+:CHAIN_SUM_W]};
+        cross_term = {
+          {(BEAT_CROSS_W - LANE_CROSS_W) {g_cross[(c*LANES+j)*LANE_CROSS_W+LANE_CROSS_W-1]}},
+          g_cross[(c*LANES+j)*LANE_CROSS_W+:LANE_CROSS_W]
+        };
+        cross_total = cross_total + cross_term;
+        square_total = square_total + {3'd0, g_square[(c*LANES+j)*LANE_SQUARE_W+:LANE_SQUARE_W]};
       end
+      beat_cross[c*BEAT_CROSS_W+:BEAT_CROSS_W] = cross_total;
+      beat_square[c*BEAT_SQUARE_W+:BEAT_SQUARE_W] = square_total;
     end
   end
 
-  reg                     h_valid;
-  reg                     h_last;
-  reg [NC*BEAT_SUM_W-1:0] h_sum;
+  reg                        h_valid;
+  reg                        h_last;
+  reg [   NC*BEAT_SUM_W-1:0] h_sum;
+  reg [ NC*BEAT_CROSS_W-1:0] h_cross;
+  reg [NC*BEAT_SQUARE_W-1:0] h_square;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -485,10 +567,25 @@ module agc_chan_est_stats #(
 
   always @(posedge clk) begin
     h_sum <= beat_sum;
+    h_cross <= beat_cross;
+    h_square <= beat_square;
   end
 
   // STAGE I: NOISE ACCUMULATORS
+  // The sums hold the powers in 2^-FINE_SHIFT tap LSB squared.
   reg [NC*NOISE_W-1:0] noise;
+  reg [NC*NOISE_W-1:0] beat_noise;
+
+  always @* begin
+    for (c = 0; c < NC; c = c + 1) begin
+      beat_noise[c*NOISE_W+:NOISE_W] =
+          {{(NOISE_W - BEAT_SUM_W - FINE_SHIFT) {1'b0}}, h_sum[c*BEAT_SUM_W+:BEAT_SUM_W],
+           {FINE_SHIFT{1'b0}}} +
+          {{(NOISE_W - BEAT_CROSS_W - ERROR_W - 1) {h_cross[c*BEAT_CROSS_W+BEAT_CROSS_W-1]}},
+           h_cross[c*BEAT_CROSS_W+:BEAT_CROSS_W], {(ERROR_W + 1) {1'b0}}} +
+          {{(NOISE_W - BEAT_SQUARE_W) {1'b0}}, h_square[c*BEAT_SQUARE_W+:BEAT_SQUARE_W]};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || arm) begin
@@ -498,8 +595,7 @@ module agc_chan_est_stats #(
       noise_done <= h_valid && h_last;
       if (h_valid) begin
         for (c = 0; c < NC; c = c + 1) begin
-          noise[c*NOISE_W+:NOISE_W] <= noise[c*NOISE_W+:NOISE_W] +
-              {{(NOISE_W - BEAT_SUM_W) {1'b0}}, h_sum[c*BEAT_SUM_W+:BEAT_SUM_W]};
+          noise[c*NOISE_W+:NOISE_W] <= noise[c*NOISE_W+:NOISE_W] + beat_noise[c*NOISE_W+:NOISE_W];
         end
       end
     end
@@ -510,25 +606,26 @@ module agc_chan_est_stats #(
   // take four cycles to the first beat, so nvar is settled by then. The rounding half is
   // registered from the frame setting and added with the partial products, so that the
   // last stage holds only the shift.
-  reg     [ NC*3*PART_W-1:0] partial;
-  reg     [NC*PRODUCT_W-1:0] product;
-  reg     [   PRODUCT_W-1:0] rounded;
-  reg     [   PRODUCT_W-1:0] round_half;
-  integer                    k;
+  reg     [NC*SLICES*PART_W-1:0] partial;
+  reg     [    NC*PRODUCT_W-1:0] product;
+  reg     [       PRODUCT_W-1:0] rounded;
+  reg     [       PRODUCT_W-1:0] round_half;
+  integer                        k;
 
   always @(posedge clk) begin
-    round_half <= {{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (nvar_shift - 5'd1);
+    round_half <= ({{(PRODUCT_W - 1) {1'b0}}, 1'b1} << (nvar_shift - 5'd1)) << FINE_SHIFT;
   end
 
   always @(posedge clk) begin
     for (c = 0; c < NC; c = c + 1) begin
-      for (k = 0; k < 3; k = k + 1) begin
-        partial[(c*3+k)*PART_W+:PART_W] <= noise[c*NOISE_W+k*SLICE_W+:SLICE_W] * recip;
+      for (k = 0; k < SLICES; k = k + 1) begin
+        partial[(c*SLICES+k)*PART_W+:PART_W] <= noise[c*NOISE_W+k*SLICE_W+:SLICE_W] * recip;
       end
       product[c*PRODUCT_W+:PRODUCT_W] <=
-          {{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*3)*PART_W+:PART_W]} +
-          ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*3+1)*PART_W+:PART_W]} << SLICE_W) +
-          ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*3+2)*PART_W+:PART_W]} << (2 * SLICE_W)) +
+          {{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*SLICES)*PART_W+:PART_W]} +
+          ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*SLICES+1)*PART_W+:PART_W]} << SLICE_W) +
+          ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*SLICES+2)*PART_W+:PART_W]} << (2 * SLICE_W)) +
+          ({{(PRODUCT_W - PART_W) {1'b0}}, partial[(c*SLICES+3)*PART_W+:PART_W]} << (3 * SLICE_W)) +
           round_half;
     end
   end
@@ -537,7 +634,7 @@ module agc_chan_est_stats #(
 
   always @* begin
     for (c = 0; c < NC; c = c + 1) begin
-      rounded = product[c*PRODUCT_W+:PRODUCT_W] >> nvar_shift;
+      rounded = (product[c*PRODUCT_W+:PRODUCT_W] >> FINE_SHIFT) >> nvar_shift;
       nvar_next[c*NVAR_W+:NVAR_W] = (|rounded[PRODUCT_W-1:NVAR_W]) ? {NVAR_W{1'b1}} :
           rounded[NVAR_W-1:0];
     end
