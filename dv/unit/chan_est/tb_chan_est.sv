@@ -17,7 +17,7 @@ module chan_est_bench #(
   localparam int SLOT_W = NC * 2 * `AGC_XBEAT_W;
   localparam int TAPS_W = NC * NS * 8 * `AGC_CIR_TAP_W;
   localparam int NVAR_W = NC * `AGC_NVAR_W;
-  localparam int MAX_BEATS = 16384;
+  localparam int MAX_BEATS = 24576;
   localparam int MAX_DESC = 64;
   localparam int MAX_BURSTS = 64;
   localparam int MAX_TAP_LINES = 1024;
