@@ -138,7 +138,7 @@ the carrier of ``SCO_K`` and draw a fractional delay per chain within a quarter 
 sample, unless the case or the frame sets ``frac``. A ``frac`` beyond half a sample delays that chain's path by whole samples as well. Such
 chains lock their main tones whole samples apart, so ``START_IDX`` and every ``MAIN_TONE``
 entry are compared within the spread of the chains' rounded delays, and the model's
-boundary is taken within it. A case with ``"either_tone": 1`` lets every chain lock on
+boundary is taken within it, with the model's ``n_t``. A case with ``"either_tone": 1`` lets every chain lock on
 either neighbour of a half-sample delay, which widens ``START_IDX``, ``MAIN_TONE`` and
 ``BOUNDARY_IDX`` by one sample. Every chain is rendered through the
 raised-cosine pulse of the frame format note, unless the case or the frame sets

@@ -154,7 +154,9 @@ never from the RTL.
   within two samples of the transmitted boundary.
 - ``n_t`` follows eq. 24 in the channel estimator's form ``P_n r_p > 256 P_m``
   applied to the true diagonal taps. It is 0 unless a case places a precursor that
-  passes.
+  passes. Where the chains' paths lie whole samples apart, ``n_t`` is the model's,
+  because every chain's own lag enters it and these lags depend on the chain that
+  verifies first.
 - The hard decisions of the LLR beats are the transmitted bits, 64 per beat in stream
   bit order. An aborted frame adds one beat of zero LLRs with TLAST and TUSER. A frame
   whose final GI is missing ends on its last LLR beat with TLAST and TUSER.
@@ -1239,8 +1241,9 @@ the frame sequencer's checker or the sinks.
      - both
    * - ``chain_offset_late``, ``chain_offset_early``
      - 2-block QPSK frames 600 chips apart, one path per chain at 10 samples, chain 1's
-       0.8, 1, 2 and 3 samples later (1 and 3 samples earlier, so it verifies first):
-       error 0 and exact bits, START_IDX and MAIN_TONE within the chains' lock spread
+       0.8, 1, 2 and 3 samples later (1 and 3 samples earlier, locked in the same beat as
+       chain 0, which stays the reference): error 0 and exact bits, BOUNDARY_IDX and
+       ``n_t`` of the model, START_IDX and MAIN_TONE within the chains' lock spread
      - per-chain delay, per-chain MAIN_TONE and FRAC_TIMING
      - both
    * - ``cfo_ambiguity_sco``
