@@ -26,9 +26,10 @@ llr_marginal_s<k>.txt  with ``exact = 2``, the marginal decisions of the blocks 
                        that pass), then ``beat mask`` for every beat of ``llr_s<k>.hex`` that has
                        one, in beat order from 0, with bit ``i`` of the hex mask for slot ``i``
 status.txt             one line per expected record: ``frame error det_mask boundary nt blocks
-                       warn_mask warn_value cfo cfo_tol boundary_tol``; ``cfo_tol < 0`` skips the
-                       CFO check, and ``BOUNDARY_IDX`` passes within ``boundary_tol`` of
-                       ``boundary``
+                       warn_mask warn_value cfo cfo_tol boundary_tol window_tol``; ``cfo_tol < 0``
+                       skips the CFO check, ``BOUNDARY_IDX`` passes within ``boundary_tol`` of
+                       ``boundary``, and with ``window_tol >= 0`` ``NT`` is compared as the FFT
+                       window, ``BOUNDARY_IDX + NT`` within ``window_tol`` of ``boundary + nt``
 fields.txt             one line per expected record with the remaining fields (below)
 counters.txt           expected event counters, IRQ_STATUS and STATUS at the end of the case
                        (below)
@@ -94,7 +95,7 @@ presented (``tvalid`` high), whatever the sink's ``tready``.
 Record fields
 -------------
 
-Line ``n`` of ``fields.txt`` belongs to line ``n`` of ``status.txt`` and holds 29
+Line ``n`` of ``fields.txt`` belongs to line ``n`` of ``status.txt`` and holds 30
 numbers in this order. A negative tolerance or flag skips the field, which the
 generator does for fields the frame never reached.
 
@@ -114,6 +115,10 @@ numbers                             meaning
 ``snr_high0..3``                    Q8.8 value per stream
 ``missed_low missed_high``          range of ``MISSED_GI``
 ``slip_ins slip_del slip_tol``      ``SLIP_INS`` and ``SLIP_DEL`` and their tolerance
+``frac_start``                      1 when ``frac0 .. frac3`` hold each chain's
+                                    ``START_IDX + MAIN_TONE + FRAC_TIMING`` modulo 32
+                                    samples, in 2^-12 sample, compared modulo 32
+                                    samples within ``frac_tol``
 ==================================  ===================================================
 
 Counters
@@ -140,7 +145,8 @@ chains lock their main tones whole samples apart, so ``START_IDX`` and every ``M
 entry are compared within the spread of the chains' rounded delays, and the model's
 boundary is taken within it, with the model's ``n_t``. A case with ``"either_tone": 1`` lets every chain lock on
 either neighbour of a half-sample delay, which widens ``START_IDX``, ``MAIN_TONE`` and
-``BOUNDARY_IDX`` by one sample. Every chain is rendered through the
+``BOUNDARY_IDX`` by one sample. Its records compare the FFT window with ``window_tol``
+of 1 and each chain's timing with ``frac_start``. Every chain is rendered through the
 raised-cosine pulse of the frame format note, unless the case or the frame sets
 ``"pulse": "full_band"``. The raised cosine has an excess bandwidth of 0.2 unless the
 case sets ``roll_off``.

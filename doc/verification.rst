@@ -267,6 +267,11 @@ never from the RTL.
   preempting candidate, the peak ``K_P - 1`` periods after the new preamble's first, or
   the first such peak after the lock was lost.
 - Every chain's main path has the same delay, so every ``MAIN_TONE`` entry is 0.
+- An ``either_tone`` case compares each chain's ``START_IDX + MAIN_TONE + FRAC_TIMING``
+  (modulo 32 samples) with the model's within the ``FRAC_TIMING`` tolerance, and
+  ``BOUNDARY_IDX + NT``, the FFT window, with the model's within one sample, because a
+  chain on a path of exactly half a sample may lock on either neighbour, which the
+  specification leaves free while it fixes these timings.
 - ``FRAC_TIMING`` is the model receiver's own estimate on the same samples, because the
   three-point fit is biased toward zero. It is the sum of both stages against the
   model's main tone, as in the record, so it is not wrapped and can lie just beyond half
@@ -1236,7 +1241,8 @@ the frame sequencer's checker or the sinks.
      - twelve 2-block QPSK frames 600 chips apart, one path per chain 10.5 samples late
        on every chain (``either_tone``): error 0 and exact bits in every frame, also
        where the chains lock their main tones on different neighbours, BOUNDARY_IDX,
-       START_IDX and MAIN_TONE within one sample
+       START_IDX and MAIN_TONE within one sample, each chain's timing and the FFT
+       window against the model's
      - fractional timing of exactly half a sample, per-chain MAIN_TONE and FRAC_TIMING
      - both
    * - ``chain_offset_late``, ``chain_offset_early``

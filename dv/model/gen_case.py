@@ -48,6 +48,7 @@ SLIP_END_GUARD = 64                   # chips before the frame end where a due s
 FRAC_RANGE = 0.25                     # drawn delays stay clear of half a sample, where the main tone is ambiguous
 FRAC_TOL = 0.1                        # record FRAC_TIMING against the channel's delay, in samples
 FRAC_SALT = 0x5F1C                    # own random stream, so the other draws of a case do not move
+TIMING_SPAN = 32 * 4096               # a chain's timing from START_IDX, modulo the shorter L-STF period
 
 # Record tolerances, four times the model's spread over 16 noise seeds (agc_stats.py --what
 # spread): lowest frame SNR of the row in dB, coarse CFO in 2^-24 cycle per chip and fractional
@@ -1113,6 +1114,7 @@ class Stimulus:
                 record["nt"] = result.n_t
             if self.case["either_tone"]:
                 record["boundary_tol"] = 1
+                record["window_tol"] = 1
             else:
                 self.check_half_sample(plan, result)
             if plan["spec"]["mask_boundary"]:
@@ -1411,7 +1413,7 @@ class Stimulus:
                    "stf_mask": -1, "tone_tol": -1, "frac": [0] * 4, "frac_tol": -1, "coarse": 0,
                    "coarse_tol": -1, "sco_k": cfg.sco_k, "sco": 0, "sco_tol": -1, "sco_rel": 0,
                    "snr_check": 0, "snr_low": [0] * 4, "snr_high": [0] * 4, "missed_low": -1,
-                   "missed_high": -1, "slip_ins": 0, "slip_del": 0, "slip_tol": -1}
+                   "missed_high": -1, "slip_ins": 0, "slip_del": 0, "slip_tol": -1, "frac_start": 0}
 
             # A preempting frame starts on the preemption candidate. After a preempt_at cut the
             # abort time counts from the cut, and this frame's own delay moves its peaks later.
@@ -1448,6 +1450,13 @@ class Stimulus:
             row["frac"][:self.num_chains] = [int(round(value * 4096)) for value in wrapped]
             if clear:
                 row["frac_tol"] = frac_tol
+            # A chain on a half-sample path may lock on either neighbour, and its MAIN_TONE
+            # and FRAC_TIMING then give one timing, which is compared from START_IDX on
+            if self.case["either_tone"] and model is not None and model.tones is not None:
+                row["frac_start"] = 1
+                for chain in range(self.num_chains):
+                    lock = model.start - offset + int(model.tones[chain])
+                    row["frac"][chain] = (lock * 4096 + row["frac"][chain]) % TIMING_SPAN
             cycles = channel.cfo_hz / agc_config.CHIP_RATE
             half_range = 0.5 / cfg.n_l
             alias = (cycles + half_range) % (2.0 * half_range) - half_range
@@ -1783,10 +1792,10 @@ class Stimulus:
                         handle.write("%d %016x\n" % (beat, mask))
         with open(os.path.join(out_dir, "status.txt"), "w") as handle:
             for number, record in enumerate(records):
-                handle.write("%d %d %d %d %d %d %d %d %d %d %d\n" % (
+                handle.write("%d %d %d %d %d %d %d %d %d %d %d %d\n" % (
                     number, record["error"], record["det_mask"], record["boundary"], record["nt"],
                     record["blocks"], record["warn_mask"], record["warn_value"], record["cfo"],
-                    record["cfo_tol"], record.get("boundary_tol", 0)))
+                    record["cfo_tol"], record.get("boundary_tol", 0), record.get("window_tol", -1)))
         if int(self.case["check_gain"]):
             with open(os.path.join(out_dir, "gain.txt"), "w") as handle:
                 for beat, chain, step, certain in self.gain_lines(records):
@@ -1808,6 +1817,7 @@ class Stimulus:
                                          row["sco"], row["sco_tol"], row["sco_rel"]]
                 values += [row["snr_check"]] + row["snr_low"] + row["snr_high"]
                 values += [row["missed_low"], row["missed_high"], row["slip_ins"], row["slip_del"], row["slip_tol"]]
+                values += [row["frac_start"]]
                 handle.write(" ".join("%d" % value for value in values) + "\n")
         bounds, irq_status, status = self.counters(records, fields)
         with open(os.path.join(out_dir, "counters.txt"), "w") as handle:

@@ -99,9 +99,10 @@ module agc_status_sink #(
 
   // FIELDS.TXT
   // start_low start_high stf_mask tone_tol frac[4] frac_tol coarse coarse_tol sco_k sco sco_tol sco_rel
-  // snr_check snr_low[4] snr_high[4] missed_low missed_high slip_ins slip_del slip_tol; a negative
-  // tolerance or bound skips the field
-  localparam int FIELD_COUNT = 29;
+  // snr_check snr_low[4] snr_high[4] missed_low missed_high slip_ins slip_del slip_tol frac_start; a
+  // negative tolerance or bound skips the field
+  localparam int FIELD_COUNT = 30;
+  localparam longint TIMING_SPAN = 32 * 4096;
 
   function automatic bit outside(longint seen, longint expected, longint tolerance);
     return seen - expected > tolerance || expected - seen > tolerance;
@@ -111,8 +112,8 @@ module agc_status_sink #(
     longint value [FIELD_COUNT];
     longint start_low, start_high, stf_mask, tone_tol, frac_tol, coarse, coarse_tol;
     longint sco_k, sco, sco_tol, sco_rel, snr_check, missed_low, missed_high;
-    longint slip_ins, slip_del, slip_tol;
-    longint seen_field, product, related;
+    longint slip_ins, slip_del, slip_tol, frac_start;
+    longint seen_field, product, related, timing;
     logic [31:0] start_diff;
     logic [23:0] coarse_diff;
 
@@ -143,6 +144,7 @@ module agc_status_sink #(
     slip_ins    = value[26];
     slip_del    = value[27];
     slip_tol    = value[28];
+    frac_start  = value[29];
 
     // TIMING
     start_diff = seen[`AGC_REC_START_IDX] - start_low[31:0];
@@ -153,7 +155,15 @@ module agc_status_sink #(
       if (tone_tol >= 0 && ($isunknown(seen[192+16*c +: 16]) || outside(seen_field, 0, tone_tol)))
         diff = {diff, $sformatf(" main_tone%0d %0d/0", c, seen_field)};
       seen_field = longint'($signed(seen[256+16*c +: 16]));
-      if (frac_tol >= 0 && ($isunknown(seen[256+16*c +: 16]) || outside(seen_field, value[4+c], frac_tol)))
+      if (frac_start != 0) begin
+        // Chain timing from START_IDX, compared modulo 32 samples
+        timing = (longint'(seen[`AGC_REC_START_IDX]) + longint'($signed(seen[192+16*c +: 16]))) * 4096 + seen_field;
+        timing = ((timing - value[4+c]) % TIMING_SPAN + TIMING_SPAN + TIMING_SPAN / 2) % TIMING_SPAN - TIMING_SPAN / 2;
+        if (frac_tol >= 0 && ($isunknown(seen[`AGC_REC_START_IDX]) || $isunknown(seen[192+16*c +: 16]) ||
+                              $isunknown(seen[256+16*c +: 16]) || outside(timing, 0, frac_tol)))
+          diff = {diff, $sformatf(" timing%0d %0d+%0d+%0d/%0d tol %0d", c, seen[`AGC_REC_START_IDX],
+                                  $signed(seen[192+16*c +: 16]), seen_field, value[4+c], frac_tol)};
+      end else if (frac_tol >= 0 && ($isunknown(seen[256+16*c +: 16]) || outside(seen_field, value[4+c], frac_tol)))
         diff = {diff, $sformatf(" frac%0d %0d/%0d tol %0d", c, seen_field, value[4+c], frac_tol)};
     end
 
@@ -198,8 +208,10 @@ module agc_status_sink #(
 
   // RECORD COMPARE
   // status.txt: frame error det_mask boundary nt blocks warn_mask warn_value cfo cfo_tol boundary_tol
+  // window_tol
   task automatic compare_record(input logic [`AGC_REC_W-1:0] seen);
     longint frame, error, det_mask, boundary, nt, blocks, warn_mask, warn_value, cfo, cfo_tol, boundary_tol;
+    longint window_tol;
     longint seen_nt, seen_cfo, seen_boundary;
     int     count;
     string  diff;
@@ -209,9 +221,9 @@ module agc_status_sink #(
       if (fd == 0)
         $fatal(1, "cannot open %s", case_path("status.txt"));
     end
-    count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d", frame, error, det_mask, boundary, nt,
-                    blocks, warn_mask, warn_value, cfo, cfo_tol, boundary_tol);
-    if (count != 11) begin
+    count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d", frame, error, det_mask, boundary, nt,
+                    blocks, warn_mask, warn_value, cfo, cfo_tol, boundary_tol, window_tol);
+    if (count != 12) begin
       tb_error("status", $sformatf("status.txt ends before record %0d", records));
       return;
     end
@@ -229,7 +241,11 @@ module agc_status_sink #(
     if ($isunknown(seen[`AGC_REC_BOUNDARY_IDX]) || seen_boundary - boundary > boundary_tol ||
         boundary - seen_boundary > boundary_tol)
       diff = {diff, $sformatf(" boundary %0d/%0d", seen[`AGC_REC_BOUNDARY_IDX], boundary)};
-    if (seen_nt != nt || $isunknown(seen[`AGC_REC_NT]))
+    if (window_tol >= 0) begin
+      if ($isunknown(seen[`AGC_REC_NT]) || $isunknown(seen[`AGC_REC_BOUNDARY_IDX]) ||
+          outside(seen_boundary + seen_nt, boundary + nt, window_tol))
+        diff = {diff, $sformatf(" window %0d/%0d tol %0d", seen_boundary + seen_nt, boundary + nt, window_tol)};
+    end else if (seen_nt != nt || $isunknown(seen[`AGC_REC_NT]))
       diff = {diff, $sformatf(" nt %0d/%0d", seen_nt, nt)};
     if (seen[`AGC_REC_BLOCKS] !== blocks[12:0])
       diff = {diff, $sformatf(" blocks %0d/%0d", seen[`AGC_REC_BLOCKS], blocks)};
