@@ -1602,22 +1602,25 @@ stops with an error on a row that names no check, so a row in the older form (te
 build, reason) is seen at once. Rows of the coverage run differ (see Coverage and
 formal).
 
-======  ===================================================  ==========================
-check   failure in the testbench's log                        figure
-======  ===================================================  ==========================
-bits    hard bits of a beat that must match exactly           bit errors summed over
-        (``beat N hard bits ..., expected ...``)              these beats
-block   a block compared by count over its limit              largest excess over the
-        (``frame F block B: E bit errors ...``)               limit, from
-                                                              ``block_errors_s<k>.txt``
-flips   a stream's marginal flips over its limit              largest excess, from
-                                                              ``result.txt``
-snr     a record whose only differences are SNR fields        largest distance from the
-        outside their bounds                                  bound, 1/256 dB
-ber     the case's BER over its limit                         excess, ppm
-model   a decoding check of ``selftest_sco`` or               most bit errors that such a
-        ``selftest_drift``                                    check reports
-======  ===================================================  ==========================
+========  ===================================================  ==========================
+check     failure in the testbench's log                        figure
+========  ===================================================  ==========================
+bits      hard bits of a beat that must match exactly           bit errors summed over
+          (``beat N hard bits ..., expected ...``)              these beats
+block     a block compared by count over its limit              largest excess over the
+          (``frame F block B: E bit errors ...``)               limit, from
+                                                                ``block_errors_s<k>.txt``
+flips     a stream's marginal flips over its limit              largest excess, from
+                                                                ``result.txt``
+snr       a record whose only differences are SNR fields        largest distance from the
+          outside their bounds                                  bound, 1/256 dB
+boundary  a record whose only differences are its               largest difference from
+          ``BOUNDARY_IDX`` and ``NT``                           the expected value,
+                                                                samples
+ber       the case's BER over its limit                         excess, ppm
+model     a decoding check of ``selftest_sco`` or               most bit errors that such a
+          ``selftest_drift``                                    check reports
+========  ===================================================  ==========================
 
 A listed case is simulated with ``+error_prints=1000``, so that the testbench prints
 every error that a long case makes and not only its first 20. The error count of
