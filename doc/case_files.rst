@@ -141,9 +141,10 @@ insertions minus deletions.
 Case entries in ``dv/tests/cases/cases.json`` take a frame's SCO from its CFO through
 the carrier of ``SCO_K`` and draw a fractional delay per chain within a quarter of a
 sample, unless the case or the frame sets ``frac``. A ``frac`` beyond half a sample delays that chain's path by whole samples as well. Such
-chains lock their main tones whole samples apart, so ``START_IDX`` and every ``MAIN_TONE``
-entry are compared within the spread of the chains' rounded delays, and the model's
-boundary is taken within it, with the model's ``n_t``. A case with ``"either_tone": 1`` lets every chain lock on
+chains lock their main tones whole samples apart, so every ``MAIN_TONE`` entry is compared
+within the spread of the chains' rounded delays, and the model's boundary is taken within
+it. ``START_IDX`` and ``n_t`` are the model's, because the frame sequencer's rule fixes
+the reference chain. A case with ``"either_tone": 1`` lets every chain lock on
 either neighbour of a half-sample delay, which widens ``START_IDX``, ``MAIN_TONE`` and
 ``BOUNDARY_IDX`` by one sample. Its records compare the FFT window with ``window_tol``
 of 1 and each chain's timing with ``frac_start``. Every chain is rendered through the

@@ -259,7 +259,8 @@ never from the RTL.
   chip, with a tolerance of 50 (about 5 kHz) at high SNR and 200 below 30 dB.
 - ``START_IDX`` is the main-path index of the L-STF peak ``K_V`` periods after the first,
   where the frame verifies, on the phase of the model's main tone when that is a
-  neighbour of it (a delay near half a sample). A noise hit at the same phase in the period before the
+  neighbour of it (a delay near half a sample). Where the chains lock whole samples apart,
+  it lies on the lock of the model's reference chain. A noise hit at the same phase in the period before the
   L-STF counts towards ``K_V``, so the generator runs the detector's integer hit rule
   (``peak`` within one sample) on the samples of the periods before, and each period
   with a hit on some chain moves the start one period earlier. A hit within 10 % of
@@ -1248,8 +1249,8 @@ the frame sequencer's checker or the sinks.
    * - ``chain_offset_late``, ``chain_offset_early``
      - 2-block QPSK frames 600 chips apart, one path per chain at 10 samples, chain 1's
        0.8, 1, 2 and 3 samples later (1 and 3 samples earlier, locked in the same beat as
-       chain 0, which stays the reference): error 0 and exact bits, BOUNDARY_IDX and
-       ``n_t`` of the model, START_IDX and MAIN_TONE within the chains' lock spread
+       chain 0, which stays the reference): error 0 and exact bits, START_IDX,
+       BOUNDARY_IDX and ``n_t`` of the model, MAIN_TONE within the chains' lock spread
      - per-chain delay, per-chain MAIN_TONE and FRAC_TIMING
      - both
    * - ``cfo_ambiguity_sco``
@@ -1602,25 +1603,25 @@ stops with an error on a row that names no check, so a row in the older form (te
 build, reason) is seen at once. Rows of the coverage run differ (see Coverage and
 formal).
 
-========  ===================================================  ==========================
-check     failure in the testbench's log                        figure
-========  ===================================================  ==========================
-bits      hard bits of a beat that must match exactly           bit errors summed over
-          (``beat N hard bits ..., expected ...``)              these beats
-block     a block compared by count over its limit              largest excess over the
-          (``frame F block B: E bit errors ...``)               limit, from
-                                                                ``block_errors_s<k>.txt``
-flips     a stream's marginal flips over its limit              largest excess, from
-                                                                ``result.txt``
-snr       a record whose only differences are SNR fields        largest distance from the
-          outside their bounds                                  bound, 1/256 dB
-boundary  a record whose only differences are its               largest difference from
-          ``BOUNDARY_IDX`` and ``NT``                           the expected value,
-                                                                samples
-ber       the case's BER over its limit                         excess, ppm
-model     a decoding check of ``selftest_sco`` or               most bit errors that such a
-          ``selftest_drift``                                    check reports
-========  ===================================================  ==========================
+=========  ===================================================  ==========================
+check      failure in the testbench's log                        figure
+=========  ===================================================  ==========================
+bits       hard bits of a beat that must match exactly           bit errors summed over
+           (``beat N hard bits ..., expected ...``)              these beats
+block      a block compared by count over its limit              largest excess over the
+           (``frame F block B: E bit errors ...``)               limit, from
+                                                                 ``block_errors_s<k>.txt``
+flips      a stream's marginal flips over its limit              largest excess, from
+                                                                 ``result.txt``
+snr        a record whose only differences are SNR fields        largest distance from the
+           outside their bounds                                  bound, 1/256 dB
+reference  a record whose only differences are its               largest distance from the
+           ``START_IDX``, ``BOUNDARY_IDX`` and ``NT``            expected value or range,
+                                                                 samples
+ber        the case's BER over its limit                         excess, ppm
+model      a decoding check of ``selftest_sco`` or               most bit errors that such a
+           ``selftest_drift``                                    check reports
+=========  ===================================================  ==========================
 
 A listed case is simulated with ``+error_prints=1000``, so that the testbench prints
 every error that a long case makes and not only its first 20. The error count of

@@ -32,7 +32,7 @@ def read_list(path):
 # the test and carry a reason only.
 KNOWN_ISSUES = "dv/tests/known_issues.txt"
 COVERAGE_PREFIXES = ("cover:", "coverage:")
-KNOWN_CHECKS = ("bits", "block", "flips", "snr", "boundary", "ber", "model")
+KNOWN_CHECKS = ("bits", "block", "flips", "snr", "reference", "ber", "model")
 EXPECTS = re.compile(r"^(%s)<=(\d+(\.\d+)?)$" % "|".join(KNOWN_CHECKS))
 
 
@@ -100,8 +100,8 @@ BITS = re.compile(r"beat \d+ hard bits [0-9a-f]+, expected [0-9a-f]+ \((\d+) dif
 FLIPS = re.compile(r"beat \d+: \d+ flips among the \d+ marginal decisions, the limit is \d+$")
 SNR_FIELD = re.compile(r" snr\d (-?\d+)/(-?\d+)\.\.(-?\d+)")
 SNR = re.compile(r"record \d+ \(seen/expected\):(%s)+$" % SNR_FIELD.pattern)
-BOUNDARY_FIELD = re.compile(r" (boundary|nt) (-?\d+)/(-?\d+)")
-BOUNDARY = re.compile(r"record \d+ \(seen/expected\):(%s)+$" % BOUNDARY_FIELD.pattern)
+REFERENCE_FIELD = re.compile(r" (boundary|nt|start) (-?\d+)/(-?\d+)(\.\.(-?\d+))?")
+REFERENCE = re.compile(r"record \d+ \(seen/expected\):(%s)+$" % REFERENCE_FIELD.pattern)
 BER = re.compile(r"BER ([\d.]+) ppm above the limit of (\d+) ppm$")
 MODEL = re.compile(r"^FAIL .* decodes (error free with the delay correction|with the tracker, errors only "
                    r"near half a sample): (\d+) bit errors")
@@ -137,9 +137,12 @@ def tb_error_check(source, message):
     if source == "status" and SNR.match(message):
         fields = [(int(seen), int(low), int(high)) for seen, low, high in SNR_FIELD.findall(message)]
         return "snr", max(max(low - seen, seen - high) for seen, low, high in fields)
-    if source == "status" and BOUNDARY.match(message):
-        fields = BOUNDARY_FIELD.findall(message)
-        return "boundary", max(abs(int(seen) - int(expected)) for _, seen, expected in fields)
+    if source == "status" and REFERENCE.match(message):
+        figure = 0
+        for _, seen, low, _, high in REFERENCE_FIELD.findall(message):
+            seen, low, high = int(seen), int(low), int(high or low)
+            figure = max(figure, low - seen, seen - high)
+        return "reference", figure
     if source == "end":
         match = BER.match(message)
         if match:
@@ -158,7 +161,7 @@ def top_failure(name, out_dir, text, start):
     errors = int(values["errors"])
     streams = int(values["ns"])
     figures = {}
-    counts = {"bits": 0, "block": 0, "flips": 0, "snr": 0, "boundary": 0, "ber": 0}
+    counts = {"bits": 0, "block": 0, "flips": 0, "snr": 0, "reference": 0, "ber": 0}
     verdict_line = False
     lines = [line.strip() for line in last_step(text).splitlines()]
 

@@ -1404,9 +1404,10 @@ class Stimulus:
             stage = self.stage(plan, record)
             certain, possible = self.early_periods(plan)
             start = self.start_index(plan) - offset
-            low, high = self.lock_offsets(plan)
+            # The frame sequencer's rule fixes the reference chain unless a chain may lock on
+            # either neighbour, and then the chain that verifies first can be any of them
+            low, high = self.lock_offsets(plan) if self.case["either_tone"] else (0, 0)
             if low or high:
-                # The chain that verifies first can be any of them, whatever the model took
                 plain = self.start_index(dict(plan, model=None)) - offset
                 low, high = min(start, plain) - start + low, max(start, plain) - start + high
             row = {"start_low": start - cfg.n_l * possible + low, "start_high": start - cfg.n_l * certain + high,
