@@ -154,7 +154,9 @@ never from the RTL.
   within two samples of the transmitted boundary.
 - ``n_t`` follows eq. 24 in the channel estimator's form ``P_n r_p > 256 P_m``
   applied to the true diagonal taps. It is 0 unless a case places a precursor that
-  passes.
+  passes. Where the chains' paths lie whole samples apart, ``n_t`` is the model's,
+  because every chain's own lag enters it and these lags depend on the chain that
+  verifies first.
 - The hard decisions of the LLR beats are the transmitted bits, 64 per beat in stream
   bit order. An aborted frame adds one beat of zero LLRs with TLAST and TUSER. A frame
   whose final GI is missing ends on its last LLR beat with TLAST and TUSER.
@@ -257,7 +259,8 @@ never from the RTL.
   chip, with a tolerance of 50 (about 5 kHz) at high SNR and 200 below 30 dB.
 - ``START_IDX`` is the main-path index of the L-STF peak ``K_V`` periods after the first,
   where the frame verifies, on the phase of the model's main tone when that is a
-  neighbour of it (a delay near half a sample). A noise hit at the same phase in the period before the
+  neighbour of it (a delay near half a sample). Where the chains lock whole samples apart,
+  it lies on the lock of the model's reference chain. A noise hit at the same phase in the period before the
   L-STF counts towards ``K_V``, so the generator runs the detector's integer hit rule
   (``peak`` within one sample) on the samples of the periods before, and each period
   with a hit on some chain moves the start one period earlier. A hit within 10 % of
@@ -265,6 +268,11 @@ never from the RTL.
   preempting candidate, the peak ``K_P - 1`` periods after the new preamble's first, or
   the first such peak after the lock was lost.
 - Every chain's main path has the same delay, so every ``MAIN_TONE`` entry is 0.
+- An ``either_tone`` case compares each chain's ``START_IDX + MAIN_TONE + FRAC_TIMING``
+  (modulo 32 samples) with the model's within the ``FRAC_TIMING`` tolerance, and
+  ``BOUNDARY_IDX + NT``, the FFT window, with the model's within one sample, because a
+  chain on a path of exactly half a sample may lock on either neighbour, which the
+  specification leaves free while it fixes these timings.
 - ``FRAC_TIMING`` is the model receiver's own estimate on the same samples, because the
   three-point fit is biased toward zero. It is the sum of both stages against the
   model's main tone, as in the record, so it is not wrapped and can lie just beyond half
@@ -1234,13 +1242,15 @@ the frame sequencer's checker or the sinks.
      - twelve 2-block QPSK frames 600 chips apart, one path per chain 10.5 samples late
        on every chain (``either_tone``): error 0 and exact bits in every frame, also
        where the chains lock their main tones on different neighbours, BOUNDARY_IDX,
-       START_IDX and MAIN_TONE within one sample
+       START_IDX and MAIN_TONE within one sample, each chain's timing and the FFT
+       window against the model's
      - fractional timing of exactly half a sample, per-chain MAIN_TONE and FRAC_TIMING
      - both
    * - ``chain_offset_late``, ``chain_offset_early``
      - 2-block QPSK frames 600 chips apart, one path per chain at 10 samples, chain 1's
-       0.8, 1, 2 and 3 samples later (1 and 3 samples earlier, so it verifies first):
-       error 0 and exact bits, START_IDX and MAIN_TONE within the chains' lock spread
+       0.8, 1, 2 and 3 samples later (1 and 3 samples earlier, locked in the same beat as
+       chain 0, which stays the reference): error 0 and exact bits, START_IDX,
+       BOUNDARY_IDX and ``n_t`` of the model, MAIN_TONE within the chains' lock spread
      - per-chain delay, per-chain MAIN_TONE and FRAC_TIMING
      - both
    * - ``cfo_ambiguity_sco``
@@ -1625,7 +1635,6 @@ stops with an error on a row that names no check, so a row in the older form (te
 build, reason) is seen at once. Rows of the coverage run differ (see Coverage and
 formal).
 
-======  ===================================================  ==========================
 check   failure in the testbench's log                        figure
 ======  ===================================================  ==========================
 bits    hard bits of a beat that must match exactly           bit errors summed over
@@ -1643,6 +1652,28 @@ ber     the case's BER over its limit                         excess, ppm
 model   a decoding check of ``selftest_sco`` or               most bit errors that such a
         ``selftest_drift``                                    check reports
 ======  ===================================================  ==========================
+=======
+=========  ===================================================  ==========================
+check      failure in the testbench's log                        figure
+=========  ===================================================  ==========================
+bits       hard bits of a beat that must match exactly           bit errors summed over
+           (``beat N hard bits ..., expected ...``)              these beats
+block      a block compared by count over its limit              largest excess over the
+           (``frame F block B: E bit errors ...``)               limit, from
+                                                                 ``block_errors_s<k>.txt``
+flips      a stream's marginal flips over its limit              largest excess, from
+                                                                 ``result.txt``
+snr        a record whose only differences are SNR fields        largest distance from the
+           outside their bounds                                  bound, 1/256 dB
+reference  a record whose only differences are its               largest distance from the
+           ``START_IDX``, ``BOUNDARY_IDX`` and ``NT``            expected value or range,
+                                                                 samples
+nvar       a chain's noise variance on the CIR stream outside    largest distance from the
+           the case's window (``frame F noise variance ...``)    window, UQ18.6
+ber        the case's BER over its limit                         excess, ppm
+model      a decoding check of ``selftest_sco`` or               most bit errors that such a
+           ``selftest_drift``                                    check reports
+=========  ===================================================  ==========================
 
 A listed case is simulated with ``+error_prints=1000``, so that the testbench prints
 every error that a long case makes and not only its first 20. The error count of
