@@ -806,7 +806,9 @@ class Receiver:
     # ONE FRAME
     def frame(self, samples, found):
         result = FrameResult()
-        first = int(np.argmin([t if t is not None else np.inf for _, t in found]))
+        # The sequencer sees verifications a beat at a time, and of chains that verify in the
+        # same beat the lowest-numbered one is the reference
+        first = int(np.argmin([t // LANES if t is not None else np.inf for _, t in found]))
         n_m, start = found[first]
         for begin, scheduled in self.schedule:
             if begin <= n_m:
