@@ -198,9 +198,9 @@ ideal clock edge.
 
 The reference is one register, so a port path also sees the skew between that
 register and the register at the unit's end of the path. In ``agc_chan_est_acc``
-the reference register sees the clock 383 ps after the edge at WC and 212 ps after
-it at BC. The 3,290 hold buffers left in that unit fix paths that missed hold by
-14 ps at most before repair.
+the reference register sees the clock 224 ps after the edge at WC and 121 ps after
+it at BC. Hold repair after CTS adds 2,007 buffers to paths that missed hold by 5 ps
+at most, and repair after global routing adds 515 on paths that met it too narrowly.
 The skew between two units of the top is not modelled, and must be met when the
 top is laid out.
 
@@ -219,9 +219,9 @@ our machines, so we lay it out unit by unit. A unit of up to about 40,000 cells 
 laid out whole, and a larger one through its sub-units, with them as blocks (see
 Sub-units as blocks) or at reduced parameters. Several larger units were also laid out
 whole, because one run of the flow still took them in a few minutes, up to
-``agc_chan_est`` with 111,542 cells after synthesis. ``make pnr`` lays out every entry
-of ``PNR_UNITS`` in ``syn/pnr.mk`` in turn and prints the figures of every unit
-folder. The list holds the units of the small build, smallest first, then the FFT
+``agc_chan_est`` with 134,055 cells after layout synthesis. ``make pnr`` lays out
+every entry of ``PNR_UNITS`` in ``syn/pnr.mk`` in turn and prints the figures of
+every unit folder. The list holds the units of the small build, smallest first, then the FFT
 stages at the engines' parameters, the units at the large build's parameters and last
 the units with blocks. ``make pnr-unit`` lays out one unit, ``make pnr-check`` repeats
 the equivalence check and the figures of a finished layout, and ``make pnr-report``
@@ -286,8 +286,8 @@ or macro that captured it saw the whole insertion delay of the clock tree (about
 every input path of a unit laid out alone, although in the assembled top these
 paths run between registers on one tree. ``agc_chan_est_acc`` grew from 29,500
 cells after synthesis to 87,640 with 44,326 hold buffers, and needed a cap of
-100 % new buffers. With the delays on the tree it closed with 3,290 hold buffers
-under the default cap, and 40,718 cells in all (see Results).
+100 % new buffers. With the delays on the tree it closes with 2,522 hold buffers
+under the default cap, and 42,195 cells in all (see Results).
 
 The flow's own hold repair stops at its cap of 20 % new buffers, which left
 ``agc_fifo`` at -154 ps at WC with the old constraints. The hook repairs hold again
@@ -1388,19 +1388,19 @@ Layout per unit
      - yes
      - e212ea8
    * - ``agc_chan_est_acc``
-     - 29,490
-     - 40,718
+     - 31,741
+     - 42,195
      - 34
-     - 8,607
-     - 45
-     - 558
-     - 6
-     - 1920
-     - 9
+     - 8,857
+     - 44
+     - 498
+     - 1
+     - 1886
+     - 10
      - 0
      - pass
      - yes
-     - e6c8be8
+     - 9bfae5a
    * - ``agc_cfo_sco_est``
      - 35,822
      - 39,196
@@ -1472,19 +1472,19 @@ Layout per unit
      - yes
      - b1a24bb
    * - ``agc_chan_est_stats``
-     - 56,338
-     - 61,385
+     - 76,139
+     - 81,948
      - 0
-     - 8,359
+     - 11,312
      - 42
-     - 1009
-     - 13
-     - 2130
-     - 13
+     - 943
+     - 14
+     - 2102
+     - 16
      - 0
      - pass
      - yes
-     - 60ab33e
+     - 9bfae5a
    * - ``agc_fw_weight_cell``
      - 74,807
      - 80,144
@@ -1570,19 +1570,19 @@ Layout per unit
      - yes
      - e6c8be8
    * - ``agc_chan_est``
-     - 110,809
-     - 131,420
+     - 134,055
+     - 155,688
      - 34
-     - 21,262
+     - 24,738
      - 43
-     - 1602
-     - 11
-     - 2638
-     - 11
+     - 1574
+     - 10
+     - 1740
+     - 10
      - 0
      - pass
      - yes
-     - 516fab2
+     - 9bfae5a
 
    * - ``agc_fw_track_start``
      - 1,457
@@ -1635,6 +1635,14 @@ slow corner (WC) and the fast corner (BC), after extraction of the routed design
 counts the router's violations at the end of the route. Every net of every row is
 routed.
 
+Rows on 9bfae5a (``agc_chan_est_acc``, ``agc_chan_est_stats`` and ``agc_chan_est``)
+come from the RTL in which the accumulator keeps the sum bits below each tap's LSB,
+the noise sums are formed from those bits and the main tap of each chain is taken at
+lag 0 or at the chain's own lag. Each was laid out with ``make pnr-unit UNIT=<unit>``
+on three cores, one run at a time, and ``agc_chan_est`` whole with the hold margin of
+10 ps that ``syn/pnr.mk`` gives it. The three runs took 2, 4.5 and 5 minutes from
+synthesis to the end of the check and peaked at 0.9, 1.9 and 3.0 GB resident.
+
 Rows on 572e90e (``agc_frame_seq``, ``agc_fw_control`` and ``agc_cfo_sco_est``) come
 from the RTL with the descriptor queue of eight places, the estimator's clear that
 drops CORDIC results in flight and the frame sequencer's ``cycle_dropped`` input. Each
@@ -1667,7 +1675,7 @@ layout scripts they used. Most units took one to five minutes from synthesis to 
 end of the check, and the largest up to about ten. On the trees from e6c8be8 on, the
 checks of ``agc_denoise`` and ``agc_fw_delay_rot`` took 13 and 16 minutes.
 
-Rows on e6c8be8 and the trees after it (516fab2, b8fa091, 60ab33e and bf94c6d) were laid out
+Rows on e6c8be8 and the trees after it (b8fa091, 60ab33e and bf94c6d) were laid out
 one unit at a time with ``make pnr-unit``, the step that ``make pnr`` runs for each
 entry, with the port delays counted from a register of the unit (see Constraints). These
 trees differ from e6c8be8 only in the hold margin of ``agc_chan_est``, in the
@@ -1912,10 +1920,10 @@ at WC after layout), ``agc_eq_record`` (-195 ps and 1254 ps on cd838e2, -109 ps 
 The timer of synthesis uses wire loads from the area and no buffering of wide nets,
 which the layout estimate of synthesis already met (8, 80, 9 and 1 ps).
 
-``agc_chan_est_acc`` misses the timer alone by 220 ps in layout synthesis, from the
+``agc_chan_est_acc`` misses the timer alone by 272 ps in layout synthesis, from the
 ``slot_tag`` input with its 30 % budget into ``a_neg``. Inside ``agc_chan_est`` that
 input comes from a register, and the whole small top meets the timer on this path.
-Layout repair meets setup (558 ps at WC). With the port delays on the ideal edge, the
+Layout repair meets setup (498 ps at WC). With the port delays on the ideal edge, the
 first layout stopped in CTS, because hold repair reached the 60 % cap with -143 ps
 left on the ``a_xc`` registers, which capture ``slot_xc`` straight from the inputs. A
 second run with the cap at 100 % closed with 44,326 hold buffers. With the port
