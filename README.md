@@ -146,7 +146,6 @@ cases are listed with their figures and traced causes in `dv/tests/known_issues.
 - Blocks over their count bound, mostly floor blocks that the model decodes without error (3 to 5 RTL bit errors against 2): `drift_minus60_qam64` (both builds), `drift_qam64_9mhz` (small), `sco_plus60_qam64` (large), and in `make measure` `random_long_108`, `random_long_110` and `random_long_118` (large) and the 4096-block drift and SCO cases; in `drift_minus60_qam64_long` (small) the RTL makes 2.9 times the model's bit errors, not traced.
 - `level_sweep_qam16` (both builds) fails its noise-variance window at the levels from 6.5 to 1 dB below `P_target`: the RTL's variance holds the 0.2 to 0.5 LSB^2 that the derotator's and the resampler's rounding add to the samples, which the model's unrounded samples lack, and in the small build record 0's SNR lies under its bound for the same reason; `GI_ERROR` stays clear.
 - The full-band `sco_*` cases and `selftest_sco` show the model's own errors with the band-edge correction off; `selftest_drift` fails 1 of 15 checks on one block near the folded null.
-- `chain_offset_early` fails in both builds, where chain 1 locks one or three samples ahead of chain 0 in the same beat: the model receiver takes chain 1 as the reference against the frame sequencer's lowest-number rule and expects START_IDX on chain 1's lock, and in records 0 and 2 the boundary one sample earlier with `n_t` 0, where the RTL gives -1 (the same FFT window).
 - The copy alignment's tap count at `N_C = 256` is open (`doc/units/chan_est.rst`).
 - A preamble joined within two samples of a locked L-STF phase does not preempt, and the frame usually ends NO_BOUNDARY, flagged `LONG_LSTF` when the new L-STF starts four or more periods late.
 - Detection at -5 dB meets 99 % but misses 12 (small) and 9 (large) of 2,000 frames on some stream; detection at `N_L = 32` is not specified at -5 dB.
