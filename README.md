@@ -105,36 +105,37 @@ layout figures are in `doc/implementation.rst`.
 
 | figure | small build | large build | target | make target |
 | --- | --- | --- | --- | --- |
-| first LLR after the last CEF sample, worst frame of every top-level case | 289 cycles | 657 cycles | 300 / 700 | `make test` |
+| first LLR after the last CEF sample, worst frame of every top-level case | 290 cycles | 657 cycles | 300 / 700 | `make test` |
 | input beats lost, `tready` low outside reset (every top-level case) | 0 | 0 | 0 | `make test` |
 | record fields, event counters, IRQ_STATUS, STATUS and `irq` against the model | every case but those listed below, 2 clear-and-set collisions | the same | all match | `make test` |
-| output under sink backpressure (87 % random ready, 128 of 1024 cycles stalled, always ready), 64-QAM | lossless, no gap, no overflow | lossless, no gap, no overflow | lossless | `make test` |
-| one-point BER, RTL against the model's BER 0.5 dB lower: 64-QAM at 25.1 dB without drift; 16-QAM at 20.4 dB and 64-QAM at 25.1 dB with +-60 ppm and a random delay per chain | 265 / 463 ppm; 486 / 709 ppm; 3,367 / 4,155 ppm | not run | RTL not above model | `make test` |
+| output under sink backpressure (87 % random ready, 128 of 1024 cycles stalled, always ready), 64-QAM with the SCO of its carrier and a drawn delay per chain | lossless, no gap, no overflow; hard bits as the model's but in floor blocks of `burst_stall_qam64` (known issue) | the same | lossless | `make test` |
+| one-point BER, RTL against the model's BER 0.5 dB lower: 64-QAM at 25.1 dB with the SCO of its carrier; 16-QAM at 20.4 dB and 64-QAM at 25.1 dB with +-60 ppm; each with a random delay per chain | 2,504 / 3,246 ppm; 484 / 709 ppm; 3,360 / 4,155 ppm | not run | RTL not above model | `make test` |
 | implementation loss at +-60 ppm, SNR at BER 1.96e-4: known-channel bound / model / RTL, and the loss | 16-QAM 21.04 / 21.28 / 21.42 dB, 0.14 dB (pass); 64-QAM 38.44 dB / not reached (3.3e-4 at 40 dB) / not reached (3.0e-4 at 40 dB), not known (fail) | 16-QAM 20.85 / 21.42 / 21.56 dB, 0.13 dB (pass); 64-QAM 32.48 dB / not reached (2.0e-4 at 40 dB) / not reached (2.1e-4 at 40 dB), not known (fail) | at most 0.5 dB loss | loss step of `make measure` |
 | noise-only input: frames started | 0 in 10^6 samples; 0 in 3x10^7 per chain (95 % bound 1.0 per 10^7) | the same | at most 1 per 10^7 | `make test`; `make measure` |
 | detection at -5 dB, 2,000 QPSK frames, worst stream | 99.40 % (95 % bound 99.03 %) | 99.80 % (95 % bound 99.54 %) | at least 99 % | `make measure` |
-| bad input and aborts: tones, clipping, dropout, level steps, Golay rewrite, resets in every frame phase, RUN cleared, dropped input cycles, overflow, truncation (51 cases) | all pass | all pass | clean abort or flagged record | `make test` |
+| bad input and aborts: tones, clipping, dropout, level steps, Golay rewrite, resets in every frame phase and of one cycle, RUN cleared, dropped input cycles, overflow, truncation, frames queued behind an output stall (56 cases) | all pass | all pass | clean abort or flagged record | `make test` |
+| chains whose paths lie 0.8 to 3 samples apart, or all half a sample late (3 cases) | error 0, exact bits | the same | received | `make test` |
 | restart, preemption, stop and cut cases again from a four-state start (16 cases), seeded random regression (3 seeds) | all pass, no unknown bit | all pass, no unknown bit | all pass | `make test` |
 | mutants (50 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 47 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
-| line and branch coverage, top-level cases and unit tests | 99.4 % lines, 98.5 % branches (top-level cases alone 91.2 %, 97.5 %), 16 unit tests | 99.6 % lines, 99.1 % branches (top-level cases alone 92.2 %, 98.1 %), 16 unit tests | 90 % | `make coverage` |
+| line and branch coverage, top-level cases and unit tests | 99.5 % lines, 98.6 % branches (top-level cases alone 91.6 %, 97.7 %), 16 unit tests | 99.6 % lines, 99.1 % branches (top-level cases alone 92.3 %, 98.3 %), 16 unit tests | 90 % | `make coverage` |
 | test plan cover points, hits summed over the build's cases | 52 of 52 | 52 of 52 | all | `make coverage` |
-| formal proofs and their planted faults (`dv/formal/faults.tsv`) | 23 jobs, 20 by k-induction and 3 by BMC over the whole burst, the room of the channel estimator's and the back end's descriptor queues and the back end's BLOCKS bound at both builds' CIR feeds among them; planted faults: see `make formal` | | all proved, all caught | `make formal` |
+| formal proofs and their planted faults (`dv/formal/faults.tsv`) | 23 jobs proved, 20 by k-induction and 3 by BMC over the whole burst, the room of the channel estimator's and the back end's descriptor queues and the back end's BLOCKS bound at both builds' CIR feeds among them; 70 of 70 planted faults caught | | all proved, all caught | `make formal` |
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | 8 of 8 pass on tree 8e3108c, the same checks; the run of all six together in a call of its own, 10.7 GB | one test passes, outputs known | `make gate` |
 | gate-level runs on the whole-top netlist of `make synth`, four-state from X: `clean_qpsk`, `clean_qam16`, `reset_mid_traffic`, `reset_lstf` | 4 of 4 pass on tree c3a134e, port trace equal to the RTL run, control outputs of the top and its six units known after reset; `clean_qpsk` in 46 s | not run | one test passes, outputs known | `make gate-top` |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 3,320,393 cells, 491,681 um^2, +51 ps, +124 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps, +3 ps, two runs on an earlier tree (known issue) | 220 MHz | `make synth` |
-| layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed, and 5 units whole with their sub-units as blocks (the three FFT engines, `agc_fw_cir`, `agc_fw_weights`): setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +4 ps (WC) and +2.8 ps (BC), 0 DRC, every routed netlist proved equal | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
+| layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed, and 5 units whole with their sub-units as blocks (the three FFT engines, `agc_fw_cir`, `agc_fw_weights`): setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +1.4 ps (WC) and +2.8 ps (BC), 0 DRC, every routed netlist proved equal; the six units changed on this tree laid out on it | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
 | `.ci/run` on a fresh clone with an empty HOME, eight cores | 21 min 52 s and 132 CPU-minutes, passed | | about 30 min, at most 160 CPU-min | `.ci/run` |
 
 The BER figures come from a few hundred to a few thousand bit errors each, so they show
 the order of the loss, not a tight bound. Detection and false starts are counted on
 the RTL with a one-sided 95 % bound beside each rate (`doc/verification.rst`). The
-`make test`, coverage, mutant and proof figures come from `.ci/run` on tree ed4263d, and
-the loss figures from tree fc45058 and the small top's synthesis and gate-level runs from trees 51bbc4c and c3a134e, whose RTL and models are this tree's. The detection
-and false-start runs were made before this tree's changes, which touch the front end
-only in its start rule for the estimator's queue. The unit gate-level runs were made
-before this tree's changes (the large build's on tree 8e3108c), the large top's synthesis
-on an earlier tree, before the decision update and the drift noise, and `doc/implementation.rst` gives the tree of
-each layout run.
+`make test`, coverage, mutant and proof figures come from `.ci/run` on this tree, and
+the unit layouts from the trees that `doc/implementation.rst` gives. The loss, detection
+and false-start figures (trees fc45058 and earlier), the small top's synthesis and
+gate-level runs (trees 51bbc4c and c3a134e), the unit gate-level runs and the large
+top's synthesis predate this tree's changes to the channel estimator's noise variance
+and main tap, the back end's descriptor queue and start rule, and the front end's
+dropped-cycle count and estimator clear, and were not run again.
 
 ## Known issues
 
@@ -145,13 +146,18 @@ cases are listed with their figures and traced causes in `dv/tests/known_issues.
 - The RTL's record SNR falls below its bound in `drift_half_sample_qpsk` (both builds), `drift_half_sample_qam16` (small), `half_sample_timing` and `random_2_sco` (large), and stream 2 of `sco_minus60_qam64` (large) errs more than the model: traced to the denoiser's half-octave median, which on CIR taps with 3 fraction bits sets the threshold of weak CIRs up to 17 times the model's exact median.
 - Blocks over their count bound, mostly floor blocks that the model decodes without error (3 to 5 RTL bit errors against 2): `drift_minus60_qam64` (both builds), `drift_qam64_9mhz` (small), `sco_plus60_qam64` (large), and in `make measure` `random_long_108`, `random_long_110` and `random_long_118` (large) and the 4096-block drift and SCO cases; in `drift_minus60_qam64_long` (small) the RTL makes 2.9 times the model's bit errors, not traced.
 - `level_sweep_qam16` (both builds) fails its noise-variance window at the levels from 6.5 to 1 dB below `P_target`: the RTL's variance holds the 0.2 to 0.5 LSB^2 that the derotator's and the resampler's rounding add to the samples, which the model's unrounded samples lack, and in the small build record 0's SNR lies under its bound for the same reason; `GI_ERROR` stays clear.
+- `burst_stall_qam64` (both builds) and `backpressure_qam64_long` (small, `make measure`) take bit errors in floor blocks, up to 26 in a block where the model makes none; the same case folders give the same errors with the sink always ready, so the output is lossless and the errors come from the sampling phase.
+- The record SNR lies above its upper bound in `sco_minus60_qam64` (large) and in the 4096-block drift and SCO cases that fail, not traced.
 - The full-band `sco_*` cases and `selftest_sco` show the model's own errors with the band-edge correction off; `selftest_drift` fails 1 of 15 checks on one block near the folded null.
+- `reset_axil_write` runs without drift, because with the SCO of its carrier the coverage build no longer sees its write open when the reset starts (cover point `cg_reset.cp_write`), not traced.
 - The copy alignment's tap count at `N_C = 256` is open (`doc/units/chan_est.rst`).
+- A chain whose own lock lies past the CIR window's end is checked at lag 0 alone, and one ahead of `-W_P` is cut from `-W_P`; chains are not moved onto a common sample, so a path keeps its whole-sample distance from the main path.
+- The random case draw cuts a final GI after up to 24 chips and expects it missed, while with `n_t` of -2 or less the GI test can find such a GI (`doc/interface.rst`, Status records); the drawn seeds were not checked for it.
 - A preamble joined within two samples of a locked L-STF phase does not preempt, and the frame usually ends NO_BOUNDARY, flagged `LONG_LSTF` when the new L-STF starts four or more periods late.
 - Detection at -5 dB meets 99 % but misses 12 (small) and 9 (large) of 2,000 frames on some stream; detection at `N_L = 32` is not specified at -5 dB.
 - The L-STF's normal exit rests on the reference detector's reports, with a proved watchdog behind it (`dv/formal/notes.rst`).
 - Layout covers 91 units, sub-units and FFT stage sets of the small build and five units at the large build's parameters, and the three FFT engines, `agc_fw_cir` and `agc_fw_weights` whole with their sub-units as blocks; the whole top, the rest of the large build and the logic around the sub-units of `agc_front_end` (its run did not finish placement), `agc_fft_weights` and `agc_eq_demap` are not laid out.
-- The large top is not synthesized on this tree: its back end alone (4,632,499 cells) meets the timer by 142 ps but misses the layout estimate by 5 ps, and the run of the rest stopped out of memory under the 14 GB limit; the figures in the table predate the decision update, the drift noise, the smaller copy alignment and the table snapshot; the small top meets the timer by 51 ps on this tree; the apply array, `agc_eq_record` and `agc_eq_llr_lane` alone miss the timer by up to 217 ps but meet it after layout.
+- The large top is not synthesized on this tree: its back end alone (4,632,499 cells) meets the timer by 142 ps but misses the layout estimate by 5 ps, and the run of the rest stopped out of memory under the 14 GB limit; the figures in the table predate the decision update, the drift noise, the smaller copy alignment and the table snapshot; the small top's figures (+51 ps in the timer) come from tree 51bbc4c, before this tree's changes to the channel estimator, the back end's control and the front end, whose units meet the clock alone and after layout; the apply array, `agc_eq_record` and `agc_eq_llr_lane` alone miss the timer by up to 217 ps but meet it after layout.
 - Gate-level runs are zero-delay; the unit netlists predate this tree's changes to the back end, the equalizer, the estimator and the registers (the large build's on tree 8e3108c, the small build's earlier), the large whole top was not run, and the whole-top netlist runs without most unit checkers and the cover points.
 - `fakeregfile_128x64` is not used, because the router leaves violations at its pins, so arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the area.
 - `agc_fw_track_edge` has weight cells of its own (248,164 cells with the drift noise, small build) instead of sharing the frame's.
