@@ -531,7 +531,8 @@ the ``cfg_apply`` pulse uses the new set and the new table.
 
 The snapshot does not cover IN0, IN1, DET0 and DET1. The input conditioners and the
 detectors read them from the active set in every cycle, so they act from the copy on, in
-a frame too. The search vector is loaded by the rule below.
+a frame too. The ``LONG_LSTF`` test takes ``K_V`` from the frame's snapshot. The search
+vector is loaded by the rule below.
 
 The register block keeps the table of every started frame in a queue of eight snapshots
 (``agc_fold_queue``), from the frame's start until the FFT and weight engine has issued
