@@ -117,14 +117,14 @@ layout figures are in `doc/implementation.rst`.
 | chains whose paths lie 0.8 to 3 samples apart, or all half a sample late (3 cases) | error 0, exact bits | the same | received | `make test` |
 | restart, preemption, stop and cut cases again from a four-state start (16 cases), seeded random regression (3 seeds) | all pass, no unknown bit | all pass, no unknown bit | all pass | `make test` |
 | mutants (50 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 47 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
-| line and branch coverage, top-level cases and unit tests | 99.5 % lines, 98.6 % branches (top-level cases alone 91.6 %, 97.7 %), 16 unit tests | 99.6 % lines, 99.1 % branches (top-level cases alone 92.3 %, 98.3 %), 16 unit tests | 90 % | `make coverage` |
+| line and branch coverage, top-level cases and unit tests | 99.5 % lines, 98.6 % branches (top-level cases alone 91.7 %, 97.7 %), 16 unit tests | 99.6 % lines, 99.1 % branches (top-level cases alone 92.3 %, 98.3 %), 16 unit tests | 90 % | `make coverage` |
 | test plan cover points, hits summed over the build's cases | 52 of 52 | 52 of 52 | all | `make coverage` |
 | formal proofs and their planted faults (`dv/formal/faults.tsv`) | 23 jobs proved, 20 by k-induction and 3 by BMC over the whole burst, the room of the channel estimator's and the back end's descriptor queues and the back end's BLOCKS bound at both builds' CIR feeds among them; 70 of 70 planted faults caught | | all proved, all caught | `make formal` |
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | 8 of 8 pass on tree 8e3108c, the same checks; the run of all six together in a call of its own, 10.7 GB | one test passes, outputs known | `make gate` |
 | gate-level runs on the whole-top netlist of `make synth`, four-state from X: `clean_qpsk`, `clean_qam16`, `reset_mid_traffic`, `reset_lstf` | 4 of 4 pass on tree c3a134e, port trace equal to the RTL run, control outputs of the top and its six units known after reset; `clean_qpsk` in 46 s | not run | one test passes, outputs known | `make gate-top` |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 3,320,393 cells, 491,681 um^2, +51 ps, +124 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps, +3 ps, two runs on an earlier tree (known issue) | 220 MHz | `make synth` |
 | layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed, and 5 units whole with their sub-units as blocks (the three FFT engines, `agc_fw_cir`, `agc_fw_weights`): setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +1.4 ps (WC) and +2.8 ps (BC), 0 DRC, every routed netlist proved equal; the six units changed on this tree laid out on it | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
-| `.ci/run` on a fresh clone with an empty HOME, eight cores | 20 min 27 s and 128 CPU-minutes, passed | | about 30 min, at most 160 CPU-min | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME, eight cores | 23 min 58 s and 149 CPU-minutes, passed | | about 30 min, at most 160 CPU-min | `.ci/run` |
 
 The BER figures come from a few hundred to a few thousand bit errors each, so they show
 the order of the loss, not a tight bound. Detection and false starts are counted on
