@@ -455,11 +455,11 @@ module agc_detector (
       else if (mag_right > mag_mid) offset8[2*lane+:2] = 2'b01;
       else offset8[2*lane+:2] = 2'b00;
 
-      // The first counter past the exclusion can be two samples after a main path whose
-      // nearer counters are excluded, so it also looks at n - 2.
+      // A counter hits on a flag at n - 1 to n + 1, and a flag at f on M at f or f - 1, so
+      // the main path of whichever counter of a peak's spread reaches K_P first lies among
+      // n - 2 to n + 1.
       mag_left2 = mag_left2_all[MAG_W*lane+:MAG_W];
-      if (state_reg == ST_LOCK && hold && distance == 6'd4 && mag_left2 > mag_left &&
-          mag_left2 > mag_mid && mag_left2 > mag_right)
+      if (mag_left2 > mag_left && mag_left2 > mag_mid && mag_left2 > mag_right)
         pre_offset8[2*lane+:2] = 2'b10;
       else pre_offset8[2*lane+:2] = offset8[2*lane+:2];
     end
