@@ -14,6 +14,7 @@ GOLAY_L32 = 0x12002303               # S_L of 32 chips
 LOG2_L = 6
 PERIOD = 64
 K_V = 4
+K_P = 16
 R_L = 32
 
 
@@ -136,6 +137,21 @@ def main():
     rx[start:start + len(field)] += field
     first_peak = start + PERIOD - 1
     cases.append(("L-STF at -5 dB", rx, 2, first_peak + K_V * PERIOD - 1, first_peak + 12 * PERIOD + 1))
+
+    # One period of S_L ends three chips into the L-STF, so its peak, one period before the
+    # L-STF's first, lies three samples after the L-STF's phase. Its verify-level flags give
+    # the counters two to five samples after the phase one hit ahead, and the counter two
+    # after it, which the L-STF's peak keeps counting, reaches K_P first, one period before
+    # the others. Every preemption candidate must still lie on the L-STF's peak.
+    rx = noise(rng, total, 20.0)
+    start = 1701
+    seq = golay_a(search_word(LOG2_L), LOG2_L)
+    field = 300.0 * lstf()
+    rx[start:start + len(field)] += field
+    rx[start - PERIOD + 3:start + 3] += 300.0 * seq
+    first_peak = start + PERIOD - 1
+    cases.append(("extra hit two samples after the peak", rx, 3, first_peak,
+                  first_peak + (K_P - 2) * PERIOD))
     cases = [case + (LOG2_L,) for case in cases]
 
     # N_L = 32: noise, a spike before the preamble, a one-sample step and a weak L-STF. At

@@ -3,7 +3,7 @@
 
 module tb_detector;
 
-  localparam int CASES = 11;
+  localparam int CASES = 12;
   localparam int MAX_BEATS = 2048;
   localparam int K_REPORTS = 20;  // locked reports of an L-STF of 32 periods
   localparam int WATCHDOG = 20000;
@@ -96,6 +96,9 @@ module tb_detector;
   int verified;
   int first_idx;
   int pre_count;
+  int pre_first;  // first preemption candidate of the case
+  int pre_off;  // candidates off the phase of the case's mode 3 peak
+  int pre_phase = -1;  // that peak, -1 outside mode 3
   int false_starts;
   int reports;
   int xc_errors = 0;
@@ -119,7 +122,15 @@ module tb_detector;
         if (verified == 0) first_idx = int'(pk_idx);
         verified++;
       end
-      if (pre_valid) pre_count++;
+      if (pre_valid) begin
+        if (pre_count == 0) pre_first = int'(pre_idx);
+        pre_count++;
+        if (pre_phase >= 0 && ((int'(pre_idx) - pre_phase) & ((1 << case_log2) - 1)) != 0) begin
+          pre_off++;
+          $error("preemption candidate at sample %0d, off the peak phase of sample %0d", pre_idx,
+                 pre_phase);
+        end
+      end
       if (ev_false_start) false_starts++;
     end
   end
@@ -171,6 +182,8 @@ module tb_detector;
     load <= 1'b0;
     verified     = 0;
     pre_count    = 0;
+    pre_off      = 0;
+    pre_phase    = (mode == 3) ? low : -1;
     false_starts = 0;
     reports      = 0;
     for (int beat = 0; beat < beats; beat++) begin
@@ -195,6 +208,14 @@ module tb_detector;
           errors++;
           $error("case %0d: verified %0d times at %0d, expected at %0d", index, verified,
                  first_idx, low);
+        end
+      end
+      3: begin
+        // every candidate on the peak's phase, the first from the counter that leads
+        if (pre_count == 0 || pre_off != 0 || pre_first != high) begin
+          errors++;
+          $error("case %0d: %0d preemption candidates, %0d off the peak, first at %0d, expected %0d",
+                 index, pre_count, pre_off, pre_first, high);
         end
       end
       default: begin
