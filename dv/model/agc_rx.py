@@ -166,6 +166,28 @@ class Detector:
         right = self.xc_power[check + 1] if check + 1 < self.length else 0.0
         return max(left, right) > self.xc_power[check]
 
+    def preempt_from(self, position, accept):
+        """First preemption candidate at or after position whose index the sequencer
+        accepts, at accept or later: the first sample n whose counter reaches K_P, and the
+        sample among n - 2 to n + 1 with the largest M (units/detector.rst). Gives the
+        candidate and n."""
+        k_p = self.cfg.k_p
+        position = max(position, 2)
+        for n in position + np.nonzero(self.count[position:self.length - 1] >= k_p)[0]:
+            n = int(n)
+            left2, left, mid, right = self.xc_power[n - 2:n + 2]
+            if left2 > left and left2 > mid and left2 > right:
+                index = n - 2
+            elif left > mid and left >= right:
+                index = n - 1
+            elif right > mid:
+                index = n + 1
+            else:
+                index = n
+            if index >= accept:
+                return index, n
+        return None, None
+
     def verify_from(self, position, periods=None):
         """First verified main tone at or after position, and the sample of the verifying check."""
         periods = self.cfg.k_v if periods is None else periods
@@ -660,11 +682,12 @@ class Receiver:
                 # The default S1 word correlates with S_L every 64 samples, so the model
                 # looks for a preempting preamble only from the CEF on.
                 cef_start = result.boundary + 1 + self.cfg.r_s * self.cfg.n_s
-                following = self.verify_all(cef_start, self.cfg.k_p - 1)
+                following = self.preempt_all(cef_start)
+            # The new frame starts on the candidate, its chain's lock, and every chain's
+            # reports follow its own candidate.
             if following is not None and min(t for _, t in following if t is not None) < result.end:
                 self.preempt(result, min(t for _, t in following if t is not None))
-                found = [(n_m, None if n_m is None else n_m + self.cfg.n_l * self.cfg.k_v)
-                         for n_m, _ in following]
+                found = [(index, index) for index, _ in following]
             else:
                 self.release(result)
                 position = result.end
@@ -787,6 +810,23 @@ class Receiver:
                 segments.append((begin, scheduled))
         for begin, cfg in segments:
             found = [d.verify_from(begin, periods) for d in self.search(cfg)[1]]
+            if not all(t is None for _, t in found):
+                return found
+        return None
+
+    def preempt_all(self, cef_start):
+        """Each chain's first preemption candidate from the CEF on, taken when its index
+        lies at least 64 samples past the CEF start (units/frame_seq.rst), with the
+        configuration in force there and then with each scheduled one from the point where
+        it takes over, as verify_all. The chain whose counter reaches K_P first preempts."""
+        segments = [(cef_start, self.base_cfg)]
+        for begin, scheduled in self.schedule:
+            if begin <= cef_start:
+                segments = [(cef_start, scheduled)]
+            else:
+                segments.append((begin, scheduled))
+        for begin, cfg in segments:
+            found = [d.preempt_from(begin, cef_start + PERIOD) for d in self.search(cfg)[1]]
             if not all(t is None for _, t in found):
                 return found
         return None

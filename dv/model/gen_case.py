@@ -663,7 +663,7 @@ class Stimulus:
                 record["warn_value"] |= 1 << agc_rx.WARN_TRUNCATED
                 record["final_gi_missed"] = True
             if plan["preempt"] is not None:
-                record.update(error=agc_rx.ERR_PREEMPTED, blocks=self.blocks_before(plan))
+                record.update(error=agc_rx.ERR_PREEMPTED, blocks=self.blocks_before(plan, following))
                 record["warn_mask"] &= early
                 decided = plan["preempt"] + cfg.n_l - 1 + cfg.n_l * (cfg.k_p - 1)
             self.apply_dropout(plan, record, times, decided, early)
@@ -982,17 +982,19 @@ class Stimulus:
                     break
         return n_t
 
-    def blocks_before(self, plan):
+    def blocks_before(self, plan, following):
         """Blocks whose FFT window ends before the preempting preamble has recurred K_P
-        times. The report latency is a few beats, so no window may end near that point."""
+        times, or a period earlier for each possible early hit of its main path. The report
+        latency is a few beats, so no window may end near that point."""
         layout, cfg, stretch = plan["layout"], plan["cfg"], 1.0 + plan["channel"].sco
         n_w = self.expected_nt(plan["channel"], cfg) - agc_rx.CIR_MARGIN
         abort_rx = plan["preempt"] + cfg.n_l - 1 + cfg.n_l * (cfg.k_p - 1)
+        early = self.preempt_early_periods(following)[1] if following is not None else 0
         complete = 0
         for block in range(cfg.n_b):
             last_chip = layout.block_start(block) + agc_tx.BLOCK_LEN + agc_tx.GI_LEN + n_w - 1
             last_rx = plan["boundary"] + (last_chip - layout.boundary) / stretch
-            if abs(last_rx - abort_rx) < 128:
+            if abort_rx - cfg.n_l * early - 128 < last_rx < abort_rx + 128:
                 raise ValueError("block %d ends too close to the preemption point" % block)
             if last_rx < abort_rx:
                 complete += 1
@@ -1257,34 +1259,51 @@ class Stimulus:
         if "restart_start" in plan:
             return 0, 0
         cfg = plan["cfg"]
+        return self.early_runs(plan, self.start_index(plan) - cfg.n_l * cfg.k_v, (0,), cfg.k_v)
+
+    def preempt_early_periods(self, plan):
+        """Periods right before a preempting frame's L-STF in which a chain already has a
+        hit at a counter that the main path raises, from one sample before it to two after
+        it. Each one lets that counter reach K_P a period earlier, and the candidate still
+        lies on the main path (units/detector.rst), so the frame starts a period earlier.
+        Gives the most certain and the most possible such periods over the chains."""
+        cfg = plan["cfg"]
+        return self.early_runs(plan, self.start_index(plan) - cfg.n_l * cfg.k_v, (-1, 0, 1, 2),
+                               cfg.k_p - 1)
+
+    def early_runs(self, plan, first_peak, counters, limit):
+        """Most certain and most possible runs of periods right before first_peak, up to
+        limit, in which the counter at first_peak plus one of counters hits: a flag on the
+        sample before it, on it or on the sample after it."""
+        cfg = plan["cfg"]
         xc = self.search_correlation(cfg)
         verify = agc_config.field(cfg.words["DET0"], 31, 16)
         floor = agc_config.field(cfg.words["DET1"], 31, 16)
-        first_peak = self.start_index(plan) - cfg.n_l * cfg.k_v
         gain = agc_rx.PERIOD // cfg.n_l
         certain = possible = 0
         for chain in range(self.num_chains):
             samples = self.samples[chain].astype(complex)
             power = np.abs(xc[chain]) ** 2
-            runs = [0, 0]
-            for period in range(1, cfg.k_v + 1):
-                centre = first_peak - cfg.n_l * period
-                if LANES * ((centre - 1) // LANES - 7) < 1:
-                    break
-                ratio = 0.0
-                for n in (centre - 1, centre, centre + 1):
-                    window = slice(LANES * (n // LANES - 7), LANES * (n // LANES + 1))
-                    energy = np.sum(np.abs(samples[window]) ** 2)
-                    pair = np.sum(power[window] + power[window.start - 1:window.stop - 1])
-                    value = (power[n] + power[n - 1]) * 1024
-                    ratio = max(ratio, min(gain * value / max(verify * energy, 1e-9),
-                                           value / max(floor * pair, 1e-9)))
-                if ratio > 1.0 + HIT_MARGIN and runs[0] == period - 1:
-                    runs[0] = period
-                if ratio > 1.0 - HIT_MARGIN and runs[1] == period - 1:
-                    runs[1] = period
-            certain = max(certain, runs[0])
-            possible = max(possible, runs[1])
+            for counter in counters:
+                runs = [0, 0]
+                for period in range(1, limit + 1):
+                    centre = first_peak + counter - cfg.n_l * period
+                    if LANES * ((centre - 1) // LANES - 7) < 1:
+                        break
+                    ratio = 0.0
+                    for n in (centre - 1, centre, centre + 1):
+                        window = slice(LANES * (n // LANES - 7), LANES * (n // LANES + 1))
+                        energy = np.sum(np.abs(samples[window]) ** 2)
+                        pair = np.sum(power[window] + power[window.start - 1:window.stop - 1])
+                        value = (power[n] + power[n - 1]) * 1024
+                        ratio = max(ratio, min(gain * value / max(verify * energy, 1e-9),
+                                               value / max(floor * pair, 1e-9)))
+                    if ratio > 1.0 + HIT_MARGIN and runs[0] == period - 1:
+                        runs[0] = period
+                    if ratio > 1.0 - HIT_MARGIN and runs[1] == period - 1:
+                        runs[1] = period
+                certain = max(certain, runs[0])
+                possible = max(possible, runs[1])
         return certain, possible
 
     def model_frame(self, plan, regression=False):
@@ -1437,9 +1456,15 @@ class Stimulus:
 
             # A preempting frame starts on the preemption candidate. After a preempt_at cut the
             # abort time counts from the cut, and this frame's own delay moves its peaks later.
+            # After a preemption in the CEF or the data, where no counter is excluded, a hit
+            # just before the L-STF at a counter of the main path moves it a period earlier.
             if previous is not None and previous["error"] == agc_rx.ERR_PREEMPTED:
                 late = 0 if previous_plan["preempt"] is None else plan["first"] - previous_plan["preempt"]
-                row["start_low"] = row["start_high"] = int(round(previous["decided"])) + late - offset
+                early_certain = early_possible = 0
+                if previous_plan["preempt"] is not None:
+                    early_certain, early_possible = self.preempt_early_periods(plan)
+                row["start_low"] = int(round(previous["decided"])) + late - offset - cfg.n_l * early_possible
+                row["start_high"] = int(round(previous["decided"])) + late - offset - cfg.n_l * early_certain
             previous, previous_plan = record, plan
             if stage == "lstf":
                 rows.append(row)
