@@ -897,3 +897,22 @@ give the figures the model measured.
        ``agc_fw_cir`` fails on VDD and the row reads ``fail (VDD)``, and with no grid
        over the weight cells ``agc_fw_weights`` fails on VDD and VSS. make fails in
        both
+   * - R5-33
+     - ``preempt_cef_lead_counter`` (small build): a preamble right after a CEF cut at
+       144 chips. The metric of its first L-STF period pairs it with the old CEF and
+       gives chain 0's counter two samples after the new main path one hit more than
+       those beside it, so that counter reached ``K_P`` first, and the candidate taken
+       among its own sample and the two beside it missed the main path. The new frame
+       locked two samples late and ended with STREAM_COUNT. With 60 seeds and the cut
+       at 72, 96, 120, 144 and 171 chips, 28 of the 60 frames after the cut at 144 were
+       lost so (small build). The model took its candidates as verifications over
+       ``K_P`` periods and followed the same lock.
+     - high
+     - The candidate is the sample with the largest ``M`` among ``n - 2`` to ``n + 1``
+       in every state, which holds the main path whichever counter of its spread
+       reaches ``K_P`` first (``units/detector.rst``). The model takes its candidates by
+       that rule and starts the new frame on them, and a hit at a counter of the main
+       path in the period before the new L-STF lets the expected start come a period
+       early (``verification.rst``).
+     - ``preempt_cef_lead_counter`` (both builds); the detector unit test's case with
+       an extra hit two samples after the peak

@@ -193,7 +193,8 @@ never from the RTL.
   estimate on the same samples rather than with the transmitted offset, because the
   tone biases the L-STF autocorrelation of both.
 - A preempting frame's start index is the abort time of the frame before it, moved by
-  the preempting frame's own delay.
+  the preempting frame's own delay, and a period earlier for each early hit of its
+  main path (below).
 - A final GI cut after ``k`` of its 64 chips is expected as missed. Because it counts as
   missed below half its correlation gain, cases keep ``k`` at 24 or below.
 - An L-STF cut short never reaches its boundary. The frame ends with ``NO_BOUNDARY``
@@ -266,7 +267,15 @@ never from the RTL.
   with a hit on some chain moves the start one period earlier. A hit within 10 % of
   either threshold may go either way. A frame that starts on a preemption starts at the
   preempting candidate, the peak ``K_P - 1`` periods after the new preamble's first, or
-  the first such peak after the lock was lost.
+  the first such peak after the lock was lost. After a preemption in the CEF or the
+  data, a hit in the period before the new L-STF at a counter that its main path
+  raises, from one sample before it to two after it, lets that counter reach ``K_P`` a
+  period earlier, so the generator runs the same hit rule on those counters, and each
+  such period moves the start one period earlier. The model receiver takes each
+  chain's preemption candidate from the CEF on by the detector's rule: the first
+  sample whose counter reaches ``K_P``, and the sample with the largest ``M`` among the
+  two before it and the one after it. Its new frame starts on the candidate of the
+  chain that reaches ``K_P`` first, and each chain's reports follow its own candidate.
 - Every chain's main path has the same delay, so every ``MAIN_TONE`` entry is 0.
 - An ``either_tone`` case compares each chain's ``START_IDX + MAIN_TONE + FRAC_TIMING``
   (modulo 32 samples) with the model's within the ``FRAC_TIMING`` tolerance, and
@@ -1314,6 +1323,12 @@ the frame sequencer's checker or the sinks.
    * - ``preempt_cef``
      - second preamble in the CEF: terminator only, ``PREEMPTED``, frame 2 decoded
      - corner: preamble during the CEF
+     - both
+   * - ``preempt_cef_lead_counter``
+     - a CEF cut after 144 chips and a preamble at the next sample, whose first L-STF
+       period gives chain 0's counter two samples after the new main path one hit
+       ahead: frame 2 starts a period early on its main path and is decoded exactly
+     - corner: preamble during the CEF, R5-33
      - both
    * - ``lstf_restart``
      - a preamble starts 3 periods and 23 chips into another L-STF, which stops after

@@ -154,20 +154,28 @@ consecutive samples, because ``P`` and ``hit`` each widen it, and these can stra
 beat. A counter that reaches ``K_P`` at most four samples after the previous beat's
 report is therefore taken as the same peak and not reported. Otherwise its own
 ``pre_idx`` could overwrite the pending candidate between the report and ``take``,
-and the new frame would lock up to two samples late. ``pre_idx`` is the sample among
-``n - 1``, ``n`` and ``n + 1`` with the largest ``M``, and it is kept as the pending
-preemption candidate. While the detector is in LOCK with ``hold`` high, the locked
-phase and the three phases on either side are excluded, because ``P`` and ``hit``
-spread a peak over that range. ``take`` moves the detector to LOCK on the pending
-candidate, and its first report comes one period after ``pre_idx``. The sequencer
-decides whether a ``pre_valid`` preempts the frame.
+and the new frame would lock up to two samples late. While the detector is in LOCK
+with ``hold`` high, the locked phase and the three phases on either side are excluded,
+because ``P`` and ``hit`` spread a peak over that range. ``take`` moves the detector to
+LOCK on the pending candidate, and its first report comes one period after
+``pre_idx``. The sequencer decides whether a ``pre_valid`` preempts the frame.
 
-A main path two samples after the locked phase raises the counters from one sample
-before it to two after it, and only the last of these lies past the exclusion. Its
-``n - 1`` to ``n + 1`` miss the main path, so the new frame would lock two samples late
-and fail its STF check. The counter four samples after the locked phase therefore also
-looks at ``n - 2``, which becomes ``pre_idx`` when its ``M`` is larger than that of the
-other three.
+``pre_idx`` is the sample among ``n - 2`` to ``n + 1`` with the largest ``M``, in every
+state, where ``n`` is the sample of the reporting counter, and it is kept as the
+pending preemption candidate. ``n - 2`` is taken only when its ``M`` is larger than
+that of the other three; among ``n - 1`` to ``n + 1`` a tie goes to ``n``, and then to
+``n - 1``. A counter hits on a flag at ``n - 1``, ``n`` or ``n + 1``, and a flag at
+``f`` comes from a large ``M`` at ``f`` or ``f - 1``, so the main path lies among these
+four samples whichever counter of its spread reports. A main path at ``p`` with flags
+at ``p`` and ``p + 1`` raises the counters from ``p - 1`` to ``p + 2``, which count the
+same peak, and any of them can reach ``K_P`` first when a single hit in an earlier
+period advanced it. The first period of a new L-STF is such a period, because its
+metric pairs the new preamble with the signal before it. When the counter at ``p + 2``
+leads, ``n - 1`` to ``n + 1`` would miss the main path, the new frame would lock two
+samples late and fail its STF check. The same holds under ``hold`` for a main path two
+samples after the locked phase, whose only counter past the exclusion lies at
+``p + 2``. A lead of one period moves the candidate and the new frame's start one
+period earlier, on the same phase.
 
 The exclusion costs a preamble that arrives during an L-STF with its main path one or
 two samples before the locked phase or one after it. Such a preamble raises only
@@ -331,7 +339,12 @@ and no preemption report, that a candidate made by a noise spike is released and
 preamble starting 40 samples after the spike verifies at its first peak plus
 ``N_L K_V``, that a one-sample step in the L-STF still verifies at the same index, and
 that an L-STF at -5 dB verifies on a recurrence of its first peak within one sample.
-Two more L-STF cases put the locked peak on lane 0 and on lane 7 of a beat. At
+Two more L-STF cases put the locked peak on lane 0 and on lane 7 of a beat. In
+another, one period of ``S_L`` that ends three chips into the L-STF gives the counters
+two to five samples after its phase one hit ahead, so the counter two samples after
+the peak reaches ``K_P`` first, a period before the others. Every preemption candidate
+must lie on the peak's phase, and the first at the peak ``K_P - 2`` periods after the
+first one. At
 ``N_L = 32`` the test repeats the noise, spike, one-sample step and weak L-STF cases,
 the last at 0 dB. On every report the testbench compares ``pk_xc``, ``pk_xc_prev`` and
 ``pk_xc_next`` with the saturated ``XA`` that ``gen.py`` computes from the same input
