@@ -1458,19 +1458,19 @@ Layout per unit
      - yes
      - 60ab33e
    * - ``agc_detector``
-     - 47,028
-     - 49,321
+     - 46,973
+     - 49,564
      - 0
-     - 7,011
+     - 7,013
      - 42
-     - 1382
-     - 30
-     - 2321
-     - 21
+     - 1367
+     - 31
+     - 2310
+     - 24
      - 0
      - pass
      - yes
-     - b1a24bb
+     - 573f257
    * - ``agc_chan_est_stats``
      - 76,139
      - 81,948
@@ -1653,10 +1653,20 @@ their rows as blocks. Each run took one to three minutes from synthesis to the e
 the check and peaked at 1.0 GB resident or less, and every check passed with the
 reference's x held to its value.
 
-Rows on 52a14fc, b1a24bb and d538e43 come from the release's RTL, laid out with
-``make pnr-unit`` on two cores, two units at a time: ``agc_detector``, ``agc_regs`` and
-the new ``agc_fw_track_start`` and ``agc_regs_fold``. Those trees differ from each
-other only outside ``rtl/`` and ``syn/``.
+Rows on 52a14fc and d538e43 come from the release's RTL, laid out with ``make
+pnr-unit`` on two cores, two units at a time: ``agc_regs`` and the new
+``agc_fw_track_start`` and ``agc_regs_fold``. Those trees differ from each other only
+outside ``rtl/`` and ``syn/``.
+
+The row on 573f257 is ``agc_detector`` with the preemption candidate taken among
+``n - 2`` to ``n + 1`` in every state (``units/detector.rst``), laid out again with
+``make pnr-unit UNIT=agc_detector PNR_CORES=3``. The detector is a block of
+``agc_front_end``, so the run is routed up to M6, and the same run gives its row among
+the front end's blocks (Sub-units as blocks). It took 4 minutes 10 seconds from
+synthesis to the end of the check and peaked at 1.1 GB resident. Against the block
+layout of the RTL before the change (1f7042c), synthesis gave 55 cells fewer and
+layout 308 fewer, and setup at WC gained 15 ps. The row it replaces here (b1a24bb) was
+routed up to M7. No ECO or metal change was made on any of these layouts.
 
 Rows on e212ea8 (``agc_derot_resamp``, ``agc_resamp_buffer`` and
 ``agc_resamp_farrow``) were laid out again with ``make pnr-unit`` on two cores, one unit
@@ -2814,9 +2824,10 @@ forward engine, which lost it), 9 ps in hold slack, 266 cells or 23 um^2. The ta
 also holds the weight cell as a block of the weight engine, and six of the eight
 sub-units of the front end, laid out as its blocks and routed up to M6. The other two,
 ``agc_cfo_sco_est`` and ``agc_frame_seq``, have their rows under Layout per unit. The
-front end itself has not been laid out whole. The runs of both ``agc_golay_corr`` sets,
-``agc_detector`` and ``agc_derot_resamp`` had the process limit at 12 GB, with resident
-memory watched as above, and peaked at 1.5 GB resident.
+front end itself has not been laid out whole. The runs of both ``agc_golay_corr`` sets
+and ``agc_derot_resamp`` had the process limit at 12 GB, with resident memory watched
+as above, and peaked at 1.5 GB resident. The run of ``agc_detector`` on 573f257 had the
+default limit of 8 GB and peaked at 1.1 GB.
 
 .. list-table::
    :header-rows: 1
@@ -3544,19 +3555,19 @@ memory watched as above, and peaked at 1.5 GB resident.
    * - ``agc_front_end``
      - ``u_detector`` of each chain
      - ``agc_detector``
-     - 47,028
-     - 49,872
+     - 46,973
+     - 49,564
      - 0
-     - 7,014
+     - 7,013
      - 42
-     - 1352
-     - 25
-     - 2307
-     - 18
+     - 1367
+     - 31
+     - 2310
+     - 24
      - 0
      - pass
      - yes
-     - 1f7042c
+     - 573f257
    * - ``agc_front_end``
      - ``u_derot_resamp`` of each chain
      - ``agc_derot_resamp``
