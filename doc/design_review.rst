@@ -905,8 +905,9 @@ give the figures the model measured.
        among its own sample and the two beside it missed the main path. The new frame
        locked two samples late and ended with STREAM_COUNT. With 60 seeds and the cut
        at 72, 96, 120, 144 and 171 chips, 28 of the 60 frames after the cut at 144 were
-       lost so (small build). The model took its candidates as verifications over
-       ``K_P`` periods and followed the same lock.
+       lost so in the small build, and with the cut at 144, 24 of 60 in the large build.
+       The model took its candidates as verifications over ``K_P`` periods and followed
+       the same lock.
      - high
      - The candidate is the sample with the largest ``M`` among ``n - 2`` to ``n + 1``
        in every state, which holds the main path whichever counter of its spread
@@ -915,4 +916,5 @@ give the figures the model measured.
        path in the period before the new L-STF lets the expected start come a period
        early (``verification.rst``).
      - ``preempt_cef_lead_counter`` (both builds); the detector unit test's case with
-       an extra hit two samples after the peak
+       an extra hit two samples after the peak. After the change all 300 frames of the
+       small build's sweep and the 60 of the large build's are received exactly.
