@@ -123,7 +123,7 @@ layout figures are in `doc/implementation.rst`.
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | 8 of 8 pass on tree 8e3108c, the same checks; the run of all six together in a call of its own, 10.7 GB | one test passes, outputs known | `make gate` |
 | gate-level runs on the whole-top netlist of `make synth`, four-state from X: `clean_qpsk`, `clean_qam16`, `reset_mid_traffic`, `reset_lstf` | 4 of 4 pass on tree c3a134e, port trace equal to the RTL run, control outputs of the top and its six units known after reset; `clean_qpsk` in 46 s | not run | one test passes, outputs known | `make gate-top` |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 3,320,393 cells, 491,681 um^2, +51 ps, +124 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps, +3 ps, two runs on an earlier tree (known issue) | 220 MHz | `make synth` |
-| layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed, and 5 units whole with their sub-units as blocks (the three FFT engines, `agc_fw_cir`, `agc_fw_weights`): setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +1.4 ps (WC) and +2.8 ps (BC), 0 DRC, every routed netlist proved equal; the six units changed on this tree laid out on it | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
+| layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed, and 5 units whole with their sub-units as blocks (the three FFT engines, `agc_fw_cir`, `agc_fw_weights`): setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +1.4 ps (WC) and +2.8 ps (BC), 0 DRC, every routed netlist proved equal; the seven units changed on this tree laid out on it | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
 | `.ci/run` on a fresh clone with an empty HOME, eight cores | 23 min 58 s and 149 CPU-minutes, passed | | about 30 min, at most 160 CPU-min | `.ci/run` |
 
 The BER figures come from a few hundred to a few thousand bit errors each, so they show
@@ -135,7 +135,7 @@ and false-start figures (trees fc45058 and earlier), the small top's synthesis a
 gate-level runs (trees 51bbc4c and c3a134e), the unit gate-level runs and the large
 top's synthesis predate this tree's changes to the channel estimator's noise variance
 and main tap, the back end's descriptor queue and start rule, and the front end's
-dropped-cycle count and estimator clear, and were not run again.
+dropped-cycle count, estimator clear and preemption candidate, and were not run again.
 
 ## Known issues
 
@@ -154,11 +154,12 @@ cases are listed with their figures and traced causes in `dv/tests/known_issues.
 - A chain whose own lock lies past the CIR window's end is checked at lag 0 alone, and one ahead of `-W_P` is cut from `-W_P`; chains are not moved onto a common sample, so a path keeps its whole-sample distance from the main path.
 - The random case draw cuts a final GI after up to 24 chips and expects it missed, while with `n_t` of -2 or less the GI test can find such a GI (`doc/interface.rst`, Status records); the drawn seeds were not checked for it.
 - A preamble joined within two samples of a locked L-STF phase does not preempt, and the frame usually ends NO_BOUNDARY, flagged `LONG_LSTF` when the new L-STF starts four or more periods late.
+- The model starts a preempting frame's other chains on their own preemption candidates, where the RTL drops them and lets each verify again one to two periods later, so the model's AC and stage-1 reports of such a chain can begin earlier than the RTL's; where a hit before the new L-STF is uncertain, `START_IDX` is checked within the range of periods it allows, not on the main path's phase.
 - Detection at -5 dB meets 99 % but misses 12 (small) and 9 (large) of 2,000 frames on some stream; detection at `N_L = 32` is not specified at -5 dB.
 - The L-STF's normal exit rests on the reference detector's reports, with a proved watchdog behind it (`dv/formal/notes.rst`).
 - Layout covers 91 units, sub-units and FFT stage sets of the small build and five units at the large build's parameters, and the three FFT engines, `agc_fw_cir` and `agc_fw_weights` whole with their sub-units as blocks; the whole top, the rest of the large build and the logic around the sub-units of `agc_front_end` (its run did not finish placement), `agc_fft_weights` and `agc_eq_demap` are not laid out.
 - The large top is not synthesized on this tree: its back end alone (4,632,499 cells) meets the timer by 142 ps but misses the layout estimate by 5 ps, and the run of the rest stopped out of memory under the 14 GB limit; the figures in the table predate the decision update, the drift noise, the smaller copy alignment and the table snapshot; the small top's figures (+51 ps in the timer) come from tree 51bbc4c, before this tree's changes to the channel estimator, the back end's control and the front end, whose units meet the clock alone and after layout; the apply array, `agc_eq_record` and `agc_eq_llr_lane` alone miss the timer by up to 217 ps but meet it after layout.
-- Gate-level runs are zero-delay; the unit netlists predate this tree's changes to the back end, the equalizer, the estimator and the registers (the large build's on tree 8e3108c, the small build's earlier), the large whole top was not run, and the whole-top netlist runs without most unit checkers and the cover points.
+- Gate-level runs are zero-delay; the unit netlists predate this tree's changes to the back end, the equalizer, the estimator, the registers and the detector's preemption candidate (the large build's on tree 8e3108c, the small build's earlier), the large whole top was not run, and the whole-top netlist runs without most unit checkers and the cover points.
 - `fakeregfile_128x64` is not used, because the router leaves violations at its pins, so arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the area.
 - `agc_fw_track_edge` has weight cells of its own (248,164 cells with the drift noise, small build) instead of sharing the frame's.
 - A new `S_L` or `N_L` applied during a frame loads only when the detectors are idle.
