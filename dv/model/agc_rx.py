@@ -740,13 +740,7 @@ class Receiver:
     def verify_quiet(self, position, last):
         """verify_all with the quiet window after a frame: a verification whose report index
         lies at or before last is dropped, and its chain re-arms from the next sample."""
-        segments = [(position, self.base_cfg)]
-        for begin, scheduled in self.schedule:
-            if begin <= position:
-                segments = [(position, scheduled)]
-            else:
-                segments.append((begin, scheduled))
-        for begin, cfg in segments:
+        for begin, cfg in self.segments(position):
             found = []
             for detector in self.search(cfg)[1]:
                 n_m, when = detector.verify_from(begin)
@@ -798,17 +792,23 @@ class Receiver:
             self.searches[key] = (xc, detectors)
         return self.searches[key]
 
-    def verify_all(self, position, periods=None):
-        """Searches with the configuration in force at position, then with each scheduled
-        configuration from the point where it takes over, because a new S_L or N_L
-        reloads the search correlator."""
+    def segments(self, position):
+        """The configuration in force at position, then each scheduled one from the point
+        where it takes over, as (begin, cfg) pairs, because a new S_L or N_L reloads the
+        search correlator."""
         segments = [(position, self.base_cfg)]
         for begin, scheduled in self.schedule:
             if begin <= position:
                 segments = [(position, scheduled)]
             else:
                 segments.append((begin, scheduled))
-        for begin, cfg in segments:
+        return segments
+
+    def verify_all(self, position, periods=None):
+        """Searches with the configuration in force at position, then with each scheduled
+        configuration from the point where it takes over, because a new S_L or N_L
+        reloads the search correlator."""
+        for begin, cfg in self.segments(position):
             found = [d.verify_from(begin, periods) for d in self.search(cfg)[1]]
             if not all(t is None for _, t in found):
                 return found
@@ -819,13 +819,7 @@ class Receiver:
         lies at least 64 samples past the CEF start (units/frame_seq.rst), with the
         configuration in force there and then with each scheduled one from the point where
         it takes over, as verify_all. The chain whose counter reaches K_P first preempts."""
-        segments = [(cef_start, self.base_cfg)]
-        for begin, scheduled in self.schedule:
-            if begin <= cef_start:
-                segments = [(cef_start, scheduled)]
-            else:
-                segments.append((begin, scheduled))
-        for begin, cfg in segments:
+        for begin, cfg in self.segments(cef_start):
             found = [d.preempt_from(begin, cef_start + PERIOD) for d in self.search(cfg)[1]]
             if not all(t is None for _, t in found):
                 return found

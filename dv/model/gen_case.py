@@ -1463,8 +1463,9 @@ class Stimulus:
                 early_certain = early_possible = 0
                 if previous_plan["preempt"] is not None:
                     early_certain, early_possible = self.preempt_early_periods(plan)
-                row["start_low"] = int(round(previous["decided"])) + late - offset - cfg.n_l * early_possible
-                row["start_high"] = int(round(previous["decided"])) + late - offset - cfg.n_l * early_certain
+                candidate = int(round(previous["decided"])) + late - offset
+                row["start_low"] = candidate - cfg.n_l * early_possible
+                row["start_high"] = candidate - cfg.n_l * early_certain
             previous, previous_plan = record, plan
             if stage == "lstf":
                 rows.append(row)
