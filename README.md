@@ -124,7 +124,7 @@ layout figures are in `doc/implementation.rst`.
 | gate-level runs on the whole-top netlist of `make synth`, four-state from X: `clean_qpsk`, `clean_qam16`, `reset_mid_traffic`, `reset_lstf` | 4 of 4 pass on tree c3a134e, port trace equal to the RTL run, control outputs of the top and its six units known after reset; `clean_qpsk` in 46 s | not run | one test passes, outputs known | `make gate-top` |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 3,320,393 cells, 491,681 um^2, +51 ps, +124 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps, +3 ps, two runs on an earlier tree (known issue) | 220 MHz | `make synth` |
 | layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed, and 5 units whole with their sub-units as blocks (the three FFT engines, `agc_fw_cir`, `agc_fw_weights`): setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +1.4 ps (WC) and +2.8 ps (BC), 0 DRC, every routed netlist proved equal; the seven units changed on this tree laid out on it | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
-| `.ci/run` on a fresh clone with an empty HOME, eight cores | 23 min 56 s and 157 CPU-minutes, passed | | about 30 min, at most 160 CPU-min | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME, eight cores | 20 min 27 s and 133 CPU-minutes, passed | | about 30 min, at most 160 CPU-min | `.ci/run` |
 
 The BER figures come from a few hundred to a few thousand bit errors each, so they show
 the order of the loss, not a tight bound. Detection and false starts are counted on
