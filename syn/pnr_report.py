@@ -1,4 +1,8 @@
-"""Prints the layout figures of each unit folder under build/pnr, one line a unit."""
+"""Prints the layout figures of each unit folder under build/pnr, one line a unit.
+
+With --rst first, the rows are printed as the body of a reStructuredText list-table
+instead, for doc/implementation.rst.
+"""
 
 import json
 import sys
@@ -30,7 +34,7 @@ def unit_row(folder):
         return {"unit": folder.name, "closed": "no"}, [f"{synthesis}"]
     reports = folder / "reports" / "asap7" / top / "base"
     logs = folder / "logs" / "asap7" / top / "base"
-    row = {"unit": folder.name}
+    row = {"unit": folder.name, "synth_cells": read_pairs(synthesis).get("cells")}
 
     # LAYOUT SUMMARY
     summary_path = reports / "6_summary.txt"
@@ -93,8 +97,47 @@ def unit_row(folder):
     return row, missing
 
 
+RST_HEADER = ["unit and parameters", "cells after synthesis", "cells", "macros", "area (um^2)",
+              "utilization (%)", "setup WC", "hold WC", "setup BC", "hold BC", "DRC",
+              "equivalence", "closed"]
+
+
+def rst_name(folder_name):
+    """agc_fifo.DATA_W-384.DEPTH_LOG2-8 -> ``agc_fifo`` ``DATA_W=384 DEPTH_LOG2=8``"""
+    words = folder_name.split(".")
+    params = " ".join(word.replace("-", "=", 1) for word in words[1:])
+    return f"``{words[0]}``" + (f" ``{params}``" if params else "")
+
+
+def rst_value(value, grouped=False):
+    if isinstance(value, float):
+        return f"{value:.0f}" if abs(value) >= 100 else f"{value:.1f}"
+    if grouped and value is not None and str(value).isdigit():
+        return f"{int(value):,}"
+    return "-" if value is None else str(value)
+
+
+def print_rst(rows):
+    print(".. list-table::")
+    print("   :header-rows: 1")
+    print()
+    for index, title in enumerate(RST_HEADER):
+        print(f"   {'*' if index == 0 else ' '} - {title}")
+    for row in rows:
+        values = [rst_name(row["unit"]), rst_value(row.get("synth_cells"), True),
+                  rst_value(row.get("cells"), True), rst_value(row.get("macros")),
+                  rst_value(row.get("area_um2"), True), rst_value(row.get("util_%")),
+                  rst_value(row.get("setup_WC")), rst_value(row.get("hold_WC")),
+                  rst_value(row.get("setup_BC")), rst_value(row.get("hold_BC")),
+                  rst_value(row.get("drc")), rst_value(row.get("equivalence")),
+                  rst_value(row.get("closed"))]
+        for index, value in enumerate(values):
+            print(f"   {'*' if index == 0 else ' '} - {value}")
+
+
 def main():
-    folders = [Path(name) for name in sys.argv[1:]]
+    rst = sys.argv[1:2] == ["--rst"]
+    folders = [Path(name) for name in sys.argv[1 + rst:]]
     if not folders:
         print("no unit folder given")
         return 1
@@ -104,6 +147,12 @@ def main():
         row, missing = unit_row(folder)
         rows.append(row)
         problems += [f"{folder.name}: missing {item}" for item in missing]
+
+    if rst:
+        print_rst(rows)
+        for problem in problems:
+            print(problem, file=sys.stderr)
+        return 0 if all(row.get("closed") == "yes" for row in rows) and not problems else 1
 
     widths = {column: max(len(column), *(len(str(row.get(column, "-"))) for row in rows))
               for column in COLUMNS}
