@@ -58,38 +58,77 @@ PNR_UNITS += agc_fft_sdf:STRIDE_LOG2=2,IN_DW=23,OUT_DW=24,ROT_BIT=4 agc_fft_twid
 
 # Units of the large build whose parameters differ from the small build's.
 PNR_UNITS += agc_fw_track_start:NUM_CHAINS=4 agc_eq_packer:NUM_STREAMS=4 agc_eq_record:NUM_STREAMS=4 \
-             agc_fw_buffer:NUM_CHAINS=4,BUF_BLOCKS=8 agc_timing_regress:NUM_CHAINS=4
+             agc_fw_buffer:NUM_CHAINS=4,BUF_BLOCKS=8 agc_timing_regress:NUM_CHAINS=4 \
+             agc_cfo_sco_est:NUM_CHAINS=4 agc_frame_seq:NUM_CHAINS=4,NUM_STREAMS=4 \
+             agc_eq_output:NUM_STREAMS=4 agc_regs:NUM_CHAINS=4,NUM_STREAMS=4 \
+             agc_fw_control:NUM_CHAINS=4,BUF_BLOCKS=8,FEED_ROUNDS=2,START_GAP=255 \
+             agc_fw_delay_rot:NUM_STREAMS=4
+
+# The back end's control at the start gap that agc_fft_weights gives it in the small build.
+PNR_UNITS += agc_fw_control:START_GAP=0
+
+# The decision update of the tracker, past 40,000 cells, which one run of the flow takes
+# whole, and the rounding stage of the tracker bins' engine.
+PNR_UNITS += agc_fw_track_update agc_fft_round:IN_DW=23,OUT_W=19
+
+# Units that only the large build has: the copy alignment of the channel estimator and
+# the 4x4 weight cell with its three stages.
+PNR_UNITS += agc_chan_est_align agc_fw_quad_output agc_fw_quad_gram agc_fw_quad_schur
 
 # A unit with blocks comes after them.
 PNR_UNITS += agc_fw_track_edge agc_fft512:SCALE_LOG2=2 agc_ifft512 agc_cir_fft agc_fw_cir \
-             agc_fw_weights agc_front_end
+             agc_fw_weights agc_front_end agc_fw_quad_cell agc_fft512:OUT_W=19,SCALE_LOG2=2 agc_eq_track
 
 # Settings of the flow for one unit. The die of agc_frame_seq is set by its 2,633 port
 # bits, which do not fit the perimeter at the default utilization.
 PNR_VARS_agc_frame_seq = CORE_UTILIZATION=15
+
+# The copy alignment of the large build has 19,412 port bits, for which every second
+# track of its die's perimeter (13,048 places) is too few, so its pins take every track.
+PNR_VARS_agc_chan_est_align = 'PLACE_PINS_ARGS=-min_distance 1 -min_distance_in_tracks'
 
 # Hold met after CTS on placement estimates fell to -0.5 ps at WC after routing, on
 # an input captured straight into a flop, so repair keeps 10 ps in hand.
 PNR_VARS_agc_chan_est = HOLD_SLACK_MARGIN=10
 
 # The detailed router reserves address space for a grid of the whole die. Under a 6 GB
-# process limit that reservation failed for dies of 532 um and more, and under 12 GB for
-# 688 um, although the whole run of either unit below then peaked at 1.3 GB resident.
-# These units therefore raise the limit. The utilizations come from the runs under the
-# lower limits, which shrank the dies: the units made of large blocks fill more of their
-# core, and the weight cell, eight of which make up the weight engine, is packed more
-# tightly. At 75 % the weight engine left too few tracks between a cell and the die edge
-# for the cell's bus, so it fills 60 %. The CIR engine stays at the default, because at
-# 55 % the buses between its stages overflowed global routing.
-PNR_VARS_agc_fw_weight_cell = CORE_UTILIZATION=55
-PNR_VARS_agc_fw_cir         = CORE_UTILIZATION=75 $(PNR_NO_IR_DROP)
-PNR_VARS_agc_fw_weights     = CORE_UTILIZATION=60
-PNR_MEM_KB_agc_fw_cir       = 20000000
-PNR_MEM_KB_agc_fw_weights   = 12000000
+# process limit that reservation failed for dies of 532 um and more, under 8 GB for
+# 447 um, and under 12 GB for 688 um, although the whole run of each unit then peaked
+# at 1.5 GB resident or less. The units below therefore raise the limit, and units made
+# of large blocks fill more of their core, which shrinks the die. At 75 % the weight
+# engine left too few tracks between a cell and the die edge for the cell's bus, so it
+# fills 60 %, and the band-edge unit, of a factor and two weight cells, does the same.
+# The weight cell, eight of which make up the weight engine, is packed at 55 %. The CIR
+# engine stays at the default, because at 55 % the buses between its stages overflowed
+# global routing. The two engines of the tracker bins, 318 um square each, did not fit a
+# square core at 75 %, so that core is half as high as it is wide.
+PNR_VARS_agc_fw_weight_cell  = CORE_UTILIZATION=55
+PNR_VARS_agc_fw_cir          = CORE_UTILIZATION=75 $(PNR_NO_IR_DROP)
+PNR_VARS_agc_fw_weights      = CORE_UTILIZATION=60
+PNR_VARS_agc_fw_track_edge   = CORE_UTILIZATION=60
+PNR_VARS_agc_eq_track        = CORE_UTILIZATION=75 CORE_ASPECT_RATIO=0.5 $(PNR_NO_IR_DROP)
+PNR_MEM_KB_agc_fw_cir        = 20000000
+PNR_MEM_KB_agc_fw_weights    = 12000000
+PNR_MEM_KB_agc_fw_track_edge = 12000000
+PNR_MEM_KB_agc_eq_track      = 20000000
 
-# The front end's blocks take 315,000 um^2, like the CIR unit's engines.
-PNR_VARS_agc_front_end      = CORE_UTILIZATION=75
-PNR_MEM_KB_agc_front_end    = 20000000
+# Large flat logic: the router of the copy alignment (267,000 cells) stopped under 8 GB
+# at 5.2 GB resident, and the 4x4 weight cell has 283,518 cells of its own around its
+# blocks, on a die of 646 um, past the 447 um that stopped under 8 GB.
+PNR_MEM_KB_agc_chan_est_align = 16000000
+PNR_MEM_KB_agc_fw_quad_cell   = 20000000
+
+# The front end is laid out with its four large sub-units as blocks, ten instances in the
+# small build that take 286,000 um^2, and its other four sub-units flat among them. Its
+# own signals cross a block on M7 alone, which runs vertically, so every horizontal run
+# between blocks takes a channel. With all eight sub-units as blocks (15 instances) at
+# 75 % utilization, global routing overflowed by 4.3 million tracks, and at 50 % by
+# 38,000: the small sub-units bring 590 to 3,000 pins each on blocks of 60 to 116 um. At
+# 50 % with the four large blocks the overflow left in global routing was 5 tracks. The
+# die of 775 um runs under a limit of 32 GB, as the router's grid grows with the die,
+# and the run peaked at 3.4 GB resident.
+PNR_VARS_agc_front_end      = CORE_UTILIZATION=50
+PNR_MEM_KB_agc_front_end    = 32000000
 PNR_UNIT_MEM_KB             = $(or $(PNR_MEM_KB_$(UNIT)),$(PNR_MEM_KB))
 
 # The final report's IR drop analysis stops on a layer without resistance, and the
@@ -119,6 +158,16 @@ PNR_BLOCKS_agc_fft512 = agc_fft_sdf:ROT_BIT=7 agc_fft_sdf:STRIDE_LOG2=4,IN_DW=17
                         agc_fft_lanes:SPAN_LOG2=1,IN_DW=23,OUT_DW=23,HALVE=1 agc_fft_w8:DW=23 \
                         agc_fft_lanes:SPAN_LOG2=0,IN_DW=23,OUT_DW=23,HALVE=1 agc_fft_round:IN_DW=23
 
+# The engine of the equalizer's tracker bins differs from that of agc_fft_weights in its
+# output width alone, which only its rounding stage takes. A block list named after an
+# entry (its folder name with dots and dashes turned into underscores) serves that entry
+# alone, in place of the list named after the module.
+PNR_BLOCKS_agc_fft512_OUT_W_19_SCALE_LOG2_2 = $(filter-out agc_fft_round:%,$(PNR_BLOCKS_agc_fft512)) \
+                                              agc_fft_round:IN_DW=23,OUT_W=19
+
+# The tracker bins have their two engines as blocks, which hold blocks of their own.
+PNR_BLOCKS_agc_eq_track = agc_fft512:OUT_W=19,SCALE_LOG2=2
+
 # The stages of the inverse engine at its default parameters, as agc_eq_demap gives them.
 PNR_BLOCKS_agc_ifft512 = agc_fft_sdf:IN_DW=22,OUT_DW=22,HALVE=1 \
                          agc_fft_sdf:STRIDE_LOG2=4,IN_DW=22,OUT_DW=22,HALVE=1,ROT_BIT=7,CONJ=1 \
@@ -142,9 +191,12 @@ PNR_BLOCKS_agc_cir_fft = agc_fft_twiddle:DW=23 agc_fft_sdf:STRIDE_LOG2=2,IN_DW=2
 PNR_BLOCKS_agc_fw_cir     = agc_cir_fft
 PNR_BLOCKS_agc_fw_weights = agc_fw_weight_cell
 
-# Every sub-unit of the front end, of each chain and shared.
-PNR_BLOCKS_agc_front_end = agc_input_cond agc_golay_corr:MAX_LOG2=6 agc_golay_corr:MAX_LOG2=8 agc_detector \
-                           agc_derot_resamp agc_cfo_sco_est agc_timing_regress agc_frame_seq
+# The 4x4 weight cell has its Gram, Schur and output stages as blocks.
+PNR_BLOCKS_agc_fw_quad_cell = agc_fw_quad_gram agc_fw_quad_schur agc_fw_quad_output
+
+# The large sub-units of each chain of the front end: the search and slot correlators,
+# the detector and the derotator with its resampler.
+PNR_BLOCKS_agc_front_end = agc_golay_corr:MAX_LOG2=6 agc_golay_corr:MAX_LOG2=8 agc_detector agc_derot_resamp
 
 pnr_comma := ,
 pnr_module = $(firstword $(subst :, ,$(1)))
@@ -159,14 +211,15 @@ pnr_name   = $(subst .,_,$(subst -,_,$(call pnr_tag,$(1))))
 PNR_BLOCK_ENTRIES = $(sort $(foreach list,$(filter PNR_BLOCKS_%,$(.VARIABLES)),$($(list))))
 PNR_UNIT_ENTRY    = $(UNIT)$(if $(strip $(UNIT_PARAMS)),:$(subst $(syn_space),$(pnr_comma),$(strip $(UNIT_PARAMS))))
 PNR_BLOCK_NAME    = $(call pnr_name,$(PNR_UNIT_ENTRY))
-PNR_SELF_VARS     = $(if $(filter $(PNR_UNIT_ENTRY),$(PNR_BLOCK_ENTRIES)),$(if $(PNR_BLOCKS_$(UNIT)),,MAX_ROUTING_LAYER=M6)) \
-                    $(if $(PNR_BLOCKS_$(UNIT)),PDN_TCL=$(CURDIR)/syn/pnr_pdn_blocks.tcl \
+PNR_SELF_VARS     = $(if $(filter $(PNR_UNIT_ENTRY),$(PNR_BLOCK_ENTRIES)),$(if $(PNR_UNIT_BLOCKS),,MAX_ROUTING_LAYER=M6)) \
+                    $(if $(PNR_UNIT_BLOCKS),PDN_TCL=$(CURDIR)/syn/pnr_pdn_blocks.tcl \
                       POST_PDN_TCL=$(CURDIR)/syn/pnr_pdn_check.tcl)
 
-PNR_BLOCK_MODULES = $(sort $(foreach entry,$(PNR_BLOCKS_$(UNIT)),$(call pnr_module,$(entry))))
-PNR_BLOCK_FILES   = $(foreach entry,$(PNR_BLOCKS_$(UNIT)), \
+PNR_UNIT_BLOCKS   = $(or $(PNR_BLOCKS_$(PNR_BLOCK_NAME)),$(PNR_BLOCKS_$(UNIT)))
+PNR_BLOCK_MODULES = $(sort $(foreach entry,$(PNR_UNIT_BLOCKS),$(call pnr_module,$(entry))))
+PNR_BLOCK_FILES   = $(foreach entry,$(PNR_UNIT_BLOCKS), \
                       $(CURDIR)/$(PNR_ROOT)/$(call pnr_tag,$(entry))/results/asap7/$(call pnr_module,$(entry))/base/$(call pnr_name,$(entry)))
-PNR_BLOCK_VARS    = $(if $(PNR_BLOCKS_$(UNIT)), \
+PNR_BLOCK_VARS    = $(if $(PNR_UNIT_BLOCKS), \
                       'PNR_BLOCK_LEFS=$(addsuffix .lef,$(PNR_BLOCK_FILES))' \
                       'PNR_BLOCK_WC_LIBS=$(addsuffix _WC.lib,$(PNR_BLOCK_FILES))' \
                       'PNR_BLOCK_BC_LIBS=$(addsuffix _BC.lib,$(PNR_BLOCK_FILES))' \
@@ -175,20 +228,33 @@ PNR_BLOCK_VARS    = $(if $(PNR_BLOCKS_$(UNIT)), \
 .PHONY: pnr pnr-unit pnr-check pnr-report pnr-abstract
 
 # ALL UNITS
-# One layout at a time, so the machine is not overloaded. A unit that fails does not stop
-# the others, and make fails at the end.
+# Each entry of PNR_UNITS is a rule of its own, whose prerequisites are the entries of its
+# blocks, so a unit is laid out after its blocks and a block's abstract is written once,
+# right after its own layout. PNR_JOBS layouts run at a time, each on PNR_CORES cores. A
+# unit that fails does not stop the others, and the report of every listed unit decides.
+PNR_JOBS ?= $(shell n=$$(( $$(nproc) / 4 )); [ $$n -ge 1 ] && echo $$n || echo 1)
+PNR_TAGS  = $(foreach entry,$(PNR_UNITS),$(call pnr_tag,$(entry)))
+
+# The entries are started last first, so that the units with blocks, whose chains take
+# longest, begin with their blocks, and the small units fill in at the end.
+pnr_reverse = $(if $(1),$(call pnr_reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
+
 pnr:
-	@status=0; \
-	for entry in $(PNR_UNITS); do \
-	  unit=$${entry%%:*}; params=$$(echo "$${entry#$$unit}" | sed -e 's/^://' -e 's/,/ /g'); \
-	  if [ -n "$$params" ]; then \
-	    $(MAKE) --no-print-directory pnr-unit UNIT=$$unit PARAMS="$$params" || status=1; \
-	  else \
-	    $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
-	  fi; \
-	done; \
-	$(MAKE) --no-print-directory pnr-report || status=1; \
-	exit $$status
+	@$(MAKE) --no-print-directory -j $(PNR_JOBS) $(addprefix pnr-entry/,$(call pnr_reverse,$(PNR_TAGS))); \
+	$(MAKE) --no-print-directory pnr-report
+
+# One rule per entry: $(1) tag, $(2) module, $(3) parameters separated by spaces.
+define pnr_entry_rule
+pnr-entry/$(1): $$(foreach block,$$(or $$(PNR_BLOCKS_$$(subst .,_,$$(subst -,_,$(1)))),$$(PNR_BLOCKS_$(2))),pnr-entry/$$(call pnr_tag,$$(block)))
+	@mkdir -p $$(PNR_ROOT); echo "$$$$(date +%T) laying out $(1)"
+	@$$(MAKE) -j 1 --no-print-directory pnr-unit UNIT=$(2) $(if $(3),PARAMS='$(3)') > $$(PNR_ROOT)/$(1).log 2>&1; \
+	  echo "$$$$(date +%T) $(1) finished, exit $$$$?"
+	@$(if $(filter $(1),$(foreach entry,$(PNR_BLOCK_ENTRIES),$(call pnr_tag,$(entry)))), \
+	  test ! -f $$(PNR_ROOT)/$(1)/results/asap7/$(2)/base/6_final.odb || \
+	  $$(MAKE) -j 1 --no-print-directory pnr-abstract UNIT=$(2) $(if $(3),PARAMS='$(3)') >> $$(PNR_ROOT)/$(1).log 2>&1 || true)
+endef
+$(foreach entry,$(PNR_UNITS),$(eval $(call pnr_entry_rule,$(call pnr_tag,$(entry)),$(call pnr_module,$(entry)),$(call pnr_params,$(entry)))))
+.PHONY: $(addprefix pnr-entry/,$(PNR_TAGS))
 
 # ONE UNIT
 # Synthesis with the macros, the flow from that netlist, then the equivalence check of
@@ -196,7 +262,7 @@ pnr:
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "usage: make pnr-unit UNIT=<module> [PARAMS='NAME=VALUE ...']"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
-	@$(foreach entry,$(PNR_BLOCKS_$(UNIT)), \
+	@$(foreach entry,$(PNR_UNIT_BLOCKS), \
 	  test -f $(PNR_ROOT)/$(call pnr_tag,$(entry))/results/asap7/$(call pnr_module,$(entry))/base/$(call pnr_name,$(entry)).gds || \
 	    $(MAKE) --no-print-directory pnr-abstract UNIT=$(call pnr_module,$(entry)) PARAMS='$(call pnr_params,$(entry))' || exit 1;)
 	@mkdir -p $(PNR_DIR)/syn
@@ -206,9 +272,9 @@ pnr-unit:
 	  'libs=$(PNR_SYN_LIBS)' 'dont_use=$(SYN_DONT_USE)' 'blackboxes=$(PNR_BLOCK_MODULES)' \
 	  'params=$(UNIT_PARAMS)' 'files=rtl/$(UNIT).v' 'libdir=rtl' 'keep=' log=$(PNR_DIR)/syn/synth.log incdir=rtl \
 	  > $(PNR_DIR)/syn/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/syn/synth.log; exit 1; }
-	@$(if $(PNR_BLOCKS_$(UNIT)),python3 syn/pnr_blocks.py $(PNR_DIR)/syn/$(UNIT).v $(PNR_BLOCKS_$(UNIT)))
+	@$(if $(PNR_UNIT_BLOCKS),python3 syn/pnr_blocks.py $(PNR_DIR)/syn/$(UNIT).v $(PNR_UNIT_BLOCKS))
 	@rm -f $(PNR_DIR)/blocks.txt
-	@$(if $(PNR_BLOCKS_$(UNIT)),printf '%s\n' $(PNR_BLOCKS_$(UNIT)) > $(PNR_DIR)/blocks.txt)
+	@$(if $(PNR_UNIT_BLOCKS),printf '%s\n' $(PNR_UNIT_BLOCKS) > $(PNR_DIR)/blocks.txt)
 	@cat $(PNR_DIR)/syn/summary.txt
 	@echo "laying out $(UNIT) in $(PNR_DIR)"
 	@rm -rf $(PNR_DIR)/logs $(PNR_DIR)/objects $(PNR_DIR)/reports $(PNR_DIR)/results
@@ -252,6 +318,8 @@ pnr-abstract:
 	@ls $(addprefix $(PNR_RESULTS)/$(PNR_BLOCK_NAME),.lef _WC.lib _BC.lib .gds)
 
 # REPORT
-# One line per unit laid out under build/pnr; a missing report or figure fails it.
+# One line per unit of PNR_UNITS; a unit without a folder, a missing report or figure, or a
+# unit that is not closed fails it. PNR_REPORT_UNITS=all prints every folder under build/pnr.
+PNR_REPORT_UNITS ?= $(PNR_TAGS)
 pnr-report:
-	@python3 syn/pnr_report.py $(sort $(wildcard $(PNR_ROOT)/*/))
+	@python3 syn/pnr_report.py $(if $(filter all,$(PNR_REPORT_UNITS)),$(sort $(wildcard $(PNR_ROOT)/*/)),$(addprefix $(PNR_ROOT)/,$(PNR_REPORT_UNITS)))
