@@ -243,7 +243,10 @@ pnr:
 	@$(MAKE) --no-print-directory -j $(PNR_JOBS) $(addprefix pnr-entry/,$(call pnr_reverse,$(PNR_TAGS))); \
 	$(MAKE) --no-print-directory pnr-report
 
-# One rule per entry: $(1) tag, $(2) module, $(3) parameters separated by spaces.
+# One rule per entry: $(1) tag, $(2) module, $(3) parameters separated by spaces. Once
+# the entry is done, the databases of the steps before the final one are removed, which
+# saves about half of the 60 GB that the whole list takes otherwise. make pnr-unit alone
+# keeps them.
 define pnr_entry_rule
 pnr-entry/$(1): $$(foreach block,$$(or $$(PNR_BLOCKS_$$(subst .,_,$$(subst -,_,$(1)))),$$(PNR_BLOCKS_$(2))),pnr-entry/$$(call pnr_tag,$$(block)))
 	@mkdir -p $$(PNR_ROOT); echo "$$$$(date +%T) laying out $(1)"
@@ -252,6 +255,7 @@ pnr-entry/$(1): $$(foreach block,$$(or $$(PNR_BLOCKS_$$(subst .,_,$$(subst -,_,$
 	@$(if $(filter $(1),$(foreach entry,$(PNR_BLOCK_ENTRIES),$(call pnr_tag,$(entry)))), \
 	  test ! -f $$(PNR_ROOT)/$(1)/results/asap7/$(2)/base/6_final.odb || \
 	  $$(MAKE) -j 1 --no-print-directory pnr-abstract UNIT=$(2) $(if $(3),PARAMS='$(3)') >> $$(PNR_ROOT)/$(1).log 2>&1 || true)
+	@rm -f $$(PNR_ROOT)/$(1)/results/asap7/$(2)/base/[1-5]_*.odb $$(PNR_ROOT)/$(1)/results/asap7/$(2)/base/6_1_*
 endef
 $(foreach entry,$(PNR_UNITS),$(eval $(call pnr_entry_rule,$(call pnr_tag,$(entry)),$(call pnr_module,$(entry)),$(call pnr_params,$(entry)))))
 .PHONY: $(addprefix pnr-entry/,$(PNR_TAGS))
