@@ -70,11 +70,7 @@ module agc_chan_est_acc #(
   // FRAME GEOMETRY
   reg  [`AGC_IDX_W-1:0] start_idx_reg;
   reg  [     POS_W-1:0] window_len_reg;
-  reg  [     POS_W-1:0] copy2_start_reg;
   reg  [     POS_W-1:0] copy2_end_reg;
-  reg  [     POS_W-1:0] first_seg_end_reg;
-  reg  [     POS_W-1:0] final_start_reg;
-  reg  [     POS_W-1:0] capture_end_reg;
   reg  [     POS_W-1:0] lag_base_reg;
   reg  [    ADDR_W-1:0] word_mask_reg;
   reg                   window_open_reg;
@@ -95,11 +91,7 @@ module agc_chan_est_acc #(
   always @(posedge clk) begin
     start_idx_reg <= cef_idx + {15'd0, cef_len, 1'b0} - 32'd1 - {25'd0, lead_lags};
     window_len_reg <= window_len;
-    copy2_start_reg <= copy2_start;
     copy2_end_reg <= copy2_end;
-    first_seg_end_reg <= cef_len;
-    final_start_reg <= final_start;
-    capture_end_reg <= capture_end;
     lag_base_reg <= final_start + {9'd0, lead_lags};
     word_mask_reg <= cef_words[ADDR_W-1:0] - 5'd1;
     window_open_reg <= $signed(window_len) > 0;
@@ -108,11 +100,86 @@ module agc_chan_est_acc #(
     last_from_reg <= $signed({capture_end[POS_W-1], capture_end}) - 17'sd7;
   end
 
+  // LANE BOUNDS
+  // Each bound is registered less the lane number, one bit wider, so that every lane
+  // compares pos itself instead of pos + j. This is exact because pos is clamped to
+  // 15 bits and pos + j never wraps.
+  localparam BOUND_W = POS_W + 1;
+  reg [LANES*BOUND_W-1:0] copy1_end_lane_reg;
+  reg [LANES*BOUND_W-1:0] copy2_start_lane_reg;
+  reg [LANES*BOUND_W-1:0] copy2_end_lane_reg;
+  reg [LANES*BOUND_W-1:0] init_end_lane_reg;
+  reg [LANES*BOUND_W-1:0] final_start_lane_reg;
+  reg [LANES*BOUND_W-1:0] final_end_lane_reg;
+  reg [LANES*POS_W-1:0] copy2_offset_lane_reg;  // j - copy2_start
+  reg [LANES*POS_W-1:0] copy2_negated_lane_reg;  // copy2_start - j
+  integer lane;
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      copy1_end_lane_reg[lane*BOUND_W+:BOUND_W] <=
+          {window_len[POS_W-1], window_len} - lane[BOUND_W-1:0];
+      copy2_start_lane_reg[lane*BOUND_W+:BOUND_W] <=
+          {copy2_start[POS_W-1], copy2_start} - lane[BOUND_W-1:0];
+      copy2_end_lane_reg[lane*BOUND_W+:BOUND_W] <=
+          {copy2_end[POS_W-1], copy2_end} - lane[BOUND_W-1:0];
+      init_end_lane_reg[lane*BOUND_W+:BOUND_W] <= {cef_len[POS_W-1], cef_len} - lane[BOUND_W-1:0];
+      final_start_lane_reg[lane*BOUND_W+:BOUND_W] <=
+          {final_start[POS_W-1], final_start} - lane[BOUND_W-1:0];
+      final_end_lane_reg[lane*BOUND_W+:BOUND_W] <=
+          {capture_end[POS_W-1], capture_end} - lane[BOUND_W-1:0];
+      copy2_offset_lane_reg[lane*POS_W+:POS_W] <= lane[POS_W-1:0] - copy2_start;
+      copy2_negated_lane_reg[lane*POS_W+:POS_W] <= copy2_start - lane[POS_W-1:0];
+    end
+  end
+
   // LANE CONTROL
   wire signed [`AGC_IDX_W-1:0] pos_wide = $signed(slot_tag - start_idx_reg);
   wire signed [     POS_W-1:0] pos = (pos_wide > POS_MAX) ? POS_MAX[POS_W-1:0] :
       (pos_wide < POS_MIN) ? POS_MIN[POS_W-1:0] : pos_wide[POS_W-1:0];
+  wire signed [POS_W:0] pos_ext = {pos[POS_W-1], pos};
   wire [ADDR_W-1:0] cap_addr = (slot_tag[ADDR_W+2:3] - cef_idx[ADDR_W+2:3]) & word_mask_reg;
+
+  // SEGMENT
+  // The segment is bits k + 2 to k of pos + offset modulo 2^POS_W, with k = cef_log2 and
+  // an offset of j, or j - copy2_start in copy 2. These are the low bits of (pos >> k) +
+  // (offset >> k) and the carry out of the k low bits. That carry is a compare, which
+  // keeps a wide adder off the path from pos.
+  wire [POS_W-1:0] low_mask = ~({POS_W{1'b1}} << cef_log2);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [POS_W-1:0] pos_high = pos >> cef_log2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [POS_W-1:0] pos_low = pos & low_mask;
+
+  function [2:0] lane_segment;
+    input [POS_W-1:0] offset;
+    input [POS_W-1:0] negated;  // -offset
+    input [2:0] pos_part;
+    input [POS_W-1:0] pos_part_low;
+    input [POS_W-1:0] mask;
+    input [3:0] shift;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [POS_W-1:0] offset_high;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [POS_W-1:0] negated_low;
+    reg carry;
+    reg [2:0] sum;
+    begin
+      offset_high = offset >> shift;
+      negated_low = negated & mask;
+      carry = (negated_low != {POS_W{1'b0}}) && (pos_part_low >= negated_low);
+      sum = pos_part + offset_high[2:0] + {2'd0, carry};
+
+      // Above bit POS_W - 1 the shift repeats the sign bit
+      if (shift == 4'd15) begin
+        lane_segment = {3{sum[0]}};
+      end else if (shift == 4'd14) begin
+        lane_segment = {sum[1], sum[1:0]};
+      end else begin
+        lane_segment = sum;
+      end
+    end
+  endfunction
 
   reg [LANES-1:0] lane_in;
   reg [LANES-1:0] lane_init;
@@ -120,12 +187,9 @@ module agc_chan_est_acc #(
   reg [LANES-1:0] lane_neg;
   reg [LANES-1:0] lane_xb;
   reg [LANES-1:0] lane_copy2;
-  reg signed [POS_W-1:0] lane_pos;
-  reg signed [POS_W-1:0] seg_pos;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg signed [POS_W-1:0] seg_wide;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [2:0] seg;
+  reg [2:0] seg1;
+  reg [2:0] seg2;
   reg in_copy1;
   reg in_copy2;
   integer j;
@@ -138,17 +202,24 @@ module agc_chan_est_acc #(
     lane_xb = {LANES{1'b0}};
     lane_copy2 = {LANES{1'b0}};
     for (j = 0; j < LANES; j = j + 1) begin
-      lane_pos = pos + j[POS_W-1:0];
-      in_copy1 = (lane_pos >= 0) && (lane_pos < $signed(window_len_reg));
-      in_copy2 = large_cef && (lane_pos >= $signed(copy2_start_reg)) &&
-          (lane_pos < $signed(copy2_end_reg));
-      seg_pos = in_copy2 ? lane_pos - $signed(copy2_start_reg) : lane_pos;
-      seg_wide = seg_pos >>> cef_log2;
-      seg = seg_wide[2:0];
+      in_copy1 = (pos_ext >= -$signed(j[BOUND_W-1:0])) &&
+          (pos_ext < $signed(copy1_end_lane_reg[j*BOUND_W+:BOUND_W]));
+      in_copy2 = large_cef && (pos_ext >= $signed(copy2_start_lane_reg[j*BOUND_W+:BOUND_W])) &&
+          (pos_ext < $signed(copy2_end_lane_reg[j*BOUND_W+:BOUND_W]));
+      seg1 = lane_segment(j[POS_W-1:0], -j[POS_W-1:0], pos_high[2:0], pos_low, low_mask, cef_log2);
+      seg2 = lane_segment(
+        copy2_offset_lane_reg[j*POS_W+:POS_W],
+        copy2_negated_lane_reg[j*POS_W+:POS_W],
+        pos_high[2:0],
+        pos_low,
+        low_mask,
+        cef_log2
+      );
+      seg = in_copy2 ? seg2 : seg1;
       lane_in[j] = in_copy1 || in_copy2;
-      lane_init[j] = in_copy1 && (lane_pos < $signed(first_seg_end_reg));
-      lane_final[j] = (lane_pos >= $signed(final_start_reg)) &&
-          (lane_pos <= $signed(capture_end_reg)) && (in_copy1 || in_copy2);
+      lane_init[j] = in_copy1 && (pos_ext < $signed(init_end_lane_reg[j*BOUND_W+:BOUND_W]));
+      lane_final[j] = (pos_ext >= $signed(final_start_lane_reg[j*BOUND_W+:BOUND_W])) &&
+          (pos_ext <= $signed(final_end_lane_reg[j*BOUND_W+:BOUND_W])) && (in_copy1 || in_copy2);
       lane_neg[j] = SEG_NEG[seg];
       lane_xb[j] = ~seg[0];
       lane_copy2[j] = in_copy2;
@@ -156,13 +227,12 @@ module agc_chan_est_acc #(
   end
 
   // CAPTURE STATE
-  reg cap_active_reg;
-  reg cap_started_reg;
-  reg cap_pending_reg;  // armed, window bounds not yet loaded
+  reg  cap_active_reg;
+  reg  cap_started_reg;
+  reg  cap_pending_reg;  // armed, window bounds not yet loaded
 
   // The beat tests compare pos with bounds moved by the seven lanes. This equals testing
   // every lane but keeps the lane adders off the path to the capture state.
-  wire signed [POS_W:0] pos_ext = {pos[POS_W-1], pos};
   wire copy1_low = pos >= -16'sd7;
   wire copy1_high = pos < $signed(window_len_reg);
   wire copy2_low = pos_ext >= $signed(copy2_from_reg);
