@@ -244,9 +244,8 @@ pnr:
 	$(MAKE) --no-print-directory pnr-report
 
 # One rule per entry: $(1) tag, $(2) module, $(3) parameters separated by spaces. Once
-# the entry is done, the databases of the steps before the final one are removed, which
-# saves about half of the 60 GB that the whole list takes otherwise. make pnr-unit alone
-# keeps them.
+# the entry is done, the databases of the steps before the final one are removed, so the
+# whole list ends at about 36 GB. make pnr-unit alone keeps them.
 define pnr_entry_rule
 pnr-entry/$(1): $$(foreach block,$$(or $$(PNR_BLOCKS_$$(subst .,_,$$(subst -,_,$(1)))),$$(PNR_BLOCKS_$(2))),pnr-entry/$$(call pnr_tag,$$(block)))
 	@mkdir -p $$(PNR_ROOT); echo "$$$$(date +%T) laying out $(1)"
