@@ -215,21 +215,40 @@ Layout
 ------
 
 The small top has about 2.6 million cells, far more than one run of the flow takes on
-our machines, so we lay it out unit by unit. A unit of up to about 40,000 cells is
-laid out whole, and a larger one through its sub-units, with them as blocks (see
-Sub-units as blocks) or at reduced parameters. Several larger units were also laid out
-whole, because one run of the flow still took them in a few minutes, up to
-``agc_chan_est`` with 134,055 cells after layout synthesis. ``make pnr`` lays out
-every entry of ``PNR_UNITS`` in ``syn/pnr.mk`` in turn and prints the figures of
-every unit folder. The list holds the units of the small build, smallest first, then the FFT
-stages at the engines' parameters, the units at the large build's parameters and last
-the units with blocks. ``make pnr-unit`` lays out one unit, ``make pnr-check`` repeats
-the equivalence check and the figures of a finished layout, and ``make pnr-report``
-prints the figures again.
+our machines, so it is laid out unit by unit, as the requirements allow past 40,000
+cells. ``make pnr`` lays out every entry of ``PNR_UNITS`` in ``syn/pnr.mk``, and the
+entries together take in every module of both builds (see Coverage of the top):
+
+- A unit of up to about 40,000 cells is laid out whole, and so is a larger one that one
+  run of the flow still takes, up to ``agc_chan_est_align`` with 313,693 cells after
+  layout.
+- A unit past that, or whose wiring does not fit one run, is laid out with its large
+  sub-units as blocks (see Sub-units as blocks): the three FFT engines, the CIR unit,
+  the weight engine, the band-edge unit, the tracker bins, the 4x4 weight cell and
+  the front end.
+- The top, ``agc_fft_weights`` and ``agc_eq_demap`` are laid out through their units
+  and sub-units. The logic that joins those units inside them is not laid out.
+- The large build is laid out through the units whose parameters differ from the small
+  build's and that stay near 40,000 cells or less at the large build's parameters, and
+  through the modules that only it has (the copy alignment and the 4x4 weight cell).
+  Its larger units are laid out at the small build's parameters, the reduced sizes that
+  the requirements allow.
+
+Each entry is a make rule whose prerequisites are the entries of its blocks, so a unit
+follows its blocks, and the abstract of a block is written once, right after its own
+layout. ``PNR_JOBS`` entries run at a time (by default a quarter of the cores, at least
+one), each on ``PNR_CORES`` cores, and the entries are started last first, so that the
+long chains of blocks begin early. A unit that fails does not stop the others. The
+report at the end lists every entry of ``PNR_UNITS`` and fails if any is missing, lacks
+a figure or is not closed. Each entry's output goes to ``build/pnr/<entry>.log``.
+``make pnr-unit`` lays out one unit, ``make pnr-check`` repeats the equivalence check
+and the figures of a finished layout, and ``make pnr-report`` prints the figures again
+(``PNR_REPORT_UNITS=all`` for every folder under ``build/pnr``).
 
 .. code-block:: sh
 
    make pnr
+   make pnr PNR_JOBS=3
    make pnr-unit UNIT=agc_fifo PARAMS='DATA_W=384 DEPTH_LOG2=8'
    make pnr-check UNIT=agc_cfo_sco_est
    make pnr-report
@@ -240,7 +259,8 @@ For each unit the target runs four steps:
   wrappers built and the macros' Liberty files read, into ``build/pnr/<unit>/syn/``.
 - The flow scripts with ``syn/config.mk``, the unit as ``DESIGN_NAME`` and that
   netlist as ``SYNTH_NETLIST_FILES``, on three cores (``PNR_CORES``) and under a
-  memory limit of 8 GB (``PNR_MEM_KB``). The flow's folders go to
+  limit of 8 GB of address space (``PNR_MEM_KB``), which some units raise
+  (``PNR_MEM_KB_<unit>``, see Settings per unit). The flow's folders go to
   ``build/pnr/<unit>/``, named as in ``make synth-unit``.
 - The equivalence check of the routed netlist (``6_final.v``) against the RTL of the
   unit (``EQ_CMD``), with the synthesis stages as hints. Macros are compared at their
@@ -312,7 +332,9 @@ that has none. The routed netlist of the unit is proved equal to its RTL with th
 blocks compared at their pins, and each block is proved in its own row.
 
 - A block is a sub-unit at one set of parameters, laid out before the unit and written
-  as an entry of ``PNR_UNITS`` (``agc_fft_sdf:STRIDE_LOG2=4,IN_DW=17,OUT_DW=18``). The
+  as an entry of ``PNR_UNITS`` (``agc_fft_sdf:STRIDE_LOG2=4,IN_DW=17,OUT_DW=18``). A
+  list named after an entry's block name (``PNR_BLOCKS_agc_fft512_OUT_W_19_SCALE_LOG2_2``)
+  serves that entry alone, in place of the list named after the module. The
   flow's netlist reader refuses parameters on an instance, so ``syn/pnr_blocks.py``
   fills in the defaults of the RTL, matches the parameters of every block instance to
   a listed block and gives the instance that block's name. An instance that matches no
@@ -330,8 +352,8 @@ blocks compared at their pins, and each block is proved in its own row.
   M6 stripes of its own grid. The unit's grid (``syn/pnr_pdn_blocks.tcl``) is the
   standard one with M7 stripes added, which cross the blocks and drop onto those
   pins. Signals of the unit cross a block on M7 only.
-- A block that has blocks of its own (``agc_cir_fft`` in ``agc_fw_cir``) is routed up
-  to M7, and its supply pins are its M7 stripes. The unit around it adds M8 stripes,
+- A block that has blocks of its own (``agc_cir_fft`` in ``agc_fw_cir``, ``agc_fft512``
+  in ``agc_eq_track``) is routed up to M7, and its supply pins are its M7 stripes. The unit around it adds M8 stripes,
   which drop onto those pins, and routes its signals around the block, because the
   platform's wire parasitics end at M7.
 - After the grid is built, ``syn/pnr_pdn_check.tcl`` checks both supplies for parts
@@ -344,6 +366,64 @@ blocks compared at their pins, and each block is proved in its own row.
 Timing across a block border uses the block's model, whose clock-to-output delays
 and input checks contain the block's own clock tree. The paths inside a block are
 those of its own row.
+
+Settings per unit
+~~~~~~~~~~~~~~~~~
+
+Every unit runs with the one configuration, and ``syn/pnr.mk`` gives the few that
+differ a setting of their own (``PNR_VARS_<unit>``) or a higher limit of address space
+(``PNR_MEM_KB_<unit>``), each with its reason beside it. The detailed router reserves
+address space for a grid of the whole die, so the limit grows with the die, although
+resident memory stays far lower. None of these settings touches the clock, the port
+delays, the corners or a check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - setting
+     - reason
+   * - ``agc_frame_seq``
+     - ``CORE_UTILIZATION=15``
+     - its 2,633 port bits (3,001 pins in all) do not fit the perimeter of the default die
+   * - ``agc_chan_est_align``
+     - pins on every track, 16 GB
+     - its 19,412 port bits need more than the 13,048 places that every second track of the perimeter gives, and the router stopped under 8 GB at 5.2 GB resident
+   * - ``agc_chan_est``
+     - ``HOLD_SLACK_MARGIN=10``
+     - hold met after the clock tree fell to -0.5 ps at WC after routing, on an input captured straight into a flop
+   * - ``agc_fw_weight_cell``
+     - ``CORE_UTILIZATION=55``
+     - packed so that the weight engine's die stays small
+   * - ``agc_fw_weights``
+     - ``CORE_UTILIZATION=60``, 12 GB
+     - made of large blocks; at 75 % too few tracks were left between a cell and the die edge for the cell's bus
+   * - ``agc_fw_track_edge``
+     - ``CORE_UTILIZATION=60``, 12 GB
+     - made of large blocks; at 40 % its die of 447 um stopped the detailed router under 8 GB at 1.5 GB resident
+   * - ``agc_fw_cir``
+     - ``CORE_UTILIZATION=75``, 20 GB, no IR drop analysis
+     - made of blocks that hold blocks, with supply stripes on M8, which has no resistance on the platform
+   * - ``agc_eq_track``
+     - ``CORE_UTILIZATION=75``, ``CORE_ASPECT_RATIO=0.5``, 20 GB, no IR drop analysis
+     - as the CIR unit; at 40 % its die of 719 um stopped the router under 8 GB, and its two engines, 318 um square, do not fit a square core at 75 %
+   * - ``agc_fw_quad_cell``
+     - 20 GB
+     - 283,518 cells of its own logic around its blocks, on a die of 646 um
+   * - ``agc_front_end``
+     - ``CORE_UTILIZATION=50``, 32 GB, four of its eight sub-units as blocks
+     - see below
+
+The front end is laid out with its four large sub-units as blocks (the search and slot
+correlators, the detector and the derotator with its resampler, ten instances in the
+small build) and its other four sub-units flat among them. The unit's signals cross a
+block on M7 alone, which runs vertically, so every horizontal run between blocks takes
+a channel between them. With all eight sub-units as blocks (15 instances), global
+routing overflowed by 4.3 million tracks at 75 % utilization and by 38,000 tracks at
+50 %, and the run stopped there. The small sub-units bring 590 to 3,000 pins each on
+blocks of 60 to 116 um, and their wiring crowded the channels. With the four large
+blocks at 50 % the overflow left after global routing was 5 tracks, and the layout
+closed.
 
 Results
 -------
@@ -551,9 +631,6 @@ a clock tree and buffered wide nets, and it also times the RAM pins.
      - 118
      - 172
 
-An earlier layout of ``agc_frame_seq``, run by hand before ``make pnr`` existed, missed
-hold at its input ports. It is replaced by its row under Layout per unit.
-
 Units without parameters were built with their defaults, which are those of the
 small build. The slowest run was ``agc_fft_weights`` at 7 minutes and 8.8 GB. The
 rows of ``agc_golay_corr`` with ``MAX_LOG2=8``, ``agc_fft512``, ``agc_cir_fft`` and
@@ -641,7 +718,7 @@ about four and a half, against the two and four engines of the builds. The worst
 in both runs is the accumulation of the band-edge sums, from the register of the
 block's first word through the select of the 60-bit accumulators and their adder. The
 estimate of the small build also shows the H copy's read into the products of ``M``.
-The unit was not laid out.
+The small build's update is laid out whole (Layout per unit).
 
 Tracker bins
 ~~~~~~~~~~~~
@@ -742,11 +819,13 @@ and does not time the RAM pins. On the large build it ran out of memory under th
 has not been timed as one netlist.
 
 The large rows below predate the decision update, the drift noise, the smaller copy
-alignment and the table snapshot, and were not run again. The small top was run again
-on tree 51bbc4c, with all of them, in 9 minutes: 3,320,393 cells, 550,223 flops,
-491,681 um^2, +51 ps in the timer and +124 ps in the layout estimate. Its worst path
-runs from the estimator's slot tag register into the accumulator's ``a_neg``, as
-before. The small row of the table is the earlier run on tree 47c6daa. ``make synth BUILD=large`` on tree e6f867d gave the back end alone 4,632,499 cells, 693,784 flops and 685,081 um^2, with +142 ps in the timer and -5 ps in the layout estimate, and the run of the rest of the top then stopped out of memory under the 14 GB limit, so the large top has no figure on this tree. The units that
+alignment and the table snapshot, and were not run again. The small row is
+``make synth`` on a clean clone of tree 1cfc2d4, with all of them and with the
+accumulator's lane control described below, which took 3 min 32 s and peaked at 11.9 GB
+resident. On tree 32cf9d5, before that change, the same run gave 3,346,985 cells,
+552,861 flops and 495,406 um^2, and missed the timer by 22 ps on one endpoint, from the
+estimator's slot tag register through the position subtract and the lane control into
+the accumulator's ``a_neg[2]``, with +268 ps in the layout estimate. ``make synth BUILD=large`` on tree e6f867d gave the back end alone 4,632,499 cells, 693,784 flops and 685,081 um^2, with +142 ps in the timer and -5 ps in the layout estimate, and the run of the rest of the top then stopped out of memory under the 14 GB limit, so the large top has no figure on this tree. The units that
 these changes touch were synthesized alone as well (their own sections), and the
 channel estimator, the equalizer, the band-edge unit, the decision update and the
 register block meet the clock there.
@@ -764,12 +843,12 @@ register block meet the clock there.
      - peak memory
    * - ``synth BUILD=small``
      - whole top
-     - 2,874,075
-     - 479,912
-     - 425,581
-     - 19
-     - 259
-     - 9.7 GB
+     - 3,347,398
+     - 553,138
+     - 495,493
+     - 335
+     - 246
+     - 11.9 GB
    * - ``synth BUILD=large``
      - ``agc_fft_weights``
      - 4,111,699
@@ -804,16 +883,18 @@ took 10 minutes together. All runs were made on a machine shared with other jobs
 back end grew by 1.4 million cells in the large build before its run, most of it the
 band-edge unit's own weight cells.
 
-The small top meets the timer with 19 ps, on the channel estimator's capture
-accumulator (``slot_tag_reg[0]`` to ``u_acc.a_neg[5]``), as in the earlier runs. That
-path runs through two carry chains of full-adder cells. On the release RTL the same
-path kept 65 ps (2,869,900 cells, 425,289 um^2, 224 ps in the estimate). The channel
-estimator has not changed since, so the loss of 46 ps comes from synthesis, which maps
-the same logic differently when the rest of the top changes. The ten worst paths of
-the timer all end in the accumulator's ``a_neg`` and ``a_xb`` registers, with 19 ps to
-180 ps, and none of them runs through a resampler. The estimate meets the clock with
-259 ps, and its latest path runs from ``u_stats.pre_ratio_reg`` to
-``u_stats.head_scaled``, also in the channel estimator.
+The path into ``a_neg`` and ``a_xb`` had run through two carry chains of full-adder
+cells after the clamped position: the lane's position (``pos + j``) and, in the second
+copy of a large CEF, its offset from the copy's start, ahead of the segment shift. Its
+margin in the timer of earlier runs ranged from 65 ps down to -22 ps as the rest of the
+top changed around an unchanged estimator. The accumulator now registers
+every lane bound less the lane number in the stage that registers the frame geometry,
+so each lane compares the clamped position itself, and forms the segment from the high
+bits of the position and of the lane's offset plus the carry out of the low bits, which
+is a compare. The stage A registers hold the same values in every cycle: a miter of the
+old and new accumulator, which is not kept in the tree, was proved by k-induction with
+SymbiYosys at both builds' parameters. The unit adds 95 flops. In the small top the worst path of the timer (+335 ps) now runs from
+``start_idx_reg`` into ``a_neg[7]``.
 
 On the release RTL the rest of the large top missed the timer by 34 ps on five paths
 in the resamplers of chains 0 and 2, from the Farrow phase ``mu_reg`` of the buffer
@@ -829,7 +910,7 @@ clock (117 ps here), and ``agc_derot_resamp``, which holds the path, met setup w
 Each lane's tap select is now registered in the buffer, with one copy for the I and
 one for the Q multiplexers, which synthesis keeps apart (``units/derot_resamp.rst``).
 No path runs from ``mu_reg`` to the coefficient registers any more, and
-``agc_derot_resamp`` meets setup with 1114 ps after layout (Layout per unit). The
+``agc_derot_resamp`` meets setup after layout (Layout per unit). The
 small top of 47c6daa has no resampler path among its ten worst. The large top has not
 been synthesized again since, so its rows are those of the release RTL.
 
@@ -838,6 +919,22 @@ A flat run of the small top had run out of memory after 7.5 minutes at 14.4 GB.
 Layout per unit
 ~~~~~~~~~~~~~~~
 
+Every row below comes from one run of ``make pnr`` on a clean clone, on a machine of
+eight cores and 24 GB shared with other jobs (synthesis of the top, simulations and the
+CI run), with the defaults there: two entries at a time (``PNR_JOBS``), each on three
+cores. The clone started on tree da96532 and was moved to 1cfc2d4 while the run went
+on. The two trees differ only in ``rtl/agc_chan_est_acc.v``, which only the entries
+``agc_chan_est_acc`` and ``agc_chan_est`` read, and both of those ran on 1cfc2d4, as did
+90 of the 116 entries (``tree.txt`` of each entry). The run took 3 h 8 min and ended
+with exit 0: all 116 entries closed. No process of it passed 5.2 GB resident (the
+detailed router of ``agc_chan_est_align``), and the build folder took 36 GB at the end.
+The tree that carries this note differs from 1cfc2d4 in documents and in one comment of
+``syn/pnr.mk``. The longest entries were the front end (39 minutes, most of it in the equivalence
+check), the copy alignment (29 minutes) and the 4x4 weight cell (15 minutes, after its
+three blocks). The table is printed by
+``python3 syn/pnr_report.py --rst`` from the entries' folders, in the order of
+``PNR_UNITS``.
+
 .. list-table::
    :header-rows: 1
 
@@ -854,2981 +951,1697 @@ Layout per unit
      - DRC
      - equivalence
      - closed
-     - tree
-   * - ``agc_fw_delay``
-     - 16
-     - 34
-     - 0
-     - 4
-     - 64
-     - 3064
-     - 13
-     - 3127
-     - 15
-     - 0
-     - pass
-     - yes
-     - e6c8be8
    * - ``agc_denoise_index``
      - 82
      - 120
      - 0
      - 11
-     - 57
+     - 56.7
      - 874
      - 134
      - 1366
-     - 87
+     - 87.0
      - 0
      - pass
      - yes
-     - aeba0c7
    * - ``agc_denoise_gain``
      - 146
      - 169
      - 0
      - 15
-     - 47
+     - 46.7
      - 1020
      - 130
      - 1432
-     - 85
+     - 84.8
      - 0
      - pass
      - yes
-     - aeba0c7
    * - ``agc_chan_est_recip``
      - 523
      - 556
      - 0
      - 50
-     - 44
+     - 43.8
      - 289
      - 146
      - 1081
-     - 92
+     - 92.4
      - 0
      - pass
      - yes
-     - aeba0c7
    * - ``agc_fft_lanes``
      - 1,127
      - 1,659
      - 0
      - 196
-     - 51
+     - 51.2
      - 2192
-     - 32
+     - 31.5
      - 2706
-     - 24
+     - 24.1
      - 0
      - pass
      - yes
-     - bf94c6d
    * - ``agc_fft_round``
      - 1,513
      - 2,172
      - 0
      - 232
-     - 52
+     - 51.8
      - 2464
-     - 41
+     - 40.9
      - 2830
-     - 28
+     - 27.5
      - 0
      - pass
      - yes
-     - bf94c6d
    * - ``agc_fft_w8``
      - 1,664
      - 2,231
      - 0
      - 306
-     - 47
+     - 47.2
      - 2275
-     - 10
+     - 10.4
      - 2734
-     - 14
+     - 13.5
      - 0
      - pass
      - yes
-     - bf94c6d
    * - ``agc_eq_golay``
      - 2,048
      - 2,199
      - 0
      - 233
-     - 43
+     - 42.9
      - 325
      - 160
      - 1094
-     - 97
+     - 97.0
      - 0
      - pass
      - yes
-     - aeba0c7
    * - ``agc_fw_beta_inv``
      - 2,094
      - 2,233
      - 0
      - 288
-     - 42
+     - 41.8
      - 2326
-     - 41
+     - 40.9
      - 2944
-     - 25
+     - 24.7
      - 0
      - pass
      - yes
-     - aeba0c7
-   * - ``agc_eq_cordic``
-     - 2,780
-     - 2,939
-     - 0
-     - 416
-     - 42
-     - 1999
-     - 44
-     - 2825
-     - 28
-     - 0
-     - pass
-     - yes
-     - aeba0c7
-   * - ``agc_eq_cordic`` ``VECTORING=0``
-     - 2,808
-     - 2,979
-     - 0
-     - 441
-     - 42
-     - 2161
-     - 38
-     - 2830
-     - 25
-     - 0
-     - pass
-     - yes
-     - aeba0c7
-   * - ``agc_fft_sdf``
-     - 2,939
-     - 3,978
-     - 6
-     - 1,091
-     - 43
-     - 2087
-     - 35
-     - 2644
-     - 3
-     - 0
-     - pass
-     - yes
-     - bf94c6d
-   * - ``agc_fifo`` ``DATA_W=384 DEPTH_LOG2=8``
-     - 3,282
-     - 6,560
-     - 24
-     - 6,340
-     - 42
-     - 2449
-     - 44
-     - 2829
-     - 12
-     - 0
-     - pass
-     - yes
-     - e6c8be8
    * - ``agc_fw_buffer``
      - 3,350
      - 7,007
      - 24
      - 6,317
-     - 42
+     - 41.8
      - 2843
-     - 35
+     - 35.1
      - 2947
-     - 7
+     - 6.9
      - 0
      - pass
      - yes
-     - e6c8be8
+   * - ``agc_fft_sdf``
+     - 2,939
+     - 3,978
+     - 6
+     - 1,091
+     - 43.2
+     - 2087
+     - 34.8
+     - 2644
+     - 3.1
+     - 0
+     - pass
+     - yes
+   * - ``agc_eq_cordic``
+     - 2,780
+     - 2,939
+     - 0
+     - 416
+     - 42.0
+     - 1999
+     - 44.2
+     - 2825
+     - 28.2
+     - 0
+     - pass
+     - yes
+   * - ``agc_eq_cordic`` ``VECTORING=0``
+     - 2,808
+     - 2,979
+     - 0
+     - 441
+     - 41.8
+     - 2161
+     - 37.7
+     - 2830
+     - 25.2
+     - 0
+     - pass
+     - yes
+   * - ``agc_fifo`` ``DATA_W=384 DEPTH_LOG2=8``
+     - 3,282
+     - 6,560
+     - 24
+     - 6,340
+     - 41.6
+     - 2449
+     - 44.2
+     - 2829
+     - 12.3
+     - 0
+     - pass
+     - yes
    * - ``agc_eq_noise``
      - 3,380
      - 3,589
      - 0
      - 479
-     - 42
+     - 41.8
      - 1950
-     - 33
+     - 32.6
      - 2594
-     - 25
+     - 25.4
      - 0
      - pass
      - yes
-     - aeba0c7
-   * - ``agc_fw_track_start`` ``NUM_CHAINS=4``
-     - 4,475
-     - 4,733
-     - 0
-     - 518
-     - 42
-     - 1121
-     - 14
-     - 2196
-     - 15
-     - 0
-     - pass
-     - yes
-     - c5c7387
    * - ``agc_cordic``
      - 6,034
      - 6,536
      - 0
      - 1,031
-     - 42
+     - 42.1
      - 1355
-     - 30
+     - 29.7
      - 2293
-     - 19
+     - 19.4
      - 0
      - pass
      - yes
-     - bf94c6d
    * - ``agc_eq_packer``
      - 6,145
      - 7,699
      - 0
      - 1,006
-     - 46
+     - 46.1
      - 2612
-     - 29
+     - 29.4
      - 2896
-     - 20
+     - 20.2
      - 0
      - pass
      - yes
-     - 60ab33e
-   * - ``agc_eq_llr_lane``
-     - 7,794
-     - 8,156
-     - 0
-     - 1,090
-     - 41
-     - 1134
-     - 61
-     - 2186
-     - 33
-     - 0
-     - pass
-     - yes
-     - aeba0c7
    * - ``agc_frame_seq``
      - 8,724
-     - 11,714
+     - 11,689
      - 0
-     - 1,416
-     - 18
-     - 981
-     - 30
-     - 1406
-     - 20
-     - 0
-     - pass
-     - yes
-     - 572e90e
-   * - ``agc_fw_buffer`` ``NUM_CHAINS=4 BUF_BLOCKS=8``
-     - 8,191
-     - 20,766
-     - 96
-     - 24,478
-     - 42
-     - 2543
-     - 24
-     - 2835
-     - 6
+     - 1,417
+     - 17.8
+     - 985
+     - 31.4
+     - 1411
+     - 22.6
      - 0
      - pass
      - yes
-     - a2a66c0
+   * - ``agc_eq_llr_lane``
+     - 7,806
+     - 8,257
+     - 0
+     - 1,093
+     - 41.8
+     - 1136
+     - 57.3
+     - 2197
+     - 33.6
+     - 0
+     - pass
+     - yes
+   * - ``agc_input_cond``
+     - 9,650
+     - 10,309
+     - 0
+     - 1,401
+     - 41.9
+     - 1470
+     - 27.2
+     - 2336
+     - 17.9
+     - 0
+     - pass
+     - yes
    * - ``agc_eq_record``
      - 8,477
      - 9,695
      - 0
      - 1,321
-     - 44
+     - 43.5
      - 1184
-     - 26
+     - 25.6
      - 2216
-     - 15
+     - 15.4
      - 0
      - pass
      - yes
-     - 60ab33e
-   * - ``agc_input_cond``
-     - 9,650
-     - 10,309
-     - 0
-     - 1,401
-     - 42
-     - 1470
-     - 27
-     - 2336
-     - 18
+   * - ``agc_eq_output``
+     - 11,996
+     - 26,965
+     - 112
+     - 28,929
+     - 41.5
+     - 1494
+     - 8.8
+     - 1665
+     - 10.7
      - 0
      - pass
      - yes
-     - bf94c6d
    * - ``agc_denoise_cir``
      - 10,460
      - 11,389
      - 0
      - 1,550
-     - 42
+     - 42.3
      - 1726
-     - 42
+     - 42.1
      - 2488
-     - 27
+     - 26.7
      - 0
      - pass
      - yes
-     - bf94c6d
-   * - ``agc_resamp_buffer``
-     - 11,833
-     - 13,703
-     - 5
-     - 2,214
-     - 43
-     - 982
-     - 31
-     - 1676
-     - 24
-     - 0
-     - pass
-     - yes
-     - e212ea8
    * - ``agc_nco``
      - 11,154
      - 11,713
      - 0
      - 1,223
-     - 42
+     - 41.8
      - 1949
-     - 37
+     - 37.1
      - 2568
-     - 28
+     - 28.3
      - 0
      - pass
      - yes
-     - bf94c6d
-   * - ``agc_eq_record`` ``NUM_STREAMS=4``
-     - 11,884
-     - 13,403
-     - 0
-     - 1,825
-     - 43
-     - 1219
-     - 30
-     - 2230
-     - 19
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_eq_output``
-     - 11,993
-     - 27,945
-     - 112
-     - 28,987
-     - 42
-     - 1464
-     - 14
-     - 1659
-     - 14
+   * - ``agc_resamp_buffer``
+     - 11,833
+     - 13,703
+     - 5
+     - 2,214
+     - 43.1
+     - 982
+     - 31.1
+     - 1676
+     - 23.8
      - 0
      - pass
      - yes
-     - e6c8be8
-   * - ``agc_eq_packer`` ``NUM_STREAMS=4``
-     - 12,680
-     - 15,938
-     - 0
-     - 2,029
-     - 46
-     - 2592
-     - 45
-     - 2889
-     - 28
-     - 0
-     - pass
-     - yes
-     - c5c7387
    * - ``agc_eq_gi_track``
-     - 12,719
-     - 13,479
+     - 12,726
+     - 13,463
      - 0
-     - 1,841
-     - 42
-     - 1119
-     - 29
-     - 2182
-     - 19
+     - 1,839
+     - 41.6
+     - 1096
+     - 30.2
+     - 2176
+     - 18.5
      - 0
      - pass
      - yes
-     - bf94c6d
    * - ``agc_golay_stage``
      - 12,950
      - 14,232
      - 0
      - 1,996
-     - 43
+     - 42.7
      - 1936
-     - 28
+     - 28.5
      - 2573
-     - 20
+     - 19.9
      - 0
      - pass
      - yes
-     - 60ab33e
    * - ``agc_resamp_prefilter``
      - 13,877
      - 15,470
      - 0
      - 2,142
-     - 42
+     - 42.4
      - 1554
-     - 39
+     - 39.0
      - 2394
-     - 26
+     - 26.3
      - 0
      - pass
      - yes
-     - bf94c6d
-   * - ``agc_fw_control``
-     - 26,916
-     - 29,438
-     - 0
-     - 4,161
-     - 42
-     - 755
-     - 33
-     - 1299
-     - 23
-     - 0
-     - pass
-     - yes
-     - 572e90e
-   * - ``agc_fft_twiddle``
-     - 21,422
-     - 23,130
-     - 0
-     - 3,241
-     - 42
-     - 2466
-     - 11
-     - 2835
-     - 13
-     - 0
-     - pass
-     - yes
-     - 60ab33e
-   * - ``agc_fw_track_edge``
-     - 23,593
-     - 30,070
-     - 8
-     - 81,334
-     - 40
-     - 2066
-     - 25
-     - 2803
-     - 19
-     - 0
-     - pass
-     - yes
-     - 07ab5c6
-   * - ``agc_regs``
-     - 29,446
-     - 32,680
-     - 0
-     - 4,548
-     - 43
-     - 1806
-     - 28
-     - 2513
-     - 24
-     - 0
-     - pass
-     - yes
-     - 52a14fc
    * - ``agc_timing_regress``
      - 22,996
      - 24,361
      - 0
      - 3,537
-     - 42
+     - 41.6
      - 909
-     - 22
+     - 22.3
      - 2062
-     - 16
+     - 16.0
      - 0
      - pass
      - yes
-     - 60ab33e
+   * - ``agc_fw_control``
+     - 26,916
+     - 29,438
+     - 0
+     - 4,161
+     - 42.5
+     - 755
+     - 33.0
+     - 1299
+     - 22.7
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_twiddle``
+     - 21,422
+     - 23,130
+     - 0
+     - 3,241
+     - 42.0
+     - 2466
+     - 11.0
+     - 2835
+     - 13.4
+     - 0
+     - pass
+     - yes
+   * - ``agc_regs``
+     - 33,613
+     - 39,115
+     - 19
+     - 7,316
+     - 42.8
+     - 1833
+     - 24.6
+     - 2534
+     - 19.8
+     - 0
+     - pass
+     - yes
    * - ``agc_resamp_farrow``
      - 28,336
      - 30,681
      - 0
      - 4,413
-     - 42
+     - 42.1
      - 1573
-     - 11
+     - 10.9
      - 2402
-     - 13
+     - 12.6
      - 0
      - pass
      - yes
-     - e212ea8
    * - ``agc_chan_est_acc``
-     - 31,741
-     - 42,195
+     - 31,291
+     - 42,859
      - 34
-     - 8,857
-     - 44
-     - 498
-     - 1
-     - 1886
-     - 10
+     - 8,897
+     - 44.6
+     - 471
+     - 5.6
+     - 1864
+     - 11.5
      - 0
      - pass
      - yes
-     - 9bfae5a
    * - ``agc_cfo_sco_est``
      - 35,822
-     - 39,196
+     - 39,198
      - 0
-     - 5,491
-     - 42
-     - 1076
-     - 10
-     - 2145
-     - 11
+     - 5,487
+     - 42.2
+     - 1063
+     - 17.9
+     - 2139
+     - 15.7
      - 0
      - pass
      - yes
-     - 572e90e
    * - ``agc_fw_delay_rot``
      - 41,302
      - 44,670
      - 0
      - 5,906
-     - 42
+     - 42.2
      - 1120
-     - 40
+     - 40.0
      - 2194
-     - 28
+     - 28.4
      - 0
      - pass
      - yes
-     - 60ab33e
-   * - ``agc_timing_regress`` ``NUM_CHAINS=4``
-     - 45,474
-     - 48,342
-     - 0
-     - 7,054
-     - 42
-     - 843
-     - 26
-     - 2032
-     - 20
-     - 0
-     - pass
-     - yes
-     - a2a66c0
-   * - ``agc_golay_corr`` ``MAX_LOG2=6``
-     - 46,328
-     - 49,236
-     - 0
-     - 7,042
-     - 42
-     - 2807
-     - 27
-     - 3023
-     - 18
-     - 0
-     - pass
-     - yes
-     - 60ab33e
    * - ``agc_detector``
      - 46,973
      - 49,564
      - 0
      - 7,013
-     - 42
+     - 41.5
      - 1367
-     - 31
+     - 31.2
      - 2310
-     - 24
+     - 23.8
      - 0
      - pass
      - yes
-     - 573f257
+   * - ``agc_golay_corr`` ``MAX_LOG2=6``
+     - 46,328
+     - 49,180
+     - 0
+     - 7,042
+     - 41.7
+     - 2852
+     - 28.7
+     - 3038
+     - 20.0
+     - 0
+     - pass
+     - yes
    * - ``agc_chan_est_stats``
      - 76,139
      - 81,948
      - 0
      - 11,312
-     - 42
+     - 41.8
      - 943
-     - 14
+     - 14.2
      - 2102
-     - 16
+     - 15.6
      - 0
      - pass
      - yes
-     - 9bfae5a
-   * - ``agc_fw_weight_cell``
-     - 74,807
-     - 80,144
-     - 0
-     - 11,649
-     - 42
-     - 1181
-     - 37
-     - 2842
-     - 15
-     - 0
-     - pass
-     - yes
-     - 0feb290
    * - ``agc_denoise``
      - 74,824
      - 87,672
      - 60
      - 17,510
-     - 42
+     - 42.4
      - 1304
-     - 6
+     - 5.8
      - 2267
-     - 4
+     - 3.6
      - 0
      - pass
      - yes
-     - e6c8be8
+   * - ``agc_fw_weight_cell``
+     - 74,807
+     - 80,299
+     - 0
+     - 11,646
+     - 57.4
+     - 1184
+     - 15.1
+     - 2834
+     - 14.2
+     - 0
+     - pass
+     - yes
    * - ``agc_derot_resamp``
      - 80,080
-     - 85,616
+     - 85,785
      - 5
-     - 12,120
-     - 42
-     - 1114
-     - 30
-     - 2160
-     - 20
+     - 12,135
+     - 41.6
+     - 1131
+     - 21.2
+     - 2166
+     - 12.7
      - 0
      - pass
      - yes
-     - e212ea8
-   * - ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
-     - 80,926
-     - 86,893
-     - 0
-     - 12,650
-     - 42
-     - 2096
-     - 19
-     - 2742
-     - 13
-     - 0
-     - pass
-     - yes
-     - e6c8be8
    * - ``agc_golay_corr`` ``MAX_LOG2=8``
      - 85,161
-     - 93,336
+     - 93,098
      - 27
      - 15,974
-     - 42
-     - 2875
-     - 22
-     - 3027
-     - 14
+     - 41.8
+     - 2856
+     - 27.9
+     - 3022
+     - 13.8
      - 0
      - pass
      - yes
-     - 60ab33e
    * - ``agc_fw_apply``
      - 87,784
      - 95,451
      - 0
      - 13,648
-     - 42
+     - 42.2
      - 1100
-     - 11
+     - 11.0
      - 1750
-     - 12
+     - 12.2
      - 0
      - pass
      - yes
-     - e6c8be8
    * - ``agc_chan_est``
-     - 134,055
-     - 155,688
+     - 133,909
+     - 155,505
      - 34
-     - 24,738
-     - 43
-     - 1574
-     - 10
-     - 1740
-     - 10
+     - 24,728
+     - 43.2
+     - 1624
+     - 12.1
+     - 1751
+     - 12.7
      - 0
      - pass
      - yes
-     - 9bfae5a
-
    * - ``agc_fw_track_start``
      - 1,457
      - 1,595
      - 0
      - 174
-     - 43
+     - 43.1
      - 849
-     - 12
+     - 11.8
      - 2058
-     - 14
+     - 14.0
      - 0
      - pass
      - yes
-     - 52a14fc
    * - ``agc_regs_fold``
      - 8,466
      - 9,722
      - 0
      - 1,228
-     - 44
+     - 44.1
      - 1312
-     - 64
+     - 63.6
      - 1565
-     - 37
+     - 36.7
      - 0
      - pass
      - yes
-     - 52a14fc
    * - ``agc_fw_track_factor``
-     - 51,485
-     - 55,129
+     - 75,668
+     - 80,218
      - 0
-     - 7,649
-     - 42
-     - 2258
-     - 40
-     - 2780
-     - 20
+     - 11,092
+     - 41.5
+     - 1746
+     - 22.1
+     - 2748
+     - 13.9
      - 0
      - pass
      - yes
-     - 0feb290
+   * - ``agc_fft_sdf`` ``ROT_BIT=7``
+     - 3,423
+     - 4,470
+     - 6
+     - 1,147
+     - 43.0
+     - 1998
+     - 28.9
+     - 2597
+     - 2.8
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_sdf`` ``STRIDE_LOG2=4 IN_DW=17 OUT_DW=18``
+     - 3,024
+     - 4,236
+     - 7
+     - 1,214
+     - 43.3
+     - 2075
+     - 28.3
+     - 2630
+     - 3.7
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_w8`` ``DW=18 A_BIT=6``
+     - 5,084
+     - 5,851
+     - 0
+     - 772
+     - 43.8
+     - 2032
+     - 35.0
+     - 2616
+     - 25.2
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_sdf`` ``STRIDE_LOG2=3 IN_DW=18 OUT_DW=19``
+     - 7,056
+     - 7,766
+     - 0
+     - 1,192
+     - 42.8
+     - 2018
+     - 32.8
+     - 2614
+     - 21.0
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_twiddle`` ``DW=19``
+     - 24,565
+     - 26,709
+     - 0
+     - 3,749
+     - 42.2
+     - 2187
+     - 11.6
+     - 2777
+     - 13.3
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=19 OUT_DW=20 ROT_BIT=4``
+     - 5,521
+     - 6,271
+     - 0
+     - 881
+     - 43.3
+     - 1831
+     - 29.5
+     - 2524
+     - 17.9
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=20 OUT_DW=21``
+     - 3,814
+     - 4,541
+     - 0
+     - 622
+     - 44.6
+     - 1898
+     - 25.5
+     - 2551
+     - 20.4
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_w8`` ``DW=21 A_BIT=3``
+     - 6,176
+     - 7,117
+     - 0
+     - 922
+     - 43.7
+     - 1840
+     - 36.1
+     - 2523
+     - 23.5
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=21 OUT_DW=22``
+     - 3,202
+     - 3,957
+     - 0
+     - 527
+     - 45.4
+     - 1824
+     - 24.7
+     - 2527
+     - 20.1
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_twiddle`` ``DW=22 FINE=1``
+     - 22,711
+     - 24,786
+     - 0
+     - 3,544
+     - 42.4
+     - 2162
+     - 15.9
+     - 2710
+     - 13.5
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_lanes`` ``IN_DW=22 OUT_DW=23 ROT_BIT=1``
+     - 1,534
+     - 2,265
+     - 0
+     - 268
+     - 50.7
+     - 1884
+     - 31.4
+     - 2556
+     - 24.7
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=23 OUT_DW=23 HALVE=1``
+     - 1,830
+     - 2,585
+     - 0
+     - 306
+     - 49.4
+     - 1883
+     - 31.3
+     - 2544
+     - 24.4
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_w8`` ``DW=23``
+     - 2,438
+     - 3,265
+     - 0
+     - 443
+     - 47.4
+     - 1934
+     - 6.8
+     - 2566
+     - 9.2
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=23 OUT_DW=23 HALVE=1``
+     - 1,831
+     - 2,589
+     - 0
+     - 306
+     - 49.4
+     - 1889
+     - 35.1
+     - 2547
+     - 26.4
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_round`` ``IN_DW=23``
+     - 1,481
+     - 2,137
+     - 0
+     - 231
+     - 51.6
+     - 2437
+     - 40.6
+     - 2817
+     - 27.1
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_sdf`` ``IN_DW=22 OUT_DW=22 HALVE=1``
+     - 4,329
+     - 6,039
+     - 8
+     - 1,526
+     - 43.9
+     - 1867
+     - 30.7
+     - 2547
+     - 9.5
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_sdf`` ``STRIDE_LOG2=4 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=7 CONJ=1``
+     - 5,002
+     - 6,578
+     - 8
+     - 1,579
+     - 43.4
+     - 1820
+     - 26.2
+     - 2510
+     - 4.1
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_w8`` ``DW=22 A_BIT=6 CONJ=1``
+     - 6,718
+     - 7,702
+     - 0
+     - 1,001
+     - 43.6
+     - 1793
+     - 34.2
+     - 2500
+     - 22.2
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_sdf`` ``STRIDE_LOG2=3 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 8,801
+     - 9,665
+     - 0
+     - 1,447
+     - 42.5
+     - 1928
+     - 33.7
+     - 2566
+     - 20.5
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_twiddle`` ``DW=22 CONJ=1``
+     - 27,827
+     - 30,129
+     - 0
+     - 4,262
+     - 42.4
+     - 2152
+     - 8.0
+     - 2684
+     - 9.2
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 5,964
+     - 6,776
+     - 0
+     - 961
+     - 43.4
+     - 1897
+     - 31.2
+     - 2552
+     - 19.7
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=4 CONJ=1``
+     - 5,284
+     - 6,117
+     - 0
+     - 798
+     - 44.1
+     - 1787
+     - 34.8
+     - 2499
+     - 21.6
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_w8`` ``DW=22 A_BIT=3 CONJ=1``
+     - 6,564
+     - 7,556
+     - 0
+     - 983
+     - 43.8
+     - 1854
+     - 35.5
+     - 2523
+     - 23.2
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 3,836
+     - 4,612
+     - 0
+     - 596
+     - 44.8
+     - 1855
+     - 30.5
+     - 2542
+     - 22.4
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_twiddle`` ``DW=22 FINE=1 CONJ=1``
+     - 22,032
+     - 24,156
+     - 0
+     - 3,472
+     - 42.4
+     - 2215
+     - 7.2
+     - 2957
+     - 10.6
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_lanes`` ``IN_DW=22 OUT_DW=22 HALVE=1``
+     - 1,754
+     - 2,480
+     - 0
+     - 292
+     - 50.0
+     - 1926
+     - 39.5
+     - 2571
+     - 27.1
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=1 CONJ=1``
+     - 1,690
+     - 2,412
+     - 0
+     - 284
+     - 50.0
+     - 1902
+     - 34.1
+     - 2568
+     - 24.7
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_w8`` ``DW=22 CONJ=1``
+     - 2,338
+     - 3,114
+     - 0
+     - 424
+     - 47.2
+     - 1943
+     - 5.9
+     - 2568
+     - 10.6
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=22 OUT_DW=22 HALVE=1``
+     - 1,756
+     - 2,477
+     - 0
+     - 292
+     - 50.0
+     - 1927
+     - 38.1
+     - 2568
+     - 25.3
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_round`` ``IN_DW=22 OUT_W=16``
+     - 1,319
+     - 1,909
+     - 0
+     - 206
+     - 51.5
+     - 2542
+     - 40.0
+     - 2868
+     - 26.8
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=23 OUT_DW=24 ROT_BIT=4``
+     - 6,623
+     - 7,522
+     - 0
+     - 1,057
+     - 43.3
+     - 1614
+     - 26.9
+     - 2404
+     - 17.3
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_twiddle`` ``DW=23``
+     - 28,752
+     - 31,311
+     - 0
+     - 4,408
+     - 42.3
+     - 2035
+     - 13.5
+     - 2748
+     - 12.4
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=24 OUT_DW=25``
+     - 4,511
+     - 5,393
+     - 0
+     - 741
+     - 44.5
+     - 1688
+     - 23.4
+     - 2450
+     - 18.6
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_w8`` ``DW=25 A_BIT=3``
+     - 7,789
+     - 8,918
+     - 0
+     - 1,142
+     - 43.6
+     - 1653
+     - 41.2
+     - 2425
+     - 26.7
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=25 OUT_DW=26``
+     - 3,887
+     - 4,782
+     - 0
+     - 627
+     - 45.5
+     - 1529
+     - 28.7
+     - 2380
+     - 21.7
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_twiddle`` ``DW=26 FINE=1``
+     - 26,384
+     - 29,010
+     - 0
+     - 4,153
+     - 42.7
+     - 2038
+     - 11.2
+     - 2742
+     - 12.1
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_lanes`` ``IN_DW=26 OUT_DW=26 ROT_BIT=1``
+     - 1,759
+     - 2,603
+     - 0
+     - 308
+     - 50.8
+     - 1718
+     - 32.6
+     - 2468
+     - 25.9
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=26 OUT_DW=26``
+     - 1,759
+     - 2,603
+     - 0
+     - 308
+     - 50.8
+     - 1725
+     - 28.6
+     - 2472
+     - 22.5
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_w8`` ``DW=26``
+     - 2,744
+     - 3,690
+     - 0
+     - 500
+     - 47.4
+     - 1767
+     - 4.8
+     - 2487
+     - 9.4
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=26 OUT_DW=26``
+     - 1,758
+     - 2,603
+     - 0
+     - 308
+     - 50.8
+     - 1694
+     - 31.7
+     - 2466
+     - 24.4
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_round`` ``IN_DW=26``
+     - 1,547
+     - 2,254
+     - 0
+     - 236
+     - 52.6
+     - 2521
+     - 40.4
+     - 2859
+     - 27.2
+     - 0
+     - pass
+     - yes
+   * - ``agc_fw_track_start`` ``NUM_CHAINS=4``
+     - 4,475
+     - 4,733
+     - 0
+     - 518
+     - 42.0
+     - 1121
+     - 14.0
+     - 2196
+     - 15.3
+     - 0
+     - pass
+     - yes
+   * - ``agc_eq_packer`` ``NUM_STREAMS=4``
+     - 12,680
+     - 15,938
+     - 0
+     - 2,029
+     - 46.2
+     - 2592
+     - 45.4
+     - 2889
+     - 27.7
+     - 0
+     - pass
+     - yes
+   * - ``agc_eq_record`` ``NUM_STREAMS=4``
+     - 11,884
+     - 13,403
+     - 0
+     - 1,825
+     - 43.3
+     - 1219
+     - 29.6
+     - 2230
+     - 19.1
+     - 0
+     - pass
+     - yes
+   * - ``agc_fw_buffer`` ``NUM_CHAINS=4 BUF_BLOCKS=8``
+     - 8,191
+     - 20,766
+     - 96
+     - 24,478
+     - 41.6
+     - 2543
+     - 23.7
+     - 2835
+     - 6.4
+     - 0
+     - pass
+     - yes
+   * - ``agc_timing_regress`` ``NUM_CHAINS=4``
+     - 45,474
+     - 48,342
+     - 0
+     - 7,054
+     - 41.6
+     - 843
+     - 26.5
+     - 2032
+     - 20.3
+     - 0
+     - pass
+     - yes
+   * - ``agc_cfo_sco_est`` ``NUM_CHAINS=4``
+     - 56,187
+     - 61,866
+     - 0
+     - 8,579
+     - 42.3
+     - 443
+     - 26.5
+     - 1833
+     - 23.6
+     - 0
+     - pass
+     - yes
+   * - ``agc_frame_seq`` ``NUM_CHAINS=4 NUM_STREAMS=4``
+     - 9,471
+     - 12,830
+     - 0
+     - 1,564
+     - 18.1
+     - 734
+     - 22.8
+     - 1292
+     - 14.9
+     - 0
+     - pass
+     - yes
+   * - ``agc_eq_output`` ``NUM_STREAMS=4``
+     - 22,061
+     - 51,826
+     - 224
+     - 57,556
+     - 41.5
+     - 837
+     - 13.0
+     - 1529
+     - 11.2
+     - 0
+     - pass
+     - yes
+   * - ``agc_regs`` ``NUM_CHAINS=4 NUM_STREAMS=4``
+     - 34,340
+     - 40,173
+     - 19
+     - 7,427
+     - 42.9
+     - 1735
+     - 24.7
+     - 2479
+     - 18.9
+     - 0
+     - pass
+     - yes
+   * - ``agc_fw_control`` ``NUM_CHAINS=4 BUF_BLOCKS=8 FEED_ROUNDS=2 START_GAP=255``
+     - 27,415
+     - 30,035
+     - 0
+     - 4,247
+     - 42.5
+     - 698
+     - 31.3
+     - 1274
+     - 20.7
+     - 0
+     - pass
+     - yes
+   * - ``agc_fw_delay_rot`` ``NUM_STREAMS=4``
+     - 70,174
+     - 77,413
+     - 0
+     - 10,556
+     - 42.4
+     - 1038
+     - 34.3
+     - 2171
+     - 19.4
+     - 0
+     - pass
+     - yes
+   * - ``agc_fw_control`` ``START_GAP=0``
+     - 26,898
+     - 29,434
+     - 0
+     - 4,159
+     - 42.5
+     - 787
+     - 31.3
+     - 1297
+     - 22.6
+     - 0
+     - pass
+     - yes
+   * - ``agc_fw_track_update``
+     - 189,905
+     - 207,279
+     - 34
+     - 37,583
+     - 41.7
+     - 1083
+     - 31.9
+     - 2697
+     - 12.8
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft_round`` ``IN_DW=23 OUT_W=19``
+     - 1,542
+     - 2,202
+     - 0
+     - 240
+     - 51.1
+     - 2448
+     - 31.7
+     - 2824
+     - 24.5
+     - 0
+     - pass
+     - yes
+   * - ``agc_chan_est_align``
+     - 266,938
+     - 313,693
+     - 0
+     - 42,606
+     - 43.6
+     - 975
+     - 27.1
+     - 2098
+     - 19.8
+     - 0
+     - pass
+     - yes
+   * - ``agc_fw_quad_output``
+     - 33,855
+     - 37,721
+     - 0
+     - 5,135
+     - 42.7
+     - 1279
+     - 7.0
+     - 2262
+     - 6.1
+     - 0
+     - pass
+     - yes
+   * - ``agc_fw_quad_gram``
+     - 87,871
+     - 99,265
+     - 0
+     - 13,016
+     - 42.6
+     - 1799
+     - 13.7
+     - 2785
+     - 14.2
+     - 0
+     - pass
+     - yes
+   * - ``agc_fw_quad_schur``
+     - 216,170
+     - 235,109
+     - 0
+     - 32,781
+     - 41.9
+     - 740
+     - 13.7
+     - 2012
+     - 15.7
+     - 0
+     - pass
+     - yes
+   * - ``agc_fw_track_edge``
+     - 54,379
+     - 66,700
+     - 12
+     - 80,139
+     - 60.8
+     - 1116
+     - 35.9
+     - 2185
+     - 18.2
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft512`` ``SCALE_LOG2=2``
+     - 16
+     - 13,762
+     - 15
+     - 41,254
+     - 41.3
+     - 1988
+     - 20.1
+     - 2593
+     - 11.5
+     - 0
+     - pass
+     - yes
+   * - ``agc_ifft512``
+     - 16
+     - 16,588
+     - 15
+     - 46,278
+     - 41.3
+     - 1681
+     - 69.3
+     - 2434
+     - 29.3
+     - 0
+     - pass
+     - yes
+   * - ``agc_cir_fft``
+     - 4,392
+     - 19,099
+     - 11
+     - 35,828
+     - 41.6
+     - 2000
+     - 27.5
+     - 2606
+     - 19.9
+     - 0
+     - pass
+     - yes
+   * - ``agc_fw_cir``
+     - 3,117
+     - 23,171
+     - 27
+     - 354,265
+     - 75.4
+     - 1398
+     - 86.4
+     - 2263
+     - 4.1
+     - 0
+     - pass
+     - yes
+   * - ``agc_fw_weights``
+     - 7,485
+     - 14,969
+     - 8
+     - 169,057
+     - 60.2
+     - 2474
+     - 18.4
+     - 2861
+     - 4.0
+     - 0
+     - pass
+     - yes
+   * - ``agc_front_end``
+     - 86,006
+     - 149,007
+     - 10
+     - 304,077
+     - 50.9
+     - 840
+     - 52.0
+     - 2059
+     - 19.1
+     - 0
+     - pass
+     - yes
+   * - ``agc_fw_quad_cell``
+     - 283,518
+     - 311,385
+     - 3
+     - 168,452
+     - 40.6
+     - 1175
+     - 37.3
+     - 2773
+     - 16.7
+     - 0
+     - pass
+     - yes
+   * - ``agc_fft512`` ``OUT_W=19 SCALE_LOG2=2``
+     - 16
+     - 17,669
+     - 15
+     - 41,624
+     - 41.6
+     - 1821
+     - 57.8
+     - 2513
+     - 29.4
+     - 0
+     - pass
+     - yes
+   * - ``agc_eq_track``
+     - 19,102
+     - 23,014
+     - 2
+     - 205,910
+     - 75.2
+     - 1833
+     - 18.2
+     - 2542
+     - 13.6
+     - 0
+     - pass
+     - yes
 
-Cells after synthesis are those of layout synthesis, with the RAM wrappers built.
-Cells are standard cells after layout, without fill, tap and decap cells, so they
-include the buffers of repair and of the clock tree. The area is that of these cells
-and the macros, and utilization is that area over the core. Slacks are in ps, at the
-slow corner (WC) and the fast corner (BC), after extraction of the routed design. DRC
-counts the router's violations at the end of the route. Every net of every row is
-routed.
+Cells after synthesis are those of layout synthesis, with the RAM wrappers built and
+any blocks as black boxes, so for a unit with blocks they count its own logic. Cells
+are standard cells after layout, without fill, tap and decap cells, so they include the
+buffers of repair and of the clock tree. Macros are the RAM macros and the blocks. The
+area is that of the cells and the macros, including the outlines of the blocks, and
+utilization is that area over the core. Slacks are in ps, at the slow corner (WC) and
+the fast corner (BC), after extraction of the routed design. DRC counts the router's
+violations at the end of the route. Every net of every row is routed, and every unit
+with blocks passed the supply check.
 
-Rows on 9bfae5a (``agc_chan_est_acc``, ``agc_chan_est_stats`` and ``agc_chan_est``)
-come from the RTL in which the accumulator keeps the sum bits below each tap's LSB,
-the noise sums are formed from those bits and the main tap of each chain is taken at
-lag 0 or at the chain's own lag. Each was laid out with ``make pnr-unit UNIT=<unit>``
-on three cores, one run at a time, and ``agc_chan_est`` whole with the hold margin of
-10 ps that ``syn/pnr.mk`` gives it. The three runs took 2, 4.5 and 5 minutes from
-synthesis to the end of the check and peaked at 0.9, 1.9 and 3.0 GB resident.
+An entry is a module at its defaults, which are those of the small build, unless
+parameters are given. The three FFT engines build their stages from the same modules,
+each instance with its own widths, halving, rotation and conjugation, so the stages
+are laid out at every parameter set that the engines give them (the lists
+``PNR_BLOCKS_agc_fft512``, ``PNR_BLOCKS_agc_ifft512`` and ``PNR_BLOCKS_agc_cir_fft``), as
+well as at the modules' defaults. The CIR engine replaces stages 1 to 3 with its own
+pruned input logic, and the twiddle ROM is laid out inside its twiddle stage. The
+engine of the tracker bins differs from the forward data engine in its rounding stage
+alone.
 
-Rows on 572e90e (``agc_frame_seq``, ``agc_fw_control`` and ``agc_cfo_sco_est``) come
-from the RTL with the descriptor queue of eight places, the estimator's clear that
-drops CORDIC results in flight and the frame sequencer's ``cycle_dropped`` input. Each
-was laid out with ``make pnr-unit UNIT=<unit>`` on three cores, one run at a time, and
-``agc_cfo_sco_est`` with ``PNR_MEM_KB=12000000``. The frame sequencer and the estimator
-are blocks of ``agc_front_end``, so they are routed up to M6, and these rows are also
-their rows as blocks. Each run took one to three minutes from synthesis to the end of
-the check and peaked at 1.0 GB resident or less, and every check passed with the
-reference's x held to its value.
-
-Rows on 52a14fc and d538e43 come from the release's RTL, laid out with ``make
-pnr-unit`` on two cores, two units at a time: ``agc_regs`` and the new
-``agc_fw_track_start`` and ``agc_regs_fold``. Those trees differ from each other only
-outside ``rtl/`` and ``syn/``.
-
-The row on 573f257 is ``agc_detector`` with the preemption candidate taken among
-``n - 2`` to ``n + 1`` in every state (``units/detector.rst``), laid out again with
-``make pnr-unit UNIT=agc_detector PNR_CORES=3``. The detector is a block of
-``agc_front_end``, so the run is routed up to M6, and the same run gives its row among
-the front end's blocks (Sub-units as blocks). It took 4 minutes 10 seconds from
-synthesis to the end of the check and peaked at 1.1 GB resident. Against the block
-layout of the RTL before the change (1f7042c), synthesis gave 55 cells fewer and
-layout 308 fewer, and setup at WC gained 15 ps. The row it replaces here (b1a24bb) was
-routed up to M7. No ECO or metal change was made on any of these layouts.
-
-Rows on e212ea8 (``agc_derot_resamp``, ``agc_resamp_buffer`` and
-``agc_resamp_farrow``) were laid out again with ``make pnr-unit`` on two cores, one unit
-at a time, after the Farrow tap select moved into the buffer. The whole resampler
-gained 174 ps of setup slack at WC over d538e43 and the Farrow alone 232 ps over
-60ab33e, while the buffer alone lost 226 ps. The worst WC path of the resampler now
-runs from the ``load_at`` port to a lane's tap select, and that of the buffer alone from
-``s_valid`` to a tap select. The RTL of every other row is unchanged in this release.
-
-Every other row comes from ``make pnr`` on the tree named in the last column, on three cores
-of a shared machine, and each unit was laid out at its default parameters, which are
-those of the small build, unless parameters are given. The trees differ only in the
-layout scripts and in the RAM wrappers, which these units do not use unless they have
-macros. Runs made before the tree was recorded are marked 2c56775, the tree whose
-layout scripts they used. Most units took one to five minutes from synthesis to the
-end of the check, and the largest up to about ten. On the trees from e6c8be8 on, the
-checks of ``agc_denoise`` and ``agc_fw_delay_rot`` took 13 and 16 minutes.
-
-Rows on e6c8be8 and the trees after it (b8fa091, 60ab33e and bf94c6d) were laid out
-one unit at a time with ``make pnr-unit``, the step that ``make pnr`` runs for each
-entry, with the port delays counted from a register of the unit (see Constraints). These
-trees differ from e6c8be8 only in the hold margin of ``agc_chan_est``, in the
-memory budget of the equivalence check and in this note. The run of ``agc_detector`` marked
-"changed" started while the budget was being made a variable, at its old value.
-The row of ``agc_cir_fft`` ``IN_W=16 OUT_W=18`` is the flat layout of the CIR engine.
-``make pnr-unit`` now lays the engine out with its stages as blocks, so that row
-cannot be made again while ``PNR_BLOCKS_agc_cir_fft`` names them.
-Rows on aeba0c7 were laid out with ``make pnr-unit`` on two cores, two units at a
-time. They replace the last rows that had been laid out with the port delays on the
-ideal clock edge (trees 300a646, c99efb3 and 2c56775). ``agc_denoise_index``,
-``agc_denoise_gain``, ``agc_chan_est_recip`` and ``agc_eq_golay`` have no registers,
-so they keep the ideal edge, and their figures came out as before. The other five
-lost their padding at the inputs and are in the list below.
-
-Rows on 0feb290 and 07ab5c6 (``agc_fw_track_factor``, ``agc_fw_weight_cell`` and
-``agc_fw_track_edge``) were laid out in the same way. These trees differ from aeba0c7
-only in the block settings under ``syn/`` and in the equivalence script, which can
-name black boxes. The factor and the weight cell were laid out with routing up to M6,
-as blocks of ``agc_fw_track_edge``. On aeba0c7 with routing up to M7 they had closed
-with 55,107 and 80,354 cells and slacks within 18 ps of these.
-
-``agc_fw_track_edge`` has 192,813 cells in ``make synth-unit UNIT=agc_fw_track_edge``
-on 07ab5c6. Its parameters come from the build. They choose between the 2x2 and the
-4x4 weight cell and set the number of H banks, and both builds keep two weight cells
-and the factor, so neither set takes the unit below 40,000 cells. It was laid out with
-the factor and its two weight cells as blocks (see Sub-units as blocks). Its row
-counts its own logic, 23,593 cells after synthesis: the H memory and its write
-control, the block settings, the products and rounding of the block's channel, the
-noise of the pass and the output lines. The eight macros are the three blocks and the
-five register files of the H memory. The blocks' outlines, which include the free core
-of their own layouts, make up most of the area. The supply check found no part of
-either supply cut off from the grid, and the equivalence check compared the eight
-macros at their pins.
-
-The drift noise of the band-edge weights (``units/fft_weights.rst``, Band-edge weights)
-came after that layout, which was not run again. It added four or eight
-``agc_fw_track_drift`` inside the factor, the level and scale memories and the column
-scaling. ``make synth-unit UNIT=agc_fw_track_edge`` gives 248,164 cells, 32,401
-registers and 36,179 um^2 on tree ca278b1 against 192,813, 26,679 and 28,410 um^2 on
-8e3108c, the tree before it, and with ``PARAMS='NUM_CHAINS=4 NUM_STREAMS=4
-CIR_ROUNDS=2'`` 1,434,040 cells, 183,940 registers and 208,412 um^2 against 1,314,803,
-173,098 and 191,386 um^2, RAM macros not counted. Both meet the timer (296 ps and
-190 ps) and the layout estimate (401 ps and 47 ps). The factor alone grew from 51,485
-to 75,668 cells (2 chains) and from 101,376 to 148,044 (4 chains). The unit's rows
-below keep the laid-out tree's figures.
-
-Five units were also laid out at the parameters of the large build, where these differ
-from the small build's: ``agc_fw_track_start`` with ``NUM_CHAINS=4``,
-``agc_eq_packer`` and ``agc_eq_record`` with ``NUM_STREAMS=4``, ``agc_fw_buffer`` with
-``NUM_CHAINS=4 BUF_BLOCKS=8`` and ``agc_timing_regress`` with ``NUM_CHAINS=4``. The
-last has 45,474 cells after synthesis, a little past the usual limit, and took about
-five minutes. These rows are on c5c7387 and a2a66c0, which differ from 0feb290 only in
-the block settings under ``syn/`` and in this note. The other units whose parameters
-differ in the large build were not laid out at them.
-
-With the port delays on the ideal edge, hold padding made up much of the cell count
-of units with many input bits or RAM macros. We reran first the units that had grown
-most in layout, then the others in turn. Their cells after layout, with the port
-delays on the ideal edge and on the tree, were:
+Eight entries miss the timer of their own layout synthesis and meet setup after layout,
+where repair sizes and buffers their paths. The timer uses wire loads from the area and
+no buffering of wide nets, and the layout estimate of synthesis meets each of them.
 
 .. list-table::
    :header-rows: 1
 
    * - unit and parameters
-     - cells after synthesis
-     - cells, ideal edge
-     - cells, on the tree
-   * - ``agc_fft_lanes``
-     - 1,127
-     - 2,208
-     - 1,659
-   * - ``agc_fft_round``
-     - 1,513
-     - 2,519
-     - 2,172
-   * - ``agc_fft_w8``
-     - 1,664
-     - 3,135
-     - 2,231
-   * - ``agc_fw_beta_inv``
-     - 2,094
-     - 2,284
-     - 2,233
-   * - ``agc_eq_cordic``
-     - 2,780
-     - 3,030
-     - 2,939
-   * - ``agc_eq_cordic`` ``VECTORING=0``
-     - 2,808
-     - 3,111
-     - 2,979
-   * - ``agc_fft_sdf``
-     - 2,939
-     - 5,606
-     - 3,978
-   * - ``agc_fifo`` ``DATA_W=384 DEPTH_LOG2=8``
-     - 3,282
-     - 12,747
-     - 6,560
-   * - ``agc_fw_buffer``
-     - 3,350
-     - 11,480
-     - 7,007
-   * - ``agc_eq_noise``
-     - 3,380
-     - 3,658
-     - 3,589
-   * - ``agc_cordic``
-     - 6,034
-     - 6,645
-     - 6,536
-   * - ``agc_eq_packer``
-     - 6,145
-     - 9,793
-     - 7,699
-   * - ``agc_eq_llr_lane``
-     - 7,794
-     - 8,253
-     - 8,156
-   * - ``agc_frame_seq``
-     - 8,083
-     - 17,307
-     - 11,115
-   * - ``agc_eq_record``
-     - 8,477
-     - 12,068
-     - 9,695
-   * - ``agc_input_cond``
-     - 9,650
-     - 11,028
-     - 10,309
-   * - ``agc_denoise_cir``
-     - 10,460
-     - 11,476
-     - 11,389
-   * - ``agc_resamp_buffer``
-     - 11,136
-     - 17,496
-     - 12,850
-   * - ``agc_nco``
-     - 11,154
-     - 11,937
-     - 11,713
-   * - ``agc_eq_output``
-     - 11,993
-     - 58,586
-     - 27,945
-   * - ``agc_eq_gi_track``
-     - 12,719
-     - 14,111
-     - 13,479
-   * - ``agc_golay_stage``
-     - 12,950
-     - 16,709
-     - 14,232
-   * - ``agc_resamp_prefilter``
-     - 13,877
-     - 16,761
-     - 15,470
-   * - ``agc_fw_control``
-     - 19,774
-     - 27,369
-     - 22,104
-   * - ``agc_fft_twiddle``
-     - 21,422
-     - 25,163
-     - 23,130
-   * - ``agc_regs``
-     - 22,491
-     - 27,958
-     - 24,540
-   * - ``agc_timing_regress``
-     - 22,996
-     - 26,490
-     - 24,361
-   * - ``agc_resamp_farrow``
-     - 28,497
-     - 32,995
-     - 30,940
+     - WNS timer
+     - WNS estimate
+     - setup WC after layout
+   * - ``agc_fw_quad_schur``
+     - -459
+     - 17
+     - 740
    * - ``agc_chan_est_acc``
-     - 29,490
-     - 87,640
-     - 40,718
-   * - ``agc_fw_delay_rot``
-     - 41,302
-     - 46,075
-     - 44,670
-   * - ``agc_golay_corr`` ``MAX_LOG2=6``
-     - 46,328
-     - 51,460
-     - 49,236
-   * - ``agc_detector``
-     - 46,441
-     - 54,419
-     - 49,527
-   * - ``agc_chan_est_stats``
-     - 56,338
-     - 67,447
-     - 61,385
-   * - ``agc_fw_weight_cell``
-     - 74,807
-     - 82,335
-     - 80,354
-   * - ``agc_denoise``
-     - 74,824
-     - 110,645
-     - 87,672
-   * - ``agc_derot_resamp``
-     - 80,437
-     - 90,756
-     - 85,708
-   * - ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
-     - 80,926
-     - 90,171
-     - 86,893
-   * - ``agc_golay_corr`` ``MAX_LOG2=8``
-     - 85,161
-     - 96,838
-     - 93,336
+     - -249
+     - 54
+     - 471
    * - ``agc_fw_apply``
-     - 87,784
-     - 129,184
-     - 95,451
-   * - ``agc_chan_est``
-     - 110,809
-     - 172,518
-     - 131,420
+     - -217
+     - 8
+     - 1100
+   * - ``agc_eq_llr_lane``
+     - -156
+     - 27
+     - 1136
+   * - ``agc_eq_record``
+     - -109
+     - 135
+     - 1184
+   * - ``agc_timing_regress`` ``NUM_CHAINS=4``
+     - -88
+     - 1
+     - 843
+   * - ``agc_eq_output`` ``NUM_STREAMS=4``
+     - -77
+     - 785
+     - 837
+   * - ``agc_cfo_sco_est`` ``NUM_CHAINS=4``
+     - -66
+     - 90
+     - 443
+
+``agc_chan_est_acc`` alone misses from the ``slot_tag`` input, with its 30 % budget,
+through the position subtract into the lane control. Inside ``agc_chan_est`` that input
+comes from a register, and the whole small top meets the timer (see Whole top).
 
 ``agc_fifo`` with ``DATA_W=384 DEPTH_LOG2=8`` was first laid out with its 256 words in
 two banks of ``fakeregfile_128x64``. The router left 1,817 violations with the 2 um
-halo, and 1,144 with the 10 um halo and the hold hook, all at the macros' M4 pins and
-supply rails, and extraction then refused the layout. Its setup and hold were met
-(2567 ps and 65 ps at WC, 2887 ps and 33 ps at BC, from placement parasitics), and the
-routed netlist was proved equal to the RTL. The row above is the run with four banks
-of ``fakeregfile_64x64``.
-
-Four units miss the timer of synthesis alone and meet setup after layout, where
-repair sizes and buffers their paths: ``agc_fw_apply`` (-217 ps in the timer, 1100 ps
-at WC after layout), ``agc_eq_record`` (-195 ps and 1254 ps on cd838e2, -109 ps and 1184 ps on 60ab33e), ``agc_eq_llr_lane``
-(-190 ps, 1134 ps) and ``agc_timing_regress`` with ``NUM_CHAINS=4`` (-88 ps, 843 ps).
-The timer of synthesis uses wire loads from the area and no buffering of wide nets,
-which the layout estimate of synthesis already met (8, 80, 9 and 1 ps).
-
-``agc_chan_est_acc`` misses the timer alone by 272 ps in layout synthesis, from the
-``slot_tag`` input with its 30 % budget into ``a_neg``. Inside ``agc_chan_est`` that
-input comes from a register, and the whole small top meets the timer on this path.
-Layout repair meets setup (498 ps at WC). With the port delays on the ideal edge, the
-first layout stopped in CTS, because hold repair reached the 60 % cap with -143 ps
-left on the ``a_xc`` registers, which capture ``slot_xc`` straight from the inputs. A
-second run with the cap at 100 % closed with 44,326 hold buffers. With the port
-delays on the tree it closed under the default cap.
-
-The routed netlist of ``agc_cir_fft`` with ``IN_W=16 OUT_W=18`` was first not
-proved. On 70740f3 the checker stopped after about ten minutes with its budget spent
-(exit 2). On e6c8be8, in ``make pnr``, it stopped after 20 minutes because the
-checker of the proof ran out of memory under the budget of 7 GB (exit 2). Both runs
-held the reference's x, and its findings name no x. The check was then repeated on
-the same layout on b8fa091, with a budget of 14 GB and the process limit of the
-check raised to 16 GB, and it passed in about two minutes:
-
-.. code-block:: sh
-
-   make pnr-check UNIT=agc_cir_fft PARAMS='IN_W=16 OUT_W=18' EQ_RSS_GB=14 PNR_MEM_KB=16000000
-
-Its row is that of the layout on e6c8be8, with this check.
-
-FFT stages at the engines' widths
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The three FFT engines build their stages from the same modules, each instance with
-its own widths, halving, rotation and conjugation. No instance uses the defaults at
-which the modules are laid out above, and no two instances share a parameter set. We
-read the sets from the elaborated engines, with the parameters that the design gives
-the engines: ``agc_fft512`` with ``IN_W=12 OUT_W=18 SCALE_LOG2=2`` (as in
-``agc_fft_weights``), ``agc_ifft512`` with ``IN_W=18 OUT_W=16`` (as in
-``agc_eq_demap``) and ``agc_cir_fft`` with ``IN_W=16 OUT_W=18`` (as in
-``agc_fw_cir``). These are the same in both builds. Each set was laid out with
-``make pnr-unit`` on two cores, two units at a time, and the parameters that differ
-from the module's defaults are given with the module. The CIR engine replaces
-stages 1 to 3 with its own pruned input logic, so it has no instance of them. The
-twiddle ROM is laid out inside its twiddle stage.
-
-.. list-table::
-   :header-rows: 1
-
-   * - engine
-     - instance
-     - module and parameters
-     - cells after synthesis
-     - cells
-     - macros
-     - area (um^2)
-     - utilization (%)
-     - setup WC
-     - hold WC
-     - setup BC
-     - hold BC
-     - DRC
-     - equivalence
-     - closed
-     - tree
-   * - ``agc_fft512``
-     - ``u_stage1``
-     - ``agc_fft_sdf`` ``ROT_BIT=7``
-     - 3,423
-     - 4,519
-     - 6
-     - 1,152
-     - 43
-     - 1968
-     - 27
-     - 2586
-     - 3
-     - 0
-     - pass
-     - yes
-     - 0e75512
-   * - ``agc_fft512``
-     - ``u_stage2``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=4 IN_DW=17 OUT_DW=18``
-     - 3,024
-     - 4,240
-     - 7
-     - 1,212
-     - 43
-     - 2066
-     - 31
-     - 2632
-     - 4
-     - 0
-     - pass
-     - yes
-     - 0e75512
-   * - ``agc_fft512``
-     - ``u_rot2``
-     - ``agc_fft_w8`` ``DW=18 A_BIT=6``
-     - 5,084
-     - 5,844
-     - 0
-     - 772
-     - 44
-     - 2017
-     - 36
-     - 2612
-     - 24
-     - 0
-     - pass
-     - yes
-     - 81f5108
-   * - ``agc_fft512``
-     - ``u_stage3``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=3 IN_DW=18 OUT_DW=19``
-     - 7,056
-     - 7,810
-     - 0
-     - 1,193
-     - 43
-     - 2019
-     - 26
-     - 2612
-     - 18
-     - 0
-     - pass
-     - yes
-     - 0e75512
-   * - ``agc_fft512``
-     - ``u_twiddle3``
-     - ``agc_fft_twiddle`` ``DW=19``
-     - 24,565
-     - 26,713
-     - 0
-     - 3,754
-     - 42
-     - 2315
-     - 16
-     - 2790
-     - 15
-     - 0
-     - pass
-     - yes
-     - 0feb290
-   * - ``agc_fft512``
-     - ``u_stage4``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=19 OUT_DW=20 ROT_BIT=4``
-     - 5,521
-     - 6,271
-     - 0
-     - 881
-     - 43
-     - 1834
-     - 29
-     - 2522
-     - 19
-     - 0
-     - pass
-     - yes
-     - 0e75512
-   * - ``agc_fft512``
-     - ``u_stage5``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=20 OUT_DW=21``
-     - 3,814
-     - 4,544
-     - 0
-     - 623
-     - 45
-     - 1903
-     - 25
-     - 2546
-     - 20
-     - 0
-     - pass
-     - yes
-     - 0feb290
-   * - ``agc_fft512``
-     - ``u_rot5``
-     - ``agc_fft_w8`` ``DW=21 A_BIT=3``
-     - 6,176
-     - 7,126
-     - 0
-     - 923
-     - 44
-     - 1839
-     - 36
-     - 2524
-     - 24
-     - 0
-     - pass
-     - yes
-     - 81f5108
-   * - ``agc_fft512``
-     - ``u_stage6``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=21 OUT_DW=22``
-     - 3,202
-     - 3,963
-     - 0
-     - 528
-     - 45
-     - 1822
-     - 25
-     - 2525
-     - 20
-     - 0
-     - pass
-     - yes
-     - 0feb290
-   * - ``agc_fft512``
-     - ``u_twiddle6``
-     - ``agc_fft_twiddle`` ``DW=22 FINE=1``
-     - 22,711
-     - 24,786
-     - 0
-     - 3,543
-     - 42
-     - 2162
-     - 8
-     - 2712
-     - 11
-     - 0
-     - pass
-     - yes
-     - 0feb290
-   * - ``agc_fft512``
-     - ``u_stage7``
-     - ``agc_fft_lanes`` ``IN_DW=22 OUT_DW=23 ROT_BIT=1``
-     - 1,534
-     - 2,265
-     - 0
-     - 268
-     - 51
-     - 1883
-     - 33
-     - 2555
-     - 26
-     - 0
-     - pass
-     - yes
-     - 0feb290
-   * - ``agc_fft512``
-     - ``u_stage8``
-     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=23 OUT_DW=23 HALVE=1``
-     - 1,830
-     - 2,591
-     - 0
-     - 306
-     - 49
-     - 1886
-     - 33
-     - 2545
-     - 25
-     - 0
-     - pass
-     - yes
-     - 0feb290
-   * - ``agc_fft512``
-     - ``u_rot8``
-     - ``agc_fft_w8`` ``DW=23``
-     - 2,438
-     - 3,259
-     - 0
-     - 443
-     - 47
-     - 1935
-     - 8
-     - 2568
-     - 11
-     - 0
-     - pass
-     - yes
-     - 81f5108
-   * - ``agc_fft512``
-     - ``u_stage9``
-     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=23 OUT_DW=23 HALVE=1``
-     - 1,831
-     - 2,589
-     - 0
-     - 306
-     - 49
-     - 1887
-     - 32
-     - 2546
-     - 24
-     - 0
-     - pass
-     - yes
-     - 0feb290
-   * - ``agc_fft512``
-     - ``u_round``
-     - ``agc_fft_round`` ``IN_DW=23``
-     - 1,481
-     - 2,138
-     - 0
-     - 230
-     - 52
-     - 2434
-     - 39
-     - 2815
-     - 28
-     - 0
-     - pass
-     - yes
-     - 0feb290
-   * - ``agc_ifft512``
-     - ``u_stage1``
-     - ``agc_fft_sdf`` ``IN_DW=22 OUT_DW=22 HALVE=1``
-     - 4,329
-     - 5,981
-     - 8
-     - 1,520
-     - 44
-     - 1834
-     - 29
-     - 2534
-     - 8
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_ifft512``
-     - ``u_stage2``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=4 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=7 CONJ=1``
-     - 5,002
-     - 6,844
-     - 8
-     - 1,602
-     - 44
-     - 1812
-     - 33
-     - 2510
-     - 13
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_ifft512``
-     - ``u_rot2``
-     - ``agc_fft_w8`` ``DW=22 A_BIT=6 CONJ=1``
-     - 6,718
-     - 7,704
-     - 0
-     - 1,001
-     - 44
-     - 1788
-     - 35
-     - 2496
-     - 23
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_ifft512``
-     - ``u_stage3``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=3 IN_DW=22 OUT_DW=22 HALVE=1``
-     - 8,801
-     - 9,671
-     - 0
-     - 1,448
-     - 42
-     - 1924
-     - 37
-     - 2563
-     - 20
-     - 0
-     - pass
-     - yes
-     - 07ab5c6
-   * - ``agc_ifft512``
-     - ``u_twiddle3``
-     - ``agc_fft_twiddle`` ``DW=22 CONJ=1``
-     - 27,827
-     - 30,358
-     - 0
-     - 4,272
-     - 42
-     - 2163
-     - 13
-     - 2684
-     - 12
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_ifft512``
-     - ``u_stage4``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=22 OUT_DW=22 HALVE=1``
-     - 5,964
-     - 6,776
-     - 0
-     - 961
-     - 43
-     - 1909
-     - 31
-     - 2557
-     - 20
-     - 0
-     - pass
-     - yes
-     - 07ab5c6
-   * - ``agc_ifft512``
-     - ``u_stage5``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=4 CONJ=1``
-     - 5,284
-     - 6,107
-     - 0
-     - 798
-     - 44
-     - 1788
-     - 34
-     - 2499
-     - 21
-     - 0
-     - pass
-     - yes
-     - 07ab5c6
-   * - ``agc_ifft512``
-     - ``u_rot5``
-     - ``agc_fft_w8`` ``DW=22 A_BIT=3 CONJ=1``
-     - 6,564
-     - 7,530
-     - 0
-     - 982
-     - 44
-     - 1849
-     - 32
-     - 2521
-     - 21
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_ifft512``
-     - ``u_stage6``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=22 OUT_DW=22 HALVE=1``
-     - 3,836
-     - 4,611
-     - 0
-     - 596
-     - 45
-     - 1853
-     - 31
-     - 2542
-     - 23
-     - 0
-     - pass
-     - yes
-     - 07ab5c6
-   * - ``agc_ifft512``
-     - ``u_twiddle6``
-     - ``agc_fft_twiddle`` ``DW=22 FINE=1 CONJ=1``
-     - 22,032
-     - 24,173
-     - 0
-     - 3,473
-     - 42
-     - 2203
-     - 9
-     - 2950
-     - 12
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_ifft512``
-     - ``u_stage7``
-     - ``agc_fft_lanes`` ``IN_DW=22 OUT_DW=22 HALVE=1``
-     - 1,754
-     - 2,476
-     - 0
-     - 292
-     - 50
-     - 1924
-     - 38
-     - 2568
-     - 26
-     - 0
-     - pass
-     - yes
-     - 07ab5c6
-   * - ``agc_ifft512``
-     - ``u_stage8``
-     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=1 CONJ=1``
-     - 1,690
-     - 2,416
-     - 0
-     - 285
-     - 50
-     - 1912
-     - 33
-     - 2570
-     - 26
-     - 0
-     - pass
-     - yes
-     - 07ab5c6
-   * - ``agc_ifft512``
-     - ``u_rot8``
-     - ``agc_fft_w8`` ``DW=22 CONJ=1``
-     - 2,338
-     - 3,114
-     - 0
-     - 423
-     - 47
-     - 1944
-     - 7
-     - 2569
-     - 11
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_ifft512``
-     - ``u_stage9``
-     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=22 OUT_DW=22 HALVE=1``
-     - 1,756
-     - 2,477
-     - 0
-     - 292
-     - 50
-     - 1934
-     - 37
-     - 2570
-     - 26
-     - 0
-     - pass
-     - yes
-     - 07ab5c6
-   * - ``agc_ifft512``
-     - ``u_round``
-     - ``agc_fft_round`` ``IN_DW=22 OUT_W=16``
-     - 1,319
-     - 1,914
-     - 0
-     - 206
-     - 52
-     - 2539
-     - 40
-     - 2868
-     - 28
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_cir_fft``
-     - ``u_stage4``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=23 OUT_DW=24 ROT_BIT=4``
-     - 6,623
-     - 7,514
-     - 0
-     - 1,057
-     - 43
-     - 1616
-     - 30
-     - 2408
-     - 19
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_cir_fft``
-     - ``u_twiddle3``
-     - ``agc_fft_twiddle`` ``DW=23``
-     - 28,752
-     - 31,367
-     - 0
-     - 4,410
-     - 42
-     - 2061
-     - 10
-     - 2747
-     - 10
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_cir_fft``
-     - ``u_stage5``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=24 OUT_DW=25``
-     - 4,511
-     - 5,395
-     - 0
-     - 741
-     - 44
-     - 1692
-     - 24
-     - 2456
-     - 19
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_cir_fft``
-     - ``u_rot5``
-     - ``agc_fft_w8`` ``DW=25 A_BIT=3``
-     - 7,789
-     - 8,904
-     - 0
-     - 1,142
-     - 44
-     - 1660
-     - 36
-     - 2427
-     - 24
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_cir_fft``
-     - ``u_stage6``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=25 OUT_DW=26``
-     - 3,887
-     - 4,780
-     - 0
-     - 628
-     - 46
-     - 1628
-     - 25
-     - 2415
-     - 20
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_cir_fft``
-     - ``u_twiddle6``
-     - ``agc_fft_twiddle`` ``DW=26 FINE=1``
-     - 26,384
-     - 28,889
-     - 0
-     - 4,144
-     - 43
-     - 2050
-     - 8
-     - 2747
-     - 10
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_cir_fft``
-     - ``u_stage7``
-     - ``agc_fft_lanes`` ``IN_DW=26 OUT_DW=26 ROT_BIT=1``
-     - 1,759
-     - 2,603
-     - 0
-     - 308
-     - 51
-     - 1725
-     - 32
-     - 2472
-     - 25
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_cir_fft``
-     - ``u_stage8``
-     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=26 OUT_DW=26``
-     - 1,759
-     - 2,603
-     - 0
-     - 308
-     - 51
-     - 1723
-     - 30
-     - 2473
-     - 23
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_cir_fft``
-     - ``u_rot8``
-     - ``agc_fft_w8`` ``DW=26``
-     - 2,744
-     - 3,666
-     - 0
-     - 500
-     - 47
-     - 1764
-     - 4
-     - 2484
-     - 10
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_cir_fft``
-     - ``u_stage9``
-     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=26 OUT_DW=26``
-     - 1,758
-     - 2,602
-     - 0
-     - 308
-     - 51
-     - 1695
-     - 32
-     - 2466
-     - 25
-     - 0
-     - pass
-     - yes
-     - c5c7387
-   * - ``agc_cir_fft``
-     - ``u_round``
-     - ``agc_fft_round`` ``IN_DW=26``
-     - 1,547
-     - 2,255
-     - 0
-     - 236
-     - 52
-     - 2519
-     - 40
-     - 2857
-     - 29
-     - 0
-     - pass
-     - yes
-     - c5c7387
-
-Every set closed, with at least 1616 ps of setup slack at WC (stage 4 of the CIR
-engine). The least hold slack is 4 ps at WC, on the last eighth-root rotation of the
-CIR engine, and 3 ps at BC, on stage 1 of the forward engine, as in the default
-``agc_fft_sdf`` row above. The twiddle stages are the largest, with 22,032 to 28,752
-cells after synthesis. Stages 1 and 2 of the forward and inverse engines keep their
-delay lines of 32 and 16 beats in register files, which are their macros. The rows
-were laid out on five trees (0e75512, 0feb290, 81f5108, 07ab5c6 and c5c7387), which
-differ only in the block settings under ``syn/``, in the equivalence script and in
-this note. None of these units uses blocks, and they are routed up to M7. The same sets
-routed up to M6, as blocks of their engines, are in Units with blocks.
-
-Units with blocks
-~~~~~~~~~~~~~~~~~
-
-The forward and inverse engines, the CIR engine, and the CIR and weight units of the
-back end were laid out whole with their sub-units as blocks (see Sub-units as blocks).
-Each run was made with ``make pnr-unit`` on two cores
-(``PNR_CORES=2 SYN_THREADS=2 EQ_RSS_GB=5``), one run at a time, on a machine shared with
-other jobs, under a process limit of 6 GB (``PNR_MEM_KB=6000000``) unless said
-otherwise. The forward engine is laid out at the parameters that
-``agc_fft_weights`` gives it (``SCALE_LOG2=2``). Every other unit here is at its
-defaults, which are those of the small build and, for the inverse engine, those of
-``agc_eq_demap``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - target
-     - unit and parameters
-     - cells after synthesis
-     - cells
-     - macros
-     - area (um^2)
-     - utilization (%)
-     - setup WC
-     - hold WC
-     - setup BC
-     - hold BC
-     - DRC
-     - equivalence
-     - closed
-     - tree
-   * - ``pnr-unit``
-     - ``agc_fft512`` ``SCALE_LOG2=2``
-     - 16
-     - 13,762
-     - 15
-     - 41,254
-     - 41
-     - 1988
-     - 20
-     - 2593
-     - 12
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``pnr-unit``
-     - ``agc_ifft512``
-     - 16
-     - 16,588
-     - 15
-     - 46,278
-     - 41
-     - 1681
-     - 69
-     - 2434
-     - 29
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``pnr-unit``
-     - ``agc_cir_fft``
-     - 4,392
-     - 19,099
-     - 11
-     - 35,828
-     - 42
-     - 2000
-     - 28
-     - 2606
-     - 20
-     - 0
-     - pass
-     - yes
-     - 984acac
-   * - ``pnr-unit``
-     - ``agc_fw_cir``
-     - 3,117
-     - 23,171
-     - 27
-     - 354,265
-     - 75
-     - 1398
-     - 86
-     - 2263
-     - 4
-     - 0
-     - pass
-     - yes
-     - 96e93f8
-   * - ``pnr-unit``
-     - ``agc_fw_weights``
-     - 7,485
-     - 14,969
-     - 8
-     - 169,057
-     - 60
-     - 2474
-     - 18
-     - 2861
-     - 4
-     - 0
-     - pass
-     - yes
-     - 844106b
-
-The columns are those of Layout per unit. Cells after synthesis count the unit's own
-logic, with its blocks as black boxes. The macros are the blocks and the RAM macros,
-and the area includes the outlines of the blocks, most of which is the free core of
-their own layouts.
-
-The logic of each 512-point engine outside its stages is the sign extension and guard
-shift of its input, which synthesis maps to 16 tie cells. Layout adds the buffers of
-the buses between the stages, which are most of the cells, hold buffers (152 in the
-forward engine and 526 in the inverse engine, after the clock tree and after global
-routing) and the clock tree. The worst setup path of
-each engine at WC runs from an input port into its first stage, within the port
-budget, and the paths from stage to stage keep more. The CIR engine's own logic is the
-tap replay ring and the position count ahead of its first twiddle stage, 4,392 cells
-after synthesis, and its worst setup path at WC also starts at an input port. In
-every unit the supply check found no part of either supply cut off from the grid, and
-the equivalence check compared every block at its pins.
-
-The weight engine's own logic is the frame noise exponent, the valid alignment, the
-bias sum and its two reciprocals (``agc_fw_beta_inv``, laid out flat inside it), 7,485
-cells after synthesis. Its blocks are the eight weight cells, one per lane, packed at
-55 % utilization (``PNR_VARS_agc_fw_weight_cell``), and the unit fills 60 % of its
-core. Its worst setup path at WC lies inside a bias reciprocal, and its least hold
-slack, 4 ps at BC, is on an input from ``h_data`` into the weight cell of lane 1.
-
-The CIR unit's own logic is the tap buffer, which takes 23 register files, and the
-zero padding ahead of its four CIR engines, 3,117 cells after synthesis. The engines are
-blocks that hold blocks, so they are routed up to M7, and the unit reaches their supply
-pins with M8 stripes and routes its own signals around them (see Sub-units as
-blocks). Each engine is 296 um square, because it keeps its stages, each at about 43 %
-inside its own core, at the default utilization. The unit therefore fills 75 % of its
-core (``PNR_VARS_agc_fw_cir``), a die of 688 um. Its worst setup path at WC runs from an
-engine to an output port, and its least hold slack, 4 ps at BC, from the zero padding
-into engine 0. The final report's IR drop analysis is skipped for this unit, because
-the platform gives M8 no resistance and the analysis stops on it.
-
-``PNR_MEM_KB`` limits address space, not resident memory. Under 6 GB the detailed
-router could not reserve its grid for the dies of the CIR unit (941 um at the default
-utilization, then 688 um at 75 %) or of the weight engine (622 um at 60 %, then 532 um
-with the packed weight cells), although placement, the clock tree and global routing
-had finished each time. Under 12 GB the die of 688 um still failed. The weight engine
-at 75 % had left too few tracks between a cell and the die edge and stopped in global
-routing, and a CIR engine packed at 55 % overflowed global routing on the buses
-between its stages (34 % of its die over capacity), so the CIR engine stays at the
-default. The rows of both units therefore come from runs with the limit raised, to 12
-GB for the weight engine and 20 GB for the CIR unit, with their resident memory
-watched and held under 6 GB. ``syn/pnr.mk`` now sets these limits for the two units
-(``PNR_MEM_KB_agc_fw_weights`` and ``PNR_MEM_KB_agc_fw_cir``). The whole run, route
-included, then peaked at 1.2 GB resident for the weight engine and 1.3 GB for the CIR
-unit. The failed runs were on efe10b3, cb6b767, 984acac, 844106b and 1f7042c, the last
-of them a run of the CIR unit that stopped in the IR drop analysis.
-
-The blocks of the three engines are the stage sets of FFT stages at the engines'
-widths, laid out again with routing up to M6. All 41 closed and were proved equal,
-with at least 1529 ps of setup slack at WC (stage 6 of the CIR engine), and at least
-4.8 ps of hold slack at WC and 2.8 ps at BC (the last eighth-root rotation of the CIR
-engine, and stage 1 of the forward engine). Against its row routed up to M7, no
-block differs by more than 128 ps in setup slack (the first twiddle stage of the
-forward engine, which lost it), 9 ps in hold slack, 266 cells or 23 um^2. The table
-also holds the weight cell as a block of the weight engine, and six of the eight
-sub-units of the front end, laid out as its blocks and routed up to M6. The other two,
-``agc_cfo_sco_est`` and ``agc_frame_seq``, have their rows under Layout per unit. The
-front end itself has not been laid out whole. The runs of both ``agc_golay_corr`` sets
-and ``agc_derot_resamp`` had the process limit at 12 GB, with resident memory watched
-as above, and peaked at 1.5 GB resident. The run of ``agc_detector`` on 573f257 had the
-default limit of 8 GB and peaked at 1.1 GB.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - instance
-     - module and parameters
-     - cells after synthesis
-     - cells
-     - macros
-     - area (um^2)
-     - utilization (%)
-     - setup WC
-     - hold WC
-     - setup BC
-     - hold BC
-     - DRC
-     - equivalence
-     - closed
-     - tree
-   * - ``agc_fft512``
-     - ``u_stage1``
-     - ``agc_fft_sdf`` ``ROT_BIT=7``
-     - 3,423
-     - 4,470
-     - 6
-     - 1,147
-     - 43
-     - 1998
-     - 29
-     - 2597
-     - 3
-     - 0
-     - pass
-     - yes
-     - 3cc3c81
-   * - ``agc_fft512``
-     - ``u_stage2``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=4 IN_DW=17 OUT_DW=18``
-     - 3,024
-     - 4,236
-     - 7
-     - 1,214
-     - 43
-     - 2075
-     - 28
-     - 2630
-     - 4
-     - 0
-     - pass
-     - yes
-     - 70cbb86, changed
-   * - ``agc_fft512``
-     - ``u_rot2``
-     - ``agc_fft_w8`` ``DW=18 A_BIT=6``
-     - 5,084
-     - 5,851
-     - 0
-     - 772
-     - 44
-     - 2032
-     - 35
-     - 2616
-     - 25
-     - 0
-     - pass
-     - yes
-     - 305ba7a
-   * - ``agc_fft512``
-     - ``u_stage3``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=3 IN_DW=18 OUT_DW=19``
-     - 7,056
-     - 7,766
-     - 0
-     - 1,192
-     - 43
-     - 2018
-     - 33
-     - 2614
-     - 21
-     - 0
-     - pass
-     - yes
-     - 4b33145
-   * - ``agc_fft512``
-     - ``u_twiddle3``
-     - ``agc_fft_twiddle`` ``DW=19``
-     - 24,565
-     - 26,709
-     - 0
-     - 3,749
-     - 42
-     - 2187
-     - 12
-     - 2777
-     - 13
-     - 0
-     - pass
-     - yes
-     - 4b33145
-   * - ``agc_fft512``
-     - ``u_stage4``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=19 OUT_DW=20 ROT_BIT=4``
-     - 5,521
-     - 6,271
-     - 0
-     - 881
-     - 43
-     - 1831
-     - 30
-     - 2524
-     - 18
-     - 0
-     - pass
-     - yes
-     - 2dc5f68
-   * - ``agc_fft512``
-     - ``u_stage5``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=20 OUT_DW=21``
-     - 3,814
-     - 4,541
-     - 0
-     - 622
-     - 45
-     - 1898
-     - 26
-     - 2551
-     - 20
-     - 0
-     - pass
-     - yes
-     - 2dc5f68
-   * - ``agc_fft512``
-     - ``u_rot5``
-     - ``agc_fft_w8`` ``DW=21 A_BIT=3``
-     - 6,176
-     - 7,117
-     - 0
-     - 922
-     - 44
-     - 1840
-     - 36
-     - 2523
-     - 24
-     - 0
-     - pass
-     - yes
-     - 2dc5f68
-   * - ``agc_fft512``
-     - ``u_stage6``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=21 OUT_DW=22``
-     - 3,202
-     - 3,957
-     - 0
-     - 527
-     - 45
-     - 1824
-     - 25
-     - 2527
-     - 20
-     - 0
-     - pass
-     - yes
-     - 2dc5f68
-   * - ``agc_fft512``
-     - ``u_twiddle6``
-     - ``agc_fft_twiddle`` ``DW=22 FINE=1``
-     - 22,711
-     - 24,786
-     - 0
-     - 3,544
-     - 42
-     - 2162
-     - 16
-     - 2710
-     - 14
-     - 0
-     - pass
-     - yes
-     - 2dc5f68
-   * - ``agc_fft512``
-     - ``u_stage7``
-     - ``agc_fft_lanes`` ``IN_DW=22 OUT_DW=23 ROT_BIT=1``
-     - 1,534
-     - 2,265
-     - 0
-     - 268
-     - 51
-     - 1884
-     - 31
-     - 2556
-     - 25
-     - 0
-     - pass
-     - yes
-     - 2dc5f68
-   * - ``agc_fft512``
-     - ``u_stage8``
-     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=23 OUT_DW=23 HALVE=1``
-     - 1,830
-     - 2,585
-     - 0
-     - 306
-     - 49
-     - 1883
-     - 31
-     - 2544
-     - 24
-     - 0
-     - pass
-     - yes
-     - 2dc5f68
-   * - ``agc_fft512``
-     - ``u_rot8``
-     - ``agc_fft_w8`` ``DW=23``
-     - 2,438
-     - 3,265
-     - 0
-     - 443
-     - 47
-     - 1934
-     - 7
-     - 2566
-     - 9
-     - 0
-     - pass
-     - yes
-     - 2dc5f68
-   * - ``agc_fft512``
-     - ``u_stage9``
-     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=23 OUT_DW=23 HALVE=1``
-     - 1,831
-     - 2,589
-     - 0
-     - 306
-     - 49
-     - 1889
-     - 35
-     - 2547
-     - 26
-     - 0
-     - pass
-     - yes
-     - 2dc5f68
-   * - ``agc_fft512``
-     - ``u_round``
-     - ``agc_fft_round`` ``IN_DW=23``
-     - 1,481
-     - 2,137
-     - 0
-     - 231
-     - 52
-     - 2437
-     - 41
-     - 2817
-     - 27
-     - 0
-     - pass
-     - yes
-     - 2dc5f68
-   * - ``agc_ifft512``
-     - ``u_stage1``
-     - ``agc_fft_sdf`` ``IN_DW=22 OUT_DW=22 HALVE=1``
-     - 4,329
-     - 6,039
-     - 8
-     - 1,526
-     - 44
-     - 1867
-     - 31
-     - 2547
-     - 10
-     - 0
-     - pass
-     - yes
-     - 80c312c
-   * - ``agc_ifft512``
-     - ``u_stage2``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=4 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=7 CONJ=1``
-     - 5,002
-     - 6,578
-     - 8
-     - 1,579
-     - 43
-     - 1820
-     - 26
-     - 2510
-     - 4
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_ifft512``
-     - ``u_rot2``
-     - ``agc_fft_w8`` ``DW=22 A_BIT=6 CONJ=1``
-     - 6,718
-     - 7,702
-     - 0
-     - 1,001
-     - 44
-     - 1793
-     - 34
-     - 2500
-     - 22
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_ifft512``
-     - ``u_stage3``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=3 IN_DW=22 OUT_DW=22 HALVE=1``
-     - 8,801
-     - 9,665
-     - 0
-     - 1,447
-     - 42
-     - 1928
-     - 34
-     - 2566
-     - 20
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_ifft512``
-     - ``u_twiddle3``
-     - ``agc_fft_twiddle`` ``DW=22 CONJ=1``
-     - 27,827
-     - 30,129
-     - 0
-     - 4,262
-     - 42
-     - 2152
-     - 8
-     - 2684
-     - 9
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_ifft512``
-     - ``u_stage4``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=22 OUT_DW=22 HALVE=1``
-     - 5,964
-     - 6,776
-     - 0
-     - 961
-     - 43
-     - 1897
-     - 31
-     - 2552
-     - 20
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_ifft512``
-     - ``u_stage5``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=4 CONJ=1``
-     - 5,284
-     - 6,117
-     - 0
-     - 798
-     - 44
-     - 1787
-     - 35
-     - 2499
-     - 22
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_ifft512``
-     - ``u_rot5``
-     - ``agc_fft_w8`` ``DW=22 A_BIT=3 CONJ=1``
-     - 6,564
-     - 7,556
-     - 0
-     - 983
-     - 44
-     - 1854
-     - 36
-     - 2523
-     - 23
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_ifft512``
-     - ``u_stage6``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=22 OUT_DW=22 HALVE=1``
-     - 3,836
-     - 4,612
-     - 0
-     - 596
-     - 45
-     - 1855
-     - 30
-     - 2542
-     - 22
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_ifft512``
-     - ``u_twiddle6``
-     - ``agc_fft_twiddle`` ``DW=22 FINE=1 CONJ=1``
-     - 22,032
-     - 24,156
-     - 0
-     - 3,472
-     - 42
-     - 2215
-     - 7
-     - 2957
-     - 11
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_ifft512``
-     - ``u_stage7``
-     - ``agc_fft_lanes`` ``IN_DW=22 OUT_DW=22 HALVE=1``
-     - 1,754
-     - 2,480
-     - 0
-     - 292
-     - 50
-     - 1926
-     - 40
-     - 2571
-     - 27
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_ifft512``
-     - ``u_stage8``
-     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=22 OUT_DW=22 HALVE=1 ROT_BIT=1 CONJ=1``
-     - 1,690
-     - 2,412
-     - 0
-     - 284
-     - 50
-     - 1902
-     - 34
-     - 2568
-     - 25
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_ifft512``
-     - ``u_rot8``
-     - ``agc_fft_w8`` ``DW=22 CONJ=1``
-     - 2,338
-     - 3,114
-     - 0
-     - 424
-     - 47
-     - 1943
-     - 6
-     - 2568
-     - 11
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_ifft512``
-     - ``u_stage9``
-     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=22 OUT_DW=22 HALVE=1``
-     - 1,756
-     - 2,477
-     - 0
-     - 292
-     - 50
-     - 1927
-     - 38
-     - 2568
-     - 25
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_ifft512``
-     - ``u_round``
-     - ``agc_fft_round`` ``IN_DW=22 OUT_W=16``
-     - 1,319
-     - 1,909
-     - 0
-     - 206
-     - 52
-     - 2542
-     - 40
-     - 2868
-     - 27
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_cir_fft``
-     - ``u_twiddle3``
-     - ``agc_fft_twiddle`` ``DW=23``
-     - 28,752
-     - 31,311
-     - 0
-     - 4,408
-     - 42
-     - 2035
-     - 14
-     - 2748
-     - 12
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_cir_fft``
-     - ``u_stage4``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=2 IN_DW=23 OUT_DW=24 ROT_BIT=4``
-     - 6,623
-     - 7,522
-     - 0
-     - 1,057
-     - 43
-     - 1614
-     - 27
-     - 2404
-     - 17
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_cir_fft``
-     - ``u_stage5``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=1 IN_DW=24 OUT_DW=25``
-     - 4,511
-     - 5,393
-     - 0
-     - 741
-     - 44
-     - 1688
-     - 23
-     - 2450
-     - 19
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_cir_fft``
-     - ``u_rot5``
-     - ``agc_fft_w8`` ``DW=25 A_BIT=3``
-     - 7,789
-     - 8,918
-     - 0
-     - 1,142
-     - 44
-     - 1653
-     - 41
-     - 2425
-     - 27
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_cir_fft``
-     - ``u_stage6``
-     - ``agc_fft_sdf`` ``STRIDE_LOG2=0 IN_DW=25 OUT_DW=26``
-     - 3,887
-     - 4,782
-     - 0
-     - 627
-     - 46
-     - 1529
-     - 29
-     - 2380
-     - 22
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_cir_fft``
-     - ``u_twiddle6``
-     - ``agc_fft_twiddle`` ``DW=26 FINE=1``
-     - 26,384
-     - 29,010
-     - 0
-     - 4,153
-     - 43
-     - 2038
-     - 11
-     - 2742
-     - 12
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_cir_fft``
-     - ``u_stage7``
-     - ``agc_fft_lanes`` ``IN_DW=26 OUT_DW=26 ROT_BIT=1``
-     - 1,759
-     - 2,603
-     - 0
-     - 308
-     - 51
-     - 1718
-     - 33
-     - 2468
-     - 26
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_cir_fft``
-     - ``u_stage8``
-     - ``agc_fft_lanes`` ``SPAN_LOG2=1 IN_DW=26 OUT_DW=26``
-     - 1,759
-     - 2,603
-     - 0
-     - 308
-     - 51
-     - 1725
-     - 29
-     - 2472
-     - 22
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_cir_fft``
-     - ``u_rot8``
-     - ``agc_fft_w8`` ``DW=26``
-     - 2,744
-     - 3,690
-     - 0
-     - 500
-     - 47
-     - 1767
-     - 5
-     - 2487
-     - 9
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_cir_fft``
-     - ``u_stage9``
-     - ``agc_fft_lanes`` ``SPAN_LOG2=0 IN_DW=26 OUT_DW=26``
-     - 1,758
-     - 2,603
-     - 0
-     - 308
-     - 51
-     - 1694
-     - 32
-     - 2466
-     - 24
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_cir_fft``
-     - ``u_round``
-     - ``agc_fft_round`` ``IN_DW=26``
-     - 1,547
-     - 2,254
-     - 0
-     - 236
-     - 53
-     - 2521
-     - 40
-     - 2859
-     - 27
-     - 0
-     - pass
-     - yes
-     - efe10b3
-   * - ``agc_fw_weights``
-     - ``g_lane[0:7].u_cell``
-     - ``agc_fw_weight_cell``
-     - 74,807
-     - 80,299
-     - 0
-     - 11,646
-     - 57
-     - 1184
-     - 15
-     - 2834
-     - 14
-     - 0
-     - pass
-     - yes
-     - 844106b
-   * - ``agc_front_end``
-     - ``u_input_cond`` of each chain
-     - ``agc_input_cond``
-     - 9,650
-     - 10,308
-     - 0
-     - 1,401
-     - 42
-     - 1489
-     - 24
-     - 2348
-     - 13
-     - 0
-     - pass
-     - yes
-     - 984acac
-   * - ``agc_front_end``
-     - ``u_search_corr`` of each chain
-     - ``agc_golay_corr`` ``MAX_LOG2=6``
-     - 46,328
-     - 49,180
-     - 0
-     - 7,042
-     - 42
-     - 2852
-     - 29
-     - 3038
-     - 20
-     - 0
-     - pass
-     - yes
-     - 1f7042c
-   * - ``agc_front_end``
-     - ``u_detector`` of each chain
-     - ``agc_detector``
-     - 46,973
-     - 49,564
-     - 0
-     - 7,013
-     - 42
-     - 1367
-     - 31
-     - 2310
-     - 24
-     - 0
-     - pass
-     - yes
-     - 573f257
-   * - ``agc_front_end``
-     - ``u_derot_resamp`` of each chain
-     - ``agc_derot_resamp``
-     - 80,080
-     - 85,785
-     - 5
-     - 12,135
-     - 42
-     - 1131
-     - 21
-     - 2166
-     - 13
-     - 0
-     - pass
-     - yes
-     - 96e93f8
-   * - ``agc_front_end``
-     - ``u_slot_a_corr`` and ``u_slot_b_corr`` of each chain
-     - ``agc_golay_corr`` ``MAX_LOG2=8``
-     - 85,161
-     - 93,098
-     - 27
-     - 15,974
-     - 42
-     - 2856
-     - 28
-     - 3022
-     - 14
-     - 0
-     - pass
-     - yes
-     - 2ef7253
-   * - ``agc_front_end``
-     - ``u_timing_regress``
-     - ``agc_timing_regress``
-     - 22,996
-     - 24,446
-     - 0
-     - 3,541
-     - 42
-     - 929
-     - 23
-     - 2071
-     - 19
-     - 0
-     - pass
-     - yes
-     - 984acac
-
-The trees of the rows in both tables, 3cc3c81 to 96e93f8, differ from each other only
-in the layout scripts and settings under ``syn/``, in ``tools/synth.tcl`` and
-``tools/equiv.sh`` and in this note. The row marked "changed" was run on 70cbb86 with
-the block naming of ``syn/pnr_blocks.py`` and of the equivalence script not yet
-committed, and a unit without blocks runs neither.
+halo, and 1,144 with the 10 um halo, all at the macros' M4 pins and supply rails. The
+wrapper therefore builds arrays of 128 words and more from ``fakeregfile_64x64``
+(see RAM wrappers).
 
 Coverage of the top
 ~~~~~~~~~~~~~~~~~~~
 
+Every module of both builds is laid out in at least one entry of ``make pnr``, whole,
+as a block or inside a unit that is laid out whole. The list gives the hierarchy of the
+top and how each module is laid out. "Whole" means an entry of its own at the small
+build's parameters unless others are named.
+
 .. list-table::
    :header-rows: 1
 
-   * - unit or sub-unit
-     - cells (``synth-unit``)
+   * - module
      - layout
-   * - ``agc_regs``
-     - 22,305
-     - closed
-   * - -- ``agc_regs_fold``
-     - 8,466
-     - closed
-   * - ``agc_front_end``
-     - 743,258
-     - through its sub-units
-   * - -- ``agc_input_cond``
-     - 8,254
-     - closed, and as a block routed up to M6
-   * - -- ``agc_golay_corr`` ``MAX_LOG2=8``
-     - 84,944
-     - closed (whole), and through its sub-unit, and as a block routed up to M6
-   * - -- ``agc_golay_corr`` ``MAX_LOG2=6``
-     - 46,328
-     - closed, and as a block routed up to M6
-   * - -- -- ``agc_golay_stage``
-     - 12,950
-     - closed
-   * - -- ``agc_derot_resamp``
-     - 80,072
-     - closed (whole), and through its sub-units, and as a block routed up to M6
-   * - -- -- ``agc_nco``
-     - 11,154
-     - closed
-   * - -- -- ``agc_resamp_prefilter``
-     - 13,877
-     - closed
-   * - -- -- ``agc_resamp_buffer``
-     - 11,865
-     - closed
-   * - -- -- ``agc_resamp_farrow``
-     - 28,336
-     - closed
-   * - -- ``agc_detector``
-     - 46,441
-     - closed, and as a block routed up to M6
-   * - -- ``agc_cfo_sco_est``
-     - 33,136
-     - closed as a block routed up to M6
-   * - -- -- ``agc_cordic``
-     - 6,034
-     - closed
-   * - -- ``agc_timing_regress``
-     - 18,981
-     - closed, and as a block routed up to M6
-   * - -- ``agc_frame_seq``
-     - 6,284
-     - closed as a block routed up to M6
-   * - ``agc_chan_est``
-     - 111,542
-     - closed (whole), and through its sub-units
-   * - -- ``agc_chan_est_acc``
-     - 28,872
-     - closed
-   * - -- ``agc_chan_est_recip``
-     - 523
-     - closed
-   * - -- ``agc_chan_est_stats``
-     - 56,196
-     - closed
-   * - ``agc_denoise``
-     - 74,729
-     - closed (whole), and through its sub-units
-   * - -- ``agc_denoise_cir``
-     - 10,460
-     - closed
-   * - -- ``agc_denoise_gain``
-     - 146
-     - closed
-   * - -- ``agc_denoise_index``
-     - 82
-     - closed
-   * - ``agc_fft_weights``
-     - 1,469,343
-     - through its sub-units
-   * - -- ``agc_fft512``
-     - 89,245
-     - closed (whole, sub-units as blocks), its 15 stages at its own parameters (see
-       FFT stages at the engines' widths and Units with blocks), and the stage
-       modules below at their defaults
-   * - -- -- ``agc_fft_lanes``
-     - 1,127
-     - closed
-   * - -- -- ``agc_fft_round``
-     - 1,513
-     - closed
-   * - -- -- ``agc_fft_w8``
-     - 1,664
-     - closed
-   * - -- -- ``agc_fft_sdf``
-     - 2,871
-     - closed
-   * - -- -- ``agc_fft_twiddle``
-     - 21,422
-     - closed
-   * - -- ``agc_fw_apply``
-     - 87,784
-     - closed
-   * - -- ``agc_fw_buffer``
-     - 2,490
-     - closed
-   * - -- ``agc_fw_cir``
-     - 328,256
-     - closed (whole, sub-units as blocks)
-   * - -- -- ``agc_cir_fft`` ``IN_W=16 OUT_W=18``
-     - 80,926
-     - closed (whole, sub-units as blocks), and flat (check with 14 GB)
-   * - -- ``agc_fw_control``
-     - 19,778
-     - closed
-   * - -- ``agc_fw_delay_rot``
-     - 41,302
-     - closed
-   * - -- ``agc_fw_weights``
-     - 602,844
-     - closed (whole, sub-units as blocks)
-   * - -- -- ``agc_fw_weight_cell``
-     - 74,807
-     - closed, and packed at 55 % and routed up to M6
-   * - -- -- ``agc_fw_beta_inv``
-     - 2,094
-     - closed
-   * - -- -- ``agc_fw_delay``
-     - 16
-     - closed
-   * - -- ``agc_fw_track_start``
-     - 1,457
-     - closed
-   * - -- ``agc_fw_track_edge``
-     - 192,813
-     - closed, with its sub-units as blocks
-   * - -- -- ``agc_fw_track_factor``
-     - 51,485
-     - closed, routed up to M6
-   * - -- -- ``agc_fw_weight_cell``
-     - 74,807
-     - closed, routed up to M6
-   * - ``agc_eq_demap``
-     - 472,858
-     - through its sub-units
-   * - -- ``agc_ifft512``
-     - 101,522
-     - closed (whole, sub-units as blocks)
-   * - -- ``agc_eq_golay``
-     - 2,048
-     - closed
-   * - -- ``agc_eq_gi_track``
-     - 12,719
-     - closed
-   * - -- -- ``agc_eq_cordic``
-     - 2,780
-     - closed
-   * - -- -- ``agc_eq_cordic`` ``VECTORING=0``
-     - 2,808
-     - closed
-   * - -- ``agc_eq_noise``
-     - 3,380
-     - closed
-   * - -- ``agc_eq_llr_lane``
-     - 7,794
-     - closed
-   * - -- ``agc_eq_packer``
-     - 6,145
-     - closed
-   * - -- ``agc_eq_output``
-     - 8,588
-     - closed
-   * - -- ``agc_eq_record``
-     - 8,469
-     - closed
-   * - -- ``agc_fifo`` ``DATA_W=384 DEPTH_LOG2=8``
-     - 2,478
-     - closed
+   * - ``agc_top``
+     - through its six units; its own logic, one combinational select, is not laid out
+   * - -- ``agc_regs``
+     - whole, at both builds' parameters
+   * - -- -- ``agc_regs_fold``
+     - whole, and inside ``agc_regs``; ``agc_regs_axil``, ``agc_regs_status_fifo`` and ``agc_fold_queue`` inside ``agc_regs``
+   * - -- ``agc_front_end``
+     - whole, with its four large sub-units as blocks and the other four flat among them; the large build's at the small build's parameters
+   * - -- -- ``agc_input_cond``
+     - whole, and inside the front end
+   * - -- -- ``agc_golay_corr`` ``MAX_LOG2=6`` and ``MAX_LOG2=8``
+     - whole, as blocks of the front end
+   * - -- -- -- ``agc_golay_stage``
+     - whole at its defaults, and inside both correlators
+   * - -- -- ``agc_detector``
+     - whole, as a block of the front end
+   * - -- -- ``agc_derot_resamp``
+     - whole, as a block of the front end
+   * - -- -- -- ``agc_nco``, ``agc_resamp_prefilter``, ``agc_resamp_buffer``, ``agc_resamp_farrow``
+     - whole, and inside the resampler
+   * - -- -- ``agc_cfo_sco_est``
+     - whole, at both builds' parameters, and inside the front end
+   * - -- -- -- ``agc_cordic``
+     - whole, and inside the estimator
+   * - -- -- ``agc_timing_regress``
+     - whole, at both builds' parameters, and inside the front end; ``agc_timing_regress_fit`` inside it
+   * - -- -- ``agc_frame_seq``
+     - whole, at both builds' parameters, and inside the front end
+   * - -- ``agc_chan_est``
+     - whole; the large build's at the small build's parameters
+   * - -- -- ``agc_chan_est_acc``, ``agc_chan_est_recip``, ``agc_chan_est_stats``
+     - whole
+   * - -- -- -- ``agc_chan_est_align`` (large build only)
+     - whole, with ``agc_chan_est_taps`` and ``agc_chan_est_sincos`` inside it
+   * - -- ``agc_denoise``
+     - whole; the large build's at the small build's parameters
+   * - -- -- ``agc_denoise_cir``, ``agc_denoise_gain``, ``agc_denoise_index``
+     - whole, and inside the denoiser; ``agc_denoise_thresh`` inside ``agc_denoise_cir``
+   * - -- ``agc_fft_weights``
+     - through its units; its own logic (the alignment of the forward bins, two RAM lines and the selects between its units) is not laid out
+   * - -- -- ``agc_fft512`` ``SCALE_LOG2=2``
+     - whole, with its 15 stages as blocks
+   * - -- -- -- ``agc_fft_sdf``, ``agc_fft_w8``, ``agc_fft_twiddle``, ``agc_fft_lanes``, ``agc_fft_round``
+     - whole at their defaults and at every parameter set that the three engines give them; ``agc_fft_twiddle_rom`` inside the twiddle stage
+   * - -- -- ``agc_fw_control``
+     - whole, at its defaults, at the small build's start gap and at the large build's parameters
+   * - -- -- ``agc_fw_buffer``
+     - whole, at both builds' parameters
+   * - -- -- ``agc_fw_cir``
+     - whole, with its four CIR engines as blocks, each with its 11 stages as blocks; the large build's at the small build's parameters
+   * - -- -- ``agc_fw_weights``
+     - whole, with its eight weight cells as blocks; the large build's through its 4x4 cell below
+   * - -- -- -- ``agc_fw_weight_cell`` (small build only)
+     - whole, as a block
+   * - -- -- -- ``agc_fw_beta_inv``, ``agc_fw_delay``
+     - whole, and inside the weight engine; ``agc_fw_noise_exp`` inside it
+   * - -- -- -- ``agc_fw_quad_cell`` (large build only)
+     - whole, with its Gram, Schur and output stages as blocks
+   * - -- -- -- -- ``agc_fw_quad_gram``, ``agc_fw_quad_schur``, ``agc_fw_quad_output``
+     - whole, as blocks; ``agc_fw_block_norm`` and ``agc_fw_cdot`` inside them
+   * - -- -- ``agc_fw_track_start``
+     - whole, at both builds' parameters
+   * - -- -- ``agc_fw_track_update``
+     - whole; ``agc_fw_track_upd_bins`` inside it; the large build's at the small build's parameters
+   * - -- -- ``agc_fw_track_edge``
+     - whole, with its factor and two weight cells as blocks; the large build's at the small build's parameters
+   * - -- -- -- ``agc_fw_track_factor``
+     - whole, as a block; ``agc_fw_track_drift`` and ``agc_fw_track_rsqrt_rom`` inside it
+   * - -- -- ``agc_fw_apply``
+     - whole; the large build's at the small build's parameters
+   * - -- -- ``agc_fw_delay_rot``
+     - whole, at both builds' parameters
+   * - -- ``agc_eq_demap``
+     - through its units; its own logic (the delay line of the bins, the block descriptors and the selects between its units) is not laid out
+   * - -- -- ``agc_ifft512``
+     - whole, with its 15 stages as blocks
+   * - -- -- ``agc_eq_track``
+     - whole, with its two engines (``agc_fft512`` ``OUT_W=19 SCALE_LOG2=2``, each with its 15 stages as blocks) as blocks; ``agc_eq_track_chips``, ``agc_eq_track_rotate``, its CORDICs and FIFOs flat; the large build's at the small build's parameters
+   * - -- -- ``agc_eq_golay``, ``agc_eq_noise``, ``agc_eq_llr_lane``
+     - whole
+   * - -- -- ``agc_eq_gi_track``
+     - whole; ``agc_eq_cordic``, both kinds, whole and inside it
+   * - -- -- ``agc_eq_packer``, ``agc_eq_record``, ``agc_eq_output``
+     - whole, at both builds' parameters; ``agc_eq_db_table`` inside the record
+   * - -- -- ``agc_fifo`` ``DATA_W=384 DEPTH_LOG2=8``
+     - whole; the other FIFOs, ``agc_ram_1r1w`` with its register files, ``agc_recip`` and the ROMs inside the units that hold them
 
-A unit laid out through its sub-units is covered only in those sub-units. The logic of
-the unit around them, such as the glue of ``agc_front_end`` and the alignment and RAM
-lines of ``agc_fft_weights``, was not laid out. The units marked "whole, sub-units as
-blocks" are the exception, because their own logic was laid out around their
-sub-units as blocks (see Units with blocks), as was that of ``agc_fw_track_edge``. Apart
-from the FFT stages, sub-units that the design instantiates with other parameters were
-laid out at their defaults only, so for example one slot correlator stage
-(``agc_golay_stage``) stands for all of them. The figures in the cells column come
-from ``make synth-unit`` with the RAM wrappers as black boxes, from the table above or
-from runs made for this list.
-
-Of the units that had not been laid out, only ``agc_fw_delay`` is under 40,000 cells,
-and it is now closed. ``agc_front_end``, ``agc_fft_weights``, ``agc_eq_demap``,
-``agc_fft512``, ``agc_ifft512``, ``agc_fw_cir`` and ``agc_fw_weights`` are past that
-size. ``agc_fft512``, ``agc_ifft512``, ``agc_fw_cir`` and ``agc_fw_weights`` are now
-closed whole with their sub-units as blocks, and so is the CIR engine.
-``agc_front_end`` is covered through its sub-units, and all eight are also laid out as
-its blocks (see Units with blocks). ``agc_fft_weights`` and ``agc_eq_demap`` were
-not laid out whole, because their RTL is changing in this release. The cells of
-``agc_fw_weights`` come from ``make synth-unit`` on e6c8be8.
+A sub-unit that a unit instantiates at other parameters than its own entries is laid
+out at those parameters only inside that unit, and only where the unit is laid out
+whole. The logic that joins the units of the top, of ``agc_fft_weights`` and of
+``agc_eq_demap`` has no layout: those three are past 40,000 cells and are laid out
+unit by unit, as the requirements allow. They were not laid out whole with their
+units as blocks: ``agc_fw_cir`` and ``agc_eq_track`` hold blocks that hold blocks, so
+their supply pins are on M8, beside units with pins on M6 and M7, and
+``syn/pnr_pdn_blocks.tcl`` builds a grid for blocks whose supply pins share one layer.
 
 Failing paths
 -------------
@@ -3920,14 +2733,14 @@ unchanged. The back end's run now meets the timer with 213 ps and the estimate w
 Not yet run
 -----------
 
-- Layout of the whole top, and of ``agc_fft_weights``, ``agc_eq_demap`` and
-  ``agc_front_end`` whole (see Coverage of the top). All eight sub-units of the
-  front end are laid out as its blocks.
-- Layout of ``agc_fw_track_edge``, the FFT engines and ``agc_fw_weights`` flat. They
-  are laid out with their sub-units as blocks.
-- Layout of ``agc_cfo_sco_est`` and ``agc_frame_seq`` at the large build's parameters
-  (``NUM_CHAINS=4``, and ``NUM_STREAMS=4`` for the frame sequencer), the front end's
-  units other than ``agc_timing_regress`` whose parameters differ in that build.
-- Layout of the large build, apart from the five units at its parameters.
+- Layout of the whole top, and of ``agc_fft_weights`` and ``agc_eq_demap`` whole (see
+  Coverage of the top).
+- Layout of ``agc_fw_track_edge``, the FFT engines, ``agc_fw_weights``,
+  ``agc_fw_quad_cell``, ``agc_eq_track`` and ``agc_front_end`` flat. They are laid out
+  with their sub-units as blocks.
+- Layout of the large build's units that are past 40,000 cells at its parameters (the
+  front end, the channel estimator, the denoiser, the apply array, the decision update,
+  the band-edge unit, the weight and CIR units and the tracker bins). They are laid out
+  at the small build's parameters.
 - Gate-level simulation of the routed netlists.
 - A DRC or LVS deck beyond the router's own checks, which ASAP7 lacks here.
