@@ -80,7 +80,7 @@ make gate BUILD=small     # gate-level runs of the unit netlists from an unknown
 make gate-top BUILD=small # gate-level run of the whole-top netlist of make synth
 make synth-unit UNIT=agc_detector   # synthesis of one unit
 make synth BUILD=small    # synthesis of the whole top
-make pnr                  # layout and equivalence, unit by unit
+make pnr                  # layout and equivalence of every unit of both builds, PNR_JOBS at a time
 ```
 
 CI (`.ci/run`) runs lint, elab, test and coverage of both builds, the mutants and the
@@ -121,20 +121,26 @@ layout figures are in `doc/implementation.rst`.
 | test plan cover points, hits summed over the build's cases | 52 of 52 | 52 of 52 | all | `make coverage` |
 | formal proofs and their planted faults (`dv/formal/faults.tsv`) | 23 jobs proved, 20 by k-induction and 3 by BMC over the whole burst, the room of the channel estimator's and the back end's descriptor queues and the back end's BLOCKS bound at both builds' CIR feeds among them; 70 of 70 planted faults caught | | all proved, all caught | `make formal` |
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | 8 of 8 pass on tree 8e3108c, the same checks; the run of all six together in a call of its own, 10.7 GB | one test passes, outputs known | `make gate` |
-| gate-level runs on the whole-top netlist of `make synth`, four-state from X: `clean_qpsk`, `clean_qam16`, `reset_mid_traffic`, `reset_lstf` | 4 of 4 pass on tree c3a134e, port trace equal to the RTL run, control outputs of the top and its six units known after reset; `clean_qpsk` in 46 s | not run | one test passes, outputs known | `make gate-top` |
-| synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 3,320,393 cells, 491,681 um^2, +51 ps, +124 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps, +3 ps, two runs on an earlier tree (known issue) | 220 MHz | `make synth` |
-| layout unit by unit at WC and BC: units closed, worst setup and hold slack, DRC, equivalence | 91 units, sub-units and FFT stage sets closed, and 5 units whole with their sub-units as blocks (the three FFT engines, `agc_fw_cir`, `agc_fw_weights`): setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +1.4 ps (WC) and +2.8 ps (BC), 0 DRC, every routed netlist proved equal; the seven units changed on this tree laid out on it | 5 units at the large build's parameters closed: setup at least +843 ps (WC) and +2,032 ps (BC), hold at least +14 ps (WC) and +6 ps (BC), 0 DRC, proved equal. The rest not run | no negative slack, 0 DRC, equivalent | `make pnr` |
+| gate-level runs on the whole-top netlist of `make synth`, four-state from X: `clean_qpsk`, `clean_qam16`, `reset_mid_traffic`, `reset_lstf` | `clean_qpsk` passes on the netlist of this tree's RTL in 110 s, port trace equal to the RTL run, control outputs of the top and its six units known after reset; all 4 passed on tree c3a134e with the port trace equal to the RTL run | not run | one test passes, outputs known | `make gate-top` |
+| synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 3,347,398 cells, 495,493 um^2, +335 ps, +246 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps, +3 ps, two runs on an earlier tree (known issue) | 220 MHz | `make synth` |
+| layout unit by unit at WC and BC: entries closed, worst setup and hold slack, DRC, equivalence | 100 entries closed in one run with the large build's below (3 h 8 min, 116 entries, exit 0): every unit whole, with its large sub-units as blocks (9 units, the front end among them) or through its units; setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +4.8 ps (WC) and +2.8 ps (BC), 0 DRC, every routed netlist proved equal | 16 entries closed, of the modules that only the large build has (copy alignment, 4x4 weight cell and its three stages) and of the units whose parameters differ and stay near 40,000 cells: setup at least +443 ps (WC) and +1,274 ps (BC), hold at least +7.0 ps (WC) and +6.1 ps (BC), 0 DRC, proved equal; its larger units at the small build's parameters | no negative slack, 0 DRC, equivalent | `make pnr` |
 | `.ci/run` on a fresh clone with an empty HOME, eight cores | 20 min 27 s and 133 CPU-minutes, passed | | about 30 min, at most 160 CPU-min | `.ci/run` |
 
 The BER figures come from a few hundred to a few thousand bit errors each, so they show
 the order of the loss, not a tight bound. Detection and false starts are counted on
 the RTL with a one-sided 95 % bound beside each rate (`doc/verification.rst`). The
-`make test`, coverage, mutant and proof figures come from `.ci/run` on this tree, and
-the unit layouts from the trees that `doc/implementation.rst` gives. The loss, detection
-and false-start figures (trees fc45058 and earlier), the small top's synthesis and
-gate-level runs (trees 51bbc4c and c3a134e), the unit gate-level runs and the large
-top's synthesis predate this tree's changes to the channel estimator's noise variance
-and main tap, the back end's descriptor queue and start rule, and the front end's
+`make test`, coverage, mutant and proof figures come from `.ci/run`, and the small
+top's synthesis and the layouts from `make synth` and `make pnr` on clean clones of this
+tree's RTL. `make pnr` lays out both builds unit by unit, as the requirements allow past
+40,000 cells: every unit whole, with its large sub-units as blocks, or through its
+units (the top, `agc_fft_weights` and `agc_eq_demap`), and the large build through its
+own modules and the units whose parameters differ, with its larger units at the small
+build's parameters (`doc/implementation.rst`, Layout and Coverage of the top). The
+loss, detection and false-start figures (trees fc45058 and earlier), the small top's
+gate-level runs of the three cases other than `clean_qpsk` (tree c3a134e), the unit
+gate-level runs and the large top's synthesis
+predate this tree's changes to the channel estimator's noise variance, main tap and
+lane control, the back end's descriptor queue and start rule, and the front end's
 dropped-cycle count, estimator clear and preemption candidate, and were not run again.
 
 ## Known issues
@@ -157,8 +163,8 @@ cases are listed with their figures and traced causes in `dv/tests/known_issues.
 - The model starts a preempting frame's other chains on their own preemption candidates, where the RTL drops them and lets each verify again one to two periods later, so the model's AC and stage-1 reports of such a chain can begin earlier than the RTL's; where a hit before the new L-STF is uncertain, `START_IDX` is checked within the range of periods it allows, not on the main path's phase.
 - Detection at -5 dB meets 99 % but misses 12 (small) and 9 (large) of 2,000 frames on some stream; detection at `N_L = 32` is not specified at -5 dB.
 - The L-STF's normal exit rests on the reference detector's reports, with a proved watchdog behind it (`dv/formal/notes.rst`).
-- Layout covers 91 units, sub-units and FFT stage sets of the small build and five units at the large build's parameters, and the three FFT engines, `agc_fw_cir` and `agc_fw_weights` whole with their sub-units as blocks; the whole top, the rest of the large build and the logic around the sub-units of `agc_front_end` (its run did not finish placement), `agc_fft_weights` and `agc_eq_demap` are not laid out.
-- The large top is not synthesized on this tree: its back end alone (4,632,499 cells) meets the timer by 142 ps but misses the layout estimate by 5 ps, and the run of the rest stopped out of memory under the 14 GB limit; the figures in the table predate the decision update, the drift noise, the smaller copy alignment and the table snapshot; the small top's figures (+51 ps in the timer) come from tree 51bbc4c, before this tree's changes to the channel estimator, the back end's control and the front end, whose units meet the clock alone and after layout; the apply array, `agc_eq_record` and `agc_eq_llr_lane` alone miss the timer by up to 217 ps but meet it after layout.
+- Layout does not cover the logic that joins the units of the top, of `agc_fft_weights` and of `agc_eq_demap`, which are laid out unit by unit, nor the large build's units past 40,000 cells at its own parameters, which are laid out at the small build's; no whole-chip layout exists.
+- The large top is not synthesized on this tree: its back end alone (4,632,499 cells) meets the timer by 142 ps but misses the layout estimate by 5 ps, and the run of the rest stopped out of memory under the 14 GB limit; the figures in the table predate the decision update, the drift noise, the smaller copy alignment and the table snapshot. Eight units miss the timer of their own synthesis by up to 459 ps (`agc_fw_quad_schur`) and meet setup after layout.
 - Gate-level runs are zero-delay; the unit netlists predate this tree's changes to the back end, the equalizer, the estimator, the registers and the detector's preemption candidate (the large build's on tree 8e3108c, the small build's earlier), the large whole top was not run, and the whole-top netlist runs without most unit checkers and the cover points.
 - `fakeregfile_128x64` is not used, because the router leaves violations at its pins, so arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the area.
 - `agc_fw_track_edge` has weight cells of its own (248,164 cells with the drift noise, small build) instead of sharing the frame's.
