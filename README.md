@@ -117,14 +117,14 @@ layout figures are in `doc/implementation.rst`.
 | chains whose paths lie 0.8 to 3 samples apart, or all half a sample late (3 cases) | error 0, exact bits | the same | received | `make test` |
 | restart, preemption, stop and cut cases again from a four-state start (16 cases), seeded random regression (3 seeds) | all pass, no unknown bit | all pass, no unknown bit | all pass | `make test` |
 | mutants (50 rows, deliberate test bugs in `dv/mutants/mutants.tsv`) | 47 killed, 2 proved equivalent, 1 waived | | all killed, at most 2 waived | `make mutants` |
-| line and branch coverage, top-level cases and unit tests | 99.5 % lines, 98.6 % branches (top-level cases alone 91.7 %, 97.7 %), 16 unit tests | 99.6 % lines, 99.1 % branches (top-level cases alone 92.3 %, 98.3 %), 16 unit tests | 90 % | `make coverage` |
+| line and branch coverage, top-level cases and unit tests | 99.4 % lines, 98.6 % branches (top-level cases alone 91.6 %, 97.7 %), 16 unit tests | 99.6 % lines, 99.1 % branches (top-level cases alone 92.2 %, 98.3 %), 16 unit tests | 90 % | `make coverage` |
 | test plan cover points, hits summed over the build's cases | 52 of 52 | 52 of 52 | all | `make coverage` |
 | formal proofs and their planted faults (`dv/formal/faults.tsv`) | 23 jobs proved, 20 by k-induction and 3 by BMC over the whole burst, the room of the channel estimator's and the back end's descriptor queues and the back end's BLOCKS bound at both builds' CIR feeds among them; 70 of 70 planted faults caught | | all proved, all caught | `make formal` |
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | 8 of 8 pass on tree 8e3108c, the same checks; the run of all six together in a call of its own, 10.7 GB | one test passes, outputs known | `make gate` |
 | gate-level runs on the whole-top netlist of `make synth`, four-state from X: `clean_qpsk`, `clean_qam16`, `reset_mid_traffic`, `reset_lstf` | `clean_qpsk` passes on the netlist of this tree's RTL in 110 s, port trace equal to the RTL run, control outputs of the top and its six units known after reset; all 4 passed on tree c3a134e with the port trace equal to the RTL run | not run | one test passes, outputs known | `make gate-top` |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 3,347,398 cells, 495,493 um^2, +335 ps, +246 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps, +3 ps, two runs on an earlier tree (known issue) | 220 MHz | `make synth` |
 | layout unit by unit at WC and BC: entries closed, worst setup and hold slack, DRC, equivalence | 100 entries closed in one run with the large build's below (3 h 8 min, 116 entries, exit 0): every unit whole, with its large sub-units as blocks (9 units, the front end among them) or through its units; setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +4.8 ps (WC) and +2.8 ps (BC), 0 DRC, every routed netlist proved equal | 16 entries closed, of the modules that only the large build has (copy alignment, 4x4 weight cell and its three stages) and of the units whose parameters differ and stay near 40,000 cells: setup at least +443 ps (WC) and +1,274 ps (BC), hold at least +7.0 ps (WC) and +6.1 ps (BC), 0 DRC, proved equal; its larger units at the small build's parameters | no negative slack, 0 DRC, equivalent | `make pnr` |
-| `.ci/run` on a fresh clone with an empty HOME, eight cores | 20 min 27 s and 133 CPU-minutes, passed | | about 30 min, at most 160 CPU-min | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME, eight cores | 32 min 51 s and 212 CPU-minutes, passed (known issue) | | about 30 min, at most 160 CPU-min | `.ci/run` |
 
 The BER figures come from a few hundred to a few thousand bit errors each, so they show
 the order of the loss, not a tight bound. Detection and false starts are counted on
@@ -165,6 +165,7 @@ cases are listed with their figures and traced causes in `dv/tests/known_issues.
 - The L-STF's normal exit rests on the reference detector's reports, with a proved watchdog behind it (`dv/formal/notes.rst`).
 - Layout does not cover the logic that joins the units of the top, of `agc_fft_weights` and of `agc_eq_demap`, which are laid out unit by unit, nor the large build's units past 40,000 cells at its own parameters, which are laid out at the small build's; no whole-chip layout exists.
 - The large top is not synthesized on this tree: its back end alone (4,632,499 cells) meets the timer by 142 ps but misses the layout estimate by 5 ps, and the run of the rest stopped out of memory under the 14 GB limit; the figures in the table predate the decision update, the drift noise, the smaller copy alignment and the table snapshot. Eight units miss the timer of their own synthesis by up to 459 ps (`agc_fw_quad_schur`) and meet setup after layout.
+- `.ci/run` took 32 min 51 s and 212 CPU-minutes on an otherwise idle machine of eight cores, and 33 min 33 s and 196 CPU-minutes beside layout runs, against 133 to 157 CPU-minutes in two runs of the tree before the accumulator's lane control; not traced (two cases took 10.0 s against 9.0 s of CPU on the two trees).
 - Gate-level runs are zero-delay; the unit netlists predate this tree's changes to the back end, the equalizer, the estimator, the registers and the detector's preemption candidate (the large build's on tree 8e3108c, the small build's earlier), the large whole top was not run, and the whole-top netlist runs without most unit checkers and the cover points.
 - `fakeregfile_128x64` is not used, because the router leaves violations at its pins, so arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the area.
 - `agc_fw_track_edge` has weight cells of its own (248,164 cells with the drift noise, small build) instead of sharing the frame's.
