@@ -112,7 +112,6 @@ module agc_chan_est_acc #(
   reg [LANES*BOUND_W-1:0] final_start_lane_reg;
   reg [LANES*BOUND_W-1:0] final_end_lane_reg;
   reg [LANES*POS_W-1:0] copy2_offset_lane_reg;  // j - copy2_start
-  reg [LANES*POS_W-1:0] copy2_negated_lane_reg;  // copy2_start - j
   integer lane;
 
   always @(posedge clk) begin
@@ -129,7 +128,6 @@ module agc_chan_est_acc #(
       final_end_lane_reg[lane*BOUND_W+:BOUND_W] <=
           {capture_end[POS_W-1], capture_end} - lane[BOUND_W-1:0];
       copy2_offset_lane_reg[lane*POS_W+:POS_W] <= lane[POS_W-1:0] - copy2_start;
-      copy2_negated_lane_reg[lane*POS_W+:POS_W] <= copy2_start - lane[POS_W-1:0];
     end
   end
 
@@ -209,7 +207,7 @@ module agc_chan_est_acc #(
       seg1 = lane_segment(j[POS_W-1:0], -j[POS_W-1:0], pos_high[2:0], pos_low, low_mask, cef_log2);
       seg2 = lane_segment(
         copy2_offset_lane_reg[j*POS_W+:POS_W],
-        copy2_negated_lane_reg[j*POS_W+:POS_W],
+        copy2_start_lane_reg[j*BOUND_W+:POS_W],
         pos_high[2:0],
         pos_low,
         low_mask,
