@@ -138,8 +138,7 @@ own modules and the units whose parameters differ, with its larger units at the 
 build's parameters (`doc/implementation.rst`, Layout and Coverage of the top). The
 loss, detection and false-start figures (trees fc45058 and earlier), the small top's
 gate-level runs of the three cases other than `clean_qpsk` (tree c3a134e), the unit
-gate-level runs and the large top's synthesis
-predate this tree's changes to the channel estimator's noise variance, main tap and
+gate-level runs and the large top's synthesis predate this tree's changes to the channel estimator's noise variance, main tap and
 lane control, the back end's descriptor queue and start rule, and the front end's
 dropped-cycle count, estimator clear and preemption candidate, and were not run again.
 
