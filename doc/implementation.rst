@@ -928,8 +928,11 @@ on. The two trees differ only in ``rtl/agc_chan_est_acc.v``, which only the entr
 90 of the 116 entries (``tree.txt`` of each entry). The run took 3 h 8 min and ended
 with exit 0: all 116 entries closed. No process of it passed 5.2 GB resident (the
 detailed router of ``agc_chan_est_align``), and the build folder took 36 GB at the end.
-The tree that carries this note differs from 1cfc2d4 in documents and in one comment of
-``syn/pnr.mk``. The longest entries were the front end (39 minutes, most of it in the equivalence
+The tree that carries this note differs from 1cfc2d4 in documents, in one comment of
+``syn/pnr.mk`` and in ``agc_chan_est_acc``, which since takes ``copy2_start - j`` from the
+low bits of its copy-2 start bound instead of a second register that held the same
+value; the entries ``agc_chan_est_acc`` and ``agc_chan_est`` and ``make synth`` were not
+run again after that change. The longest entries were the front end (39 minutes, most of it in the equivalence
 check), the copy alignment (29 minutes) and the 4x4 weight cell (15 minutes, after its
 three blocks). The table is printed by
 ``python3 syn/pnr_report.py --rst`` from the entries' folders, in the order of

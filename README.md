@@ -131,7 +131,8 @@ the order of the loss, not a tight bound. Detection and false starts are counted
 the RTL with a one-sided 95 % bound beside each rate (`doc/verification.rst`). The
 `make test`, coverage, mutant and proof figures come from `.ci/run`, and the small
 top's synthesis and the layouts from `make synth` and `make pnr` on clean clones of this
-tree's RTL. `make pnr` lays out both builds unit by unit, as the requirements allow past
+tree's RTL but for one duplicate register in `agc_chan_est_acc`, removed later and not
+laid out or synthesized again. `make pnr` lays out both builds unit by unit, as the requirements allow past
 40,000 cells: every unit whole, with its large sub-units as blocks, or through its
 units (the top, `agc_fft_weights` and `agc_eq_demap`), and the large build through its
 own modules and the units whose parameters differ, with its larger units at the small
