@@ -150,11 +150,12 @@ peak-to-mean floor compares with.
 =====================  =====================================================================
 ISR                    outcome with the reset thresholds
 =====================  =====================================================================
--10 dB or below        every frame is detected and synchronized as without the tone. After
-                       the equalizer the tone adds an error of relative amplitude
-                       ``10^(ISR/20)`` to every symbol, so at high SNR the hard decisions
-                       are exact for QPSK up to -10 dB, 16-QAM up to -20 dB and 64-QAM up to
-                       -26 dB
+-10 dB or below        every frame is detected as without the tone, and the tone biases the
+                       CFO estimates. After the equalizer the tone adds an error of relative
+                       amplitude ``10^(ISR/20)`` times the gain of the inverse channel onto
+                       each stream, so at high SNR the hard decisions of a stream are exact
+                       while that error stays below ``10^(-10/20)`` for QPSK,
+                       ``10^(-20/20)`` for 16-QAM and ``10^(-26/20)`` for 64-QAM
 above -10 dB, below    not fixed: a frame may decode, decode with errors, end with an
 +20 dB                 error code or not start
 +20 dB or above        no frame starts, because the L-STF peak stays below the verify
