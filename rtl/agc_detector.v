@@ -57,6 +57,9 @@ module agc_detector (
   localparam SETTLE_BEATS = 25;  // 24 input beats and the input register
   localparam SETTLE_W = 5;
   localparam SPREAD = 4;  // samples a peak's counts spread past its first one
+  localparam WIN_N = 6;  // preemption window, n - 3 to n + 2
+  localparam WIN_D = WIN_N - 1;
+  localparam WIN_EXT = LANES + WIN_D;  // samples 8b - 3 to 8b + 9
 
 
   localparam [1:0] ST_SEARCH = 2'd0;
@@ -65,6 +68,8 @@ module agc_detector (
   localparam [1:0] ST_LOCK = 2'd3;
 
   integer lane;
+  integer win_a;
+  integer win_b;
 
   // L-STF PERIOD
   // At N_L = 32 phase bit 5 is held at 0, so only counters 0 to 31 are used.
@@ -78,6 +83,21 @@ module agc_detector (
       if (value[XW-1:AW-1] == {(XW - AW + 1) {1'b0}} || value[XW-1:AW-1] == {(XW - AW + 1) {1'b1}})
         sat18 = value[AW-1:0];
       else sat18 = {value[XW-1], {(AW - 1) {~value[XW-1]}}};
+    end
+  endfunction
+
+  // tie order of the preemption window: n, n - 1, n + 1, n - 2, n + 2, n - 3
+  function [2:0] tie_rank;
+    input integer place;
+    begin
+      case (place)
+        3: tie_rank = 3'd0;
+        2: tie_rank = 3'd1;
+        4: tie_rank = 3'd2;
+        1: tie_rank = 3'd3;
+        5: tie_rank = 3'd4;
+        default: tie_rank = 3'd5;
+      endcase
     end
   endfunction
 
@@ -395,44 +415,62 @@ module agc_detector (
   end
 
   // STAGE 8: RECURRENCE COUNTERS AND BEAT MAXIMUM
-  reg                    valid8_reg;
-  reg  [      IDX_W-1:0] tag8_reg;
-  reg  [ LANES*XA_W-1:0] xa8_reg;
-  reg  [LANES*MAG_W-1:0] mag8_reg;
-  reg  [LANES*MAG_W-1:0] magp8_reg;
-  reg  [  LANES*P_W-1:0] p8_reg;
-  reg  [      LANES-1:0] low8_reg;
-  reg  [      LANES-1:0] peak8_reg;
-  reg  [      PAIRS-1:0] right8_reg;  // first tree level picks the odd lane
-  reg  [      LANES-1:0] back8_reg;
-  reg                    peak_last_reg;
-  reg  [      CNT_W-1:0] count_reg                                          [0:63];
-  reg  [            1:0] state_reg;
-  reg  [            5:0] phase_reg;
+  reg                      valid8_reg;
+  reg  [        IDX_W-1:0] tag8_reg;
+  reg  [   LANES*XA_W-1:0] xa8_reg;
+  reg  [  LANES*MAG_W-1:0] mag8_reg;
+  reg  [  LANES*MAG_W-1:0] magp8_reg;
+  reg  [    LANES*P_W-1:0] p8_reg;
+  reg  [        LANES-1:0] low8_reg;
+  reg  [        LANES-1:0] peak8_reg;
+  reg  [        PAIRS-1:0] right8_reg;  // first tree level picks the odd lane
+  reg  [        LANES-1:0] back8_reg;
+  reg                      peak_last_reg;
+  reg  [        CNT_W-1:0] count_reg                                            [0:63];
+  reg  [              1:0] state_reg;
+  reg  [              5:0] phase_reg;
 
-  reg  [      LANES+1:0] peak_ext;
-  reg  [      LANES-1:0] hit8;
-  reg  [LANES*CNT_W-1:0] count_new8;
-  reg  [      LANES-1:0] reach8;
-  reg  [    LANES*2-1:0] offset8;
-  reg  [    LANES*2-1:0] pre_offset8;
-  reg  [      MAG_W-1:0] mag_before8_reg;  // lane 6 of the beat before
-  reg  [LANES*MAG_W-1:0] mag_left2_all;
-  reg  [      MAG_W-1:0] mag_left2;
-  reg  [      MAG_W-1:0] mag_left;
-  reg  [      MAG_W-1:0] mag_mid;
-  reg  [      MAG_W-1:0] mag_right;
-  reg  [      CNT_W-1:0] count_old;
-  reg  [            5:0] distance;
-  reg  [            5:0] count_index;
-  reg  [            3:0] after_report;
-  reg                    reach9_reg;
-  reg  [            2:0] reach_lane9_reg;
-  wire                   process8 = valid7_reg && valid8_reg;
+  reg  [        LANES+1:0] peak_ext;
+  reg  [        LANES-1:0] hit8;
+  reg  [  LANES*CNT_W-1:0] count_new8;
+  reg  [        LANES-1:0] reach8;
+  reg  [      LANES*2-1:0] offset8;
+  reg  [      LANES*3-1:0] pre_offset8;
+  reg  [      2*MAG_W-1:0] mag_before8_reg;  // lanes 5 and 6 of the beat before
+  reg  [WIN_EXT*MAG_W-1:0] mag_ext;
+  reg  [WIN_EXT*WIN_D-1:0] ext_later;
+  reg  [WIN_EXT*WIN_D-1:0] ext_same;
+  reg  [        WIN_N-1:0] win_pick;
+  reg                      a_above;
+  reg                      a_equal;
+  reg  [        MAG_W-1:0] mag_left;
+  reg  [        MAG_W-1:0] mag_mid;
+  reg  [        MAG_W-1:0] mag_right;
+  reg  [        CNT_W-1:0] count_old;
+  reg  [              5:0] distance;
+  reg  [              5:0] count_index;
+  reg  [              3:0] after_report;
+  reg                      reach9_reg;
+  reg  [              2:0] reach_lane9_reg;
+  wire                     process8 = valid7_reg && valid8_reg;
 
   always @(*) begin
-    peak_ext = {peak7_reg[0], peak8_reg, peak_last_reg};
-    mag_left2_all = {magp8_reg[0+:(LANES-1)*MAG_W], mag_before8_reg};
+    peak_ext  = {peak7_reg[0], peak8_reg, peak_last_reg};
+    mag_ext   = {mag7_reg[0+:2*MAG_W], mag8_reg, magp8_reg[0+:MAG_W], mag_before8_reg};
+
+    // M comparisons of every pair of samples up to five apart, shared by the lanes
+    ext_later = {(WIN_EXT * WIN_D) {1'b0}};
+    ext_same  = {(WIN_EXT * WIN_D) {1'b0}};
+    for (win_a = 0; win_a < WIN_EXT; win_a = win_a + 1) begin
+      for (win_b = 1; win_b <= WIN_D; win_b = win_b + 1) begin
+        if (win_a + win_b < WIN_EXT) begin
+          ext_later[WIN_D*win_a+win_b-1] = mag_ext[MAG_W*(win_a+win_b)+:MAG_W] >
+              mag_ext[MAG_W*win_a+:MAG_W];
+          ext_same[WIN_D*win_a+win_b-1] = mag_ext[MAG_W*(win_a+win_b)+:MAG_W] ==
+              mag_ext[MAG_W*win_a+:MAG_W];
+        end
+      end
+    end
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       hit8[lane]  = peak_ext[lane] || peak_ext[lane+1] || peak_ext[lane+2];
       count_index = {tag8_reg[5:3], lane[2:0]} & phase_mask;
@@ -455,13 +493,31 @@ module agc_detector (
       else if (mag_right > mag_mid) offset8[2*lane+:2] = 2'b01;
       else offset8[2*lane+:2] = 2'b00;
 
-      // A counter hits on a flag at n - 1 to n + 1, and a flag at f on M at f or f - 1, so
-      // the main path of whichever counter of a peak's spread reaches K_P first lies among
-      // n - 2 to n + 1.
-      mag_left2 = mag_left2_all[MAG_W*lane+:MAG_W];
-      if (mag_left2 > mag_left && mag_left2 > mag_mid && mag_left2 > mag_right)
-        pre_offset8[2*lane+:2] = 2'b10;
-      else pre_offset8[2*lane+:2] = offset8[2*lane+:2];
+      // preemption candidate, the largest M among n - 3 to n + 2
+      // Window place j is sample n + j - 3 and ext sample lane + j. A tie goes to the
+      // sample nearest n, and between two equally near to the earlier one.
+      for (win_a = 0; win_a < WIN_N; win_a = win_a + 1) begin
+        win_pick[win_a] = 1'b1;
+        for (win_b = 0; win_b < WIN_N; win_b = win_b + 1) begin
+          if (win_b > win_a) begin
+            a_above = !ext_later[WIN_D*(lane+win_a)+win_b-win_a-1] &&
+                !ext_same[WIN_D*(lane+win_a)+win_b-win_a-1];
+            a_equal = ext_same[WIN_D*(lane+win_a)+win_b-win_a-1];
+          end else if (win_b < win_a) begin
+            a_above = ext_later[WIN_D*(lane+win_b)+win_a-win_b-1];
+            a_equal = ext_same[WIN_D*(lane+win_b)+win_a-win_b-1];
+          end else begin
+            a_above = 1'b1;
+            a_equal = 1'b1;
+          end
+          if (tie_rank(win_a) < tie_rank(win_b))
+            win_pick[win_a] = win_pick[win_a] && (a_above || a_equal);
+          else win_pick[win_a] = win_pick[win_a] && a_above;
+        end
+      end
+      pre_offset8[3*lane+:3] = 3'd0;
+      for (win_a = 0; win_a < WIN_N; win_a = win_a + 1)
+      if (win_pick[win_a]) pre_offset8[3*lane+:3] = win_a[2:0] - 3'd3;
     end
   end
 
@@ -522,7 +578,7 @@ module agc_detector (
       end
       tag8_reg  <= tag7_reg;
       xa8_reg   <= xa7_reg;
-      mag_before8_reg <= mag8_reg[MAG_W*(LANES-2)+:MAG_W];
+      mag_before8_reg <= mag8_reg[MAG_W*(LANES-3)+:2*MAG_W];
       mag8_reg  <= mag7_reg;
       magp8_reg <= magp7_reg;
       p8_reg    <= p7_reg;
@@ -543,7 +599,7 @@ module agc_detector (
   reg                   max_any9_reg;
   reg [            2:0] max_lane9_reg;
   reg                   max_back9_reg;
-  reg [            1:0] reach_offset9_reg;
+  reg [            2:0] reach_offset9_reg;
   reg [            2:0] first_reach;
 
   always @(*) begin
@@ -570,7 +626,7 @@ module agc_detector (
       max_back9_reg <= tree_back[14];
       reach9_reg <= |reach8;
       reach_lane9_reg <= first_reach;
-      reach_offset9_reg <= pre_offset8[2*first_reach+:2];
+      reach_offset9_reg <= pre_offset8[3*first_reach+:3];
     end
   end
 
@@ -610,7 +666,7 @@ module agc_detector (
   wire [CNT_W-1:0] verify_count = {2'b00, cfg_kv} + 1'b1;
   wire beat_better = max_any9_reg && (!best_any_reg || max_p9_reg > best_max_reg);
   wire [IDX_W-1:0] pre_position = tag9_reg + {29'd0, reach_lane9_reg} +
-      {{(IDX_W - 2) {reach_offset9_reg[1]}}, reach_offset9_reg};
+      {{(IDX_W - 3) {reach_offset9_reg[2]}}, reach_offset9_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin

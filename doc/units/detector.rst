@@ -160,22 +160,25 @@ because ``P`` and ``hit`` spread a peak over that range. ``take`` moves the dete
 LOCK on the pending candidate, and its first report comes one period after
 ``pre_idx``. The sequencer decides whether a ``pre_valid`` preempts the frame.
 
-``pre_idx`` is the sample among ``n - 2`` to ``n + 1`` with the largest ``M``, in every
+``pre_idx`` is the sample among ``n - 3`` to ``n + 2`` with the largest ``M``, in every
 state, where ``n`` is the sample of the reporting counter, and it is kept as the
-pending preemption candidate. ``n - 2`` is taken only when its ``M`` is larger than
-that of the other three; among ``n - 1`` to ``n + 1`` a tie goes to ``n``, and then to
-``n - 1``. A counter hits on a flag at ``n - 1``, ``n`` or ``n + 1``, and a flag at
-``f`` comes from a large ``M`` at ``f`` or ``f - 1``, so the main path lies among these
-four samples whichever counter of its spread reports. A main path at ``p`` with flags
-at ``p`` and ``p + 1`` raises the counters from ``p - 1`` to ``p + 2``, which count the
-same peak, and any of them can reach ``K_P`` first when a single hit in an earlier
-period advanced it. The first period of a new L-STF is such a period, because its
-metric pairs the new preamble with the signal before it. When the counter at ``p + 2``
-leads, ``n - 1`` to ``n + 1`` would miss the main path, the new frame would lock two
-samples late and fail its STF check. The same holds under ``hold`` for a main path two
-samples after the locked phase, whose only counter past the exclusion lies at
-``p + 2``. A lead of one period moves the candidate and the new frame's start one
-period earlier, on the same phase.
+pending preemption candidate. A tie goes to the sample nearest ``n``, and between two
+equally near samples to the earlier one, so the order is ``n``, ``n - 1``, ``n + 1``,
+``n - 2``, ``n + 2``, ``n - 3``.
+
+The window follows from the spread of one path. A path at ``p`` with a fractional
+delay has a large ``M`` at ``p`` and, unless it lies close to the sample, a smaller one
+at ``p - 1`` or ``p + 1``. Its flags (``P`` over the verify threshold) then lie at
+``p - 1`` to ``p + 1`` for a path before the sample and at ``p`` to ``p + 2`` for a path
+after it, and the counters that count the peak lie one sample further out on either
+side, from ``p - 2`` to ``p + 2`` or from ``p - 1`` to ``p + 3``. Any of these five can
+reach ``K_P`` first, because a single hit in an earlier period advances it. The first
+period of a new L-STF is such a period, because its metric pairs the new preamble with
+the signal before it. ``n`` therefore lies between ``p - 2`` and ``p + 3``, and ``p``
+between ``n - 3`` and ``n + 2``. A narrower window misses the main path at one edge of
+the spread, and the new frame locks a sample or two beside it. Under ``hold`` the
+same window applies to the counters past the exclusion. A lead of one period moves
+the candidate and the new frame's start one period earlier, on the same phase.
 
 The exclusion costs a preamble that arrives during an L-STF with its main path one or
 two samples before the locked phase or one after it. Such a preamble raises only
