@@ -169,21 +169,17 @@ class Detector:
     def preempt_from(self, position, accept):
         """First preemption candidate at or after position whose index the sequencer
         accepts, at accept or later: the first sample n whose counter reaches K_P, and the
-        sample among n - 2 to n + 1 with the largest M (units/detector.rst). Gives the
-        candidate and n."""
+        sample among n - 3 to n + 2 with the largest M, a tie going to the sample nearest
+        n and then to the earlier one (units/detector.rst). Gives the candidate and n."""
         k_p = self.cfg.k_p
-        position = max(position, 2)
-        for n in position + np.nonzero(self.count[position:self.length - 1] >= k_p)[0]:
+        position = max(position, 3)
+        order = (0, -1, 1, -2, 2, -3)
+        for n in position + np.nonzero(self.count[position:self.length - 2] >= k_p)[0]:
             n = int(n)
-            left2, left, mid, right = self.xc_power[n - 2:n + 2]
-            if left2 > left and left2 > mid and left2 > right:
-                index = n - 2
-            elif left > mid and left >= right:
-                index = n - 1
-            elif right > mid:
-                index = n + 1
-            else:
-                index = n
+            index = n
+            for offset in order[1:]:
+                if self.xc_power[n + offset] > self.xc_power[index]:
+                    index = n + offset
             if index >= accept:
                 return index, n
         return None, None

@@ -1263,12 +1263,12 @@ class Stimulus:
 
     def preempt_early_periods(self, plan):
         """Periods right before a preempting frame's L-STF in which a chain already has a
-        hit at a counter that the main path raises, from one sample before it to two after
-        it. Each one lets that counter reach K_P a period earlier, and the candidate still
+        hit at a counter that the main path raises, from two samples before it to three
+        after it. Each one lets that counter reach K_P a period earlier, and the candidate still
         lies on the main path (units/detector.rst), so the frame starts a period earlier.
         Gives the most certain and the most possible such periods over the chains."""
         cfg = plan["cfg"]
-        return self.early_runs(plan, self.start_index(plan) - cfg.n_l * cfg.k_v, (-1, 0, 1, 2),
+        return self.early_runs(plan, self.start_index(plan) - cfg.n_l * cfg.k_v, (-2, -1, 0, 1, 2, 3),
                                cfg.k_p - 1)
 
     def early_runs(self, plan, first_peak, counters, limit):
