@@ -48,6 +48,13 @@ def lstf(extra_after=None, log2=LOG2_L):
     return np.concatenate(parts)
 
 
+def delayed(field, shift, taps=16):
+    """field delayed by a fraction of a sample through a Hann-windowed sinc."""
+    offsets = np.arange(-taps, taps + 1)
+    kernel = np.sinc(offsets - shift) * np.hanning(2 * taps + 3)[1:-1]
+    return np.convolve(field, kernel)[taps:taps + len(field)]
+
+
 def search_xa(samples, log2=LOG2_L):
     """XA of the search correlator for every sample, I and Q saturated to 18 bits."""
     q = np.clip(np.round(samples), -2048, 2047)
@@ -59,6 +66,12 @@ def search_xa(samples, log2=LOG2_L):
     limit = 1 << 17
     return (np.clip(xa.real, -limit, limit - 1).astype(np.int64),
             np.clip(xa.imag, -limit, limit - 1).astype(np.int64))
+
+
+def search_power(samples):
+    """M of the saturated XA."""
+    real, imag = search_xa(samples)
+    return real.astype(float) ** 2 + imag.astype(float) ** 2
 
 
 def write_xa(path, samples, log2=LOG2_L):
@@ -152,6 +165,32 @@ def main():
     first_peak = start + PERIOD - 1
     cases.append(("extra hit two samples after the peak", rx, 3, first_peak,
                   first_peak + (K_P - 2) * PERIOD))
+
+    # A path 0.375 sample before or after p has a large M at p and p - 1 or p + 1, and its
+    # counters run from p - 2 to p + 2 or from p - 1 to p + 3. One period of S_L placed a
+    # period early, with its own peak four samples beside p, gives only the outer edge
+    # counter one hit ahead, so that counter reaches K_P a period before the others.
+    # The early period is kept weak and, after the path, p + 2 is put on lane 0. Otherwise
+    # its peak enters the peak-to-mean window of p + 2 in the L-STF's first period, the
+    # flag there is lost, and the hit on p + 3 does not carry over.
+    for shift, side, start in ((0.625, -1, 1805), (0.375, 1, 1911)):
+        rx = noise(rng, total, 20.0)
+        field = delayed(300.0 * lstf(), shift)
+        rx[start:start + len(field)] += field
+        power = search_power(rx)
+        first_peak = start + PERIOD - 1
+        peak = first_peak - 2 + int(np.argmax(power[first_peak - 2:first_peak + 3]))
+        assert power[peak + side] > power[peak - side], "path spread on the wrong side"
+
+        early = peak + 4 * side - PERIOD
+        rx[early - PERIOD + 1:early + 1] += 120.0 * seq
+        power = search_power(rx)
+        assert early - 1 + int(np.argmax(power[early - 1:early + 2])) == early, "early peak moved"
+        assert peak - 2 + int(np.argmax(power[peak - 2:peak + 3])) == peak, "main peak moved"
+
+        name = ("path before the peak, extra hit at p - 2" if side < 0 else
+                "path after the peak, extra hit at p + 3")
+        cases.append((name, rx, 3, peak, peak + (K_P - 2) * PERIOD))
     cases = [case + (LOG2_L,) for case in cases]
 
     # N_L = 32: noise, a spike before the preamble, a one-sample step and a weak L-STF. At

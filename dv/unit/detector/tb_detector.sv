@@ -3,10 +3,10 @@
 
 module tb_detector;
 
-  localparam int CASES = 12;
+  localparam int CASES = 14;
   localparam int MAX_BEATS = 2048;
   localparam int K_REPORTS = 20;  // locked reports of an L-STF of 32 periods
-  localparam int WATCHDOG = 20000;
+  localparam int WATCHDOG = 24000;
   localparam logic [31:0] DET0 = `AGC_DEF_DET0;
   localparam logic [31:0] DET1 = `AGC_DEF_DET1;
   localparam logic [31:0] GOLAY_L = `AGC_DEF_GOLAY_L;
