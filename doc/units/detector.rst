@@ -350,8 +350,7 @@ must lie on the peak's phase, and the first at the peak ``K_P - 2`` periods afte
 first one. Two cases give the L-STF a path 0.375 sample before and after a sample
 ``p`` and add one weak period of ``S_L`` a period early, which puts a single hit on the
 counter at ``p - 2`` and at ``p + 3``, respectively. That edge counter reaches ``K_P``
-first, and every candidate must be ``p`` (the larger ``M`` of the saturated ``XA``),
-which fails with a window of ``n - 2`` to ``n + 1``. At
+first, and every candidate must be ``p`` (the larger ``M`` of the saturated ``XA``). At
 ``N_L = 32`` the test repeats the noise, spike, one-sample step and weak L-STF cases,
 the last at 0 dB. On every report the testbench compares ``pk_xc``, ``pk_xc_prev`` and
 ``pk_xc_next`` with the saturated ``XA`` that ``gen.py`` computes from the same input
