@@ -938,6 +938,12 @@ three blocks). The table is printed by
 ``python3 syn/pnr_report.py --rst`` from the entries' folders, in the order of
 ``PNR_UNITS``.
 
+The detector's preemption window was widened to ``n - 3`` to ``n + 2`` after that run.
+Its row comes from a later ``make pnr`` on a clean clone of tree 33cbc3d that listed the
+detector, both search correlators, the derotator and the front end as its entries. The
+detector's entry closed in 9 minutes on a machine shared with the CI run. The rows of the
+front end and of the other units above still come from the run before the change.
+
 .. list-table::
    :header-rows: 1
 
@@ -1410,15 +1416,15 @@ three blocks). The table is printed by
      - pass
      - yes
    * - ``agc_detector``
-     - 46,973
-     - 49,564
+     - 48,078
+     - 50,518
      - 0
-     - 7,013
-     - 41.5
-     - 1367
-     - 31.2
-     - 2310
-     - 23.8
+     - 7,151
+     - 41.4
+     - 1400
+     - 27.6
+     - 2331
+     - 18.3
      - 0
      - pass
      - yes
