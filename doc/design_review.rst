@@ -918,3 +918,18 @@ give the figures the model measured.
      - ``preempt_cef_lead_counter`` (both builds); the detector unit test's case with
        an extra hit two samples after the peak. After the change all 300 frames of the
        small build's sweep and the 60 of the large build's are received exactly.
+   * - R5-34
+     - ``preempt_frac_early``: a data cut 808 chips after the data start and a preamble
+       at the next sample, with chain 0's path 0.367 sample before a sample. A frame
+       started by preemption locks one sample before its main path when the reference
+       path lies 0.35 to 0.4 sample before a sample. The counters of such a peak run
+       from two samples before the main path to two after it. When the earliest of them
+       reached ``K_P`` first, the window of ``n - 2`` to ``n + 1`` missed the main path
+       and the candidate fell on the sample before it. In a sweep of 40 seeds, cut
+       points and fractional delays, the case writer accepted 17, and 12 of those frames
+       locked a sample early in the small build and 10 in the large build.
+     - high
+     - The candidate window is ``n - 3`` to ``n + 2`` (``units/detector.rst``), and the
+       model takes its candidates and early periods by the same window.
+     - ``preempt_frac_early`` (both builds); the detector unit test. After the change
+       all 17 frames of the sweep are received exactly in both builds.

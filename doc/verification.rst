@@ -1330,6 +1330,12 @@ the frame sequencer's checker or the sinks.
        ahead: frame 2 starts a period early on its main path and is decoded exactly
      - corner: preamble during the CEF, R5-33
      - both
+   * - ``preempt_frac_early``
+     - data cut 808 chips after the data start and a preamble at the next sample, with
+       chain 0's path 0.367 sample before a sample: frame 2 starts on its main path and
+       is decoded exactly
+     - corner: preemption with a fractional path, R5-34
+     - both
    * - ``lstf_restart``
      - a preamble starts 3 periods and 23 chips into another L-STF, which stops after
        8 periods: the first frame ends with ``PREEMPTED`` and a terminator only, the
