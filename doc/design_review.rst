@@ -909,9 +909,9 @@ give the figures the model measured.
        The model took its candidates as verifications over ``K_P`` periods and followed
        the same lock.
      - high
-     - The candidate is the sample with the largest ``M`` among ``n - 2`` to ``n + 1``
-       in every state, which holds the main path whichever counter of its spread
-       reaches ``K_P`` first (``units/detector.rst``). The model takes its candidates by
+     - The candidate is the sample with the largest ``M`` in a window around ``n`` that
+       reaches two samples before it, in every state (widened under R5-34 to ``n - 3``
+       to ``n + 2``, ``units/detector.rst``). The model takes its candidates by
        that rule and starts the new frame on them, and a hit at a counter of the main
        path in the period before the new L-STF lets the expected start come a period
        early (``verification.rst``).
