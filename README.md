@@ -173,6 +173,7 @@ cases are listed with their figures and traced causes in `dv/tests/known_issues.
 - Gate-level runs are zero-delay; the unit netlists predate this tree's changes to the back end, the equalizer, the estimator, the registers and the detector's preemption candidate (the large build's on tree 8e3108c, the small build's earlier), the large whole top was not run, and the whole-top netlist runs without most unit checkers and the cover points.
 - `fakeregfile_128x64` is not used, because the router leaves violations at its pins, so arrays of 128 words and more take banks of `fakeregfile_64x64` at about 1.7 times the area.
 - `agc_fw_track_edge` has weight cells of its own (248,164 cells with the drift noise, small build) instead of sharing the frame's.
+- The detector takes a counter that reaches `K_P` within four samples after the previous beat's report as the same peak, so a peak whose counters spread over more than five samples (paths about a sample apart) could give a second preemption candidate in the next beat; reasoned from the window rule, not seen in a case.
 - A new `S_L` or `N_L` applied during a frame loads only when the detectors are idle.
 - Mutant M28 is waived, and M20 and M24 are proved equivalent by PDR alone.
 - `FALSE_START` is checked against an upper bound only, `GI_ERROR` mostly within a range, and event counters within 8 counts; `irq_clear_collision` meets its collision only through the back end's timing.
