@@ -941,8 +941,10 @@ three blocks). The table is printed by
 The detector's preemption window was widened to ``n - 3`` to ``n + 2`` after that run.
 Its row comes from a later ``make pnr`` on a clean clone of tree 33cbc3d that listed the
 detector, both search correlators, the derotator and the front end as its entries. The
-detector's entry closed in 9 minutes on a machine shared with the CI run. The rows of the
-front end and of the other units above still come from the run before the change.
+detector's entry closed in 9 minutes and the front end's, with the new detector as a
+block, 41 minutes after its blocks, on a machine shared with the CI run. The rows of
+the detector and the front end come from that run, and the rows of the other units
+still come from the run before the change.
 
 .. list-table::
    :header-rows: 1
@@ -2418,14 +2420,14 @@ front end and of the other units above still come from the run before the change
      - yes
    * - ``agc_front_end``
      - 86,006
-     - 149,007
+     - 148,211
      - 10
-     - 304,077
+     - 304,677
      - 50.9
-     - 840
-     - 52.0
-     - 2059
-     - 19.1
+     - 829
+     - 29.1
+     - 2066
+     - 22.4
      - 0
      - pass
      - yes

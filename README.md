@@ -123,8 +123,8 @@ layout figures are in `doc/implementation.rst`.
 | gate-level runs of `clean_qpsk`, each unit's netlist in the RTL top and six together, four-state from X | 8 of 8 pass, port trace equal to the RTL run, control outputs known after reset | 8 of 8 pass on tree 8e3108c, the same checks; the run of all six together in a call of its own, 10.7 GB | one test passes, outputs known | `make gate` |
 | gate-level runs on the whole-top netlist of `make synth`, four-state from X: `clean_qpsk`, `clean_qam16`, `reset_mid_traffic`, `reset_lstf` | `clean_qpsk` passes on the netlist of this tree's RTL in 110 s, port trace equal to the RTL run, control outputs of the top and its six units known after reset; all 4 passed on tree c3a134e with the port trace equal to the RTL run | not run | one test passes, outputs known | `make gate-top` |
 | synthesis of the whole top, slow corner: cells, area, worst setup slack (timer, layout estimate) | 3,347,398 cells, 495,493 um^2, +335 ps, +246 ps | 7,016,860 cells, 1,034,016 um^2, -34 ps, +3 ps, two runs on an earlier tree (known issue) | 220 MHz | `make synth` |
-| layout unit by unit at WC and BC: entries closed, worst setup and hold slack, DRC, equivalence | 100 entries closed in one run with the large build's below (3 h 8 min, 116 entries, exit 0): every unit whole, with its large sub-units as blocks (9 units, the front end among them) or through its units; setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +4.8 ps (WC) and +2.8 ps (BC), 0 DRC, every routed netlist proved equal; the detector again on this tree's RTL: setup +1,400 ps (WC) and +2,331 ps (BC), hold +27.6 and +18.3 ps, 0 DRC, proved equal | 16 entries closed, of the modules that only the large build has (copy alignment, 4x4 weight cell and its three stages) and of the units whose parameters differ and stay near 40,000 cells: setup at least +443 ps (WC) and +1,274 ps (BC), hold at least +7.0 ps (WC) and +6.1 ps (BC), 0 DRC, proved equal; its larger units at the small build's parameters | no negative slack, 0 DRC, equivalent | `make pnr` |
-| `.ci/run` on a fresh clone with an empty HOME, eight cores | 20 min 8 s and 104 CPU-minutes beside layout runs, passed, on the tree before the two detector unit cases and `preempt_frac_early`; the previous tree took 212 CPU-minutes (known issue) | | about 30 min, at most 160 CPU-min | `.ci/run` |
+| layout unit by unit at WC and BC: entries closed, worst setup and hold slack, DRC, equivalence | 100 entries closed in one run with the large build's below (3 h 8 min, 116 entries, exit 0): every unit whole, with its large sub-units as blocks (9 units, the front end among them) or through its units; setup at least +289 ps (WC) and +1,081 ps (BC), hold at least +4.8 ps (WC) and +2.8 ps (BC), 0 DRC, every routed netlist proved equal; the detector and the front end again on this tree's RTL: setup at least +829 ps (WC) and +2,066 ps (BC), hold at least +18.3 ps, 0 DRC, proved equal | 16 entries closed, of the modules that only the large build has (copy alignment, 4x4 weight cell and its three stages) and of the units whose parameters differ and stay near 40,000 cells: setup at least +443 ps (WC) and +1,274 ps (BC), hold at least +7.0 ps (WC) and +6.1 ps (BC), 0 DRC, proved equal; its larger units at the small build's parameters | no negative slack, 0 DRC, equivalent | `make pnr` |
+| `.ci/run` on a fresh clone with an empty HOME, eight cores | 16 min 41 s and 104 CPU-minutes beside a layout run, passed (tree c287ef8); the previous tree took 212 CPU-minutes (known issue) | | about 30 min, at most 160 CPU-min | `.ci/run` |
 
 The BER figures come from a few hundred to a few thousand bit errors each, so they show
 the order of the loss, not a tight bound. Detection and false starts are counted on
@@ -133,8 +133,8 @@ the RTL with a one-sided 95 % bound beside each rate (`doc/verification.rst`). T
 top's synthesis and the layouts from `make synth` and `make pnr` on clean clones of this
 tree's RTL but for one duplicate register in `agc_chan_est_acc`, removed later and not
 laid out or synthesized again, and the detector's preemption window, widened later.
-The detector alone was laid out again on the widened window, and the front end, which
-holds it as a block, was not finished again (known issue). `make pnr` lays out both builds unit by unit, as the requirements allow past
+The detector and the front end, which holds it as a block, were laid out again on the
+widened window. `make pnr` lays out both builds unit by unit, as the requirements allow past
 40,000 cells: every unit whole, with its large sub-units as blocks, or through its
 units (the top, `agc_fft_weights` and `agc_eq_demap`), and the large build through its
 own modules and the units whose parameters differ, with its larger units at the small
@@ -166,7 +166,6 @@ cases are listed with their figures and traced causes in `dv/tests/known_issues.
 - The model starts a preempting frame's other chains on their own preemption candidates, where the RTL drops them and lets each verify again one to two periods later, so the model's AC and stage-1 reports of such a chain can begin earlier than the RTL's; where a hit before the new L-STF is uncertain, `START_IDX` is checked within the range of periods it allows, not on the main path's phase.
 - Detection at -5 dB meets 99 % but misses 12 (small) and 9 (large) of 2,000 frames on some stream; detection at `N_L = 32` is not specified at -5 dB.
 - The L-STF's normal exit rests on the reference detector's reports, with a proved watchdog behind it (`dv/formal/notes.rst`).
-- The front end's layout predates the detector's widened preemption window: the detector was laid out again on its own and closed, and a new layout of the front end with it as a block was not finished when this tree landed.
 - Layout does not cover the logic that joins the units of the top, of `agc_fft_weights` and of `agc_eq_demap`, which are laid out unit by unit, nor the large build's units past 40,000 cells at its own parameters, which are laid out at the small build's; no whole-chip layout exists.
 - The large top is not synthesized on this tree: its back end alone (4,632,499 cells) meets the timer by 142 ps but misses the layout estimate by 5 ps, and the run of the rest stopped out of memory under the 14 GB limit; the figures in the table predate the decision update, the drift noise, the smaller copy alignment and the table snapshot. Eight units miss the timer of their own synthesis by up to 459 ps (`agc_fw_quad_schur`) and meet setup after layout.
 - The CPU time of `.ci/run` varies from run to run and is not traced: 212 and 196 CPU-minutes on the tree before the detector's widened window, 104 on the tree with it, and 133 to 157 on earlier trees, so a run may pass the 160 CPU-minute budget.
